@@ -1,0 +1,231 @@
+Architecture
+============
+
+Arcturus-BISR tests and repairs the 48 SRAMs of the directory home node. A
+small pool of test lanes runs March programs on groups of four memories,
+collects every failing read at full speed, allocates spares and writes the
+result into soft-repair registers that steer each memory. Repairs can be kept
+in a 4,096-bit fuse store that is read back and broadcast after every reset.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+                 APB4            TAP
+                   |              |
+             abr_apb_regs <-- abr_tap_bridge <-- abr_tap
+                   |
+             abr_scheduler ---------------------------+
+              |        |                              |
+         lane 0 ... lane N-1                          |
+         +---------------------------+                |
+         | abr_march_engine          |                |
+         | abr_fail_collect          |                |
+         | abr_local_analyzer x4     |                |
+         +---------------------------+                |
+              |  commands     ^ summaries             |
+         abr_group_cmd (12)   |                 abr_repair_bus <-- abr_fuse_ctrl
+              |               |                       |
+         abr_collar x48 ------+-- repair registers <--+
+              |                          abr_group_repair x8
+         abr_ram (array model or fakeram7 tiles)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Instances
+     - Job
+   * - Register block
+     - ``abr_apb_regs``
+     - 1
+     - APB4 slave, run settings, status, microcode access, repair-record access, interrupt
+   * - Test scheduler
+     - ``abr_scheduler``
+     - 1
+     - Launches groups on lanes under the power budget and runs each group through test, analysis, repair and retest
+   * - March engine
+     - ``abr_march_engine``
+     - 1 per lane
+     - Microcode store and address generator, one operation per cycle
+   * - Group command register
+     - ``abr_group_cmd``
+     - 1
+     - Per-group registers that fan a lane's command out to the group's collars
+   * - Memory collar
+     - ``abr_collar``
+     - 48
+     - Test multiplexer, steering, compare, failure summary, soft-repair register
+   * - RAM wrapper
+     - ``abr_ram``
+     - 48
+     - Physical array: testbench model in simulation, fakeram7 tiles in synthesis
+   * - Failure collection
+     - ``abr_fail_collect``
+     - 1 per lane
+     - Group-to-lane multiplexer and address alignment, one record per memory per cycle
+   * - Local analyzer
+     - ``abr_local_analyzer``
+     - 4 per lane
+     - 1-D bitmap, must-repair, spare defects, early verdict, local allocation search
+   * - Repair bus
+     - ``abr_repair_bus``
+     - 1
+     - Round-robin broadcast of repair records to every repair register
+   * - Group repair register
+     - ``abr_group_repair``
+     - 8
+     - Global rows and common columns of a tag group
+   * - Fuse controller
+     - ``abr_fuse_ctrl``
+     - 1
+     - Power-up read and broadcast, programming
+   * - Wrappers
+     - ``abr_reset_sync``, ``abr_sync2``
+     - several
+     - Reset synchronizer and two-flop synchronizer
+
+Lanes and the fabric
+--------------------
+
+There are two lanes by default. A lane serves one group at a time. The engine
+registers its command, the group command register of the lane's group
+registers it again, and each collar registers it once more before it drives
+the macro. Read data is compared in the macro's read cycle and only the
+summary is registered. Every collar delivers its summary exactly
+``CollarLat`` cycles after the command reaches it, whatever the macro's read
+latency, so the failure collection unit can attach the address from a delay
+line of the engine's command. A record reaches the analyzers ``RecLat``
+cycles after the engine issued its operation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - T0
+     - ``abr_march_engine`` command register
+   * - T1
+     - ``abr_group_cmd`` register of the lane's group
+   * - T2
+     - collar command register, steered address at the macro
+   * - T3
+     - macro read data, compare and summary
+   * - T4
+     - collar summary register, output of the collar
+   * - T5
+     - failure record at the analyzers, after the group-to-lane multiplexer
+
+Test flow
+---------
+
+Software programs the settings and writes ``CMD.START``. The scheduler takes
+groups in ascending order. A group with enabled memories is launched when a
+lane is free and min(enabled, budget) fits in the budget left over, the
+left-over being floored at zero. A group with more enabled memories than the
+budget runs in passes of at most the budget, in the same lane, and its
+analyzers keep their bitmaps across the passes.
+
+For each group the lane:
+
+1. clears its analyzers and has the engine issue eight report commands, so
+   every collar reports its spare state over the record path;
+2. runs the March over the physical array, streaming records into the
+   analyzers;
+3. after the last element, starts the local allocation in the four analyzers;
+4. in repair mode, sends the new repair records on the repair bus and retests
+   the logical space with the same program;
+5. if the retest fails and passes remain, analyzes the retest records on top
+   of the spares in use, repairs and retests again, otherwise sets the final
+   state.
+
+An early unrepairable verdict shows in the memory's state at once. When every
+selected memory of the group is unrepairable the engine stops at the next
+element boundary.
+
+Analysis
+--------
+
+The local analyzer keeps a 1-D bitmap of ``BitmapDepth`` row entries and a
+table of distinct failing columns with their counts of failing rows. An entry
+holds its row, up to three column identifiers into the table, and a
+must-repair mark. Records merge in a pipeline that takes one record per cycle,
+and allocation, counts and marks still in flight are forwarded to the lookup
+stage, so a record always sees every earlier record.
+
+* A row is must-repair when its distinct failing columns exceed the smaller of
+  its three slots and the spare columns that could still serve it, and
+  whenever a record has more than two failing bits.
+* A column is must-repair when its failing rows exceed the spare rows that
+  could still serve it. It is then removed from every entry.
+* A failure read directly from an unused spare row is kept as that row's set
+  of failing columns. The spare row is rejected only if one of those columns
+  is not replaced by a spare column in the final solution.
+* A failure at an unused spare column slot rejects that spare column, except
+  on a row that is must-repair or on a spare row that is rejected or in use,
+  since those cells are never used.
+* A new row that finds the bitmap full after folding, or must-repair counts
+  beyond the spares, give the early unrepairable verdict.
+
+The final allocation searches the stored entries one candidate per cycle. A
+candidate is a set of at most the free spare rows. The remaining entries'
+one-hot column identifiers are ORed and counted, saturating past the free
+spare columns, so one candidate takes one cycle. The solution is checked
+against every stored failure before it is sent. A search that reaches its
+cycle cap reports unrepairable.
+
+Tag groups use the local spares only until the group allocator is built, so
+global rows and common columns are never allocated by a lane.
+
+Repair state
+------------
+
+Each collar holds its local spare rows and columns. Each tag group has a group
+repair register with its two global rows (enabled in all four blocks) and two
+common columns (each enabled for one block). Every repair register listens to
+the repair bus and decodes its own targets. A record for a spare that is
+already enabled is refused, so no spare is ever assigned twice.
+
+Unit interfaces
+---------------
+
+These are the internal contracts between units. Types come from ``abr_pkg``.
+
+``abr_march_engine``: ``start_i`` pulse with ``shape_i``, ``test_i`` (test
+pass or retest), ``report_i`` (issue eight report commands first) and the run
+settings ``cfg_i``; ``stop_i`` ends at the next element boundary; ``hold_i``
+holds between operations. Outputs ``cmd_o`` (registered, T0), ``busy_o`` and
+a ``done_o`` pulse in the cycle after the last command. Microcode store write
+port ``uc_we_i``, ``uc_addr_i``, ``uc_wdata_i`` and read data ``uc_rdata_o``.
+
+``abr_group_cmd``: takes every lane's command and a lane select and active
+flag per group, and registers one command per group (T1).
+
+``abr_collar`` (parameter ``Shape``): functional port, ``mem_i`` (memory
+identifier, a constant), ``test_mode_i`` (blocks the functional port),
+``sel_i`` (the memory executes commands in this pass), ``cmd_i`` (T1),
+``sum_o`` (T4), repair-bus broadcast ``bus_i`` and answer ``rsp_o``, group
+repair state ``glb_row_i`` and ``com_col_i`` from its group repair register
+(tag banks only), chain ``chain_en_i``, ``chain_si_i``, ``chain_so_o``. A
+report command (``OpReport``, spare selected by ``row[2:0]`` as in
+``abr_report_e``) returns the spare's state in the summary: ``fail`` is the
+enable, {``hi[0]``, ``lo``} the address, ``hi[2:1]`` the block of a common
+column.
+
+``abr_fail_collect``: ``group_i``, the engine command ``cmd_i`` at T0, every
+collar summary ``sum_i``, and four records ``rec_o`` at T5.
+
+``abr_local_analyzer``: ``clear_i`` (forget bitmap and spare state, with
+``shape_i``), ``restart_i`` (forget the bitmap, keep spare state), ``rec_i``
+one per cycle, ``analyze_i`` pulse, ``done_o`` pulse, ``unrep_o``,
+``early_o``, ``fault_o`` (failures seen since the last restart), the new
+spares ``new_row_o`` and ``new_col_o``, and ``commit_i`` to mark them used.
+
+``abr_repair_bus`` (parameter ``NumSources``): per source ``req_i`` and
+``gnt_o``, ``rsp_valid_o`` with the ORed ``rsp_o``; broadcast ``bus_o`` and
+the answers ``rsp_i`` of every repair register; ``lock_i`` for the chain.

@@ -1,0 +1,17 @@
+rtl/abr_pkg.sv
+rtl/abr_reg_pkg.sv
+rtl/abr_reset_sync.sv
+rtl/abr_sync2.sv
+rtl/abr_ram.sv
+rtl/abr_collar.sv
+rtl/abr_group_repair.sv
+rtl/abr_group_cmd.sv
+rtl/abr_repair_bus.sv
+rtl/abr_ucode_rom.sv
+rtl/abr_march_engine.sv
+rtl/abr_fail_collect.sv
+rtl/abr_local_analyzer.sv
+rtl/abr_scheduler.sv
+rtl/abr_fuse_ctrl.sv
+rtl/abr_apb_regs.sv
+rtl/abr_top.sv

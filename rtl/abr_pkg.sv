@@ -1,0 +1,341 @@
+// Shared shapes, records and encodings of the self-test and repair subsystem.
+package abr_pkg;
+
+  // TOP-LEVEL COUNTS
+  localparam int unsigned NumMems = 48;
+  localparam int unsigned NumGroups = 12;
+  localparam int unsigned NumTagGroups = 8;
+  localparam int unsigned MemsPerGroup = 4;
+  localparam int unsigned NumTagMems = 32;
+  localparam int unsigned NumDbufMems = 8;
+  localparam int unsigned NumTrkMems = 8;
+  localparam int unsigned FirstDbufMem = 32;
+  localparam int unsigned FirstTrkMem = 40;
+  localparam int unsigned FirstDbufGroup = 8;
+  localparam int unsigned FirstTrkGroup = 10;
+  localparam int unsigned MaxLanes = 4;
+
+  // IDENTIFIER WIDTHS
+  localparam int unsigned MemW = 6;
+  localparam int unsigned GroupW = 4;
+  localparam int unsigned BlockW = 2;
+  localparam int unsigned LaneW = 2;
+
+  // ARRAY GEOMETRY
+  localparam int unsigned ColMux = 4;
+  localparam int unsigned ColW = 2;  // column multiplexer select
+  localparam int unsigned RowW = 10;  // physical word line, spare rows included
+  localparam int unsigned LogRowW = 9;  // logical word line
+  localparam int unsigned BitW = 8;  // physical bit position, spare slots included
+  localparam int unsigned MaxPhysBits = 146;
+  localparam int unsigned MaxLogBits = 144;
+  localparam int unsigned MaxPhysRows = 516;
+
+  // Tag bank: 512 x 4 x 80, 2 local rows, 1 local column, 2 global rows, 2 common columns
+  localparam int unsigned TagRows = 512;
+  localparam int unsigned TagBits = 80;
+  localparam int unsigned TagAddrW = 11;
+  localparam int unsigned TagLocRows = 2;
+  localparam int unsigned TagLocCols = 1;
+  localparam int unsigned TagGlbRows = 2;
+  localparam int unsigned TagComCols = 2;
+  localparam int unsigned TagPhysRows = 516;
+  localparam int unsigned TagPhysBits = 83;
+
+  // Data buffer: 128 x 4 x 144, 2 local rows, 2 local columns
+  localparam int unsigned DbufRows = 128;
+  localparam int unsigned DbufBits = 144;
+  localparam int unsigned DbufAddrW = 9;
+  localparam int unsigned DbufLocRows = 2;
+  localparam int unsigned DbufLocCols = 2;
+  localparam int unsigned DbufPhysRows = 130;
+  localparam int unsigned DbufPhysBits = 146;
+
+  // Tracker: 64 x 4 x 96, 2 local rows, 2 local columns
+  localparam int unsigned TrkRows = 64;
+  localparam int unsigned TrkBits = 96;
+  localparam int unsigned TrkAddrW = 8;
+  localparam int unsigned TrkLocRows = 2;
+  localparam int unsigned TrkLocCols = 2;
+  localparam int unsigned TrkPhysRows = 66;
+  localparam int unsigned TrkPhysBits = 98;
+
+  // Largest spare counts of any shape
+  localparam int unsigned MaxLocRows = 2;
+  localparam int unsigned MaxLocCols = 2;
+  localparam int unsigned GlbRows = 2;
+  localparam int unsigned ComCols = 2;
+
+  // PIPELINE LATENCIES
+  // Cycles from the lane engine's registered command to the per-group command
+  // register output, from a collar's command input to its failure summary, and
+  // from the engine command to the failure record at the lane.
+  localparam int unsigned GroupCmdLat = 1;
+  localparam int unsigned RamLatMax = 1;
+  localparam int unsigned CollarLat = 2 + RamLatMax;
+  localparam int unsigned RecLat = GroupCmdLat + CollarLat + 1;
+
+  // ANALYZER SIZES
+  localparam int unsigned BitmapDepth = 8;  // row entries, from the bitmap-sizing sweep
+  localparam int unsigned ColTableDepth = 8;  // distinct failing columns
+  localparam int unsigned EntryCols = 3;  // column identifiers per row entry
+  localparam int unsigned AnalysisCap = 2000;  // cycles from the last element to the solution
+
+  // MICROCODE
+  localparam int unsigned MaxElemOps = 6;
+  localparam int unsigned UcodeProgDepth = 16;  // programmable elements
+  localparam int unsigned UcodeAddrW = 4;
+  localparam int unsigned RetentionW = 24;
+
+  // SHAPES
+  typedef enum logic [1:0] {
+    ShapeTag  = 2'd0,
+    ShapeDbuf = 2'd1,
+    ShapeTrk  = 2'd2
+  } abr_shape_e;
+
+  // MARCH ENCODINGS
+  typedef enum logic [1:0] {
+    OpRead   = 2'd0,
+    OpWrite  = 2'd1,
+    OpReport = 2'd2,  // spare-state query, row[2:0] selects the spare
+    OpNone   = 2'd3
+  } abr_op_e;
+
+  typedef enum logic [1:0] {
+    BgSolid   = 2'd0,
+    BgChecker = 2'd1,
+    BgRowStr  = 2'd2,
+    BgColStr  = 2'd3
+  } abr_bg_e;
+
+  typedef enum logic [1:0] {
+    DirUp     = 2'd0,
+    DirDown   = 2'd1,
+    DirEither = 2'd2
+  } abr_dir_e;
+
+  typedef enum logic [2:0] {
+    AlgoMarchCm   = 3'd0,
+    AlgoMarchSs   = 3'd1,
+    AlgoChecker   = 3'd2,
+    AlgoRetention = 3'd3,
+    AlgoProgram   = 3'd4
+  } abr_algo_e;
+
+  // Spare selected by a report command
+  typedef enum logic [2:0] {
+    RptLocRow0 = 3'd0,
+    RptLocRow1 = 3'd1,
+    RptLocCol0 = 3'd2,
+    RptLocCol1 = 3'd3,
+    RptGlbRow0 = 3'd4,
+    RptGlbRow1 = 3'd5,
+    RptComCol0 = 3'd6,
+    RptComCol1 = 3'd7
+  } abr_report_e;
+
+  // One March operation (rw = 1 writes) and its data polarity
+  typedef struct packed {
+    logic write;
+    logic pol;
+  } abr_uop_t;
+
+  // Microcode element, 21 bits
+  typedef struct packed {
+    logic                      last;     // final element of the program
+    logic                      pause;    // retention wait before the element
+    logic                      chk;      // checkerboard data whatever the background
+    abr_dir_e                  dir;
+    logic [2:0]                num_ops;  // 1 to 6
+    abr_uop_t [MaxElemOps-1:0] ops;      // ops[0] issues first
+  } abr_elem_t;
+
+  // Command broadcast from a lane to the collars of a group
+  typedef struct packed {
+    logic            valid;
+    abr_op_e         op;
+    logic            test;   // 1 test pass with spares, 0 retest of the logical space
+    logic [RowW-1:0] row;
+    logic [ColW-1:0] col;
+    logic            pol;
+    abr_bg_e         bg;
+  } abr_cmd_t;
+
+  // Failing-bit summary of one read, 18 bits
+  typedef struct packed {
+    logic            fail;
+    logic            multi;  // more than two failing bits
+    logic [BitW-1:0] hi;
+    logic [BitW-1:0] lo;
+  } abr_fail_sum_t;
+
+  // Failure record presented to an analyzer
+  typedef struct packed {
+    logic            valid;   // a failing read or a spare report
+    logic            report;  // spare-state report, sum carries the state
+    logic            test;
+    logic [MemW-1:0] mem;
+    logic [RowW-1:0] row;
+    logic [ColW-1:0] col;
+    abr_fail_sum_t   sum;
+  } abr_fail_rec_t;
+
+  // REPAIR RECORDS
+  typedef enum logic [1:0] {
+    RepLocRow = 2'd0,
+    RepLocCol = 2'd1,
+    RepGlbRow = 2'd2,
+    RepComCol = 2'd3
+  } abr_rep_kind_e;
+
+  // Repair record, 20 bits, the same on the bus, in the fuses and at APB
+  typedef struct packed {
+    abr_rep_kind_e      kind;
+    logic [MemW-1:0]    target;  // memory for local spares, tag group otherwise
+    logic               spare;
+    logic [BlockW-1:0]  block;   // common column only
+    logic [LogRowW-1:0] addr;    // logical row, or logical bit
+  } abr_rep_rec_t;
+
+  localparam int unsigned RepRecW = $bits(abr_rep_rec_t);
+
+  typedef enum logic {
+    BusWrite = 1'b0,
+    BusQuery = 1'b1
+  } abr_bus_op_e;
+
+  // Repair-bus broadcast
+  typedef struct packed {
+    logic         valid;
+    abr_bus_op_e  op;
+    abr_rep_rec_t rec;
+  } abr_bus_req_t;
+
+  // Answer of one repair register to a broadcast
+  typedef struct packed {
+    logic               hit;     // the record targets this register
+    logic               refuse;  // write to an enabled or absent spare
+    logic               en;      // query answer
+    logic [BlockW-1:0]  block;
+    logic [LogRowW-1:0] addr;
+  } abr_bus_rsp_t;
+
+  // Soft-repair register state
+  typedef struct packed {
+    logic               en;
+    logic [LogRowW-1:0] row;
+  } abr_row_rep_t;
+
+  typedef struct packed {
+    logic            en;
+    logic [BitW-1:0] bit_pos;
+  } abr_col_rep_t;
+
+  typedef struct packed {
+    logic              en;
+    logic [BlockW-1:0] block;
+    logic [BitW-1:0]   bit_pos;
+  } abr_com_rep_t;
+
+  // RUN CONTROL
+  typedef enum logic [1:0] {
+    ModeTest    = 2'd0,
+    ModeAnalyze = 2'd1,
+    ModeRepair  = 2'd2
+  } abr_mode_e;
+
+  typedef enum logic [2:0] {
+    StNotRun     = 3'd0,
+    StPass       = 3'd1,
+    StRepaired   = 3'd2,
+    StUnrepair   = 3'd3,
+    StRetestFail = 3'd4,
+    StFail       = 3'd5,  // test-only mode saw failures
+    StRepairable = 3'd6,  // analyze mode found a solution
+    StRunning    = 3'd7
+  } abr_mem_status_e;
+
+  // Run settings sampled at start (budget is read live)
+  typedef struct packed {
+    abr_mode_e             mode;
+    logic [1:0]            passes;
+    logic [MemW-1:0]       budget;
+    abr_algo_e             algo;
+    logic                  fast_col;
+    logic                  complement;
+    logic [3:0]            bg_mask;
+    logic [RetentionW-1:0] retention;
+    logic [NumMems-1:0]    mem_en;
+  } abr_run_cfg_t;
+
+  // Per-memory status readout
+  typedef struct packed {
+    abr_mem_status_e state;
+    logic            early;
+    logic [1:0]      passes;
+    logic [1:0]      new_rows;
+    logic [1:0]      new_cols;
+  } abr_mem_info_t;
+
+  // SHAPE FUNCTIONS
+  function automatic abr_shape_e mem_shape(input logic [MemW-1:0] mem);
+    if (mem < MemW'(FirstDbufMem)) return ShapeTag;
+    if (mem < MemW'(FirstTrkMem)) return ShapeDbuf;
+    return ShapeTrk;
+  endfunction
+
+  function automatic abr_shape_e group_shape(input logic [GroupW-1:0] group);
+    if (group < GroupW'(FirstDbufGroup)) return ShapeTag;
+    if (group < GroupW'(FirstTrkGroup)) return ShapeDbuf;
+    return ShapeTrk;
+  endfunction
+
+  function automatic logic [RowW-1:0] shape_rows(input abr_shape_e shape);
+    case (shape)
+      ShapeTag:  return RowW'(TagRows);
+      ShapeDbuf: return RowW'(DbufRows);
+      default:   return RowW'(TrkRows);
+    endcase
+  endfunction
+
+  function automatic logic [RowW-1:0] shape_phys_rows(input abr_shape_e shape);
+    case (shape)
+      ShapeTag:  return RowW'(TagPhysRows);
+      ShapeDbuf: return RowW'(DbufPhysRows);
+      default:   return RowW'(TrkPhysRows);
+    endcase
+  endfunction
+
+  function automatic logic [BitW-1:0] shape_bits(input abr_shape_e shape);
+    case (shape)
+      ShapeTag:  return BitW'(TagBits);
+      ShapeDbuf: return BitW'(DbufBits);
+      default:   return BitW'(TrkBits);
+    endcase
+  endfunction
+
+  function automatic logic [BitW-1:0] shape_phys_bits(input abr_shape_e shape);
+    case (shape)
+      ShapeTag:  return BitW'(TagPhysBits);
+      ShapeDbuf: return BitW'(DbufPhysBits);
+      default:   return BitW'(TrkPhysBits);
+    endcase
+  endfunction
+
+  function automatic logic [1:0] shape_loc_cols(input abr_shape_e shape);
+    return (shape == ShapeTag) ? 2'(TagLocCols) : 2'(MaxLocCols);
+  endfunction
+
+  // Expected cell value of a background at a word line, column select and bit
+  function automatic logic bg_value(input abr_bg_e bg, input logic [RowW-1:0] row,
+                                    input logic [ColW-1:0] col, input logic [BitW-1:0] bit_pos);
+    case (bg)
+      BgChecker: return row[0] ^ col[0] ^ bit_pos[0];
+      BgRowStr:  return row[0];
+      BgColStr:  return col[0] ^ bit_pos[0];
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+endpackage
