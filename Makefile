@@ -1,0 +1,94 @@
+# Arcturus-BISR build and checks
+
+SHELL      := /bin/bash
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+export TMPDIR := /tmp
+
+RTL_F      := rtl/abr.f
+RTL_SRC    := $(shell cat $(RTL_F))
+SIM_MODEL  := dv/tb/abr_array_model.sv
+MACRO_MDL  := syn/fakeram7_models.v
+MIN_PARAMS := -GNumLanes=1 -GHasSelftest=0 -GHasFuseProg=0 -GHasDump=0
+SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
+
+.PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
+        mutants mutant-draw sweep synth clean ci
+
+all: lint test elab
+
+# LINT
+lint: lint-regs lint-format lint-verilator lint-slang
+
+lint-regs:
+	$(PYTHON) sw/gen_regs.py --check
+
+lint-format:
+	verible-verilog-format --flagfile=.verible-format --verify $(SV_FILES)
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL)
+	$(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL) $(MIN_PARAMS)
+	$(VERILATOR) --lint-only -Wall --top-module abr_top -DABR_SYNTH -f $(RTL_F) $(MACRO_MDL)
+
+lint-slang:
+	$(SLANG) -q --top abr_top $(RTL_SRC) $(SIM_MODEL)
+	$(SLANG) -q --top abr_top $(RTL_SRC) $(SIM_MODEL) -G NumLanes=1 -G HasSelftest=0 \
+	  -G HasFuseProg=0 -G HasDump=0
+	$(SLANG) -q --top abr_top -D ABR_SYNTH $(RTL_SRC) $(MACRO_MDL)
+
+# ELABORATION
+# The macros are black boxes; every other cell must be free of latches, loops,
+# undriven and multiply driven nets.
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_verilog -lib $(MACRO_MDL); \
+	  read_slang -DABR_SYNTH $(RTL_SRC); hierarchy -check -top abr_top; proc; flatten; \
+	  opt_clean; check -assert -nolatches" 
+	@echo "elab: abr_top clean"
+
+# TESTS
+test:
+	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+# MUTANTS
+mutants:
+	$(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS)
+
+mutant-draw:
+	$(PYTHON) scripts/mutants.py draw --count $(COUNT) --units "$(UNITS)"
+
+# BITMAP SIZING SWEEP
+sweep:
+	@mkdir -p $(BUILD)/sweep
+	cc -std=c11 -O2 -Wall -Idv/model -o $(BUILD)/sweep/abr_sweep dv/sweep/abr_sweep.c \
+	  dv/model/abr_faultmap.c dv/model/abr_alloc.c -lm
+	$(BUILD)/sweep/abr_sweep
+
+# SYNTHESIS (outside CI)
+synth:
+	bash syn/run_synth.sh $(BUILD)/synth
+
+# Every stage runs; lint and elab count as one check each, test and mutants by
+# their own tallies. A stage whose tally is missing counts as failed.
+ci:
+	@mkdir -p $(BUILD); pass=0; fail=0; \
+	for stage in lint elab; do \
+	  if $(MAKE) --no-print-directory $$stage; then pass=$$((pass + 1)); echo "PASS $$stage"; \
+	  else fail=$$((fail + 1)); echo "FAIL $$stage"; fi; \
+	done; \
+	for stage in test mutants; do \
+	  $(MAKE) --no-print-directory $$stage 2>&1 | tee $(BUILD)/$$stage.out; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$$stage.out | tail -n 1); \
+	  if [ -z "$$line" ]; then fail=$$((fail + 1)); echo "FAIL $$stage: no tally"; continue; fi; \
+	  pass=$$((pass + $${line%% passed*})); \
+	  rest=$${line#*passed, }; fail=$$((fail + $${rest%% failed*})); \
+	done; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)

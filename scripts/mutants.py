@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the table, or run the table's mutants on copies."""
+import argparse
+import concurrent.futures as cf
+import hashlib
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+import run_tests
+
+ROOT = run_tests.ROOT
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "waiver"]
+
+# Files of each unit and the test that must catch its mutants
+UNITS = {
+    "engine": (["rtl/abr_march_engine.sv"], "engine_all"),
+    "analyzer": (["rtl/abr_local_analyzer.sv"], "analyzer_all"),
+    "collect": (["rtl/abr_fail_collect.sv"], "march_detect_smoke"),
+    "regs": (["rtl/abr_apb_regs.sv"], "regs_all"),
+    "collar": (["rtl/abr_collar.sv"], "march_detect_smoke"),
+    "repair": (["rtl/abr_repair_bus.sv", "rtl/abr_group_repair.sv"], "repair_record_refused"),
+    "scheduler": (["rtl/abr_scheduler.sv"], "repair_budget"),
+}
+
+# Fixed operator list: (pattern, replacement)
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" >= ", " > "),
+    (r"\+ 1'b1", "+ 1'b0"),
+    (r"- 1'b1", "- 1'b0"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"~", ""),
+    (r"!(?!=)", ""),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" \^ ", " | "),
+]
+
+CONTROL = re.compile(r"\bif\b|\bcase\b|\?|&&|\|\||state|_st_|valid|busy|ready|req|gnt")
+SKIP = re.compile(r"^\s*(//|$|import|module|endmodule|input|output|localparam|parameter|"
+                  r"typedef|\)|\(|end|begin|else\s*begin|`|assert|cover|assume|\$)")
+
+
+def random_source(seed):
+    blob = b""
+    block = seed.encode()
+    while len(blob) < 1 << 16:
+        block = hashlib.sha256(block).digest()
+        blob += block
+    handle = tempfile.NamedTemporaryFile(delete=False)
+    handle.write(blob)
+    handle.close()
+    return handle.name
+
+
+def shuf(items, seed):
+    src = random_source(seed)
+    out = subprocess.run(["shuf", f"--random-source={src}"], input="\n".join(items),
+                         capture_output=True, text=True, check=True).stdout
+    pathlib.Path(src).unlink()
+    return out.splitlines()
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    lines = TABLE.read_text().splitlines()
+    return [dict(zip(COLUMNS, l.split("\t"))) for l in lines[1:] if l.strip()]
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    text = "\t".join(COLUMNS) + "\n"
+    text += "".join("\t".join(r.get(c, "") for c in COLUMNS) + "\n" for r in rows)
+    TABLE.write_text(text)
+
+
+def draw(count, units):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pools = {"control": [], "data": []}
+    for unit in units:
+        files, _ = UNITS[unit]
+        for path in files:
+            for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
+                if SKIP.match(text) or (path, str(number)) in taken:
+                    continue
+                if not any(re.search(p, text.split("//")[0]) for p, _ in OPERATORS):
+                    continue
+                kind = "control" if CONTROL.search(text) else "data"
+                pools[kind].append(f"{unit}:{path}:{number}")
+    seed = f"abr-mutants-{len(rows)}"
+    picked = shuf(pools["control"], seed + "c")[: (count + 1) // 2]
+    picked += shuf(pools["data"], seed + "d")[: count - len(picked)]
+    for entry in picked:
+        unit, path, number = entry.split(":")
+        text = (ROOT / path).read_text().splitlines()[int(number) - 1]
+        code = text.split("//")[0]
+        usable = [(p, n) for p, n in OPERATORS if re.search(p, code)]
+        pattern, repl = usable[int(shuf([str(i) for i in range(len(usable))], entry)[0])]
+        new = code.replace(re.search(pattern, code).group(0), repl, 1) + text[len(code):]
+        rows.append({"id": str(len(rows) + 1), "unit": unit, "file": path, "line": number,
+                     "old": text.strip(), "new": new.strip(), "test": UNITS[unit][1],
+                     "waiver": ""})
+    write_table(rows)
+    print(f"{len(picked)} mutants drawn, table has {len(rows)}")
+
+
+def run_one(row, build_root):
+    copy = build_root / f"m{row['id']}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True, text=True,
+                           check=True).stdout.split()
+    for name in files:
+        (copy / name).parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(ROOT / name, copy / name)
+    target = copy / row["file"]
+    lines = target.read_text().splitlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    target.write_text("\n".join(lines) + "\n")
+    for bench in run_tests.benches(copy):
+        names = [t for t, _ in run_tests.list_tests(bench)]
+        if row["test"] in names:
+            break
+    else:
+        return row, "test not listed"
+    ok, binary, _ = run_tests.build(bench, copy / "build", 2, root=copy)
+    if not ok:
+        return row, "does not build"
+    args = dict(run_tests.list_tests(bench))[row["test"]]
+    passed = run_tests.run(binary, row["test"], args, copy / "test.log", 900, root=copy)
+    return row, "survived" if passed else "killed"
+
+
+def run(build, jobs):
+    rows = read_table()
+    if not rows:
+        print("no mutants in the table")
+        print("0 passed, 1 failed")
+        return 1
+    build_root = ROOT / build / "mutants"
+    build_root.mkdir(parents=True, exist_ok=True)
+    passed = failed = 0
+    with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+        for row, verdict in pool.map(lambda r: run_one(r, build_root), rows):
+            waived = verdict == "survived" and row.get("waiver")
+            ok = verdict == "killed" or waived
+            passed += ok
+            failed += not ok
+            note = f" (waived: {row['waiver']})" if waived else ""
+            print(f"{'PASS' if ok else 'FAIL'} mutant {row['id']} {row['unit']} "
+                  f"{row['file']}:{row['line']} {verdict}{note}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    sub = ap.add_subparsers(dest="cmd", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--count", type=int, required=True)
+    d.add_argument("--units", required=True)
+    r = sub.add_parser("run")
+    r.add_argument("--build", default="build")
+    r.add_argument("--jobs", type=int, default=2)
+    opt = ap.parse_args()
+    if opt.cmd == "draw":
+        draw(opt.count, opt.units.split())
+        return 0
+    return run(opt.build, opt.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+"""Build every testbench, run every listed test and print the tally."""
+import argparse
+import concurrent.futures as cf
+import pathlib
+import re
+import subprocess
+import sys
+import zlib
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+PASS_RE = re.compile(r"^TEST PASSED (\S+)", re.M)
+FAIL_RE = re.compile(r"^TEST FAILED (\S+)", re.M)
+
+
+def rtl_sources(root=ROOT):
+    return [l.strip() for l in (root / "rtl/abr.f").read_text().split() if l.strip()]
+
+
+def benches(root=ROOT):
+    """Each bench: (name, top module, sources, list files)."""
+    found = [("top", "abr_tb", ["dv/tb/abr_tb.sv"],
+              sorted(root.glob("dv/tests/top/*.list")))]
+    for folder in sorted(root.glob("dv/tests/*/*/tests.list")) + \
+            sorted(root.glob("dv/tests/rate/tests.list")):
+        folder = folder.parent
+        tops = sorted(folder.glob("*_tb.sv"))
+        if len(tops) != 1:
+            sys.exit(f"{folder.relative_to(root)}: expected one *_tb.sv, found {len(tops)}")
+        found.append((folder.name, tops[0].stem,
+                      [str(tops[0].relative_to(root))], [folder / "tests.list"]))
+    return found
+
+
+def list_tests(bench):
+    tests = []
+    for lst in bench[3]:
+        for line in lst.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                tests.append((words[0], words[1:]))
+    return tests
+
+
+def known_failures():
+    """Tests named in the README's known-issues list."""
+    text = (ROOT / "README.md").read_text()
+    section = text.split("## Known issues", 1)
+    if len(section) < 2:
+        return set()
+    body = section[1].split("\n## ", 1)[0]
+    return set(re.findall(r"^- `([A-Za-z0-9_]+)`", body, re.M))
+
+
+def build(bench, build_dir, jobs, root=ROOT):
+    name, top, srcs, _ = bench
+    out = build_dir / "tb" / name
+    out.mkdir(parents=True, exist_ok=True)
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "-j", str(jobs), "--top-module", top, "-Mdir", str(out),
+           "-CFLAGS", "-O1", "+incdir+dv/tb", "+incdir+dv/tests/top",
+           "+incdir+" + str(pathlib.Path(srcs[0]).parent), "-Idv/model",
+           "-CFLAGS", "-I" + str(root / "dv/model")]
+    cmd += rtl_sources(root) + ["dv/tb/abr_array_model.sv"] + srcs
+    cmd += [str(p.relative_to(root)) for p in sorted(root.glob("dv/model/*.c"))]
+    log = out / "build.log"
+    with open(log, "w") as fh:
+        rc = subprocess.run(cmd, cwd=root, stdout=fh, stderr=subprocess.STDOUT).returncode
+    return rc == 0, out / f"V{top}", log
+
+
+def run(binary, test, args, log, timeout, root=ROOT):
+    seed = zlib.crc32(test.encode()) % 100000 + 1
+    cmd = [str(binary), f"+TEST={test}", "+verilator+rand+reset+2",
+           f"+verilator+seed+{seed}"] + args
+    try:
+        res = subprocess.run(cmd, cwd=root, capture_output=True, text=True, timeout=timeout)
+        text, rc = res.stdout + res.stderr, res.returncode
+    except subprocess.TimeoutExpired as exc:
+        text, rc = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n", -1
+    log.write_text(text)
+    ok = rc == 0 and test in PASS_RE.findall(text) and not FAIL_RE.search(text)
+    return ok
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", default="build")
+    ap.add_argument("--jobs", type=int, default=2)
+    ap.add_argument("--timeout", type=int, default=900)
+    ap.add_argument("--only", help="run only tests whose name contains this")
+    opt = ap.parse_args()
+    build_dir = ROOT / opt.build
+    known = known_failures()
+
+    results = {}
+    jobs = []
+    all_benches = benches()
+    per_build = max(1, opt.jobs // max(1, len(all_benches)))
+    with cf.ThreadPoolExecutor(max_workers=opt.jobs) as pool:
+        built = {b[0]: pool.submit(build, b, build_dir, per_build) for b in all_benches}
+        for bench in all_benches:
+            ok, binary, log = built[bench[0]].result()
+            tests = list_tests(bench)
+            if not tests:
+                print(f"FAIL {bench[0]}: no tests listed")
+                results[f"{bench[0]}_listed"] = False
+                continue
+            if not ok:
+                print(f"FAIL {bench[0]}: build failed, see {log.relative_to(ROOT)}")
+                for test, _ in tests:
+                    results[test] = False
+                continue
+            logdir = build_dir / "logs"
+            logdir.mkdir(parents=True, exist_ok=True)
+            for test, args in tests:
+                if opt.only and opt.only not in test:
+                    continue
+                jobs.append((test, pool.submit(run, binary, test, args,
+                                               logdir / f"{test}.log", opt.timeout)))
+        for test, fut in jobs:
+            results[test] = fut.result()
+
+    passed = failed = 0
+    for test in sorted(results):
+        ok = results[test]
+        if ok:
+            passed += 1
+            note = "  (listed as a known issue but passes)" if test in known else ""
+            print(f"PASS {test}{note}")
+        elif test in known:
+            print(f"KNOWN-FAIL {test}  (in the README known-issues list)")
+        else:
+            failed += 1
+            print(f"FAIL {test}  (log: {opt.build}/logs/{test}.log)")
+    expected_fail = sum(1 for t, ok in results.items() if not ok and t in known)
+    if expected_fail:
+        print(f"{expected_fail} known failing tests ran and failed as listed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
