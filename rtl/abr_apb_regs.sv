@@ -1,0 +1,596 @@
+// Register block behind the APB4 slave and the TAP access port.
+module abr_apb_regs
+  import abr_pkg::*;
+  import abr_reg_pkg::*;
+#(
+    parameter int unsigned NumLanes    = 2,
+    parameter bit          HasSelftest = 1'b1,
+    parameter bit          HasFuseProg = 1'b1,
+    parameter bit          HasDump     = 1'b1
+) (
+    input  logic                           clk_i,
+    // The assertions sample the reset in disable iff, which Verilator counts as a
+    // synchronous use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // APB4
+    input  logic                           psel_i,
+    input  logic                           penable_i,
+    input  logic                           pwrite_i,
+    input  logic          [          11:0] paddr_i,
+    input  logic          [          31:0] pwdata_i,
+    input  logic          [           3:0] pstrb_i,
+    output logic                           pready_o,
+    output logic          [          31:0] prdata_o,
+    output logic                           pslverr_o,
+    // TAP bridge
+    input  logic                           tap_req_i,
+    input  logic                           tap_we_i,
+    input  logic          [          11:0] tap_addr_i,
+    input  logic          [          31:0] tap_wdata_i,
+    output logic                           tap_done_o,
+    output logic          [          31:0] tap_rdata_o,
+    output logic                           tap_err_o,
+    // Run control
+    output logic                           start_o,
+    output logic                           stop_o,
+    output abr_run_cfg_t                   cfg_o,
+    output logic                           swq_o,
+    input  logic                           busy_i,
+    input  logic                           stopped_i,
+    input  logic                           run_done_i,
+    input  logic                           unrep_i,
+    input  logic          [   NumMems-1:0] done_i,
+    input  logic          [   NumMems-1:0] fail_i,
+    output logic          [      MemW-1:0] mem_sel_o,
+    input  abr_mem_info_t                  mem_info_i,
+    input  logic          [          15:0] analysis_cycles_i,
+    // Microcode store
+    output logic                           uc_we_o,
+    output logic          [UcodeAddrW-1:0] uc_addr_o,
+    output abr_elem_t                      uc_wdata_o,
+    input  abr_elem_t                      uc_rdata_i,
+    // Repair bus
+    output abr_bus_req_t                   rep_req_o,
+    input  logic                           rep_gnt_i,
+    input  logic                           rep_rsp_valid_i,
+    // The bus refuses a query that hits no register, so hit adds nothing here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  abr_bus_rsp_t                   rep_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Subsystem state
+    input  logic                           loaded_i,
+    input  logic                           ready_i,
+    input  logic                           qreq_i,
+    input  logic                           qack_i,
+    input  logic          [          15:0] powerup_cycles_i,
+    input  logic                           chain_busy_i,
+    input  logic                           fuse_busy_i,
+    output logic                           irq_o
+);
+
+  // The self-test sequencer, fuse programming, the repair chain and the dump are
+  // not built yet. FEATURE reports them absent in every build and their commands
+  // are refused until each unit lands and its flag here is set.
+  localparam bit SelftestBuilt = 1'b0;
+  localparam bit FuseProgBuilt = 1'b0;
+  localparam bit ChainBuilt = 1'b0;
+  localparam bit DumpBuilt = 1'b0;
+
+  localparam bit SelftestOn = HasSelftest && SelftestBuilt;
+  localparam bit FuseProgOn = HasFuseProg && FuseProgBuilt;
+  localparam bit DumpOn = HasDump && DumpBuilt;
+
+  localparam int unsigned NumCauses = IrqEnableEnWidth;
+
+`ifndef SYNTHESIS
+  `define ABR_REGS_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+    else $error("%m: assertion failed");
+`else
+  `define ABR_REGS_ASSERT(name, prop)
+`endif
+
+  // TABLE AGAINST SHARED TYPES
+  if (BudgetMemsWidth != MemW || MemSelIndexWidth != MemW || UcAddrAddrWidth != UcodeAddrW ||
+      RetentionCyclesWidth != RetentionW || RepWrRecWidth != RepRecW ||
+      RepSelRecWidth != RepRecW || MemEn0EnWidth + MemEn1EnWidth != NumMems ||
+      Done0DoneWidth + Done1DoneWidth != NumMems || Fail0FailWidth + Fail1FailWidth != NumMems ||
+      UcDataOpsWidth != 2 * MaxElemOps || RepStatusAddrWidth != LogRowW ||
+      RepStatusBlockWidth != BlockW || NumCauses != 4) begin : g_table_mismatch
+    $error("register table does not match abr_pkg");
+  end
+
+  function automatic logic [31:0] field(input logic [31:0] data, input int unsigned lsb,
+                                        input int unsigned width);
+    return (data >> lsb) & ((32'd1 << width) - 32'd1);
+  endfunction
+
+  function automatic logic outside(input logic [31:0] data, input int unsigned lsb,
+                                   input int unsigned width, input int unsigned min,
+                                   input int unsigned max);
+    logic [31:0] value;
+    value = field(data, lsb, width);
+    return value < min || value > max;
+  endfunction
+
+  // STATE
+  abr_mode_e                     mode_q;
+  logic         [           1:0] passes_q;
+  logic                          swq_q;
+  logic         [      MemW-1:0] budget_q;
+  abr_algo_e                     algo_q;
+  logic                          fast_col_q;
+  logic                          complement_q;
+  logic         [           3:0] bg_mask_q;
+  logic         [RetentionW-1:0] retention_q;
+  logic         [UcodeAddrW-1:0] uc_addr_q;
+  logic         [   NumMems-1:0] mem_en_q;
+  logic         [      MemW-1:0] mem_sel_q;
+  abr_rep_rec_t                  rep_sel_q;
+  abr_bus_req_t                  rep_req_q;
+  logic                          rec_busy_q;  // record sent, answer not back
+  logic                          rep_refused_q;
+  logic                          rep_valid_q;
+  logic                          rep_en_q;
+  logic         [    BlockW-1:0] rep_block_q;
+  logic         [   LogRowW-1:0] rep_addr_q;
+  logic         [ NumCauses-1:0] irq_status_q;
+  logic         [ NumCauses-1:0] irq_enable_q;
+  logic                          loaded_q;
+  logic         [          15:0] fuse_pulse_q;
+  logic         [          31:0] chain_data_q;
+  logic                          start_q;
+  logic                          stop_q;
+  logic                          tap_pend_q;  // TAP access deferred behind APB
+  logic                          tap_pend_we_q;
+  logic         [  RegAddrW-1:0] tap_pend_addr_q;
+  logic         [          31:0] tap_pend_wdata_q;
+
+  // ACCESS SELECT
+  logic                          apb_access;
+  logic                          tap_take;
+  logic                          acc_valid;
+  logic                          acc_write;
+  logic         [  RegAddrW-1:0] acc_addr;
+  logic         [          31:0] acc_wdata;
+  logic                          acc_strobes;
+
+  assign apb_access = psel_i & penable_i;
+  assign tap_take   = (tap_req_i | tap_pend_q) & ~apb_access;
+  assign acc_valid  = apb_access | tap_take;
+
+  always_comb begin
+    if (apb_access) begin
+      acc_write   = pwrite_i;
+      acc_addr    = paddr_i;
+      acc_wdata   = pwdata_i;
+      acc_strobes = &pstrb_i;
+    end else if (tap_pend_q) begin
+      acc_write   = tap_pend_we_q;
+      acc_addr    = tap_pend_addr_q;
+      acc_wdata   = tap_pend_wdata_q;
+      acc_strobes = 1'b1;
+    end else begin
+      acc_write   = tap_we_i;
+      acc_addr    = tap_addr_i;
+      acc_wdata   = tap_wdata_i;
+      acc_strobes = 1'b1;
+    end
+  end
+
+  // OPEN AND BUSY
+  // A start is counted as busy in the cycle it leaves, before the scheduler
+  // answers, so a TAP access in that cycle cannot start twice.
+  logic run_busy;
+  logic open;
+
+  assign run_busy = busy_i | start_q;
+  assign open = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i &
+      (~ready_i | qack_i);
+
+  // DECODE, READ DATA AND REFUSALS
+  logic [31:0] rdata;
+  logic        mapped;
+  logic [31:0] wr_mask;
+  logic        refuse;
+  logic        acc_err;
+  logic        wr_ok;
+
+  always_comb begin
+    rdata   = '0;
+    mapped  = 1'b1;
+    wr_mask = '0;
+    refuse  = 1'b0;
+    unique case (acc_addr)
+      IdAddr: rdata = IdReset;
+      FeatureAddr: begin
+        rdata                                     = FeatureReset;
+        rdata[FeatureLanesLsb+:FeatureLanesWidth] = FeatureLanesWidth'(NumLanes);
+        rdata[FeatureSelftestLsb]                 = SelftestOn;
+        rdata[FeatureFuseProgLsb]                 = FuseProgOn;
+        rdata[FeatureDumpLsb]                     = DumpOn;
+      end
+      CmdAddr: begin
+        wr_mask = CmdWrMask;
+        refuse  = acc_wdata[CmdStartLsb] & (acc_wdata[CmdStopLsb] | ~open);
+      end
+      CtrlAddr: begin
+        rdata[CtrlModeLsb+:CtrlModeWidth] = mode_q;
+        rdata[CtrlPassesLsb+:CtrlPassesWidth] = passes_q;
+        rdata[CtrlSwqLsb] = swq_q;
+        wr_mask = CtrlWrMask;
+        refuse = outside(acc_wdata, CtrlModeLsb, CtrlModeWidth, CtrlModeMin, CtrlModeMax) |
+            outside(acc_wdata, CtrlPassesLsb, CtrlPassesWidth, CtrlPassesMin, CtrlPassesMax);
+      end
+      StatusAddr: begin
+        rdata[StatusBusyLsb]    = run_busy;
+        rdata[StatusLoadedLsb]  = loaded_i;
+        rdata[StatusReadyLsb]   = ready_i;
+        rdata[StatusQreqLsb]    = qreq_i;
+        rdata[StatusQackLsb]    = qack_i;
+        rdata[StatusOpenLsb]    = open;
+        rdata[StatusRecBusyLsb] = rec_busy_q;
+        rdata[StatusStoppedLsb] = stopped_i;
+      end
+      BudgetAddr: begin
+        rdata[BudgetMemsLsb+:BudgetMemsWidth] = budget_q;
+        wr_mask = BudgetWrMask;
+        refuse = outside(acc_wdata, BudgetMemsLsb, BudgetMemsWidth, BudgetMemsMin, BudgetMemsMax);
+      end
+      AlgoAddr: begin
+        rdata[AlgoSelLsb+:AlgoSelWidth] = algo_q;
+        wr_mask = AlgoWrMask;
+        refuse = outside(acc_wdata, AlgoSelLsb, AlgoSelWidth, AlgoSelMin, AlgoSelMax);
+      end
+      RunoptAddr: begin
+        rdata[RunoptFastColLsb] = fast_col_q;
+        rdata[RunoptComplementLsb] = complement_q;
+        rdata[RunoptBgLsb+:RunoptBgWidth] = bg_mask_q;
+        wr_mask = RunoptWrMask;
+        refuse = outside(acc_wdata, RunoptBgLsb, RunoptBgWidth, RunoptBgMin, RunoptBgMax);
+      end
+      RetentionAddr: begin
+        rdata[RetentionCyclesLsb+:RetentionCyclesWidth] = retention_q;
+        wr_mask                                         = RetentionWrMask;
+      end
+      UcAddrAddr: begin
+        rdata[UcAddrAddrLsb+:UcAddrAddrWidth] = uc_addr_q;
+        wr_mask                               = UcAddrWrMask;
+      end
+      UcDataAddr: begin
+        rdata[UcDataLastLsb]                      = uc_rdata_i.last;
+        rdata[UcDataPauseLsb]                     = uc_rdata_i.pause;
+        rdata[UcDataChkLsb]                       = uc_rdata_i.chk;
+        rdata[UcDataDirLsb+:UcDataDirWidth]       = uc_rdata_i.dir;
+        rdata[UcDataNumOpsLsb+:UcDataNumOpsWidth] = uc_rdata_i.num_ops;
+        rdata[UcDataOpsLsb+:UcDataOpsWidth]       = uc_rdata_i.ops;
+        wr_mask                                   = UcDataWrMask;
+        refuse                                    = run_busy;
+      end
+      MemEn0Addr: begin
+        rdata[MemEn0EnLsb+:MemEn0EnWidth] = mem_en_q[MemEn0EnWidth-1:0];
+        wr_mask                           = MemEn0WrMask;
+      end
+      MemEn1Addr: begin
+        rdata[MemEn1EnLsb+:MemEn1EnWidth] = mem_en_q[NumMems-1-:MemEn1EnWidth];
+        wr_mask                           = MemEn1WrMask;
+      end
+      Done0Addr: rdata[Done0DoneLsb+:Done0DoneWidth] = done_i[Done0DoneWidth-1:0];
+      Done1Addr: rdata[Done1DoneLsb+:Done1DoneWidth] = done_i[NumMems-1-:Done1DoneWidth];
+      Fail0Addr: rdata[Fail0FailLsb+:Fail0FailWidth] = fail_i[Fail0FailWidth-1:0];
+      Fail1Addr: rdata[Fail1FailLsb+:Fail1FailWidth] = fail_i[NumMems-1-:Fail1FailWidth];
+      MemSelAddr: begin
+        rdata[MemSelIndexLsb+:MemSelIndexWidth] = mem_sel_q;
+        wr_mask = MemSelWrMask;
+        refuse =
+            outside(acc_wdata, MemSelIndexLsb, MemSelIndexWidth, MemSelIndexMin, MemSelIndexMax);
+      end
+      MemStatusAddr: begin
+        rdata[MemStatusStateLsb+:MemStatusStateWidth]     = mem_info_i.state;
+        rdata[MemStatusEarlyLsb]                          = mem_info_i.early;
+        rdata[MemStatusPassesLsb+:MemStatusPassesWidth]   = mem_info_i.passes;
+        rdata[MemStatusNewRowsLsb+:MemStatusNewRowsWidth] = mem_info_i.new_rows;
+        rdata[MemStatusNewColsLsb+:MemStatusNewColsWidth] = mem_info_i.new_cols;
+      end
+      RepWrAddr: begin
+        wr_mask = RepWrWrMask;
+        refuse  = ~open;
+      end
+      RepSelAddr: begin
+        rdata[RepSelRecLsb+:RepSelRecWidth] = rep_sel_q;
+        wr_mask                             = RepSelWrMask;
+        refuse                              = ~open;
+      end
+      RepStatusAddr: begin
+        rdata[RepStatusBusyLsb]                       = rec_busy_q;
+        rdata[RepStatusRefusedLsb]                    = rep_refused_q;
+        rdata[RepStatusValidLsb]                      = rep_valid_q;
+        rdata[RepStatusEnLsb]                         = rep_en_q;
+        rdata[RepStatusBlockLsb+:RepStatusBlockWidth] = rep_block_q;
+        rdata[RepStatusAddrLsb+:RepStatusAddrWidth]   = rep_addr_q;
+      end
+      IrqStatusAddr: begin
+        rdata[NumCauses-1:0] = irq_status_q;
+        wr_mask              = IrqStatusWrMask;
+      end
+      IrqEnableAddr: begin
+        rdata[IrqEnableEnLsb+:IrqEnableEnWidth] = irq_enable_q;
+        wr_mask                                 = IrqEnableWrMask;
+      end
+      PowerupCyclesAddr: rdata[PowerupCyclesCyclesLsb+:PowerupCyclesCyclesWidth] = powerup_cycles_i;
+      AnalysisCyclesAddr:
+      rdata[AnalysisCyclesCyclesLsb+:AnalysisCyclesCyclesWidth] = analysis_cycles_i;
+      FuseCtrlAddr: begin
+        wr_mask = FuseCtrlWrMask;
+        refuse  = ~FuseProgOn;
+      end
+      FuseStatusAddr: begin
+        rdata                    = FuseStatusReset;
+        rdata[FuseStatusBusyLsb] = fuse_busy_i;
+      end
+      FusePulseAddr: begin
+        rdata[FusePulseCyclesLsb+:FusePulseCyclesWidth] = fuse_pulse_q;
+        wr_mask                                         = FusePulseWrMask;
+      end
+      ChainCtrlAddr: begin
+        wr_mask = ChainCtrlWrMask;
+        refuse  = ~ChainBuilt;
+      end
+      ChainDataAddr: begin
+        rdata   = chain_data_q;
+        wr_mask = ChainDataWrMask;
+      end
+      ChainStatusAddr: begin
+        rdata                     = ChainStatusReset;
+        rdata[ChainStatusBusyLsb] = chain_busy_i;
+      end
+      DumpCtrlAddr: begin
+        rdata   = DumpCtrlReset & DumpCtrlRdMask;
+        wr_mask = DumpCtrlWrMask;
+        refuse  = ~DumpOn;
+      end
+      DumpDataAddr: rdata = DumpDataReset;
+      DumpStatusAddr: rdata = DumpStatusReset;
+      IstCtrlAddr: begin
+        wr_mask = IstCtrlWrMask;
+        refuse  = ~SelftestOn;
+      end
+      IstStatusAddr: rdata = IstStatusReset;
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  // A write needs all strobes and a writable register. An unaligned address
+  // never matches the table, so it lands in the unmapped case.
+  assign acc_err = ~mapped | (acc_write & (~acc_strobes | wr_mask == '0 | refuse));
+  assign wr_ok   = acc_valid & acc_write & ~acc_err;
+
+  function automatic logic wr_to(input logic ok, input logic [RegAddrW-1:0] addr,
+                                 input logic [RegAddrW-1:0] target);
+    return ok && addr == target;
+  endfunction
+
+  // COMMANDS AND EVENTS
+  logic                         start_d;
+  logic                         stop_d;
+  logic                         rep_send;
+  abr_bus_req_t                 rep_req_d;
+  logic         [NumCauses-1:0] irq_set;
+  logic         [NumCauses-1:0] irq_clear;
+  logic                         bus_refusal;
+
+  assign start_d = wr_to(wr_ok, acc_addr, CmdAddr) & acc_wdata[CmdStartLsb];
+  assign stop_d = wr_to(wr_ok, acc_addr, CmdAddr) & acc_wdata[CmdStopLsb] & run_busy;
+  assign rep_send = wr_to(wr_ok, acc_addr, RepWrAddr) | wr_to(wr_ok, acc_addr, RepSelAddr);
+  assign bus_refusal = rep_rsp_valid_i & rec_busy_q & (rep_req_q.op == BusWrite) & rep_rsp_i.refuse;
+
+  always_comb begin
+    rep_req_d       = rep_req_q;
+    rep_req_d.valid = rep_req_q.valid & ~rep_gnt_i;
+    if (rep_send) begin
+      rep_req_d.valid = 1'b1;
+      if (acc_addr == RepSelAddr) begin
+        rep_req_d.op  = BusQuery;
+        rep_req_d.rec = abr_rep_rec_t'(acc_wdata[RepSelRecLsb+:RepSelRecWidth]);
+      end else begin
+        rep_req_d.op  = BusWrite;
+        rep_req_d.rec = abr_rep_rec_t'(acc_wdata[RepWrRecLsb+:RepWrRecWidth]);
+      end
+    end
+  end
+
+  always_comb begin
+    irq_set                      = '0;
+    irq_set[IrqStatusDoneLsb]    = run_done_i;
+    irq_set[IrqStatusRefusedLsb] = bus_refusal;
+    irq_set[IrqStatusUnrepLsb]   = unrep_i;
+    irq_set[IrqStatusLoadedLsb]  = loaded_i & ~loaded_q;
+    irq_clear                    = '0;
+    if (wr_to(wr_ok, acc_addr, IrqStatusAddr)) begin
+      irq_clear = acc_wdata[NumCauses-1:0] & IrqStatusClrMask[NumCauses-1:0];
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= abr_mode_e'(CtrlReset[CtrlModeLsb+:CtrlModeWidth]);
+      passes_q <= CtrlReset[CtrlPassesLsb+:CtrlPassesWidth];
+      swq_q <= CtrlReset[CtrlSwqLsb];
+      budget_q <= BudgetReset[BudgetMemsLsb+:BudgetMemsWidth];
+      algo_q <= abr_algo_e'(AlgoReset[AlgoSelLsb+:AlgoSelWidth]);
+      fast_col_q <= RunoptReset[RunoptFastColLsb];
+      complement_q <= RunoptReset[RunoptComplementLsb];
+      bg_mask_q <= RunoptReset[RunoptBgLsb+:RunoptBgWidth];
+      retention_q <= RetentionReset[RetentionCyclesLsb+:RetentionCyclesWidth];
+      uc_addr_q <= UcAddrReset[UcAddrAddrLsb+:UcAddrAddrWidth];
+      mem_en_q <= {
+        MemEn1Reset[MemEn1EnLsb+:MemEn1EnWidth], MemEn0Reset[MemEn0EnLsb+:MemEn0EnWidth]
+      };
+      mem_sel_q <= MemSelReset[MemSelIndexLsb+:MemSelIndexWidth];
+      rep_sel_q <= abr_rep_rec_t'(RepSelReset[RepSelRecLsb+:RepSelRecWidth]);
+      rep_req_q <= '0;
+      rec_busy_q <= 1'b0;
+      rep_refused_q <= RepStatusReset[RepStatusRefusedLsb];
+      rep_valid_q <= RepStatusReset[RepStatusValidLsb];
+      rep_en_q <= RepStatusReset[RepStatusEnLsb];
+      rep_block_q <= RepStatusReset[RepStatusBlockLsb+:RepStatusBlockWidth];
+      rep_addr_q <= RepStatusReset[RepStatusAddrLsb+:RepStatusAddrWidth];
+      irq_status_q <= IrqStatusReset[NumCauses-1:0];
+      irq_enable_q <= IrqEnableReset[IrqEnableEnLsb+:IrqEnableEnWidth];
+      loaded_q <= 1'b0;
+      fuse_pulse_q <= FusePulseReset[FusePulseCyclesLsb+:FusePulseCyclesWidth];
+      chain_data_q <= ChainDataReset;
+      start_q <= 1'b0;
+      stop_q <= 1'b0;
+      tap_pend_q <= 1'b0;
+      tap_pend_we_q <= 1'b0;
+      tap_pend_addr_q <= '0;
+      tap_pend_wdata_q <= '0;
+    end else begin
+      start_q      <= start_d;
+      stop_q       <= stop_d;
+      loaded_q     <= loaded_i;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      rep_req_q    <= rep_req_d;
+
+      // Deferred TAP access
+      if (tap_req_i && apb_access) begin
+        tap_pend_q       <= 1'b1;
+        tap_pend_we_q    <= tap_we_i;
+        tap_pend_addr_q  <= tap_addr_i;
+        tap_pend_wdata_q <= tap_wdata_i;
+      end else if (tap_take) begin
+        tap_pend_q <= 1'b0;
+      end
+
+      // Record in flight and its answer
+      if (rep_send) begin
+        rec_busy_q    <= 1'b1;
+        rep_refused_q <= 1'b0;
+        rep_valid_q   <= 1'b0;
+        rep_en_q      <= 1'b0;
+        rep_block_q   <= '0;
+        rep_addr_q    <= '0;
+      end else if (rep_rsp_valid_i && rec_busy_q) begin
+        rec_busy_q <= 1'b0;
+        if (rep_req_q.op == BusWrite) begin
+          rep_refused_q <= rep_rsp_i.refuse;
+        end else if (!rep_rsp_i.refuse) begin
+          rep_valid_q <= 1'b1;
+          rep_en_q    <= rep_rsp_i.en;
+          rep_block_q <= rep_rsp_i.block;
+          rep_addr_q  <= rep_rsp_i.addr;
+        end
+      end
+
+      // Settings
+      if (wr_to(wr_ok, acc_addr, CtrlAddr)) begin
+        mode_q   <= abr_mode_e'(acc_wdata[CtrlModeLsb+:CtrlModeWidth]);
+        passes_q <= acc_wdata[CtrlPassesLsb+:CtrlPassesWidth];
+        swq_q    <= acc_wdata[CtrlSwqLsb];
+      end
+      if (wr_to(wr_ok, acc_addr, BudgetAddr)) begin
+        budget_q <= acc_wdata[BudgetMemsLsb+:BudgetMemsWidth];
+      end
+      if (wr_to(wr_ok, acc_addr, AlgoAddr)) begin
+        algo_q <= abr_algo_e'(acc_wdata[AlgoSelLsb+:AlgoSelWidth]);
+      end
+      if (wr_to(wr_ok, acc_addr, RunoptAddr)) begin
+        fast_col_q   <= acc_wdata[RunoptFastColLsb];
+        complement_q <= acc_wdata[RunoptComplementLsb];
+        bg_mask_q    <= acc_wdata[RunoptBgLsb+:RunoptBgWidth];
+      end
+      if (wr_to(wr_ok, acc_addr, RetentionAddr)) begin
+        retention_q <= acc_wdata[RetentionCyclesLsb+:RetentionCyclesWidth];
+      end
+      if (wr_to(wr_ok, acc_addr, UcAddrAddr)) begin
+        uc_addr_q <= acc_wdata[UcAddrAddrLsb+:UcAddrAddrWidth];
+      end
+      if (wr_to(wr_ok, acc_addr, MemEn0Addr)) begin
+        mem_en_q[MemEn0EnWidth-1:0] <= acc_wdata[MemEn0EnLsb+:MemEn0EnWidth];
+      end
+      if (wr_to(wr_ok, acc_addr, MemEn1Addr)) begin
+        mem_en_q[NumMems-1-:MemEn1EnWidth] <= acc_wdata[MemEn1EnLsb+:MemEn1EnWidth];
+      end
+      if (wr_to(wr_ok, acc_addr, MemSelAddr)) begin
+        mem_sel_q <= acc_wdata[MemSelIndexLsb+:MemSelIndexWidth];
+      end
+      if (wr_to(wr_ok, acc_addr, RepSelAddr)) begin
+        rep_sel_q <= abr_rep_rec_t'(acc_wdata[RepSelRecLsb+:RepSelRecWidth]);
+      end
+      if (wr_to(wr_ok, acc_addr, IrqEnableAddr)) begin
+        irq_enable_q <= acc_wdata[IrqEnableEnLsb+:IrqEnableEnWidth];
+      end
+      if (wr_to(wr_ok, acc_addr, FusePulseAddr)) begin
+        fuse_pulse_q <= acc_wdata[FusePulseCyclesLsb+:FusePulseCyclesWidth];
+      end
+      if (wr_to(wr_ok, acc_addr, ChainDataAddr)) begin
+        chain_data_q <= acc_wdata;
+      end
+    end
+  end
+
+  // MICROCODE PORT
+  // The store is written in the access cycle itself, so a read of UC_DATA in the
+  // next cycle (a TAP access right behind APB) already sees the new element.
+  assign uc_we_o            = wr_to(wr_ok, acc_addr, UcDataAddr);
+  assign uc_addr_o          = uc_addr_q;
+  assign uc_wdata_o.last    = acc_wdata[UcDataLastLsb];
+  assign uc_wdata_o.pause   = acc_wdata[UcDataPauseLsb];
+  assign uc_wdata_o.chk     = acc_wdata[UcDataChkLsb];
+  assign uc_wdata_o.dir     = abr_dir_e'(acc_wdata[UcDataDirLsb+:UcDataDirWidth]);
+  assign uc_wdata_o.num_ops = acc_wdata[UcDataNumOpsLsb+:UcDataNumOpsWidth];
+  assign uc_wdata_o.ops     = acc_wdata[UcDataOpsLsb+:UcDataOpsWidth];
+
+  // OUTPUTS
+  assign cfg_o.mode         = mode_q;
+  assign cfg_o.passes       = passes_q;
+  assign cfg_o.budget       = budget_q;
+  assign cfg_o.algo         = algo_q;
+  assign cfg_o.fast_col     = fast_col_q;
+  assign cfg_o.complement   = complement_q;
+  assign cfg_o.bg_mask      = bg_mask_q;
+  assign cfg_o.retention    = retention_q;
+  assign cfg_o.mem_en       = mem_en_q;
+
+  assign start_o            = start_q;
+  assign stop_o             = stop_q;
+  assign swq_o              = swq_q;
+  assign mem_sel_o          = mem_sel_q;
+  assign rep_req_o          = rep_req_q;
+  assign irq_o              = |(irq_status_q & irq_enable_q);
+
+  // The synchronized reset is itself the ready flag, so the first cycle after
+  // release already serves an access without a wait state.
+  assign pready_o           = rst_ni;
+  assign prdata_o           = rdata;
+  assign pslverr_o          = apb_access & acc_err;
+  assign tap_done_o         = tap_take;
+  assign tap_rdata_o        = rdata;
+  assign tap_err_o          = acc_err;
+
+  // ASSERTIONS
+  logic                   apb_setup;
+  logic                   rep_waiting;
+  logic [RegAddrW+32+4:0] apb_request;
+
+  assign apb_setup   = psel_i & ~penable_i;
+  assign rep_waiting = rep_req_o.valid & ~rep_gnt_i;
+  assign apb_request = {pwrite_i, pstrb_i, paddr_i, pwdata_i};
+
+  `ABR_REGS_ASSERT(a_apb_setup_then_access, apb_setup |=> apb_access)
+  `ABR_REGS_ASSERT(a_apb_request_stable, apb_setup |=> $stable(apb_request))
+  `ABR_REGS_ASSERT(a_apb_access_one_cycle, apb_access |=> !penable_i)
+  `ABR_REGS_ASSERT(a_apb_enable_selected, penable_i |-> psel_i)
+  `ABR_REGS_ASSERT(a_rep_request_held, rep_waiting |=> rep_req_o.valid && $stable(rep_req_o))
+  `ABR_REGS_ASSERT(a_rep_grant_requested, rep_gnt_i |-> rep_req_o.valid)
+  `ABR_REGS_ASSERT(a_rep_answer_expected, rep_rsp_valid_i |-> rec_busy_q && !rep_req_o.valid)
+  `ABR_REGS_ASSERT(a_tap_one_pending, tap_pend_q |-> !tap_req_i)
+  `ABR_REGS_ASSERT(a_start_stop_apart, !(start_o && stop_o))
+
+  `undef ABR_REGS_ASSERT
+
+endmodule
