@@ -1,0 +1,517 @@
+// March engine of one test lane, one operation per cycle from microcode.
+module abr_march_engine
+  import abr_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          start_i,
+    input  abr_shape_e                    shape_i,
+    input  logic                          test_i,
+    input  logic                          report_i,
+    input  abr_run_cfg_t                  cfg_i,
+    input  logic                          stop_i,
+    input  logic                          hold_i,
+    input  logic                          uc_we_i,
+    input  logic         [UcodeAddrW-1:0] uc_addr_i,
+    input  abr_elem_t                     uc_wdata_i,
+    output abr_elem_t                     uc_rdata_o,
+    output abr_cmd_t                      cmd_o,
+    output logic                          busy_o,
+    output logic                          done_o,
+    output logic                          stopped_o
+);
+
+  `define ABR_ENGINE_ASSERT(name, prop) \
+  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
+  typedef enum logic [2:0] {
+    EngIdle,
+    EngLoad,
+    EngReport,
+    EngPause,
+    EngOps,
+    EngFlush
+  } abr_eng_state_e;
+
+  localparam int unsigned ReportW = 3;
+  localparam int unsigned OpW = 3;
+  localparam logic [UcodeAddrW-1:0] LastProgElem = UcodeAddrW'(UcodeProgDepth - 1);
+
+  // STATE
+  abr_eng_state_e state_d, state_q;
+  logic stop_d, stop_q;  // stop request waiting for a boundary
+  logic stopped_d, stopped_q;
+  logic done_d, done_q;
+  abr_cmd_t cmd_d, cmd_q;
+
+  // Run settings
+  logic test_d, test_q;
+  logic report_d, report_q;
+  logic prog_d, prog_q;  // run the programmable area
+  abr_algo_e algo_d, algo_q;
+  logic fast_col_d, fast_col_q;
+  logic complement_d, complement_q;
+  logic [3:0] bg_mask_d, bg_mask_q;
+  logic [RetentionW-1:0] retention_d, retention_q;
+  logic pause_en_d, pause_en_q;  // retention is not zero
+
+  // Counter limits of the run. The inner counter is the row in fast-row order and the
+  // column select in fast-column order, and the outer counter is the other one.
+  logic [RowW-1:0] inner_max_d, inner_max_q;
+  logic [RowW-1:0] inner_pen_d, inner_pen_q;  // inner_max - 1
+  logic [RowW-1:0] outer_max_d, outer_max_q;
+  logic [RowW-1:0] outer_pen_d, outer_pen_q;  // outer_max - 1
+  logic [RowW-1:0] up_outer_pen_d, up_outer_pen_q;  // last outer value of an up element, minus one
+  logic [RowW-1:0] down_outer_start_d, down_outer_start_q;
+  logic [RowW-1:0] down_mirror_start_d, down_mirror_start_q;  // outer_max - down_outer_start
+
+  // Element sequencing
+  logic [UcodeAddrW-1:0] pc_d, pc_q;
+  abr_elem_t cur_d, cur_q;
+  abr_elem_t next_q;  // element that follows cur_q
+  abr_bg_e bg_d, bg_q;
+  logic [ReportW-1:0] report_idx_d, report_idx_q;
+  logic [RetentionW-1:0] pause_cnt_d, pause_cnt_q;
+
+  // Address and operation counters
+  logic [OpW-1:0] op_d, op_q;
+  logic op_last_d, op_last_q;
+  logic half_d, half_q;  // issue the complement address
+  logic [RowW-1:0] inner_d, inner_q;
+  logic inner_last_d, inner_last_q;
+  logic [RowW-1:0] inner_mirror_d, inner_mirror_q;
+  logic [RowW-1:0] outer_d, outer_q;
+  logic outer_last_d, outer_last_q;
+  logic [RowW-1:0] outer_mirror_d, outer_mirror_q;
+
+  // Programmable area
+  abr_elem_t [UcodeProgDepth-1:0] prog_elem_q;
+
+  // CONFIGURATION HELPERS
+  function automatic logic [OpW-1:0] last_op(input logic [2:0] num_ops);
+    unique case (num_ops)
+      3'd0, 3'd1: return OpW'(0);
+      3'd7: return OpW'(MaxElemOps - 1);
+      default: return OpW'(num_ops - 3'd1);
+    endcase
+  endfunction
+
+  function automatic abr_uop_t elem_op(input abr_uop_t [MaxElemOps-1:0] ops,
+                                       input logic [OpW-1:0] idx);
+    unique case (idx)
+      3'd0: return ops[0];
+      3'd1: return ops[1];
+      3'd2: return ops[2];
+      3'd3: return ops[3];
+      3'd4: return ops[4];
+      default: return ops[5];
+    endcase
+  endfunction
+
+  // An empty list is never passed, so the column stripe needs no test of its own bit.
+  function automatic abr_bg_e lowest_bg(input logic [2:0] mask);
+    if (mask[0]) return BgSolid;
+    if (mask[1]) return BgChecker;
+    if (mask[2]) return BgRowStr;
+    return BgColStr;
+  endfunction
+
+  // MICROCODE FETCH
+  abr_elem_t                  rom_elem;
+  abr_elem_t                  fetch_elem;
+  logic      [UcodeAddrW-1:0] next_pc;
+  logic      [UcodeAddrW-1:0] fetch_addr;
+  logic                       cur_final;
+
+  assign cur_final  = cur_q.last || (pc_q == LastProgElem);
+  assign next_pc    = cur_final ? '0 : pc_q + 1'b1;
+  assign fetch_addr = (state_q == EngLoad) ? '0 : next_pc;
+
+  abr_ucode_rom u_rom (
+      .algo_i(algo_q),
+      .addr_i(fetch_addr),
+      .elem_o(rom_elem)
+  );
+
+  assign fetch_elem = prog_q ? prog_elem_q[fetch_addr] : rom_elem;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_elem_q <= '0;
+    end else if (uc_we_i && state_q == EngIdle) begin
+      prog_elem_q[uc_addr_i] <= uc_wdata_i;
+    end
+  end
+
+  assign uc_rdata_o = prog_elem_q[uc_addr_i];
+
+  // BACKGROUND LIST
+  logic [3:0] bg_above;
+  logic       bg_last;
+
+  assign bg_above = bg_mask_q & (4'b1110 << bg_q);
+  assign bg_last  = (bg_above == '0);
+
+  // RUN GEOMETRY
+  logic [RowW-1:0] start_rows;
+  logic [RowW-1:0] start_half_rows;
+
+  assign start_rows      = test_i ? shape_phys_rows(shape_i) : shape_rows(shape_i);
+  assign start_half_rows = start_rows >> 1;
+
+  // ISSUE
+  logic                cur_down;
+  logic                elem_end;
+  abr_uop_t            cur_op;
+  logic     [RowW-1:0] inner_addr;
+  logic     [RowW-1:0] outer_addr;
+
+  assign cur_down   = (cur_q.dir == DirDown);
+  assign elem_end   = op_last_q && (half_q || !complement_q) && inner_last_q && outer_last_q;
+  assign cur_op     = elem_op(cur_q.ops, op_q);
+  assign inner_addr = half_q ? inner_mirror_q : inner_q;
+  assign outer_addr = half_q ? outer_mirror_q : outer_q;
+
+  always_comb begin
+    state_d             = state_q;
+    stop_d              = stop_q;
+    stopped_d           = stopped_q;
+    done_d              = 1'b0;
+    cmd_d               = '0;
+
+    test_d              = test_q;
+    report_d            = report_q;
+    prog_d              = prog_q;
+    algo_d              = algo_q;
+    fast_col_d          = fast_col_q;
+    complement_d        = complement_q;
+    bg_mask_d           = bg_mask_q;
+    retention_d         = retention_q;
+    pause_en_d          = pause_en_q;
+    inner_max_d         = inner_max_q;
+    inner_pen_d         = inner_pen_q;
+    outer_max_d         = outer_max_q;
+    outer_pen_d         = outer_pen_q;
+    up_outer_pen_d      = up_outer_pen_q;
+    down_outer_start_d  = down_outer_start_q;
+    down_mirror_start_d = down_mirror_start_q;
+
+    pc_d                = pc_q;
+    cur_d               = cur_q;
+    bg_d                = bg_q;
+    report_idx_d        = report_idx_q;
+    pause_cnt_d         = pause_cnt_q;
+
+    op_d                = op_q;
+    op_last_d           = op_last_q;
+    half_d              = half_q;
+    inner_d             = inner_q;
+    inner_last_d        = inner_last_q;
+    inner_mirror_d      = inner_mirror_q;
+    outer_d             = outer_q;
+    outer_last_d        = outer_last_q;
+    outer_mirror_d      = outer_mirror_q;
+
+    if (state_q != EngIdle) begin
+      stop_d = stop_q || stop_i;
+    end
+
+    unique case (state_q)
+      EngIdle: begin
+        if (start_i) begin
+          state_d      = EngLoad;
+          stop_d       = 1'b0;
+          stopped_d    = 1'b0;
+          test_d       = test_i;
+          report_d     = report_i;
+          prog_d       = cfg_i.algo[2];
+          algo_d       = cfg_i.algo;
+          fast_col_d   = cfg_i.fast_col;
+          complement_d = cfg_i.complement;
+          bg_mask_d    = (cfg_i.bg_mask == '0) ? 4'b0001 : cfg_i.bg_mask;
+          bg_d         = lowest_bg(bg_mask_d[2:0]);
+          retention_d  = cfg_i.retention;
+          pause_en_d   = (cfg_i.retention != '0);
+
+          // Counter limits
+          if (cfg_i.fast_col) begin
+            inner_max_d = RowW'(ColMux - 1);
+            inner_pen_d = RowW'(ColMux - 2);
+            outer_max_d = start_rows - 1'b1;
+            outer_pen_d = start_rows - RowW'(2);
+          end else begin
+            inner_max_d = start_rows - 1'b1;
+            inner_pen_d = start_rows - RowW'(2);
+            outer_max_d = RowW'(ColMux - 1);
+            outer_pen_d = RowW'(ColMux - 2);
+          end
+
+          // Complement order splits the words in halves, the up elements walk the lower
+          // half and the down elements the upper half, each with its mirror image.
+          if (!cfg_i.complement) begin
+            up_outer_pen_d      = outer_pen_d;
+            down_outer_start_d  = '0;
+            down_mirror_start_d = outer_max_d;
+          end else if (cfg_i.fast_col) begin
+            up_outer_pen_d      = start_half_rows - RowW'(2);
+            down_outer_start_d  = start_half_rows;
+            down_mirror_start_d = start_half_rows - 1'b1;
+          end else begin
+            up_outer_pen_d      = RowW'(ColMux / 2 - 2);
+            down_outer_start_d  = RowW'(ColMux / 2);
+            down_mirror_start_d = RowW'(ColMux / 2 - 1);
+          end
+        end
+      end
+
+      EngLoad: begin
+        pc_d  = '0;
+        cur_d = fetch_elem;
+        if (stop_d) begin
+          state_d   = EngFlush;
+          stopped_d = 1'b1;
+        end else if (report_q) begin
+          state_d      = EngReport;
+          report_idx_d = '0;
+        end else if (fetch_elem.pause && pause_en_q) begin
+          state_d     = EngPause;
+          pause_cnt_d = retention_q;
+        end else begin
+          state_d = EngOps;
+        end
+      end
+
+      EngReport: begin
+        if (!hold_i) begin
+          cmd_d.valid  = 1'b1;
+          cmd_d.op     = OpReport;
+          cmd_d.test   = test_q;
+          cmd_d.row    = RowW'(report_idx_q);
+          report_idx_d = report_idx_q + 1'b1;
+          if (report_idx_q == '1) begin
+            if (stop_d) begin
+              state_d   = EngFlush;
+              stopped_d = 1'b1;
+            end else if (cur_q.pause && pause_en_q) begin
+              state_d     = EngPause;
+              pause_cnt_d = retention_q;
+            end else begin
+              state_d = EngOps;
+            end
+          end
+        end
+      end
+
+      EngPause: begin
+        if (stop_d) begin
+          state_d   = EngFlush;
+          stopped_d = 1'b1;
+        end else if (!hold_i) begin
+          pause_cnt_d = pause_cnt_q - 1'b1;
+          if (pause_cnt_q == RetentionW'(1)) begin
+            state_d = EngOps;
+          end
+        end
+      end
+
+      EngOps: begin
+        if (!hold_i) begin
+          cmd_d.valid = 1'b1;
+          cmd_d.op    = cur_op.write ? OpWrite : OpRead;
+          cmd_d.test  = test_q;
+          cmd_d.row   = fast_col_q ? outer_addr : inner_addr;
+          cmd_d.col   = fast_col_q ? inner_addr[ColW-1:0] : outer_addr[ColW-1:0];
+          cmd_d.pol   = cur_op.pol;
+          cmd_d.bg    = cur_q.chk ? BgChecker : bg_q;
+
+          if (!op_last_q) begin
+            op_d      = op_q + 1'b1;
+            op_last_d = (op_q + 1'b1 == last_op(cur_q.num_ops));
+          end else begin
+            op_d      = '0;
+            op_last_d = (last_op(cur_q.num_ops) == '0);
+            if (complement_q) begin
+              half_d = !half_q;
+            end
+          end
+
+          // Next address
+          if (op_last_q && (half_q || !complement_q) && !elem_end) begin
+            if (inner_last_q) begin
+              inner_d        = '0;
+              inner_last_d   = 1'b0;
+              inner_mirror_d = inner_max_q;
+              outer_d        = outer_q + 1'b1;
+              outer_last_d   = (outer_q == (cur_down ? outer_pen_q : up_outer_pen_q));
+              outer_mirror_d = outer_mirror_q - 1'b1;
+            end else begin
+              inner_d        = inner_q + 1'b1;
+              inner_last_d   = (inner_q == inner_pen_q);
+              inner_mirror_d = inner_mirror_q - 1'b1;
+            end
+          end
+
+          // Next element
+          if (elem_end) begin
+            if (cur_final && bg_last) begin
+              state_d = EngFlush;
+            end else if (stop_d) begin
+              state_d   = EngFlush;
+              stopped_d = 1'b1;
+            end else begin
+              pc_d  = next_pc;
+              cur_d = next_q;
+              if (cur_final) begin
+                bg_d = lowest_bg(bg_above[2:0]);
+              end
+              if (next_q.pause && pause_en_q) begin
+                state_d     = EngPause;
+                pause_cnt_d = retention_q;
+              end
+            end
+          end
+        end
+      end
+
+      EngFlush: begin
+        state_d = EngIdle;
+        done_d  = 1'b1;
+      end
+
+      default: state_d = EngIdle;
+    endcase
+
+    // Element start
+    if ((state_q == EngLoad) || (state_q == EngOps && !hold_i && elem_end)) begin
+      op_d           = '0;
+      op_last_d      = (last_op(cur_d.num_ops) == '0);
+      half_d         = (cur_d.dir == DirDown) && !complement_q;
+      inner_d        = '0;
+      inner_last_d   = 1'b0;
+      inner_mirror_d = inner_max_q;
+      outer_last_d   = 1'b0;
+      if (cur_d.dir == DirDown) begin
+        outer_d        = down_outer_start_q;
+        outer_mirror_d = down_mirror_start_q;
+      end else begin
+        outer_d        = '0;
+        outer_mirror_d = outer_max_q;
+      end
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q             <= EngIdle;
+      stop_q              <= 1'b0;
+      stopped_q           <= 1'b0;
+      done_q              <= 1'b0;
+      cmd_q               <= '0;
+      test_q              <= 1'b0;
+      report_q            <= 1'b0;
+      prog_q              <= 1'b0;
+      algo_q              <= AlgoMarchCm;
+      fast_col_q          <= 1'b0;
+      complement_q        <= 1'b0;
+      bg_mask_q           <= 4'b0001;
+      retention_q         <= '0;
+      pause_en_q          <= 1'b0;
+      inner_max_q         <= '0;
+      inner_pen_q         <= '0;
+      outer_max_q         <= '0;
+      outer_pen_q         <= '0;
+      up_outer_pen_q      <= '0;
+      down_outer_start_q  <= '0;
+      down_mirror_start_q <= '0;
+      pc_q                <= '0;
+      cur_q               <= '0;
+      next_q              <= '0;
+      bg_q                <= BgSolid;
+      report_idx_q        <= '0;
+      pause_cnt_q         <= '0;
+      op_q                <= '0;
+      op_last_q           <= 1'b0;
+      half_q              <= 1'b0;
+      inner_q             <= '0;
+      inner_last_q        <= 1'b0;
+      inner_mirror_q      <= '0;
+      outer_q             <= '0;
+      outer_last_q        <= 1'b0;
+      outer_mirror_q      <= '0;
+    end else begin
+      state_q             <= state_d;
+      stop_q              <= stop_d;
+      stopped_q           <= stopped_d;
+      done_q              <= done_d;
+      cmd_q               <= cmd_d;
+      test_q              <= test_d;
+      report_q            <= report_d;
+      prog_q              <= prog_d;
+      algo_q              <= algo_d;
+      fast_col_q          <= fast_col_d;
+      complement_q        <= complement_d;
+      bg_mask_q           <= bg_mask_d;
+      retention_q         <= retention_d;
+      pause_en_q          <= pause_en_d;
+      inner_max_q         <= inner_max_d;
+      inner_pen_q         <= inner_pen_d;
+      outer_max_q         <= outer_max_d;
+      outer_pen_q         <= outer_pen_d;
+      up_outer_pen_q      <= up_outer_pen_d;
+      down_outer_start_q  <= down_outer_start_d;
+      down_mirror_start_q <= down_mirror_start_d;
+      pc_q                <= pc_d;
+      cur_q               <= cur_d;
+      next_q              <= fetch_elem;
+      bg_q                <= bg_d;
+      report_idx_q        <= report_idx_d;
+      pause_cnt_q         <= pause_cnt_d;
+      op_q                <= op_d;
+      op_last_q           <= op_last_d;
+      half_q              <= half_d;
+      inner_q             <= inner_d;
+      inner_last_q        <= inner_last_d;
+      inner_mirror_q      <= inner_mirror_d;
+      outer_q             <= outer_d;
+      outer_last_q        <= outer_last_d;
+      outer_mirror_q      <= outer_mirror_d;
+    end
+  end
+
+  assign cmd_o     = cmd_q;
+  assign busy_o    = (state_q != EngIdle);
+  assign done_o    = done_q;
+  assign stopped_o = stopped_q;
+
+  // Mode, passes, budget and enables belong to the scheduler.
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.mode, cfg_i.passes, cfg_i.budget, cfg_i.mem_en};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Assertions sample the asynchronous reset in disable iff, which is not a flop.
+  /* verilator lint_off SYNCASYNCNET */
+  logic [RowW-1:0] row_max;
+  assign row_max = fast_col_q ? outer_max_q : inner_max_q;
+
+  `ABR_ENGINE_ASSERT(IdleSilent_A, !busy_o |-> !cmd_o.valid)
+  `ABR_ENGINE_ASSERT(HoldSilent_A, hold_i |=> !cmd_o.valid)
+  `ABR_ENGINE_ASSERT(PauseSilent_A, state_q == EngPause |=> !cmd_o.valid)
+  `ABR_ENGINE_ASSERT(NoBubble_A,
+                     (state_q == EngOps || state_q == EngReport) && !hold_i |=> cmd_o.valid)
+  `ABR_ENGINE_ASSERT(RowInRange_A, cmd_o.valid && cmd_o.op != OpReport |-> cmd_o.row <= row_max)
+  `ABR_ENGINE_ASSERT(ReportRow_A, cmd_o.valid && cmd_o.op == OpReport |-> cmd_o.row < RowW'(8))
+  `ABR_ENGINE_ASSERT(OpKnown_A, cmd_o.valid |-> cmd_o.op != OpNone)
+  `ABR_ENGINE_ASSERT(MirrorInner_A, state_q == EngOps |-> inner_q + inner_mirror_q == inner_max_q)
+  `ABR_ENGINE_ASSERT(MirrorOuter_A, state_q == EngOps |-> outer_q + outer_mirror_q == outer_max_q)
+  `ABR_ENGINE_ASSERT(DonePulse_A, done_o |=> !done_o)
+  `ABR_ENGINE_ASSERT(DoneIdle_A, done_o |-> !busy_o)
+  `ABR_ENGINE_ASSERT(OutputsKnown_A, !$isunknown({cmd_o, busy_o, done_o, stopped_o}))
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+  `undef ABR_ENGINE_ASSERT
+
+endmodule
