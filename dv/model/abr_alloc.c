@@ -242,6 +242,7 @@ static struct {
   int num_recs;
   abr_fm_rec_t rec[ABR_FM_MAX_RECS];
   int repairable;
+  abr_alloc_local_t sol;
 } rate;
 
 int abr_rate_load(int shape, int index) {
@@ -252,7 +253,8 @@ int abr_rate_load(int shape, int index) {
   abr_fm_generate(&rate.map, shape, 1, rate.item.cells, rate.item.seed);
   rate.num_recs = abr_fm_records(&rate.map, 0, rate.item.fast_col, rate.item.complement, rate.rec,
                                  ABR_FM_MAX_RECS);
-  rate.repairable = abr_alloc_local(&rate.map, 0, geom->loc_rows, geom->loc_cols, NULL);
+  memset(&rate.sol, 0, sizeof(rate.sol));
+  rate.repairable = abr_alloc_local(&rate.map, 0, geom->loc_rows, geom->loc_cols, &rate.sol);
   return rate.num_recs;
 }
 
@@ -270,6 +272,15 @@ int abr_rate_seed(void) { return (int)rate.item.seed; }
 int abr_rate_cells(void) { return rate.item.cells; }
 
 int abr_rate_repairable(void) { return rate.repairable; }
+
+void abr_rate_solution(int *row_en, int *row0, int *row1, int *col_en, int *col0, int *col1) {
+  *row_en = (1 << rate.sol.rows) - 1;
+  *row0 = rate.sol.row[0];
+  *row1 = rate.sol.row[1];
+  *col_en = (1 << rate.sol.cols) - 1;
+  *col0 = rate.sol.col[0];
+  *col1 = rate.sol.col[1];
+}
 
 int abr_rate_check(int row_en, int row0, int row1, int col_en, int col0, int col1) {
   int rows[2], cols[2];
@@ -290,5 +301,12 @@ void abr_rate_describe(void) {
     printf(" (%d,%d,%d)", cell->row, cell->col, cell->bit);
   }
   printf("\n");
+  if (rate.repairable) {
+    printf("  exhaustive: rows");
+    for (i = 0; i < rate.sol.rows; i++) printf(" %d", rate.sol.row[i]);
+    printf(", columns");
+    for (i = 0; i < rate.sol.cols; i++) printf(" %d", rate.sol.col[i]);
+    printf("\n");
+  }
   fflush(stdout);
 }

@@ -52,6 +52,7 @@ void abr_rate_record(int index, int *row, int *col, int *lo, int *hi, int *multi
 int abr_rate_seed(void);
 int abr_rate_cells(void);
 int abr_rate_repairable(void);
+void abr_rate_solution(int *row_en, int *row0, int *row1, int *col_en, int *col0, int *col1);
 int abr_rate_check(int row_en, int row0, int row1, int col_en, int col0, int col1);
 void abr_rate_describe(void);
 

@@ -1,0 +1,344 @@
+// Repair-rate bench: clustered fault maps driven straight into one local analyzer.
+module abr_rate_tb
+  import abr_pkg::*;
+;
+  // C MODEL
+  import "DPI-C" function int abr_rate_load(
+    input int shape,
+    input int index
+  );
+  import "DPI-C" function void abr_rate_record(
+    input  int index,
+    output int row,
+    output int col,
+    output int lo,
+    output int hi,
+    output int multi
+  );
+  import "DPI-C" function int abr_rate_seed();
+  import "DPI-C" function int abr_rate_cells();
+  import "DPI-C" function int abr_rate_repairable();
+  import "DPI-C" function int abr_rate_check(
+    input int row_en,
+    input int row0,
+    input int row1,
+    input int col_en,
+    input int col0,
+    input int col1
+  );
+  import "DPI-C" function void abr_rate_describe();
+
+  localparam int unsigned DefaultMaps = 10000;
+  localparam int unsigned TargetPermille = 980;
+  localparam int unsigned DoneTimeout = 4 * AnalysisCap;
+  localparam int unsigned MaxDescribed = 8;
+
+  // DUT
+  logic                           clk;
+  logic                           rst_n;
+  logic                           clear;
+  abr_shape_e                     shape;
+  logic                           restart;
+  abr_fail_rec_t                  rec;
+  logic                           analyze;
+  logic                           busy;
+  logic                           done;
+  logic                           unrep;
+  logic                           early;
+  logic                           fault;
+  abr_row_rep_t  [MaxLocRows-1:0] new_row;
+  abr_col_rep_t  [MaxLocCols-1:0] new_col;
+  logic                           commit;
+
+  abr_local_analyzer u_analyzer (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .clear_i  (clear),
+      .shape_i  (shape),
+      .restart_i(restart),
+      .rec_i    (rec),
+      .analyze_i(analyze),
+      .busy_o   (busy),
+      .done_o   (done),
+      .unrep_o  (unrep),
+      .early_o  (early),
+      .fault_o  (fault),
+      .new_row_o(new_row),
+      .new_col_o(new_col),
+      .commit_i (commit)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // SPURIOUS DONE
+  logic awaiting_done;
+  int   stray_done;
+
+  always @(negedge clk) begin
+    if (rst_n && done && !awaiting_done) stray_done++;
+  end
+
+  // RUN STATE
+  string test_name;
+  int    shape_code;
+  int    num_maps;
+  int    maps_run;
+  int    errors;
+  int    repairable_maps;
+  int    repaired_maps;
+  int    early_maps;
+  int    missed_maps;
+  int    described;
+  int    worst_cycles;
+  int    worst_seed;
+  int    total_cycles;
+  string first_error;
+
+  function automatic void error(input string text);
+    if (errors == 0) first_error = text;
+    errors++;
+    if (errors <= 20) $display("ERROR %s", text);
+  endfunction
+
+  function automatic abr_fail_rec_t report_rec(input int index);
+    abr_fail_rec_t value;
+    value        = '0;
+    value.valid  = 1'b1;
+    value.report = 1'b1;
+    value.test   = 1'b1;
+    value.mem    = mem_base();
+    value.row    = RowW'(index);
+    return value;
+  endfunction
+
+  function automatic logic [MemW-1:0] mem_base();
+    case (shape_code)
+      0:       return MemW'(0);
+      1:       return MemW'(FirstDbufMem);
+      default: return MemW'(FirstTrkMem);
+    endcase
+  endfunction
+
+  // ONE MAP
+  task automatic run_map(input int index);
+    int num_recs;
+    int row, col, lo, hi, multi;
+    int            cycles;
+    abr_fail_sum_t summary;
+    int seed, cells, exhaustive;
+    int row_en, col_en, uncovered;
+    logic got_unrep, got_early, got_fault;
+    abr_row_rep_t [MaxLocRows-1:0] got_row;
+    abr_col_rep_t [MaxLocCols-1:0] got_col;
+
+    num_recs   = abr_rate_load(shape_code, index);
+    seed       = abr_rate_seed();
+    cells      = abr_rate_cells();
+    exhaustive = abr_rate_repairable();
+
+    // Clear and spare-state reports, every spare unused
+    clear      = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      rec = report_rec(k);
+      @(negedge clk);
+    end
+
+    // Failure records back to back
+    for (int k = 0; k < num_recs; k++) begin
+      abr_rate_record(k, row, col, lo, hi, multi);
+      rec           = '0;
+      rec.valid     = 1'b1;
+      rec.test      = 1'b1;
+      rec.mem       = mem_base();
+      rec.row       = RowW'(row);
+      rec.col       = ColW'(col);
+      summary.fail  = 1'b1;
+      summary.multi = multi[0];
+      summary.hi    = BitW'(hi);
+      summary.lo    = BitW'(lo);
+      rec.sum       = summary;
+      @(negedge clk);
+    end
+    rec           = '0;
+
+    // Analysis
+    analyze       = 1'b1;
+    awaiting_done = 1'b1;
+    cycles        = 0;
+    @(negedge clk);
+    analyze = 1'b0;
+    cycles  = 1;
+    while (!done && cycles < DoneTimeout) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (!done) begin
+      error($sformatf("seed %0d: no done_o within %0d cycles of analyze_i", seed, DoneTimeout));
+      abr_rate_describe();
+      awaiting_done = 1'b0;
+      return;
+    end
+    got_unrep = unrep;
+    got_early = early;
+    got_fault = fault;
+    got_row   = new_row;
+    got_col   = new_col;
+    @(negedge clk);
+    awaiting_done = 1'b0;
+
+    total_cycles += cycles;
+    if (cycles > worst_cycles) begin
+      worst_cycles = cycles;
+      worst_seed   = seed;
+    end
+
+    // Result checks
+    if (!got_fault)
+      error($sformatf("seed %0d: fault_o low after %0d failure records", seed, num_recs));
+    if (got_early) early_maps++;
+    if (got_early && !got_unrep)
+      error($sformatf("seed %0d: early_o set but a repair reported", seed));
+    if (exhaustive != 0) repairable_maps++;
+
+    if (!got_unrep) begin
+      row_en = 0;
+      col_en = 0;
+      for (int i = 0; i < MaxLocRows; i++) begin
+        if (got_row[i].en) begin
+          row_en |= 1 << i;
+          if (int'(got_row[i].row) >= int'(shape_rows(shape)))
+            error($sformatf(
+                  "seed %0d: spare row %0d given row %0d outside the logical rows",
+                  seed,
+                  i,
+                  got_row[i].row
+                  ));
+        end
+      end
+      for (int i = 0; i < MaxLocCols; i++) begin
+        if (got_col[i].en) begin
+          col_en |= 1 << i;
+          if (i >= int'(shape_loc_cols(shape)))
+            error($sformatf("seed %0d: absent spare column %0d enabled", seed, i));
+          if (got_col[i].bit_pos >= shape_bits(shape))
+            error($sformatf(
+                  "seed %0d: spare column %0d given bit %0d outside the logical bits",
+                  seed,
+                  i,
+                  got_col[i].bit_pos
+                  ));
+        end
+      end
+      uncovered = abr_rate_check(
+          row_en,
+          int'(got_row[0].row),
+          int'(got_row[1].row),
+          col_en,
+          int'(got_col[0].bit_pos),
+          int'(got_col[1].bit_pos)
+      );
+      if (uncovered != 0) begin
+        error($sformatf(
+              "seed %0d cells %0d: repair leaves %0d faulty cells uncovered", seed, cells, uncovered
+              ));
+        $display("  rows en %b %0d %0d, columns en %b %0d %0d", row_en[1:0], got_row[0].row,
+                 got_row[1].row, col_en[1:0], got_col[0].bit_pos, got_col[1].bit_pos);
+        abr_rate_describe();
+      end else if (exhaustive == 0) begin
+        error($sformatf("seed %0d: covering repair on a map the exhaustive solver rejects", seed));
+        abr_rate_describe();
+      end else begin
+        repaired_maps++;
+      end
+    end else if (exhaustive != 0) begin
+      missed_maps++;
+      if (got_early) $display("miss seed %0d cells %0d early", seed, cells);
+      else $display("miss seed %0d cells %0d", seed, cells);
+      if (described < MaxDescribed) begin
+        abr_rate_describe();
+        described++;
+      end
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int permille;
+
+    clear           = 1'b0;
+    restart         = 1'b0;
+    analyze         = 1'b0;
+    commit          = 1'b0;
+    rec             = '0;
+    shape           = ShapeTag;
+    rst_n           = 1'b0;
+    awaiting_done   = 1'b0;
+    stray_done      = 0;
+    errors          = 0;
+    repairable_maps = 0;
+    repaired_maps   = 0;
+    early_maps      = 0;
+    missed_maps     = 0;
+    described       = 0;
+    worst_cycles    = 0;
+    maps_run        = 0;
+    worst_seed      = 0;
+    total_cycles    = 0;
+    first_error     = "";
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "rate_dbuf";
+    if (!$value$plusargs("MAPS=%d", num_maps)) num_maps = DefaultMaps;
+    case (test_name)
+      "rate_tag_local": shape_code = 0;
+      "rate_dbuf":      shape_code = 1;
+      "rate_trk":       shape_code = 2;
+      default: begin
+        $display("TEST FAILED %s: unknown test", test_name);
+        $fatal(1);
+      end
+    endcase
+    shape = abr_shape_e'(shape_code);
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    for (int index = 0; index < num_maps; index++) begin
+      run_map(index);
+      maps_run++;
+      if (errors > 50) break;
+    end
+
+    // Summary
+    permille = (repairable_maps != 0) ? (1000 * repaired_maps) / repairable_maps : 1000;
+    $display(
+        "%s: %0d maps, exhaustive repairs %0d, analyzer repairs %0d (%0d.%02d%%), misses %0d, early verdicts %0d",
+        test_name, maps_run, repairable_maps, repaired_maps,
+        (repairable_maps != 0) ? (10000 * repaired_maps) / repairable_maps / 100 : 100,
+        (repairable_maps != 0) ? (10000 * repaired_maps) / repairable_maps % 100 : 0, missed_maps,
+        early_maps);
+    $display("%s: worst analysis %0d cycles (seed %0d) against %0d, mean %0d", test_name,
+             worst_cycles, worst_seed, AnalysisCap, (maps_run != 0) ? total_cycles / maps_run : 0);
+
+    if (stray_done != 0) error($sformatf("done_o pulsed %0d times without analyze_i", stray_done));
+    if (1000 * repaired_maps < TargetPermille * repairable_maps)
+      error(
+          $sformatf(
+          "repair rate %0d.%0d%% below 98%% of the exhaustive repairs", permille / 10, permille % 10
+          ));
+    if (worst_cycles > int'(AnalysisCap))
+      error($sformatf("analysis took %0d cycles, over %0d", worst_cycles, AnalysisCap));
+
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s", test_name, first_error);
+      $fatal(1);
+    end
+  end
+
+endmodule
