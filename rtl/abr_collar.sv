@@ -1,0 +1,510 @@
+// Memory collar: test multiplexer, steering, compare and soft-repair register of one SRAM.
+`ifndef ABR_ASSERT
+`ifdef ABR_SYNTH
+`define ABR_ASSERT(name, prop)
+`else
+`define ABR_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`endif
+`endif
+
+module abr_collar
+  import abr_pkg::*;
+#(
+    parameter abr_shape_e Shape = ShapeTag,
+    localparam int unsigned Rows = int'(shape_rows(Shape)),
+    localparam int unsigned PhysRows = int'(shape_phys_rows(Shape)),
+    localparam int unsigned Bits = int'(shape_bits(Shape)),
+    localparam int unsigned PhysBits = int'(shape_phys_bits(Shape)),
+    localparam int unsigned AddrW = $clog2(Rows) + ColW
+) (
+    input  logic                        clk_i,
+    // The functional port is dropped while the core is in reset, so rst_ni also
+    // gates the macro enable and the read data.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                        rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic          [   MemW-1:0] mem_i,
+    // Functional port
+    input  logic                        fn_en_i,
+    input  logic                        fn_we_i,
+    input  logic          [  AddrW-1:0] fn_addr_i,
+    input  logic          [   Bits-1:0] fn_wdata_i,
+    output logic          [   Bits-1:0] fn_rdata_o,
+    // Test port
+    input  logic                        test_mode_i,
+    input  logic                        sel_i,
+    input  abr_cmd_t                    cmd_i,
+    output abr_fail_sum_t               sum_o,
+    // Repair bus and group repair state
+    input  abr_bus_req_t                bus_i,
+    output abr_bus_rsp_t                rsp_o,
+    input  abr_row_rep_t  [GlbRows-1:0] glb_row_i,
+    input  abr_com_rep_t  [ComCols-1:0] com_col_i,
+    // Repair chain
+    input  logic                        chain_en_i,
+    input  logic                        chain_si_i,
+    output logic                        chain_so_o
+);
+
+  localparam bit IsTag = (Shape == ShapeTag);
+  localparam int unsigned RowAW = $clog2(Rows);
+  localparam int unsigned BitAW = $clog2(Bits);
+  localparam int unsigned LocRows = MaxLocRows;
+  localparam int unsigned LocCols = int'(shape_loc_cols(Shape));
+  localparam int unsigned SpareRows = PhysRows - Rows;  // local, then global
+  localparam int unsigned Slots = PhysBits - Bits;  // local, then common
+
+  // The macro answers one cycle after the access. Alignment stages pad the
+  // summary so that every shape delivers it CollarLat cycles after cmd_i.
+  localparam int unsigned RamLat = 1;
+  localparam int unsigned AlignStages = CollarLat - 2 - RamLat;
+
+  // Soft-repair register as one shift vector. Fields from the top: local row 0,
+  // local row 1, local column 0, local column 1 (data buffers and trackers),
+  // each as its enable followed by its address from the MSB down. The chain
+  // shifts towards the top, so chain_so_o first carries the enable of local row
+  // 0 and chain_si_i enters at the LSB of the last column address.
+  localparam int unsigned RowFieldW = 1 + RowAW;
+  localparam int unsigned ColFieldW = 1 + BitAW;
+  localparam int unsigned RepW = LocRows * RowFieldW + LocCols * ColFieldW;
+
+  function automatic int unsigned row_lsb(input int unsigned spare);
+    return LocCols * ColFieldW + (LocRows - 1 - spare) * RowFieldW;
+  endfunction
+
+  function automatic int unsigned col_lsb(input int unsigned spare);
+    return (LocCols - 1 - spare) * ColFieldW;
+  endfunction
+
+  // REPAIR REGISTER
+  logic [   RepW-1:0]            rep_q;
+  logic [   RepW-1:0]            rep_d;
+  logic [LocRows-1:0]            loc_row_en;
+  logic [LocRows-1:0][RowAW-1:0] loc_row_addr;
+  logic [LocCols-1:0]            loc_col_en;
+  logic [LocCols-1:0][BitAW-1:0] loc_col_addr;
+
+  for (genvar i = 0; i < LocRows; i++) begin : g_loc_row
+    assign loc_row_en[i]   = rep_q[row_lsb(i)+RowAW];
+    assign loc_row_addr[i] = rep_q[row_lsb(i)+:RowAW];
+  end
+
+  for (genvar c = 0; c < LocCols; c++) begin : g_loc_col
+    assign loc_col_en[c]   = rep_q[col_lsb(c)+BitAW];
+    assign loc_col_addr[c] = rep_q[col_lsb(c)+:BitAW];
+  end
+
+  // Bus decode
+  logic               bus_row;
+  logic               bus_col;
+  logic               bus_hit;
+  logic               bus_absent;
+  logic               bus_spare_en;
+  logic [LogRowW-1:0] bus_spare_addr;
+  logic               bus_range_ok;
+  logic               bus_write;
+
+  assign bus_row    = bus_i.rec.kind == RepLocRow;
+  assign bus_col    = bus_i.rec.kind == RepLocCol;
+  assign bus_hit    = bus_i.valid && (bus_row || bus_col) && bus_i.rec.target == mem_i;
+  assign bus_absent = bus_col && int'(bus_i.rec.spare) >= LocCols;
+
+  always_comb begin
+    bus_spare_en   = 1'b0;
+    bus_spare_addr = '0;
+    for (int i = 0; i < LocRows; i++) begin
+      if (bus_row && bus_i.rec.spare == 1'(i)) begin
+        bus_spare_en   = loc_row_en[i];
+        bus_spare_addr = LogRowW'(loc_row_addr[i]);
+      end
+    end
+    for (int c = 0; c < LocCols; c++) begin
+      if (bus_col && bus_i.rec.spare == 1'(c)) begin
+        bus_spare_en   = loc_col_en[c];
+        bus_spare_addr = LogRowW'(loc_col_addr[c]);
+      end
+    end
+  end
+
+  // One bit wider, since the tag bank uses the whole 9-bit row range
+  assign bus_range_ok = {1'b0, bus_i.rec.addr} < (LogRowW + 1)'(bus_row ? Rows : Bits);
+
+  always_comb begin
+    rsp_o = '0;
+    rsp_o.hit = bus_hit;
+    rsp_o.en = bus_hit && bus_spare_en;
+    rsp_o.addr = bus_hit ? bus_spare_addr : '0;
+    rsp_o.refuse = bus_hit && (bus_absent ||
+                               (bus_i.op == BusWrite && (bus_spare_en || !bus_range_ok)));
+  end
+
+  assign bus_write = bus_hit && bus_i.op == BusWrite && !rsp_o.refuse;
+
+  always_comb begin
+    rep_d = rep_q;
+    if (chain_en_i) begin
+      rep_d = {rep_q[RepW-2:0], chain_si_i};
+    end else if (bus_write) begin
+      for (int i = 0; i < LocRows; i++) begin
+        if (bus_row && bus_i.rec.spare == 1'(i)) begin
+          rep_d[row_lsb(i)+:RowFieldW] = {1'b1, bus_i.rec.addr[RowAW-1:0]};
+        end
+      end
+      for (int c = 0; c < LocCols; c++) begin
+        if (bus_col && bus_i.rec.spare == 1'(c)) begin
+          rep_d[col_lsb(c)+:ColFieldW] = {1'b1, bus_i.rec.addr[BitAW-1:0]};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_q <= '0;
+    end else begin
+      rep_q <= rep_d;
+    end
+  end
+
+  assign chain_so_o = rep_q[RepW-1];
+
+  // SPARE STATE SEEN BY STEERING
+  // Spare rows rise in priority with their index: local 0, local 1, global 0,
+  // global 1. Column slots likewise: local 0, then local 1 or common 0, common 1.
+  logic [SpareRows-1:0]            row_en;
+  logic [SpareRows-1:0][RowAW-1:0] row_addr;
+  logic [    Slots-1:0]            slot_en;
+  logic [    Slots-1:0][ BitW-1:0] slot_bit;
+
+  for (genvar i = 0; i < LocRows; i++) begin : g_row_loc
+    assign row_en[i]   = loc_row_en[i];
+    assign row_addr[i] = loc_row_addr[i];
+  end
+
+  for (genvar c = 0; c < LocCols; c++) begin : g_slot_loc
+    assign slot_en[c]  = loc_col_en[c];
+    assign slot_bit[c] = BitW'(loc_col_addr[c]);
+  end
+
+  if (IsTag) begin : g_group_spares
+    for (genvar j = 0; j < GlbRows; j++) begin : g_glb
+      assign row_en[LocRows+j]   = glb_row_i[j].en;
+      assign row_addr[LocRows+j] = glb_row_i[j].row[RowAW-1:0];
+    end
+    for (genvar j = 0; j < ComCols; j++) begin : g_com
+      assign slot_en[LocCols+j]  = com_col_i[j].en && com_col_i[j].block == mem_i[BlockW-1:0];
+      assign slot_bit[LocCols+j] = com_col_i[j].bit_pos;
+    end
+  end else begin : g_no_group_spares
+    // Group repair state is tied off outside tag banks.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_group;
+    assign unused_group = ^{glb_row_i, com_col_i};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // A common column further up that names the same bit takes over the slot.
+  logic [Slots-1:0] slot_serve;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      slot_serve[s] = slot_en[s];
+      for (int t = s + 1; t < Slots; t++) begin
+        if (slot_en[t] && slot_bit[t] == slot_bit[s]) begin
+          slot_serve[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Logical bit k is served by slot s
+  logic [Bits-1:0][Slots-1:0] slot_dec;
+  logic [Bits-1:0][Slots-1:0] slot_hit;
+
+  for (genvar k = 0; k < Bits; k++) begin : g_slot_dec
+    for (genvar s = 0; s < Slots; s++) begin : g_slot
+      assign slot_dec[k][s] = slot_bit[s] == BitW'(k);
+      assign slot_hit[k][s] = slot_dec[k][s] && slot_serve[s];
+    end
+  end
+
+  // COMMAND REGISTER (T2)
+  abr_cmd_t cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q <= '0;
+    end else begin
+      cmd_q       <= cmd_i;
+      cmd_q.valid <= cmd_i.valid && sel_i;
+    end
+  end
+
+  logic cmd_access;
+  logic cmd_spare_row;
+  logic cmd_direct;
+  logic cmd_run;
+  logic exp_even;
+  logic exp_odd;
+
+  assign cmd_access    = cmd_q.valid && (cmd_q.op == OpRead || cmd_q.op == OpWrite);
+  assign cmd_spare_row = cmd_q.row >= RowW'(Rows);
+
+  // Test pass: a spare row is accessed directly only while unused. Retest never
+  // leaves the logical rows.
+  always_comb begin
+    cmd_direct = 1'b0;
+    for (int i = 0; i < SpareRows; i++) begin
+      if (cmd_q.row == RowW'(Rows + i) && !row_en[i]) begin
+        cmd_direct = cmd_q.test;
+      end
+    end
+  end
+
+  assign cmd_run  = cmd_access && test_mode_i && (!cmd_spare_row || cmd_direct);
+  assign exp_even = bg_value(cmd_q.bg, cmd_q.row, cmd_q.col, BitW'(0)) ^ cmd_q.pol;
+  assign exp_odd  = bg_value(cmd_q.bg, cmd_q.row, cmd_q.col, BitW'(1)) ^ cmd_q.pol;
+
+  // ROW STEERING
+  logic [    RowAW-1:0] log_row;
+  logic [SpareRows-1:0] row_match;
+  logic [SpareRows-1:0] row_pick;
+  logic [     RowW-1:0] steered_row;
+
+  assign log_row = test_mode_i ? cmd_q.row[RowAW-1:0] : fn_addr_i[AddrW-1:ColW];
+
+  for (genvar i = 0; i < SpareRows; i++) begin : g_row_match
+    assign row_match[i] = row_en[i] && row_addr[i] == log_row;
+  end
+
+  always_comb begin
+    row_pick = '0;
+    for (int i = 0; i < SpareRows; i++) begin
+      if (row_match[i]) begin
+        row_pick    = '0;
+        row_pick[i] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    steered_row = |row_pick ? RowW'(Rows) : RowW'(log_row);
+    for (int i = 0; i < SpareRows; i++) begin
+      steered_row = steered_row | (row_pick[i] ? RowW'(i) : '0);
+    end
+  end
+
+  // MACRO ACCESS
+  logic                ram_en;
+  logic                ram_we;
+  logic [    RowW-1:0] ram_row;
+  logic [    ColW-1:0] ram_col;
+  logic [    Bits-1:0] word_wdata;
+  logic [PhysBits-1:0] ram_wdata;
+  logic [PhysBits-1:0] ram_rdata;
+
+  always_comb begin
+    if (test_mode_i) begin
+      ram_en  = cmd_run;
+      ram_we  = cmd_q.op == OpWrite;
+      ram_row = cmd_direct ? cmd_q.row : steered_row;
+      ram_col = cmd_q.col;
+      for (int k = 0; k < Bits; k++) begin
+        word_wdata[k] = k[0] ? exp_odd : exp_even;
+      end
+    end else begin
+      ram_en     = fn_en_i && rst_ni;
+      ram_we     = fn_we_i;
+      ram_row    = steered_row;
+      ram_col    = fn_addr_i[ColW-1:0];
+      word_wdata = fn_wdata_i;
+    end
+  end
+
+  // An enabled slot takes the bit it names. An unused slot gets the test
+  // background of its own position, which is harmless in functional use.
+  always_comb begin
+    ram_wdata[Bits-1:0] = word_wdata;
+    for (int s = 0; s < Slots; s++) begin
+      ram_wdata[Bits+s] = (Bits + s) % 2 == 1 ? exp_odd : exp_even;
+      if (slot_en[s]) begin
+        ram_wdata[Bits+s] = 1'b0;
+        for (int k = 0; k < Bits; k++) begin
+          ram_wdata[Bits+s] = ram_wdata[Bits+s] | (slot_dec[k][s] & word_wdata[k]);
+        end
+      end
+    end
+  end
+
+  abr_ram #(
+      .Shape(Shape)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .mem_i  (mem_i),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .row_i  (ram_row),
+      .col_i  (ram_col),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // READ STEERING
+  logic [Bits-1:0] word_rdata;
+
+  always_comb begin
+    for (int k = 0; k < Bits; k++) begin
+      word_rdata[k] = |slot_hit[k] ? |(slot_hit[k] & ram_rdata[PhysBits-1:Bits]) : ram_rdata[k];
+    end
+  end
+
+  assign fn_rdata_o = (test_mode_i || !rst_ni) ? '0 : word_rdata;
+
+  // COMPARE STAGE (T3)
+  // One read or report in flight. The argument holds {test, odd, even expected
+  // bits} for a read and the spare selector for a report.
+  logic       stg_read_q;
+  logic       stg_report_q;
+  logic [2:0] stg_arg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stg_read_q   <= 1'b0;
+      stg_report_q <= 1'b0;
+      stg_arg_q    <= '0;
+    end else begin
+      stg_read_q   <= cmd_run && cmd_q.op == OpRead;
+      stg_report_q <= cmd_q.valid && cmd_q.op == OpReport;
+      stg_arg_q    <= cmd_q.op == OpReport ? cmd_q.row[2:0] : {cmd_q.test, exp_odd, exp_even};
+    end
+  end
+
+  logic [PhysBits-1:0] fail_vec;
+
+  always_comb begin
+    for (int k = 0; k < Bits; k++) begin
+      fail_vec[k] = word_rdata[k] ^ stg_arg_q[k%2];
+    end
+    for (int s = 0; s < Slots; s++) begin
+      fail_vec[Bits+s] = stg_arg_q[2] && !slot_en[s] && (ram_rdata[Bits+s] ^ stg_arg_q[(Bits+s)%2]);
+    end
+  end
+
+  abr_fail_sum_t cmp_sum;
+
+  abr_collar_cmp #(
+      .Width(PhysBits)
+  ) u_cmp (
+      .fail_i(fail_vec),
+      .sum_o (cmp_sum)
+  );
+
+  // Spare report
+  abr_fail_sum_t               rpt_sum;
+  logic                        rpt_en;
+  logic          [ BlockW-1:0] rpt_block;
+  logic          [LogRowW-1:0] rpt_addr;
+
+  always_comb begin
+    rpt_en    = 1'b0;
+    rpt_block = '0;
+    rpt_addr  = '0;
+    for (int i = 0; i < LocRows; i++) begin
+      if (stg_arg_q == 3'(RptLocRow0) + 3'(i)) begin
+        rpt_en   = loc_row_en[i];
+        rpt_addr = LogRowW'(loc_row_addr[i]);
+      end
+    end
+    for (int c = 0; c < LocCols; c++) begin
+      if (stg_arg_q == 3'(RptLocCol0) + 3'(c)) begin
+        rpt_en   = loc_col_en[c];
+        rpt_addr = LogRowW'(loc_col_addr[c]);
+      end
+    end
+    if (IsTag) begin
+      for (int j = 0; j < GlbRows; j++) begin
+        if (stg_arg_q == 3'(RptGlbRow0) + 3'(j)) begin
+          rpt_en   = glb_row_i[j].en;
+          rpt_addr = glb_row_i[j].row;
+        end
+      end
+      for (int j = 0; j < ComCols; j++) begin
+        if (stg_arg_q == 3'(RptComCol0) + 3'(j)) begin
+          rpt_en    = com_col_i[j].en;
+          rpt_block = com_col_i[j].block;
+          rpt_addr  = LogRowW'(com_col_i[j].bit_pos);
+        end
+      end
+    end
+    rpt_sum      = '0;
+    rpt_sum.fail = rpt_en;
+    rpt_sum.lo   = rpt_addr[BitW-1:0];
+    rpt_sum.hi   = BitW'({rpt_block, rpt_addr[LogRowW-1]});
+  end
+
+  // SUMMARY REGISTER (T4)
+  abr_fail_sum_t sum_d;
+  abr_fail_sum_t sum_q;
+
+  always_comb begin
+    sum_d = '0;
+    if (stg_read_q) begin
+      sum_d = cmp_sum;
+    end else if (stg_report_q) begin
+      sum_d = rpt_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q <= '0;
+    end else begin
+      sum_q <= sum_d;
+    end
+  end
+
+  // Alignment
+  if (AlignStages == 0) begin : g_no_align
+    assign sum_o = sum_q;
+  end else begin : g_align
+    abr_fail_sum_t [AlignStages-1:0] align_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        align_q <= '0;
+      end else begin
+        align_q[0] <= sum_q;
+        for (int i = 1; i < AlignStages; i++) begin
+          align_q[i] <= align_q[i-1];
+        end
+      end
+    end
+
+    assign sum_o = align_q[AlignStages-1];
+  end
+
+  // ASSERTIONS
+  `ABR_ASSERT(RowPickOneHot_A, $onehot0(row_pick))
+  `ABR_ASSERT(FunctionalBlocked_A, test_mode_i |-> ram_en == cmd_run)
+  `ABR_ASSERT(TestNeedsTestMode_A,
+              cmd_i.valid && sel_i && (cmd_i.op == OpRead || cmd_i.op == OpWrite) |=> test_mode_i)
+  `ABR_ASSERT(SummaryOnlyOnRead_A, !(stg_read_q || stg_report_q) |-> sum_d == '0)
+  `ABR_ASSERT(ReportNeverMulti_A, stg_report_q |-> !sum_d.multi)
+  `ABR_ASSERT(NoChainDuringBus_A, !(chain_en_i && bus_hit))
+
+  for (genvar k = 0; k < Bits; k++) begin : g_slot_check
+    `ABR_ASSERT(SlotHitOneHot_A, $onehot0(slot_hit[k]))
+  end
+
+  for (genvar i = 0; i < LocRows; i++) begin : g_row_check
+    `ABR_ASSERT(RowSpareKept_A,
+                loc_row_en[i] && !chain_en_i |=> loc_row_en[i] && $stable(loc_row_addr[i]))
+  end
+
+  for (genvar c = 0; c < LocCols; c++) begin : g_col_check
+    `ABR_ASSERT(ColSpareKept_A,
+                loc_col_en[c] && !chain_en_i |=> loc_col_en[c] && $stable(loc_col_addr[c]))
+  end
+
+endmodule
