@@ -11,6 +11,7 @@ rtl/abr_ucode_rom.sv
 rtl/abr_march_engine.sv
 rtl/abr_fail_collect.sv
 rtl/abr_local_analyzer.sv
+rtl/abr_lane_ctrl.sv
 rtl/abr_scheduler.sv
 rtl/abr_fuse_ctrl.sv
 rtl/abr_apb_regs.sv

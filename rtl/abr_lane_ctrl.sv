@@ -1,0 +1,413 @@
+// Lane sequencing of one group: test, analysis, soft repair and retest.
+`ifndef ABR_ASSERT
+`ifdef ABR_SYNTH
+`define ABR_ASSERT(name, prop)
+`else
+`define ABR_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`endif
+`endif
+
+module abr_lane_ctrl
+  import abr_pkg::*;
+(
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    // Scheduler
+    input  logic                                             launch_i,
+    input  logic          [MemsPerGroup-1:0]                 en_i,
+    input  logic          [             2:0]                 size_i,
+    input  abr_mode_e                                        mode_i,
+    input  logic          [             1:0]                 passes_i,
+    input  logic                                             stop_i,
+    input  logic          [        MemW-1:0]                 mem_base_i,
+    output logic                                             busy_o,
+    output logic                                             finish_o,
+    output logic                                             abort_o,
+    output logic          [MemsPerGroup-1:0]                 sel_o,
+    output logic          [MemsPerGroup-1:0]                 wr_o,
+    output abr_mem_info_t [MemsPerGroup-1:0]                 info_o,
+    output logic                                             unrep_o,
+    output logic                                             ana_valid_o,
+    output logic          [            15:0]                 ana_cycles_o,
+    // March engine
+    output logic                                             eng_start_o,
+    output logic                                             eng_test_o,
+    output logic                                             eng_report_o,
+    output logic                                             eng_stop_o,
+    input  logic                                             eng_busy_i,
+    input  logic                                             eng_done_i,
+    // Analyzers
+    output logic          [MemsPerGroup-1:0]                 an_clear_o,
+    output logic          [MemsPerGroup-1:0]                 an_restart_o,
+    output logic          [MemsPerGroup-1:0]                 an_analyze_o,
+    output logic          [MemsPerGroup-1:0]                 an_commit_o,
+    input  logic          [MemsPerGroup-1:0]                 an_done_i,
+    input  logic          [MemsPerGroup-1:0]                 an_unrep_i,
+    input  logic          [MemsPerGroup-1:0]                 an_early_i,
+    input  logic          [MemsPerGroup-1:0]                 an_fault_i,
+    input  abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row_i,
+    input  abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col_i,
+    // Repair bus source
+    output abr_bus_req_t                                     bus_req_o,
+    input  logic                                             bus_gnt_i,
+    input  logic                                             bus_rsp_valid_i,
+    input  abr_bus_rsp_t                                     bus_rsp_i
+);
+
+  localparam int unsigned SizeW = 3;
+  localparam int unsigned SparesPerMem = MaxLocRows + MaxLocCols;
+  localparam int unsigned NumPend = MemsPerGroup * SparesPerMem;
+  localparam int unsigned DrainW = $clog2(RecLat + 1);
+  localparam int unsigned OutW = 2;
+
+  typedef enum logic [3:0] {
+    LcIdle,
+    LcClear,
+    LcLaunch,
+    LcMarch,
+    LcDrain,
+    LcAnalyze,
+    LcWait,
+    LcDecide,
+    LcSend,
+    LcCommit,
+    LcRestart,
+    LcFinish,
+    LcAbort
+  } lane_state_e;
+
+  // First n set bits of a slot mask, the memories of one pass
+  function automatic logic [MemsPerGroup-1:0] first_slots(input logic [MemsPerGroup-1:0] mask,
+                                                          input logic [SizeW-1:0] n);
+    logic [SizeW-1:0] taken;
+    first_slots = '0;
+    taken       = '0;
+    for (int s = 0; s < MemsPerGroup; s++) begin
+      if (mask[s] && taken < n) begin
+        first_slots[s] = 1'b1;
+        taken += 1'b1;
+      end
+    end
+  endfunction
+
+  lane_state_e state_d, state_q;
+  logic [MemsPerGroup-1:0] en_d, en_q;
+  logic [SizeW-1:0] size_d, size_q;
+  logic [MemsPerGroup-1:0] todo_d, todo_q;  // slots not yet run in this phase
+  logic [MemsPerGroup-1:0] run_d, run_q;  // slots of this phase
+  logic [MemsPerGroup-1:0] sel_d, sel_q;
+  logic [MemsPerGroup-1:0] done_seen_d, done_seen_q;
+  logic test_d, test_q;
+  logic [1:0] round_d, round_q;  // repair passes done
+  logic busy_seen_d, busy_seen_q;
+  logic eng_stop_d, eng_stop_q;
+  logic [DrainW-1:0] drain_d, drain_q;
+  logic [15:0] ana_cnt_d, ana_cnt_q;
+  logic ana_valid_d, ana_valid_q;
+  logic [NumPend-1:0] pend_d, pend_q;
+  logic [OutW-1:0] out_d, out_q;  // records awaiting an answer
+  abr_mem_info_t [MemsPerGroup-1:0] info_d, info_q;
+  logic [MemsPerGroup-1:0] wr_d, wr_q;
+  logic unrep_d, unrep_q;
+
+  // REPAIR RECORD OF THE LOWEST PENDING SPARE
+  logic         [$clog2(NumPend)-1:0] pick;
+  abr_rep_rec_t                       pick_rec;
+
+  always_comb begin
+    pick = '0;
+    for (int p = NumPend - 1; p >= 0; p--) begin
+      if (pend_q[p]) pick = ($clog2(NumPend))'(p);
+    end
+  end
+
+  always_comb begin
+    automatic int slot = int'(pick) / SparesPerMem;
+    automatic int spare = int'(pick) % SparesPerMem;
+    pick_rec        = '0;
+    pick_rec.target = mem_base_i | MemW'(slot);
+    if (spare < MaxLocRows) begin
+      pick_rec.kind  = RepLocRow;
+      pick_rec.spare = spare[0];
+      pick_rec.addr  = an_new_row_i[slot][spare].row;
+    end else begin
+      pick_rec.kind  = RepLocCol;
+      pick_rec.spare = 1'(spare - MaxLocRows);
+      pick_rec.addr  = LogRowW'(an_new_col_i[slot][spare-MaxLocRows].bit_pos);
+    end
+  end
+
+  assign bus_req_o = '{valid: (state_q == LcSend) && pend_q != '0, op: BusWrite, rec: pick_rec};
+
+  // SEQUENCER
+  logic                    eng_end;
+  logic [MemsPerGroup-1:0] early_unrep;
+
+  assign eng_end     = eng_done_i || (busy_seen_q && !eng_busy_i);
+  assign early_unrep = (mode_i != ModeTest) ? an_unrep_i & an_early_i : '0;
+
+  always_comb begin
+    state_d     = state_q;
+    en_d        = en_q;
+    size_d      = size_q;
+    todo_d      = todo_q;
+    run_d       = run_q;
+    sel_d       = sel_q;
+    done_seen_d = done_seen_q;
+    test_d      = test_q;
+    round_d     = round_q;
+    busy_seen_d = busy_seen_q;
+    eng_stop_d  = eng_stop_q;
+    drain_d     = drain_q;
+    ana_cnt_d   = ana_cnt_q;
+    ana_valid_d = 1'b0;
+    pend_d      = pend_q;
+    out_d       = out_q;
+    info_d      = info_q;
+    wr_d        = '0;
+    unrep_d     = 1'b0;
+
+    unique case (state_q)
+      LcIdle: begin
+        if (launch_i) begin
+          en_d    = en_i;
+          size_d  = size_i;
+          todo_d  = en_i;
+          run_d   = en_i;
+          test_d  = 1'b1;
+          round_d = '0;
+          for (int s = 0; s < MemsPerGroup; s++) begin
+            info_d[s] = '0;
+            if (en_i[s]) info_d[s].state = StRunning;
+          end
+          state_d = LcClear;
+        end
+      end
+
+      LcClear: state_d = LcLaunch;
+
+      LcRestart: state_d = LcLaunch;
+
+      LcLaunch: begin
+        if (stop_i) begin
+          state_d = LcAbort;
+        end else begin
+          sel_d       = first_slots(todo_q, size_q);
+          todo_d      = todo_q & ~sel_d;
+          busy_seen_d = 1'b0;
+          eng_stop_d  = 1'b0;
+          state_d     = LcMarch;
+        end
+      end
+
+      LcMarch: begin
+        busy_seen_d = busy_seen_q | eng_busy_i;
+
+        // Early verdicts show at once, and a pass whose memories are all
+        // unrepairable ends at the next element boundary.
+        for (int s = 0; s < MemsPerGroup; s++) begin
+          if (sel_q[s] && early_unrep[s] && info_q[s].state != StUnrepair) begin
+            info_d[s].state  = StUnrepair;
+            info_d[s].early  = 1'b1;
+            info_d[s].passes = round_q;
+            wr_d[s]          = 1'b1;
+            unrep_d          = 1'b1;
+          end
+        end
+        if (stop_i || (sel_q & ~early_unrep) == '0) eng_stop_d = 1'b1;
+
+        if (eng_end) begin
+          sel_d = '0;
+          if (stop_i) begin
+            state_d = LcAbort;
+          end else if (todo_q != '0) begin
+            state_d = LcLaunch;
+          end else begin
+            drain_d = DrainW'(RecLat);
+            state_d = LcDrain;
+          end
+        end
+      end
+
+      LcDrain: begin
+        drain_d = drain_q - 1'b1;
+        if (drain_q == '0) state_d = LcAnalyze;
+      end
+
+      LcAnalyze: begin
+        done_seen_d = '0;
+        ana_cnt_d   = '0;
+        state_d     = LcWait;
+      end
+
+      // The analysis is bounded by its cycle cap, so a stop waits for it.
+      LcWait: begin
+        done_seen_d = done_seen_q | an_done_i;
+        if (ana_cnt_q != '1) ana_cnt_d = ana_cnt_q + 1'b1;
+        if ((run_q & ~done_seen_d) == '0) begin
+          ana_valid_d = 1'b1;
+          state_d     = LcDecide;
+        end
+      end
+
+      LcDecide: begin
+        todo_d = '0;
+        pend_d = '0;
+        for (int s = 0; s < MemsPerGroup; s++) begin
+          if (run_q[s]) begin
+            wr_d[s] = 1'b1;
+            if (test_q) begin
+              unique case (mode_i)
+                ModeTest: info_d[s].state = an_fault_i[s] ? StFail : StPass;
+                ModeAnalyze: begin
+                  if (an_unrep_i[s]) info_d[s].state = StUnrepair;
+                  else if (an_fault_i[s]) info_d[s].state = StRepairable;
+                  else info_d[s].state = StPass;
+                end
+                default: begin
+                  if (an_unrep_i[s]) info_d[s].state = StUnrepair;
+                  else if (!an_fault_i[s]) info_d[s].state = StPass;
+                  else todo_d[s] = 1'b1;
+                end
+              endcase
+            end else begin
+              info_d[s].passes = round_q;
+              if (!an_fault_i[s]) info_d[s].state = StRepaired;
+              else if (round_q >= passes_i) info_d[s].state = StRetestFail;
+              else if (an_unrep_i[s]) info_d[s].state = StUnrepair;
+              else todo_d[s] = 1'b1;
+            end
+            if (info_d[s].state == StUnrepair && info_q[s].state != StUnrepair) unrep_d = 1'b1;
+          end
+        end
+
+        // Spares of the memories that go on to repair
+        for (int s = 0; s < MemsPerGroup; s++) begin
+          if (todo_d[s]) begin
+            for (int r = 0; r < MaxLocRows; r++) begin
+              pend_d[s*SparesPerMem+r] = an_new_row_i[s][r].en;
+              if (an_new_row_i[s][r].en) info_d[s].new_rows += 1'b1;
+            end
+            for (int c = 0; c < MaxLocCols; c++) begin
+              pend_d[s*SparesPerMem+MaxLocRows+c] = an_new_col_i[s][c].en;
+              if (an_new_col_i[s][c].en) info_d[s].new_cols += 1'b1;
+            end
+          end
+        end
+
+        run_d = todo_d;
+        if (stop_i) state_d = LcAbort;
+        else if (todo_d == '0) state_d = LcFinish;
+        else begin
+          round_d = round_q + 1'b1;
+          out_d   = '0;
+          state_d = LcSend;
+        end
+      end
+
+      // Every answer is back before the retest, so the steering is settled.
+      LcSend: begin
+        if (bus_req_o.valid && bus_gnt_i) pend_d[pick] = 1'b0;
+        out_d = out_q + OutW'(bus_req_o.valid && bus_gnt_i) - OutW'(bus_rsp_valid_i);
+        if (pend_q == '0 && out_d == '0) state_d = LcCommit;
+      end
+
+      LcCommit: begin
+        todo_d  = run_q;
+        test_d  = 1'b0;
+        state_d = LcRestart;
+      end
+
+      LcFinish: state_d = LcIdle;
+
+      LcAbort: state_d = LcIdle;
+
+      default: state_d = LcIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= LcIdle;
+      en_q        <= '0;
+      size_q      <= '0;
+      todo_q      <= '0;
+      run_q       <= '0;
+      sel_q       <= '0;
+      done_seen_q <= '0;
+      test_q      <= 1'b0;
+      round_q     <= '0;
+      busy_seen_q <= 1'b0;
+      eng_stop_q  <= 1'b0;
+      drain_q     <= '0;
+      ana_cnt_q   <= '0;
+      ana_valid_q <= 1'b0;
+      pend_q      <= '0;
+      out_q       <= '0;
+      info_q      <= '0;
+      wr_q        <= '0;
+      unrep_q     <= 1'b0;
+    end else begin
+      state_q     <= state_d;
+      en_q        <= en_d;
+      size_q      <= size_d;
+      todo_q      <= todo_d;
+      run_q       <= run_d;
+      sel_q       <= sel_d;
+      done_seen_q <= done_seen_d;
+      test_q      <= test_d;
+      round_q     <= round_d;
+      busy_seen_q <= busy_seen_d;
+      eng_stop_q  <= eng_stop_d;
+      drain_q     <= drain_d;
+      ana_cnt_q   <= ana_cnt_d;
+      ana_valid_q <= ana_valid_d;
+      pend_q      <= pend_d;
+      out_q       <= out_d;
+      info_q      <= info_d;
+      wr_q        <= wr_d;
+      unrep_q     <= unrep_d;
+    end
+  end
+
+  // OUTPUTS
+  assign busy_o       = state_q != LcIdle;
+  assign finish_o     = state_q == LcFinish;
+  assign abort_o      = state_q == LcAbort;
+  assign sel_o        = sel_q;
+  assign wr_o         = wr_q;
+  assign info_o       = info_q;
+  assign unrep_o      = unrep_q;
+  assign ana_valid_o  = ana_valid_q;
+  assign ana_cycles_o = ana_cnt_q;
+
+  assign eng_start_o  = state_q == LcLaunch && !stop_i;
+  assign eng_test_o   = test_q;
+  assign eng_report_o = test_q;
+  assign eng_stop_o   = eng_stop_q;
+
+  assign an_clear_o   = (state_q == LcClear) ? '1 : '0;
+  assign an_restart_o = (state_q == LcRestart) ? run_q : '0;
+  assign an_analyze_o = (state_q == LcAnalyze) ? run_q : '0;
+  assign an_commit_o  = (state_q == LcCommit) ? run_q : '0;
+
+  /* verilator lint_off UNUSED */
+  // Query fields of the bus answer, which only the register block uses
+  logic unused;
+  assign unused = ^{bus_rsp_i.hit, bus_rsp_i.en, bus_rsp_i.block, bus_rsp_i.addr};
+  /* verilator lint_on UNUSED */
+
+  // ASSERTIONS
+  `ABR_ASSERT(LaunchWhenIdle_A, launch_i |-> state_q == LcIdle)
+  `ABR_ASSERT(PassSize_A, launch_i |-> size_i != '0 && size_i <= SizeW'(MemsPerGroup))
+  `ABR_ASSERT(ReqHeld_A, bus_req_o.valid && !bus_gnt_i |=> bus_req_o.valid && $stable(bus_req_o.rec
+                                                                                         ))
+  `ABR_ASSERT(RepairAccepted_A, bus_rsp_valid_i |-> !bus_rsp_i.refuse)
+  `ABR_ASSERT(AnswerExpected_A, bus_rsp_valid_i |-> state_q == LcSend && out_q != '0)
+  `ABR_ASSERT(SelWithinGroup_A, (sel_q & ~en_q) == '0)
+  `ABR_ASSERT(PassNotEmpty_A, state_q == LcLaunch |-> todo_q != '0)
+  `ABR_ASSERT(StartIdleEngine_A, eng_start_o |-> !eng_busy_i)
+  `ABR_ASSERT(AnalyzerDoneExpected_A, an_done_i != '0 |-> state_q == LcWait)
+
+endmodule
