@@ -28,8 +28,9 @@ Redundancy Analysis Algorithm Based On Multiple Memory Blocks", section III.
   the line count to its own word line and to its own bit line. After n faults
   the next one reuses an earlier fault's word line with probability
   0.35 n / (1 + 0.35 n), and likewise for bit lines.
-* A fault that reuses a word line keeps that fault's column select with
-  probability 0.5.
+* A fault that reuses a word line keeps that fault's block and column select
+  with probability 0.5, and otherwise takes a random block and column select.
+  A fault that reuses a bit line stays in that fault's block.
 * Every faulty cell is stuck at 0 or 1 with equal probability.
 
 A map becomes failure records as a lane would see them from March C- with the
@@ -178,13 +179,81 @@ Repair counts out of the maps that the exhaustive solver repairs. Depths 9 to
      - 8,304
      - 100.00%
 
-The smallest depth that meets the target is 4 for the tag bank and 5 for the
-data buffer and the tracker, so the sweep chooses D = 5. ``BitmapDepth`` in
-``abr_pkg`` is 8, which repairs every map the exhaustive solver repairs in
-this set.
+Tag groups
+----------
 
-Not covered
------------
+A tag group has its own set of 10,000 maps over its four blocks, with 1 to 12
+faulty cells per group and seed 300000 + i + 1. The same urns apply over the
+group. A fault on a fresh word line goes to a random block, and one that
+reuses a word line lands in a random block half of the time, so a defect on
+one word line can reach several blocks. The exhaustive solver
+tries every choice of at most two global rows over the failing word lines and
+splits the two common columns over the blocks in every way.
 
-The sweep uses local spares only. Tag groups with global rows and common
-columns are not swept, so the depth they need is not measured here.
+The bitmap model gives each block its own analyzer and follows the group
+allocation of the architecture:
+
+* A block's must-repair rules count every spare that could serve it, which is
+  four rows (two local, two global) and three columns (one local, two common).
+* Global rows are tried over the word lines stored in two or more blocks, and
+  with none, one or two of them chosen.
+* For each choice every block reports the fewest common columns it needs for
+  each number of extra rows up to the global rows left over, and a left-over
+  global row serves one extra row of one block.
+* The group is repaired when some split of the extra rows and the common
+  columns fits.
+
+Every map of this set can be repaired by the exhaustive solver, because the
+group has far more spares than a single tag bank.
+
+.. list-table:: Tag group with global rows and common columns (10,000 repairable maps)
+   :header-rows: 1
+
+   * - D
+     - Bitmap scheme
+     - Exhaustive
+     - Rate
+   * - 1
+     - 1,860
+     - 10,000
+     - 18.60%
+   * - 2
+     - 4,234
+     - 10,000
+     - 42.34%
+   * - 3
+     - 6,730
+     - 10,000
+     - 67.30%
+   * - 4
+     - 8,618
+     - 10,000
+     - 86.18%
+   * - 5
+     - 9,662
+     - 10,000
+     - 96.62%
+   * - 6
+     - 9,944
+     - 10,000
+     - 99.44%
+   * - 7
+     - 9,995
+     - 10,000
+     - 99.95%
+   * - 8
+     - 10,000
+     - 10,000
+     - 100.00%
+
+Chosen depth
+------------
+
+The smallest depth that meets the target is 4 for the tag bank with local
+spares, 5 for the data buffer and the tracker, and 6 for the tag group, so the
+sweep chooses D = 6. The local-only shapes alone would need 5. ``BitmapDepth``
+in ``abr_pkg`` is 8, which repairs every map that the exhaustive solver
+repairs in all four sets.
+
+The group model is a model of the planned group allocation. The group
+allocator is not built yet, so no hardware result exists for tag groups.

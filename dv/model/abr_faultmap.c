@@ -100,8 +100,8 @@ void abr_fm_generate(abr_fm_map_t *map, int shape, int blocks, int cells, uint32
   }
 }
 
-void abr_fm_case(int shape, int index, abr_fm_case_t *item) {
-  item->seed = (uint32_t)(shape * 100000 + index + 1);
+void abr_fm_case(int set, int index, abr_fm_case_t *item) {
+  item->seed = (uint32_t)(set * 100000 + index + 1);
   item->cells = 1 + index % ABR_FM_SET_MAX_CELLS;
   item->fast_col = (index / ABR_FM_SET_MAX_CELLS) & 1;
   item->complement = (index / (2 * ABR_FM_SET_MAX_CELLS)) & 1;

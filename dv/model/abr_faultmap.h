@@ -46,7 +46,9 @@ typedef struct {
 // Clustered map of `cells` distinct faulty cells over `blocks` blocks of one shape.
 void abr_fm_generate(abr_fm_map_t *map, int shape, int blocks, int cells, uint32_t seed);
 
-// Fixed map set shared by the sweep and the repair-rate bench.
+// Fixed map sets shared by the sweep and the repair-rate bench, one per shape
+// and one of whole tag groups
+#define ABR_FM_SET_TAG_GROUP 3
 #define ABR_FM_SET_MAPS 10000
 #define ABR_FM_SET_MAX_CELLS 12
 
@@ -57,7 +59,7 @@ typedef struct {
   int complement;
 } abr_fm_case_t;
 
-void abr_fm_case(int shape, int index, abr_fm_case_t *item);
+void abr_fm_case(int set, int index, abr_fm_case_t *item);
 
 // MARCH RECORDS
 #define ABR_FM_READ_ELEMS 5

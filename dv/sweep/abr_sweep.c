@@ -209,102 +209,209 @@ static void bitmap_record(bitmap_t *bm, const abr_fm_rec_t *rec) {
   settle(bm);
 }
 
-// Local search over the stored entries
-static int bitmap_search(const bitmap_t *bm) {
-  int rows_left = bm->rows_free - bm->must_rows;
-  int cols_left = bm->cols_free - bm->must_cols;
-  int open[MAX_DEPTH];
-  int num_open = 0;
-  unsigned subset, limit;
-  int i;
-
-  if (bm->verdict != VERDICT_OK) return 0;
-  for (i = 0; i < bm->depth; i++) {
-    if (bm->entry[i].valid && !bm->entry[i].must) open[num_open++] = i;
-  }
-  limit = 1u << num_open;
-  for (subset = 0; subset < limit; subset++) {
-    unsigned used = 0;
-    int picked = 0, needed = 0;
-
-    for (i = 0; i < num_open; i++) {
-      const entry_t *entry = &bm->entry[open[i]];
-      int k;
-      if (subset >> i & 1u) {
-        picked++;
-        continue;
-      }
-      for (k = 0; k < entry->cols; k++) used |= 1u << entry->col[k];
-    }
-    if (picked > rows_left) continue;
-    for (i = 0; i < COL_TABLE_DEPTH; i++) needed += (int)(used >> i & 1u);
-    if (needed <= cols_left) return 1;
-  }
-  return 0;
+// SEARCH
+// Fewest columns left for column spares when at most `rows` spare rows are
+// placed on the entries and the word lines in `skip` are covered already.
+// Returns -1 when the must-repair rows alone need more than `rows`.
+static int count_bits(unsigned value) {
+  int count = 0;
+  for (; value; value &= value - 1) count++;
+  return count;
 }
 
-static int bitmap_repairs(const abr_fm_map_t *map, const abr_fm_case_t *item, int depth) {
+static int fewest_walk(const unsigned *cols, int num_open, int index, int rows, unsigned kept) {
+  int best, value;
+  if (index == num_open) return count_bits(kept);
+  best = fewest_walk(cols, num_open, index + 1, rows, kept | cols[index]);
+  if (rows > 0) {
+    value = fewest_walk(cols, num_open, index + 1, rows - 1, kept);
+    if (value < best) best = value;
+  }
+  return best;
+}
+
+static int fewest_columns(const bitmap_t *bm, int rows, const int *skip, int num_skip) {
+  unsigned cols[MAX_DEPTH];
+  int num_open = 0, musts = 0;
+  int i, k;
+
+  for (i = 0; i < bm->depth; i++) {
+    const entry_t *entry = &bm->entry[i];
+    int skipped = 0;
+    if (!entry->valid) continue;
+    for (k = 0; k < num_skip; k++) skipped |= skip[k] == entry->row;
+    if (skipped) continue;
+    if (entry->must) {
+      musts++;
+      continue;
+    }
+    cols[num_open] = 0;
+    for (k = 0; k < entry->cols; k++) cols[num_open] |= 1u << entry->col[k];
+    num_open++;
+  }
+  if (musts > rows) return -1;
+  return bm->must_cols + fewest_walk(cols, num_open, 0, rows - musts, 0u);
+}
+
+// LOCAL-ONLY SHAPES
+static int local_repairs(const abr_fm_map_t *map, const abr_fm_case_t *item, int depth) {
   const abr_fm_geom_t *geom = abr_fm_geom(map->shape);
   abr_fm_rec_t rec[ABR_FM_MAX_RECS];
   bitmap_t bm;
-  int num_recs, i;
+  int num_recs, need, i;
 
   num_recs = abr_fm_records(map, 0, item->fast_col, item->complement, rec, ABR_FM_MAX_RECS);
   bitmap_clear(&bm, depth, geom->loc_rows, geom->loc_cols);
   for (i = 0; i < num_recs; i++) bitmap_record(&bm, &rec[i]);
-  return bitmap_search(&bm);
+  if (bm.verdict != VERDICT_OK) return 0;
+  need = fewest_columns(&bm, geom->loc_rows, NULL, 0);
+  return need >= 0 && need <= geom->loc_cols;
+}
+
+// TAG GROUPS
+// Each block's analyzer counts every spare that could serve it: its local
+// rows and the global rows, its local column and the common columns. Global
+// rows go to word lines stored in two or more blocks, and a global row left
+// over serves one extra row of a single block.
+static int group_repairs(const abr_fm_map_t *map, const abr_fm_case_t *item, int depth) {
+  const abr_fm_geom_t *geom = abr_fm_geom(ABR_FM_TAG);
+  bitmap_t bm[ABR_FM_MAX_BLOCKS];
+  int lines[ABR_FM_MAX_BLOCKS * MAX_DEPTH];
+  int num_lines = 0;
+  int block, first, second, i, k;
+
+  for (block = 0; block < map->blocks; block++) {
+    abr_fm_rec_t rec[ABR_FM_MAX_RECS];
+    int num_recs = abr_fm_records(map, block, item->fast_col, item->complement, rec,
+                                  ABR_FM_MAX_RECS);
+    bitmap_clear(&bm[block], depth, geom->loc_rows + geom->glb_rows,
+                 geom->loc_cols + geom->com_cols);
+    for (i = 0; i < num_recs; i++) bitmap_record(&bm[block], &rec[i]);
+    if (bm[block].verdict != VERDICT_OK) return 0;
+  }
+
+  // Word lines stored in two or more blocks
+  for (block = 0; block < map->blocks; block++) {
+    for (i = 0; i < depth; i++) {
+      const entry_t *entry = &bm[block].entry[i];
+      int seen = 0, others = 0, other;
+      if (!entry->valid) continue;
+      for (k = 0; k < num_lines; k++) seen |= lines[k] == entry->row;
+      for (other = block + 1; other < map->blocks; other++) {
+        for (k = 0; k < depth; k++) {
+          others |= bm[other].entry[k].valid && bm[other].entry[k].row == entry->row;
+        }
+      }
+      if (!seen && others) lines[num_lines++] = entry->row;
+    }
+  }
+
+  // Global choices: none, one line, two lines
+  for (first = -1; first < num_lines; first++) {
+    for (second = first; second < num_lines; second++) {
+      int glb[2];
+      int num_glb = 0;
+      int need[ABR_FM_MAX_BLOCKS][3];
+      int spare, extra[ABR_FM_MAX_BLOCKS];
+
+      if (first < 0 && second >= 0) break;
+      if (first >= 0) glb[num_glb++] = lines[first];
+      if (second > first) glb[num_glb++] = lines[second];
+      spare = geom->glb_rows - num_glb;
+
+      for (block = 0; block < map->blocks; block++) {
+        int more;
+        for (more = 0; more <= spare; more++) {
+          int cols = fewest_columns(&bm[block], geom->loc_rows + more, glb, num_glb);
+          need[block][more] = cols < 0 ? 99 : (cols > geom->loc_cols ? cols - geom->loc_cols : 0);
+        }
+      }
+
+      // Extra rows per block within the left-over global rows
+      memset(extra, 0, sizeof(extra));
+      for (;;) {
+        int rows_used = 0, common = 0;
+        for (block = 0; block < map->blocks; block++) {
+          rows_used += extra[block];
+          common += need[block][extra[block]];
+        }
+        if (rows_used <= spare && common <= geom->com_cols) return 1;
+        block = 0;
+        while (block < map->blocks && extra[block] == spare) extra[block++] = 0;
+        if (block == map->blocks) break;
+        extra[block]++;
+      }
+    }
+  }
+  return 0;
 }
 
 // SWEEP
+enum { SET_TAG, SET_DBUF, SET_TRK, SET_GROUP, SETS };
+
 static double percent(int part, int whole) { return whole ? 100.0 * part / whole : 100.0; }
 
 int main(int argc, char **argv) {
+  static const char *const titles[SETS] = {
+      "tag bank, local spares only (2 rows, 1 column)",
+      "data buffer (2 rows, 2 columns)",
+      "tracker (2 rows, 2 columns)",
+      "tag group, 4 blocks (2 local rows and 1 local column each, 2 global rows, 2 common columns)",
+  };
   int maps = argc > 1 ? atoi(argv[1]) : ABR_FM_SET_MAPS;
-  int repaired[ABR_FM_SHAPES][MAX_DEPTH + 1];
-  int exhaustive[ABR_FM_SHAPES];
+  int repaired[SETS][MAX_DEPTH + 1];
+  int exhaustive[SETS];
   int chosen = 0;
-  int shape, depth;
+  int set, depth;
 
   printf("Bitmap-sizing sweep: %d clustered maps per shape, 1 to %d faulty cells,\n", maps,
          ABR_FM_SET_MAX_CELLS);
-  printf("local spares only, target %.0f%% of the exhaustive repairs\n", TARGET_PERCENT);
+  printf("target %.0f%% of the exhaustive repairs\n", TARGET_PERCENT);
 
-  for (shape = 0; shape < ABR_FM_SHAPES; shape++) {
-    const abr_fm_geom_t *geom = abr_fm_geom(shape);
+  for (set = 0; set < SETS; set++) {
+    const abr_fm_geom_t *geom = abr_fm_geom(set == SET_GROUP ? ABR_FM_TAG : set);
     int smallest = 0;
     int index;
 
-    memset(repaired[shape], 0, sizeof(repaired[shape]));
-    exhaustive[shape] = 0;
+    memset(repaired[set], 0, sizeof(repaired[set]));
+    exhaustive[set] = 0;
     for (index = 0; index < maps; index++) {
       abr_fm_case_t item;
       abr_fm_map_t map;
+      int fixable;
 
-      abr_fm_case(shape, index, &item);
-      abr_fm_generate(&map, shape, 1, item.cells, item.seed);
-      if (!abr_alloc_local(&map, 0, geom->loc_rows, geom->loc_cols, NULL)) continue;
-      exhaustive[shape]++;
+      abr_fm_case(set == SET_GROUP ? ABR_FM_SET_TAG_GROUP : set, index, &item);
+      if (set == SET_GROUP) {
+        abr_fm_generate(&map, ABR_FM_TAG, ABR_FM_MAX_BLOCKS, item.cells, item.seed);
+        fixable = abr_alloc_group(&map, geom->glb_rows, geom->com_cols, geom->loc_rows,
+                                  geom->loc_cols, NULL);
+      } else {
+        abr_fm_generate(&map, set, 1, item.cells, item.seed);
+        fixable = abr_alloc_local(&map, 0, geom->loc_rows, geom->loc_cols, NULL);
+      }
+      if (!fixable) continue;
+      exhaustive[set]++;
       for (depth = 1; depth <= MAX_DEPTH; depth++) {
-        repaired[shape][depth] += bitmap_repairs(&map, &item, depth);
+        repaired[set][depth] += set == SET_GROUP ? group_repairs(&map, &item, depth)
+                                                 : local_repairs(&map, &item, depth);
       }
     }
 
-    printf("\n%s (%d x 4 x %d, %d spare rows, %d spare columns)\n", geom->name, geom->rows,
-           geom->bits, geom->loc_rows, geom->loc_cols);
+    printf("\n%s\n", titles[set]);
     printf("%6s %10s %11s %8s\n", "D", "bitmap", "exhaustive", "rate");
     for (depth = 1; depth <= MAX_DEPTH; depth++) {
-      double rate = percent(repaired[shape][depth], exhaustive[shape]);
-      printf("%6d %10d %11d %7.2f%%\n", depth, repaired[shape][depth], exhaustive[shape], rate);
+      double rate = percent(repaired[set][depth], exhaustive[set]);
+      printf("%6d %10d %11d %7.2f%%\n", depth, repaired[set][depth], exhaustive[set], rate);
       if (!smallest && rate >= TARGET_PERCENT) smallest = depth;
     }
-    printf("%s: smallest D %d\n", geom->name, smallest);
+    printf("smallest D %d\n", smallest);
   }
 
   // Smallest depth that meets the target on every shape at once
   for (depth = 1; depth <= MAX_DEPTH && !chosen; depth++) {
     int every = 1;
-    for (shape = 0; shape < ABR_FM_SHAPES; shape++) {
-      every &= percent(repaired[shape][depth], exhaustive[shape]) >= TARGET_PERCENT;
+    for (set = 0; set < SETS; set++) {
+      every &= percent(repaired[set][depth], exhaustive[set]) >= TARGET_PERCENT;
     }
     if (every) chosen = depth;
   }
