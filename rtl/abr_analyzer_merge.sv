@@ -1,0 +1,439 @@
+// Merge pipeline of the local analyzer: 1-D bitmap, column table and spare defects.
+module abr_analyzer_merge
+  import abr_pkg::*;
+  import abr_analyzer_pkg::*;
+(
+    input  logic                                  clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                                  rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                  clear_i,
+    input  logic                                  restart_i,
+    input  logic              [              1:0] loc_cols_i,  // local spare columns of the shape
+    /* verilator lint_off UNUSEDSIGNAL */  // row addresses are used in the record decode
+    input  abr_spare_state_t                      spare_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  abr_merge_rec_t                        rec_i,
+    output logic                                  busy_o,
+    output logic                                  early_o,
+    output abr_row_entry_t    [  BitmapDepth-1:0] entries_o,
+    output abr_col_entry_t    [ColTableDepth-1:0] cols_o,
+    output abr_spare_defect_t                     defect_o
+);
+
+`ifndef ABR_ASSERT
+  `define ABR_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+    else $error("%m: %s", `"name`");
+`endif
+
+  // HELPERS
+  function automatic logic [BitmapDepth-1:0] first_entry(input logic [BitmapDepth-1:0] vec);
+    first_entry = '0;
+    for (int i = BitmapDepth - 1; i >= 0; i--) begin
+      if (vec[i]) first_entry = BitmapDepth'(1) << i;
+    end
+  endfunction
+
+  function automatic logic [ColTableDepth-1:0] first_col(input logic [ColTableDepth-1:0] vec);
+    first_col = '0;
+    for (int i = ColTableDepth - 1; i >= 0; i--) begin
+      if (vec[i]) first_col = ColTableDepth'(1) << i;
+    end
+  endfunction
+
+  function automatic logic [ColIdW:0] count_cols(input logic [ColTableDepth-1:0] vec);
+    count_cols = '0;
+    for (int unsigned i = 0; i < ColTableDepth; i++) count_cols += (ColIdW + 1)'(vec[i]);
+  endfunction
+
+  function automatic logic [EntryIdW:0] count_entries(input logic [BitmapDepth-1:0] vec);
+    count_entries = '0;
+    for (int unsigned i = 0; i < BitmapDepth; i++) count_entries += (EntryIdW + 1)'(vec[i]);
+  endfunction
+
+  // STATE
+  abr_row_entry_t [BitmapDepth-1:0] ent_d, ent_q;
+  abr_col_entry_t [ColTableDepth-1:0] col_d, col_q;
+  abr_spare_defect_t defect_d, defect_q;
+  logic early_d, early_q;
+
+  // SPARE LIMITS
+  // Free spares that could still take a must-repair row or column. Defects found later
+  // only lower these, so a mark set against the larger figure stays valid.
+  logic [1:0] rows_free, cols_free, row_limit;
+  logic [EntryIdW:0] must_rows;
+  logic [  ColIdW:0] must_cols;
+
+  always_comb begin
+    rows_free = '0;
+    cols_free = '0;
+    for (int unsigned i = 0; i < MaxLocRows; i++) begin
+      rows_free += 2'(!spare_i.row_used[i] && !defect_q.row_bad[i]);
+    end
+    for (int unsigned j = 0; j < MaxLocCols; j++) begin
+      cols_free += 2'((2'(j) < loc_cols_i) && !spare_i.col_used[j] && !defect_q.col_bad[j]);
+    end
+    // Constant while the shapes have fewer column spares than entry slots
+    /* verilator lint_off CMPCONST */
+    row_limit = (cols_free > 2'(EntryCols)) ? 2'(EntryCols) : cols_free;
+    /* verilator lint_on CMPCONST */
+  end
+
+  // STAGE 1: LOOKUP
+  // The record ahead of this one is being merged in the same cycle, so its row and
+  // columns are compared here and its entry and column identifiers forwarded in stage 2.
+  typedef struct packed {
+    abr_merge_rec_t           rec;
+    logic [BitmapDepth-1:0]   row_hit;
+    logic [ColTableDepth-1:0] lo_hit;
+    logic [ColTableDepth-1:0] hi_hit;
+    logic                     row_prev;
+    logic                     lo_prev_lo;
+    logic                     lo_prev_hi;
+    logic                     hi_prev_lo;
+    logic                     hi_prev_hi;
+  } abr_lookup_t;
+
+  abr_merge_rec_t s1_q;
+  abr_lookup_t s2_d, s2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_q <= '0;
+    else if (clear_i || restart_i) s1_q <= '0;
+    else s1_q <= rec_i;
+  end
+
+  always_comb begin
+    s2_d     = '0;
+    s2_d.rec = s1_q;
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      s2_d.row_hit[e] = ent_q[e].valid && !s1_q.spare && (ent_q[e].row == s1_q.row);
+    end
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
+      s2_d.lo_hit[k] = col_q[k].valid && s1_q.lo_fail && (col_q[k].pos == s1_q.lo);
+      s2_d.hi_hit[k] = col_q[k].valid && s1_q.hi_fail && (col_q[k].pos == s1_q.hi);
+    end
+    s2_d.row_prev = s2_q.rec.valid && !s2_q.rec.spare && !s1_q.spare && (s2_q.rec.row == s1_q.row);
+    s2_d.lo_prev_lo = s2_q.rec.valid && s2_q.rec.lo_fail && s1_q.lo_fail &&
+                      (s2_q.rec.lo == s1_q.lo);
+    s2_d.lo_prev_hi = s2_q.rec.valid && s2_q.rec.hi_fail && s1_q.lo_fail &&
+                      (s2_q.rec.hi == s1_q.lo);
+    s2_d.hi_prev_lo = s2_q.rec.valid && s2_q.rec.lo_fail && s1_q.hi_fail &&
+                      (s2_q.rec.lo == s1_q.hi);
+    s2_d.hi_prev_hi = s2_q.rec.valid && s2_q.rec.hi_fail && s1_q.hi_fail &&
+                      (s2_q.rec.hi == s1_q.hi);
+    if (!s1_q.valid) s2_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s2_q <= '0;
+    else if (clear_i || restart_i) s2_q <= '0;
+    else s2_q <= s2_d;
+  end
+
+  // STAGE 2: MERGE
+  abr_merge_rec_t rec;
+  assign rec = s2_q.rec;
+
+  // Identifiers of the record merged in the previous cycle
+  logic prev_ent_ok_d, prev_ent_ok_q, prev_lo_ok_d, prev_lo_ok_q, prev_hi_ok_d, prev_hi_ok_q;
+  logic [BitmapDepth-1:0] prev_ent_d, prev_ent_q;
+  logic [ColTableDepth-1:0] prev_lo_d, prev_lo_q, prev_hi_d, prev_hi_q;
+
+  logic normal, spare_rec, spare_idx;
+  logic [BitmapDepth-1:0] ent_known, ent_free, ent_target;
+  logic ent_found, cur_live, was_must, cur_valid, cur_must;
+  logic      [ColTableDepth-1:0] cur_cols;
+  logic      [   MaxLocCols-1:0] cur_slot;
+  abr_prio_e                     cur_prio;
+  logic                          want_cols;
+  logic [ColTableDepth-1:0] lo_known, hi_known, col_free, free_first, free_second;
+  logic lo_new, hi_new, lo_ok, hi_ok, col_full;
+  logic [ColTableDepth-1:0] lo_id, hi_id, rec_cols, old_cols, count_inc, col_alloc;
+  logic [ColTableDepth-1:0] col_must_now, col_must_new, row_cols_new;
+  logic [RowCountW-1:0] col_rows_new[ColTableDepth];
+  logic becomes_must, must_now, need_entry, keep_slot, overflow;
+  logic [MaxLocCols-1:0] slot_reject;
+
+  always_comb begin
+    normal    = rec.valid && !rec.spare;
+    spare_rec = rec.valid && rec.spare;
+    spare_idx = rec.spare_idx;
+
+    // Entry of the row
+    ent_known = (s2_q.row_prev && prev_ent_ok_q) ? prev_ent_q : s2_q.row_hit;
+    ent_found = normal && (ent_known != '0);
+    cur_valid = 1'b0;
+    cur_must  = 1'b0;
+    cur_cols  = '0;
+    cur_slot  = '0;
+    cur_prio  = PrioAny;
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      if (ent_known[e]) begin
+        cur_valid = ent_q[e].valid;
+        cur_must  = ent_q[e].must;
+        cur_cols  = ent_q[e].cols;
+        cur_slot  = ent_q[e].slot;
+        cur_prio  = ent_q[e].prio;
+      end
+    end
+    cur_live = ent_found && cur_valid;
+    was_must = cur_live && cur_must;
+    old_cols = cur_live ? cur_cols : '0;
+
+    // Column identifiers, allocating new ones in the table
+    want_cols = rec.valid && !rec.multi && (rec.spare ? !defect_q.row_bad[spare_idx] : !was_must);
+    lo_known = (s2_q.lo_prev_lo && prev_lo_ok_q) ? prev_lo_q :
+               (s2_q.lo_prev_hi && prev_hi_ok_q) ? prev_hi_q : s2_q.lo_hit;
+    hi_known = (s2_q.hi_prev_lo && prev_lo_ok_q) ? prev_lo_q :
+               (s2_q.hi_prev_hi && prev_hi_ok_q) ? prev_hi_q : s2_q.hi_hit;
+    for (int unsigned k = 0; k < ColTableDepth; k++) col_free[k] = !col_q[k].valid;
+    free_first  = first_col(col_free);
+    free_second = first_col(col_free & ~free_first);
+    lo_new      = want_cols && rec.lo_fail && (lo_known == '0);
+    hi_new      = want_cols && rec.hi_fail && (hi_known == '0);
+    lo_id       = lo_new ? free_first : lo_known;
+    hi_id       = hi_new ? (lo_new ? free_second : free_first) : hi_known;
+    lo_ok       = want_cols && rec.lo_fail && (lo_id != '0);
+    hi_ok       = want_cols && rec.hi_fail && (hi_id != '0);
+    col_full    = (want_cols && rec.lo_fail && !lo_ok) || (want_cols && rec.hi_fail && !hi_ok);
+    rec_cols    = (lo_ok ? lo_id : '0) | (hi_ok ? hi_id : '0);
+    col_alloc   = (lo_new && lo_ok ? lo_id : '0) | (hi_new && hi_ok ? hi_id : '0);
+
+    // Failing-row counts and must-repair columns
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
+      count_inc[k] = normal && want_cols && rec_cols[k] && !old_cols[k] &&
+                     !(col_q[k].valid && col_q[k].must);
+      col_rows_new[k] = col_alloc[k] ? RowCountW'(1) :
+                        (&col_q[k].rows) ? col_q[k].rows : col_q[k].rows + RowCountW'(1);
+      col_must_new[k] = count_inc[k] && (col_rows_new[k] > RowCountW'(rows_free));
+      col_must_now[k] = (col_q[k].valid && col_q[k].must) || col_must_new[k];
+    end
+
+    // Must-repair row
+    row_cols_new = (old_cols | rec_cols) & ~col_must_now;
+    becomes_must = normal && !was_must &&
+        (rec.multi || col_full || (count_cols(row_cols_new) > (ColIdW + 1)'(row_limit)));
+    must_now = was_must || becomes_must;
+    if (must_now) row_cols_new = '0;
+    need_entry = normal && (must_now || (row_cols_new != '0));
+
+    // Entry slot
+    for (int unsigned e = 0; e < BitmapDepth; e++) ent_free[e] = !ent_q[e].valid;
+    ent_target  = ent_found ? ent_known : first_entry(ent_free);
+    overflow    = need_entry && (ent_target == '0);
+    keep_slot   = need_entry && !must_now && !overflow;
+
+    // A slot failure on a row that keeps no entry rejects the column at once.
+    slot_reject = (normal && !must_now && !keep_slot) ? rec.slot : '0;
+  end
+
+  // Next state of the bitmap, the column table and the defects
+  always_comb begin
+    ent_d    = ent_q;
+    col_d    = col_q;
+    defect_d = defect_q;
+    early_d  = early_q;
+
+    if (rec.valid) begin
+      for (int unsigned k = 0; k < ColTableDepth; k++) begin
+        if (col_alloc[k]) begin
+          col_d[k].valid = 1'b1;
+          col_d[k].pos   = lo_id[k] && lo_new ? rec.lo : rec.hi;
+          col_d[k].prio  = lo_id[k] && lo_new ? rec.lo_prio : rec.hi_prio;
+          col_d[k].rows  = '0;
+          col_d[k].must  = 1'b0;
+        end
+        if (count_inc[k]) col_d[k].rows = col_rows_new[k];
+        if (col_must_new[k]) col_d[k].must = 1'b1;
+      end
+
+      // Fold must-repair columns out of every entry
+      for (int unsigned e = 0; e < BitmapDepth; e++) begin
+        ent_d[e].cols = ent_q[e].cols & ~col_must_new;
+        if (ent_q[e].valid && !ent_q[e].must && (ent_d[e].cols == '0) &&
+            !(normal && !overflow && ent_target[e])) begin
+          ent_d[e].valid = 1'b0;
+          defect_d.col_bad |= ent_q[e].slot;
+        end
+      end
+
+      if (normal && !overflow) begin
+        for (int unsigned e = 0; e < BitmapDepth; e++) begin
+          if (ent_target[e]) begin
+            ent_d[e].valid = need_entry;
+            ent_d[e].row   = rec.row;
+            ent_d[e].cols  = row_cols_new;
+            ent_d[e].must  = must_now;
+            ent_d[e].prio  = cur_live ? cur_prio : rec.row_prio;
+            ent_d[e].slot  = keep_slot ? ((cur_live ? cur_slot : '0) | rec.slot) : '0;
+            if (!need_entry && cur_live && !cur_must) defect_d.col_bad |= cur_slot;
+          end
+        end
+      end
+      defect_d.col_bad |= slot_reject;
+
+      if (spare_rec && !defect_q.row_bad[spare_idx]) begin
+        if (rec.multi || col_full) defect_d.row_bad[spare_idx] = 1'b1;
+        defect_d.row_cols[spare_idx] = defect_q.row_cols[spare_idx] | rec_cols;
+        defect_d.row_slot[spare_idx] = defect_q.row_slot[spare_idx] | rec.slot;
+      end
+      if (overflow) early_d = 1'b1;
+    end
+
+    // Must-repair counts beyond the spares, or a must-repair no local spare may serve
+    if ((must_rows > (EntryIdW + 1)'(rows_free)) || (must_cols > (ColIdW + 1)'(cols_free))) begin
+      early_d = 1'b1;
+    end
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      if (ent_q[e].valid && ent_q[e].must && (ent_q[e].prio == PrioNone)) early_d = 1'b1;
+    end
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
+      if (col_q[k].valid && col_q[k].must && (col_q[k].prio == PrioNone)) early_d = 1'b1;
+    end
+  end
+
+  always_comb begin
+    prev_ent_ok_d = normal && (ent_found || (need_entry && !overflow));
+    prev_ent_d    = ent_target;
+    prev_lo_ok_d  = lo_ok;
+    prev_lo_d     = lo_id;
+    prev_hi_ok_d  = hi_ok;
+    prev_hi_d     = hi_id;
+  end
+
+  always_comb begin
+    logic [  BitmapDepth-1:0] must_ent;
+    logic [ColTableDepth-1:0] must_col;
+    for (int unsigned e = 0; e < BitmapDepth; e++) must_ent[e] = ent_q[e].valid && ent_q[e].must;
+    for (int unsigned k = 0; k < ColTableDepth; k++) must_col[k] = col_q[k].valid && col_q[k].must;
+    must_rows = count_entries(must_ent);
+    must_cols = count_cols(must_col);
+  end
+
+  // RESTART
+  // A spare row whose failing columns are not all on spare columns in use is rejected for
+  // good, because the column table that names them is forgotten. Slot failures on rows
+  // that did not end must-repair reject their columns for the same reason.
+  logic              [ColTableDepth-1:0] col_served;
+  abr_spare_defect_t                     defect_kept;
+
+  always_comb begin
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
+      col_served[k] = 1'b0;
+      for (int unsigned j = 0; j < MaxLocCols; j++) begin
+        if (spare_i.col_used[j] && (spare_i.col_addr[j] == col_q[k].pos)) col_served[k] = 1'b1;
+      end
+      for (int unsigned j = 0; j < ComCols; j++) begin
+        if (spare_i.com_used[j] && (spare_i.com_addr[j] == col_q[k].pos)) col_served[k] = 1'b1;
+      end
+      col_served[k] = col_served[k] && col_q[k].valid;
+    end
+    defect_kept          = defect_o;
+    defect_kept.row_cols = '0;
+    for (int unsigned i = 0; i < MaxLocRows; i++) begin
+      if ((defect_q.row_cols[i] & ~col_served) != '0) defect_kept.row_bad[i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_q         <= '0;
+      col_q         <= '0;
+      defect_q      <= '0;
+      early_q       <= 1'b0;
+      prev_ent_ok_q <= 1'b0;
+      prev_ent_q    <= '0;
+      prev_lo_ok_q  <= 1'b0;
+      prev_lo_q     <= '0;
+      prev_hi_ok_q  <= 1'b0;
+      prev_hi_q     <= '0;
+    end else if (clear_i) begin
+      ent_q         <= '0;
+      col_q         <= '0;
+      defect_q      <= '0;
+      early_q       <= 1'b0;
+      prev_ent_ok_q <= 1'b0;
+      prev_lo_ok_q  <= 1'b0;
+      prev_hi_ok_q  <= 1'b0;
+    end else if (restart_i) begin
+      ent_q         <= '0;
+      col_q         <= '0;
+      defect_q      <= defect_kept;
+      early_q       <= 1'b0;
+      prev_ent_ok_q <= 1'b0;
+      prev_lo_ok_q  <= 1'b0;
+      prev_hi_ok_q  <= 1'b0;
+    end else begin
+      ent_q         <= ent_d;
+      col_q         <= col_d;
+      defect_q      <= defect_d;
+      early_q       <= early_d;
+      prev_ent_ok_q <= prev_ent_ok_d;
+      prev_ent_q    <= prev_ent_d;
+      prev_lo_ok_q  <= prev_lo_ok_d;
+      prev_lo_q     <= prev_lo_d;
+      prev_hi_ok_q  <= prev_hi_ok_d;
+      prev_hi_q     <= prev_hi_d;
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    defect_o = defect_q;
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      if (ent_q[e].valid && !ent_q[e].must) defect_o.col_bad |= ent_q[e].slot;
+    end
+  end
+
+  assign busy_o    = s1_q.valid || s2_q.rec.valid;
+  assign early_o   = early_q;
+  assign entries_o = ent_q;
+  assign cols_o    = col_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic unique_rows, unique_cols, counts_ok, entries_ok;
+
+  always_comb begin
+    unique_rows = 1'b1;
+    unique_cols = 1'b1;
+    counts_ok   = 1'b1;
+    entries_ok  = 1'b1;
+    for (int unsigned a = 0; a < BitmapDepth; a++) begin
+      for (int unsigned b = a + 1; b < BitmapDepth; b++) begin
+        if (ent_q[a].valid && ent_q[b].valid && (ent_q[a].row == ent_q[b].row)) unique_rows = 1'b0;
+      end
+    end
+    for (int unsigned a = 0; a < ColTableDepth; a++) begin
+      for (int unsigned b = a + 1; b < ColTableDepth; b++) begin
+        if (col_q[a].valid && col_q[b].valid && (col_q[a].pos == col_q[b].pos)) unique_cols = 1'b0;
+      end
+    end
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
+      logic [RowCountW:0] holders;
+      holders = '0;
+      for (int unsigned e = 0; e < BitmapDepth; e++) begin
+        holders += (RowCountW + 1)'(ent_q[e].valid && ent_q[e].cols[k]);
+      end
+      if (holders != '0 && (!col_q[k].valid || col_q[k].must)) counts_ok = 1'b0;
+      if (!(&col_q[k].rows) && (holders > (RowCountW + 1)'(col_q[k].rows))) counts_ok = 1'b0;
+    end
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      if (ent_q[e].valid && !ent_q[e].must && (ent_q[e].cols == '0)) entries_ok = 1'b0;
+      if (ent_q[e].valid && ent_q[e].must && (ent_q[e].cols != '0)) entries_ok = 1'b0;
+      if (count_cols(ent_q[e].cols) > (ColIdW + 1)'(EntryCols)) entries_ok = 1'b0;
+    end
+  end
+
+  `ABR_ASSERT(NoTwoEntriesOneRow, unique_rows)
+  `ABR_ASSERT(NoTwoColumnsOnePos, unique_cols)
+  `ABR_ASSERT(ColumnCountsConsistent, counts_ok)
+  `ABR_ASSERT(EntriesWellFormed, entries_ok)
+  `ABR_ASSERT(OneHotEntryTarget, $onehot0(ent_target))
+  `ABR_ASSERT(OneHotColumnIds, $onehot0(lo_id) && $onehot0(hi_id))
+  `ABR_ASSERT(DistinctColumnsOfRecord, !(lo_ok && hi_ok && (lo_id == hi_id)))
+`endif
+
+endmodule

@@ -1,0 +1,96 @@
+// Group-to-lane multiplexer that turns collar summaries into addressed failure records.
+module abr_fail_collect
+  import abr_pkg::*;
+(
+    input  logic                             clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic          [      GroupW-1:0] group_i,
+    input  abr_cmd_t                         cmd_i,
+    input  abr_fail_sum_t [     NumMems-1:0] sum_i,
+    output abr_fail_rec_t [MemsPerGroup-1:0] rec_o
+);
+
+`ifndef ABR_ASSERT
+  `define ABR_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+    else $error("%m: %s", `"name`");
+`endif
+
+  localparam int unsigned AlignDepth = RecLat - 1;  // engine command to collar summary
+
+  // COMMAND ALIGNMENT
+  abr_cmd_t [AlignDepth-1:0] cmd_d, cmd_q;
+
+  always_comb begin
+    cmd_d[0] = cmd_i;
+    for (int unsigned i = 1; i < AlignDepth; i++) cmd_d[i] = cmd_q[i-1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cmd_q <= '0;
+    else cmd_q <= cmd_d;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // polarity and background end at the collars
+  abr_cmd_t cmd_aligned;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign cmd_aligned = cmd_q[AlignDepth-1];
+
+  logic report;
+  assign report = cmd_aligned.valid && (cmd_aligned.op == OpReport);
+
+  // GROUP SELECT
+  abr_fail_sum_t [MemsPerGroup-1:0] sum_group;
+
+  always_comb begin
+    sum_group = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (group_i == GroupW'(g)) begin
+        for (int unsigned s = 0; s < MemsPerGroup; s++) sum_group[s] = sum_i[g*MemsPerGroup+s];
+      end
+    end
+  end
+
+  // RECORDS
+  abr_fail_rec_t [MemsPerGroup-1:0] rec_d, rec_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < MemsPerGroup; s++) begin
+      rec_d[s].valid  = sum_group[s].fail || report;
+      rec_d[s].report = report;
+      rec_d[s].test   = cmd_aligned.test;
+      rec_d[s].mem    = MemW'(group_i) * MemW'(MemsPerGroup) + MemW'(s);
+      rec_d[s].row    = cmd_aligned.row;
+      rec_d[s].col    = cmd_aligned.col;
+      rec_d[s].sum    = sum_group[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rec_q <= '0;
+    else rec_q <= rec_d;
+  end
+
+  assign rec_o = rec_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < MemsPerGroup; s++) begin : g_check
+    abr_fail_sum_t sum_slot;
+    assign sum_slot = sum_i[int'(group_i)*MemsPerGroup+s];
+
+    // Exactly one record, one cycle later, for every failing summary of the group.
+    `ABR_ASSERT(NoRecordLost, sum_slot.fail |=> rec_o[s].valid && rec_o[s].sum == $past(sum_slot))
+    `ABR_ASSERT(NoRecordInvented, rec_o[s].valid |-> $past(sum_slot.fail || report))
+    `ABR_ASSERT(MemoryOfSlot, rec_o[s].valid |-> rec_o[s].mem[BlockW-1:0] == BlockW'(s))
+    `ABR_ASSERT(FailOnReadOnly,
+                sum_slot.fail |-> cmd_aligned.valid &&
+                (cmd_aligned.op == OpRead || cmd_aligned.op == OpReport))
+  end
+
+  `ABR_ASSERT(GroupInRange, group_i < GroupW'(NumGroups))
+`endif
+
+endmodule

@@ -1,0 +1,341 @@
+// Local-spare redundancy analyzer of one memory slot of a lane.
+module abr_local_analyzer
+  import abr_pkg::*;
+  import abr_analyzer_pkg::*;
+#(
+    parameter int unsigned CapCycles = AnalysisCap
+) (
+    input  logic                           clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                           clear_i,
+    input  abr_shape_e                     shape_i,
+    input  logic                           restart_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // spares cover all four words, so col is not needed
+    input  abr_fail_rec_t                  rec_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           analyze_i,
+    output logic                           busy_o,
+    output logic                           done_o,
+    output logic                           unrep_o,
+    output logic                           early_o,
+    output logic                           fault_o,
+    output abr_row_rep_t  [MaxLocRows-1:0] new_row_o,
+    output abr_col_rep_t  [MaxLocCols-1:0] new_col_o,
+    input  logic                           commit_i
+);
+
+`ifndef ABR_ASSERT
+  `define ABR_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+    else $error("%m: %s", `"name`");
+`endif
+
+  // The cap is checked three cycles ahead so that done_o lands inside it.
+  localparam int unsigned CapLast = (CapCycles > 3) ? CapCycles - 3 : 0;
+
+  // SHAPE
+  abr_shape_e            shape_q;
+  logic       [RowW-1:0] rows;
+  logic       [BitW-1:0] bits;
+  logic       [     1:0] loc_cols;
+  logic                  is_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) shape_q <= ShapeTag;
+    else if (clear_i) shape_q <= shape_i;
+  end
+
+  assign rows     = shape_rows(shape_q);
+  assign bits     = shape_bits(shape_q);
+  assign loc_cols = shape_loc_cols(shape_q);
+  assign is_tag   = shape_q == ShapeTag;
+
+  // CONTROL STATES
+  typedef enum logic [1:0] {
+    StCollect,
+    StDrain,
+    StSearch,
+    StFinish
+  } abr_analyzer_state_e;
+
+  abr_analyzer_state_e state_d, state_q;
+
+  // SPARE STATE
+  abr_spare_state_t spare_d, spare_q;
+  abr_row_rep_t  [MaxLocRows-1:0] result_row_q;
+  abr_col_rep_t  [MaxLocCols-1:0] result_col_q;
+
+  abr_fail_sum_t                  rec_sum;
+  logic                           report;
+  logic          [   LogRowW-1:0] report_addr;
+  abr_report_e                    report_sel;
+
+  assign rec_sum     = rec_i.sum;
+  assign report      = rec_i.valid && rec_i.report;
+  assign report_addr = {rec_sum.hi[0], rec_sum.lo};
+  assign report_sel  = abr_report_e'(rec_i.row[2:0]);
+
+  always_comb begin
+    spare_d = spare_q;
+    if (report) begin
+      case (report_sel)
+        RptLocRow0, RptLocRow1: begin
+          spare_d.row_used[report_sel[0]] = rec_sum.fail;
+          spare_d.row_addr[report_sel[0]] = report_addr;
+        end
+        RptLocCol0, RptLocCol1: begin
+          spare_d.col_used[report_sel[0]] = rec_sum.fail;
+          spare_d.col_addr[report_sel[0]] = report_addr[BitW-1:0];
+        end
+        RptGlbRow0, RptGlbRow1: begin
+          spare_d.glb_used[report_sel[0]] = rec_sum.fail && is_tag;
+          spare_d.glb_addr[report_sel[0]] = report_addr;
+        end
+        default: begin
+          spare_d.com_used[report_sel[0]] = rec_sum.fail && is_tag &&
+                                            (rec_sum.hi[2:1] == rec_i.mem[BlockW-1:0]);
+          spare_d.com_addr[report_sel[0]] = report_addr[BitW-1:0];
+        end
+      endcase
+    end
+    if (commit_i) begin
+      for (int unsigned i = 0; i < MaxLocRows; i++) begin
+        if (result_row_q[i].en) begin
+          spare_d.row_used[i] = 1'b1;
+          spare_d.row_addr[i] = result_row_q[i].row;
+        end
+      end
+      for (int unsigned j = 0; j < MaxLocCols; j++) begin
+        if (result_col_q[j].en) begin
+          spare_d.col_used[j] = 1'b1;
+          spare_d.col_addr[j] = result_col_q[j].bit_pos;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) spare_q <= '0;
+    else if (clear_i) spare_q <= '0;
+    else spare_q <= spare_d;
+  end
+
+  // RECORD DECODE
+  // The highest-priority spare already serving an address decides which spare may
+  // re-repair it: a higher local one, or none when a group spare or the last local
+  // spare serves it.
+  function automatic abr_prio_e row_prio(input logic [LogRowW-1:0] row);
+    row_prio = PrioAny;
+    if (spare_q.row_used[0] && spare_q.row_addr[0] == row) row_prio = PrioHigh;
+    if (spare_q.row_used[1] && spare_q.row_addr[1] == row) row_prio = PrioNone;
+    for (int unsigned g = 0; g < GlbRows; g++) begin
+      if (spare_q.glb_used[g] && spare_q.glb_addr[g] == row) row_prio = PrioNone;
+    end
+  endfunction
+
+  function automatic abr_prio_e col_prio(input logic [BitW-1:0] pos);
+    col_prio = PrioAny;
+    if (spare_q.col_used[0] && spare_q.col_addr[0] == pos) col_prio = PrioHigh;
+    if (spare_q.col_used[1] && spare_q.col_addr[1] == pos) col_prio = PrioNone;
+    for (int unsigned c = 0; c < ComCols; c++) begin
+      if (spare_q.com_used[c] && spare_q.com_addr[c] == pos) col_prio = PrioNone;
+    end
+  endfunction
+
+  logic accept, failing, row_normal, row_spare, spare_idx, spare_free;
+  logic lo_logical, hi_logical;
+  abr_merge_rec_t merge_rec;
+
+  always_comb begin
+    accept              = state_q == StCollect && !clear_i && !restart_i;
+    failing             = rec_i.valid && !rec_i.report && rec_sum.fail;
+    row_normal          = rec_i.row < rows;
+    spare_idx           = rec_i.row == rows + RowW'(1);
+    row_spare           = rec_i.test && ((rec_i.row == rows) || spare_idx);
+    spare_free          = !spare_q.row_used[spare_idx];
+    lo_logical          = rec_sum.lo < bits;
+    hi_logical          = rec_sum.hi < bits;
+
+    merge_rec           = '0;
+    merge_rec.valid     = accept && failing && (row_normal || (row_spare && spare_free));
+    merge_rec.spare     = !row_normal;
+    merge_rec.spare_idx = spare_idx;
+    merge_rec.row       = rec_i.row[LogRowW-1:0];
+    merge_rec.row_prio  = row_prio(rec_i.row[LogRowW-1:0]);
+    merge_rec.multi     = rec_sum.multi;
+    merge_rec.lo_fail   = lo_logical;
+    merge_rec.hi_fail   = hi_logical && (rec_sum.hi != rec_sum.lo);
+    merge_rec.lo        = rec_sum.lo;
+    merge_rec.hi        = rec_sum.hi;
+    merge_rec.lo_prio   = col_prio(rec_sum.lo);
+    merge_rec.hi_prio   = col_prio(rec_sum.hi);
+    for (int unsigned j = 0; j < MaxLocCols; j++) begin
+      merge_rec.slot[j] = rec_i.test && !rec_sum.multi && (2'(j) < loc_cols) &&
+                          ((rec_sum.lo == bits + BitW'(j)) || (rec_sum.hi == bits + BitW'(j)));
+    end
+  end
+
+  // MERGE PIPELINE
+  logic merge_busy, early;
+  abr_row_entry_t    [  BitmapDepth-1:0] entries;
+  abr_col_entry_t    [ColTableDepth-1:0] cols;
+  abr_spare_defect_t                     defect;
+
+  abr_analyzer_merge u_merge (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .restart_i (restart_i),
+      .loc_cols_i(loc_cols),
+      .spare_i   (spare_q),
+      .rec_i     (merge_rec),
+      .busy_o    (merge_busy),
+      .early_o   (early),
+      .entries_o (entries),
+      .cols_o    (cols),
+      .defect_o  (defect)
+  );
+
+  // ALLOCATION SEARCH
+  logic search_start, search_abort, search_busy, search_done, search_found;
+  abr_row_rep_t [MaxLocRows-1:0] search_row;
+  abr_col_rep_t [MaxLocCols-1:0] search_col;
+
+  abr_analyzer_search u_search (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (search_start),
+      .abort_i   (search_abort),
+      .loc_cols_i(loc_cols),
+      .spare_i   (spare_q),
+      .defect_i  (defect),
+      .entries_i (entries),
+      .cols_i    (cols),
+      .busy_o    (search_busy),
+      .done_o    (search_done),
+      .found_o   (search_found),
+      .new_row_o (search_row),
+      .new_col_o (search_col)
+  );
+
+  // CONTROL
+  logic [CapW-1:0] cycles_d, cycles_q;
+  logic capped;
+  logic done_d, done_q, unrep_d, unrep_q, fault_d, fault_q;
+  abr_row_rep_t [MaxLocRows-1:0] result_row_d;
+  abr_col_rep_t [MaxLocCols-1:0] result_col_d;
+
+  assign capped = cycles_q >= CapW'(CapLast);
+
+  always_comb begin
+    state_d      = state_q;
+    cycles_d     = cycles_q;
+    done_d       = 1'b0;
+    unrep_d      = unrep_q;
+    result_row_d = result_row_q;
+    result_col_d = result_col_q;
+    search_start = 1'b0;
+    search_abort = 1'b0;
+
+    if (state_q != StCollect) cycles_d = cycles_q + CapW'(1);
+
+    case (state_q)
+      StCollect: begin
+        if (analyze_i) begin
+          state_d      = StDrain;
+          cycles_d     = '0;
+          unrep_d      = 1'b0;
+          result_row_d = '0;
+          result_col_d = '0;
+        end
+      end
+      StDrain: begin
+        if (early || capped) begin
+          state_d = StFinish;
+          unrep_d = 1'b1;
+        end else if (!merge_busy) begin
+          state_d      = StSearch;
+          search_start = 1'b1;
+        end
+      end
+      StSearch: begin
+        if (search_done) begin
+          state_d = StFinish;
+          unrep_d = !search_found;
+          if (search_found) begin
+            result_row_d = search_row;
+            result_col_d = search_col;
+          end
+        end else if (capped) begin
+          state_d      = StFinish;
+          unrep_d      = 1'b1;
+          search_abort = 1'b1;
+        end
+      end
+      default: begin
+        state_d = StCollect;
+        done_d  = 1'b1;
+      end
+    endcase
+
+    if (clear_i || restart_i) begin
+      state_d      = StCollect;
+      done_d       = 1'b0;
+      unrep_d      = 1'b0;
+      result_row_d = '0;
+      result_col_d = '0;
+      search_abort = state_q == StSearch;
+    end
+  end
+
+  always_comb begin
+    fault_d = fault_q || (accept && failing);
+    if (clear_i || restart_i) fault_d = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= StCollect;
+      cycles_q     <= '0;
+      done_q       <= 1'b0;
+      unrep_q      <= 1'b0;
+      fault_q      <= 1'b0;
+      result_row_q <= '0;
+      result_col_q <= '0;
+    end else begin
+      state_q      <= state_d;
+      cycles_q     <= cycles_d;
+      done_q       <= done_d;
+      unrep_q      <= unrep_d;
+      fault_q      <= fault_d;
+      result_row_q <= result_row_d;
+      result_col_q <= result_col_d;
+    end
+  end
+
+  // OUTPUTS
+  assign busy_o    = state_q != StCollect;
+  assign done_o    = done_q;
+  assign unrep_o   = unrep_q || early;
+  assign early_o   = early;
+  assign fault_o   = fault_q;
+  assign new_row_o = result_row_q;
+  assign new_col_o = result_col_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  `ABR_ASSERT(
+      NoRecordWhileAnalyzing,
+      rec_i.valid && !rec_i.report && rec_sum.fail |-> state_q == StCollect || clear_i || restart_i)
+  `ABR_ASSERT(AnalysisWithinCap, done_o |-> cycles_q < CapW'(CapCycles))
+  `ABR_ASSERT(DoneOnlyAfterAnalysis, done_o |-> $past(state_q == StFinish))
+  `ABR_ASSERT(NoRepairWithVerdict, unrep_q |-> (result_row_q == '0 && result_col_q == '0))
+  `ABR_ASSERT(SearchOnlyInSearch, search_busy |-> state_q == StSearch || $past(search_abort))
+  `ABR_ASSERT(
+      NoSpareTakenTwice,
+      done_o && !unrep_o |-> (({result_row_q[1].en, result_row_q[0].en} & spare_q.row_used) == '0) && (({result_col_q[1].en, result_col_q[0].en} & spare_q.col_used) == '0))
+`endif
+
+endmodule
