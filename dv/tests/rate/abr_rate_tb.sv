@@ -146,6 +146,10 @@ module abr_rate_tb
       @(negedge clk);
     end
 
+    // Nothing recorded yet, so no verdict may be left from the last map
+    if (fault) error($sformatf("seed %0d: fault_o set before any failure record", seed));
+    if (early) error($sformatf("seed %0d: early_o set before any failure record", seed));
+
     // Failure records back to back
     for (int k = 0; k < num_recs; k++) begin
       abr_rate_record(k, row, col, lo, hi, multi);
@@ -188,6 +192,8 @@ module abr_rate_tb
     got_col   = new_col;
     @(negedge clk);
     awaiting_done = 1'b0;
+    if (unrep != got_unrep || new_row != got_row || new_col != got_col)
+      error($sformatf("seed %0d: result changed in the cycle after done_o", seed));
 
     total_cycles += cycles;
     if (cycles > worst_cycles) begin
