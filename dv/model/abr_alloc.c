@@ -245,11 +245,19 @@ static struct {
   abr_alloc_local_t sol;
 } rate;
 
+static int rate_cell_limit = ABR_FM_SET_MAX_CELLS;
+
+// Wider maps for exploratory runs, outside the fixed set
+void abr_rate_limit(int cells) {
+  if (cells >= 1 && cells <= ABR_FM_MAX_CELLS) rate_cell_limit = cells;
+}
+
 int abr_rate_load(int shape, int index) {
   const abr_fm_geom_t *geom = abr_fm_geom(shape);
   if (!geom) return -1;
   rate.shape = shape;
   abr_fm_case(shape, index, &rate.item);
+  if (rate_cell_limit != ABR_FM_SET_MAX_CELLS) rate.item.cells = 1 + index % rate_cell_limit;
   abr_fm_generate(&rate.map, shape, 1, rate.item.cells, rate.item.seed);
   rate.num_recs = abr_fm_records(&rate.map, 0, rate.item.fast_col, rate.item.complement, rate.rec,
                                  ABR_FM_MAX_RECS);

@@ -47,6 +47,7 @@ int abr_alloc_uncovered(const abr_fm_map_t *map, int block, const int *rows, int
 int abr_alloc_group_uncovered(const abr_fm_map_t *map, const abr_alloc_group_t *sol);
 
 // REPAIR-RATE BENCH HOOKS (DPI-C)
+void abr_rate_limit(int cells);
 int abr_rate_load(int shape, int index);
 void abr_rate_record(int index, int *row, int *col, int *lo, int *hi, int *multi);
 int abr_rate_seed(void);

@@ -15,6 +15,7 @@ module abr_rate_tb
     output int hi,
     output int multi
   );
+  import "DPI-C" function void abr_rate_limit(input int cells);
   import "DPI-C" function int abr_rate_seed();
   import "DPI-C" function int abr_rate_cells();
   import "DPI-C" function int abr_rate_repairable();
@@ -84,6 +85,9 @@ module abr_rate_tb
   int    shape_code;
   int    num_maps;
   int    maps_run;
+  int    first_map;
+  bit    gaps;
+  int    cell_limit;
   int    errors;
   int    repairable_maps;
   int    repaired_maps;
@@ -165,6 +169,10 @@ module abr_rate_tb
       summary.lo    = BitW'(lo);
       rec.sum       = summary;
       @(negedge clk);
+      if (gaps) begin
+        rec = '0;
+        repeat ($urandom_range(2)) @(negedge clk);
+      end
     end
     rec           = '0;
 
@@ -297,6 +305,9 @@ module abr_rate_tb
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rate_dbuf";
     if (!$value$plusargs("MAPS=%d", num_maps)) num_maps = DefaultMaps;
+    if (!$value$plusargs("FIRST=%d", first_map)) first_map = 0;
+    gaps = $test$plusargs("GAPS");
+    if ($value$plusargs("CELLS=%d", cell_limit)) abr_rate_limit(cell_limit);
     case (test_name)
       "rate_tag_local": shape_code = 0;
       "rate_dbuf":      shape_code = 1;
@@ -312,7 +323,7 @@ module abr_rate_tb
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    for (int index = 0; index < num_maps; index++) begin
+    for (int index = first_map; index < first_map + num_maps; index++) begin
       run_map(index);
       maps_run++;
       if (errors > 50) break;
