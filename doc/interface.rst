@@ -180,8 +180,8 @@ A functional access is presented for one cycle with its enable. A write
 updates the steered cells at that edge. Read data appears on the read-data
 port in the next cycle and holds until the next read of that memory. Steering
 sits between the port and the array and adds no cycle. A functional access to a
-memory under test is dropped and its read data is zero. A memory address above
-the memory's words wraps within the word address width and is never an error.
+memory under test is dropped and its read data is zero. Every value of a
+word address names a word, so no functional address is out of range.
 
 Memories and addresses
 ----------------------
@@ -520,6 +520,41 @@ reset completes with the error flag set in its captured data.
 Start, repair-record writes and chain operations are refused until the
 power-up broadcast is done, so no lane can read spare state that the fuses are
 about to change.
+
+Repair chain
+------------
+
+The repair chain links every repair register into one shift register: the
+collars of memories 0 to 47, then the group repair registers of groups 0 to 7.
+A readout (``CHAIN_CTRL.READ``) shifts exactly the chain length and feeds the
+output back into the input, so the image is unchanged at the end. A load
+(``CHAIN_CTRL.LOAD``) takes a complete image through ``CHAIN_DATA``. While a
+chain operation runs it holds the repair bus and ``ready_o`` is low.
+
+A load whose data stops coming, because its requester is reset or because no
+word arrives for 4,096 cycles, is abandoned. The chain then shifts a full
+image of zeros, the fuse records are broadcast again, ``CHAIN_STATUS.FAILED``
+is set, and ``ready_o`` stays low until the broadcast is done. So a load never
+holds the bus forever and never leaves a partial image live.
+
+Fuse store
+----------
+
+The fuse store is 128 words of 32 bits, and it is append-only. An insertion is
+a header (its length in words and the complement of the length), the records
+packed by kind and shape, and a trailer with a CRC. At power-up every
+insertion whose trailer checks is decoded and broadcast, a header that fails
+its complement check is skipped as one word, and an insertion with a bad
+trailer is skipped by its length.
+
+Programming writes the header first and reads it back before writing anything
+after it. If the header reads back wrong, nothing is written behind it and the
+insertion starts again at the next word, which a power-up reaches because it
+skips a bad header as one word. The payload and the trailer are written after
+a good header and verified at the end. So a fuse that fails to blow in a
+header can never leave payload words where a later power-up reads headers.
+The append pointer lies past both the last word with any blown bit and the
+extent of the last good header.
 
 Not yet built
 -------------

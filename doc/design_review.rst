@@ -1,0 +1,152 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who worked concrete
+cases through it: operations meeting on the same state, full tables, errors
+and resets in mid-operation, and the budgets. A second review of the plan
+added cases 15 to 18. Each finding below has its failing case, its severity,
+the fix now in the design or the reason for none, and the test or run that
+covers it. A covering entry marked "not built" names a rule that is in the
+specification and a case that is in the test plan, for a unit that does not
+exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A data buffer has a stuck bit in row 7 and one in unused spare row 0.
+       The spare is rejected and the bit goes to a spare column, but a retest
+       that reads spare row 0 again fails every pass.
+     - serious
+     - A retest covers the logical rows and bits only.
+     - TBD
+   * - 2
+     - An in-system test of tag memory 8 alone enables a global row, which
+       also steers memories 9 to 11 holding live data.
+     - serious
+     - Global rows are allocatable only when all four blocks of the group are
+       in the run.
+     - not built (group allocator); lanes never allocate global rows
+   * - 3
+     - A chain readout during a retest with the home node running rotates
+       live steering, and an abandoned readout leaves the chain rotated.
+     - serious
+     - Chain operations only with lanes and fuse controller idle and the home
+       node unreleased or quiesced; the operation holds the bus, shifts
+       exactly the chain length and always completes.
+     - not built (repair chain); the register block refuses chain commands
+   * - 4
+     - Tag row 37 fails at bits 3, 20 and 61 in three words. With two column
+       slots per entry bit 61 was dropped and the memory reported repaired.
+     - serious
+     - Entries hold three column identifiers, and a row is must-repair past
+       the smaller of its slots and the columns that could serve it.
+     - TBD
+   * - 5
+     - The area estimate exceeded the budget, mostly from a registered read
+       word per collar and four lanes of analyzers.
+     - serious
+     - Compare off the macro output and register only the summary, two lanes
+       by default, ratio judged against the bit-density macro area.
+     - ``make synth``
+   * - 6
+     - A bit-line fault in a fast-row read element gives records on rows r,
+       r+1, r+2 in consecutive cycles. Without forwarding two of them take
+       the same entry and a record is lost.
+     - serious
+     - Every record sees every earlier one. Allocation, column counts and
+       must-repair marks in flight are forwarded to the lookup stage.
+     - TBD
+   * - 7
+     - A tag-group search over every row set overran 2,000 cycles sevenfold.
+     - serious
+     - Extra rows per block limited to the global rows left over, one
+       candidate per cycle, cycle cap.
+     - TBD
+   * - 8
+     - A reset while a header is programmed leaves a word that fails its
+       complement check, and every later session writes over it.
+     - serious
+     - Header holds its length with its complement, a broken header is
+       skipped as one word, a bad trailer by the length, and the append
+       pointer lies past both.
+     - not built (fuse programming)
+   * - 9
+     - A start over the TAP at cycle 20 races the power-up broadcast for the
+       same spare.
+     - serious
+     - Start, record writes and chain operations are refused until the
+       broadcast is done.
+     - TBD
+   * - 10
+     - A data-buffer spare column slot stuck on every row fails the direct
+       reads of both spare rows at bit 144, which rejected both spare rows.
+     - minor
+     - A direct spare-row failure counts against the row only at logical bit
+       positions.
+     - TBD
+   * - 11
+     - A word-line defect failing bits 0 to 82 of a tag row rejected common
+       column 1 although the row goes to a spare row.
+     - minor
+     - A slot failure on a must-repair row does not reject the column.
+     - TBD
+   * - 12
+     - Ready was tied both to the broadcast (8,000 cycles) and to the
+       self-test (over 40,000 cycles).
+     - minor
+     - Repair-loaded meets the 8,000-cycle target, and ready follows it or,
+       with the strap set, the self-test.
+     - TBD
+   * - 13
+     - A bitmap depth per shape is not real, since any lane serves any shape.
+     - minor
+     - The depth is the largest the sweep picks for any shape.
+     - ``make sweep``
+   * - 14
+     - With a budget of 3 a group of four never fits, and a lowered budget
+       made the headroom negative.
+     - minor
+     - Launch test on min(enabled, budget), headroom floored at zero.
+     - TBD
+   * - 15
+     - A data buffer with bit line 7 stuck at 0 and three bad bits in row 20.
+       Direct reads of both unused spare rows fail at bit 7, both are
+       rejected, and the repairable memory is called unrepairable.
+     - serious
+     - An unused spare row keeps its failing columns and is rejected only if
+       one of them is left unreplaced. Slot failures on rejected, used or
+       must-repair rows are ignored.
+     - TBD
+   * - 16
+     - Ready rises when the broadcast ends, which is also when a start is
+       first accepted, so an ordinary start overwrites live directory data,
+       and chain operations can never run.
+     - serious
+     - A software quiesce request in every build. Start, record writes and
+       chain operations are accepted only with the home node unreleased or
+       quiesced, and nothing conflicting running.
+     - TBD
+   * - 17
+     - A header fuse that fails to blow is found only at the final verify,
+       after the payload is written behind it, and at the next power-up the
+       payload can be read as headers that hide a later good insertion.
+     - serious
+     - The header is read back before anything after it is written. A bad
+       header leaves the following words blank and the insertion restarts at
+       the next word.
+     - not built (fuse programming); in the test plan
+   * - 18
+     - A chain load of 54 words whose requester is reset after 20 words
+       either holds the bus forever or leaves a partial image live.
+     - serious
+     - On a requester reset or a time-out the chain shifts a full image of
+       zeros, the fuses are broadcast again and the load is flagged failed,
+       with the home node kept off the memories until then.
+     - not built (repair chain); in the test plan
