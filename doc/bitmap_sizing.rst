@@ -55,8 +55,10 @@ every record in arrival order, with all spares free:
   entry left with no column is freed.
 * A must-repair row keeps its entry and gives up its column counts.
 * The rules are applied until nothing changes after each record.
-* A new row that finds every entry taken, or must-repair counts beyond the
-  spares, is an early unrepairable verdict.
+* A record of a new row first counts toward its columns, so a column that it
+  pushes past the spare rows is folded before the row asks for an entry.
+* A new row that still finds every entry taken, or must-repair counts beyond
+  the spares, is an early unrepairable verdict.
 * The final search tries every set of at most the free spare rows among the
   remaining entries and accepts it when the other entries' columns fit in the
   free spare columns.
@@ -87,22 +89,14 @@ Repair counts out of the maps that the exhaustive solver repairs. Depths 9 to
      - 5,637
      - 20.90%
    * - 2
-     - 2,695
+     - 3,592
      - 5,637
-     - 47.81%
+     - 63.72%
    * - 3
-     - 4,988
+     - 5,388
      - 5,637
-     - 88.49%
-   * - 4
-     - 5,604
-     - 5,637
-     - 99.41%
-   * - 5
-     - 5,637
-     - 5,637
-     - 100.00%
-   * - 6 to 8
+     - 95.58%
+   * - 4 to 8
      - 5,637
      - 5,637
      - 100.00%
@@ -119,26 +113,22 @@ Repair counts out of the maps that the exhaustive solver repairs. Depths 9 to
      - 8,284
      - 14.44%
    * - 2
-     - 2,699
+     - 3,515
      - 8,284
-     - 32.58%
+     - 42.43%
    * - 3
-     - 5,452
+     - 6,422
      - 8,284
-     - 65.81%
+     - 77.52%
    * - 4
-     - 7,580
+     - 7,967
      - 8,284
-     - 91.50%
+     - 96.17%
    * - 5
-     - 8,203
+     - 8,257
      - 8,284
-     - 99.02%
-   * - 6
-     - 8,281
-     - 8,284
-     - 99.96%
-   * - 7 and 8
+     - 99.67%
+   * - 6 to 8
      - 8,284
      - 8,284
      - 100.00%
@@ -155,26 +145,22 @@ Repair counts out of the maps that the exhaustive solver repairs. Depths 9 to
      - 8,304
      - 13.90%
    * - 2
-     - 2,773
+     - 3,619
      - 8,304
-     - 33.39%
+     - 43.58%
    * - 3
-     - 5,575
+     - 6,509
      - 8,304
-     - 67.14%
+     - 78.38%
    * - 4
-     - 7,647
+     - 8,043
      - 8,304
-     - 92.09%
+     - 96.86%
    * - 5
-     - 8,235
+     - 8,283
      - 8,304
-     - 99.17%
-   * - 6
-     - 8,298
-     - 8,304
-     - 99.93%
-   * - 7 and 8
+     - 99.75%
+   * - 6 to 8
      - 8,304
      - 8,304
      - 100.00%
@@ -226,21 +212,21 @@ group has far more spares than a single tag bank.
      - 10,000
      - 67.30%
    * - 4
-     - 8,618
+     - 9,027
      - 10,000
-     - 86.18%
+     - 90.27%
    * - 5
-     - 9,662
+     - 9,776
      - 10,000
-     - 96.62%
+     - 97.76%
    * - 6
-     - 9,944
+     - 9,963
      - 10,000
-     - 99.44%
+     - 99.63%
    * - 7
-     - 9,995
+     - 9,997
      - 10,000
-     - 99.95%
+     - 99.97%
    * - 8
      - 10,000
      - 10,000

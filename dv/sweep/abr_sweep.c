@@ -185,8 +185,27 @@ static void bitmap_record(bitmap_t *bm, const abr_fm_rec_t *rec) {
   }
   if (num_bits == 0) return;
 
-  if (!entry) entry = new_entry(bm, rec->row);
-  if (!entry) return;
+  // A column that this new row pushes past the spare rows folds first
+  if (!entry) {
+    int rows_left = bm->rows_free - bm->must_rows;
+    int kept = 0;
+    for (i = 0; i < num_bits; i++) {
+      int index = find_column(bm, bits[i]);
+      int count = index >= 0 ? bm->column[index].count : 0;
+      if (count + 1 <= rows_left) {
+        bits[kept++] = bits[i];
+        continue;
+      }
+      if (index < 0) index = new_column(bm, bits[i]);
+      if (index < 0) return;
+      mark_column(bm, index);
+    }
+    num_bits = kept;
+    settle(bm);
+    if (bm->verdict != VERDICT_OK || num_bits == 0) return;
+    entry = new_entry(bm, rec->row);
+    if (!entry) return;
+  }
   for (i = 0; i < num_bits; i++) {
     int index = find_column(bm, bits[i]);
     int known = 0;
