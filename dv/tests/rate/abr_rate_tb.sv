@@ -87,6 +87,7 @@ module abr_rate_tb
   int    maps_run;
   int    first_map;
   bit    gaps;
+  bit    trace;
   int    cell_limit;
   int    errors;
   int    repairable_maps;
@@ -203,6 +204,16 @@ module abr_rate_tb
     if (unrep != got_unrep || new_row != got_row || new_col != got_col)
       error($sformatf("seed %0d: result changed in the cycle after done_o", seed));
 
+    if (trace)
+      $display(
+          "map seed %0d cells %0d exhaustive %0d unrep %0d early %0d cycles %0d",
+          seed,
+          cells,
+          exhaustive,
+          got_unrep,
+          got_early,
+          cycles
+      );
     total_cycles += cycles;
     if (cycles > worst_cycles) begin
       worst_cycles = cycles;
@@ -306,7 +317,8 @@ module abr_rate_tb
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rate_dbuf";
     if (!$value$plusargs("MAPS=%d", num_maps)) num_maps = DefaultMaps;
     if (!$value$plusargs("FIRST=%d", first_map)) first_map = 0;
-    gaps = $test$plusargs("GAPS");
+    gaps  = $test$plusargs("GAPS");
+    trace = $test$plusargs("TRACE");
     if ($value$plusargs("CELLS=%d", cell_limit)) abr_rate_limit(cell_limit);
     case (test_name)
       "rate_tag_local": shape_code = 0;
