@@ -1,8 +1,10 @@
 rtl/abr_pkg.sv
 rtl/abr_reg_pkg.sv
+rtl/abr_analyzer_pkg.sv
 rtl/abr_reset_sync.sv
 rtl/abr_sync2.sv
 rtl/abr_ram.sv
+rtl/abr_collar_cmp.sv
 rtl/abr_collar.sv
 rtl/abr_group_repair.sv
 rtl/abr_group_cmd.sv
@@ -10,6 +12,8 @@ rtl/abr_repair_bus.sv
 rtl/abr_ucode_rom.sv
 rtl/abr_march_engine.sv
 rtl/abr_fail_collect.sv
+rtl/abr_analyzer_merge.sv
+rtl/abr_analyzer_search.sv
 rtl/abr_local_analyzer.sv
 rtl/abr_lane_ctrl.sv
 rtl/abr_scheduler.sv

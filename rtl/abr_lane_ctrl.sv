@@ -278,7 +278,10 @@ module abr_lane_ctrl
               else if (an_unrep_i[s]) info_d[s].state = StUnrepair;
               else todo_d[s] = 1'b1;
             end
-            if (info_d[s].state == StUnrepair && info_q[s].state != StUnrepair) unrep_d = 1'b1;
+            if (info_d[s].state == StUnrepair) begin
+              if (an_early_i[s]) info_d[s].early = 1'b1;
+              if (info_q[s].state != StUnrepair) unrep_d = 1'b1;
+            end
           end
         end
 
@@ -297,8 +300,8 @@ module abr_lane_ctrl
         end
 
         run_d = todo_d;
-        if (stop_i) state_d = LcAbort;
-        else if (todo_d == '0) state_d = LcFinish;
+        if (todo_d == '0) state_d = LcFinish;
+        else if (stop_i) state_d = LcAbort;
         else begin
           round_d = round_q + 1'b1;
           out_d   = '0;

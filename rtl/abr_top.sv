@@ -17,7 +17,11 @@ module abr_top
     input  logic [           31:0]        pwdata_i,
     input  logic [            3:0]        pstrb_i,
     input  logic [            2:0]        pprot_i,
+    // The core reset is the ready of the APB slave and also gates the
+    // functional ports, so it is used as data as well as asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
     output logic                          pready_o,
+    /* verilator lint_on SYNCASYNCNET */
     output logic [           31:0]        prdata_o,
     output logic                          pslverr_o,
     // TAP
