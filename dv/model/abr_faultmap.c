@@ -36,11 +36,12 @@ static double rng_unit(fm_rng_t *rng) {
 
 // CLUSTERING
 // Polya-Eggenberger urns over word lines and bit lines. Every line starts with
-// weight one and every placed fault adds Gain times the line count to its own
-// line, so after n faults the next one lands on an earlier fault's word line
-// with probability n*RowGain/(1+n*RowGain), and likewise for bit lines.
-// A fault that reuses a word line keeps that fault's column select and block
-// with probability WordKeep. A fault that reuses a bit line stays in its block.
+// weight one and every placed fault adds ROW_GAIN (BIT_GAIN) times the line
+// count to its own word line (bit line), so after n faults the next one lands
+// on an earlier fault's word line with probability n*ROW_GAIN/(1+n*ROW_GAIN),
+// and likewise for bit lines. A fault that reuses a word line keeps that
+// fault's column select and block with probability WORD_KEEP. A fault that
+// reuses a bit line stays in that fault's block.
 #define ROW_GAIN 0.35
 #define BIT_GAIN 0.35
 #define WORD_KEEP 0.5
@@ -75,8 +76,10 @@ void abr_fm_generate(abr_fm_map_t *map, int shape, int blocks, int cells, uint32
       int k;
 
       // Fall back to fresh lines when the urns keep drawing taken cells
-      if (n > 0 && rng_unit(&rng) < row_reuse && tries < 64) row_parent = &map->cell[rng_below(&rng, n)];
-      if (n > 0 && rng_unit(&rng) < bit_reuse && tries < 64) bit_parent = &map->cell[rng_below(&rng, n)];
+      if (n > 0 && rng_unit(&rng) < row_reuse && tries < 64)
+        row_parent = &map->cell[rng_below(&rng, n)];
+      if (n > 0 && rng_unit(&rng) < bit_reuse && tries < 64)
+        bit_parent = &map->cell[rng_below(&rng, n)];
 
       cell.row = row_parent ? row_parent->row : rng_below(&rng, geom->rows);
       cell.bit = bit_parent ? bit_parent->bit : rng_below(&rng, geom->bits);
