@@ -30,7 +30,7 @@ typedef struct {
   int must;
 } column_t;
 
-enum { VERDICT_OK = 0, VERDICT_FULL, VERDICT_COLUMNS, VERDICT_SPARES, VERDICT_SEARCH };
+enum { VERDICT_OK = 0, VERDICT_FULL, VERDICT_COLUMNS, VERDICT_SPARES };
 
 typedef struct {
   int depth;
