@@ -1,6 +1,9 @@
 // Shared shapes, records and encodings of the self-test and repair subsystem.
 package abr_pkg;
 
+  // Every shape constant is listed even where no unit reads it yet
+  /* verilator lint_off UNUSEDPARAM */
+
   // TOP-LEVEL COUNTS
   localparam int unsigned NumMems = 48;
   localparam int unsigned NumGroups = 12;
@@ -86,6 +89,8 @@ package abr_pkg;
   localparam int unsigned UcodeProgDepth = 16;  // programmable elements
   localparam int unsigned UcodeAddrW = 4;
   localparam int unsigned RetentionW = 24;
+
+  /* verilator lint_on UNUSEDPARAM */
 
   // SHAPES
   typedef enum logic [1:0] {
@@ -327,6 +332,8 @@ package abr_pkg;
     return (shape == ShapeTag) ? 2'(TagLocCols) : 2'(MaxLocCols);
   endfunction
 
+  // Only the parity of row, column select and bit sets the pattern
+  /* verilator lint_off UNUSEDSIGNAL */
   // Expected cell value of a background at a word line, column select and bit
   function automatic logic bg_value(input abr_bg_e bg, input logic [RowW-1:0] row,
                                     input logic [ColW-1:0] col, input logic [BitW-1:0] bit_pos);
@@ -337,5 +344,6 @@ package abr_pkg;
       default:   return 1'b0;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
