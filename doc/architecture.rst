@@ -169,8 +169,14 @@ stage, so a record always sees every earlier record.
 * A failure at an unused spare column slot rejects that spare column, except
   on a row that is must-repair or on a spare row that is rejected or in use,
   since those cells are never used.
-* A new row that finds the bitmap full after folding, or must-repair counts
-  beyond the spares, give the early unrepairable verdict.
+* A new row that finds the bitmap full after folding, a new column that finds
+  the column table full, or must-repair counts beyond the spares, give the
+  early unrepairable verdict.
+
+The spares that could still serve a row or a column are the free spares of
+the other kind less the lines of that kind already marked must-repair. A
+column's count of failing rows leaves out rows that are already must-repair,
+because those cells go to a spare row anyway.
 
 The final allocation searches the stored entries one candidate per cycle. A
 candidate is a set of at most the free spare rows. The remaining entries'
