@@ -1,0 +1,781 @@
+module abr_tb
+  import abr_pkg::*;
+;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned TbLanes = 2;
+  localparam int unsigned FuseWords = 128;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegFeature = 12'h004;
+  localparam logic [11:0] RegCmd = 12'h008;
+  localparam logic [11:0] RegCtrl = 12'h00C;
+  localparam logic [11:0] RegStatus = 12'h010;
+  localparam logic [11:0] RegBudget = 12'h014;
+  localparam logic [11:0] RegAlgo = 12'h018;
+  localparam logic [11:0] RegRunopt = 12'h01C;
+  localparam logic [11:0] RegRetention = 12'h020;
+  localparam logic [11:0] RegUcAddr = 12'h024;
+  localparam logic [11:0] RegUcData = 12'h028;
+  localparam logic [11:0] RegMemEn0 = 12'h030;
+  localparam logic [11:0] RegMemEn1 = 12'h034;
+  localparam logic [11:0] RegDone0 = 12'h040;
+  localparam logic [11:0] RegDone1 = 12'h044;
+  localparam logic [11:0] RegFail0 = 12'h048;
+  localparam logic [11:0] RegFail1 = 12'h04C;
+  localparam logic [11:0] RegMemSel = 12'h050;
+  localparam logic [11:0] RegMemStatus = 12'h054;
+  localparam logic [11:0] RegRepWr = 12'h060;
+  localparam logic [11:0] RegRepSel = 12'h064;
+  localparam logic [11:0] RegRepStatus = 12'h068;
+  localparam logic [11:0] RegIrqStatus = 12'h070;
+  localparam logic [11:0] RegIrqEnable = 12'h074;
+  localparam logic [11:0] RegPowerupCycles = 12'h078;
+  localparam logic [11:0] RegAnalysisCycles = 12'h07C;
+  localparam logic [11:0] RegFuseCtrl = 12'h080;
+  localparam logic [11:0] RegFuseStatus = 12'h084;
+  localparam logic [11:0] RegFusePulse = 12'h088;
+  localparam logic [11:0] RegChainCtrl = 12'h090;
+  localparam logic [11:0] RegChainData = 12'h094;
+  localparam logic [11:0] RegChainStatus = 12'h098;
+  localparam logic [11:0] RegDumpCtrl = 12'h0A0;
+  localparam logic [11:0] RegDumpData = 12'h0A4;
+  localparam logic [11:0] RegDumpStatus = 12'h0A8;
+  localparam logic [11:0] RegIstCtrl = 12'h0B0;
+  localparam logic [11:0] RegIstStatus = 12'h0B4;
+
+  // STATUS BITS
+  localparam int unsigned StatusBusy = 0;
+  localparam int unsigned StatusLoaded = 1;
+  localparam int unsigned StatusReady = 2;
+  localparam int unsigned StatusQreq = 3;
+  localparam int unsigned StatusQack = 4;
+  localparam int unsigned StatusOpen = 5;
+  localparam int unsigned StatusRecBusy = 6;
+  localparam int unsigned StatusStopped = 7;
+
+  localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqRefused = 1;
+  localparam int unsigned IrqUnrep = 2;
+  localparam int unsigned IrqLoaded = 3;
+
+  // CLOCKS
+  logic clk = 1'b0;
+  logic tck = 1'b0;
+  always #1.25 clk = ~clk;
+  always #10 tck = ~tck;
+
+  // DUT SIGNALS
+  logic               rst_n = 1'b0;
+  logic               psel = 1'b0;
+  logic               penable = 1'b0;
+  logic               pwrite = 1'b0;
+  logic [11:0]        paddr = '0;
+  logic [31:0]        pwdata = '0;
+  logic [ 3:0]        pstrb = '0;
+  logic [ 2:0]        pprot = '0;
+  logic               pready;
+  logic [31:0]        prdata;
+  logic               pslverr;
+  logic               trst_n = 1'b0;
+  logic               tms = 1'b1;
+  logic               tdi = 1'b0;
+  logic               tdo;
+  logic               tdo_en;
+  logic [ 6:0]        fuse_addr;
+  logic               fuse_rd;
+  logic               fuse_prog;
+  logic [31:0]        fuse_wdata;
+  logic [31:0]        fuse_rdata = '0;
+  logic               quiesce_req;
+  logic               quiesce_ack = 1'b0;
+  logic               selftest_strap = 1'b0;
+  logic               ready;
+  logic               repair_loaded;
+  logic               irq;
+
+  logic [31:0]        tag_en;
+  logic [31:0]        tag_we;
+  logic [31:0][ 10:0] tag_addr;
+  logic [31:0][ 79:0] tag_wdata;
+  logic [31:0][ 79:0] tag_rdata;
+  logic [ 7:0]        dbuf_en;
+  logic [ 7:0]        dbuf_we;
+  logic [ 7:0][  8:0] dbuf_addr;
+  logic [ 7:0][143:0] dbuf_wdata;
+  logic [ 7:0][143:0] dbuf_rdata;
+  logic [ 7:0]        trk_en;
+  logic [ 7:0]        trk_we;
+  logic [ 7:0][  7:0] trk_addr;
+  logic [ 7:0][ 95:0] trk_wdata;
+  logic [ 7:0][ 95:0] trk_rdata;
+
+  abr_top dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (pprot),
+      .pready_o        (pready),
+      .prdata_o        (prdata),
+      .pslverr_o       (pslverr),
+      .tck_i           (tck),
+      .trst_ni         (trst_n),
+      .tms_i           (tms),
+      .tdi_i           (tdi),
+      .tdo_o           (tdo),
+      .tdo_en_o        (tdo_en),
+      .fuse_addr_o     (fuse_addr),
+      .fuse_rd_o       (fuse_rd),
+      .fuse_prog_o     (fuse_prog),
+      .fuse_wdata_o    (fuse_wdata),
+      .fuse_rdata_i    (fuse_rdata),
+      .quiesce_req_o   (quiesce_req),
+      .quiesce_ack_i   (quiesce_ack),
+      .selftest_strap_i(selftest_strap),
+      .ready_o         (ready),
+      .repair_loaded_o (repair_loaded),
+      .irq_o           (irq),
+      .tag_en_i        (tag_en),
+      .tag_we_i        (tag_we),
+      .tag_addr_i      (tag_addr),
+      .tag_wdata_i     (tag_wdata),
+      .tag_rdata_o     (tag_rdata),
+      .dbuf_en_i       (dbuf_en),
+      .dbuf_we_i       (dbuf_we),
+      .dbuf_addr_i     (dbuf_addr),
+      .dbuf_wdata_i    (dbuf_wdata),
+      .dbuf_rdata_o    (dbuf_rdata),
+      .trk_en_i        (trk_en),
+      .trk_we_i        (trk_we),
+      .trk_addr_i      (trk_addr),
+      .trk_wdata_i     (trk_wdata),
+      .trk_rdata_o     (trk_rdata)
+  );
+
+  // VERDICT AND WATCHDOG
+  string           test_name = "";
+  int unsigned     error_count = 0;
+  string           first_error = "";
+  bit              verdict_given = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_limit = 4_000_000;
+  bit              verbose = 1'b0;
+
+  function automatic void tb_verdict();
+    if (verdict_given) return;
+    verdict_given = 1'b1;
+    if (error_count == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s", test_name, first_error);
+      $fatal(1, "%0d errors", error_count);
+    end
+  endfunction
+
+  function automatic void tb_error(input string msg);
+    if (error_count == 0) first_error = msg;
+    error_count++;
+    $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  function automatic void tb_check(input bit ok, input string msg);
+    if (!ok) tb_error(msg);
+  endfunction
+
+  function automatic void tb_fatal(input string msg);
+    tb_error(msg);
+    tb_verdict();
+  endfunction
+
+  function automatic void tb_info(input string msg);
+    if (verbose) $display("[%0d] %s", cycle, msg);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_limit && !verdict_given)
+      tb_fatal($sformatf("watchdog after %0d cycles", cycle));
+  end
+
+  // MEMORY GEOMETRY
+  function automatic int unsigned mem_rows(input int unsigned mem);
+    return int'(shape_rows(mem_shape(MemW'(mem))));
+  endfunction
+
+  function automatic int unsigned mem_bits(input int unsigned mem);
+    return int'(shape_bits(mem_shape(MemW'(mem))));
+  endfunction
+
+  function automatic int unsigned mem_words(input int unsigned mem);
+    return mem_rows(mem) * ColMux;
+  endfunction
+
+  function automatic logic [MaxLogBits-1:0] mem_mask(input int unsigned mem);
+    return (MaxLogBits'(1) << mem_bits(mem)) - 1;
+  endfunction
+
+  // FUSE MACRO MODEL
+  // Bits are blown when the program strobe falls, so a strobe cut short by a
+  // reset still blows its bits if it lasted fuse_min_pulse cycles.
+  logic        [31:0] fuse_mem             [FuseWords];
+  int unsigned        fuse_min_pulse = 1;
+  int unsigned        fuse_pulse_count = 0;
+  int unsigned        fuse_prog_words = 0;
+  int unsigned        fuse_read_count = 0;
+  logic        [ 6:0] fuse_prog_addr;
+  logic        [31:0] fuse_prog_data;
+
+  initial for (int w = 0; w < FuseWords; w++) fuse_mem[w] = '0;
+
+  always @(posedge clk) begin
+    if (fuse_rd) begin
+      fuse_rdata      <= fuse_mem[fuse_addr];
+      fuse_read_count <= fuse_read_count + 1;
+    end
+    if (fuse_prog) begin
+      fuse_pulse_count <= fuse_pulse_count + 1;
+      fuse_prog_addr   <= fuse_addr;
+      fuse_prog_data   <= fuse_wdata;
+    end else if (fuse_pulse_count != 0) begin
+      if (fuse_pulse_count >= fuse_min_pulse) begin
+        fuse_mem[fuse_prog_addr] <= fuse_mem[fuse_prog_addr] | fuse_prog_data;
+        fuse_prog_words          <= fuse_prog_words + 1;
+      end
+      fuse_pulse_count <= 0;
+    end
+  end
+
+  // HOME NODE
+  // The home node uses the memories once ready_o is high, stops its traffic as
+  // soon as it sees the quiesce request and acknowledges hn_ack_delay cycles later.
+  int unsigned hn_ack_delay = 4;
+  bit          hn_ack_enable = 1'b1;
+  int unsigned hn_ack_count = 0;
+  logic        hn_quiet;
+
+  assign hn_quiet = quiesce_req | quiesce_ack;
+
+  always @(posedge clk) begin
+    if (quiesce_req && hn_ack_enable) begin
+      if (hn_ack_count >= hn_ack_delay) quiesce_ack <= 1'b1;
+      else hn_ack_count <= hn_ack_count + 1;
+    end else begin
+      hn_ack_count <= 0;
+      quiesce_ack  <= 1'b0;
+    end
+  end
+
+  // FUNCTIONAL PORTS
+  // One access per memory and cycle, driven after a rising edge and sampled
+  // at the next one. Writes go into a shadow copy keyed by {memory, address};
+  // a read of a shadowed word is checked in the following cycle.
+  bit                               fn_enable = 1'b0;
+  bit                               fn_need_ready = 1'b1;
+  logic            [   NumMems-1:0] fn_allow = '1;
+  int unsigned                      fn_rate = 50;
+  int unsigned                      fn_hot_rate = 50;
+  int                               fn_hot_rows          [NumMems] [$];
+  logic            [MaxLogBits-1:0] fn_shadow            [int];
+  int                               fn_written           [NumMems] [$];
+  longint unsigned                  fn_reads_checked     [NumMems];
+  longint unsigned                  fn_writes_done       [NumMems];
+  longint unsigned                  fn_errors = 0;
+  longint unsigned                  fn_zero_checks = 0;
+
+  logic            [   NumMems-1:0] fn_en;
+  logic            [   NumMems-1:0] fn_we;
+  logic            [          10:0] fn_addr              [NumMems];
+  logic            [MaxLogBits-1:0] fn_wdata             [NumMems];
+  logic            [   NumMems-1:0] fn_chk;
+  logic            [MaxLogBits-1:0] fn_expect            [NumMems];
+  logic            [   NumMems-1:0] fn_chk_zero;
+  logic                             core_up_q = 1'b0;
+
+  initial begin
+    fn_en       = '0;
+    fn_we       = '0;
+    fn_chk      = '0;
+    fn_chk_zero = '0;
+    for (int m = 0; m < NumMems; m++) begin
+      fn_addr[m]          = '0;
+      fn_wdata[m]         = '0;
+      fn_expect[m]        = '0;
+      fn_reads_checked[m] = 0;
+      fn_writes_done[m]   = 0;
+    end
+  end
+
+  for (genvar m = 0; m < NumTagMems; m++) begin : g_fn_tag
+    assign tag_en[m]    = fn_en[m];
+    assign tag_we[m]    = fn_we[m];
+    assign tag_addr[m]  = fn_addr[m][TagAddrW-1:0];
+    assign tag_wdata[m] = fn_wdata[m][TagBits-1:0];
+  end
+  for (genvar m = 0; m < NumDbufMems; m++) begin : g_fn_dbuf
+    assign dbuf_en[m]    = fn_en[FirstDbufMem+m];
+    assign dbuf_we[m]    = fn_we[FirstDbufMem+m];
+    assign dbuf_addr[m]  = fn_addr[FirstDbufMem+m][DbufAddrW-1:0];
+    assign dbuf_wdata[m] = fn_wdata[FirstDbufMem+m][DbufBits-1:0];
+  end
+  for (genvar m = 0; m < NumTrkMems; m++) begin : g_fn_trk
+    assign trk_en[m]    = fn_en[FirstTrkMem+m];
+    assign trk_we[m]    = fn_we[FirstTrkMem+m];
+    assign trk_addr[m]  = fn_addr[FirstTrkMem+m][TrkAddrW-1:0];
+    assign trk_wdata[m] = fn_wdata[FirstTrkMem+m][TrkBits-1:0];
+  end
+
+  function automatic logic [MaxLogBits-1:0] fn_rdata(input int unsigned mem);
+    if (mem < FirstDbufMem) return MaxLogBits'(tag_rdata[mem]);
+    if (mem < FirstTrkMem) return MaxLogBits'(dbuf_rdata[mem-FirstDbufMem]);
+    return MaxLogBits'(trk_rdata[mem-FirstTrkMem]);
+  endfunction
+
+  function automatic int fn_key(input int unsigned mem, input int unsigned addr);
+    return int'(mem * 4096 + addr);
+  endfunction
+
+  function automatic logic [MaxLogBits-1:0] fn_random_word(input int unsigned mem);
+    logic [MaxLogBits-1:0] word;
+    for (int k = 0; k < MaxLogBits; k += 32) word[k+:32] = $urandom;
+    return word & mem_mask(mem);
+  endfunction
+
+  function automatic int unsigned fn_pick_addr(input int unsigned mem);
+    int unsigned row;
+    if (fn_hot_rows[mem].size() != 0 && ($urandom % 100) < fn_hot_rate)
+      row = fn_hot_rows[mem][$urandom%fn_hot_rows[mem].size()];
+    else row = $urandom % mem_rows(mem);
+    return row * ColMux + ($urandom % ColMux);
+  endfunction
+
+  // Accesses sampled at this edge are served when the core was up in the
+  // previous cycle and reset is still released.
+  always @(posedge clk) begin
+    bit served;
+    served = rst_n && core_up_q;
+    fn_chk      <= '0;
+    fn_chk_zero <= '0;
+    for (int m = 0; m < NumMems; m++) begin
+      if (fn_en[m] && served) begin
+        if (fn_we[m]) begin
+          if (!fn_shadow.exists(fn_key(m, 32'(fn_addr[m]))))
+            fn_written[m].push_back(int'(fn_addr[m]));
+          fn_shadow[fn_key(m, 32'(fn_addr[m]))] = fn_wdata[m];
+          fn_writes_done[m]++;
+        end else if (fn_shadow.exists(fn_key(m, 32'(fn_addr[m])))) begin
+          fn_chk[m]    <= 1'b1;
+          fn_expect[m] <= fn_shadow[fn_key(m, 32'(fn_addr[m]))];
+        end
+      end else if (fn_en[m] && !rst_n) begin
+        fn_chk_zero[m] <= 1'b1;
+      end
+    end
+
+    for (int m = 0; m < NumMems; m++) begin
+      bit go;
+      go = fn_enable && fn_allow[m] && rst_n && !hn_quiet && (ready || !fn_need_ready) &&
+           ($urandom % 100) < fn_rate;
+      fn_en[m] <= go;
+      fn_we[m] <= 1'b0;
+      if (go) begin
+        if (fn_written[m].size() != 0 && $urandom % 2 == 1) begin
+          if (fn_hot_rows[m].size() != 0 && ($urandom % 100) < fn_hot_rate) begin
+            int unsigned addr;
+            addr = fn_pick_addr(m);
+            if (fn_shadow.exists(fn_key(m, addr))) fn_addr[m] <= 11'(addr);
+            else fn_addr[m] <= 11'(fn_written[m][$urandom%fn_written[m].size()]);
+          end else begin
+            fn_addr[m] <= 11'(fn_written[m][$urandom%fn_written[m].size()]);
+          end
+        end else begin
+          fn_we[m]    <= 1'b1;
+          fn_addr[m]  <= 11'(fn_pick_addr(m));
+          fn_wdata[m] <= fn_random_word(m);
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    core_up_q <= rst_n && pready;
+    for (int m = 0; m < NumMems; m++) begin
+      if (fn_chk[m]) begin
+        fn_reads_checked[m]++;
+        if (fn_rdata(m) !== fn_expect[m]) begin
+          fn_errors++;
+          tb_error($sformatf(
+                   "functional read mem %0d addr 0x%0h: expected 0x%0h, seen 0x%0h",
+                   m,
+                   fn_addr_seen(
+                       m
+                   ),
+                   fn_expect[m],
+                   fn_rdata(
+                       m
+                   )
+                   ));
+        end
+      end
+      if (fn_chk_zero[m] && !rst_n) begin
+        fn_zero_checks++;
+        if (fn_rdata(m) !== '0)
+          tb_error($sformatf(
+                   "functional read data of mem %0d not zero in reset: 0x%0h", m, fn_rdata(m)));
+      end
+    end
+  end
+
+  // Address of the read being checked, kept for messages
+  logic [10:0] fn_addr_q[NumMems];
+  always @(posedge clk) for (int m = 0; m < NumMems; m++) fn_addr_q[m] <= fn_addr[m];
+
+  function automatic int unsigned fn_addr_seen(input int unsigned mem);
+    return int'(fn_addr_q[mem]);
+  endfunction
+
+  // Forget the shadow of memories whose contents a March destroyed
+  function automatic void fn_forget(input logic [NumMems-1:0] mems);
+    for (int m = 0; m < NumMems; m++) begin
+      if (mems[m]) begin
+        foreach (fn_written[m][i]) fn_shadow.delete(fn_key(m, fn_written[m][i]));
+        fn_written[m].delete();
+      end
+    end
+  endfunction
+
+  function automatic void fn_clear_stats();
+    for (int m = 0; m < NumMems; m++) begin
+      fn_reads_checked[m] = 0;
+      fn_writes_done[m]   = 0;
+    end
+    fn_errors      = 0;
+    fn_zero_checks = 0;
+  endfunction
+
+  function automatic longint unsigned fn_min_checked(input logic [NumMems-1:0] mems);
+    longint unsigned least;
+    least = '1;
+    for (int m = 0; m < NumMems; m++)
+    if (mems[m] && fn_reads_checked[m] < least) least = fn_reads_checked[m];
+    return least;
+  endfunction
+
+  // RECORD MONITOR
+  typedef struct {
+    longint unsigned cycle;
+    int              lane;
+    int              slot;
+    abr_fail_rec_t   rec;
+  } tb_rec_t;
+
+  tb_rec_t rec_log          [$];
+  bit      rec_trace = 1'b0;
+
+  for (genvar l = 0; l < TbLanes; l++) begin : g_rec_mon
+    always @(posedge clk) begin
+      for (int s = 0; s < MemsPerGroup; s++) begin
+        abr_fail_rec_t rec;
+        rec = dut.g_lane[l].u_fail_collect.rec_o[s];
+        if (rec.valid) begin
+          tb_rec_t entry;
+          entry.cycle = cycle;
+          entry.lane  = l;
+          entry.slot  = s;
+          entry.rec   = rec;
+          rec_log.push_back(entry);
+          if (rec_trace)
+            $display(
+                "[%0d] REC lane %0d slot %0d mem %0d %s%s row %0d col %0d sum %0h",
+                cycle,
+                l,
+                s,
+                rec.mem,
+                rec.report ? "report " : "",
+                rec.test ? "test" : "retest",
+                rec.row,
+                rec.col,
+                rec.sum
+            );
+        end
+      end
+    end
+  end
+
+  // COLLAR ACTIVITY
+  // A memory is active in a cycle when its collar receives a command while
+  // selected. The count of active memories is checked against active_limit.
+  logic        [NumMems-1:0] collar_active;
+  int unsigned               active_limit = 0;
+  int unsigned               active_max = 0;
+  logic        [NumMems-1:0] active_seen = '0;
+
+  for (genvar m = 0; m < NumTagMems; m++) begin : g_act_tag
+    assign collar_active[m] = dut.g_tag[m].u_collar.sel_i & dut.g_tag[m].u_collar.cmd_i.valid;
+  end
+  for (genvar m = 0; m < NumDbufMems; m++) begin : g_act_dbuf
+    assign collar_active[FirstDbufMem+m] = dut.g_dbuf[m].u_collar.sel_i &
+        dut.g_dbuf[m].u_collar.cmd_i.valid;
+  end
+  for (genvar m = 0; m < NumTrkMems; m++) begin : g_act_trk
+    assign collar_active[FirstTrkMem+m] = dut.g_trk[m].u_collar.sel_i &
+        dut.g_trk[m].u_collar.cmd_i.valid;
+  end
+
+  always @(posedge clk) begin
+    int unsigned count;
+    count = $countones(collar_active);
+    if (count > active_max) active_max <= count;
+    active_seen <= active_seen | collar_active;
+    if (active_limit != 0 && count > active_limit)
+      tb_error(
+          $sformatf(
+          "%0d memories active at once, limit %0d (mask %012h)", count, active_limit, collar_active
+          ));
+  end
+
+  bit          tb_swq = 1'b0;
+  int unsigned apb_waits = 0;
+
+  // TASKS
+  // tb_reset(cycles)          assert rst_ni mid-cycle, hold, release at a falling edge
+  // tb_idle(cycles)           wait rising edges
+  // apb_write(addr, data, err[, strb])   one APB4 write, err = PSLVERR
+  // apb_read(addr, data, err)             one APB4 read
+  // reg_write(addr, data) / reg_read(addr, data)   expect no PSLVERR
+  // reg_expect(addr, value, mask, what)   read and compare masked
+  // wait_loaded(limit)         wait for repair_loaded_o
+  // mem_status(mem, info)      MEM_SEL then MEM_STATUS
+  // quiesce(on)               CTRL.SWQ (mode and passes kept), wait for STATUS.QACK to follow
+  // run_setup(mode, passes, budget, algo, mems)  program a run, CTRL.SWQ from tb_swq
+  // run_start(err)             CMD.START
+  // run_wait(limit)            wait for IRQ_STATUS.DONE and STATUS.BUSY low, clear DONE
+  // run_summary(done, fail)    DONE and FAIL vectors
+
+  task automatic tb_idle(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic tb_reset(input int unsigned cycles = 8);
+    @(posedge clk);
+    #0.6;
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    #0.3;
+    rst_n = 1'b1;
+  endtask
+
+  // A single driver process runs every APB transfer, so the tasks that
+  // callers inline stay small.
+  bit          apb_pending = 1'b0;
+  bit          apb_req_write;
+  logic [11:0] apb_req_addr;
+  logic [31:0] apb_req_wdata;
+  logic [ 3:0] apb_req_strb;
+  logic [31:0] apb_rsp_data;
+  bit          apb_rsp_err;
+
+  initial begin
+    forever begin
+      int unsigned waits;
+      wait (apb_pending);
+      @(posedge clk);
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= apb_req_write;
+      paddr   <= apb_req_addr;
+      pwdata  <= apb_req_write ? apb_req_wdata : 32'h0;
+      pstrb   <= apb_req_write ? apb_req_strb : 4'h0;
+      @(posedge clk);
+      penable <= 1'b1;
+      waits = 0;
+      forever begin
+        @(negedge clk);
+        if (pready) break;
+        waits++;
+        if (waits > 1000) tb_fatal($sformatf("APB access to 0x%03h never completed", apb_req_addr));
+        @(posedge clk);
+      end
+      apb_rsp_data = prdata;
+      apb_rsp_err  = pslverr;
+      apb_waits    = waits;
+      @(posedge clk);
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      pwrite  <= 1'b0;
+      apb_pending = 1'b0;
+    end
+  end
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, output bit err,
+                           input logic [3:0] strb = 4'hF);
+    apb_req_write = 1'b1;
+    apb_req_addr  = addr;
+    apb_req_wdata = data;
+    apb_req_strb  = strb;
+    apb_pending   = 1'b1;
+    wait (!apb_pending);
+    err = apb_rsp_err;
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output bit err);
+    apb_req_write = 1'b0;
+    apb_req_addr  = addr;
+    apb_pending   = 1'b1;
+    wait (!apb_pending);
+    data = apb_rsp_data;
+    err  = apb_rsp_err;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    bit err;
+    apb_write(addr, data, err);
+    if (err) tb_error($sformatf("write 0x%08h to 0x%03h got PSLVERR", data, addr));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb_read(addr, data, err);
+    if (err) tb_error($sformatf("read of 0x%03h got PSLVERR", addr));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] value,
+                            input logic [31:0] mask, input string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) !== (value & mask))
+      tb_error($sformatf(
+               "%s: register 0x%03h expected 0x%08h (mask 0x%08h), seen 0x%08h",
+               what,
+               addr,
+               value,
+               mask,
+               data
+               ));
+  endtask
+
+  task automatic wait_loaded(input int unsigned limit = 20000);
+    int unsigned waited;
+    waited = 0;
+    while (!(repair_loaded === 1'b1)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        tb_fatal($sformatf("repair_loaded_o not set within %0d cycles", limit));
+        break;
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic mem_status(input int unsigned mem, output abr_mem_info_t info);
+    logic [31:0] data;
+    reg_write(RegMemSel, 32'(mem));
+    reg_read(RegMemStatus, data);
+    info.state    = abr_mem_status_e'(data[2:0]);
+    info.early    = data[4];
+    info.passes   = data[9:8];
+    info.new_rows = data[13:12];
+    info.new_cols = data[17:16];
+  endtask
+
+  task automatic run_setup(input abr_mode_e mode, input int unsigned passes,
+                           input int unsigned budget, input abr_algo_e algo,
+                           input logic [NumMems-1:0] mems, input logic [31:0] runopt = 32'h10);
+    reg_write(RegCtrl, (32'(tb_swq) << 8) | (32'(passes) << 4) | 32'(mode));
+    reg_write(RegBudget, 32'(budget));
+    reg_write(RegAlgo, 32'(algo));
+    reg_write(RegRunopt, runopt);
+    reg_write(RegMemEn0, mems[31:0]);
+    reg_write(RegMemEn1, 32'(mems[47:32]));
+  endtask
+
+  task automatic quiesce(input bit on, input int unsigned limit = 200);
+    logic        [31:0] data;
+    int unsigned        waited;
+    tb_swq = on;
+    reg_read(RegCtrl, data);
+    data[8] = on;
+    reg_write(RegCtrl, data);
+    waited = 0;
+    forever begin
+      reg_read(RegStatus, data);
+      if (data[StatusQack] == on) break;
+      waited++;
+      if (waited > limit) begin
+        tb_error($sformatf("STATUS.QACK did not follow CTRL.SWQ = %0d", on));
+        break;
+      end
+    end
+  endtask
+
+  task automatic run_start(output bit err);
+    apb_write(RegCmd, 32'h1, err);
+  endtask
+
+  task automatic run_wait(input longint unsigned limit = 2_000_000);
+    logic            [31:0] data;
+    longint unsigned        start;
+    start = cycle;
+    forever begin
+      tb_idle(200);
+      reg_read(RegIrqStatus, data);
+      if (data[IrqDone]) break;
+      if (cycle - start > limit) begin
+        tb_fatal($sformatf("run did not end within %0d cycles", limit));
+        break;
+      end
+    end
+    reg_expect(RegStatus, 32'h0, 32'h1, "STATUS.BUSY after the run");
+    reg_write(RegIrqStatus, 32'h1);
+  endtask
+
+  task automatic run_summary(output logic [NumMems-1:0] done, output logic [NumMems-1:0] fail);
+    logic [31:0] d0, d1, f0, f1;
+    reg_read(RegDone0, d0);
+    reg_read(RegDone1, d1);
+    reg_read(RegFail0, f0);
+    reg_read(RegFail1, f1);
+    done = {d1[15:0], d0};
+    fail = {f1[15:0], f0};
+  endtask
+
+  // TEST FAMILIES
+  `include "march_tests.svh"
+  `include "regs_tests.svh"
+  `include "repair_tests.svh"
+
+  // DISPATCH
+  initial begin
+    bit found;
+    if ($test$plusargs("VERBOSE")) verbose = 1'b1;
+    if ($test$plusargs("REC_TRACE")) rec_trace = 1'b1;
+    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
+    void'($value$plusargs("STRAP=%d", selftest_strap));
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "none";
+      tb_fatal("no +TEST=<name> given");
+    end
+
+    tb_reset(8);
+    trst_n = 1'b1;
+
+    found  = 1'b0;
+    march_dispatch(test_name, found);
+    if (!found) regs_dispatch(test_name, found);
+    if (!found) repair_dispatch(test_name, found);
+    if (!found) tb_error($sformatf("no test family knows %s", test_name));
+    tb_verdict();
+  end
+
+  final
+    if (!verdict_given) $display("TEST FAILED %s: simulation ended without a verdict", test_name);
+
+endmodule
