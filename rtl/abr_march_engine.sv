@@ -47,7 +47,6 @@ module abr_march_engine
   // Run settings
   logic test_d, test_q;
   logic report_d, report_q;
-  logic prog_d, prog_q;  // run the programmable area
   abr_algo_e algo_d, algo_q;
   logic fast_col_d, fast_col_q;
   logic complement_d, complement_q;
@@ -55,15 +54,7 @@ module abr_march_engine
   logic [RetentionW-1:0] retention_d, retention_q;
   logic pause_en_d, pause_en_q;  // retention is not zero
 
-  // Counter limits of the run. The inner counter is the row in fast-row order and the
-  // column select in fast-column order, and the outer counter is the other one.
-  logic [RowW-1:0] inner_max_d, inner_max_q;
-  logic [RowW-1:0] inner_pen_d, inner_pen_q;  // inner_max - 1
-  logic [RowW-1:0] outer_max_d, outer_max_q;
-  logic [RowW-1:0] outer_pen_d, outer_pen_q;  // outer_max - 1
-  logic [RowW-1:0] up_outer_pen_d, up_outer_pen_q;  // last outer value of an up element, minus one
-  logic [RowW-1:0] down_outer_start_d, down_outer_start_q;
-  logic [RowW-1:0] down_mirror_start_d, down_mirror_start_q;  // outer_max - down_outer_start
+  abr_shape_e shape_d, shape_q;
 
   // Element sequencing
   logic [UcodeAddrW-1:0] pc_d, pc_q;
@@ -133,7 +124,8 @@ module abr_march_engine
       .elem_o(rom_elem)
   );
 
-  assign fetch_elem = prog_q ? prog_elem_q[fetch_addr] : rom_elem;
+  // Selections 5 to 7 are refused by the register block and run the programmable area.
+  assign fetch_elem = algo_q[2] ? prog_elem_q[fetch_addr] : rom_elem;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,11 +145,61 @@ module abr_march_engine
   assign bg_last  = (bg_above == '0);
 
   // RUN GEOMETRY
-  logic [RowW-1:0] start_rows;
-  logic [RowW-1:0] start_half_rows;
+  // The inner counter is the row in fast-row order and the column select in fast-column
+  // order, and the outer counter is the other one. Every limit is a constant selected by
+  // static run settings, so no subtractor sits behind the counters.
+  function automatic logic [5*RowW-1:0] row_limits(input int unsigned rows);
+    return {
+      RowW'(rows - 1), RowW'(rows - 2), RowW'(rows / 2), RowW'(rows / 2 - 1), RowW'(rows / 2 - 2)
+    };
+  endfunction
 
-  assign start_rows      = test_i ? shape_phys_rows(shape_i) : shape_rows(shape_i);
-  assign start_half_rows = start_rows >> 1;
+  logic [  RowW-1:0] rows_max;
+  logic [  RowW-1:0] rows_pen;
+  logic [  RowW-1:0] half_rows;
+  logic [  RowW-1:0] half_max;
+  logic [  RowW-1:0] half_pen;
+  logic [  RowW-1:0] inner_max;
+  logic [  RowW-1:0] inner_pen;  // inner_max - 1
+  logic [  RowW-1:0] outer_max;
+  logic [  RowW-1:0] outer_pen;  // outer_max - 1
+  logic [  RowW-1:0] up_outer_pen;  // last outer value of an up element, minus one
+  logic [  RowW-1:0] down_outer_start;
+  logic [  RowW-1:0] down_mirror_start;  // outer_max - down_outer_start
+
+  logic [5*RowW-1:0] limits;
+
+  always_comb begin
+    unique case (shape_q)
+      ShapeTag:  limits = test_q ? row_limits(TagPhysRows) : row_limits(TagRows);
+      ShapeDbuf: limits = test_q ? row_limits(DbufPhysRows) : row_limits(DbufRows);
+      default:   limits = test_q ? row_limits(TrkPhysRows) : row_limits(TrkRows);
+    endcase
+  end
+
+  assign {rows_max, rows_pen, half_rows, half_max, half_pen} = limits;
+  assign inner_max = fast_col_q ? RowW'(ColMux - 1) : rows_max;
+  assign inner_pen = fast_col_q ? RowW'(ColMux - 2) : rows_pen;
+  assign outer_max = fast_col_q ? rows_max : RowW'(ColMux - 1);
+  assign outer_pen = fast_col_q ? rows_pen : RowW'(ColMux - 2);
+
+  // Complement order splits the words in halves. The up elements walk the lower half and
+  // the down elements the upper half, each address followed by its mirror image.
+  always_comb begin
+    if (!complement_q) begin
+      up_outer_pen      = outer_pen;
+      down_outer_start  = '0;
+      down_mirror_start = outer_max;
+    end else if (fast_col_q) begin
+      up_outer_pen      = half_pen;
+      down_outer_start  = half_rows;
+      down_mirror_start = half_max;
+    end else begin
+      up_outer_pen      = RowW'(ColMux / 2 - 2);
+      down_outer_start  = RowW'(ColMux / 2);
+      down_mirror_start = RowW'(ColMux / 2 - 1);
+    end
+  end
 
   // ISSUE
   logic                cur_down;
@@ -173,44 +215,37 @@ module abr_march_engine
   assign outer_addr = half_q ? outer_mirror_q : outer_q;
 
   always_comb begin
-    state_d             = state_q;
-    stop_d              = stop_q;
-    stopped_d           = stopped_q;
-    done_d              = 1'b0;
-    cmd_d               = '0;
+    state_d        = state_q;
+    stop_d         = stop_q;
+    stopped_d      = stopped_q;
+    done_d         = 1'b0;
+    cmd_d          = '0;
 
-    test_d              = test_q;
-    report_d            = report_q;
-    prog_d              = prog_q;
-    algo_d              = algo_q;
-    fast_col_d          = fast_col_q;
-    complement_d        = complement_q;
-    bg_mask_d           = bg_mask_q;
-    retention_d         = retention_q;
-    pause_en_d          = pause_en_q;
-    inner_max_d         = inner_max_q;
-    inner_pen_d         = inner_pen_q;
-    outer_max_d         = outer_max_q;
-    outer_pen_d         = outer_pen_q;
-    up_outer_pen_d      = up_outer_pen_q;
-    down_outer_start_d  = down_outer_start_q;
-    down_mirror_start_d = down_mirror_start_q;
+    test_d         = test_q;
+    report_d       = report_q;
+    algo_d         = algo_q;
+    fast_col_d     = fast_col_q;
+    complement_d   = complement_q;
+    bg_mask_d      = bg_mask_q;
+    retention_d    = retention_q;
+    pause_en_d     = pause_en_q;
+    shape_d        = shape_q;
 
-    pc_d                = pc_q;
-    cur_d               = cur_q;
-    bg_d                = bg_q;
-    report_idx_d        = report_idx_q;
-    pause_cnt_d         = pause_cnt_q;
+    pc_d           = pc_q;
+    cur_d          = cur_q;
+    bg_d           = bg_q;
+    report_idx_d   = report_idx_q;
+    pause_cnt_d    = pause_cnt_q;
 
-    op_d                = op_q;
-    op_last_d           = op_last_q;
-    half_d              = half_q;
-    inner_d             = inner_q;
-    inner_last_d        = inner_last_q;
-    inner_mirror_d      = inner_mirror_q;
-    outer_d             = outer_q;
-    outer_last_d        = outer_last_q;
-    outer_mirror_d      = outer_mirror_q;
+    op_d           = op_q;
+    op_last_d      = op_last_q;
+    half_d         = half_q;
+    inner_d        = inner_q;
+    inner_last_d   = inner_last_q;
+    inner_mirror_d = inner_mirror_q;
+    outer_d        = outer_q;
+    outer_last_d   = outer_last_q;
+    outer_mirror_d = outer_mirror_q;
 
     if (state_q != EngIdle) begin
       stop_d = stop_q || stop_i;
@@ -224,7 +259,6 @@ module abr_march_engine
           stopped_d    = 1'b0;
           test_d       = test_i;
           report_d     = report_i;
-          prog_d       = cfg_i.algo[2];
           algo_d       = cfg_i.algo;
           fast_col_d   = cfg_i.fast_col;
           complement_d = cfg_i.complement;
@@ -233,34 +267,7 @@ module abr_march_engine
           retention_d  = cfg_i.retention;
           pause_en_d   = (cfg_i.retention != '0);
 
-          // Counter limits
-          if (cfg_i.fast_col) begin
-            inner_max_d = RowW'(ColMux - 1);
-            inner_pen_d = RowW'(ColMux - 2);
-            outer_max_d = start_rows - 1'b1;
-            outer_pen_d = start_rows - RowW'(2);
-          end else begin
-            inner_max_d = start_rows - 1'b1;
-            inner_pen_d = start_rows - RowW'(2);
-            outer_max_d = RowW'(ColMux - 1);
-            outer_pen_d = RowW'(ColMux - 2);
-          end
-
-          // Complement order splits the words in halves, the up elements walk the lower
-          // half and the down elements the upper half, each with its mirror image.
-          if (!cfg_i.complement) begin
-            up_outer_pen_d      = outer_pen_d;
-            down_outer_start_d  = '0;
-            down_mirror_start_d = outer_max_d;
-          end else if (cfg_i.fast_col) begin
-            up_outer_pen_d      = start_half_rows - RowW'(2);
-            down_outer_start_d  = start_half_rows;
-            down_mirror_start_d = start_half_rows - 1'b1;
-          end else begin
-            up_outer_pen_d      = RowW'(ColMux / 2 - 2);
-            down_outer_start_d  = RowW'(ColMux / 2);
-            down_mirror_start_d = RowW'(ColMux / 2 - 1);
-          end
+          shape_d      = shape_i;
         end
       end
 
@@ -340,13 +347,13 @@ module abr_march_engine
             if (inner_last_q) begin
               inner_d        = '0;
               inner_last_d   = 1'b0;
-              inner_mirror_d = inner_max_q;
+              inner_mirror_d = inner_max;
               outer_d        = outer_q + 1'b1;
-              outer_last_d   = (outer_q == (cur_down ? outer_pen_q : up_outer_pen_q));
+              outer_last_d   = (outer_q == (cur_down ? outer_pen : up_outer_pen));
               outer_mirror_d = outer_mirror_q - 1'b1;
             end else begin
               inner_d        = inner_q + 1'b1;
-              inner_last_d   = (inner_q == inner_pen_q);
+              inner_last_d   = (inner_q == inner_pen);
               inner_mirror_d = inner_mirror_q - 1'b1;
             end
           end
@@ -388,14 +395,14 @@ module abr_march_engine
       half_d         = (cur_d.dir == DirDown) && !complement_q;
       inner_d        = '0;
       inner_last_d   = 1'b0;
-      inner_mirror_d = inner_max_q;
+      inner_mirror_d = inner_max;
       outer_last_d   = 1'b0;
       if (cur_d.dir == DirDown) begin
-        outer_d        = down_outer_start_q;
-        outer_mirror_d = down_mirror_start_q;
+        outer_d        = down_outer_start;
+        outer_mirror_d = down_mirror_start;
       end else begin
         outer_d        = '0;
-        outer_mirror_d = outer_max_q;
+        outer_mirror_d = outer_max;
       end
     end
   end
@@ -403,79 +410,65 @@ module abr_march_engine
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q             <= EngIdle;
-      stop_q              <= 1'b0;
-      stopped_q           <= 1'b0;
-      done_q              <= 1'b0;
-      cmd_q               <= '0;
-      test_q              <= 1'b0;
-      report_q            <= 1'b0;
-      prog_q              <= 1'b0;
-      algo_q              <= AlgoMarchCm;
-      fast_col_q          <= 1'b0;
-      complement_q        <= 1'b0;
-      bg_mask_q           <= 4'b0001;
-      retention_q         <= '0;
-      pause_en_q          <= 1'b0;
-      inner_max_q         <= '0;
-      inner_pen_q         <= '0;
-      outer_max_q         <= '0;
-      outer_pen_q         <= '0;
-      up_outer_pen_q      <= '0;
-      down_outer_start_q  <= '0;
-      down_mirror_start_q <= '0;
-      pc_q                <= '0;
-      cur_q               <= '0;
-      next_q              <= '0;
-      bg_q                <= BgSolid;
-      report_idx_q        <= '0;
-      pause_cnt_q         <= '0;
-      op_q                <= '0;
-      op_last_q           <= 1'b0;
-      half_q              <= 1'b0;
-      inner_q             <= '0;
-      inner_last_q        <= 1'b0;
-      inner_mirror_q      <= '0;
-      outer_q             <= '0;
-      outer_last_q        <= 1'b0;
-      outer_mirror_q      <= '0;
+      state_q        <= EngIdle;
+      stop_q         <= 1'b0;
+      stopped_q      <= 1'b0;
+      done_q         <= 1'b0;
+      cmd_q          <= '0;
+      test_q         <= 1'b0;
+      shape_q        <= ShapeTag;
+      report_q       <= 1'b0;
+      algo_q         <= AlgoMarchCm;
+      fast_col_q     <= 1'b0;
+      complement_q   <= 1'b0;
+      bg_mask_q      <= 4'b0001;
+      retention_q    <= '0;
+      pause_en_q     <= 1'b0;
+      pc_q           <= '0;
+      cur_q          <= '0;
+      next_q         <= '0;
+      bg_q           <= BgSolid;
+      report_idx_q   <= '0;
+      pause_cnt_q    <= '0;
+      op_q           <= '0;
+      op_last_q      <= 1'b0;
+      half_q         <= 1'b0;
+      inner_q        <= '0;
+      inner_last_q   <= 1'b0;
+      inner_mirror_q <= '0;
+      outer_q        <= '0;
+      outer_last_q   <= 1'b0;
+      outer_mirror_q <= '0;
     end else begin
-      state_q             <= state_d;
-      stop_q              <= stop_d;
-      stopped_q           <= stopped_d;
-      done_q              <= done_d;
-      cmd_q               <= cmd_d;
-      test_q              <= test_d;
-      report_q            <= report_d;
-      prog_q              <= prog_d;
-      algo_q              <= algo_d;
-      fast_col_q          <= fast_col_d;
-      complement_q        <= complement_d;
-      bg_mask_q           <= bg_mask_d;
-      retention_q         <= retention_d;
-      pause_en_q          <= pause_en_d;
-      inner_max_q         <= inner_max_d;
-      inner_pen_q         <= inner_pen_d;
-      outer_max_q         <= outer_max_d;
-      outer_pen_q         <= outer_pen_d;
-      up_outer_pen_q      <= up_outer_pen_d;
-      down_outer_start_q  <= down_outer_start_d;
-      down_mirror_start_q <= down_mirror_start_d;
-      pc_q                <= pc_d;
-      cur_q               <= cur_d;
-      next_q              <= fetch_elem;
-      bg_q                <= bg_d;
-      report_idx_q        <= report_idx_d;
-      pause_cnt_q         <= pause_cnt_d;
-      op_q                <= op_d;
-      op_last_q           <= op_last_d;
-      half_q              <= half_d;
-      inner_q             <= inner_d;
-      inner_last_q        <= inner_last_d;
-      inner_mirror_q      <= inner_mirror_d;
-      outer_q             <= outer_d;
-      outer_last_q        <= outer_last_d;
-      outer_mirror_q      <= outer_mirror_d;
+      state_q        <= state_d;
+      stop_q         <= stop_d;
+      stopped_q      <= stopped_d;
+      done_q         <= done_d;
+      cmd_q          <= cmd_d;
+      test_q         <= test_d;
+      shape_q        <= shape_d;
+      report_q       <= report_d;
+      algo_q         <= algo_d;
+      fast_col_q     <= fast_col_d;
+      complement_q   <= complement_d;
+      bg_mask_q      <= bg_mask_d;
+      retention_q    <= retention_d;
+      pause_en_q     <= pause_en_d;
+      pc_q           <= pc_d;
+      cur_q          <= cur_d;
+      next_q         <= fetch_elem;
+      bg_q           <= bg_d;
+      report_idx_q   <= report_idx_d;
+      pause_cnt_q    <= pause_cnt_d;
+      op_q           <= op_d;
+      op_last_q      <= op_last_d;
+      half_q         <= half_d;
+      inner_q        <= inner_d;
+      inner_last_q   <= inner_last_d;
+      inner_mirror_q <= inner_mirror_d;
+      outer_q        <= outer_d;
+      outer_last_q   <= outer_last_d;
+      outer_mirror_q <= outer_mirror_d;
     end
   end
 
@@ -493,7 +486,7 @@ module abr_march_engine
   // Assertions sample the asynchronous reset in disable iff, which is not a flop.
   /* verilator lint_off SYNCASYNCNET */
   logic [RowW-1:0] row_max;
-  assign row_max = fast_col_q ? outer_max_q : inner_max_q;
+  assign row_max = fast_col_q ? outer_max : inner_max;
 
   `ABR_ENGINE_ASSERT(IdleSilent_A, !busy_o |-> !cmd_o.valid)
   `ABR_ENGINE_ASSERT(HoldSilent_A, hold_i |=> !cmd_o.valid)
@@ -503,8 +496,8 @@ module abr_march_engine
   `ABR_ENGINE_ASSERT(RowInRange_A, cmd_o.valid && cmd_o.op != OpReport |-> cmd_o.row <= row_max)
   `ABR_ENGINE_ASSERT(ReportRow_A, cmd_o.valid && cmd_o.op == OpReport |-> cmd_o.row < RowW'(8))
   `ABR_ENGINE_ASSERT(OpKnown_A, cmd_o.valid |-> cmd_o.op != OpNone)
-  `ABR_ENGINE_ASSERT(MirrorInner_A, state_q == EngOps |-> inner_q + inner_mirror_q == inner_max_q)
-  `ABR_ENGINE_ASSERT(MirrorOuter_A, state_q == EngOps |-> outer_q + outer_mirror_q == outer_max_q)
+  `ABR_ENGINE_ASSERT(MirrorInner_A, state_q == EngOps |-> inner_q + inner_mirror_q == inner_max)
+  `ABR_ENGINE_ASSERT(MirrorOuter_A, state_q == EngOps |-> outer_q + outer_mirror_q == outer_max)
   `ABR_ENGINE_ASSERT(DonePulse_A, done_o |=> !done_o)
   `ABR_ENGINE_ASSERT(DoneIdle_A, done_o |-> !busy_o)
   `ABR_ENGINE_ASSERT(OutputsKnown_A, !$isunknown({cmd_o, busy_o, done_o, stopped_o}))
