@@ -197,8 +197,8 @@ static int num_records;
 static int max_records;
 static int total_cycles;
 static int total_elems;
-static abr_mem_t shadow;
-static int shadow_id = -1;
+static abr_mem_t shadows[ABR_NUM_MEMS];
+static abr_mem_t *shadow;
 
 static void add_record(const record_t *rec) {
   if (num_records == max_records) {
@@ -261,12 +261,12 @@ static void execute(const abr_geom_t *geom, const steering_t *steer, const opera
   }
 
   if (op->write) {
-    abr_mem_write(&shadow, phys_row, op->col, data);
+    abr_mem_write(shadow, phys_row, op->col, data);
     return;
   }
 
   /* compare */
-  abr_mem_read(&shadow, phys_row, op->col, word);
+  abr_mem_read(shadow, phys_row, op->col, word);
   memset(&rec, 0, sizeof(rec));
   rec.lo = -1;
   for (k = 0; k < geom->phys_bits; k++) {
@@ -304,8 +304,8 @@ int abr_dpi_march_predict(int mem, int algo, int fast_col, int complement, int b
   int bg, e, j, o;
 
   if (geom == NULL) return -1;
-  abr_mem_copy(&shadow, abr_mem_get(mem));
-  shadow_id = mem;
+  shadow = &shadows[mem];
+  abr_mem_copy(shadow, abr_mem_get(mem));
   num_records = 0;
   total_cycles = 0;
   total_elems = 0;
@@ -369,8 +369,8 @@ int abr_dpi_march_state_diff(int mem) {
   size_t count, i;
   int diff = 0;
 
-  if (live == NULL || mem != shadow_id) return -1;
+  if (live == NULL || shadows[mem].cells == NULL) return -1;
   count = (size_t)live->geom->phys_rows * ABR_COL_MUX * (size_t)live->geom->phys_bits;
-  for (i = 0; i < count; i++) diff += live->cells[i] != shadow.cells[i];
+  for (i = 0; i < count; i++) diff += live->cells[i] != shadows[mem].cells[i];
   return diff;
 }

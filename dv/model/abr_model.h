@@ -162,7 +162,7 @@ void abr_dpi_march_record(int index, int *row, int *col, int *test, int *lo, int
                           int *cycle, int *elem);
 int abr_dpi_march_cycles(void);
 int abr_dpi_march_elems(void);
-/* cells of the memory that differ from the predicted final contents */
+/* cells of the memory that differ from its last predicted final contents */
 int abr_dpi_march_state_diff(int mem);
 
 #ifdef __cplusplus
