@@ -78,12 +78,23 @@ module abr_fail_collect
   // ASSERTIONS
 `ifndef SYNTHESIS
   for (genvar s = 0; s < MemsPerGroup; s++) begin : g_check
-    abr_fail_sum_t sum_slot;
+    abr_fail_sum_t sum_slot, sum_seen_q;
+    logic owed_q;
     assign sum_slot = sum_i[int'(group_i)*MemsPerGroup+s];
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owed_q     <= 1'b0;
+        sum_seen_q <= '0;
+      end else begin
+        owed_q     <= sum_slot.fail || report;
+        sum_seen_q <= sum_slot;
+      end
+    end
+
     // Exactly one record, one cycle later, for every failing summary of the group.
-    `ABR_ASSERT(NoRecordLost, sum_slot.fail |=> rec_o[s].valid && rec_o[s].sum == $past(sum_slot))
-    `ABR_ASSERT(NoRecordInvented, rec_o[s].valid |-> $past(sum_slot.fail || report))
+    `ABR_ASSERT(NoRecordLost, owed_q |-> rec_o[s].valid && rec_o[s].sum == sum_seen_q)
+    `ABR_ASSERT(NoRecordInvented, rec_o[s].valid |-> owed_q)
     `ABR_ASSERT(MemoryOfSlot, rec_o[s].valid |-> rec_o[s].mem[BlockW-1:0] == BlockW'(s))
     `ABR_ASSERT(FailOnReadOnly,
                 sum_slot.fail |-> cmd_aligned.valid &&

@@ -1,0 +1,890 @@
+// Directed testbench of the local analyzer and the failure collection unit.
+module abr_analyzer_tb
+  import abr_pkg::*;
+;
+
+  localparam int unsigned Watchdog = 4_000_000;
+  localparam int unsigned ShortCap = 8;
+  localparam int unsigned DoneTimeout = AnalysisCap + 16;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ANALYZERS
+  logic                           clear;
+  abr_shape_e                     shape;
+  logic                           restart;
+  abr_fail_rec_t                  rec;
+  logic                           analyze;
+  logic                           commit;
+  logic                           busy;
+  logic                           done;
+  logic                           unrep;
+  logic                           early;
+  logic                           fault;
+  abr_row_rep_t  [MaxLocRows-1:0] new_row;
+  abr_col_rep_t  [MaxLocCols-1:0] new_col;
+  logic                           capped_busy;
+  logic                           capped_done;
+  logic                           capped_unrep;
+  logic                           capped_early;
+  logic                           capped_fault;
+  abr_row_rep_t  [MaxLocRows-1:0] capped_row;
+  abr_col_rep_t  [MaxLocCols-1:0] capped_col;
+
+  abr_local_analyzer u_dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .clear_i  (clear),
+      .shape_i  (shape),
+      .restart_i(restart),
+      .rec_i    (rec),
+      .analyze_i(analyze),
+      .busy_o   (busy),
+      .done_o   (done),
+      .unrep_o  (unrep),
+      .early_o  (early),
+      .fault_o  (fault),
+      .new_row_o(new_row),
+      .new_col_o(new_col),
+      .commit_i (commit)
+  );
+
+  abr_local_analyzer #(
+      .CapCycles(ShortCap)
+  ) u_capped (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .clear_i  (clear),
+      .shape_i  (shape),
+      .restart_i(restart),
+      .rec_i    (rec),
+      .analyze_i(analyze),
+      .busy_o   (capped_busy),
+      .done_o   (capped_done),
+      .unrep_o  (capped_unrep),
+      .early_o  (capped_early),
+      .fault_o  (capped_fault),
+      .new_row_o(capped_row),
+      .new_col_o(capped_col),
+      .commit_i (commit)
+  );
+
+  // FAILURE COLLECTION
+  logic          [      GroupW-1:0] group;
+  abr_cmd_t                         cmd;
+  abr_fail_sum_t [     NumMems-1:0] sums;
+  abr_fail_rec_t [MemsPerGroup-1:0] recs;
+
+  abr_fail_collect u_collect (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .group_i(group),
+      .cmd_i  (cmd),
+      .sum_i  (sums),
+      .rec_o  (recs)
+  );
+
+  // RUN STATE
+  string test_name;
+  int    errors;
+  string first_error;
+  int    cycle;
+  int    worst_cycles;
+
+  function automatic void error(input string text);
+    if (errors == 0) first_error = text;
+    errors++;
+    $display("ERROR %s", text);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("TEST FAILED %s: watchdog after %0d cycles", test_name, cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic tick(input int cycles = 1);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // SHAPE FACTS
+  function automatic int rows_of(input abr_shape_e s);
+    return int'(shape_rows(s));
+  endfunction
+
+  function automatic int bits_of(input abr_shape_e s);
+    return int'(shape_bits(s));
+  endfunction
+
+  function automatic int mem_of(input abr_shape_e s);
+    case (s)
+      ShapeTag:  return 0;
+      ShapeDbuf: return FirstDbufMem;
+      default:   return FirstTrkMem;
+    endcase
+  endfunction
+
+  // RECORD DRIVERS
+  task automatic send_report(input int sel, input bit en, input int addr, input int block = 0);
+    abr_fail_sum_t summary;
+    summary         = '0;
+    summary.fail    = en;
+    summary.lo      = BitW'(addr);
+    summary.hi[0]   = addr[8];
+    summary.hi[2:1] = 2'(block);
+    rec             = '0;
+    rec.valid       = 1'b1;
+    rec.report      = 1'b1;
+    rec.test        = 1'b1;
+    rec.mem         = MemW'(mem_of(shape));
+    rec.row         = RowW'(sel);
+    rec.sum         = summary;
+    tick();
+    rec = '0;
+  endtask
+
+  task automatic send_rec(input int row, input int col, input int lo, input int hi, input bit multi,
+                          input bit test = 1'b1);
+    abr_fail_sum_t summary;
+    summary.fail  = 1'b1;
+    summary.multi = multi;
+    summary.lo    = BitW'(lo);
+    summary.hi    = BitW'(hi);
+    rec           = '0;
+    rec.valid     = 1'b1;
+    rec.test      = test;
+    rec.mem       = MemW'(mem_of(shape));
+    rec.row       = RowW'(row);
+    rec.col       = ColW'(col);
+    rec.sum       = summary;
+    tick();
+    rec = '0;
+  endtask
+
+  task automatic do_clear(input abr_shape_e s);
+    shape = s;
+    clear = 1'b1;
+    tick();
+    clear = 1'b0;
+    for (int k = 0; k < 8; k++) send_report(k, 1'b0, 0);
+  endtask
+
+  task automatic do_restart();
+    restart = 1'b1;
+    tick();
+    restart = 1'b0;
+  endtask
+
+  task automatic do_commit();
+    commit = 1'b1;
+    tick();
+    commit = 1'b0;
+  endtask
+
+  // FAULT MAP
+  // Failing bits per physical word, keyed by row * 4 + column select, and the logical
+  // cells a repair must cover.
+  logic [MaxPhysBits-1:0] word_fail[int];
+  int                     cell_row [$];
+  int                     cell_bit [$];
+
+  task automatic map_reset();
+    word_fail.delete();
+    cell_row.delete();
+    cell_bit.delete();
+  endtask
+
+  task automatic map_add(input int row, input int col, input int bit_pos);
+    int key;
+    key = row * 4 + col;
+    if (!word_fail.exists(key)) word_fail[key] = '0;
+    word_fail[key][bit_pos] = 1'b1;
+    if (row < rows_of(shape) && bit_pos < bits_of(shape)) begin
+      cell_row.push_back(row);
+      cell_bit.push_back(bit_pos);
+    end
+  endtask
+
+  task automatic send_word(input int row, input int col, input bit test = 1'b1);
+    logic [MaxPhysBits-1:0] word;
+    int lo, hi, count;
+    word  = word_fail[row*4+col];
+    lo    = -1;
+    hi    = -1;
+    count = 0;
+    for (int b = 0; b < MaxPhysBits; b++) begin
+      if (word[b]) begin
+        if (lo < 0) lo = b;
+        hi = b;
+        count++;
+      end
+    end
+    send_rec(row, col, lo, hi, count > 2, test);
+  endtask
+
+  // One read element over the physical rows in either order. A passing read is an idle
+  // cycle, so failing reads of neighbouring addresses arrive back to back.
+  task automatic read_element(input bit fast_col, input int phys_rows);
+    int row, col;
+    for (int p = 0; p < 4 * phys_rows; p++) begin
+      if (fast_col) begin
+        row = p / 4;
+        col = p % 4;
+      end else begin
+        row = p % phys_rows;
+        col = p / phys_rows;
+      end
+      if (word_fail.exists(row * 4 + col)) send_word(row, col);
+      else tick();
+    end
+  endtask
+
+  // ANALYSIS
+  logic got_unrep, got_early, got_fault;
+  abr_row_rep_t [MaxLocRows-1:0] got_row;
+  abr_col_rep_t [MaxLocCols-1:0] got_col;
+  logic capped_seen, capped_got_unrep;
+  int capped_cycles;
+
+  task automatic run_analysis();
+    int cycles;
+    tick(2);
+    analyze = 1'b1;
+    tick();
+    analyze     = 1'b0;
+    cycles      = 1;
+    capped_seen = 1'b0;
+    while (!done && cycles < DoneTimeout) begin
+      if (capped_done && !capped_seen) begin
+        capped_seen      = 1'b1;
+        capped_got_unrep = capped_unrep;
+        capped_cycles    = cycles;
+      end
+      tick();
+      cycles++;
+    end
+    if (!done) begin
+      error($sformatf("no done_o within %0d cycles of analyze_i", DoneTimeout));
+      return;
+    end
+    if (capped_done && !capped_seen) begin
+      capped_seen      = 1'b1;
+      capped_got_unrep = capped_unrep;
+      capped_cycles    = cycles;
+    end
+    if (cycles > worst_cycles) worst_cycles = cycles;
+    if (cycles > int'(AnalysisCap)) error($sformatf("analysis took %0d cycles", cycles));
+    got_unrep = unrep;
+    got_early = early;
+    got_fault = fault;
+    got_row   = new_row;
+    got_col   = new_col;
+    tick();
+  endtask
+
+  // CHECKS
+  function automatic void expect_verdict(input bit exp_unrep, input bit exp_early);
+    if (got_unrep !== exp_unrep)
+      error($sformatf("unrep_o %0b, expected %0b", got_unrep, exp_unrep));
+    if (got_early !== exp_early)
+      error($sformatf("early_o %0b, expected %0b", got_early, exp_early));
+    if (got_unrep && (got_row != '0 || got_col != '0)) error("spares reported with a verdict");
+  endfunction
+
+  function automatic void expect_row(input int spare, input bit en, input int row = 0);
+    if (got_row[spare].en !== en || (en && int'(got_row[spare].row) != row)) begin
+      error($sformatf(
+            "spare row %0d: en %0b row %0d, expected en %0b row %0d",
+            spare,
+            got_row[spare].en,
+            got_row[spare].row,
+            en,
+            row
+            ));
+    end
+  endfunction
+
+  function automatic void expect_col(input int spare, input bit en, input int bit_pos = 0);
+    if (got_col[spare].en !== en || (en && int'(got_col[spare].bit_pos) != bit_pos)) begin
+      error($sformatf(
+            "spare column %0d: en %0b bit %0d, expected en %0b bit %0d",
+            spare,
+            got_col[spare].en,
+            got_col[spare].bit_pos,
+            en,
+            bit_pos
+            ));
+    end
+  endfunction
+
+  // Two spare columns on bits a and b in either order
+  function automatic void expect_col_pair(input int a, input int b);
+    bit straight, crossed;
+    straight = got_col[0].en && got_col[1].en && int'(got_col[0].bit_pos) == a &&
+        int'(got_col[1].bit_pos) == b;
+    crossed = got_col[0].en && got_col[1].en && int'(got_col[0].bit_pos) == b &&
+        int'(got_col[1].bit_pos) == a;
+    if (!straight && !crossed) begin
+      error($sformatf(
+            "spare columns %0b:%0d %0b:%0d, expected bits %0d and %0d",
+            got_col[0].en,
+            got_col[0].bit_pos,
+            got_col[1].en,
+            got_col[1].bit_pos,
+            a,
+            b
+            ));
+    end
+  endfunction
+
+  // Every logical faulty cell of the map lies on a reported spare.
+  function automatic void expect_covered();
+    for (int i = 0; i < cell_row.size(); i++) begin
+      bit covered;
+      covered = 1'b0;
+      for (int s = 0; s < MaxLocRows; s++) begin
+        if (got_row[s].en && int'(got_row[s].row) == cell_row[i]) covered = 1'b1;
+      end
+      for (int s = 0; s < MaxLocCols; s++) begin
+        if (got_col[s].en && int'(got_col[s].bit_pos) == cell_bit[i]) covered = 1'b1;
+      end
+      if (!covered)
+        error($sformatf("cell row %0d bit %0d left uncovered", cell_row[i], cell_bit[i]));
+    end
+  endfunction
+
+  // DIRECTED TESTS
+  task automatic test_back_to_back();
+    do_clear(ShapeDbuf);
+    map_reset();
+    map_add(1, 0, 5);
+    map_add(2, 0, 6);
+    map_add(1, 1, 7);
+    map_add(2, 1, 5);
+    send_word(1, 0);
+    send_word(2, 0);
+    send_word(1, 1);
+    send_word(2, 1);
+    run_analysis();
+    // Three columns for two spare columns: row 1, first in the search, takes spare row 0.
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b1, 1);
+    expect_row(1, 1'b0);
+    expect_col_pair(5, 6);
+    expect_covered();
+
+    // A column reaching three rows in consecutive cycles becomes must-repair.
+    do_clear(ShapeDbuf);
+    map_reset();
+    map_add(10, 0, 20);
+    map_add(11, 0, 20);
+    map_add(12, 0, 20);
+    map_add(30, 0, 40);
+    map_add(31, 0, 41);
+    for (int r = 10; r <= 12; r++) send_word(r, 0);
+    send_word(30, 0);
+    send_word(31, 0);
+    run_analysis();
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b1, 30);
+    expect_row(1, 1'b0);
+    expect_col_pair(20, 41);
+    expect_covered();
+  endtask
+
+  task automatic test_bitline(input bit fast_col);
+    do_clear(ShapeDbuf);
+    map_reset();
+    // Bit line 9 stuck through every physical row, spare rows included
+    for (int r = 0; r < DbufPhysRows; r++) begin
+      if (fast_col) for (int c = 0; c < 4; c++) map_add(r, c, 9);
+      else map_add(r, 2, 9);
+    end
+    map_add(50, fast_col ? 1 : 0, 100);
+    read_element(fast_col, DbufPhysRows);
+    if (early) error("early verdict on a bit line and one cell");
+    run_analysis();
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b0);
+    expect_row(1, 1'b0);
+    expect_col_pair(9, 100);
+    expect_covered();
+  endtask
+
+  task automatic test_tag_three_words(input bit extra_rows);
+    do_clear(ShapeTag);
+    map_reset();
+    map_add(37, 0, 3);
+    map_add(37, 1, 20);
+    map_add(37, 2, 61);
+    if (extra_rows) begin
+      map_add(100, 0, 5);
+      map_add(200, 0, 6);
+      map_add(300, 0, 7);
+    end
+    read_element(1'b1, TagPhysRows);
+    run_analysis();
+    if (!extra_rows) begin
+      // One local column cannot take two of the three bits, so row 37 is must-repair.
+      expect_verdict(1'b0, 1'b0);
+      expect_row(0, 1'b1, 37);
+      expect_row(1, 1'b0);
+      expect_col(0, 1'b0);
+      expect_covered();
+    end else begin
+      expect_verdict(1'b1, 1'b0);
+    end
+  endtask
+
+  task automatic test_overflow();
+    do_clear(ShapeDbuf);
+    for (int r = 0; r < BitmapDepth; r++) send_rec(10 + r, 0, 10 + r, 10 + r, 1'b0);
+    tick(4);
+    if (early || unrep) error("early verdict with the bitmap not yet full");
+    send_rec(10 + BitmapDepth, 0, 10 + BitmapDepth, 10 + BitmapDepth, 1'b0);
+    tick(4);
+    if (!early || !unrep) error("no early verdict within four cycles of the overflowing row");
+    run_analysis();
+    expect_verdict(1'b1, 1'b1);
+
+    // Three must-repair rows against two spare rows
+    do_clear(ShapeDbuf);
+    send_rec(5, 0, 1, 9, 1'b1);
+    send_rec(6, 0, 1, 9, 1'b1);
+    tick(4);
+    if (early) error("early verdict with two must-repair rows");
+    send_rec(7, 0, 1, 9, 1'b1);
+    tick(4);
+    if (!early || !unrep) error("no early verdict for three must-repair rows");
+    run_analysis();
+    expect_verdict(1'b1, 1'b1);
+
+    // Column 9 on three rows is folded out, leaving room for six more rows.
+    do_clear(ShapeDbuf);
+    for (int r = 0; r < 3; r++) send_rec(r, 0, 9, 9, 1'b0);
+    for (int r = 0; r < BitmapDepth - 2; r++) send_rec(20 + r, 0, 20 + r, 20 + r, 1'b0);
+    tick(4);
+    if (early) error("early verdict although the bitmap fits after folding");
+    run_analysis();
+    expect_verdict(1'b1, 1'b0);
+  endtask
+
+  task automatic test_defective_spare_row();
+    do_clear(ShapeDbuf);
+    map_reset();
+    for (int b = 60; b <= 63; b++) map_add(7, 0, b);
+    map_add(DbufRows, 1, 50);
+    read_element(1'b0, DbufPhysRows);
+    run_analysis();
+    // Spare row 0 would need a spare column for bit 50, spare row 1 needs none.
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b0);
+    expect_row(1, 1'b1, 7);
+    expect_col(0, 1'b0);
+    expect_col(1, 1'b0);
+    expect_covered();
+  endtask
+
+  task automatic test_spare_defects();
+    do_clear(ShapeDbuf);
+    map_reset();
+    // Slot 0 (bit 144) stuck on every physical row, spare row 0 defective, row 20
+    // must-repair, and column 33 failing on rows 5 and 6.
+    for (int r = 0; r < DbufPhysRows; r++) map_add(r, 0, DbufBits);
+    for (int b = 10; b <= 40; b++) map_add(DbufRows, 0, b);
+    for (int b = 30; b <= 35; b++) map_add(20, 1, b);
+    map_add(5, 2, 33);
+    map_add(6, 2, 33);
+    read_element(1'b0, DbufPhysRows);
+    run_analysis();
+    // Spare column 0 is rejected by the slot and spare row 0 by its own failures.
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b0);
+    expect_row(1, 1'b1, 20);
+    expect_col(0, 1'b0);
+    expect_col(1, 1'b1, 33);
+    expect_covered();
+  endtask
+
+  task automatic test_slot_on_must_row();
+    do_clear(ShapeDbuf);
+    map_reset();
+    map_add(20, 0, 70);
+    map_add(20, 0, DbufBits);
+    for (int b = 3; b <= 60; b += 19) map_add(20, 1, b);
+    map_add(5, 2, 33);
+    map_add(6, 2, 33);
+    map_add(7, 2, 40);
+    map_add(8, 2, 40);
+    send_word(20, 0);
+    send_word(20, 1);
+    send_word(5, 2);
+    send_word(6, 2);
+    send_word(7, 2);
+    send_word(8, 2);
+    run_analysis();
+    // The slot failed only on must-repair row 20, so both spare columns stay usable.
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b1, 20);
+    expect_row(1, 1'b0);
+    expect_col_pair(33, 40);
+    expect_covered();
+  endtask
+
+  task automatic test_dbuf_bitline_spares();
+    do_clear(ShapeDbuf);
+    map_reset();
+    for (int r = 0; r < DbufPhysRows; r++) map_add(r, 0, 7);
+    for (int b = 30; b <= 32; b++) map_add(20, 3, b);
+    read_element(1'b1, DbufPhysRows);
+    run_analysis();
+    // Column 7 goes to a spare column, which also clears spare row 0 for row 20.
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b1, 20);
+    expect_row(1, 1'b0);
+    expect_col(0, 1'b1, 7);
+    expect_col(1, 1'b0);
+    expect_covered();
+  endtask
+
+  task automatic test_tag_wordline_slots();
+    do_clear(ShapeTag);
+    map_reset();
+    map_add(37, 1, 79);
+    map_add(37, 1, TagBits);
+    for (int c = 0; c < 4; c += 2) for (int b = 0; b < TagPhysBits; b++) map_add(37, c, b);
+    for (int b = 0; b < TagPhysBits; b++) map_add(37, 3, b);
+    map_add(100, 0, 5);
+    map_add(200, 0, 5);
+    map_add(300, 0, 5);
+    send_word(37, 0);
+    send_word(37, 1);
+    send_word(37, 2);
+    send_word(37, 3);
+    send_word(100, 0);
+    send_word(200, 0);
+    send_word(300, 0);
+    run_analysis();
+    // The slot failures lie on must-repair row 37, so the local column takes bit 5.
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b1, 37);
+    expect_row(1, 1'b0);
+    expect_col(0, 1'b1, 5);
+    expect_covered();
+  endtask
+
+  task automatic test_reported_spares();
+    do_clear(ShapeDbuf);
+    send_report(int'(RptLocRow0), 1'b1, 5);
+    send_report(int'(RptLocCol0), 1'b1, 9);
+    map_reset();
+    for (int b = 30; b <= 35; b++) map_add(20, 1, b);
+    map_add(30, 0, 40);
+    map_add(31, 0, 40);
+    send_word(20, 1);
+    send_word(30, 0);
+    send_word(31, 0);
+    run_analysis();
+    // Spares in use are skipped: one free row leaves column 40 must-repair.
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b0);
+    expect_row(1, 1'b1, 20);
+    expect_col(0, 1'b0);
+    expect_col(1, 1'b1, 40);
+    expect_covered();
+  endtask
+
+  task automatic test_retest();
+    do_clear(ShapeDbuf);
+    send_rec(10, 0, 1, 40, 1'b1);
+    run_analysis();
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b1, 10);
+    do_commit();
+
+    // Row 10 now on spare row 0 fails at bit 60: one spare column is enough.
+    do_restart();
+    send_rec(10, 1, 60, 60, 1'b0, 1'b0);
+    run_analysis();
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b0);
+    expect_row(1, 1'b0);
+    expect_col(0, 1'b1, 60);
+    expect_col(1, 1'b0);
+    if (!got_fault) error("fault_o low after a retest failure");
+    do_commit();
+
+    // Only higher-priority spares may re-repair row 10 and bit 60.
+    do_restart();
+    send_rec(10, 2, 2, 50, 1'b1, 1'b0);
+    send_rec(11, 0, 60, 60, 1'b0, 1'b0);
+    run_analysis();
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b0);
+    expect_row(1, 1'b1, 10);
+    expect_col(0, 1'b0);
+    expect_col(1, 1'b1, 60);
+    do_commit();
+
+    // Row 10 on the last local spare row cannot be repaired again.
+    do_restart();
+    send_rec(10, 3, 2, 50, 1'b1, 1'b0);
+    tick(4);
+    if (!early) error("no early verdict for a must-repair row on the last spare row");
+    run_analysis();
+    expect_verdict(1'b1, 1'b1);
+  endtask
+
+  task automatic test_no_fault();
+    do_clear(ShapeTrk);
+    run_analysis();
+    expect_verdict(1'b0, 1'b0);
+    if (got_fault) error("fault_o set without failures");
+    if (got_row != '0 || got_col != '0) error("spares reported without failures");
+  endtask
+
+  task automatic test_cap();
+    do_clear(ShapeDbuf);
+    map_reset();
+    map_add(1, 0, 10);
+    map_add(1, 0, 11);
+    map_add(2, 0, 12);
+    map_add(2, 0, 13);
+    map_add(3, 0, 14);
+    send_word(1, 0);
+    send_word(2, 0);
+    send_word(3, 0);
+    run_analysis();
+    // Only the pair of rows 1 and 2 leaves few enough columns.
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b1, 1);
+    expect_row(1, 1'b1, 2);
+    expect_col(0, 1'b1, 14);
+    expect_covered();
+    if (!capped_seen) error("capped analyzer gave no done_o");
+    else begin
+      if (!capped_got_unrep) error("capped analyzer reported a repair");
+      if (capped_cycles > int'(ShortCap)) begin
+        error($sformatf("capped analyzer took %0d cycles against %0d", capped_cycles, ShortCap));
+      end
+    end
+  endtask
+
+  // FAILURE COLLECTION
+  // A command issued in cycle t has its summaries driven RecLat - 1 cycles later, and its
+  // records must appear in the cycle after that.
+  typedef struct {
+    abr_cmd_t                         cmd;
+    abr_fail_sum_t [MemsPerGroup-1:0] summary;
+  } collect_item_t;
+
+  task automatic test_collect();
+    localparam int Cycles = 400;
+    localparam int Lag = int'(RecLat) - 1;
+    collect_item_t items   [Cycles];
+    int            checked;
+    group = GroupW'(FirstDbufGroup + 1);
+    tick(2);
+    checked = 0;
+    for (int t = 0; t < Cycles; t++) begin
+      items[t].cmd = '0;
+      if (t < Cycles - Lag - 8) begin
+        items[t].cmd.valid = 1'b1;
+        items[t].cmd.op    = (t % 37 == 5) ? OpReport : ((t % 3 == 2) ? OpWrite : OpRead);
+        items[t].cmd.test  = 1'(t % 2);
+        items[t].cmd.row   = RowW'($urandom_range(0, DbufPhysRows - 1));
+        items[t].cmd.col   = ColW'($urandom_range(0, 3));
+      end
+      for (int s = 0; s < MemsPerGroup; s++) begin
+        items[t].summary[s] = '0;
+        if (items[t].cmd.valid && items[t].cmd.op == OpRead && ($urandom_range(
+                0, 2
+            ) == 0 || t % 11 == 0)) begin
+          items[t].summary[s].fail  = 1'b1;
+          items[t].summary[s].lo    = BitW'($urandom_range(0, 100));
+          items[t].summary[s].hi    = items[t].summary[s].lo + BitW'($urandom_range(0, 40));
+          items[t].summary[s].multi = items[t].summary[s].hi > items[t].summary[s].lo + 1;
+        end else if (items[t].cmd.valid && items[t].cmd.op == OpReport) begin
+          items[t].summary[s].fail = 1'(s % 2);
+          items[t].summary[s].lo   = BitW'(s * 7);
+        end
+      end
+      cmd = items[t].cmd;
+
+      // Other groups fail all the time and must never reach the lane.
+      for (int i = 0; i < NumMems; i++) sums[i] = '{fail: 1'b1, multi: 1'b0, hi: 1, lo: 1};
+      for (int s = 0; s < MemsPerGroup; s++) begin
+        sums[int'(group)*MemsPerGroup+s] = (t >= Lag) ? items[t-Lag].summary[s] : '0;
+      end
+      tick();
+
+      if (t >= Lag) begin
+        for (int s = 0; s < MemsPerGroup; s++) begin
+          bit exp_valid, exp_report;
+          collect_item_t old;
+          old        = items[t-Lag];
+          exp_report = old.cmd.valid && old.cmd.op == OpReport;
+          exp_valid  = old.summary[s].fail || exp_report;
+          if (recs[s].valid !== exp_valid) begin
+            error(
+                $sformatf(
+                "cycle %0d slot %0d: record valid %0b, expected %0b", t, s, recs[s].valid, exp_valid
+                ));
+          end else if (exp_valid) begin
+            if (recs[s].report !== exp_report || recs[s].row !== old.cmd.row ||
+                recs[s].col !== old.cmd.col || recs[s].test !== old.cmd.test ||
+                recs[s].sum !== old.summary[s] ||
+                int'(recs[s].mem) != int'(group) * MemsPerGroup + s) begin
+              error($sformatf("cycle %0d slot %0d: record fields differ", t, s));
+            end
+            checked++;
+          end
+        end
+      end
+    end
+    cmd  = '0;
+    sums = '0;
+    if (checked < 200) error($sformatf("only %0d records checked", checked));
+  endtask
+
+  // RANDOM MAPS AGAINST AN EXHAUSTIVE ALLOCATOR
+  // Small maps on a few rows and bits, so rows and columns interact. With at most eight
+  // cells neither table can overflow, and the analyzer must match the allocator exactly.
+  function automatic bit exhaustive_repairable(input abr_shape_e s);
+    int rows [$];
+    int cols;
+    cols = int'(shape_loc_cols(s));
+    foreach (cell_row[i]) if (!(cell_row[i] inside {rows})) rows.push_back(cell_row[i]);
+    for (int a = -1; a < rows.size(); a++) begin
+      for (int b = a; b < rows.size(); b++) begin
+        int bits[$];
+        if (b == a && a >= 0) continue;
+        foreach (cell_row[i]) begin
+          if ((a >= 0 && cell_row[i] == rows[a]) || (b >= 0 && cell_row[i] == rows[b])) continue;
+          if (!(cell_bit[i] inside {bits})) bits.push_back(cell_bit[i]);
+        end
+        if (bits.size() <= cols) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic test_random();
+    int maps, repaired, repairable;
+    if (!$value$plusargs("MAPS=%d", maps)) maps = 300;
+    repaired   = 0;
+    repairable = 0;
+    for (int m = 0; m < maps; m++) begin
+      abr_shape_e s;
+      int row_pool[5], bit_pool[5];
+      int cells, order;
+      bit oracle;
+      s = abr_shape_e'(m % 3);
+      do_clear(s);
+      map_reset();
+      foreach (row_pool[i]) row_pool[i] = $urandom_range(0, rows_of(s) - 1);
+      foreach (bit_pool[i]) bit_pool[i] = $urandom_range(0, bits_of(s) - 1);
+      cells = $urandom_range(1, 8);
+      for (int c = 0; c < cells; c++) begin
+        map_add(row_pool[$urandom_range(0, 4)], $urandom_range(0, 3), bit_pool[$urandom_range(0, 4
+                )]);
+      end
+      order = $urandom_range(0, 1);
+      for (int p = 0; p < 4 * rows_of(s); p++) begin
+        int row, col;
+        row = (order != 0) ? p / 4 : p % rows_of(s);
+        col = (order != 0) ? p % 4 : p / rows_of(s);
+        if (word_fail.exists(row * 4 + col)) begin
+          send_word(row, col);
+          if ($urandom_range(0, 3) == 0) tick();
+        end
+      end
+      run_analysis();
+      oracle = exhaustive_repairable(s);
+      if (oracle) repairable++;
+      if (!got_unrep) begin
+        repaired++;
+        expect_covered();
+        for (int j = int'(shape_loc_cols(s)); j < MaxLocCols; j++) begin
+          if (got_col[j].en) error($sformatf("map %0d: absent spare column %0d", m, j));
+        end
+      end
+      if (got_unrep == oracle) begin
+        error($sformatf(
+              "map %0d shape %0d cells %0d: unrep_o %0b, exhaustive allocator %0s",
+              m,
+              s,
+              cells,
+              got_unrep,
+              oracle ? "repairs" : "rejects"
+              ));
+      end
+      if (errors > 10) break;
+    end
+    $display("random: %0d maps, %0d repairable, %0d repaired, worst analysis %0d cycles", maps,
+             repairable, repaired, worst_cycles);
+  endtask
+
+  // MAIN
+  initial begin
+    clear        = 1'b0;
+    restart      = 1'b0;
+    analyze      = 1'b0;
+    commit       = 1'b0;
+    shape        = ShapeTag;
+    rec          = '0;
+    group        = '0;
+    cmd          = '0;
+    sums         = '0;
+    errors       = 0;
+    cycle        = 0;
+    worst_cycles = 0;
+    rst_n        = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "back_to_back";
+    tick(4);
+    rst_n = 1'b1;
+    tick(2);
+
+    case (test_name)
+      "back_to_back":         test_back_to_back();
+      "bitline_fast_row":     test_bitline(1'b0);
+      "bitline_fast_col":     test_bitline(1'b1);
+      "tag_three_words":      test_tag_three_words(1'b0);
+      "tag_three_words_rows": test_tag_three_words(1'b1);
+      "bitmap_overflow":      test_overflow();
+      "spare_defects":        test_spare_defects();
+      "defective_spare_row":  test_defective_spare_row();
+      "slot_on_must_row":     test_slot_on_must_row();
+      "dbuf_bitline_spares":  test_dbuf_bitline_spares();
+      "tag_wordline_slots":   test_tag_wordline_slots();
+      "reported_spares":      test_reported_spares();
+      "retest":               test_retest();
+      "no_fault":             test_no_fault();
+      "cap":                  test_cap();
+      "collect":              test_collect();
+      "random":               test_random();
+      default: begin
+        $display("TEST FAILED %s: unknown test", test_name);
+        $fatal(1);
+      end
+    endcase
+
+    tick(4);
+    $display("%s: worst analysis %0d cycles", test_name, worst_cycles);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s", test_name, first_error);
+      $fatal(1);
+    end
+  end
+
+endmodule
