@@ -247,6 +247,8 @@ module abr_march_engine
     outer_last_d   = outer_last_q;
     outer_mirror_d = outer_mirror_q;
 
+    // A stop is kept until the next boundary, which is the end of an element or of the
+    // reports, any pause cycle, or the load cycle before the first element.
     if (state_q != EngIdle) begin
       stop_d = stop_q || stop_i;
     end
@@ -266,7 +268,6 @@ module abr_march_engine
           bg_d         = lowest_bg(bg_mask_d[2:0]);
           retention_d  = cfg_i.retention;
           pause_en_d   = (cfg_i.retention != '0);
-
           shape_d      = shape_i;
         end
       end
@@ -309,6 +310,7 @@ module abr_march_engine
         end
       end
 
+      // A pause leaves exactly retention idle cycles on cmd_o, and hold stops the count.
       EngPause: begin
         if (stop_d) begin
           state_d   = EngFlush;
