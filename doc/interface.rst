@@ -269,11 +269,13 @@ set. The element word is 21 bits.
    * - 15:13
      - ``num_ops``
      - Operations per address, 1 to 6 (0 is taken as 1, 7 as 6)
-   * - 12:0
+   * - 11:0
      - ``ops``
      - Operation i in bits 2i+1 (write) and 2i (data polarity), i from 0 to 5, operation 0 first
 
-Bit 12 is unused. The built-in programs are fixed.
+Bit 12 is unused. The built-in programs are fixed. A pause is exactly
+``RETENTION`` idle cycles before its element, and a count of zero gives no
+idle cycle.
 
 .. list-table::
    :header-rows: 1
@@ -343,6 +345,15 @@ position. A used slot is compared as the logical bit it serves.
 
 A retest covers the logical rows and logical bits only, through the steering,
 so it sees exactly what the home node sees.
+
+Stop
+~~~~
+
+A stop request ends the March at the next element boundary: after the last
+operation of the element in progress, or at once during a pause, whose element
+is then not started. The report commands that open a group always complete.
+A stop that arrives during the last element of the program lets the program
+end normally.
 
 Failure records
 ~~~~~~~~~~~~~~~
