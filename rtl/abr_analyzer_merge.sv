@@ -57,6 +57,7 @@ module abr_analyzer_merge
   abr_col_entry_t [ColTableDepth-1:0] col_d, col_q;
   abr_spare_defect_t defect_d, defect_q;
   logic early_d, early_q;
+  logic [ColTableDepth-1:0] col_full_d, col_full_q;  // one more failing row makes it must-repair
 
   // SPARE LIMITS
   // Free spares that could still take a must-repair row or column. Defects found later
@@ -207,7 +208,7 @@ module abr_analyzer_merge
                      !(col_q[k].valid && col_q[k].must);
       col_rows_new[k] = col_alloc[k] ? RowCountW'(1) :
                         (&col_q[k].rows) ? col_q[k].rows : col_q[k].rows + RowCountW'(1);
-      col_must_new[k] = count_inc[k] && (col_rows_new[k] > RowCountW'(rows_free));
+      col_must_new[k] = count_inc[k] && (col_alloc[k] ? (rows_free == '0) : col_full_q[k]);
       col_must_now[k] = (col_q[k].valid && col_q[k].must) || col_must_new[k];
     end
 
@@ -294,6 +295,14 @@ module abr_analyzer_merge
     end
   end
 
+  // The limit compare runs on the next state, off the merge path. A spare row rejected
+  // in this cycle lowers the limit one cycle late, which only delays a mark.
+  always_comb begin
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
+      col_full_d[k] = col_d[k].rows >= RowCountW'(rows_free);
+    end
+  end
+
   always_comb begin
     prev_ent_ok_d = normal && (ent_found || (need_entry && !overflow));
     prev_ent_d    = ent_target;
@@ -343,6 +352,7 @@ module abr_analyzer_merge
       col_q         <= '0;
       defect_q      <= '0;
       early_q       <= 1'b0;
+      col_full_q    <= '0;
       prev_ent_ok_q <= 1'b0;
       prev_ent_q    <= '0;
       prev_lo_ok_q  <= 1'b0;
@@ -354,6 +364,7 @@ module abr_analyzer_merge
       col_q         <= '0;
       defect_q      <= '0;
       early_q       <= 1'b0;
+      col_full_q    <= '0;
       prev_ent_ok_q <= 1'b0;
       prev_lo_ok_q  <= 1'b0;
       prev_hi_ok_q  <= 1'b0;
@@ -362,6 +373,7 @@ module abr_analyzer_merge
       col_q         <= '0;
       defect_q      <= defect_kept;
       early_q       <= 1'b0;
+      col_full_q    <= '0;
       prev_ent_ok_q <= 1'b0;
       prev_lo_ok_q  <= 1'b0;
       prev_hi_ok_q  <= 1'b0;
@@ -370,6 +382,7 @@ module abr_analyzer_merge
       col_q         <= col_d;
       defect_q      <= defect_d;
       early_q       <= early_d;
+      col_full_q    <= col_full_d;
       prev_ent_ok_q <= prev_ent_ok_d;
       prev_ent_q    <= prev_ent_d;
       prev_lo_ok_q  <= prev_lo_ok_d;
