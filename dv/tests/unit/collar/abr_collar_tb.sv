@@ -1,0 +1,761 @@
+// Unit testbench of the collar, the group repair register and the repair chain through them.
+module abr_collar_tb;
+  import abr_pkg::*;
+
+  import "DPI-C" function void abr_dpi_mem_fill(
+    input int mem,
+    input int mode,
+    input int seed
+  );
+  import "DPI-C" function void abr_dpi_fault_clear(input int mem);
+  import "DPI-C" function int abr_dpi_fault_stuck(
+    input int mem,
+    input int row,
+    input int col,
+    input int bit_pos,
+    input int value
+  );
+  import "DPI-C" function int abr_dpi_peek(
+    input int mem,
+    input int row,
+    input int col,
+    input int bit_pos
+  );
+  import "DPI-C" function longint abr_dpi_access_count(input int mem);
+
+  // DEVICES
+  // Device 0 is tag bank 5 (group 1, block 1), device 1 is data buffer 33.
+  localparam int NumDev = 2;
+  localparam int TagMem = 5;
+  localparam int TagGroup = 1;
+  localparam int DbufMem = 33;
+  localparam int DevMem[NumDev] = '{TagMem, DbufMem};
+  localparam int DevRows[NumDev] = '{512, 128};
+  localparam int DevPhysRows[NumDev] = '{516, 130};
+  localparam int DevBits[NumDev] = '{80, 144};
+  localparam int DevPhysBits[NumDev] = '{83, 146};
+  localparam int ChainLen = 40 + 34 + 28;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic          [ NumDev-1:0] fn_en;
+  logic          [ NumDev-1:0] fn_we;
+  logic          [       10:0] tag_addr;
+  logic          [        8:0] dbuf_addr;
+  logic          [       79:0] tag_wdata;
+  logic          [      143:0] dbuf_wdata;
+  logic          [       79:0] tag_rdata;
+  logic          [      143:0] dbuf_rdata;
+  logic          [ NumDev-1:0] test_mode;
+  logic          [ NumDev-1:0] sel;
+  abr_cmd_t                    cmd;
+  abr_fail_sum_t [ NumDev-1:0] sum;
+  abr_bus_req_t                bus;
+  abr_bus_rsp_t  [        2:0] rsp;
+  abr_row_rep_t  [GlbRows-1:0] glb_row;
+  abr_com_rep_t  [ComCols-1:0] com_col;
+  logic                        chain_en;
+  logic                        chain_si;
+  logic          [        2:0] chain_so;
+
+  abr_collar #(
+      .Shape(ShapeTag)
+  ) u_tag (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .mem_i      (MemW'(TagMem)),
+      .fn_en_i    (fn_en[0]),
+      .fn_we_i    (fn_we[0]),
+      .fn_addr_i  (tag_addr),
+      .fn_wdata_i (tag_wdata),
+      .fn_rdata_o (tag_rdata),
+      .test_mode_i(test_mode[0]),
+      .sel_i      (sel[0]),
+      .cmd_i      (cmd),
+      .sum_o      (sum[0]),
+      .bus_i      (bus),
+      .rsp_o      (rsp[0]),
+      .glb_row_i  (glb_row),
+      .com_col_i  (com_col),
+      .chain_en_i (chain_en),
+      .chain_si_i (chain_si),
+      .chain_so_o (chain_so[0])
+  );
+
+  abr_collar #(
+      .Shape(ShapeDbuf)
+  ) u_dbuf (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .mem_i      (MemW'(DbufMem)),
+      .fn_en_i    (fn_en[1]),
+      .fn_we_i    (fn_we[1]),
+      .fn_addr_i  (dbuf_addr),
+      .fn_wdata_i (dbuf_wdata),
+      .fn_rdata_o (dbuf_rdata),
+      .test_mode_i(test_mode[1]),
+      .sel_i      (sel[1]),
+      .cmd_i      (cmd),
+      .sum_o      (sum[1]),
+      .bus_i      (bus),
+      .rsp_o      (rsp[1]),
+      .glb_row_i  ('0),
+      .com_col_i  ('0),
+      .chain_en_i (chain_en),
+      .chain_si_i (chain_so[0]),
+      .chain_so_o (chain_so[1])
+  );
+
+  abr_group_repair u_group (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .group_i   (GroupW'(TagGroup)),
+      .bus_i     (bus),
+      .rsp_o     (rsp[2]),
+      .glb_row_o (glb_row),
+      .com_col_o (com_col),
+      .chain_en_i(chain_en),
+      .chain_si_i(chain_so[1]),
+      .chain_so_o(chain_so[2])
+  );
+
+  // The chain runs tag bank, data buffer, then group register
+  logic chain_out;
+  assign chain_out = chain_so[2];
+
+  // REFERENCE STATE
+  // Spare state as the specification defines it. Rows are listed in rising
+  // priority: local 0, local 1, global 0, global 1. Slots likewise.
+  typedef struct {
+    bit en;
+    int addr;
+    int block;
+  } spare_t;
+
+  spare_t loc_row     [NumDev]                                   [2];
+  spare_t loc_col     [NumDev]                                   [2];
+  spare_t grp_row     [     2];
+  spare_t grp_col     [     2];
+
+  bit     cell_val    [int];  // cells written through the collar
+  int     stuck       [int];  // stuck-at value per cell
+  string  first_error;
+  int     errors;
+  int     checks;
+  int     cycle;
+
+  function automatic int cell_key(int dev, int row, int col, int bit_pos);
+    return ((dev * 1024 + row) * 4 + col) * 256 + bit_pos;
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    if (first_error == "") first_error = text;
+    $display("ERROR @%0t: %s", $time, text);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    checks++;
+    if (!ok) fail(text);
+  endfunction
+
+  function automatic int spare_rows(int dev);
+    return dev == 0 ? 4 : 2;
+  endfunction
+
+  function automatic spare_t row_spare(int dev, int index);
+    if (index < 2) return loc_row[dev][index];
+    return grp_row[index-2];
+  endfunction
+
+  // Slot s of a device, with the common columns seen by block 1 only
+  function automatic bit slot_used(int dev, int slot);
+    if (dev == 1) return loc_col[dev][slot].en;
+    if (slot == 0) return loc_col[dev][0].en;
+    return grp_col[slot-1].en && grp_col[slot-1].block == TagMem % 4;
+  endfunction
+
+  function automatic int slot_addr(int dev, int slot);
+    if (dev == 1 || slot == 0) return loc_col[dev][slot].addr;
+    return grp_col[slot-1].addr;
+  endfunction
+
+  function automatic int served_row(int dev, int row);
+    int phys = row;
+    for (int i = 0; i < spare_rows(dev); i++) begin
+      spare_t spare = row_spare(dev, i);
+      if (spare.en && spare.addr == row) phys = DevRows[dev] + i;
+    end
+    return phys;
+  endfunction
+
+  // Physical position that serves a logical bit
+  function automatic int served_bit(int dev, int bit_pos);
+    int phys = bit_pos;
+    for (int s = 0; s < DevPhysBits[dev] - DevBits[dev]; s++) begin
+      if (slot_used(dev, s) && slot_addr(dev, s) == bit_pos) phys = DevBits[dev] + s;
+    end
+    return phys;
+  endfunction
+
+  function automatic bit background(abr_bg_e bg, int row, int col, int bit_pos);
+    case (bg)
+      BgSolid:   return 1'b0;
+      BgChecker: return 1'(row ^ col ^ bit_pos);
+      BgRowStr:  return 1'(row);
+      default:   return 1'(col ^ bit_pos);
+    endcase
+  endfunction
+
+  function automatic bit cell_read(int dev, int row, int col, int bit_pos);
+    int key = cell_key(dev, row, col, bit_pos);
+    if (stuck.exists(key)) return 1'(stuck[key]);
+    if (cell_val.exists(key)) return cell_val[key];
+    return 1'b0;
+  endfunction
+
+  function automatic void cell_write(int dev, int row, int col, int bit_pos, bit value);
+    cell_val[cell_key(dev, row, col, bit_pos)] = value;
+  endfunction
+
+  function automatic void inject_stuck(int dev, int row, int col, int bit_pos, int value);
+    void'(abr_dpi_fault_stuck(DevMem[dev], row, col, bit_pos, value));
+    stuck[cell_key(dev, row, col, bit_pos)] = value;
+  endfunction
+
+  // Physical row of a test operation, or -1 when it is dropped
+  function automatic int test_row(int dev, abr_cmd_t op);
+    int row = int'(op.row);
+    if (row < DevRows[dev]) return served_row(dev, row);
+    if (!op.test || row >= DevPhysRows[dev]) return -1;
+    if (row_spare(dev, row - DevRows[dev]).en) return -1;
+    return row;
+  endfunction
+
+  function automatic abr_fail_sum_t report(int dev, int code);
+    abr_fail_sum_t res = '0;
+    spare_t        spare = '{0, 0, 0};
+    case (code)
+      0, 1: spare = loc_row[dev][code];
+      2: spare = loc_col[dev][0];
+      3: if (dev == 1) spare = loc_col[dev][1];
+      4, 5: if (dev == 0) spare = grp_row[code-4];
+      default: if (dev == 0) spare = grp_col[code-6];
+    endcase
+    res.fail = spare.en;
+    res.lo   = BitW'(spare.addr);
+    res.hi   = BitW'((spare.block << 1) | (spare.addr >> 8));
+    return res;
+  endfunction
+
+  // Expected summary of one command at one device, applying its writes
+  function automatic abr_fail_sum_t expect_cmd(int dev, abr_cmd_t op);
+    abr_fail_sum_t res = '0;
+    int            row;
+    int            col = int'(op.col);
+    int            fails              [$];
+    if (!op.valid) return res;
+    if (op.op == OpReport) return report(dev, int'(op.row[2:0]));
+    row = test_row(dev, op);
+    if (row < 0) return res;
+    for (int k = 0; k < DevBits[dev]; k++) begin
+      bit value = background(op.bg, int'(op.row), col, k) ^ op.pol;
+      if (op.op == OpWrite) begin
+        cell_write(dev, row, col, k, value);
+        if (served_bit(dev, k) != k) cell_write(dev, row, col, served_bit(dev, k), value);
+      end else if (cell_read(dev, row, col, served_bit(dev, k)) != value) begin
+        fails.push_back(k);
+      end
+    end
+    for (int s = 0; s < DevPhysBits[dev] - DevBits[dev]; s++) begin
+      int slot = DevBits[dev] + s;
+      bit value = background(op.bg, int'(op.row), col, slot) ^ op.pol;
+      if (slot_used(dev, s)) continue;
+      if (op.op == OpWrite) cell_write(dev, row, col, slot, value);
+      else if (op.test && cell_read(dev, row, col, slot) != value) fails.push_back(slot);
+    end
+    if (fails.size() > 0) begin
+      res.fail  = 1'b1;
+      res.lo    = BitW'(fails[0]);
+      res.hi    = BitW'(fails[fails.size()-1]);
+      res.multi = fails.size() > 2;
+    end
+    return res;
+  endfunction
+
+  // DRIVERS
+  abr_fail_sum_t expected[int][NumDev];
+
+  task automatic idle_inputs();
+    fn_en    = '0;
+    fn_we    = '0;
+    cmd      = '0;
+    bus      = '0;
+    chain_en = 1'b0;
+    chain_si = 1'b0;
+  endtask
+
+  // Inputs change at the falling edge. A summary is due CollarLat cycles
+  // after the command, and every cycle's summary is checked.
+  task automatic step();
+    @(posedge clk);
+    #1;
+    cycle++;
+    if (expected.exists(cycle - CollarLat)) begin
+      for (int d = 0; d < NumDev; d++) begin
+        check(sum[d] == expected[cycle-CollarLat][d], $sformatf(
+              "dev %0d summary of cycle %0d: got %p, expected %p",
+              d,
+              cycle - CollarLat,
+              sum[d],
+              expected[cycle-CollarLat][d]
+              ));
+      end
+      expected.delete(cycle - CollarLat);
+    end else begin
+      for (int d = 0; d < NumDev; d++) begin
+        check(sum[d] == '0, $sformatf("dev %0d summary without a command: %p", d, sum[d]));
+      end
+    end
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  task automatic issue(abr_cmd_t op);
+    abr_cmd_t local_op;
+    cmd = op;
+    for (int d = 0; d < NumDev; d++) begin
+      local_op           = op;
+      local_op.valid     = op.valid && sel[d];
+      expected[cycle][d] = expect_cmd(d, local_op);
+    end
+    step();
+  endtask
+
+  task automatic drain();
+    repeat (CollarLat + 1) step();
+  endtask
+
+  // One repair-bus broadcast, checked against the refusal rules
+  task automatic bus_send(abr_bus_op_e op, abr_rep_kind_e kind, int target, int spare, int block,
+                          int addr);
+    abr_bus_rsp_t want;
+    int           owner;
+    spare_t       state;
+    bit           absent;
+    bit           in_range;
+    bit           refuse;
+    bus.valid      = 1'b1;
+    bus.op         = op;
+    bus.rec.kind   = kind;
+    bus.rec.target = MemW'(target);
+    bus.rec.spare  = 1'(spare);
+    bus.rec.block  = BlockW'(block);
+    bus.rec.addr   = LogRowW'(addr);
+    owner          = -1;
+    if ((kind == RepLocRow || kind == RepLocCol) && target == TagMem) owner = 0;
+    if ((kind == RepLocRow || kind == RepLocCol) && target == DbufMem) owner = 1;
+    if ((kind == RepGlbRow || kind == RepComCol) && target == TagGroup) owner = 2;
+    absent = owner == 0 && kind == RepLocCol && spare == 1;
+    state  = '{0, 0, 0};
+    if (owner >= 0 && !absent) begin
+      case (kind)
+        RepLocRow: state = loc_row[owner][spare];
+        RepLocCol: state = loc_col[owner][spare];
+        RepGlbRow: state = grp_row[spare];
+        default:   state = grp_col[spare];
+      endcase
+    end
+    if (owner >= 0) begin
+      in_range = (kind == RepLocRow || kind == RepGlbRow) ? addr < DevRows[owner%2] :
+          addr < DevBits[owner%2];
+    end
+    refuse = absent || (op == BusWrite && (state.en || !in_range));
+    #1;
+    for (int t = 0; t < 3; t++) begin
+      want = '0;
+      if (t == owner) begin
+        want.hit    = 1'b1;
+        want.refuse = refuse;
+        want.en     = state.en;
+        want.addr   = LogRowW'(state.addr);
+        want.block  = kind == RepComCol ? BlockW'(state.block) : '0;
+      end
+      check(rsp[t] == want, $sformatf(
+            "answer of target %0d to %s kind %0d spare %0d addr %0d: %p, expected %p",
+            t,
+            op.name(),
+            kind,
+            spare,
+            addr,
+            rsp[t],
+            want
+            ));
+    end
+    if (owner >= 0 && op == BusWrite && !refuse) begin
+      state = '{1, addr, block};
+      case (kind)
+        RepLocRow: loc_row[owner][spare] = state;
+        RepLocCol: loc_col[owner][spare] = state;
+        RepGlbRow: grp_row[spare] = state;
+        default:   grp_col[spare] = state;
+      endcase
+    end
+    step();
+  endtask
+
+  task automatic reset_all();
+    idle_inputs();
+    test_mode = '0;
+    sel       = '0;
+    rst_n     = 1'b0;
+    foreach (loc_row[d, i]) loc_row[d][i] = '{0, 0, 0};
+    foreach (loc_col[d, i]) loc_col[d][i] = '{0, 0, 0};
+    foreach (grp_row[i]) grp_row[i] = '{0, 0, 0};
+    foreach (grp_col[i]) grp_col[i] = '{0, 0, 0};
+    cell_val.delete();
+    stuck.delete();
+    for (int d = 0; d < NumDev; d++) begin
+      abr_dpi_fault_clear(DevMem[d]);
+      abr_dpi_mem_fill(DevMem[d], 0, 0);
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Spares used by several tests. Global row 1 and local row 0 both hold row 6,
+  // so the global row serves it. Common column 1 of block 1 overrides local
+  // column 0 on bit 5, and common column 0 belongs to block 2, which leaves an
+  // odd slot unused. Each used spare row differs in parity from the row it
+  // serves, so the row stripe tells them apart.
+  task automatic program_spares();
+    bus_send(BusWrite, RepLocRow, TagMem, 0, 0, 6);
+    bus_send(BusWrite, RepLocRow, TagMem, 1, 0, 20);
+    bus_send(BusWrite, RepGlbRow, TagGroup, 1, 0, 6);
+    bus_send(BusWrite, RepLocCol, TagMem, 0, 0, 5);
+    bus_send(BusWrite, RepComCol, TagGroup, 1, 1, 5);
+    bus_send(BusWrite, RepComCol, TagGroup, 0, 2, 9);
+    bus_send(BusWrite, RepLocRow, DbufMem, 1, 0, 100);
+    bus_send(BusWrite, RepLocCol, DbufMem, 1, 0, 143);
+    bus_send(BusWrite, RepLocCol, DbufMem, 0, 0, 143);
+    bus_send(BusWrite, RepLocCol, DbufMem, 0, 0, 17);
+  endtask
+
+  // TESTS
+  task automatic test_refuse();
+    // row and bit out of range on free spares
+    bus_send(BusWrite, RepLocCol, TagMem, 0, 0, 80);
+    bus_send(BusWrite, RepComCol, TagGroup, 1, 3, 80);
+    bus_send(BusWrite, RepLocCol, DbufMem, 1, 0, 144);
+    bus_send(BusWrite, RepLocRow, DbufMem, 0, 0, 128);
+    program_spares();
+    // enabled spare, absent spare, unknown target
+    bus_send(BusWrite, RepLocRow, TagMem, 0, 0, 9);
+    bus_send(BusWrite, RepLocCol, TagMem, 1, 0, 3);
+    bus_send(BusWrite, RepGlbRow, TagGroup, 1, 0, 3);
+    bus_send(BusWrite, RepLocRow, 6, 0, 0, 3);
+    bus_send(BusWrite, RepGlbRow, 9, 0, 0, 3);
+    bus_send(BusQuery, RepLocCol, TagMem, 1, 0, 0);
+    // good edge values
+    bus_send(BusWrite, RepLocRow, DbufMem, 0, 0, 127);
+    bus_send(BusWrite, RepGlbRow, TagGroup, 0, 0, 511);
+    // queries of every spare
+    for (int s = 0; s < 2; s++) begin
+      bus_send(BusQuery, RepLocRow, TagMem, s, 0, 0);
+      bus_send(BusQuery, RepLocRow, DbufMem, s, 0, 0);
+      bus_send(BusQuery, RepLocCol, DbufMem, s, 0, 0);
+      bus_send(BusQuery, RepGlbRow, TagGroup, s, 0, 0);
+      bus_send(BusQuery, RepComCol, TagGroup, s, 0, 0);
+    end
+    bus_send(BusQuery, RepLocCol, TagMem, 0, 0, 0);
+    // report commands
+    sel       = '1;
+    test_mode = '1;
+    for (int code = 0; code < 8; code++) begin
+      abr_cmd_t op = '0;
+      op.valid = 1'b1;
+      op.op    = OpReport;
+      op.row   = RowW'(code);
+      issue(op);
+    end
+    drain();
+  endtask
+
+  task automatic func_write(int dev, int addr, logic [143:0] data);
+    int row = addr / 4;
+    int col = addr % 4;
+    int phys = served_row(dev, row);
+    fn_en[dev] = 1'b1;
+    fn_we[dev] = 1'b1;
+    if (dev == 0) begin
+      tag_addr  = 11'(addr);
+      tag_wdata = data[79:0];
+    end else begin
+      dbuf_addr  = 9'(addr);
+      dbuf_wdata = data;
+    end
+    for (int k = 0; k < DevBits[dev]; k++) begin
+      cell_write(dev, phys, col, k, data[k]);
+      if (served_bit(dev, k) != k) cell_write(dev, phys, col, served_bit(dev, k), data[k]);
+    end
+    step();
+  endtask
+
+  // Read through the functional port and check the data and the cells behind it
+  task automatic func_read(int dev, int addr, bit blocked);
+    int           row = addr / 4;
+    int           col = addr % 4;
+    int           phys = served_row(dev, row);
+    logic [143:0] want = '0;
+    logic [143:0] got;
+    fn_en[dev] = 1'b1;
+    fn_we[dev] = 1'b0;
+    if (dev == 0) tag_addr = 11'(addr);
+    else dbuf_addr = 9'(addr);
+    for (int k = 0; k < DevBits[dev]; k++) begin
+      want[k] = cell_read(dev, phys, col, served_bit(dev, k));
+      if (!stuck.exists(cell_key(dev, phys, col, served_bit(dev, k)))) begin
+        check(
+            abr_dpi_peek(DevMem[dev], phys, col, served_bit(dev, k)) == int'(want[k]), $sformatf(
+            "dev %0d cell (%0d, %0d, %0d) holds the wrong value", dev, phys, col, served_bit(dev, k)
+            ));
+      end
+    end
+    step();
+    got = dev == 0 ? 144'(tag_rdata) : dbuf_rdata;
+    if (blocked) want = '0;
+    check(got == want, $sformatf("dev %0d read of word %0d: %h, expected %h", dev, addr, got, want
+          ));
+  endtask
+
+  task automatic test_functional();
+    int           addrs[$];
+    logic [143:0] data;
+    program_spares();
+    // words on spare-served rows and plain rows
+    addrs = '{0, 1, 6 * 4, 6 * 4 + 3, 20 * 4 + 2, 100 * 4 + 1, 100 * 4 + 3, 33, 511 * 4 + 3};
+    foreach (addrs[i]) begin
+      for (int d = 0; d < NumDev; d++) begin
+        data = {$urandom, $urandom, $urandom, $urandom, $urandom};
+        func_write(d, addrs[i] % (DevRows[d] * 4), data);
+      end
+    end
+    foreach (addrs[i]) begin
+      for (int d = 0; d < NumDev; d++) func_read(d, addrs[i] % (DevRows[d] * 4), 1'b0);
+    end
+    // a memory under test drops functional access and reads zero
+    test_mode = 2'b01;
+    begin
+      longint count_before = abr_dpi_access_count(TagMem);
+      func_write(1, 5, '1);
+      fn_en[0]  = 1'b1;
+      fn_we[0]  = 1'b1;
+      tag_addr  = 11'd5;
+      tag_wdata = '1;
+      step();
+      check(abr_dpi_access_count(TagMem) == count_before,
+            "functional access reached a memory under test");
+      func_read(0, 5, 1'b1);
+    end
+    test_mode = '0;
+    func_read(0, 5, 1'b0);
+    func_read(1, 5, 1'b0);
+  endtask
+
+  // Write then read every address of a row list in each background and
+  // polarity. A test pass covers the spare rows and slots, a retest does not.
+  task automatic run_pass(bit test, int rows[$]);
+    abr_cmd_t op;
+    for (int bg = 0; bg < 4; bg++) begin
+      for (int pol = 0; pol < 2; pol++) begin
+        for (int phase = 0; phase < 2; phase++) begin
+          foreach (rows[i]) begin
+            for (int col = 0; col < 4; col++) begin
+              op       = '0;
+              op.valid = 1'b1;
+              op.op    = phase == 0 ? OpWrite : OpRead;
+              op.test  = test;
+              op.row   = RowW'(rows[i]);
+              op.col   = ColW'(col);
+              op.pol   = 1'(pol);
+              op.bg    = abr_bg_e'(bg);
+              issue(op);
+            end
+          end
+        end
+      end
+    end
+    drain();
+  endtask
+
+  task automatic inject_faults();
+    // tag: plain cell, unused global row, unused common slot, shadowed local
+    // slot, served and replaced cells of row 6, three and two bits in a word
+    inject_stuck(0, 3, 1, 12, 1);
+    inject_stuck(0, 514, 2, 40, 1);
+    inject_stuck(0, 9, 0, 81, 1);
+    inject_stuck(0, 11, 0, 80, 1);
+    inject_stuck(0, 515, 0, 0, 1);
+    inject_stuck(0, 6, 0, 1, 1);
+    inject_stuck(0, 30, 3, 2, 1);
+    inject_stuck(0, 30, 3, 3, 1);
+    inject_stuck(0, 30, 3, 4, 1);
+    inject_stuck(0, 31, 0, 10, 1);
+    inject_stuck(0, 31, 0, 70, 0);
+    // data buffer: enabled spare row, unused spare row, shadowed slot, replaced
+    // bit and the slot that serves it
+    inject_stuck(1, 129, 0, 3, 1);
+    inject_stuck(1, 128, 1, 100, 1);
+    inject_stuck(1, 4, 0, 144, 1);
+    inject_stuck(1, 5, 1, 143, 1);
+    inject_stuck(1, 6, 2, 145, 0);
+  endtask
+
+  task automatic test_march(bit retest);
+    int rows[$] = '{
+        0,
+        3,
+        4,
+        5,
+        6,
+        7,
+        9,
+        11,
+        20,
+        30,
+        31,
+        100,
+        126,
+        127,
+        128,
+        129,
+        130,
+        131,
+        511,
+        512,
+        513,
+        514,
+        515,
+        516
+    };
+    program_spares();
+    inject_faults();
+    sel       = '1;
+    test_mode = '1;
+    run_pass(!retest, rows);
+    // the data buffer sits this pass out
+    sel = 2'b01;
+    begin
+      longint count_before = abr_dpi_access_count(DbufMem);
+      run_pass(!retest, '{5, 6, 128});
+      check(abr_dpi_access_count(DbufMem) == count_before, "unselected memory was accessed");
+    end
+  endtask
+
+  // Shift the whole chain with recirculation, check the bit order against the
+  // register layout, then load a new image and check that it steers.
+  function automatic void push_field(ref bit stream[$], input bit en, input int value,
+                                     input int width);
+    stream.push_back(en);
+    for (int b = width - 1; b >= 0; b--) stream.push_back(1'(value >> b));
+  endfunction
+
+  function automatic void image(ref bit stream[$]);
+    stream.delete();
+    // group register: global rows, then common columns with their block
+    for (int j = 0; j < 2; j++) push_field(stream, grp_row[j].en, grp_row[j].addr, 9);
+    for (int j = 0; j < 2; j++) begin
+      push_field(stream, grp_col[j].en, (grp_col[j].block << 7) | grp_col[j].addr, 9);
+    end
+    // data buffer: 7-bit rows, 8-bit columns
+    for (int i = 0; i < 2; i++) push_field(stream, loc_row[1][i].en, loc_row[1][i].addr, 7);
+    for (int i = 0; i < 2; i++) push_field(stream, loc_col[1][i].en, loc_col[1][i].addr, 8);
+    // tag bank: 9-bit rows, one 7-bit column
+    for (int i = 0; i < 2; i++) push_field(stream, loc_row[0][i].en, loc_row[0][i].addr, 9);
+    push_field(stream, loc_col[0][0].en, loc_col[0][0].addr, 7);
+  endfunction
+
+  task automatic test_chain();
+    bit want[$];
+    bit got [$];
+    program_spares();
+    image(want);
+    check(want.size() == ChainLen, "chain image length");
+    for (int i = 0; i < ChainLen; i++) begin
+      chain_en = 1'b1;
+      chain_si = chain_out;
+      #1;
+      got.push_back(chain_out);
+      step();
+    end
+    check(got == want, $sformatf("chain readout %p, expected %p", got, want));
+    // the recirculated image still steers and answers queries
+    bus_send(BusQuery, RepGlbRow, TagGroup, 1, 0, 0);
+    bus_send(BusQuery, RepLocCol, DbufMem, 0, 0, 0);
+    bus_send(BusQuery, RepLocRow, TagMem, 1, 0, 0);
+    func_write(0, 6 * 4 + 1, 144'h1234_5678_9abc_def0_1357);
+    func_read(0, 6 * 4 + 1, 1'b0);
+    // load an image with data buffer local row 0 on row 55 and nothing else
+    foreach (loc_row[d, i]) loc_row[d][i] = '{0, 0, 0};
+    foreach (loc_col[d, i]) loc_col[d][i] = '{0, 0, 0};
+    foreach (grp_row[i]) grp_row[i] = '{0, 0, 0};
+    foreach (grp_col[i]) grp_col[i] = '{0, 0, 0};
+    loc_row[1][0] = '{1, 55, 0};
+    image(want);
+    for (int i = 0; i < ChainLen; i++) begin
+      chain_en = 1'b1;
+      chain_si = want[i];
+      step();
+    end
+    for (int s = 0; s < 2; s++) begin
+      bus_send(BusQuery, RepLocRow, DbufMem, s, 0, 0);
+      bus_send(BusQuery, RepLocRow, TagMem, s, 0, 0);
+      bus_send(BusQuery, RepGlbRow, TagGroup, s, 0, 0);
+    end
+    func_write(1, 55 * 4 + 2, '1);
+    func_read(1, 55 * 4 + 2, 1'b0);
+  endtask
+
+  // HARNESS
+  initial begin
+    string test_name;
+    idle_inputs();
+    test_mode  = '0;
+    sel        = '0;
+    tag_addr   = '0;
+    dbuf_addr  = '0;
+    tag_wdata  = '0;
+    dbuf_wdata = '0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "collar_march";
+    reset_all();
+    @(negedge clk);
+    case (test_name)
+      "collar_refuse": test_refuse();
+      "collar_functional": test_functional();
+      "collar_march": test_march(1'b0);
+      "collar_retest": test_march(1'b1);
+      "collar_chain": test_chain();
+      default: begin
+        $display("TEST FAILED %s: unknown test", test_name);
+        $fatal(1);
+      end
+    endcase
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s", test_name, errors == 0 ? "nothing checked" : first_error);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    #10ms;
+    $display("TEST FAILED watchdog");
+    $fatal(1);
+  end
+
+endmodule
