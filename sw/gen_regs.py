@@ -20,30 +20,24 @@ def camel(name):
 
 def load():
     spec = yaml.safe_load((ROOT / SOURCE).read_text())
-    seen = set()
     for reg in spec["registers"]:
-        reg["read_mask"] = reg["write_mask"] = reg["clear_mask"] = reg["reset"] = 0
+        reg["read_mask"] = reg["write_mask"] = reg["clear_mask"] = reg["reset"] = used = 0
         for field in reg["fields"]:
             hi, _, lo = str(field["bits"]).partition(":")
             field["msb"], field["lsb"] = int(hi), int(lo or hi)
             field["width"] = field["msb"] - field["lsb"] + 1
             field["mask"] = ((1 << field["width"]) - 1) << field["lsb"]
-            if field["access"] not in READABLE | WRITABLE:
-                sys.exit(f"{reg['name']}.{field['name']}: unknown access {field['access']}")
-            if reg["read_mask"] & field["mask"] or reg["write_mask"] & field["mask"]:
-                sys.exit(f"{reg['name']}.{field['name']}: overlapping bits")
-            if field["access"] in READABLE:
-                reg["read_mask"] |= field["mask"]
-            if field["access"] in WRITABLE:
-                reg["write_mask"] |= field["mask"]
-            if field["access"] == "rw1c":
-                reg["clear_mask"] |= field["mask"]
+            where = f"{reg['name']}.{field['name']}"
+            if field["access"] not in READABLE | WRITABLE or used & field["mask"]:
+                sys.exit(f"{where}: unknown access or overlapping bits")
+            used |= field["mask"]
+            reg["read_mask"] |= field["mask"] if field["access"] in READABLE else 0
+            reg["write_mask"] |= field["mask"] if field["access"] in WRITABLE else 0
+            reg["clear_mask"] |= field["mask"] if field["access"] == "rw1c" else 0
             if field["reset"] != "param":
+                if int(field["reset"]) >> field["width"]:
+                    sys.exit(f"{where}: reset value does not fit")
                 reg["reset"] |= int(field["reset"]) << field["lsb"]
-            name = (reg["name"], field["name"])
-            if name in seen:
-                sys.exit(f"{reg['name']}.{field['name']}: defined twice")
-            seen.add(name)
     offsets = [reg["offset"] for reg in spec["registers"]]
     if len(set(offsets)) != len(offsets) or any(off % 4 for off in offsets):
         sys.exit("register offsets must be distinct and word aligned")
@@ -51,15 +45,10 @@ def load():
 
 
 def refused(field):
-    parts = []
-    if "range" in field:
-        low, high = field["range"]
-        top = (1 << field["width"]) - 1
-        spans = [(0, low - 1), (high + 1, top)]
-        parts += [f"{a}" if a == b else f"{a} to {b}" for a, b in spans if a <= b]
-    if "refused" in field:
-        parts.append(field["refused"])
-    return ", ".join(parts)
+    low, high = field.get("range", (0, (1 << field["width"]) - 1))
+    spans = [(0, low - 1), (high + 1, (1 << field["width"]) - 1)]
+    parts = [f"{a}" if a == b else f"{a} to {b}" for a, b in spans if a <= b]
+    return ", ".join(parts + [field["refused"]] if "refused" in field else parts)
 
 
 def c_header(spec):
@@ -106,11 +95,14 @@ def sv_package(spec):
     for kind, key in (("Addr", "offset"), ("Reset", "reset"), ("RdMask", "read_mask"),
                       ("WrMask", "write_mask"), ("ClrMask", "clear_mask")):
         width = "RegAddrW-1" if kind == "Addr" else "31"
-        digits, size = (3, "12") if kind == "Addr" else (8, "32")
+        size, digits = (12, 3) if kind == "Addr" else (32, 8)
         out.append(f"  localparam logic [{width}:0] Reg{kind}s[NumRegs] = '{{")
         out += [f"      {size}'h{reg[key]:0{digits}x}," for reg in regs]
         out[-1] = out[-1].rstrip(",")
         out.append("  };")
+    names = [line.split()[-3] for line in out if line.startswith("  localparam")]
+    if len(set(names)) != len(names):
+        sys.exit("two constants of abr_reg_pkg share a name")
     out += ["  /* verilator lint_on UNUSEDPARAM */", "", "endpackage"]
     return "\n".join(out) + "\n"
 
@@ -142,9 +134,8 @@ def rst_document(spec):
         rows = []
         for field in sorted(reg["fields"], key=lambda f: -f["lsb"]):
             bits = str(field["lsb"]) if field["width"] == 1 else f"{field['msb']}:{field['lsb']}"
-            reset = "build" if field["reset"] == "param" else str(field["reset"])
-            if reset.isdigit() and int(reset) > 9:
-                reset = f"0x{int(reset):X}"
+            reset = field["reset"]
+            reset = "build" if reset == "param" else f"0x{reset:X}" if reset > 9 else str(reset)
             rows.append([f"``{field['name']}``", bits, field["access"], reset, field["desc"],
                          refused(field) or "none"])
         out += rst_table(["Field", "Bits", "Access", "Reset", "Description", "Refused"], rows)
@@ -158,16 +149,14 @@ def main():
     spec = load()
     outputs = {"sw/abr_regs.h": c_header(spec), "rtl/abr_reg_pkg.sv": sv_package(spec),
                "doc/registers.rst": rst_document(spec)}
-    stale = []
-    for path, text in outputs.items():
-        target = ROOT / path
-        if args.check:
-            if not target.exists() or target.read_text() != text:
-                stale.append(path)
-        else:
-            target.write_text(text)
-    if stale:
-        sys.exit("out of date, run sw/gen_regs.py: " + " ".join(stale))
+    if args.check:
+        stale = [path for path, text in outputs.items()
+                 if not (ROOT / path).exists() or (ROOT / path).read_text() != text]
+        if stale:
+            sys.exit("out of date, run sw/gen_regs.py: " + " ".join(stale))
+    else:
+        for path, text in outputs.items():
+            (ROOT / path).write_text(text)
     return 0
 
 

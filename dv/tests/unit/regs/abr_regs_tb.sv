@@ -1,0 +1,1098 @@
+// Unit testbench of the register block, checked against the register table.
+module abr_regs_tb;
+  import abr_pkg::*;
+  import abr_reg_pkg::*;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned WatchdogCycles = 200000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT SIGNALS
+  logic                           psel = 1'b0;
+  logic                           penable = 1'b0;
+  logic                           pwrite = 1'b0;
+  logic          [          11:0] paddr = '0;
+  logic          [          31:0] pwdata = '0;
+  logic          [           3:0] pstrb = '0;
+  logic                           pready;
+  logic          [          31:0] prdata;
+  logic                           pslverr;
+  logic                           pready_min;
+  logic          [          31:0] prdata_min;
+  logic                           pslverr_min;
+  logic                           tap_req = 1'b0;
+  logic                           tap_we = 1'b0;
+  logic          [          11:0] tap_addr = '0;
+  logic          [          31:0] tap_wdata = '0;
+  logic                           tap_done;
+  logic          [          31:0] tap_rdata;
+  logic                           tap_err;
+  logic                           start;
+  logic                           stop;
+  abr_run_cfg_t                   cfg;
+  logic                           swq;
+  logic                           busy = 1'b0;
+  logic                           stopped = 1'b0;
+  logic                           run_done = 1'b0;
+  logic                           unrep = 1'b0;
+  logic          [   NumMems-1:0] done_bits = '0;
+  logic          [   NumMems-1:0] fail_bits = '0;
+  logic          [      MemW-1:0] mem_sel;
+  abr_mem_info_t                  mem_info = '0;
+  logic          [          15:0] analysis_cycles = '0;
+  logic                           uc_we;
+  logic          [UcodeAddrW-1:0] uc_addr;
+  abr_elem_t                      uc_wdata;
+  abr_elem_t                      uc_rdata;
+  abr_bus_req_t                   rep_req;
+  logic                           rep_gnt;
+  logic                           rep_rsp_valid;
+  abr_bus_rsp_t                   rep_rsp;
+  logic                           loaded = 1'b0;
+  logic                           ready = 1'b0;
+  logic                           qreq = 1'b0;
+  logic                           qack = 1'b0;
+  logic          [          15:0] powerup_cycles = '0;
+  logic                           chain_busy = 1'b0;
+  logic                           fuse_busy = 1'b0;
+  logic                           irq;
+
+  // DEFAULT BUILD
+  abr_apb_regs #(
+      .NumLanes   (2),
+      .HasSelftest(1'b1),
+      .HasFuseProg(1'b1),
+      .HasDump    (1'b1)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pready_o         (pready),
+      .prdata_o         (prdata),
+      .pslverr_o        (pslverr),
+      .tap_req_i        (tap_req),
+      .tap_we_i         (tap_we),
+      .tap_addr_i       (tap_addr),
+      .tap_wdata_i      (tap_wdata),
+      .tap_done_o       (tap_done),
+      .tap_rdata_o      (tap_rdata),
+      .tap_err_o        (tap_err),
+      .start_o          (start),
+      .stop_o           (stop),
+      .cfg_o            (cfg),
+      .swq_o            (swq),
+      .busy_i           (busy),
+      .stopped_i        (stopped),
+      .run_done_i       (run_done),
+      .unrep_i          (unrep),
+      .done_i           (done_bits),
+      .fail_i           (fail_bits),
+      .mem_sel_o        (mem_sel),
+      .mem_info_i       (mem_info),
+      .analysis_cycles_i(analysis_cycles),
+      .uc_we_o          (uc_we),
+      .uc_addr_o        (uc_addr),
+      .uc_wdata_o       (uc_wdata),
+      .uc_rdata_i       (uc_rdata),
+      .rep_req_o        (rep_req),
+      .rep_gnt_i        (rep_gnt),
+      .rep_rsp_valid_i  (rep_rsp_valid),
+      .rep_rsp_i        (rep_rsp),
+      .loaded_i         (loaded),
+      .ready_i          (ready),
+      .qreq_i           (qreq),
+      .qack_i           (qack),
+      .powerup_cycles_i (powerup_cycles),
+      .chain_busy_i     (chain_busy),
+      .fuse_busy_i      (fuse_busy),
+      .irq_o            (irq)
+  );
+
+  // MINIMAL BUILD
+  // Shares every input, and is read back only through its APB outputs.
+  /* verilator lint_off PINCONNECTEMPTY */
+  abr_apb_regs #(
+      .NumLanes   (1),
+      .HasSelftest(1'b0),
+      .HasFuseProg(1'b0),
+      .HasDump    (1'b0)
+  ) u_dut_min (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pready_o         (pready_min),
+      .prdata_o         (prdata_min),
+      .pslverr_o        (pslverr_min),
+      .tap_req_i        (1'b0),
+      .tap_we_i         (1'b0),
+      .tap_addr_i       ('0),
+      .tap_wdata_i      ('0),
+      .tap_done_o       (),
+      .tap_rdata_o      (),
+      .tap_err_o        (),
+      .start_o          (),
+      .stop_o           (),
+      .cfg_o            (),
+      .swq_o            (),
+      .busy_i           (busy),
+      .stopped_i        (stopped),
+      .run_done_i       (run_done),
+      .unrep_i          (unrep),
+      .done_i           (done_bits),
+      .fail_i           (fail_bits),
+      .mem_sel_o        (),
+      .mem_info_i       (mem_info),
+      .analysis_cycles_i(analysis_cycles),
+      .uc_we_o          (),
+      .uc_addr_o        (),
+      .uc_wdata_o       (),
+      .uc_rdata_i       ('0),
+      .rep_req_o        (),
+      .rep_gnt_i        (rep_gnt),
+      .rep_rsp_valid_i  (rep_rsp_valid),
+      .rep_rsp_i        (rep_rsp),
+      .loaded_i         (loaded),
+      .ready_i          (ready),
+      .qreq_i           (qreq),
+      .qack_i           (qack),
+      .powerup_cycles_i (powerup_cycles),
+      .chain_busy_i     (chain_busy),
+      .fuse_busy_i      (fuse_busy),
+      .irq_o            ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // RESULT REPORTING
+  string test_name = "";
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED %s: %s", test_name, reason);
+    $fatal(1);
+  endtask
+
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) fail("cycle watchdog expired");
+  end
+
+  // pready must follow reset exactly, with no wait state out of reset.
+  always @(negedge clk) begin
+    if (rst_n !== pready || rst_n !== pready_min) begin
+      fail($sformatf("pready %b with reset %b at cycle %0d", pready, rst_n, cycle));
+    end
+  end
+
+  // MICROCODE STORE MODEL
+  abr_elem_t                  uc_store      [UcodeProgDepth];
+  int                         uc_writes = 0;
+  abr_elem_t                  uc_last_write;
+  logic      [UcodeAddrW-1:0] uc_last_addr;
+
+  assign uc_rdata = uc_store[uc_addr];
+
+  always @(posedge clk) begin
+    if (rst_n && uc_we === 1'b1) begin
+      uc_store[uc_addr] <= uc_wdata;
+      uc_last_write     <= uc_wdata;
+      uc_last_addr      <= uc_addr;
+      uc_writes         <= uc_writes + 1;
+    end
+  end
+
+  // COMMAND PULSE COUNTERS
+  int starts = 0;
+  int stops = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && start === 1'b1) starts <= starts + 1;
+    if (rst_n && stop === 1'b1) stops <= stops + 1;
+  end
+
+  // REPAIR BUS MODEL
+  // Grants a held request after a random wait, broadcasts it in the next cycle
+  // and answers one cycle later, as the repair bus does.
+  bit           bus_enable = 1'b1;
+  abr_bus_rsp_t bus_answer = '0;
+  abr_bus_req_t bus_seen           [$];
+  int           bus_wait = 0;
+  logic         gnt_q = 1'b0;
+  logic         bcast_q = 1'b0;
+  logic         rsp_valid_q = 1'b0;
+
+  assign rep_gnt       = gnt_q;
+  assign rep_rsp_valid = rsp_valid_q;
+  assign rep_rsp       = rsp_valid_q ? bus_answer : '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gnt_q       <= 1'b0;
+      bcast_q     <= 1'b0;
+      rsp_valid_q <= 1'b0;
+      bus_wait    <= 0;
+    end else begin
+      gnt_q       <= 1'b0;
+      bcast_q     <= gnt_q;
+      rsp_valid_q <= bcast_q;
+      if (gnt_q) bus_seen.push_back(rep_req);
+      if (bus_enable && rep_req.valid && !gnt_q) begin
+        if (bus_wait == 0) begin
+          gnt_q    <= 1'b1;
+          bus_wait <= $urandom_range(0, 3);
+        end else begin
+          bus_wait <= bus_wait - 1;
+        end
+      end
+    end
+  end
+
+  // APB AND TAP DRIVERS
+  // Inputs change 1 time unit after the rising edge, outputs are sampled 4 units
+  // after it, inside the access phase.
+  task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strobes, output logic [31:0] rdata, output logic err);
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strobes : 4'h0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    #3;
+    if (pready !== 1'b1) fail($sformatf("pready low in the access phase at 0x%03x", addr));
+    rdata = prdata;
+    err   = pslverr;
+    if (pslverr_min !== pslverr) begin
+      fail($sformatf("minimal build pslverr %b, default %b at 0x%03x", pslverr_min, pslverr, addr));
+    end
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic expect_err = 1'b0, input logic [3:0] strobes = 4'hf);
+    logic [31:0] rdata;
+    logic        err;
+    apb_access(1'b1, addr, data, strobes, rdata, err);
+    if (err !== expect_err) begin
+      fail($sformatf(
+           "write 0x%08x to 0x%03x strobes %h: pslverr %b, expected %b",
+           data,
+           addr,
+           strobes,
+           err,
+           expect_err
+           ));
+    end
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
+                          input logic expect_err = 1'b0);
+    logic err;
+    apb_access(1'b0, addr, '0, 4'h0, data, err);
+    if (err !== expect_err) begin
+      fail($sformatf("read of 0x%03x: pslverr %b, expected %b", addr, err, expect_err));
+    end
+  endtask
+
+  task automatic expect_read(input logic [11:0] addr, input logic [31:0] value, input string what);
+    logic [31:0] data;
+    apb_read(addr, data);
+    if (data !== value) begin
+      fail($sformatf("%s: read 0x%08x at 0x%03x, expected 0x%08x", what, data, addr, value));
+    end
+  endtask
+
+  // One TAP request pulse. Returns once tap_done has been seen.
+  task automatic tap_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                            output logic [31:0] rdata, output logic err);
+    int waited = 0;
+    @(posedge clk);
+    #1;
+    tap_req   = 1'b1;
+    tap_we    = write;
+    tap_addr  = addr;
+    tap_wdata = data;
+    #3;
+    while (tap_done !== 1'b1) begin
+      @(posedge clk);
+      #1;
+      tap_req = 1'b0;
+      #3;
+      waited++;
+      if (waited > 1) fail("TAP access not done within one cycle of a clash");
+    end
+    rdata = tap_rdata;
+    err   = tap_err;
+    @(posedge clk);
+    #1;
+    tap_req = 1'b0;
+  endtask
+
+  // REGISTER TABLE HELPERS
+  function automatic int reg_index(input logic [11:0] addr);
+    for (int i = 0; i < NumRegs; i++) if (RegAddrs[i] == addr) return i;
+    return -1;
+  endfunction
+
+  // FEATURE values from the interface: lanes and no optional unit built yet.
+  function automatic logic [31:0] feature_value(input int unsigned lanes);
+    return FeatureReset | (32'(lanes) << FeatureLanesLsb);
+  endfunction
+
+  function automatic logic [31:0] expected_reset(input int i);
+    if (RegAddrs[i] == FeatureAddr) return feature_value(2);
+    return RegResets[i] & RegRdMasks[i];
+  endfunction
+
+  // Every readable register, in table order
+  logic [31:0] snapshot[NumRegs];
+
+  task automatic take_snapshot(output logic [31:0] values[NumRegs]);
+    for (int i = 0; i < NumRegs; i++) apb_read(RegAddrs[i], values[i]);
+  endtask
+
+  task automatic expect_unchanged(input logic [31:0] prior[NumRegs], input string what);
+    logic [31:0] now;
+    for (int i = 0; i < NumRegs; i++) begin
+      apb_read(RegAddrs[i], now);
+      if (now !== prior[i]) begin
+        fail($sformatf("%s changed 0x%03x from 0x%08x to 0x%08x", what, RegAddrs[i], prior[i], now
+             ));
+      end
+    end
+  endtask
+
+  // A refused write raises pslverr, sends nothing and changes no register.
+  task automatic expect_refused(input logic [11:0] addr, input logic [31:0] data, input string what,
+                                input logic [3:0] strobes = 4'hf);
+    logic [31:0] prior[NumRegs];
+    int starts0, stops0, ucw0, bus0;
+    abr_run_cfg_t cfg0;
+    abr_bus_req_t req0;
+    take_snapshot(prior);
+    starts0 = starts;
+    stops0  = stops;
+    ucw0    = uc_writes;
+    bus0    = bus_seen.size();
+    cfg0    = cfg;
+    req0    = rep_req;
+    apb_write(addr, data, 1'b1, strobes);
+    repeat (4) @(posedge clk);
+    if (starts != starts0 || stops != stops0) fail({what, ": refused write sent a command"});
+    if (uc_writes != ucw0) fail({what, ": refused write reached the microcode store"});
+    if (bus_seen.size() != bus0 || rep_req !== req0) fail({what, ": refused write sent a record"});
+    if (cfg !== cfg0) fail({what, ": refused write changed the run settings"});
+    expect_unchanged(prior, what);
+  endtask
+
+  task automatic reset_dut(input int cycles = 5);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic set_open();
+    busy       = 1'b0;
+    chain_busy = 1'b0;
+    fuse_busy  = 1'b0;
+    loaded     = 1'b1;
+    ready      = 1'b0;
+    qack       = 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_record_done();
+    int          waited = 0;
+    logic [31:0] status;
+    do begin
+      apb_read(RepStatusAddr, status);
+      if (++waited > 20) fail("record answer never arrived");
+    end while (status[RepStatusBusyLsb]);
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    logic [31:0] data;
+    for (int i = 0; i < NumRegs; i++) begin
+      apb_read(RegAddrs[i], data);
+      if (data !== expected_reset(i)) begin
+        fail(
+            $sformatf(
+            "reset value of 0x%03x is 0x%08x, expected 0x%08x", RegAddrs[i], data, expected_reset(i)
+            ));
+      end
+      if (RegAddrs[i] == FeatureAddr && prdata_min !== feature_value(1)) begin
+        fail($sformatf("minimal build FEATURE 0x%08x", prdata_min));
+      end
+    end
+    if (cfg.mode !== abr_mode_e'(CtrlReset[CtrlModeLsb+:CtrlModeWidth]) ||
+        cfg.passes !== CtrlReset[CtrlPassesLsb+:CtrlPassesWidth] ||
+        cfg.budget !== BudgetReset[BudgetMemsLsb+:BudgetMemsWidth] ||
+        cfg.algo !== abr_algo_e'(AlgoReset[AlgoSelLsb+:AlgoSelWidth]) ||
+        cfg.bg_mask !== RunoptReset[RunoptBgLsb+:RunoptBgWidth] ||
+        cfg.retention !== RetentionReset[RetentionCyclesLsb+:RetentionCyclesWidth] ||
+        cfg.mem_en !== {MemEn1Reset[15:0], MemEn0Reset}) begin
+      fail("run settings at reset differ from the register table");
+    end
+    if (start || stop || swq || rep_req.valid || irq || uc_we || mem_sel != 0) begin
+      fail("an output is active at reset");
+    end
+  endtask
+
+  // Write a value to a register, read it back masked by the readable bits.
+  task automatic write_back(input logic [11:0] addr, input logic [31:0] data, input string what);
+    int i = reg_index(addr);
+    apb_write(addr, data);
+    expect_read(addr, data & RegWrMasks[i] & RegRdMasks[i], what);
+  endtask
+
+  task automatic test_access();
+    logic      [31:0] data;
+    logic      [31:0] prior   [NumRegs];
+    abr_elem_t        element;
+
+    // Plain settings
+    write_back(CtrlAddr, 32'hffff_fe21, "CTRL");
+    if (cfg.mode !== ModeAnalyze || cfg.passes !== 2'd2 || swq !== 1'b0) fail("CTRL outputs");
+    write_back(CtrlAddr, 32'h0000_0132, "CTRL");
+    if (cfg.mode !== ModeRepair || cfg.passes !== 2'd3 || swq !== 1'b1) fail("CTRL outputs");
+    write_back(BudgetAddr, 32'hffff_ffc1, "BUDGET");
+    if (cfg.budget !== 6'd1) fail("BUDGET output");
+    write_back(BudgetAddr, 32'd48, "BUDGET");
+    if (cfg.budget !== 6'd48) fail("BUDGET output");
+    write_back(AlgoAddr, 32'hffff_fff4, "ALGO");
+    if (cfg.algo !== AlgoProgram) fail("ALGO output");
+    write_back(RunoptAddr, 32'hffff_ffff, "RUNOPT");
+    if (!cfg.fast_col || !cfg.complement || cfg.bg_mask !== 4'hf) fail("RUNOPT outputs");
+    write_back(RunoptAddr, 32'h0000_0020, "RUNOPT");
+    if (cfg.fast_col || cfg.complement || cfg.bg_mask !== 4'h2) fail("RUNOPT outputs");
+    write_back(RetentionAddr, 32'hffff_ffff, "RETENTION");
+    write_back(RetentionAddr, 32'h00a5_5a5a, "RETENTION");
+    if (cfg.retention !== 24'ha55a5a) fail("RETENTION output");
+    write_back(MemEn0Addr, 32'h1234_5678, "MEM_EN0");
+    write_back(MemEn1Addr, 32'hffff_9abc, "MEM_EN1");
+    if (cfg.mem_en !== 48'h9abc_1234_5678) fail("MEM_EN outputs");
+    write_back(MemSelAddr, 32'hffff_ffef, "MEM_SEL");
+    if (mem_sel !== 6'd47) fail("MEM_SEL output");
+    write_back(IrqEnableAddr, 32'hffff_fff0, "IRQ_ENABLE");
+    write_back(FusePulseAddr, 32'hdead_beef, "FUSE_PULSE");
+    write_back(ChainDataAddr, 32'hdead_beef, "CHAIN_DATA");
+    write_back(ChainDataAddr, 32'h0123_4567, "CHAIN_DATA");
+
+    // Write-only and command registers read as zero
+    expect_read(CmdAddr, 32'h0, "CMD");
+    expect_read(RepWrAddr, 32'h0, "REP_WR");
+    expect_read(FuseCtrlAddr, 32'h0, "FUSE_CTRL");
+    expect_read(ChainCtrlAddr, 32'h0, "CHAIN_CTRL");
+    expect_read(IstCtrlAddr, 32'h0, "IST_CTRL");
+
+    // Read-only registers refuse every write and keep their value
+    for (int i = 0; i < NumRegs; i++) begin
+      if (RegWrMasks[i] == 0) begin
+        take_snapshot(prior);
+        apb_write(RegAddrs[i], 32'hffff_ffff, 1'b1);
+        apb_write(RegAddrs[i], 32'h0, 1'b1);
+        expect_unchanged(prior, "write to a read-only register");
+      end
+    end
+
+    // Microcode element, with bit 12 unused in both directions
+    write_back(UcAddrAddr, 32'hffff_fff5, "UC_ADDR");
+    if (uc_addr !== 4'd5) fail("UC_ADDR output");
+    data = (32'd1 << UcDataLastLsb) | (32'd1 << UcDataChkLsb) | (32'd2 << UcDataDirLsb) |
+        (32'd5 << UcDataNumOpsLsb) | (32'ha5a << UcDataOpsLsb) | (32'd1 << 12) | 32'hffe0_0000;
+    apb_write(UcDataAddr, data);
+    element = '{
+        last: 1'b1,
+        pause: 1'b0,
+        chk: 1'b1,
+        dir: DirEither,
+        num_ops: 3'd5,
+        ops: 12'ha5a
+    };
+    if (uc_writes != 1 || uc_last_write !== element || uc_last_addr !== 4'd5) begin
+      fail(
+          $sformatf(
+          "microcode write %0d times, element 0x%05x at %0d", uc_writes, uc_last_write, uc_last_addr
+          ));
+    end
+    expect_read(UcDataAddr, data & UcDataRdMask, "UC_DATA");
+    if (UcDataRdMask[12] !== 1'b0) fail("UC_DATA bit 12 is mapped");
+    write_back(UcAddrAddr, 32'd6, "UC_ADDR");
+    uc_store[6] = '{
+        last: 1'b0,
+        pause: 1'b1,
+        chk: 1'b0,
+        dir: DirDown,
+        num_ops: 3'd6,
+        ops: 12'hfff
+    };
+    expect_read(UcDataAddr,
+                (32'd1 << UcDataPauseLsb) | (32'd1 << UcDataDirLsb) |
+                (32'd6 << UcDataNumOpsLsb) | (32'hfff << UcDataOpsLsb),
+                "UC_DATA read");
+
+    // Status mirrors its inputs
+    loaded  = 1'b1;
+    ready   = 1'b1;
+    qreq    = 1'b1;
+    qack    = 1'b1;
+    stopped = 1'b1;
+    expect_read(StatusAddr,
+                (32'd1 << StatusLoadedLsb) | (32'd1 << StatusReadyLsb) |
+                (32'd1 << StatusQreqLsb) | (32'd1 << StatusQackLsb) | (32'd1 << StatusOpenLsb) |
+                (32'd1 << StatusStoppedLsb),
+                "STATUS");
+    busy = 1'b1;
+    expect_read(StatusAddr,
+                (32'd1 << StatusBusyLsb) | (32'd1 << StatusLoadedLsb) |
+                (32'd1 << StatusReadyLsb) | (32'd1 << StatusQreqLsb) | (32'd1 << StatusQackLsb) |
+                (32'd1 << StatusStoppedLsb),
+                "STATUS busy");
+    busy      = 1'b0;
+    loaded    = 1'b0;
+    ready     = 1'b0;
+    qreq      = 1'b0;
+    qack      = 1'b0;
+    stopped   = 1'b0;
+    done_bits = 48'ha5a5_0123_4567;
+    fail_bits = 48'h5a5a_89ab_cdef;
+    expect_read(Done0Addr, 32'h0123_4567, "DONE0");
+    expect_read(Done1Addr, 32'h0000_a5a5, "DONE1");
+    expect_read(Fail0Addr, 32'h89ab_cdef, "FAIL0");
+    expect_read(Fail1Addr, 32'h0000_5a5a, "FAIL1");
+    mem_info = '{
+        state: StRetestFail,
+        early: 1'b1,
+        passes: 2'd3,
+        new_rows: 2'd2,
+        new_cols: 2'd1
+    };
+    expect_read(MemStatusAddr,
+                (32'd4 << MemStatusStateLsb) | (32'd1 << MemStatusEarlyLsb) |
+                (32'd3 << MemStatusPassesLsb) | (32'd2 << MemStatusNewRowsLsb) |
+                (32'd1 << MemStatusNewColsLsb),
+                "MEM_STATUS");
+    powerup_cycles  = 16'hbeef;
+    analysis_cycles = 16'h07d0;
+    expect_read(PowerupCyclesAddr, 32'h0000_beef, "POWERUP_CYCLES");
+    expect_read(AnalysisCyclesAddr, 32'h0000_07d0, "ANALYSIS_CYCLES");
+    fuse_busy  = 1'b1;
+    chain_busy = 1'b1;
+    expect_read(FuseStatusAddr, FuseStatusReset | FuseStatusBusyMask, "FUSE_STATUS");
+    expect_read(ChainStatusAddr, ChainStatusReset | ChainStatusBusyMask, "CHAIN_STATUS");
+    fuse_busy  = 1'b0;
+    chain_busy = 1'b0;
+    expect_read(DumpStatusAddr, DumpStatusReset, "DUMP_STATUS");
+    expect_read(DumpDataAddr, DumpDataReset, "DUMP_DATA");
+    expect_read(IstStatusAddr, IstStatusReset, "IST_STATUS");
+  endtask
+
+  task automatic test_errors();
+    logic [31:0] data;
+    logic [31:0] prior[NumRegs];
+
+    // Every unmapped word address and every unaligned address of a register
+    take_snapshot(prior);
+    for (int addr = 0; addr < 4096; addr += 4) begin
+      if (reg_index(12'(addr)) < 0) begin
+        apb_read(12'(addr), data, 1'b1);
+        apb_write(12'(addr), 32'hffff_ffff, 1'b1);
+      end
+    end
+    for (int i = 0; i < NumRegs; i++) begin
+      for (int offset = 1; offset < 4; offset++) begin
+        apb_read(RegAddrs[i] + 12'(offset), data, 1'b1);
+        apb_write(RegAddrs[i] + 12'(offset), 32'h0000_0001, 1'b1);
+      end
+    end
+    expect_unchanged(prior, "unmapped or unaligned access");
+
+    // Cleared strobes
+    for (int strobes = 0; strobes < 15; strobes++) begin
+      expect_refused(BudgetAddr, 32'd3, "strobe cleared", 4'(strobes));
+    end
+
+    // Refused values and their accepted neighbours
+    expect_refused(BudgetAddr, 32'd0, "BUDGET 0");
+    expect_refused(BudgetAddr, 32'd49, "BUDGET 49");
+    expect_refused(BudgetAddr, 32'd63, "BUDGET 63");
+    expect_refused(BudgetAddr, 32'h40, "BUDGET 64 wraps to 0");
+    expect_refused(CtrlAddr, 32'h13, "MODE 3");
+    expect_refused(CtrlAddr, 32'h02, "PASSES 0");
+    for (int algo = 5; algo < 8; algo++) expect_refused(AlgoAddr, 32'(algo), "ALGO 5 to 7");
+    expect_refused(RunoptAddr, 32'h0000_0003, "RUNOPT.BG 0");
+    expect_refused(MemSelAddr, 32'd48, "MEM_SEL 48");
+    expect_refused(MemSelAddr, 32'd63, "MEM_SEL 63");
+    apb_write(BudgetAddr, 32'd1);
+    apb_write(BudgetAddr, 32'd48);
+    apb_write(CtrlAddr, 32'h32);
+    apb_write(CtrlAddr, 32'h10);
+    apb_write(AlgoAddr, 32'd4);
+    apb_write(RunoptAddr, 32'h10);
+    apb_write(MemSelAddr, 32'd47);
+
+    // Units not built take no command in either build
+    expect_refused(FuseCtrlAddr, 32'h1, "FUSE_CTRL");
+    expect_refused(FuseCtrlAddr, 32'h0, "FUSE_CTRL");
+    expect_refused(ChainCtrlAddr, 32'h1, "CHAIN_CTRL READ");
+    expect_refused(ChainCtrlAddr, 32'h2, "CHAIN_CTRL LOAD");
+    expect_refused(DumpCtrlAddr, 32'h0000_0301, "DUMP_CTRL");
+    expect_refused(DumpCtrlAddr, 32'h0000_0300, "DUMP_CTRL INDEX");
+    expect_refused(IstCtrlAddr, 32'h1, "IST_CTRL");
+
+    // Start, records and microcode against the open rule
+    loaded = 1'b0;
+    expect_refused(CmdAddr, 32'h1, "START before the broadcast");
+    expect_refused(RepWrAddr, 32'h0_1005, "REP_WR before the broadcast");
+    expect_refused(RepSelAddr, 32'h0_1000, "REP_SEL before the broadcast");
+    set_open();
+    ready = 1'b1;
+    expect_refused(CmdAddr, 32'h1, "START with the home node released");
+    expect_refused(RepWrAddr, 32'h0_1005, "REP_WR with the home node released");
+    expect_refused(RepSelAddr, 32'h0_1005, "REP_SEL with the home node released");
+    set_open();
+    busy = 1'b1;
+    expect_refused(CmdAddr, 32'h1, "START while busy");
+    expect_refused(RepWrAddr, 32'h0_1005, "REP_WR while busy");
+    expect_refused(RepSelAddr, 32'h0_1005, "REP_SEL while busy");
+    expect_refused(UcDataAddr, 32'h1f_ffff, "UC_DATA while busy");
+    set_open();
+    chain_busy = 1'b1;
+    expect_refused(CmdAddr, 32'h1, "START while the chain shifts");
+    expect_refused(RepWrAddr, 32'h0_1005, "REP_WR while the chain shifts");
+    set_open();
+    fuse_busy = 1'b1;
+    expect_refused(CmdAddr, 32'h1, "START while the fuses are read");
+    expect_refused(RepSelAddr, 32'h0_1005, "REP_SEL while the fuses are read");
+    set_open();
+    expect_refused(CmdAddr, 32'h3, "START with STOP");
+
+    // A record in flight closes the access
+    bus_enable = 1'b0;
+    apb_write(RepWrAddr, 32'h0_1005);
+    expect_refused(CmdAddr, 32'h1, "START with a record in flight");
+    expect_refused(RepWrAddr, 32'h0_1006, "REP_WR with a record in flight");
+    expect_refused(RepSelAddr, 32'h0_1006, "REP_SEL with a record in flight");
+    bus_enable = 1'b1;
+    wait_record_done();
+  endtask
+
+  // OPEN for every combination of its inputs, from the interface definition
+  task automatic test_open();
+    logic [31:0] data;
+    logic        expected;
+    for (int mask = 0; mask < 64; mask++) begin
+      {loaded, busy, chain_busy, fuse_busy, ready, qack} = 6'(mask);
+      expected = loaded & ~busy & ~chain_busy & ~fuse_busy & (~ready | qack);
+      apb_read(StatusAddr, data);
+      if (data[StatusOpenLsb] !== expected) begin
+        fail($sformatf("OPEN %b for inputs %06b", data[StatusOpenLsb], mask[5:0]));
+      end
+    end
+    set_open();
+  endtask
+
+  task automatic test_commands();
+    logic [31:0] data;
+    logic        err;
+    set_open();
+
+    // Start when open gives one pulse
+    apb_write(CmdAddr, 32'h1);
+    repeat (3) @(posedge clk);
+    if (starts != 1 || stops != 0) fail($sformatf("%0d starts, %0d stops", starts, stops));
+
+    // Stop while idle is ignored, stop while busy gives one pulse
+    apb_write(CmdAddr, 32'h2);
+    repeat (3) @(posedge clk);
+    if (stops != 0) fail("stop while idle was passed on");
+    busy = 1'b1;
+    apb_write(CmdAddr, 32'h2);
+    repeat (3) @(posedge clk);
+    if (stops != 1) fail("stop while busy was not passed on");
+    busy = 1'b0;
+
+    // A TAP start right behind an APB start is refused in that cycle
+    fork
+      apb_write(CmdAddr, 32'h1);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        tap_access(1'b1, CmdAddr, 32'h1, data, err);
+        if (!err) fail("second start right after the first was accepted");
+      end
+    join
+    repeat (3) @(posedge clk);
+    if (starts != 2) fail($sformatf("%0d starts after the double start", starts));
+  endtask
+
+  task automatic test_repair();
+    logic         [31:0] data;
+    abr_bus_req_t        sent;
+    set_open();
+    apb_write(IrqStatusAddr, IrqStatusLoadedMask);
+
+    // Write accepted by the bus
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, block: '0, addr: '0};
+    apb_write(RepWrAddr, 32'hfff4_7a55);
+    apb_read(StatusAddr, data);
+    if (!data[StatusRecBusyLsb] && bus_seen.size() == 0) fail("record not shown in flight");
+    wait_record_done();
+    if (bus_seen.size() != 1) fail("record not sent once");
+    sent = bus_seen.pop_front();
+    if (sent.op !== BusWrite || sent.rec !== abr_rep_rec_t'(20'h4_7a55)) begin
+      fail($sformatf("record sent as op %0d rec 0x%05x", sent.op, sent.rec));
+    end
+    expect_read(RepStatusAddr, 32'h0, "REP_STATUS after an accepted write");
+    expect_read(IrqStatusAddr, 32'h0, "IRQ_STATUS after an accepted write");
+
+    // Write refused by the bus
+    bus_answer.refuse = 1'b1;
+    apb_write(RepWrAddr, 32'h0_0123);
+    wait_record_done();
+    void'(bus_seen.pop_front());
+    expect_read(RepStatusAddr, RepStatusRefusedMask, "REP_STATUS after a refused write");
+    expect_read(IrqStatusAddr, IrqStatusRefusedMask, "IRQ_STATUS after a refused write");
+    apb_write(IrqStatusAddr, IrqStatusRefusedMask);
+
+    // Query of an enabled common column
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b1, block: 2'd3, addr: 9'h14f};
+    apb_write(RepSelAddr, 32'h000c_2600);
+    expect_read(RepSelAddr, 32'h000c_2600, "REP_SEL");
+    wait_record_done();
+    sent = bus_seen.pop_front();
+    if (sent.op !== BusQuery || sent.rec !== abr_rep_rec_t'(20'hc_2600)) fail("query sent");
+    expect_read(RepStatusAddr,
+                RepStatusValidMask | RepStatusEnMask |
+                (32'd3 << RepStatusBlockLsb) | (32'h14f << RepStatusAddrLsb),
+                "query result");
+    expect_read(IrqStatusAddr, 32'h0, "IRQ_STATUS after a query");
+
+    // Query of an absent spare, then a new write clears the result
+    bus_answer = '{hit: 1'b0, refuse: 1'b1, en: 1'b0, block: '0, addr: '0};
+    apb_write(RepSelAddr, 32'h0004_0800);
+    wait_record_done();
+    void'(bus_seen.pop_front());
+    expect_read(RepStatusAddr, 32'h0, "query of an absent spare");
+    expect_read(IrqStatusAddr, 32'h0, "IRQ_STATUS after a refused query");
+
+    // Held request under a slow grant
+    bus_enable = 1'b0;
+    apb_write(RepWrAddr, 32'h1_2345);
+    repeat (10) @(posedge clk);
+    if (!rep_req.valid || rep_req.rec !== abr_rep_rec_t'(20'h1_2345)) fail("request dropped");
+    expect_read(StatusAddr, (32'd1 << StatusLoadedLsb) | (32'd1 << StatusRecBusyLsb),
+                "STATUS with a record in flight");
+    expect_read(RepStatusAddr, RepStatusBusyMask, "REP_STATUS in flight");
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, block: '0, addr: '0};
+    bus_enable = 1'b1;
+    wait_record_done();
+    void'(bus_seen.pop_front());
+    expect_read(StatusAddr, (32'd1 << StatusLoadedLsb) | (32'd1 << StatusOpenLsb),
+                "STATUS after the record");
+  endtask
+
+  task automatic pulse(ref logic signal);
+    @(posedge clk);
+    #1;
+    signal = 1'b1;
+    @(posedge clk);
+    #1;
+    signal = 1'b0;
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] data;
+    apb_write(IrqEnableAddr, 32'h0);
+
+    // Each cause alone, then its interrupt once enabled
+    pulse(run_done);
+    expect_read(IrqStatusAddr, IrqStatusDoneMask, "DONE cause");
+    pulse(unrep);
+    expect_read(IrqStatusAddr, IrqStatusDoneMask | IrqStatusUnrepMask, "UNREP cause");
+    loaded = 1'b1;
+    expect_read(IrqStatusAddr, IrqStatusDoneMask | IrqStatusUnrepMask | IrqStatusLoadedMask,
+                "LOADED cause");
+    if (irq) fail("interrupt with every cause disabled");
+    apb_write(IrqStatusAddr, IrqStatusLoadedMask);
+    repeat (4) @(posedge clk);
+    expect_read(IrqStatusAddr, IrqStatusDoneMask | IrqStatusUnrepMask,
+                "LOADED held high does not set the cause again");
+    for (int cause = 0; cause < 4; cause++) begin
+      apb_write(IrqEnableAddr, 32'd1 << cause);
+      if (irq !== (cause == IrqStatusDoneLsb || cause == IrqStatusUnrepLsb)) begin
+        fail($sformatf("irq %b with only cause %0d enabled", irq, cause));
+      end
+    end
+    apb_write(IrqEnableAddr, 32'hf);
+    apb_write(IrqStatusAddr, IrqStatusDoneMask | IrqStatusUnrepMask);
+    if (irq) fail("interrupt after every cause was cleared");
+
+    // A cause arriving with its clear stays set
+    fork
+      apb_write(IrqStatusAddr, IrqStatusDoneMask);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #1;
+        run_done = 1'b1;
+        @(posedge clk);
+        #1;
+        run_done = 1'b0;
+      end
+    join
+    expect_read(IrqStatusAddr, IrqStatusDoneMask, "cause set in the cycle of its clear");
+    if (!irq) fail("interrupt missing");
+    apb_write(IrqStatusAddr, 32'hffff_ffff);
+    expect_read(IrqStatusAddr, 32'h0, "clear of every cause");
+    loaded = 1'b0;
+    @(posedge clk);
+    #1;
+    loaded = 1'b1;
+    expect_read(IrqStatusAddr, IrqStatusLoadedMask, "second rising edge of LOADED");
+    apb_write(IrqStatusAddr, 32'hf);
+  endtask
+
+  // APB and TAP in one cycle: APB first, TAP done in the next cycle.
+  task automatic clash(input logic apb_we, input logic [11:0] apb_addr, input logic [31:0] apb_data,
+                       input logic tap_write, input logic [11:0] tap_address,
+                       input logic [31:0] tap_data, output logic [31:0] apb_rdata,
+                       output logic apb_err, output logic [31:0] tap_result,
+                       output logic tap_error);
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = apb_we;
+    paddr   = apb_addr;
+    pwdata  = apb_data;
+    pstrb   = apb_we ? 4'hf : 4'h0;
+    @(posedge clk);
+    #1;
+    penable   = 1'b1;
+    tap_req   = 1'b1;
+    tap_we    = tap_write;
+    tap_addr  = tap_address;
+    tap_wdata = tap_data;
+    #3;
+    if (tap_done !== 1'b0) fail("TAP access done in the APB access cycle");
+    apb_rdata = prdata;
+    apb_err   = pslverr;
+    @(posedge clk);
+    #1;
+    psel     = 1'b0;
+    penable  = 1'b0;
+    tap_req  = 1'b0;
+    tap_addr = ~tap_address;
+    #3;
+    if (tap_done !== 1'b1) fail("TAP access not done in the cycle after the clash");
+    tap_result = tap_rdata;
+    tap_error  = tap_err;
+    @(posedge clk);
+    #1;
+    #3;
+    if (tap_done !== 1'b0) fail("TAP access done twice");
+  endtask
+
+  task automatic test_tap();
+    logic [31:0] data;
+    logic [31:0] apb_data;
+    logic        err;
+    logic        apb_err;
+
+    // Alone: done in the request cycle, same map and errors as APB
+    tap_access(1'b0, IdAddr, '0, data, err);
+    if (err || data !== IdReset) fail("TAP read of ID");
+    tap_access(1'b1, BudgetAddr, 32'd17, data, err);
+    if (err) fail("TAP write of BUDGET refused");
+    expect_read(BudgetAddr, 32'd17, "BUDGET written over the TAP");
+    tap_access(1'b1, BudgetAddr, 32'd0, data, err);
+    if (!err) fail("TAP write of BUDGET 0 accepted");
+    tap_access(1'b0, 12'h02c, '0, data, err);
+    if (!err) fail("TAP read of an unmapped address");
+    tap_access(1'b0, 12'h016, '0, data, err);
+    if (!err) fail("TAP read of an unaligned address");
+    tap_access(1'b1, IdAddr, 32'h0, data, err);
+    if (!err) fail("TAP write to a read-only register");
+    tap_access(1'b1, FuseCtrlAddr, 32'h1, data, err);
+    if (!err) fail("TAP write to FUSE_CTRL");
+    loaded = 1'b0;
+    tap_access(1'b1, CmdAddr, 32'h1, data, err);
+    if (!err) fail("TAP start before the broadcast");
+    expect_read(BudgetAddr, 32'd17, "BUDGET after refused TAP writes");
+
+    // APB write and TAP read of one register: the TAP sees the new value
+    clash(1'b1, BudgetAddr, 32'd9, 1'b0, BudgetAddr, '0, apb_data, apb_err, data, err);
+    if (apb_err || err || data !== 32'd9) fail($sformatf("TAP read 0x%08x after APB write", data));
+
+    // APB read and TAP write: APB sees the old value, the TAP write lands
+    clash(1'b0, BudgetAddr, '0, 1'b1, BudgetAddr, 32'd33, apb_data, apb_err, data, err);
+    if (apb_err || err || apb_data !== 32'd9) fail("APB read during a TAP write");
+    expect_read(BudgetAddr, 32'd33, "TAP write after APB read");
+
+    // Both write: the TAP value is last
+    clash(1'b1, RetentionAddr, 32'h11, 1'b1, RetentionAddr, 32'h22, apb_data, apb_err, data, err);
+    if (apb_err || err) fail("double write refused");
+    expect_read(RetentionAddr, 32'h22, "TAP write after APB write");
+
+    // An APB error does not spill into the TAP access, and the reverse
+    clash(1'b0, 12'h02c, '0, 1'b0, IdAddr, '0, apb_data, apb_err, data, err);
+    if (!apb_err || err || data !== IdReset) fail("APB error with a TAP read");
+    clash(1'b0, IdAddr, '0, 1'b1, IdAddr, 32'h1, apb_data, apb_err, data, err);
+    if (apb_err || !err || apb_data !== IdReset) fail("TAP error with an APB read");
+
+    // Microcode: APB writes, the deferred TAP read sees the element
+    write_back(UcAddrAddr, 32'd3, "UC_ADDR");
+    clash(1'b1, UcDataAddr, 32'h0012_3456 & UcDataWrMask, 1'b0, UcDataAddr, '0, apb_data, apb_err,
+          data, err);
+    if (apb_err || err || data !== (32'h0012_3456 & UcDataRdMask)) begin
+      fail($sformatf("TAP read 0x%08x of a microcode element written by APB", data));
+    end
+  endtask
+
+  // Reset in mid-traffic, then accesses in the first cycle after release.
+  task automatic test_first_cycle();
+    logic [31:0] data;
+    logic        err;
+    set_open();
+    apb_write(BudgetAddr, 32'd5);
+    apb_write(CtrlAddr, 32'h131);
+    pulse(run_done);
+    bus_enable = 1'b0;
+    apb_write(RepWrAddr, 32'h0_1005);
+    if (!rep_req.valid) fail("record not requested");
+
+    // Reset during an access phase with a TAP request waiting behind it
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = AlgoAddr;
+    pwdata  = 32'd2;
+    pstrb   = 4'hf;
+    @(posedge clk);
+    #1;
+    penable   = 1'b1;
+    tap_req   = 1'b1;
+    tap_we    = 1'b1;
+    tap_addr  = MemSelAddr;
+    tap_wdata = 32'd7;
+    #2;
+    rst_n  = 1'b0;
+    loaded = 1'b0;
+    #1;
+    if (pready !== 1'b0) fail("pready high in reset");
+    @(posedge clk);
+    #1;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    tap_req    = 1'b0;
+    bus_enable = 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Setup phase in the last reset cycle, access phase in the first cycle after
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = BudgetAddr;
+    pstrb   = 4'h0;
+    @(posedge clk);
+    #1;
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    #3;
+    if (pready !== 1'b1 || pslverr !== 1'b0) fail("access in the first cycle after reset");
+    if (prdata !== BudgetReset) fail($sformatf("BUDGET 0x%08x after reset", prdata));
+    if (rep_req.valid) fail("record request survived the reset");
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+
+    // Every register is back at its reset value and nothing is pending
+    test_reset_values();
+    if (starts != 0 || stops != 0 || bus_seen.size() != 0) fail("command left after reset");
+
+    // Write in the first cycle after a second reset, TAP in the second
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = BudgetAddr;
+    pwdata  = 32'd21;
+    pstrb   = 4'hf;
+    @(posedge clk);
+    #1;
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    tap_req = 1'b0;
+    #3;
+    if (pslverr !== 1'b0) fail("write in the first cycle after reset refused");
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    tap_access(1'b0, BudgetAddr, '0, data, err);
+    if (err || data !== 32'd21) fail("TAP read after a first-cycle write");
+  endtask
+
+  // SEQUENCE
+  initial begin
+    for (int i = 0; i < UcodeProgDepth; i++) uc_store[i] = '0;
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "none";
+      fail("no +TEST given");
+    end
+    reset_dut();
+    repeat (2) @(posedge clk);
+    case (test_name)
+      "regs_reset": test_reset_values();
+      "regs_access": test_access();
+      "regs_errors": test_errors();
+      "regs_open": test_open();
+      "regs_commands": test_commands();
+      "regs_repair": test_repair();
+      "regs_irq": test_irq();
+      "regs_tap": test_tap();
+      "regs_first_cycle": test_first_cycle();
+      default: fail("unknown test");
+    endcase
+    repeat (5) @(posedge clk);
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
