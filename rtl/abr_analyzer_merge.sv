@@ -152,7 +152,9 @@ module abr_analyzer_merge
   logic [ColTableDepth-1:0] lo_known, hi_known, col_free, free_first, free_second;
   logic lo_new, hi_new, lo_ok, hi_ok, col_full;
   logic [ColTableDepth-1:0] lo_id, hi_id, rec_cols, old_cols, count_inc, col_alloc;
-  logic [ColTableDepth-1:0] col_must_now, col_must_new, row_cols_new;
+  logic [ColTableDepth-1:0] col_must_q, col_must_new, row_cols_new, live_new;
+  logic lo_in_row, hi_in_row, lo_is_must, hi_is_must, lo_is_full, hi_is_full;
+  logic lo_inc, hi_inc, lo_must, hi_must, row_over;
   logic [RowCountW-1:0] col_rows_new[ColTableDepth];
   logic becomes_must, must_now, need_entry, keep_slot, overflow;
   logic [MaxLocCols-1:0] slot_reject;
@@ -189,35 +191,49 @@ module abr_analyzer_merge
                (s2_q.lo_prev_hi && prev_hi_ok_q) ? prev_hi_q : s2_q.lo_hit;
     hi_known = (s2_q.hi_prev_lo && prev_lo_ok_q) ? prev_lo_q :
                (s2_q.hi_prev_hi && prev_hi_ok_q) ? prev_hi_q : s2_q.hi_hit;
-    for (int unsigned k = 0; k < ColTableDepth; k++) col_free[k] = !col_q[k].valid;
-    free_first  = first_col(col_free);
-    free_second = first_col(col_free & ~free_first);
-    lo_new      = want_cols && rec.lo_fail && (lo_known == '0);
-    hi_new      = want_cols && rec.hi_fail && (hi_known == '0);
-    lo_id       = lo_new ? free_first : lo_known;
-    hi_id       = hi_new ? (lo_new ? free_second : free_first) : hi_known;
-    lo_ok       = want_cols && rec.lo_fail && (lo_id != '0);
-    hi_ok       = want_cols && rec.hi_fail && (hi_id != '0);
-    col_full    = (want_cols && rec.lo_fail && !lo_ok) || (want_cols && rec.hi_fail && !hi_ok);
-    rec_cols    = (lo_ok ? lo_id : '0) | (hi_ok ? hi_id : '0);
-    col_alloc   = (lo_new && lo_ok ? lo_id : '0) | (hi_new && hi_ok ? hi_id : '0);
-
-    // Failing-row counts and must-repair columns
     for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      count_inc[k] = normal && want_cols && rec_cols[k] && !old_cols[k] &&
-                     !(col_q[k].valid && col_q[k].must);
+      col_free[k]   = !col_q[k].valid;
+      col_must_q[k] = col_q[k].valid && col_q[k].must;
+    end
+    free_first   = first_col(col_free);
+    free_second  = first_col(col_free & ~free_first);
+    lo_new       = want_cols && rec.lo_fail && (lo_known == '0);
+    hi_new       = want_cols && rec.hi_fail && (hi_known == '0);
+    lo_id        = lo_new ? free_first : lo_known;
+    hi_id        = hi_new ? (lo_new ? free_second : free_first) : hi_known;
+    lo_ok        = want_cols && rec.lo_fail && (lo_id != '0);
+    hi_ok        = want_cols && rec.hi_fail && (hi_id != '0);
+    col_full     = (want_cols && rec.lo_fail && !lo_ok) || (want_cols && rec.hi_fail && !hi_ok);
+    rec_cols     = (lo_ok ? lo_id : '0) | (hi_ok ? hi_id : '0);
+    col_alloc    = (lo_new && lo_ok ? lo_id : '0) | (hi_new && hi_ok ? hi_id : '0);
+
+    // Failing-row counts and must-repair columns. Only the record's own two columns can
+    // change, so their flags are selected once and the row check works on two bits.
+    lo_in_row    = (old_cols & lo_known) != '0;
+    hi_in_row    = (old_cols & hi_known) != '0;
+    lo_is_must   = (col_must_q & lo_known) != '0;
+    hi_is_must   = (col_must_q & hi_known) != '0;
+    lo_is_full   = lo_new ? (rows_free == '0) : ((col_full_q & lo_known) != '0);
+    hi_is_full   = hi_new ? (rows_free == '0) : ((col_full_q & hi_known) != '0);
+    lo_inc       = normal && lo_ok && !lo_in_row && !lo_is_must;
+    hi_inc       = normal && hi_ok && !hi_in_row && !hi_is_must;
+    lo_must      = lo_inc && lo_is_full;
+    hi_must      = hi_inc && hi_is_full;
+    count_inc    = (lo_inc ? lo_id : '0) | (hi_inc ? hi_id : '0);
+    col_must_new = (lo_must ? lo_id : '0) | (hi_must ? hi_id : '0);
+    live_new     = (lo_inc && !lo_must ? lo_id : '0) | (hi_inc && !hi_must ? hi_id : '0);
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
       col_rows_new[k] = col_alloc[k] ? RowCountW'(1) :
                         (&col_q[k].rows) ? col_q[k].rows : col_q[k].rows + RowCountW'(1);
-      col_must_new[k] = count_inc[k] && (col_alloc[k] ? (rows_free == '0) : col_full_q[k]);
-      col_must_now[k] = (col_q[k].valid && col_q[k].must) || col_must_new[k];
     end
 
-    // Must-repair row
-    row_cols_new = (old_cols | rec_cols) & ~col_must_now;
-    becomes_must = normal && !was_must &&
-        (rec.multi || col_full || (count_cols(row_cols_new) > (ColIdW + 1)'(row_limit)));
+    // Must-repair row. Entries never hold a must-repair column, so the old columns
+    // all stay.
+    row_over = count_cols(old_cols) + (ColIdW + 1)'(lo_inc && !lo_must) +
+        (ColIdW + 1)'(hi_inc && !hi_must) > (ColIdW + 1)'(row_limit);
+    becomes_must = normal && !was_must && (rec.multi || col_full || row_over);
     must_now = was_must || becomes_must;
-    if (must_now) row_cols_new = '0;
+    row_cols_new = must_now ? '0 : (old_cols | live_new);
     need_entry = normal && (must_now || (row_cols_new != '0));
 
     // Entry slot
