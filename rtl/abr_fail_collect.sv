@@ -76,7 +76,16 @@ module abr_fail_collect
   assign rec_o = rec_q;
 
   // ASSERTIONS
+  // The checker flops are kept for formal runs too, where the properties are written as
+  // single clocked expressions because the proof front end takes no implication.
 `ifndef SYNTHESIS
+  `define ABR_COLLECT_CHECKS
+`endif
+`ifdef FORMAL
+  `define ABR_COLLECT_CHECKS
+`endif
+
+`ifdef ABR_COLLECT_CHECKS
   for (genvar s = 0; s < MemsPerGroup; s++) begin : g_check
     abr_fail_sum_t sum_slot, sum_seen_q;
     logic owed_q;
@@ -92,6 +101,12 @@ module abr_fail_collect
       end
     end
 
+`ifdef FORMAL
+    no_record_lost :
+    assert property (@(posedge clk_i) !owed_q || (rec_o[s].valid && rec_o[s].sum == sum_seen_q));
+    no_record_invented :
+    assert property (@(posedge clk_i) !rec_o[s].valid || owed_q);
+`else
     // Exactly one record, one cycle later, for every failing summary of the group.
     `ABR_ASSERT(NoRecordLost, owed_q |-> rec_o[s].valid && rec_o[s].sum == sum_seen_q)
     `ABR_ASSERT(NoRecordInvented, rec_o[s].valid |-> owed_q)
@@ -99,9 +114,21 @@ module abr_fail_collect
     `ABR_ASSERT(FailOnReadOnly,
                 sum_slot.fail |-> cmd_aligned.valid &&
                 (cmd_aligned.op == OpRead || cmd_aligned.op == OpReport))
+`endif
   end
 
+`ifdef FORMAL
+  // Proofs start in reset, since no flop relies on its initial value.
+  logic formal_first_q = 1'b1;
+  always_ff @(posedge clk_i) formal_first_q <= 1'b0;
+  reset_first :
+  assume property (@(posedge clk_i) !formal_first_q || !rst_ni);
+  group_in_range :
+  assume property (@(posedge clk_i) group_i < GroupW'(NumGroups));
+`else
   `ABR_ASSERT(GroupInRange, group_i < GroupW'(NumGroups))
+`endif
+  `undef ABR_COLLECT_CHECKS
 `endif
 
 endmodule
