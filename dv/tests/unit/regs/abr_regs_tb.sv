@@ -1,8 +1,8 @@
 // Unit testbench of the register block, checked against the register table.
 module abr_regs_tb;
+  timeunit 1ns; timeprecision 1ps;
   import abr_pkg::*;
   import abr_reg_pkg::*;
-  timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned WatchdogCycles = 200000;
 
@@ -366,9 +366,6 @@ module abr_regs_tb;
     if (RegAddrs[i] == FeatureAddr) return feature_value(2);
     return RegResets[i] & RegRdMasks[i];
   endfunction
-
-  // Every readable register, in table order
-  logic [31:0] snapshot[NumRegs];
 
   task automatic take_snapshot(output logic [31:0] values[NumRegs]);
     for (int i = 0; i < NumRegs; i++) apb_read(RegAddrs[i], values[i]);
@@ -829,7 +826,6 @@ module abr_regs_tb;
   endtask
 
   task automatic test_irq();
-    logic [31:0] data;
     apb_write(IrqEnableAddr, 32'h0);
 
     // Each cause alone, then its interrupt once enabled
