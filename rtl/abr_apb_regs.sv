@@ -71,8 +71,8 @@ module abr_apb_regs
 );
 
   // The self-test sequencer, fuse programming, the repair chain and the dump are
-  // not built yet. FEATURE reports them absent in every build and their commands
-  // are refused until each unit lands and its flag here is set.
+  // not built yet. FEATURE reads 0 for the three optional units in every build,
+  // and commands to all four are refused until a unit lands and its flag is set.
   localparam bit SelftestBuilt = 1'b0;
   localparam bit FuseProgBuilt = 1'b0;
   localparam bit ChainBuilt = 1'b0;
@@ -149,6 +149,9 @@ module abr_apb_regs
   logic         [          31:0] tap_pend_wdata_q;
 
   // ACCESS SELECT
+  // A TAP request is a one-cycle pulse. It is served in its own cycle unless an
+  // APB access phase takes that cycle, and is then held and served in the next
+  // one, which can never be another APB access phase.
   logic                          apb_access;
   logic                          tap_take;
   logic                          acc_valid;
