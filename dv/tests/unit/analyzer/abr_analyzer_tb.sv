@@ -642,6 +642,62 @@ module abr_analyzer_tb
     expect_verdict(1'b1, 1'b1);
   endtask
 
+  task automatic test_reset_mid_traffic();
+    do_clear(ShapeDbuf);
+    for (int r = 0; r < 3; r++) send_rec(40 + r, 0, 1, 30, 1'b1);
+    // Core reset while records stream in
+    rec       = '0;
+    rec.valid = 1'b1;
+    rec.test  = 1'b1;
+    rec.row   = RowW'(60);
+    rec.sum   = '{fail: 1'b1, multi: 1'b1, hi: 30, lo: 1};
+    rst_n     = 1'b0;
+    tick(2);
+    if (busy || done || unrep || early || fault || new_row != '0 || new_col != '0) begin
+      error("analyzer outputs not idle in reset");
+    end
+    rec   = '0;
+    rst_n = 1'b1;
+
+    // First cycle after reset: a new pass on a tracker
+    do_clear(ShapeTrk);
+    map_reset();
+    map_add(9, 0, 17);
+    send_word(9, 0);
+    run_analysis();
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b0);
+    expect_row(1, 1'b0);
+    expect_col(0, 1'b1, 17);
+    expect_col(1, 1'b0);
+    expect_covered();
+
+    // A clear during the search abandons it without done_o.
+    map_reset();
+    map_add(1, 0, 10);
+    map_add(1, 0, 11);
+    map_add(2, 0, 12);
+    map_add(2, 0, 13);
+    map_add(3, 0, 14);
+    do_clear(ShapeDbuf);
+    send_word(1, 0);
+    send_word(2, 0);
+    send_word(3, 0);
+    tick(2);
+    analyze = 1'b1;
+    tick();
+    analyze = 1'b0;
+    tick(4);
+    clear = 1'b1;
+    tick();
+    clear = 1'b0;
+    for (int c = 0; c < 40; c++) begin
+      if (done) error("done_o after a clear abandoned the analysis");
+      tick();
+    end
+    if (busy || unrep) error("analyzer not idle after the clear");
+  endtask
+
   task automatic test_no_fault();
     do_clear(ShapeTrk);
     run_analysis();
@@ -867,6 +923,7 @@ module abr_analyzer_tb
       "reported_spares":      test_reported_spares();
       "retest":               test_retest();
       "no_fault":             test_no_fault();
+      "reset_mid_traffic":    test_reset_mid_traffic();
       "cap":                  test_cap();
       "collect":              test_collect();
       "random":               test_random();
