@@ -221,6 +221,30 @@ module abr_tb
     return (MaxLogBits'(1) << mem_bits(mem)) - 1;
   endfunction
 
+  // C MODEL
+  // Imported under testbench names so that test families may import the same
+  // functions under their own names.
+  import "DPI-C" abr_dpi_mem_fill = function void tb_dpi_mem_fill(
+    input int mem,
+    input int mode,
+    input int seed);
+  import "DPI-C" abr_dpi_fault_clear = function void tb_dpi_fault_clear(input int mem);
+  import "DPI-C" abr_dpi_fault_count = function int tb_dpi_fault_count(input int mem);
+  import "DPI-C" abr_dpi_fault_stuck = function int tb_dpi_fault_stuck(
+    input int mem,
+    input int row,
+    input int col,
+    input int bit_pos,
+    input int value);
+  import "DPI-C" abr_dpi_fault_decoder = function int tb_dpi_fault_decoder(
+    input int mem,
+    input int col_select,
+    input int kind,
+    input int from,
+    input int to,
+    input int value);
+  import "DPI-C" abr_dpi_bad_accesses = function int tb_dpi_bad_accesses();
+
   // FUSE MACRO MODEL
   // Bits are blown when the program strobe falls, so a strobe cut short by a
   // reset still blows its bits if it lasted fuse_min_pulse cycles.
@@ -288,6 +312,8 @@ module abr_tb
   longint unsigned                  fn_writes_done       [NumMems];
   longint unsigned                  fn_errors = 0;
   longint unsigned                  fn_zero_checks = 0;
+  // Loops over memories run to a variable bound so the compiler keeps them rolled.
+  int unsigned tb_mems = NumMems;
 
   logic            [   NumMems-1:0] fn_en;
   logic            [   NumMems-1:0] fn_we;
@@ -295,14 +321,12 @@ module abr_tb
   logic            [MaxLogBits-1:0] fn_wdata             [NumMems];
   logic            [   NumMems-1:0] fn_chk;
   logic            [MaxLogBits-1:0] fn_expect            [NumMems];
-  logic            [   NumMems-1:0] fn_chk_zero;
   logic                             core_up_q = 1'b0;
 
   initial begin
-    fn_en       = '0;
-    fn_we       = '0;
-    fn_chk      = '0;
-    fn_chk_zero = '0;
+    fn_en  = '0;
+    fn_we  = '0;
+    fn_chk = '0;
     for (int m = 0; m < NumMems; m++) begin
       fn_addr[m]          = '0;
       fn_wdata[m]         = '0;
@@ -355,33 +379,47 @@ module abr_tb
     return row * ColMux + ($urandom % ColMux);
   endfunction
 
-  // Accesses sampled at this edge are served when the core was up in the
-  // previous cycle and reset is still released.
+  // Direct accesses bypass the shadow copy
+  bit                           fn_direct_req = 1'b0;
+  int unsigned                  fn_direct_mem;
+  bit                           fn_direct_we;
+  int unsigned                  fn_direct_addr;
+  logic        [MaxLogBits-1:0] fn_direct_wdata;
+  logic        [   NumMems-1:0] fn_is_direct = '0;
+  bit                           fn_during_reset = 1'b0;
+  bit                           fn_check_reset_zero = 1'b0;
+
+  // An access sampled at an edge is served when reset is released and the
+  // core was up in the previous cycle. One sampled while the synchronized
+  // release is still in progress may or may not be served, so its address
+  // leaves the shadow copy.
   always @(posedge clk) begin
-    bit served;
+    bit served, unsure;
     served = rst_n && core_up_q;
-    fn_chk      <= '0;
-    fn_chk_zero <= '0;
-    for (int m = 0; m < NumMems; m++) begin
-      if (fn_en[m] && served) begin
-        if (fn_we[m]) begin
-          if (!fn_shadow.exists(fn_key(m, 32'(fn_addr[m]))))
-            fn_written[m].push_back(int'(fn_addr[m]));
-          fn_shadow[fn_key(m, 32'(fn_addr[m]))] = fn_wdata[m];
+    unsure = rst_n && !core_up_q;
+    fn_chk <= '0;
+    for (int m = 0; m < tb_mems; m++) begin
+      int key;
+      key = fn_key(m, 32'(fn_addr[m]));
+      if (fn_en[m] && !fn_is_direct[m] && fn_we[m] && (served || unsure)) begin
+        if (served) begin
+          if (!fn_shadow.exists(key)) fn_written[m].push_back(int'(fn_addr[m]));
+          fn_shadow[key] = fn_wdata[m];
           fn_writes_done[m]++;
-        end else if (fn_shadow.exists(fn_key(m, 32'(fn_addr[m])))) begin
-          fn_chk[m]    <= 1'b1;
-          fn_expect[m] <= fn_shadow[fn_key(m, 32'(fn_addr[m]))];
+        end else if (fn_shadow.exists(key)) begin
+          fn_shadow.delete(key);
         end
-      end else if (fn_en[m] && !rst_n) begin
-        fn_chk_zero[m] <= 1'b1;
+      end else if (fn_en[m] && !fn_is_direct[m] && served && fn_shadow.exists(key)) begin
+        fn_chk[m]    <= 1'b1;
+        fn_expect[m] <= fn_shadow[key];
       end
     end
 
-    for (int m = 0; m < NumMems; m++) begin
+    fn_is_direct <= '0;
+    for (int m = 0; m < tb_mems; m++) begin
       bit go;
-      go = fn_enable && fn_allow[m] && rst_n && !hn_quiet && (ready || !fn_need_ready) &&
-           ($urandom % 100) < fn_rate;
+      go = fn_enable && fn_allow[m] && (rst_n || fn_during_reset) && !hn_quiet &&
+           (ready || !fn_need_ready || !rst_n) && ($urandom % 100) < fn_rate;
       fn_en[m] <= go;
       fn_we[m] <= 1'b0;
       if (go) begin
@@ -401,12 +439,20 @@ module abr_tb
         end
       end
     end
+    if (fn_direct_req) begin
+      fn_en[fn_direct_mem]        <= 1'b1;
+      fn_we[fn_direct_mem]        <= fn_direct_we;
+      fn_addr[fn_direct_mem]      <= 11'(fn_direct_addr);
+      fn_wdata[fn_direct_mem]     <= fn_direct_wdata & mem_mask(fn_direct_mem);
+      fn_is_direct[fn_direct_mem] <= 1'b1;
+      fn_direct_req = 1'b0;
+    end
   end
 
   always @(negedge clk) begin
     core_up_q <= rst_n && pready;
-    for (int m = 0; m < NumMems; m++) begin
-      if (fn_chk[m]) begin
+    for (int m = 0; m < tb_mems; m++) begin
+      if (fn_chk[m] && rst_n) begin
         fn_reads_checked[m]++;
         if (fn_rdata(m) !== fn_expect[m]) begin
           fn_errors++;
@@ -423,7 +469,7 @@ module abr_tb
                    ));
         end
       end
-      if (fn_chk_zero[m] && !rst_n) begin
+      if (fn_check_reset_zero && !rst_n) begin
         fn_zero_checks++;
         if (fn_rdata(m) !== '0)
           tb_error($sformatf(
@@ -432,9 +478,23 @@ module abr_tb
     end
   end
 
+  // One access outside the shadow copy, read data returned for reads
+  task automatic fn_access(input int unsigned mem, input bit we, input int unsigned addr,
+                           input logic [MaxLogBits-1:0] wdata, output logic [MaxLogBits-1:0] rdata);
+    fn_direct_mem   = mem;
+    fn_direct_we    = we;
+    fn_direct_addr  = addr;
+    fn_direct_wdata = wdata;
+    fn_direct_req   = 1'b1;
+    wait (!fn_direct_req);
+    @(posedge clk);
+    @(negedge clk);
+    rdata = fn_rdata(mem);
+  endtask
+
   // Address of the read being checked, kept for messages
   logic [10:0] fn_addr_q[NumMems];
-  always @(posedge clk) for (int m = 0; m < NumMems; m++) fn_addr_q[m] <= fn_addr[m];
+  always @(posedge clk) for (int m = 0; m < tb_mems; m++) fn_addr_q[m] <= fn_addr[m];
 
   function automatic int unsigned fn_addr_seen(input int unsigned mem);
     return int'(fn_addr_q[mem]);
@@ -513,6 +573,7 @@ module abr_tb
   // selected. The count of active memories is checked against active_limit.
   logic        [NumMems-1:0] collar_active;
   int unsigned               active_limit = 0;
+  logic        [NumMems-1:0] active_mask = '1;
   int unsigned               active_max = 0;
   logic        [NumMems-1:0] active_seen = '0;
 
@@ -530,7 +591,7 @@ module abr_tb
 
   always @(posedge clk) begin
     int unsigned count;
-    count = $countones(collar_active);
+    count = $countones(collar_active & active_mask);
     if (count > active_max) active_max <= count;
     active_seen <= active_seen | collar_active;
     if (active_limit != 0 && count > active_limit)

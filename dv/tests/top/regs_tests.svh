@@ -9,7 +9,8 @@ typedef struct {
   bit          ro;     // a write is refused
 } regs_entry_t;
 
-localparam logic [31:0] RegsFeatureDefault = 32'h000C_3072;
+// Two lanes; self-test, fuse programming and dump are not built yet
+localparam logic [31:0] RegsFeatureDefault = 32'h000C_3002;
 localparam logic [31:0] RegsIdValue = 32'hAB15_0100;
 
 function automatic void regs_table(output regs_entry_t entries[$]);
@@ -24,7 +25,7 @@ function automatic void regs_table(output regs_entry_t entries[$]);
       '{RegRunopt, "RUNOPT", 32'h10, 32'hF3, 1'b0},
       '{RegRetention, "RETENTION", 32'h1000, 32'hFF_FFFF, 1'b0},
       '{RegUcAddr, "UC_ADDR", 32'h0, 32'hF, 1'b0},
-      '{RegUcData, "UC_DATA", 32'h0, 32'h1F_FFFF, 1'b0},
+      '{RegUcData, "UC_DATA", 32'h0, 32'h1F_EFFF, 1'b0},
       '{RegMemEn0, "MEM_EN0", 32'hFFFF_FFFF, 32'hFFFF_FFFF, 1'b0},
       '{RegMemEn1, "MEM_EN1", 32'hFFFF, 32'hFFFF, 1'b0},
       '{RegDone0, "DONE0", 32'h0, 32'h0, 1'b1},
@@ -45,7 +46,7 @@ function automatic void regs_table(output regs_entry_t entries[$]);
       '{RegChainCtrl, "CHAIN_CTRL", 32'h0, 32'h0, 1'b0},
       '{RegChainData, "CHAIN_DATA", 32'h0, 32'hFFFF_FFFF, 1'b0},
       '{RegChainStatus, "CHAIN_STATUS", 32'h0, 32'h0, 1'b1},
-      '{RegDumpCtrl, "DUMP_CTRL", 32'h0, 32'h3F00, 1'b0},
+      '{RegDumpCtrl, "DUMP_CTRL", 32'h0, 32'h0, 1'b0},
       '{RegDumpData, "DUMP_DATA", 32'h0, 32'h0, 1'b1},
       '{RegDumpStatus, "DUMP_STATUS", 32'h0, 32'h0, 1'b1},
       '{RegIstCtrl, "IST_CTRL", 32'h0, 32'h0, 1'b0},
@@ -192,11 +193,11 @@ task automatic regs_access();
   // Microcode store: every element keeps its own word
   for (int e = 0; e < UcodeProgDepth; e++) begin
     reg_write(RegUcAddr, 32'(e));
-    reg_write(RegUcData, 32'h1F_FFFF & (32'h0012_3457 * (e + 1)));
+    reg_write(RegUcData, 32'h1F_EFFF & (32'h0012_3457 * (e + 1)));
   end
   for (int e = 0; e < UcodeProgDepth; e++) begin
     reg_write(RegUcAddr, 32'(e));
-    reg_expect(RegUcData, 32'h1F_FFFF & (32'h0012_3457 * (e + 1)), 32'hFFFF_FFFF, $sformatf(
+    reg_expect(RegUcData, 32'h1F_EFFF & (32'h0012_3457 * (e + 1)), 32'hFFFF_FFFF, $sformatf(
                "UC_DATA element %0d", e));
   end
 
@@ -299,6 +300,8 @@ task automatic regs_pslverr();
   regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ, unit not built");
   regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD, unit not built");
   regs_expect_err(RegDumpCtrl, 32'h1, 1'b1, "DUMP_CTRL.START, unit not built");
+  regs_expect_err(RegDumpCtrl, 32'h0500, 1'b1, "DUMP_CTRL.INDEX, unit not built");
+  reg_expect(RegDumpCtrl, 32'h0, 32'hFFFF_FFFF, "DUMP_CTRL after refused writes");
   regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START, unit not built");
   reg_expect(RegChainStatus, 32'h0, 32'hFFFF_FFFF, "CHAIN_STATUS after a refused command");
   reg_expect(RegIstStatus, 32'h0, 32'h1, "IST_STATUS.BUSY after a refused command");
@@ -310,14 +313,14 @@ task automatic regs_pslverr();
   regs_expect_err(RegCmd, 32'h1, 1'b0, "CMD.START when open");
   reg_expect(RegStatus, 32'h1, 32'h1, "STATUS.BUSY after start");
   reg_write(RegUcAddr, 32'h3);
-  regs_refused(RegUcData, 32'h1234, "UC_DATA write while busy");
+  regs_refused(RegUcData, 32'h2234, "UC_DATA write while busy");
   regs_expect_err(RegRepWr, 32'h0, 1'b1, "REP_WR while busy");
   regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL while busy");
   regs_expect_err(RegCmd, 32'h1, 1'b1, "CMD.START while busy");
   run_wait(200_000);
   reg_write(RegUcAddr, 32'h3);
-  regs_expect_err(RegUcData, 32'h1234, 1'b0, "UC_DATA write after the run");
-  reg_expect(RegUcData, 32'h1234, 32'hFFFF_FFFF, "UC_DATA after the run");
+  regs_expect_err(RegUcData, 32'h2234, 1'b0, "UC_DATA write after the run");
+  reg_expect(RegUcData, 32'h2234, 32'hFFFF_FFFF, "UC_DATA after the run");
   quiesce(1'b0);
 endtask
 
