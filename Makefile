@@ -28,7 +28,10 @@ lint-regs:
 	$(PYTHON) sw/gen_regs.py --check
 
 lint-format:
-	verible-verilog-format --flagfile=.verible-format --verify $(SV_FILES)
+	@bad=0; for f in $(SV_FILES); do \
+	  verible-verilog-format --flagfile=.verible-format --verify $$f >/dev/null 2>&1 || \
+	    { echo "not formatted: $$f"; bad=1; }; \
+	done; [ $$bad -eq 0 ] && echo "format: every file formatted"
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL)

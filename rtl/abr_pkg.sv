@@ -146,7 +146,7 @@ package abr_pkg;
     logic pol;
   } abr_uop_t;
 
-  // Microcode element, 21 bits
+  // Microcode element, 20 bits (UC_DATA spreads it over 21 with bit 12 unused)
   typedef struct packed {
     logic                      last;     // final element of the program
     logic                      pause;    // retention wait before the element

@@ -96,9 +96,11 @@ def main():
     results = {}
     jobs = []
     all_benches = benches()
-    per_build = max(1, opt.jobs // max(1, len(all_benches)))
+    # The top-level bench is by far the largest build, so it gets every job and
+    # the unit benches share the machine with it.
     with cf.ThreadPoolExecutor(max_workers=opt.jobs) as pool:
-        built = {b[0]: pool.submit(build, b, build_dir, per_build) for b in all_benches}
+        built = {b[0]: pool.submit(build, b, build_dir, opt.jobs if b[0] == "top" else 1)
+                 for b in all_benches}
         for bench in all_benches:
             ok, binary, log = built[bench[0]].result()
             tests = list_tests(bench)
