@@ -702,8 +702,8 @@ endtask
 // Review 9: start and record writes in the first cycles after reset are
 // refused, no lane runs, and the start is accepted after the broadcast
 task automatic repair_review9_early_start();
-  logic [31:0] status;
-  bit          err;
+  bit err, covered;
+  int used;
   repair_clear_faults();
   repair_stuck(40, 30, 1, 8, 1);
   tb_reset(8);
