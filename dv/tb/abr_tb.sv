@@ -313,7 +313,7 @@ module abr_tb
   longint unsigned                  fn_errors = 0;
   longint unsigned                  fn_zero_checks = 0;
   // Loops over memories run to a variable bound so the compiler keeps them rolled.
-  int unsigned tb_mems = NumMems;
+  int unsigned                      tb_mems = NumMems;
 
   logic            [   NumMems-1:0] fn_en;
   logic            [   NumMems-1:0] fn_we;
