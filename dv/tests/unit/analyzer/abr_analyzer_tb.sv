@@ -888,6 +888,93 @@ module abr_analyzer_tb
              repairable, repaired, worst_cycles);
   endtask
 
+  // RANDOM MAPS WITH SPARE DEFECTS
+  // No exact allocator covers the spare rules, so every reported repair is checked
+  // against the physical array instead: spare rows and columns in use must be sound where
+  // they are read.
+  function automatic void expect_sound_spares(input abr_shape_e s);
+    int rows, bits;
+    rows = rows_of(s);
+    bits = bits_of(s);
+    foreach (word_fail[key]) begin
+      int row;
+      row = key / 4;
+      for (int b = 0; b < MaxPhysBits; b++) begin
+        if (!word_fail[key][b]) continue;
+        // A spare row in use reads its logical bits and the slots of spare columns in use.
+        for (int i = 0; i < MaxLocRows; i++) begin
+          if (got_row[i].en && row == rows + i) begin
+            bit covered;
+            covered = 1'b0;
+            for (int j = 0; j < MaxLocCols; j++) begin
+              if (got_col[j].en && int'(got_col[j].bit_pos) == b) covered = 1'b1;
+              if (got_col[j].en && b == bits + j) begin
+                error($sformatf("spare row %0d and spare column %0d meet on a bad cell", i, j));
+              end
+            end
+            if (b < bits && !covered) error($sformatf("spare row %0d used with bad bit %0d", i, b));
+          end
+        end
+        // A spare column in use is read on every logical row not moved to a spare row.
+        for (int j = 0; j < MaxLocCols; j++) begin
+          if (got_col[j].en && b == bits + j && row < rows) begin
+            bit moved;
+            moved = 1'b0;
+            for (int i = 0; i < MaxLocRows; i++) begin
+              if (got_row[i].en && int'(got_row[i].row) == row) moved = 1'b1;
+            end
+            if (!moved)
+              error($sformatf("spare column %0d used with a bad cell on row %0d", j, row));
+          end
+        end
+      end
+    end
+  endfunction
+
+  task automatic test_random_spares();
+    int maps, repaired;
+    if (!$value$plusargs("MAPS=%d", maps)) maps = 300;
+    repaired = 0;
+    for (int m = 0; m < maps; m++) begin
+      abr_shape_e s;
+      int row_pool[6], bit_pool[6];
+      int cells, rows, bits, slots;
+      s     = abr_shape_e'(m % 3);
+      rows  = rows_of(s);
+      bits  = bits_of(s);
+      slots = int'(shape_loc_cols(s));
+      do_clear(s);
+      map_reset();
+      foreach (row_pool[i]) row_pool[i] = (i < 4) ? $urandom_range(0, rows - 1) : rows + i - 4;
+      foreach (bit_pool[i]) bit_pool[i] = (i < 4) ? $urandom_range(0, bits - 1) : bits + i - 4;
+      if (slots < 2) bit_pool[5] = bit_pool[0];
+      cells = $urandom_range(1, 7);
+      for (int c = 0; c < cells; c++) begin
+        map_add(row_pool[$urandom_range(0, 5)], $urandom_range(0, 3), bit_pool[$urandom_range(0, 5
+                )]);
+      end
+      for (int p = 0; p < 4 * (rows + MaxLocRows); p++) begin
+        int row, col;
+        row = p / 4;
+        col = p % 4;
+        if (word_fail.exists(row * 4 + col)) send_word(row, col);
+      end
+      run_analysis();
+      if (!got_unrep) begin
+        repaired++;
+        expect_covered();
+        expect_sound_spares(s);
+        for (int j = slots; j < MaxLocCols; j++) begin
+          if (got_col[j].en) error($sformatf("map %0d: absent spare column %0d", m, j));
+        end
+      end
+      if (errors > 10) break;
+    end
+    $display("random_spares: %0d maps, %0d repaired, worst analysis %0d cycles", maps, repaired,
+             worst_cycles);
+    if (repaired < maps / 4) error($sformatf("only %0d of %0d maps repaired", repaired, maps));
+  endtask
+
   // MAIN
   initial begin
     clear        = 1'b0;
@@ -927,6 +1014,7 @@ module abr_analyzer_tb
       "cap":                  test_cap();
       "collect":              test_collect();
       "random":               test_random();
+      "random_spares":        test_random_spares();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);
