@@ -54,6 +54,8 @@ module abr_collar_tb;
   abr_cmd_t                    cmd;
   abr_fail_sum_t [ NumDev-1:0] sum;
   abr_bus_req_t                bus;
+  abr_bus_req_t                bus_in;  // broadcast seen by the targets
+  logic                        bus_mode;  // broadcast from the arbiter
   abr_bus_rsp_t  [        2:0] rsp;
   abr_row_rep_t  [GlbRows-1:0] glb_row;
   abr_com_rep_t  [ComCols-1:0] com_col;
@@ -76,7 +78,7 @@ module abr_collar_tb;
       .sel_i      (sel[0]),
       .cmd_i      (cmd),
       .sum_o      (sum[0]),
-      .bus_i      (bus),
+      .bus_i      (bus_in),
       .rsp_o      (rsp[0]),
       .glb_row_i  (glb_row),
       .com_col_i  (com_col),
@@ -100,7 +102,7 @@ module abr_collar_tb;
       .sel_i      (sel[1]),
       .cmd_i      (cmd),
       .sum_o      (sum[1]),
-      .bus_i      (bus),
+      .bus_i      (bus_in),
       .rsp_o      (rsp[1]),
       .glb_row_i  ('0),
       .com_col_i  ('0),
@@ -113,7 +115,7 @@ module abr_collar_tb;
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .group_i   (GroupW'(TagGroup)),
-      .bus_i     (bus),
+      .bus_i     (bus_in),
       .rsp_o     (rsp[2]),
       .glb_row_o (glb_row),
       .com_col_o (com_col),
@@ -121,6 +123,33 @@ module abr_collar_tb;
       .chain_si_i(chain_so[1]),
       .chain_so_o(chain_so[2])
   );
+
+  // REPAIR BUS
+  localparam int NumSources = 4;
+
+  abr_bus_req_t [NumSources-1:0] src_req;
+  logic         [NumSources-1:0] src_gnt;
+  abr_bus_req_t                  bus_out;
+  logic         [NumSources-1:0] src_rsp_valid;
+  abr_bus_rsp_t                  bus_rsp;
+  logic                          lock;
+
+  abr_repair_bus #(
+      .NumSources(NumSources),
+      .NumTargets(3)
+  ) u_bus (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_i      (src_req),
+      .gnt_o      (src_gnt),
+      .bus_o      (bus_out),
+      .rsp_i      (rsp),
+      .rsp_valid_o(src_rsp_valid),
+      .rsp_o      (bus_rsp),
+      .lock_i     (lock)
+  );
+
+  assign bus_in = bus_mode ? bus_out : bus;
 
   // The chain runs tag bank, data buffer, then group register
   logic chain_out;
@@ -294,6 +323,7 @@ module abr_collar_tb;
     fn_we    = '0;
     cmd      = '0;
     bus      = '0;
+    lock     = 1'b0;
     chain_en = 1'b0;
     chain_si = 1'b0;
   endtask
@@ -340,27 +370,20 @@ module abr_collar_tb;
   endtask
 
   // One repair-bus broadcast, checked against the refusal rules
-  task automatic bus_send(abr_bus_op_e op, abr_rep_kind_e kind, int target, int spare, int block,
-                          int addr);
-    abr_bus_rsp_t want;
-    int           owner;
-    spare_t       state;
-    bit           absent;
-    bit           in_range;
-    bit           refuse;
-    bus.valid      = 1'b1;
-    bus.op         = op;
-    bus.rec.kind   = kind;
-    bus.rec.target = MemW'(target);
-    bus.rec.spare  = 1'(spare);
-    bus.rec.block  = BlockW'(block);
-    bus.rec.addr   = LogRowW'(addr);
-    owner          = -1;
-    if ((kind == RepLocRow || kind == RepLocCol) && target == TagMem) owner = 0;
-    if ((kind == RepLocRow || kind == RepLocCol) && target == DbufMem) owner = 1;
-    if ((kind == RepGlbRow || kind == RepComCol) && target == TagGroup) owner = 2;
+  // Answers of the three targets to one broadcast, and the write it makes
+  function automatic void model_bus(abr_bus_req_t req, output abr_bus_rsp_t want[3]);
+    int            owner = -1;
+    int            spare = int'(req.rec.spare);
+    int            addr = int'(req.rec.addr);
+    spare_t        state = '{0, 0, 0};
+    bit            absent;
+    bit            in_range = 1'b0;
+    bit            refuse;
+    abr_rep_kind_e kind = req.rec.kind;
+    if ((kind == RepLocRow || kind == RepLocCol) && req.rec.target == TagMem) owner = 0;
+    if ((kind == RepLocRow || kind == RepLocCol) && req.rec.target == DbufMem) owner = 1;
+    if ((kind == RepGlbRow || kind == RepComCol) && req.rec.target == TagGroup) owner = 2;
     absent = owner == 0 && kind == RepLocCol && spare == 1;
-    state  = '{0, 0, 0};
     if (owner >= 0 && !absent) begin
       case (kind)
         RepLocRow: state = loc_row[owner][spare];
@@ -373,18 +396,43 @@ module abr_collar_tb;
       in_range = (kind == RepLocRow || kind == RepGlbRow) ? addr < DevRows[owner%2] :
           addr < DevBits[owner%2];
     end
-    refuse = absent || (op == BusWrite && (state.en || !in_range));
-    #1;
+    refuse = absent || (req.op == BusWrite && (state.en || !in_range));
     for (int t = 0; t < 3; t++) begin
-      want = '0;
-      if (t == owner) begin
-        want.hit    = 1'b1;
-        want.refuse = refuse;
-        want.en     = state.en;
-        want.addr   = LogRowW'(state.addr);
-        want.block  = kind == RepComCol ? BlockW'(state.block) : '0;
+      want[t] = '0;
+      if (t == owner && req.valid) begin
+        want[t].hit    = 1'b1;
+        want[t].refuse = refuse;
+        want[t].en     = state.en;
+        want[t].addr   = LogRowW'(state.addr);
+        want[t].block  = kind == RepComCol ? BlockW'(state.block) : '0;
       end
-      check(rsp[t] == want, $sformatf(
+    end
+    if (req.valid && owner >= 0 && req.op == BusWrite && !refuse) begin
+      state = '{1, addr, int'(req.rec.block)};
+      case (kind)
+        RepLocRow: loc_row[owner][spare] = state;
+        RepLocCol: loc_col[owner][spare] = state;
+        RepGlbRow: grp_row[spare] = state;
+        default:   grp_col[spare] = state;
+      endcase
+    end
+  endfunction
+
+  // One repair-bus broadcast, checked against the refusal rules
+  task automatic bus_send(abr_bus_op_e op, abr_rep_kind_e kind, int target, int spare, int block,
+                          int addr);
+    abr_bus_rsp_t want[3];
+    bus.valid      = 1'b1;
+    bus.op         = op;
+    bus.rec.kind   = kind;
+    bus.rec.target = MemW'(target);
+    bus.rec.spare  = 1'(spare);
+    bus.rec.block  = BlockW'(block);
+    bus.rec.addr   = LogRowW'(addr);
+    #1;
+    model_bus(bus, want);
+    for (int t = 0; t < 3; t++) begin
+      check(rsp[t] == want[t], $sformatf(
             "answer of target %0d to %s kind %0d spare %0d addr %0d: %p, expected %p",
             t,
             op.name(),
@@ -392,17 +440,8 @@ module abr_collar_tb;
             spare,
             addr,
             rsp[t],
-            want
+            want[t]
             ));
-    end
-    if (owner >= 0 && op == BusWrite && !refuse) begin
-      state = '{1, addr, block};
-      case (kind)
-        RepLocRow: loc_row[owner][spare] = state;
-        RepLocCol: loc_col[owner][spare] = state;
-        RepGlbRow: grp_row[spare] = state;
-        default:   grp_col[spare] = state;
-      endcase
     end
     step();
   endtask
@@ -411,6 +450,8 @@ module abr_collar_tb;
     idle_inputs();
     test_mode = '0;
     sel       = '0;
+    bus_mode  = 1'b0;
+    src_req   = '0;
     rst_n     = 1'b0;
     foreach (loc_row[d, i]) loc_row[d][i] = '{0, 0, 0};
     foreach (loc_col[d, i]) loc_col[d][i] = '{0, 0, 0};
@@ -719,6 +760,97 @@ module abr_collar_tb;
     func_read(1, 55 * 4 + 2, 1'b0);
   endtask
 
+  // Four sources send random records through the arbiter while the lock comes
+  // and goes. Every record must be broadcast once, in order per source, the
+  // cycle after its grant, and answered to its own source a cycle later.
+  task automatic test_bus();
+    abr_bus_req_t pending      [NumSources] [$];
+    abr_bus_req_t sent         [         $];
+    int           sent_src     [         $];
+    abr_bus_rsp_t answers      [         $];
+    int           answer_src   [         $];
+    int           grants = 0;
+    int           answered = 0;
+    abr_bus_rsp_t want         [         3];
+    abr_bus_rsp_t want_all;
+    abr_bus_req_t req;
+    bus_mode = 1'b1;
+    for (int s = 0; s < NumSources; s++) begin
+      for (int n = 0; n < 40; n++) begin
+        req = '0;
+        req.valid = 1'b1;
+        req.op = abr_bus_op_e'($urandom_range(0, 3) == 0);
+        req.rec.kind = abr_rep_kind_e'($urandom_range(0, 3));
+        req.rec.target = MemW'(req.rec.kind inside {RepGlbRow, RepComCol} ?
+                               ($urandom_range(0, 5) == 0 ? 2 : TagGroup) :
+                               ($urandom_range(0, 1) ? TagMem : DbufMem));
+        req.rec.spare = 1'($urandom_range(0, 1));
+        req.rec.block = BlockW'($urandom_range(0, 3));
+        req.rec.addr = LogRowW'($urandom_range(0, 160));
+        pending[s].push_back(req);
+      end
+    end
+    for (int c = 0; c < 2000 && answered < NumSources * 40; c++) begin
+      // sources present their next record, and hold it until granted
+      for (int s = 0; s < NumSources; s++) begin
+        if (!src_req[s].valid && pending[s].size() > 0 && $urandom_range(0, 2) != 0) begin
+          src_req[s] = pending[s].pop_front();
+        end
+      end
+      lock = $urandom_range(0, 9) == 0;
+      #1;
+      // broadcast of the grant one cycle back and answer of two cycles back
+      if (sent.size() > 0 && sent_src[0] < 0) begin
+        void'(sent.pop_front());
+        void'(sent_src.pop_front());
+      end
+      if (sent.size() > 0) begin
+        check(bus_out == sent[0], $sformatf("broadcast %p, expected %p", bus_out, sent[0]));
+        model_bus(sent[0], want);
+        want_all        = want[0] | want[1] | want[2];
+        want_all.refuse = want_all.refuse || !want_all.hit;
+        answers.push_back(want_all);
+        answer_src.push_back(sent_src[0]);
+        void'(sent.pop_front());
+        void'(sent_src.pop_front());
+      end else begin
+        check(!bus_out.valid, "broadcast without a grant");
+        answers.push_back('0);
+        answer_src.push_back(-1);
+      end
+      if (answers.size() > 1) begin
+        for (int s = 0; s < NumSources; s++) begin
+          check(src_rsp_valid[s] == (answer_src[0] == s), $sformatf(
+                "answer valid %b, expected source %0d", src_rsp_valid, answer_src[0]));
+        end
+        if (answer_src[0] >= 0) begin
+          check(bus_rsp == answers[0], $sformatf("answer %p, expected %p", bus_rsp, answers[0]));
+          answered++;
+        end
+        void'(answers.pop_front());
+        void'(answer_src.pop_front());
+      end
+      check($countones(src_gnt) <= 1 && !(lock && src_gnt != '0),
+            "grant not one-hot or under lock");
+      sent.push_back('0);
+      sent_src.push_back(-1);
+      for (int s = 0; s < NumSources; s++) begin
+        if (src_gnt[s]) begin
+          check(src_req[s].valid, "grant without a request");
+          sent[sent.size()-1]     = src_req[s];
+          sent_src[sent.size()-1] = s;
+          grants++;
+        end
+      end
+      step();
+      for (int s = 0; s < NumSources; s++) begin
+        if (sent_src[sent.size()-1] == s) src_req[s] = '0;
+      end
+    end
+    check(answered == NumSources * 40, $sformatf(
+          "%0d of %0d records answered", answered, NumSources * 40));
+  endtask
+
   // HARNESS
   initial begin
     string test_name;
@@ -738,6 +870,7 @@ module abr_collar_tb;
       "collar_march": test_march(1'b0);
       "collar_retest": test_march(1'b1);
       "collar_chain": test_chain();
+      "collar_bus": test_bus();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);
