@@ -64,8 +64,8 @@ module abr_local_analyzer
 
   // SPARE STATE
   abr_spare_state_t spare_d, spare_q;
-  abr_row_rep_t  [MaxLocRows-1:0] result_row_q;
-  abr_col_rep_t  [MaxLocCols-1:0] result_col_q;
+  abr_row_rep_t  [MaxLocRows-1:0] result_row;
+  abr_col_rep_t  [MaxLocCols-1:0] result_col;
 
   abr_fail_sum_t                  rec_sum;
   logic                           report;
@@ -102,15 +102,15 @@ module abr_local_analyzer
     end
     if (commit_i) begin
       for (int unsigned i = 0; i < MaxLocRows; i++) begin
-        if (result_row_q[i].en) begin
+        if (result_row[i].en) begin
           spare_d.row_used[i] = 1'b1;
-          spare_d.row_addr[i] = result_row_q[i].row;
+          spare_d.row_addr[i] = result_row[i].row;
         end
       end
       for (int unsigned j = 0; j < MaxLocCols; j++) begin
-        if (result_col_q[j].en) begin
+        if (result_col[j].en) begin
           spare_d.col_used[j] = 1'b1;
-          spare_d.col_addr[j] = result_col_q[j].bit_pos;
+          spare_d.col_addr[j] = result_col[j].bit_pos;
         end
       end
     end
@@ -224,8 +224,7 @@ module abr_local_analyzer
   logic [CapW-1:0] cycles_d, cycles_q;
   logic capped;
   logic done_d, done_q, unrep_d, unrep_q, fault_d, fault_q;
-  abr_row_rep_t [MaxLocRows-1:0] result_row_d;
-  abr_col_rep_t [MaxLocCols-1:0] result_col_d;
+  logic result_d, result_q;  // the search result is the repair to report
 
   assign capped = cycles_q >= CapW'(CapLast);
 
@@ -234,8 +233,7 @@ module abr_local_analyzer
     cycles_d     = cycles_q;
     done_d       = 1'b0;
     unrep_d      = unrep_q;
-    result_row_d = result_row_q;
-    result_col_d = result_col_q;
+    result_d     = result_q;
     search_start = 1'b0;
     search_abort = 1'b0;
 
@@ -244,11 +242,10 @@ module abr_local_analyzer
     case (state_q)
       StCollect: begin
         if (analyze_i) begin
-          state_d      = StDrain;
-          cycles_d     = '0;
-          unrep_d      = 1'b0;
-          result_row_d = '0;
-          result_col_d = '0;
+          state_d  = StDrain;
+          cycles_d = '0;
+          unrep_d  = 1'b0;
+          result_d = 1'b0;
         end
       end
       StDrain: begin
@@ -262,12 +259,9 @@ module abr_local_analyzer
       end
       StSearch: begin
         if (search_done) begin
-          state_d = StFinish;
-          unrep_d = !search_found;
-          if (search_found) begin
-            result_row_d = search_row;
-            result_col_d = search_col;
-          end
+          state_d  = StFinish;
+          unrep_d  = !search_found;
+          result_d = search_found;
         end else if (capped) begin
           state_d      = StFinish;
           unrep_d      = 1'b1;
@@ -284,8 +278,7 @@ module abr_local_analyzer
       state_d      = StCollect;
       done_d       = 1'b0;
       unrep_d      = 1'b0;
-      result_row_d = '0;
-      result_col_d = '0;
+      result_d     = 1'b0;
       search_abort = state_q == StSearch;
     end
   end
@@ -297,32 +290,32 @@ module abr_local_analyzer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= StCollect;
-      cycles_q     <= '0;
-      done_q       <= 1'b0;
-      unrep_q      <= 1'b0;
-      fault_q      <= 1'b0;
-      result_row_q <= '0;
-      result_col_q <= '0;
+      state_q  <= StCollect;
+      cycles_q <= '0;
+      done_q   <= 1'b0;
+      unrep_q  <= 1'b0;
+      fault_q  <= 1'b0;
+      result_q <= 1'b0;
     end else begin
-      state_q      <= state_d;
-      cycles_q     <= cycles_d;
-      done_q       <= done_d;
-      unrep_q      <= unrep_d;
-      fault_q      <= fault_d;
-      result_row_q <= result_row_d;
-      result_col_q <= result_col_d;
+      state_q  <= state_d;
+      cycles_q <= cycles_d;
+      done_q   <= done_d;
+      unrep_q  <= unrep_d;
+      fault_q  <= fault_d;
+      result_q <= result_d;
     end
   end
 
   // OUTPUTS
-  assign busy_o    = state_q != StCollect;
-  assign done_o    = done_q;
-  assign unrep_o   = unrep_q || early;
-  assign early_o   = early;
-  assign fault_o   = fault_q;
-  assign new_row_o = result_row_q;
-  assign new_col_o = result_col_q;
+  assign busy_o     = state_q != StCollect;
+  assign done_o     = done_q;
+  assign unrep_o    = unrep_q || early;
+  assign early_o    = early;
+  assign fault_o    = fault_q;
+  assign result_row = result_q ? search_row : '0;
+  assign result_col = result_q ? search_col : '0;
+  assign new_row_o  = result_row;
+  assign new_col_o  = result_col;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -331,11 +324,11 @@ module abr_local_analyzer
       rec_i.valid && !rec_i.report && rec_sum.fail |-> state_q == StCollect || clear_i || restart_i)
   `ABR_ASSERT(AnalysisWithinCap, done_o |-> cycles_q < CapW'(CapCycles))
   `ABR_ASSERT(DoneOnlyAfterAnalysis, done_o |-> $past(state_q == StFinish))
-  `ABR_ASSERT(NoRepairWithVerdict, unrep_q |-> (result_row_q == '0 && result_col_q == '0))
+  `ABR_ASSERT(NoRepairWithVerdict, unrep_q |-> (result_row == '0 && result_col == '0))
   `ABR_ASSERT(SearchOnlyInSearch, search_busy |-> state_q == StSearch || $past(search_abort))
   `ABR_ASSERT(
       NoSpareTakenTwice,
-      done_o && !unrep_o |-> (({result_row_q[1].en, result_row_q[0].en} & spare_q.row_used) == '0) && (({result_col_q[1].en, result_col_q[0].en} & spare_q.col_used) == '0))
+      done_o && !unrep_o |-> (({result_row[1].en, result_row[0].en} & spare_q.row_used) == '0) && (({result_col[1].en, result_col[0].en} & spare_q.col_used) == '0))
 `endif
 
 endmodule
