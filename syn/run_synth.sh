@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+if [ $# -ne 1 ]; then
+  echo "usage: $0 BUILD_FOLDER" >&2
+  exit 2
+fi
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "run_synth: FLOW_HOME does not point to OpenROAD-flow-scripts" >&2
+  exit 1
+fi
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+mkdir -p "$1"
+build=$(cd "$1" && pwd)
+
+# Yosys's abc can hang with a long TMPDIR.
+export TMPDIR=/tmp
+export TERM=${TERM:-xterm}
+
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+  WORK_HOME="$build" NUM_CORES="${NUM_CORES:-4}")
+
+# SYNTHESIS
+cd "$build"
+rm -rf results reports logs objects
+"${flow[@]}" synth
+
+# TIMING
+"${flow[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=abr_sta
+
+# REPORT
+python3 "$root/syn/synth_report.py" \
+  --area "$build/reports/asap7/abr_top/base/synth_stat.txt" \
+  --timing "$build/reports/asap7/abr_top/base/abr_sta.rpt" \
+  | tee "$build/synth_summary.txt"

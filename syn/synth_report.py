@@ -1,0 +1,227 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+
+# Served arrays are costed at the bit density of the largest fakeram7 macro.
+SERVED_BITS = 6_296_320
+DENSE_MACRO_AREA = 3353.857  # fakeram7_2048x39, um2
+DENSE_MACRO_BITS = 2048 * 39
+AREA_TARGET = 0.04
+MACRO_PREFIX = "fakeram7_"
+
+SECTION = re.compile(r"^=== (.+) ===$")
+COUNT_LINE = re.compile(r"^\s+(\d+)\s+(-|[0-9.]+(?:[eE][-+]?[0-9]+)?)\s+(\S.*?)\s*$")
+CHIP_AREA = re.compile(r"^\s+Chip area for (top )?module '\\?(.+)': ([0-9.]+)$")
+UNIT_LINE = re.compile(
+    r"^unit (\S+) slack (-?[0-9.]+) failing (\d+) tns (-?[0-9.]+) levels (\d+) start (\S+) end (\S+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    try:
+        with open(path) as handle:
+            return handle.read().splitlines()
+    except OSError as error:
+        raise ReportError(f"cannot read {path}: {error.strerror}")
+
+
+# AREA REPORT
+def parse_stat(path):
+    sections = {}
+    name = None
+    for line in read(path):
+        match = SECTION.match(line)
+        if match:
+            name = match.group(1)
+            sections[name] = []
+        elif name is not None:
+            sections[name].append(line)
+    hierarchy = sections.pop("design hierarchy", None)
+    if hierarchy is None or not sections:
+        raise ReportError(f"{path}: no per-module statistics or design hierarchy section")
+
+    modules = {}
+    for name, lines in sections.items():
+        modules[name] = parse_module(path, name, lines)
+
+    top = None
+    top_area = None
+    for line in hierarchy:
+        match = CHIP_AREA.match(line)
+        if match and match.group(1):
+            top, top_area = match.group(2), float(match.group(3))
+    if top is None or top not in modules:
+        raise ReportError(f"{path}: design hierarchy names no known top module")
+    return modules, top, top_area
+
+
+def parse_module(path, name, lines):
+    module = {"cells": {}, "children": {}, "area": None}
+    block = None
+    for line in lines:
+        chip = CHIP_AREA.match(line)
+        if chip:
+            module["area"] = float(chip.group(3))
+            block = None
+            continue
+        match = COUNT_LINE.match(line)
+        if not match:
+            continue
+        count, area, label = int(match.group(1)), match.group(2), match.group(3)
+        if label == "- cells" or label == "cells":
+            block = "cells"
+        elif label in ("- submodules", "submodules"):
+            block = "children"
+        elif label.startswith("- "):
+            block = None
+        elif block == "cells":
+            if area == "-":
+                raise ReportError(f"{path}: cell {label} in {name} has no area")
+            module["cells"][label] = (count, float(area))
+        elif block == "children":
+            module["children"][label.lstrip("- ").strip()] = count
+    if module["area"] is None:
+        raise ReportError(f"{path}: no chip area line for module {name}")
+    return module
+
+
+def macro_area(module):
+    return sum(area for cell, (_, area) in module["cells"].items() if cell.startswith(MACRO_PREFIX))
+
+
+def totals(modules, name, memo):
+    # Standard-cell area and macro counts of one instance, submodules included
+    if name in memo:
+        return memo[name]
+    module = modules.get(name)
+    if module is None:
+        raise ReportError(f"submodule {name} has no statistics section")
+    std = module["area"] - macro_area(module)
+    macros = {cell: count for cell, (count, _) in module["cells"].items()
+              if cell.startswith(MACRO_PREFIX)}
+    macro_um2 = {cell: area for cell, (_, area) in module["cells"].items()
+                 if cell.startswith(MACRO_PREFIX)}
+    for child, count in module["children"].items():
+        child_std, child_macros, child_um2 = totals(modules, child, memo)
+        std += count * child_std
+        for cell, number in child_macros.items():
+            macros[cell] = macros.get(cell, 0) + count * number
+            macro_um2[cell] = macro_um2.get(cell, 0.0) + count * child_um2[cell]
+    memo[name] = (std, macros, macro_um2)
+    return memo[name]
+
+
+def readable(name):
+    # The slang front end names each instance's module after its path
+    # (abr_collar$abr_top.g_tag[3].u_collar), which is folded over generate
+    # indices so that every instance of a unit lands in one row.
+    name = name.lstrip("\\")
+    base, _, path = name.partition("$")
+    if not path or base.startswith("paramod"):
+        return name
+    path = re.sub(r"\[[0-9]+\]", "", path.split(".", 1)[-1])
+    return f"{path} ({base})"
+
+
+# TIMING REPORT
+def parse_timing(path):
+    values = {}
+    units = []
+    for line in read(path):
+        match = UNIT_LINE.match(line)
+        if match:
+            units.append({
+                "unit": match.group(1), "slack": float(match.group(2)),
+                "failing": int(match.group(3)), "tns": float(match.group(4)),
+                "levels": int(match.group(5)), "start": match.group(6), "end": match.group(7)})
+            continue
+        fields = line.split()
+        if len(fields) == 2 and fields[0] in ("corner", "worst", "wns", "tns", "endpoints"):
+            values[fields[0]] = fields[1]
+        elif fields[:3] == ["clock", "core_clk", "period"] and len(fields) == 4:
+            values["period"] = fields[3]
+        elif line.strip():
+            raise ReportError(f"{path}: line does not parse: {line}")
+    for key in ("corner", "period", "worst", "wns", "tns", "endpoints"):
+        if key not in values:
+            raise ReportError(f"{path}: no {key} line")
+    if not units:
+        raise ReportError(f"{path}: no worst path per unit")
+    try:
+        numbers = {key: float(values[key]) for key in ("period", "worst", "wns", "tns", "endpoints")}
+    except ValueError as error:
+        raise ReportError(f"{path}: {error}")
+    return values["corner"], numbers, units
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--area", required=True, help="synth_stat.txt of the flow")
+    parser.add_argument("--timing", required=True, help="report written by sta.tcl")
+    args = parser.parse_args()
+
+    try:
+        modules, top, top_area = parse_stat(args.area)
+        std, macros, macro_um2 = totals(modules, top, {})
+        corner, timing, units = parse_timing(args.timing)
+    except ReportError as error:
+        print(f"synth_report: {error}", file=sys.stderr)
+        return 1
+
+    tiled = sum(macro_um2.values())
+    if abs(std + tiled - top_area) > 0.001 * top_area:
+        print(f"synth_report: module areas add up to {std + tiled:.1f} um2, "
+              f"top reports {top_area:.1f} um2", file=sys.stderr)
+        return 1
+    if tiled == 0:
+        print("synth_report: no fakeram7 macro in the netlist", file=sys.stderr)
+        return 1
+
+    served = SERVED_BITS * DENSE_MACRO_AREA / DENSE_MACRO_BITS
+    ratio = std / served
+    verdict = "met" if ratio < AREA_TARGET else "MISSED"
+
+    # AREA
+    print("Area (um2)")
+    print(f"  standard cells, macros excluded    {std:12.1f}")
+    print(f"  served arrays at 2048x39 density   {served:12.1f}  ({SERVED_BITS} bits)")
+    print(f"  ratio                              {100 * ratio:12.2f} %  "
+          f"(target under {100 * AREA_TARGET:.0f} %: {verdict})")
+    print(f"  macros tiled                       {tiled:12.1f}")
+    print(f"  ratio to tiled macros              {100 * std / tiled:12.2f} %")
+    for cell in sorted(macros):
+        print(f"    {cell:<20} {macros[cell]:5d}  {macro_um2[cell]:10.1f}")
+
+    print("Standard-cell area by unit (um2)")
+    memo = {}
+    rows = []
+    top_module = modules[top]
+    rows.append((top_module["area"] - macro_area(top_module), 1, f"{readable(top)} glue"))
+    for child, count in top_module["children"].items():
+        rows.append((count * totals(modules, child, memo)[0], count, readable(child)))
+    grouped = {}
+    for area, count, name in rows:
+        total_area, total_count = grouped.get(name, (0.0, 0))
+        grouped[name] = (total_area + area, total_count + count)
+    rows = [(area, count, name) for name, (area, count) in grouped.items()]
+    for area, count, name in sorted(rows, reverse=True):
+        print(f"  {area:10.1f}  {100 * area / std:5.1f} %  {count:3d} x {name}")
+
+    # TIMING
+    period = timing["period"]
+    print(f"Setup at the {corner} corner, core clock {period:.0f} ps")
+    print(f"  worst slack {timing['worst']:.1f} ps, WNS {timing['wns']:.1f} ps, TNS {timing['tns']:.1f} ps, "
+          f"{sum(unit['failing'] for unit in units)} of {timing['endpoints']:.0f} endpoints failing")
+    print("Worst path by unit (endpoint unit, slack ps, failing endpoints, levels)")
+    for unit in sorted(units, key=lambda item: item["slack"]):
+        print(f"  {unit['unit']:<28} {unit['slack']:9.1f} {unit['failing']:6d} {unit['levels']:4d}  "
+              f"{unit['start']} -> {unit['end']}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
