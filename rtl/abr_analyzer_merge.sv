@@ -82,8 +82,9 @@ module abr_analyzer_merge
   end
 
   // STAGE 1: LOOKUP
-  // The record ahead of this one is being merged in the same cycle, so its row and
-  // columns are compared here and its entry and column identifiers forwarded in stage 2.
+  // The decoded record is looked up as it arrives. The record ahead of it is being merged
+  // in the same cycle, so its row and columns are compared here and its entry and column
+  // identifiers forwarded in stage 2.
   typedef struct packed {
     abr_merge_rec_t           rec;
     logic [BitmapDepth-1:0]   row_hit;
@@ -96,35 +97,28 @@ module abr_analyzer_merge
     logic                     hi_prev_hi;
   } abr_lookup_t;
 
-  abr_merge_rec_t s1_q;
   abr_lookup_t s2_d, s2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s1_q <= '0;
-    else if (clear_i || restart_i) s1_q <= '0;
-    else s1_q <= rec_i;
-  end
 
   always_comb begin
     s2_d     = '0;
-    s2_d.rec = s1_q;
+    s2_d.rec = rec_i;
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      s2_d.row_hit[e] = ent_q[e].valid && !s1_q.spare && (ent_q[e].row == s1_q.row);
+      s2_d.row_hit[e] = ent_q[e].valid && !rec_i.spare && (ent_q[e].row == rec_i.row);
     end
     for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      s2_d.lo_hit[k] = col_q[k].valid && s1_q.lo_fail && (col_q[k].pos == s1_q.lo);
-      s2_d.hi_hit[k] = col_q[k].valid && s1_q.hi_fail && (col_q[k].pos == s1_q.hi);
+      s2_d.lo_hit[k] = col_q[k].valid && rec_i.lo_fail && (col_q[k].pos == rec_i.lo);
+      s2_d.hi_hit[k] = col_q[k].valid && rec_i.hi_fail && (col_q[k].pos == rec_i.hi);
     end
-    s2_d.row_prev = s2_q.rec.valid && !s2_q.rec.spare && !s1_q.spare && (s2_q.rec.row == s1_q.row);
-    s2_d.lo_prev_lo = s2_q.rec.valid && s2_q.rec.lo_fail && s1_q.lo_fail &&
-                      (s2_q.rec.lo == s1_q.lo);
-    s2_d.lo_prev_hi = s2_q.rec.valid && s2_q.rec.hi_fail && s1_q.lo_fail &&
-                      (s2_q.rec.hi == s1_q.lo);
-    s2_d.hi_prev_lo = s2_q.rec.valid && s2_q.rec.lo_fail && s1_q.hi_fail &&
-                      (s2_q.rec.lo == s1_q.hi);
-    s2_d.hi_prev_hi = s2_q.rec.valid && s2_q.rec.hi_fail && s1_q.hi_fail &&
-                      (s2_q.rec.hi == s1_q.hi);
-    if (!s1_q.valid) s2_d = '0;
+    s2_d.row_prev = s2_q.rec.valid && !s2_q.rec.spare && !rec_i.spare && (s2_q.rec.row == rec_i.row);
+    s2_d.lo_prev_lo = s2_q.rec.valid && s2_q.rec.lo_fail && rec_i.lo_fail &&
+                      (s2_q.rec.lo == rec_i.lo);
+    s2_d.lo_prev_hi = s2_q.rec.valid && s2_q.rec.hi_fail && rec_i.lo_fail &&
+                      (s2_q.rec.hi == rec_i.lo);
+    s2_d.hi_prev_lo = s2_q.rec.valid && s2_q.rec.lo_fail && rec_i.hi_fail &&
+                      (s2_q.rec.lo == rec_i.hi);
+    s2_d.hi_prev_hi = s2_q.rec.valid && s2_q.rec.hi_fail && rec_i.hi_fail &&
+                      (s2_q.rec.hi == rec_i.hi);
+    if (!rec_i.valid) s2_d = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -416,7 +410,7 @@ module abr_analyzer_merge
     end
   end
 
-  assign busy_o    = s1_q.valid || s2_q.rec.valid;
+  assign busy_o    = s2_q.rec.valid;
   assign early_o   = early_q;
   assign entries_o = ent_q;
   assign cols_o    = col_q;
