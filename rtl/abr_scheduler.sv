@@ -52,6 +52,10 @@ module abr_scheduler
 );
 
   localparam int unsigned SizeW = 3;
+
+  // An idle lane selects this unused group code, so its failure collection
+  // sees only zero summaries and never repeats the records of the owning lane.
+  localparam logic [GroupW-1:0] IdleGroup = '1;
   localparam abr_mem_info_t RunningInfo = '{state: StRunning, default: '0};
 
   // RUN STATE
@@ -156,7 +160,7 @@ module abr_scheduler
       active_q      <= '0;
       launched_q    <= '0;
       group_lane_q  <= '0;
-      lane_group_q  <= '0;
+      lane_group_q  <= {NumLanes{IdleGroup}};
       lane_need_q   <= '0;
       launch_q      <= '0;
       launch_en_q   <= '0;
@@ -191,7 +195,10 @@ module abr_scheduler
 
       for (int l = 0; l < NumLanes; l++) begin
         if (launch && free_lane == LaneW'(l)) launch_q[l] <= 1'b1;
-        if (lane_finish_i[l] || lane_abort_i[l]) lane_need_q[l] <= '0;
+        if (lane_finish_i[l] || lane_abort_i[l]) begin
+          lane_need_q[l]  <= '0;
+          lane_group_q[l] <= IdleGroup;
+        end
       end
       for (int g = 0; g < NumGroups; g++) begin
         if (group_finish[g] || group_abort[g]) active_q[g] <= 1'b0;
