@@ -79,7 +79,7 @@ package abr_pkg;
   localparam int unsigned RecLat = GroupCmdLat + CollarLat + 1;
 
   // ANALYZER SIZES
-  localparam int unsigned BitmapDepth = 8;  // row entries, from the bitmap-sizing sweep
+  localparam int unsigned BitmapDepth = 6;  // row entries, from the bitmap-sizing sweep
   localparam int unsigned ColTableDepth = 8;  // distinct failing columns
   localparam int unsigned EntryCols = 3;  // column identifiers per row entry
   localparam int unsigned AnalysisCap = 2000;  // cycles from the last element to the solution
