@@ -30,13 +30,15 @@ set core_outputs [get_ports {
   tag_rdata_o* dbuf_rdata_o* trk_rdata_o*
 }]
 
+# rst_ni reaches only asynchronous clear pins. Its recovery and removal are
+# checked after placement, once the reset tree is buffered.
 set_input_delay  -clock core_clk -max $core_in_max  $core_inputs
 set_input_delay  -clock core_clk -min $core_in_min  $core_inputs
 set_output_delay -clock core_clk -max $core_out_max $core_outputs
 set_output_delay -clock core_clk -min $core_out_min $core_outputs
 
-# The strap is tied at board level and only read through a synchronizer
-# after reset, so it carries no timing.
+# The self-test strap is static and is read through a synchronizer, so it
+# carries no timing.
 set_false_path -from [get_ports selftest_strap_i]
 
 # TAP PORTS
@@ -48,6 +50,7 @@ set tap_out_min -200
 set tap_inputs  [get_ports {trst_ni tms_i tdi_i}]
 set tap_outputs [get_ports {tdo_o tdo_en_o}]
 
+# trst_ni is timed like rst_ni, after placement.
 set_input_delay -clock tck -max $tap_in_max $tap_inputs
 set_input_delay -clock tck -min $tap_in_min $tap_inputs
 

@@ -196,20 +196,22 @@ def main():
     for cell in sorted(macros):
         print(f"    {cell:<20} {macros[cell]:5d}  {macro_um2[cell]:10.1f}")
 
-    print("Standard-cell area by unit (um2)")
+    print("Standard-cell area by unit (um2), kept submodules indented")
     memo = {}
-    rows = []
+    areas = {}
     top_module = modules[top]
-    rows.append((top_module["area"] - macro_area(top_module), 1, f"{readable(top)} glue"))
+    areas[f"{readable(top)} glue"] = [top_module["area"] - macro_area(top_module), 1, {}]
     for child, count in top_module["children"].items():
-        rows.append((count * totals(modules, child, memo)[0], count, readable(child)))
-    grouped = {}
-    for area, count, name in rows:
-        total_area, total_count = grouped.get(name, (0.0, 0))
-        grouped[name] = (total_area + area, total_count + count)
-    rows = [(area, count, name) for name, (area, count) in grouped.items()]
-    for area, count, name in sorted(rows, reverse=True):
+        unit = areas.setdefault(readable(child), [0.0, 0, {}])
+        unit[0] += count * totals(modules, child, memo)[0]
+        unit[1] += count
+        for grandchild, number in modules[child]["children"].items():
+            part = unit[2].setdefault(readable(grandchild), 0.0)
+            unit[2][readable(grandchild)] = part + count * number * totals(modules, grandchild, memo)[0]
+    for name, (area, count, parts) in sorted(areas.items(), key=lambda item: -item[1][0]):
         print(f"  {area:10.1f}  {100 * area / std:5.1f} %  {count:3d} x {name}")
+        for part, part_area in sorted(parts.items(), key=lambda item: -item[1]):
+            print(f"    {part_area:10.1f}  {100 * part_area / std:5.1f} %        {part}")
 
     # TIMING
     period = timing["period"]
