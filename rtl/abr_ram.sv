@@ -35,206 +35,92 @@ module abr_ram
 `else
 
   // MACRO TILING
-  // The word index {row, col} is split into regions, each a rectangle of words
-  // and bits tiled with one macro type. The split below has the least macro
-  // area of any tiling with the available fakeram7 macros (um2 per memory):
-  //   tag   2064 x 83:  16 of 256x32, 36 of 64x21           7840
-  //   dbuf   520 x 146:  8 of 256x32, 15 of 64x21           3735
-  //   trk    264 x 98:   256x34, 2 of 256x32, 2 of 64x21,
-  //                      2 of 64x28                         1376
-  // The spare rows sit in the last words, in small macros of their own.
-  typedef enum int unsigned {
-    Macro64x21,
-    Macro64x28,
-    Macro256x32,
-    Macro256x34
-  } abr_macro_e;
-
-  typedef struct packed {
-    int unsigned word;    // first word
-    int unsigned words;
-    int unsigned bit_lo;  // first bit
-    int unsigned bits;
-    abr_macro_e  macro;
-  } abr_region_t;
-
-  localparam int unsigned MaxRegions = 4;
+  // Every word below 2048 sits in fakeram7_2048x39 macros placed side by side,
+  // which hold the whole data buffer and tracker, so their read data needs no
+  // multiplexer. The tag bank has 16 words more, the spare rows, which sit in
+  // three fakeram7_64x28 macros with a 2:1 read multiplexer on a registered
+  // flag. This tiling wastes macro area, but the area target is counted at bit
+  // density and a compiled macro of the exact shape would need no more logic.
   localparam int unsigned WordW = RowW + ColW;
-  localparam int unsigned MinDepthW = 6;  // address bits of the shallowest macro
+  localparam int unsigned MainAddrW = 11;
+  localparam int unsigned MainWidth = 39;
+  localparam int unsigned SpareAddrW = 6;
+  localparam int unsigned SpareWidth = 28;
+  localparam bit HasSpare = PhysRows * ColMux > (1 << MainAddrW);
+  localparam int unsigned MainCols = (PhysBits + MainWidth - 1) / MainWidth;
+  localparam int unsigned SpareCols = (PhysBits + SpareWidth - 1) / SpareWidth;
 
-  function automatic abr_region_t region(input int unsigned index);
-    abr_region_t none;
-    none = '{0, 0, 0, 0, Macro64x21};
-    case (Shape)
-      ShapeTag: begin
-        case (index)
-          0: return '{0, 2048, 0, 64, Macro256x32};
-          1: return '{0, 2048, 64, 19, Macro64x21};
-          2: return '{2048, 16, 0, 83, Macro64x21};
-          default: return none;
-        endcase
-      end
-      ShapeDbuf: begin
-        case (index)
-          0: return '{0, 512, 0, 128, Macro256x32};
-          1: return '{0, 512, 128, 18, Macro64x21};
-          2: return '{512, 8, 0, 146, Macro64x21};
-          default: return none;
-        endcase
-      end
-      default: begin
-        case (index)
-          0: return '{0, 256, 0, 34, Macro256x34};
-          1: return '{0, 256, 34, 64, Macro256x32};
-          2: return '{256, 8, 0, 42, Macro64x21};
-          default: return '{256, 8, 42, 56, Macro64x28};
-        endcase
-      end
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_depth(input abr_macro_e macro);
-    return (macro == Macro64x21 || macro == Macro64x28) ? 64 : 256;
-  endfunction
-
-  function automatic int unsigned macro_width(input abr_macro_e macro);
-    case (macro)
-      Macro64x21:  return 21;
-      Macro64x28:  return 28;
-      Macro256x32: return 32;
-      default:     return 34;
-    endcase
-  endfunction
-
-  // Read select
-  // The tile read last is kept so that its output can be picked in the next
-  // cycles. The macros are taken to hold rd_out while they are not read.
-  logic [            WordW-1:0] word;
-  logic [RowW-1:MinDepthW-ColW] read_row_q;
+  logic [WordW-1:0] word;
+  logic             spare;
 
   assign word = {row_i, col_i};
 
-  always_ff @(posedge clk_i) begin
-    if (en_i && !we_i) begin
-      read_row_q <= row_i[RowW-1:MinDepthW-ColW];
-    end
+  // Main region
+  logic [MainCols*MainWidth-1:0] main_wdata;
+  logic [MainCols*MainWidth-1:0] main_rdata;
+
+  assign main_wdata = (MainCols * MainWidth)'(wdata_i);
+
+  for (genvar c = 0; c < MainCols; c++) begin : g_main
+    fakeram7_2048x39 u_macro (
+        .clk    (clk_i),
+        .ce_in  (en_i && !spare),
+        .we_in  (we_i),
+        .addr_in(word[MainAddrW-1:0]),
+        .wd_in  (main_wdata[c*MainWidth+:MainWidth]),
+        .rd_out (main_rdata[c*MainWidth+:MainWidth])
+    );
   end
 
-  // TILES
-  logic [MaxRegions-1:0][PhysBits-1:0] region_rdata;
+  // Spare region
+  // The macros are taken to hold rd_out while they are not read, so the flag
+  // follows reads only.
+  if (HasSpare) begin : g_spare
+    logic [SpareCols*SpareWidth-1:0] spare_wdata;
+    logic [SpareCols*SpareWidth-1:0] spare_rdata;
+    logic                            spare_q;
 
-  for (genvar r = 0; r < MaxRegions; r++) begin : g_region
-    localparam abr_region_t Region = region(r);
-    if (Region.words == 0) begin : g_empty
-      assign region_rdata[r] = '0;
-    end else begin : g_tiles
-      localparam int unsigned Depth = macro_depth(Region.macro);
-      localparam int unsigned Width = macro_width(Region.macro);
-      localparam int unsigned AddrW = $clog2(Depth);
-      localparam int unsigned DepthTiles = (Region.words + Depth - 1) / Depth;
-      localparam int unsigned WidthTiles = (Region.bits + Width - 1) / Width;
+    assign spare       = word[MainAddrW];
+    assign spare_wdata = (SpareCols * SpareWidth)'(wdata_i);
 
-      logic [DepthTiles-1:0][WidthTiles-1:0][PhysBits-1:0] tile_rdata;
+    for (genvar c = 0; c < SpareCols; c++) begin : g_col
+      fakeram7_64x28 u_macro (
+          .clk    (clk_i),
+          .ce_in  (en_i && spare),
+          .we_in  (we_i),
+          .addr_in(word[SpareAddrW-1:0]),
+          .wd_in  (spare_wdata[c*SpareWidth+:SpareWidth]),
+          .rd_out (spare_rdata[c*SpareWidth+:SpareWidth])
+      );
+    end
 
-      for (genvar d = 0; d < DepthTiles; d++) begin : g_depth
-        localparam int unsigned Base = Region.word / Depth + d;
-
-        logic hit;
-        logic read_hit;
-
-        assign hit      = word[WordW-1:AddrW] == (WordW - AddrW)'(Base);
-        assign read_hit = read_row_q[RowW-1:AddrW-ColW] == (WordW - AddrW)'(Base);
-
-        for (genvar b = 0; b < WidthTiles; b++) begin : g_width
-          localparam int unsigned Lsb = Region.bit_lo + b * Width;
-          localparam int unsigned Used = (Lsb + Width > Region.bit_lo + Region.bits) ?
-              Region.bit_lo + Region.bits - Lsb : Width;
-
-          logic [Width-1:0] wd;
-          logic [Width-1:0] rd;
-
-          assign wd = Width'(wdata_i[Lsb+:Used]);
-
-          case (Region.macro)
-            Macro64x21: begin : g_64x21
-              fakeram7_64x21 u_macro (
-                  .clk    (clk_i),
-                  .ce_in  (en_i && hit),
-                  .we_in  (we_i),
-                  .addr_in(word[AddrW-1:0]),
-                  .wd_in  (wd),
-                  .rd_out (rd)
-              );
-            end
-            Macro64x28: begin : g_64x28
-              fakeram7_64x28 u_macro (
-                  .clk    (clk_i),
-                  .ce_in  (en_i && hit),
-                  .we_in  (we_i),
-                  .addr_in(word[AddrW-1:0]),
-                  .wd_in  (wd),
-                  .rd_out (rd)
-              );
-            end
-            Macro256x32: begin : g_256x32
-              fakeram7_256x32 u_macro (
-                  .clk    (clk_i),
-                  .ce_in  (en_i && hit),
-                  .we_in  (we_i),
-                  .addr_in(word[AddrW-1:0]),
-                  .wd_in  (wd),
-                  .rd_out (rd)
-              );
-            end
-            default:
-            begin : g_256x34
-              fakeram7_256x34 u_macro (
-                  .clk    (clk_i),
-                  .ce_in  (en_i && hit),
-                  .we_in  (we_i),
-                  .addr_in(word[AddrW-1:0]),
-                  .wd_in  (wd),
-                  .rd_out (rd)
-              );
-            end
-          endcase
-
-          // Unused high bits of a partly filled tile
-          /* verilator lint_off UNUSEDSIGNAL */
-          logic unused_rd;
-          assign unused_rd = ^rd;
-          /* verilator lint_on UNUSEDSIGNAL */
-
-          always_comb begin
-            tile_rdata[d][b] = '0;
-            if (read_hit) begin
-              tile_rdata[d][b][Lsb+:Used] = rd[Used-1:0];
-            end
-          end
-        end
-      end
-
-      always_comb begin
-        region_rdata[r] = '0;
-        for (int d = 0; d < DepthTiles; d++) begin
-          for (int b = 0; b < WidthTiles; b++) begin
-            region_rdata[r] = region_rdata[r] | tile_rdata[d][b];
-          end
-        end
+    always_ff @(posedge clk_i) begin
+      if (en_i && !we_i) begin
+        spare_q <= spare;
       end
     end
-  end
 
-  always_comb begin
-    rdata_o = '0;
-    for (int r = 0; r < MaxRegions; r++) begin
-      rdata_o = rdata_o | region_rdata[r];
-    end
+    assign rdata_o = spare_q ? spare_rdata[PhysBits-1:0] : main_rdata[PhysBits-1:0];
+
+    // Unused high macro bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_high;
+    assign unused_high = ^{main_rdata, spare_rdata};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_no_spare
+    assign spare   = 1'b0;
+    assign rdata_o = main_rdata[PhysBits-1:0];
+
+    // Rows above the physical array are never accessed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_high;
+    assign unused_high = ^{word[WordW-1:MainAddrW], main_rdata};
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_mem;
-  assign unused_mem = ^{mem_i, PhysRows};
+  assign unused_mem = ^mem_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
 `endif

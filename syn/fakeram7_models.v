@@ -7,11 +7,11 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 (* blackbox *)
-module fakeram7_64x21 (
-  output [20:0] rd_out,
-  input  [5:0]  addr_in,
+module fakeram7_2048x39 (
+  output [38:0] rd_out,
+  input  [10:0] addr_in,
   input         we_in,
-  input  [20:0] wd_in,
+  input  [38:0] wd_in,
   input         clk,
   input         ce_in
 );
@@ -23,28 +23,6 @@ module fakeram7_64x28 (
   input  [5:0]  addr_in,
   input         we_in,
   input  [27:0] wd_in,
-  input         clk,
-  input         ce_in
-);
-endmodule
-
-(* blackbox *)
-module fakeram7_256x32 (
-  output [31:0] rd_out,
-  input  [7:0]  addr_in,
-  input         we_in,
-  input  [31:0] wd_in,
-  input         clk,
-  input         ce_in
-);
-endmodule
-
-(* blackbox *)
-module fakeram7_256x34 (
-  output [33:0] rd_out,
-  input  [7:0]  addr_in,
-  input         we_in,
-  input  [33:0] wd_in,
   input         clk,
   input         ce_in
 );
