@@ -53,9 +53,6 @@ module abr_scheduler
 
   localparam int unsigned SizeW = 3;
 
-  // An idle lane selects this unused group code, so its failure collection
-  // sees only zero summaries and never repeats the records of the owning lane.
-  localparam logic [GroupW-1:0] IdleGroup = '1;
   localparam abr_mem_info_t RunningInfo = '{state: StRunning, default: '0};
 
   // RUN STATE
@@ -160,7 +157,7 @@ module abr_scheduler
       active_q      <= '0;
       launched_q    <= '0;
       group_lane_q  <= '0;
-      lane_group_q  <= {NumLanes{IdleGroup}};
+      lane_group_q  <= '0;
       lane_need_q   <= '0;
       launch_q      <= '0;
       launch_en_q   <= '0;
@@ -195,10 +192,7 @@ module abr_scheduler
 
       for (int l = 0; l < NumLanes; l++) begin
         if (launch && free_lane == LaneW'(l)) launch_q[l] <= 1'b1;
-        if (lane_finish_i[l] || lane_abort_i[l]) begin
-          lane_need_q[l]  <= '0;
-          lane_group_q[l] <= IdleGroup;
-        end
+        if (lane_finish_i[l] || lane_abort_i[l]) lane_need_q[l] <= '0;
       end
       for (int g = 0; g < NumGroups; g++) begin
         if (group_finish[g] || group_abort[g]) active_q[g] <= 1'b0;
@@ -290,7 +284,23 @@ module abr_scheduler
   assign launch_en_o       = launch_en_q;
   assign launch_size_o     = launch_size_q;
   assign lane_stop_o       = stop_q;
-  assign lane_group_o      = lane_group_q;
+
+  // An idle lane parks on the lowest group that no lane runs, so its failure
+  // collection sees only zero summaries and never repeats the records of the
+  // owning lane. A group launched from the park has no command for several
+  // cycles, by which time the idle lanes have moved on.
+  logic [GroupW-1:0] park;
+
+  always_comb begin
+    park = '0;
+    for (int g = NumGroups - 1; g >= 0; g--) begin
+      if (!active_q[g]) park = GroupW'(g);
+    end
+  end
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_group
+    assign lane_group_o[l] = (lane_need_q[l] != '0) ? lane_group_q[l] : park;
+  end
 
   // ASSERTIONS
   logic [MemW:0] used_after;
@@ -305,6 +315,7 @@ module abr_scheduler
   `ABR_ASSERT(
       FinishOwned_A,
       (lane_finish_i | lane_abort_i) == '0 || ((lane_finish_i | lane_abort_i) & ~lane_busy_i) == '0)
+  `ABR_ASSERT(ParkIdle_A, !active_q[park])
   `ABR_ASSERT(UsedBounded_A, used <= MemW'(NumLanes * MemsPerGroup))
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_group_check
