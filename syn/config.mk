@@ -20,8 +20,12 @@ export ABC_CLOCK_PERIOD_IN_PS = 2500
 export ADDER_MAP_FILE :=
 
 # MACROS
-# Exactly the fakeram7 shapes tiled by abr_ram.
-ABR_MACROS = fakeram7_64x21 fakeram7_64x28 fakeram7_256x32 fakeram7_256x34
+# Exactly the fakeram7 shapes that abr_ram instantiates, read from its
+# instance lines so that a change of tiling needs no edit here.
+ABR_MACROS := $(sort $(shell sed -n 's/^ *\(fakeram7_[0-9]*x[0-9]*\) .*/\1/p' $(ABR_ROOT)/rtl/abr_ram.sv))
+ifeq ($(ABR_MACROS),)
+  $(error no fakeram7 instance found in rtl/abr_ram.sv)
+endif
 
 export ADDITIONAL_LEFS = $(foreach macro,$(ABR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ABR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
