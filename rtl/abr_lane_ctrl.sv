@@ -396,9 +396,10 @@ module abr_lane_ctrl
   assign an_commit_o  = (state_q == LcCommit) ? run_q : '0;
 
   /* verilator lint_off UNUSED */
-  // Query fields of the bus answer, which only the register block uses
+  // Query fields of the bus answer, which only the register block uses, and
+  // the refusal, which only an assertion checks
   logic unused;
-  assign unused = ^{bus_rsp_i.hit, bus_rsp_i.en, bus_rsp_i.block, bus_rsp_i.addr};
+  assign unused = ^{bus_rsp_i.hit, bus_rsp_i.refuse, bus_rsp_i.en, bus_rsp_i.block, bus_rsp_i.addr};
   /* verilator lint_on UNUSED */
 
   // ASSERTIONS

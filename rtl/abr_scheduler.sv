@@ -64,7 +64,6 @@ module abr_scheduler
   abr_run_cfg_t                                 cfg_q;
   logic          [      GroupW-1:0]             next_q;
   logic          [   NumGroups-1:0]             active_q;
-  logic          [   NumGroups-1:0]             launched_q;
   logic          [   NumGroups-1:0][ LaneW-1:0] group_lane_q;
   logic          [    NumLanes-1:0][GroupW-1:0] lane_group_q;
   logic          [    NumLanes-1:0][ SizeW-1:0] lane_need_q;
@@ -155,7 +154,6 @@ module abr_scheduler
       cfg_q         <= '0;
       next_q        <= '0;
       active_q      <= '0;
-      launched_q    <= '0;
       group_lane_q  <= '0;
       lane_group_q  <= '0;
       lane_need_q   <= '0;
@@ -167,12 +165,11 @@ module abr_scheduler
       launch_q   <= '0;
 
       if (start_i && !busy_q) begin
-        busy_q     <= 1'b1;
-        stop_q     <= 1'b0;
-        stopped_q  <= 1'b0;
-        cfg_q      <= cfg_i;
-        next_q     <= '0;
-        launched_q <= '0;
+        busy_q    <= 1'b1;
+        stop_q    <= 1'b0;
+        stopped_q <= 1'b0;
+        cfg_q     <= cfg_i;
+        next_q    <= '0;
       end
 
       if (busy_q && stop_i) stop_q <= 1'b1;
@@ -182,7 +179,6 @@ module abr_scheduler
       if (launch) begin
         next_q                  <= next_q + 1'b1;
         active_q[next_q]        <= 1'b1;
-        launched_q[next_q]      <= 1'b1;
         group_lane_q[next_q]    <= free_lane;
         lane_group_q[free_lane] <= next_q;
         lane_need_q[free_lane]  <= need;
@@ -303,8 +299,18 @@ module abr_scheduler
   end
 
   // ASSERTIONS
-  logic [MemW:0] used_after;
+`ifndef ABR_SYNTH
+  logic [NumGroups-1:0] launched_q;
+  logic [       MemW:0] used_after;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) launched_q <= '0;
+    else if (start_i && !busy_q) launched_q <= '0;
+    else if (launch) launched_q[next_q] <= 1'b1;
+  end
+
   assign used_after = {1'b0, used} + (MemW + 1)'(need);
+`endif
 
   `ABR_ASSERT(NoStartWhileBusy_A, start_i |-> !busy_q)
   `ABR_ASSERT(BudgetNonZero_A, launch |-> budget != '0)
