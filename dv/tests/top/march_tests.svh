@@ -729,15 +729,17 @@ typedef enum {
 } march_test_e;
 
 // Fault classes per algorithm and shape. Four runs cover both orders with and
-// without complement over four background sets. Each memory of the group gets
-// one fault class per run, so the fourteen classes all appear in every shape.
+// without complement over the four backgrounds, one at a time for the large tag
+// banks and in sets for the others. Each memory of the group gets one fault
+// class per run, so the fourteen classes all appear in every shape.
 function automatic void march_classes_setup(input int run, input abr_algo_e algo, input int group,
                                             output march_cfg_t cfg);
-  logic [3:0] bgs[4] = '{4'b0011, 4'b0100, 4'b1000, 4'b1101};
+  logic [3:0] bgs    [4] = '{4'b0011, 4'b0100, 4'b1000, 4'b1101};
+  logic [3:0] tag_bgs[4] = '{4'b0001, 4'b0010, 4'b0100, 4'b1000};
   cfg            = march_default_cfg(algo);
   cfg.fast_col   = run[0];
   cfg.complement = run[1];
-  cfg.bg         = bgs[run];
+  cfg.bg         = (group < int'(NumTagGroups)) ? tag_bgs[run] : bgs[run];
   cfg.retention  = 30 + run * 7;
   for (int slot = 0; slot < MemsPerGroup; slot++)
   march_inject_detected(group * MemsPerGroup + slot, (run * MemsPerGroup + slot) % MarchClasses,
@@ -745,6 +747,8 @@ function automatic void march_classes_setup(input int run, input abr_algo_e algo
 endfunction
 
 // Every memory, lightly: one stuck cell each and all twelve groups
+int march_last_read_mems[3] = '{0, 33, 47};
+
 function automatic void march_all_setup(output march_cfg_t cfg);
   cfg    = march_default_cfg(AlgoMarchCm);
   cfg.bg = 4'b0010;
@@ -753,6 +757,15 @@ function automatic void march_all_setup(output march_cfg_t cfg);
     march_pick_cell(m, row, col, bit_pos);
     march_note(m, abr_dpi_fault_stuck(m, row, col, bit_pos, m % 2), $sformatf(
                "SA%0d (%0d,%0d,%0d)", m % 2, row, col, bit_pos));
+  end
+
+  // The last read of the run fails in one memory per shape, so the final
+  // records must still arrive after the engine is done.
+  foreach (march_last_read_mems[i]) begin
+    int m;
+    m = march_last_read_mems[i];
+    march_note(m, abr_dpi_fault_stuck(m, march_phys_rows(m) - 1, ColMux - 1, 0, 1), $sformatf(
+               "SA1 at the last word (%0d,3,0)", march_phys_rows(m) - 1));
   end
 endfunction
 
