@@ -54,6 +54,8 @@ module abr_collar
   localparam int unsigned LocCols = int'(shape_loc_cols(Shape));
   localparam int unsigned SpareRows = PhysRows - Rows;  // local, then global
   localparam int unsigned Slots = PhysBits - Bits;  // local, then common
+  localparam int unsigned Bytes = (Bits + 7) / 8;
+  localparam int unsigned ByteVecW = 8 * Bytes;
 
   // The macro answers one cycle after the access. Alignment stages pad the
   // summary so that every shape delivers it CollarLat cycles after cmd_i.
@@ -204,7 +206,7 @@ module abr_collar
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // A common column further up that names the same bit takes over the slot.
+  // A slot further up that names the same bit takes over.
   logic [Slots-1:0] slot_serve;
 
   always_comb begin
@@ -218,80 +220,86 @@ module abr_collar
     end
   end
 
-  // Logical bit k is served by slot s
-  logic [Bits-1:0][Slots-1:0] slot_dec;
-  logic [Bits-1:0][Slots-1:0] slot_hit;
+  // Slot decode
+  // Each serving slot becomes a one-hot vector over the logical bits, the AND
+  // of a byte mask and a bit within the byte. Write gather, read steering and
+  // compare all use these vectors.
+  logic [Slots-1:0][Bits-1:0] slot_byte;
+  logic [Slots-1:0][     7:0] slot_lane;  // zero unless the slot serves
+  logic [Slots-1:0][Bits-1:0] slot_hot;
+  logic [ Bits-1:0]           slot_mask;
 
-  for (genvar k = 0; k < Bits; k++) begin : g_slot_dec
-    for (genvar s = 0; s < Slots; s++) begin : g_slot
-      assign slot_dec[k][s] = slot_bit[s] == BitW'(k);
-      assign slot_hit[k][s] = slot_dec[k][s] && slot_serve[s];
+  always_comb begin
+    slot_mask = '0;
+    for (int s = 0; s < Slots; s++) begin
+      slot_byte[s] = Bits'(ByteVecW'(8'hff) << {slot_bit[s][BitW-1:3], 3'b000});
+      slot_lane[s] = 8'(slot_serve[s]) << slot_bit[s][2:0];
+      slot_hot[s]  = slot_byte[s] & Bits'({Bytes{slot_lane[s]}});
+      slot_mask    = slot_mask | slot_hot[s];
     end
   end
 
   // COMMAND REGISTER (T2)
-  abr_cmd_t cmd_q;
+  // The background is reduced to the expected value of even and odd bits.
+  logic            acc_q;  // read or write of a selected memory
+  logic            rpt_q;  // report of a selected memory
+  logic            we_q;
+  logic            test_q;
+  logic [RowW-1:0] row_q;
+  logic [ColW-1:0] col_q;
+  logic [     1:0] exp_q;  // odd and even expected bit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_q <= '0;
+      acc_q <= 1'b0;
+      rpt_q <= 1'b0;
     end else begin
-      cmd_q       <= cmd_i;
-      cmd_q.valid <= cmd_i.valid && sel_i;
+      acc_q <= cmd_i.valid && sel_i && (cmd_i.op == OpRead || cmd_i.op == OpWrite);
+      rpt_q <= cmd_i.valid && sel_i && cmd_i.op == OpReport;
     end
   end
 
-  logic cmd_access;
+  // Operation fields, qualified by acc_q and rpt_q
+  always_ff @(posedge clk_i) begin
+    we_q     <= cmd_i.op == OpWrite;
+    test_q   <= cmd_i.test;
+    row_q    <= cmd_i.row;
+    col_q    <= cmd_i.col;
+    exp_q[0] <= bg_value(cmd_i.bg, cmd_i.row, cmd_i.col, BitW'(0)) ^ cmd_i.pol;
+    exp_q[1] <= bg_value(cmd_i.bg, cmd_i.row, cmd_i.col, BitW'(1)) ^ cmd_i.pol;
+  end
+
   logic cmd_spare_row;
   logic cmd_direct;
   logic cmd_run;
-  logic exp_even;
-  logic exp_odd;
 
-  assign cmd_access    = cmd_q.valid && (cmd_q.op == OpRead || cmd_q.op == OpWrite);
-  assign cmd_spare_row = cmd_q.row >= RowW'(Rows);
+  assign cmd_spare_row = row_q >= RowW'(Rows);
 
   // Test pass: a spare row is accessed directly only while unused. Retest never
   // leaves the logical rows.
   always_comb begin
     cmd_direct = 1'b0;
     for (int i = 0; i < SpareRows; i++) begin
-      if (cmd_q.row == RowW'(Rows + i) && !row_en[i]) begin
-        cmd_direct = cmd_q.test;
+      if (row_q == RowW'(Rows + i) && !row_en[i]) begin
+        cmd_direct = test_q;
       end
     end
   end
 
-  assign cmd_run  = cmd_access && test_mode_i && (!cmd_spare_row || cmd_direct);
-  assign exp_even = bg_value(cmd_q.bg, cmd_q.row, cmd_q.col, BitW'(0)) ^ cmd_q.pol;
-  assign exp_odd  = bg_value(cmd_q.bg, cmd_q.row, cmd_q.col, BitW'(1)) ^ cmd_q.pol;
+  assign cmd_run = acc_q && test_mode_i && (!cmd_spare_row || cmd_direct);
 
   // ROW STEERING
-  logic [    RowAW-1:0] log_row;
-  logic [SpareRows-1:0] row_match;
-  logic [SpareRows-1:0] row_pick;
-  logic [     RowW-1:0] steered_row;
+  logic [RowAW-1:0] log_row;
+  logic [ RowW-1:0] steered_row;
 
-  assign log_row = test_mode_i ? cmd_q.row[RowAW-1:0] : fn_addr_i[AddrW-1:ColW];
-
-  for (genvar i = 0; i < SpareRows; i++) begin : g_row_match
-    assign row_match[i] = row_en[i] && row_addr[i] == log_row;
-  end
+  assign log_row = test_mode_i ? row_q[RowAW-1:0] : fn_addr_i[AddrW-1:ColW];
 
   always_comb begin
-    row_pick = '0;
+    steered_row = RowW'(log_row);
     for (int i = 0; i < SpareRows; i++) begin
-      if (row_match[i]) begin
-        row_pick    = '0;
-        row_pick[i] = 1'b1;
+      if (row_en[i] && row_addr[i] == log_row) begin
+        steered_row = RowW'(Rows + i);
       end
-    end
-  end
-
-  always_comb begin
-    steered_row = |row_pick ? RowW'(Rows) : RowW'(log_row);
-    for (int i = 0; i < SpareRows; i++) begin
-      steered_row = steered_row | (row_pick[i] ? RowW'(i) : '0);
     end
   end
 
@@ -301,39 +309,20 @@ module abr_collar
   logic [    RowW-1:0] ram_row;
   logic [    ColW-1:0] ram_col;
   logic [    Bits-1:0] word_wdata;
-  logic [PhysBits-1:0] ram_wdata;
+  logic [   Slots-1:0] slot_wdata;
   logic [PhysBits-1:0] ram_rdata;
 
-  always_comb begin
-    if (test_mode_i) begin
-      ram_en  = cmd_run;
-      ram_we  = cmd_q.op == OpWrite;
-      ram_row = cmd_direct ? cmd_q.row : steered_row;
-      ram_col = cmd_q.col;
-      for (int k = 0; k < Bits; k++) begin
-        word_wdata[k] = k[0] ? exp_odd : exp_even;
-      end
-    end else begin
-      ram_en     = fn_en_i && rst_ni;
-      ram_we     = fn_we_i;
-      ram_row    = steered_row;
-      ram_col    = fn_addr_i[ColW-1:0];
-      word_wdata = fn_wdata_i;
-    end
-  end
+  assign ram_en     = test_mode_i ? cmd_run : fn_en_i && rst_ni;
+  assign ram_we     = test_mode_i ? we_q : fn_we_i;
+  assign ram_row    = test_mode_i && cmd_spare_row ? row_q : steered_row;
+  assign ram_col    = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
+  assign word_wdata = test_mode_i ? {(Bits / 2) {exp_q}} : fn_wdata_i;
 
-  // An enabled slot takes the bit it names. An unused slot gets the test
+  // An enabled slot takes the bit it serves. An unused slot gets the test
   // background of its own position, which is harmless in functional use.
   always_comb begin
-    ram_wdata[Bits-1:0] = word_wdata;
     for (int s = 0; s < Slots; s++) begin
-      ram_wdata[Bits+s] = (Bits + s) % 2 == 1 ? exp_odd : exp_even;
-      if (slot_en[s]) begin
-        ram_wdata[Bits+s] = 1'b0;
-        for (int k = 0; k < Bits; k++) begin
-          ram_wdata[Bits+s] = ram_wdata[Bits+s] | (slot_dec[k][s] & word_wdata[k]);
-        end
-      end
+      slot_wdata[s] = |(slot_hot[s] & word_wdata) || (!slot_en[s] && exp_q[s%2]);
     end
   end
 
@@ -346,19 +335,23 @@ module abr_collar
       .we_i   (ram_we),
       .row_i  (ram_row),
       .col_i  (ram_col),
-      .wdata_i(ram_wdata),
+      .wdata_i({slot_wdata, word_wdata}),
       .rdata_o(ram_rdata)
   );
 
   // READ STEERING
+  logic [Bits-1:0] slot_rdata;
   logic [Bits-1:0] word_rdata;
 
   always_comb begin
-    for (int k = 0; k < Bits; k++) begin
-      word_rdata[k] = |slot_hit[k] ? |(slot_hit[k] & ram_rdata[PhysBits-1:Bits]) : ram_rdata[k];
+    slot_rdata = '0;
+    for (int s = 0; s < Slots; s++) begin
+      slot_rdata = slot_rdata |
+          (slot_byte[s] & Bits'({Bytes{slot_lane[s] & {8{ram_rdata[Bits+s]}}}}));
     end
   end
 
+  assign word_rdata = (ram_rdata[Bits-1:0] & ~slot_mask) | slot_rdata;
   assign fn_rdata_o = (test_mode_i || !rst_ni) ? '0 : word_rdata;
 
   // COMPARE STAGE (T3)
@@ -372,22 +365,22 @@ module abr_collar
     if (!rst_ni) begin
       stg_read_q   <= 1'b0;
       stg_report_q <= 1'b0;
-      stg_arg_q    <= '0;
     end else begin
-      stg_read_q   <= cmd_run && cmd_q.op == OpRead;
-      stg_report_q <= cmd_q.valid && cmd_q.op == OpReport;
-      stg_arg_q    <= cmd_q.op == OpReport ? cmd_q.row[2:0] : {cmd_q.test, exp_odd, exp_even};
+      stg_read_q   <= cmd_run && !we_q;
+      stg_report_q <= rpt_q;
     end
   end
 
-  logic [PhysBits-1:0] fail_vec;
+  always_ff @(posedge clk_i) begin
+    stg_arg_q <= rpt_q ? row_q[2:0] : {test_q, exp_q};
+  end
+
+  // Unused slots are compared in a test pass only
+  logic [Slots-1:0] slot_fail;
 
   always_comb begin
-    for (int k = 0; k < Bits; k++) begin
-      fail_vec[k] = word_rdata[k] ^ stg_arg_q[k%2];
-    end
     for (int s = 0; s < Slots; s++) begin
-      fail_vec[Bits+s] = stg_arg_q[2] && !slot_en[s] && (ram_rdata[Bits+s] ^ stg_arg_q[(Bits+s)%2]);
+      slot_fail[s] = stg_arg_q[2] && !slot_en[s] && (ram_rdata[Bits+s] ^ stg_arg_q[s%2]);
     end
   end
 
@@ -396,51 +389,46 @@ module abr_collar
   abr_collar_cmp #(
       .Width(PhysBits)
   ) u_cmp (
-      .fail_i(fail_vec),
+      .fail_i({slot_fail, word_rdata ^ {(Bits / 2) {stg_arg_q[1:0]}}}),
       .sum_o (cmp_sum)
   );
 
   // Spare report
-  abr_fail_sum_t               rpt_sum;
-  logic                        rpt_en;
-  logic          [ BlockW-1:0] rpt_block;
-  logic          [LogRowW-1:0] rpt_addr;
+  // Every spare as {enable, block, address}, in abr_report_e order. Absent
+  // spares read as zero.
+  localparam int unsigned RptW = 1 + BlockW + LogRowW;
+
+  logic [7:0][RptW-1:0] rpt_word;
 
   always_comb begin
-    rpt_en    = 1'b0;
-    rpt_block = '0;
-    rpt_addr  = '0;
+    rpt_word = '0;
     for (int i = 0; i < LocRows; i++) begin
-      if (stg_arg_q == 3'(RptLocRow0) + 3'(i)) begin
-        rpt_en   = loc_row_en[i];
-        rpt_addr = LogRowW'(loc_row_addr[i]);
-      end
+      rpt_word[int'(RptLocRow0)+i] = {loc_row_en[i], BlockW'(0), LogRowW'(loc_row_addr[i])};
     end
     for (int c = 0; c < LocCols; c++) begin
-      if (stg_arg_q == 3'(RptLocCol0) + 3'(c)) begin
-        rpt_en   = loc_col_en[c];
-        rpt_addr = LogRowW'(loc_col_addr[c]);
-      end
+      rpt_word[int'(RptLocCol0)+c] = {loc_col_en[c], BlockW'(0), LogRowW'(loc_col_addr[c])};
     end
     if (IsTag) begin
       for (int j = 0; j < GlbRows; j++) begin
-        if (stg_arg_q == 3'(RptGlbRow0) + 3'(j)) begin
-          rpt_en   = glb_row_i[j].en;
-          rpt_addr = glb_row_i[j].row;
-        end
+        rpt_word[int'(RptGlbRow0)+j] = {glb_row_i[j].en, BlockW'(0), glb_row_i[j].row};
       end
       for (int j = 0; j < ComCols; j++) begin
-        if (stg_arg_q == 3'(RptComCol0) + 3'(j)) begin
-          rpt_en    = com_col_i[j].en;
-          rpt_block = com_col_i[j].block;
-          rpt_addr  = LogRowW'(com_col_i[j].bit_pos);
-        end
+        rpt_word[int'(RptComCol0)+j] = {
+          com_col_i[j].en, com_col_i[j].block, LogRowW'(com_col_i[j].bit_pos)
+        };
       end
     end
+  end
+
+  abr_fail_sum_t            rpt_sum;
+  logic          [RptW-1:0] rpt_sel;
+
+  always_comb begin
+    rpt_sel      = rpt_word[stg_arg_q];
     rpt_sum      = '0;
-    rpt_sum.fail = rpt_en;
-    rpt_sum.lo   = rpt_addr[BitW-1:0];
-    rpt_sum.hi   = BitW'({rpt_block, rpt_addr[LogRowW-1]});
+    rpt_sum.fail = rpt_sel[RptW-1];
+    rpt_sum.hi   = BitW'(rpt_sel[RptW-2:LogRowW-1]);
+    rpt_sum.lo   = rpt_sel[BitW-1:0];
   end
 
   // SUMMARY REGISTER (T4)
@@ -485,17 +473,22 @@ module abr_collar
   end
 
   // ASSERTIONS
-  `ABR_ASSERT(RowPickOneHot_A, $onehot0(row_pick))
+  function automatic logic hot_overlap(input logic [Slots-1:0][Bits-1:0] hot);
+    for (int s = 0; s < Slots; s++) begin
+      for (int t = s + 1; t < Slots; t++) begin
+        if (|(hot[s] & hot[t])) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  `ABR_ASSERT(SlotHotDisjoint_A, !hot_overlap(slot_hot))
   `ABR_ASSERT(FunctionalBlocked_A, test_mode_i |-> ram_en == cmd_run)
   `ABR_ASSERT(TestNeedsTestMode_A,
               cmd_i.valid && sel_i && (cmd_i.op == OpRead || cmd_i.op == OpWrite) |=> test_mode_i)
   `ABR_ASSERT(SummaryOnlyOnRead_A, !(stg_read_q || stg_report_q) |-> sum_d == '0)
   `ABR_ASSERT(ReportNeverMulti_A, stg_report_q |-> !sum_d.multi)
   `ABR_ASSERT(NoChainDuringBus_A, !(chain_en_i && bus_hit))
-
-  for (genvar k = 0; k < Bits; k++) begin : g_slot_check
-    `ABR_ASSERT(SlotHitOneHot_A, $onehot0(slot_hit[k]))
-  end
 
   for (genvar i = 0; i < LocRows; i++) begin : g_row_check
     `ABR_ASSERT(RowSpareKept_A,
