@@ -116,6 +116,10 @@ def main():
             logdir = build_dir / "logs"
             logdir.mkdir(parents=True, exist_ok=True)
             for test, args in tests:
+                if test in results or any(test == t for t, _ in jobs):
+                    print(f"FAIL {test}: listed twice")
+                    results[test + "_listed_twice"] = False
+                    continue
                 if opt.only and opt.only not in test:
                     continue
                 jobs.append((test, pool.submit(run, binary, test, args,
