@@ -50,9 +50,10 @@ set tap_out_min -200
 set tap_inputs  [get_ports {trst_ni tms_i tdi_i}]
 set tap_outputs [get_ports {tdo_o tdo_en_o}]
 
-# trst_ni is timed like rst_ni, after placement.
-set_input_delay -clock tck -max $tap_in_max $tap_inputs
-set_input_delay -clock tck -min $tap_in_min $tap_inputs
+# The tester or the previous device drives TMS and TDI on the falling edge
+# of TCK. trst_ni is timed like rst_ni, after placement.
+set_input_delay -clock tck -clock_fall -max $tap_in_max $tap_inputs
+set_input_delay -clock tck -clock_fall -min $tap_in_min $tap_inputs
 
 # TDO is driven from the falling edge of TCK and sampled by the next device
 # on the rising edge, which leaves it half a period.
