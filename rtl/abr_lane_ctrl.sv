@@ -191,7 +191,8 @@ module abr_lane_ctrl
 
       LcLaunch: begin
         if (stop_i) begin
-          state_d = LcAbort;
+          drain_d = DrainW'(RecLat);
+          state_d = LcDrain;
         end else begin
           sel_d       = first_slots(todo_q, size_q);
           todo_d      = todo_q & ~sel_d;
@@ -219,9 +220,7 @@ module abr_lane_ctrl
 
         if (eng_end) begin
           sel_d = '0;
-          if (stop_i) begin
-            state_d = LcAbort;
-          end else if (todo_q != '0) begin
+          if (todo_q != '0 && !stop_i) begin
             state_d = LcLaunch;
           end else begin
             drain_d = DrainW'(RecLat);
@@ -230,9 +229,11 @@ module abr_lane_ctrl
         end
       end
 
+      // The group stays selected until the last records are in, even on a
+      // stop, so the failure collection delivers every one of them.
       LcDrain: begin
         drain_d = drain_q - 1'b1;
-        if (drain_q == '0) state_d = LcAnalyze;
+        if (drain_q == '0) state_d = stop_i ? LcAbort : LcAnalyze;
       end
 
       LcAnalyze: begin
