@@ -300,28 +300,30 @@ module abr_tb
   // One access per memory and cycle, driven after a rising edge and sampled
   // at the next one. Writes go into a shadow copy keyed by {memory, address};
   // a read of a shadowed word is checked in the following cycle.
-  bit                               fn_enable = 1'b0;
-  bit                               fn_need_ready = 1'b1;
-  logic            [   NumMems-1:0] fn_allow = '1;
-  int unsigned                      fn_rate = 50;
-  int unsigned                      fn_hot_rate = 50;
-  int                               fn_hot_rows          [NumMems] [$];
-  logic            [MaxLogBits-1:0] fn_shadow            [int];
-  int                               fn_written           [NumMems] [$];
-  longint unsigned                  fn_reads_checked     [NumMems];
-  longint unsigned                  fn_writes_done       [NumMems];
-  longint unsigned                  fn_errors = 0;
-  longint unsigned                  fn_zero_checks = 0;
+  bit fn_enable = 1'b0;
+  bit fn_need_ready = 1'b1;
+  logic [NumMems-1:0] fn_allow = '1;
+  int unsigned fn_rate = 50;
+  int unsigned fn_hot_rate = 50;
+  int fn_hot_rows[NumMems][$];
+  logic [MaxLogBits-1:0] fn_shadow[int];
+  int fn_written[NumMems][$];
+  longint unsigned fn_reads_checked[NumMems];
+  longint unsigned fn_writes_done[NumMems];
+  longint unsigned fn_errors = 0;
+  logic [NumMems-1:0] fn_mem_errors = '0;
+  bit fn_quiet = 1'b0;  // count mismatches without failing
+  longint unsigned fn_zero_checks = 0;
   // Loops over memories run to a variable bound so the compiler keeps them rolled.
-  int unsigned                      tb_mems = NumMems;
+  int unsigned tb_mems = NumMems;
 
-  logic            [   NumMems-1:0] fn_en;
-  logic            [   NumMems-1:0] fn_we;
-  logic            [          10:0] fn_addr              [NumMems];
-  logic            [MaxLogBits-1:0] fn_wdata             [NumMems];
-  logic            [   NumMems-1:0] fn_chk;
-  logic            [MaxLogBits-1:0] fn_expect            [NumMems];
-  logic                             core_up_q = 1'b0;
+  logic [NumMems-1:0] fn_en;
+  logic [NumMems-1:0] fn_we;
+  logic [10:0] fn_addr[NumMems];
+  logic [MaxLogBits-1:0] fn_wdata[NumMems];
+  logic [NumMems-1:0] fn_chk;
+  logic [MaxLogBits-1:0] fn_expect[NumMems];
+  logic core_up_q = 1'b0;
 
   initial begin
     fn_en  = '0;
@@ -456,17 +458,8 @@ module abr_tb
         fn_reads_checked[m]++;
         if (fn_rdata(m) !== fn_expect[m]) begin
           fn_errors++;
-          tb_error($sformatf(
-                   "functional read mem %0d addr 0x%0h: expected 0x%0h, seen 0x%0h",
-                   m,
-                   fn_addr_seen(
-                       m
-                   ),
-                   fn_expect[m],
-                   fn_rdata(
-                       m
-                   )
-                   ));
+          fn_mem_errors[m] = 1'b1;
+          if (!fn_quiet) fn_report_mismatch(m);
         end
       end
       if (fn_check_reset_zero && !rst_n) begin
@@ -477,6 +470,13 @@ module abr_tb
       end
     end
   end
+
+  function automatic void fn_report_mismatch(input int unsigned mem);
+    string text;
+    text = $sformatf("functional read mem %0d addr 0x%0h: expected 0x%0h", mem, fn_addr_seen(mem),
+                     fn_expect[mem]);
+    tb_error($sformatf("%s, seen 0x%0h", text, fn_rdata(mem)));
+  endfunction
 
   // One access outside the shadow copy, read data returned for reads
   task automatic fn_access(input int unsigned mem, input bit we, input int unsigned addr,
@@ -517,6 +517,7 @@ module abr_tb
     end
     fn_errors      = 0;
     fn_zero_checks = 0;
+    fn_mem_errors  = '0;
   endfunction
 
   function automatic longint unsigned fn_min_checked(input logic [NumMems-1:0] mems);

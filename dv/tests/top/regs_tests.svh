@@ -158,6 +158,16 @@ task automatic regs_access();
     reg_write(entries[i].addr, entries[i].reset);
   end
 
+  // Unnamed bits read as zero and ignore writes
+  foreach (entries[i]) begin
+    if (!(entries[i].addr inside {RegRetention, RegUcAddr, RegUcData, RegMemEn1, RegIrqEnable,
+                                  RegFusePulse}))
+      continue;
+    reg_write(entries[i].addr, 32'hFFFF_FFFF);
+    reg_expect(entries[i].addr, entries[i].rw, 32'hFFFF_FFFF, {entries[i].name, " unnamed bits"});
+    reg_write(entries[i].addr, entries[i].reset);
+  end
+
   // Fields with refused values, legal patterns only
   foreach (patterns[p]) begin
     logic [31:0] value;

@@ -248,6 +248,56 @@ function automatic abr_rep_rec_t repair_rec(input abr_rep_kind_e kind, input int
   return rec;
 endfunction
 
+// Every injected cell in the logical space of a memory is served by an
+// enabled local spare, and the spare counts in MEM_STATUS match the spares
+// enabled, read back over REP_SEL
+task automatic repair_check_spares(input logic [NumMems-1:0] mems, input string what);
+  quiesce(1'b1);
+  for (int m = 0; m < NumMems; m++) begin
+    int rows[$], bits[$];
+    abr_mem_info_t        info;
+    logic          [31:0] status;
+    if (!mems[m]) continue;
+    for (int k = 0; k < 2; k++) begin
+      for (int spare = 0; spare < 2; spare++) begin
+        repair_query(repair_rec(k == 0 ? RepLocRow : RepLocCol, m, spare, 0, 0), status);
+        if (status[2] && status[3]) begin
+          if (k == 0) rows.push_back(int'(status[24:16]));
+          else bits.push_back(int'(status[24:16]));
+        end
+      end
+    end
+    mem_status(m, info);
+    if (int'(info.new_rows) != rows.size() || int'(info.new_cols) != bits.size())
+      tb_error($sformatf(
+               "%s: memory %0d MEM_STATUS counts %0d rows %0d columns, enabled %0d and %0d",
+               what,
+               m,
+               info.new_rows,
+               info.new_cols,
+               rows.size(),
+               bits.size()
+               ));
+    foreach (repair_cells[i]) begin
+      if (repair_cells[i].mem != m || repair_cells[i].row >= int'(mem_rows(
+              m
+          )) || repair_cells[i].bit_pos >= int'(mem_bits(
+              m
+          )))
+        continue;
+      if (!(repair_cells[i].row inside {rows}) && !(repair_cells[i].bit_pos inside {bits}))
+        tb_error($sformatf(
+                 "%s: memory %0d cell row %0d bit %0d served by no spare",
+                 what,
+                 m,
+                 repair_cells[i].row,
+                 repair_cells[i].bit_pos
+                 ));
+    end
+  end
+  quiesce(1'b0);
+endtask
+
 // TESTS
 task automatic repair_fn_traffic();
   repair_clear_faults();
@@ -265,8 +315,33 @@ task automatic repair_all_random();
   repair_run(RepairAllMems, ModeRepair, 8);
   repair_expect_repaired(RepairAllMems, "all memories");
   repair_check_records(RepairAllMems, "all memories");
+  begin
+    logic [31:0] data;
+    reg_read(RegAnalysisCycles, data);
+    tb_info($sformatf("ANALYSIS_CYCLES %0d", data));
+    tb_check(data[15:0] != 0 && data[15:0] <= AnalysisCap, $sformatf(
+             "ANALYSIS_CYCLES %0d outside 1 to %0d", data[15:0], AnalysisCap));
+  end
+  repair_check_spares(RepairAllMems, "all memories");
   tb_check(active_seen == RepairAllMems, $sformatf("memories never active 0x%012h", ~active_seen));
   repair_traffic(RepairAllMems, 3000, "all memories");
+endtask
+
+// The functional checker sees unrepaired faults, and only where they are
+task automatic repair_fn_control();
+  logic [NumMems-1:0] faulty;
+  repair_clear_faults();
+  repair_stuck(2, 100, 0, 5, 1);
+  repair_stuck(2, 100, 1, 6, 0);
+  repair_stuck(33, 9, 2, 143, 1);
+  repair_stuck(46, 60, 3, 0, 0);
+  faulty = repair_faulty;
+  wait_loaded();
+  fn_quiet = 1'b1;
+  repair_traffic(RepairAllMems, 3000, "unrepaired faults");
+  fn_quiet = 1'b0;
+  tb_check(fn_mem_errors == faulty, $sformatf(
+           "functional mismatches on memories 0x%012h, faults on 0x%012h", fn_mem_errors, faulty));
 endtask
 
 // Review 1: stuck bit in row 7 and in unused spare row 0 of a data buffer
@@ -278,6 +353,7 @@ task automatic repair_review1_spare_row();
   repair_run(repair_group_mask(8), ModeRepair, 8);
   repair_expect_repaired(repair_group_mask(8), "defective spare row");
   repair_check_records(repair_group_mask(8), "defective spare row");
+  repair_check_spares(repair_group_mask(8), "defective spare row");
   repair_traffic(repair_group_mask(8), 1500, "defective spare row");
 endtask
 
@@ -401,16 +477,23 @@ endtask
 // Budget checks on the data-buffer and tracker groups: launches in ascending
 // group order, and never more than min(enabled, budget) memories at once
 task automatic repair_budget(input int unsigned budget);
-  longint unsigned               first_report[NumGroups];
+  longint unsigned               first_running[NumGroups];
+  int unsigned                   max_groups;
+  longint unsigned               first_report [NumGroups];
   logic            [NumMems-1:0] mems;
   mems = repair_group_mask(8) | repair_group_mask(9) | repair_group_mask(10) |
       repair_group_mask(11);
   repair_clear_faults();
   for (int g = 8; g < 12; g++) repair_stuck(4 * g + 1, 9 + g, 1, 20 + g, 1);
   wait_loaded();
-  active_limit = (budget < 4) ? budget : 4;
-  repair_run(mems, ModeRepair, budget);
+  active_limit = active_limit_of(budget);
+  repair_run_polled(mems, budget, 8, first_running, max_groups);
   active_limit = 0;
+  tb_check(max_groups == 1, $sformatf("budget %0d: %0d groups running at once", budget, max_groups
+           ));
+  for (int g = 9; g < 12; g++)
+    tb_check(first_running[g] > first_running[g-1], $sformatf(
+             "budget %0d: group %0d running before group %0d", budget, g, g - 1));
   repair_expect_repaired(mems, $sformatf("budget %0d", budget));
   repair_check_records(mems, $sformatf("budget %0d", budget));
   tb_check(active_max >= 1, $sformatf("budget %0d: no memory seen active", budget));
@@ -424,12 +507,60 @@ task automatic repair_budget(input int unsigned budget);
     if (first_report[g] == 0) first_report[g] = rec_log[i].cycle;
   end
   for (int g = 8; g < 12; g++)
-    tb_check(first_report[g] != 0, $sformatf("budget %0d: no spare report from group %0d", budget, g
-             ));
+    tb_check(first_report[g] != 0, $sformatf("budget %0d: no report from group %0d", budget, g));
+
   for (int g = 9; g < 12; g++)
     tb_check(first_report[g] >= first_report[g-1], $sformatf(
              "budget %0d: group %0d launched before group %0d", budget, g, g - 1));
   repair_traffic(mems, 1000, $sformatf("budget %0d", budget));
+endtask
+
+function automatic int unsigned active_limit_of(input int unsigned budget);
+  return (budget < 4) ? budget : 4;
+endfunction
+
+// Run polling the state of the first memory of every group from first_group
+// on: the cycle each group is first seen running and the most groups seen
+// running in one poll
+task automatic repair_run_polled(
+    input logic [NumMems-1:0] mems, input int unsigned budget, input int first_group,
+    output longint unsigned first_running[NumGroups], output int unsigned max_groups);
+  logic [31:0] status;
+  bit          err;
+  quiesce(1'b1);
+  run_setup(ModeRepair, 1, budget, AlgoMarchCm, mems);
+  reg_write(RegIrqStatus, 32'hF);
+  rec_log.delete();
+  active_seen = '0;
+  active_max  = 0;
+  max_groups  = 0;
+  for (int g = 0; g < NumGroups; g++) first_running[g] = 0;
+  run_start(err);
+  if (err) tb_fatal("CMD.START refused with the access open");
+  forever begin
+    int unsigned   running;
+    abr_mem_info_t info;
+    running = 0;
+    for (int g = first_group; g < NumGroups; g++) begin
+      mem_status(4 * g, info);
+      if (info.state == StRunning) begin
+        running++;
+        if (first_running[g] == 0) first_running[g] = cycle;
+      end
+    end
+    if (running > max_groups) max_groups = running;
+    reg_read(RegStatus, status);
+    if (!status[StatusBusy]) break;
+  end
+  reg_expect(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS.DONE at the end of the run");
+  reg_write(RegIrqStatus, 32'h1);
+  fn_forget(mems);
+  tb_info($sformatf(
+          "run done: %0d records, at most %0d memories active, %0d groups running",
+          rec_log.size(),
+          active_max,
+          max_groups
+          ));
 endtask
 
 // Raising the budget in mid-run lets the next launch run two groups at once
@@ -510,6 +641,10 @@ task automatic repair_refused();
   tb_check(status[2] && status[3] && status[24:16] == 5, $sformatf(
            "spare kept its first row, REP_STATUS 0x%08h", status));
   reg_write(RegIrqStatus, 32'h2);
+
+  // The next record clears REP_STATUS.REFUSED
+  repair_write_record(repair_rec(RepLocRow, 40, 1, 0, 9), status);
+  tb_check(!status[1], $sformatf("REP_STATUS 0x%08h after an accepted record", status));
 
   // Absent spares and addresses outside the shape
   repair_write_record(repair_rec(RepLocCol, 3, 1, 0, 5), status);
@@ -668,6 +803,7 @@ task automatic repair_review4_three_cols();
   repair_run(repair_group_mask(3), ModeRepair, 8);
   repair_expect_repaired(repair_group_mask(3), "review 4");
   repair_check_records(repair_group_mask(3), "review 4");
+  repair_check_spares(repair_group_mask(3), "review 4");
   repair_traffic(repair_group_mask(3), 1500, "review 4");
 endtask
 
@@ -743,6 +879,7 @@ task automatic repair_review10_slot_rows();
   repair_run(repair_group_mask(8), ModeRepair, 8);
   repair_expect_repaired(repair_group_mask(8), "review 10");
   repair_check_records(repair_group_mask(8), "review 10");
+  repair_check_spares(repair_group_mask(8), "review 10");
   repair_traffic(repair_group_mask(8), 1500, "review 10");
 endtask
 
@@ -784,6 +921,7 @@ task automatic repair_bitline_spare_rows();
   repair_run(repair_group_mask(9), ModeRepair, 8);
   repair_expect_repaired(repair_group_mask(9), "bit line 7");
   repair_check_records(repair_group_mask(9), "bit line 7");
+  repair_check_spares(repair_group_mask(9), "bit line 7");
   begin
     abr_mem_info_t info;
     mem_status(38, info);
@@ -801,6 +939,7 @@ task automatic repair_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
     "repair_fn_traffic":          repair_fn_traffic();
+    "repair_fn_control":          repair_fn_control();
     "repair_all_random":          repair_all_random();
     "repair_review1_spare_row":   repair_review1_spare_row();
     "repair_spare_col_defect":    repair_spare_col_defect();
