@@ -241,6 +241,12 @@ module abr_collar
 
   // COMMAND REGISTER (T2)
   // The background is reduced to the expected value of even and odd bits.
+  localparam logic [Bits-1:0] EvenBits = {(Bits / 2) {2'b01}};
+
+  function automatic logic [Bits-1:0] exp_word(input logic [1:0] exp);
+    return ({Bits{exp[0]}} & EvenBits) | ({Bits{exp[1]}} & ~EvenBits);
+  endfunction
+
   logic            acc_q;  // read or write of a selected memory
   logic            rpt_q;  // report of a selected memory
   logic            we_q;
@@ -316,7 +322,7 @@ module abr_collar
   assign ram_we     = test_mode_i ? we_q : fn_we_i;
   assign ram_row    = test_mode_i && cmd_spare_row ? row_q : steered_row;
   assign ram_col    = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
-  assign word_wdata = test_mode_i ? {(Bits / 2) {exp_q}} : fn_wdata_i;
+  assign word_wdata = test_mode_i ? exp_word(exp_q) : fn_wdata_i;
 
   // An enabled slot takes the bit it serves. An unused slot gets the test
   // background of its own position, which is harmless in functional use.
@@ -389,7 +395,7 @@ module abr_collar
   abr_collar_cmp #(
       .Width(PhysBits)
   ) u_cmp (
-      .fail_i({slot_fail, word_rdata ^ {(Bits / 2) {stg_arg_q[1:0]}}}),
+      .fail_i({slot_fail, word_rdata ^ exp_word(stg_arg_q[1:0])}),
       .sum_o (cmp_sum)
   );
 

@@ -13,46 +13,42 @@ module abr_collar_cmp
   localparam int unsigned Nodes = 2 * Leaves;
 
   // Heap of merge nodes, leaves at Leaves..Nodes-1, root at 1. A node sees its
-  // lower half on the left child, so the tree depth is Levels muxes for lo and hi.
-  logic [Nodes-1:0]           any;
-  logic [Nodes-1:0]           two;  // at least two failing bits
-  logic [Nodes-1:0]           multi;  // at least three
-  logic [Nodes-1:0][BitW-1:0] lo;
-  logic [Nodes-1:0][BitW-1:0] hi;
+  // lower half on the left child, so the tree depth is Levels muxes for lo and
+  // hi. The nodes are walked in a loop, so a simulator can keep the loop.
+  logic [Leaves-1:0] leaf;
+  logic              any  [Nodes];
+  logic              two  [Nodes];  // at least two failing bits
+  logic              multi[Nodes];  // at least three
+  logic [  BitW-1:0] lo   [Nodes];
+  logic [  BitW-1:0] hi   [Nodes];
 
-  // LEAVES
-  for (genvar k = 0; k < Leaves; k++) begin : g_leaf
-    if (k < Width) begin : g_bit
-      assign any[Leaves+k] = fail_i[k];
-    end else begin : g_pad
-      assign any[Leaves+k] = 1'b0;
+  assign leaf = Leaves'(fail_i);
+
+  always_comb begin
+    any[0]   = 1'b0;
+    two[0]   = 1'b0;
+    multi[0] = 1'b0;
+    lo[0]    = '0;
+    hi[0]    = '0;
+
+    // Leaves
+    for (int k = 0; k < Leaves; k++) begin
+      any[Leaves+k]   = leaf[k];
+      two[Leaves+k]   = 1'b0;
+      multi[Leaves+k] = 1'b0;
+      lo[Leaves+k]    = BitW'(k);
+      hi[Leaves+k]    = BitW'(k);
     end
-    assign two[Leaves+k]   = 1'b0;
-    assign multi[Leaves+k] = 1'b0;
-    assign lo[Leaves+k]    = BitW'(k);
-    assign hi[Leaves+k]    = BitW'(k);
+
+    // Merge tree
+    for (int n = Leaves - 1; n >= 1; n--) begin
+      any[n] = any[2*n] || any[2*n+1];
+      two[n] = two[2*n] || two[2*n+1] || (any[2*n] && any[2*n+1]);
+      multi[n] = multi[2*n] || multi[2*n+1] || (two[2*n] && any[2*n+1]) || (any[2*n] && two[2*n+1]);
+      lo[n] = any[2*n] ? lo[2*n] : lo[2*n+1];
+      hi[n] = any[2*n+1] ? hi[2*n+1] : hi[2*n];
+    end
   end
-
-  // MERGE TREE
-  for (genvar n = 1; n < Leaves; n++) begin : g_node
-    assign any[n] = any[2*n] | any[2*n+1];
-    assign two[n] = two[2*n] | two[2*n+1] | (any[2*n] & any[2*n+1]);
-    assign multi[n] = multi[2*n] | multi[2*n+1] | (two[2*n] & any[2*n+1]) | (any[2*n] & two[2*n+1]);
-    assign lo[n] = any[2*n] ? lo[2*n] : lo[2*n+1];
-    assign hi[n] = any[2*n+1] ? hi[2*n+1] : hi[2*n];
-  end
-
-  // Node 0 of the heap is never used, nor is the pair count of the root.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_root;
-  assign unused_root = ^{any[0], two[1:0], multi[0], lo[0], hi[0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign any[0]      = 1'b0;
-  assign two[0]      = 1'b0;
-  assign multi[0]    = 1'b0;
-  assign lo[0]       = '0;
-  assign hi[0]       = '0;
 
   // SUMMARY
   always_comb begin
