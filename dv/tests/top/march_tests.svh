@@ -42,6 +42,7 @@ import "DPI-C" function int abr_dpi_fault_decoder(
   input int value
 );
 import "DPI-C" function int abr_dpi_bad_accesses();
+import "DPI-C" function longint abr_dpi_access_count(input int mem);
 import "DPI-C" function void abr_dpi_march_clear_spares();
 import "DPI-C" function int abr_dpi_march_row_spare(
   input int global_spare,
@@ -903,6 +904,11 @@ function automatic void march_stop_setup(output march_cfg_t cfg);
   march_note(20, abr_dpi_fault_stuck(20, 515, 3, 82, 1), "SA1 (515,3,82)");
 endfunction
 
+// March C- operations per word in elements 0 to 3, each reaching the array
+function automatic longint march_stop_accesses();
+  return longint'(march_phys_rows(20) * ColMux * (1 + 2 + 2 + 2));
+endfunction
+
 // Records of mem 20 to wait for before the stop
 function automatic int march_stop_point();
   foreach (march_pred[20][i])
@@ -1153,10 +1159,12 @@ task automatic march_dispatch(input string name, output bit found);
     logic       [NumMems-1:0] mems;
     string                    what;
     int                       stop_at;
+    longint                   accesses;
     what = (runs > 1) ? $sformatf("%s run %0d", name, run) : name;
     march_setup(test, run, algo, group, cfg, mems);
     march_write_repairs();
     for (int m = 0; m < NumMems; m++) if (mems[m]) void'(march_predict(m, cfg, 1'b1));
+    accesses = abr_dpi_access_count(20);
     march_start(cfg, mems);
 
     if (test == MarchStop) begin
@@ -1169,7 +1177,18 @@ task automatic march_dispatch(input string name, output bit found);
     end
 
     run_wait();
-    if (test == MarchStop) march_stop_trim(what);
+    if (test == MarchStop) begin
+      march_stop_trim(what);
+      accesses = abr_dpi_access_count(20) - accesses;
+      if (accesses != march_stop_accesses())
+        tb_error($sformatf(
+                 "%s: %0d array accesses, %0d up to the end of element %0d",
+                 what,
+                 accesses,
+                 march_stop_accesses(),
+                 MarchStopElem
+                 ));
+    end
     march_compare(what, cfg, mems, cfg.budget >= MemsPerGroup, test != MarchStop);
     march_status(what, mems, test == MarchStop);
     if (test == MarchSameCycle) march_same_cycle_check(what);
