@@ -16,15 +16,15 @@ ROOT = run_tests.ROOT
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "waiver"]
 
-# Files of each unit and the test that must catch its mutants
+# Files of each unit and the bench whose listed tests must catch its mutants
 UNITS = {
-    "engine": (["rtl/abr_march_engine.sv"], "engine_all"),
-    "analyzer": (["rtl/abr_local_analyzer.sv"], "analyzer_all"),
-    "collect": (["rtl/abr_fail_collect.sv"], "march_detect_smoke"),
-    "regs": (["rtl/abr_apb_regs.sv"], "regs_all"),
-    "collar": (["rtl/abr_collar.sv"], "march_detect_smoke"),
-    "repair": (["rtl/abr_repair_bus.sv", "rtl/abr_group_repair.sv"], "repair_record_refused"),
-    "scheduler": (["rtl/abr_scheduler.sv"], "repair_budget"),
+    "engine": (["rtl/abr_march_engine.sv", "rtl/abr_ucode_rom.sv"], "engine"),
+    "analyzer": (["rtl/abr_local_analyzer.sv", "rtl/abr_analyzer_merge.sv",
+                  "rtl/abr_analyzer_search.sv"], "analyzer"),
+    "collect": (["rtl/abr_fail_collect.sv"], "analyzer"),
+    "regs": (["rtl/abr_apb_regs.sv"], "regs"),
+    "collar": (["rtl/abr_collar.sv", "rtl/abr_collar_cmp.sv"], "collar"),
+    "repair": (["rtl/abr_repair_bus.sv", "rtl/abr_group_repair.sv"], "collar"),
 }
 
 # Fixed operator list: (pattern, replacement)
@@ -87,6 +87,7 @@ def write_table(rows):
 
 
 def draw(count, units):
+    """Draw count lines over the units, half of them control lines."""
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     pools = {"control": [], "data": []}
@@ -135,17 +136,25 @@ def run_one(row, build_root):
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
     for bench in run_tests.benches(copy):
-        names = [t for t, _ in run_tests.list_tests(bench)]
-        if row["test"] in names:
+        listed = run_tests.list_tests(bench)
+        if row["test"] == bench[0]:
+            tests = listed
+            break
+        if row["test"] in dict(listed):
+            tests = [(row["test"], dict(listed)[row["test"]])]
             break
     else:
         return row, "test not listed"
     ok, binary, _ = run_tests.build(bench, copy / "build", 2, root=copy)
     if not ok:
         return row, "does not build"
-    args = dict(run_tests.list_tests(bench))[row["test"]]
-    passed = run_tests.run(binary, row["test"], args, copy / "test.log", 900, root=copy)
-    return row, "survived" if passed else "killed"
+    for test, args in tests:
+        log = copy / f"{test}.log"
+        if not run_tests.run(binary, test, args, log, 900, root=copy):
+            if "wall-clock time-out" in log.read_text():
+                return row, f"time-out in {test}, no kill"
+            return row, f"killed by {test}"
+    return row, "survived"
 
 
 def run(build, jobs):
@@ -160,7 +169,7 @@ def run(build, jobs):
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
         for row, verdict in pool.map(lambda r: run_one(r, build_root), rows):
             waived = verdict == "survived" and row.get("waiver")
-            ok = verdict == "killed" or waived
+            ok = verdict.startswith("killed") or waived
             passed += ok
             failed += not ok
             note = f" (waived: {row['waiver']})" if waived else ""
