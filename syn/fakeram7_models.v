@@ -1,33 +1,42 @@
-// Port-only models of the ASAP7 fakeram7 macros tiled by abr_ram, for lint and elaboration.
+// Behavioural models of the ASAP7 fakeram7 macros tiled by abr_ram, for lint, elaboration and simulation.
 
-// A model has no contents, so its read data is undriven and its inputs are unused. The
-// macros share one file.
+// The PDK gives no model. A read loads rd_out at the clock edge, and rd_out holds
+// through writes and idle cycles, which is what abr_ram relies on. Synthesis reads
+// these modules as black boxes. The macros share one file.
 /* verilator lint_off DECLFILENAME */
-/* verilator lint_off UNDRIVEN */
-/* verilator lint_off UNUSEDSIGNAL */
 
 (* blackbox *)
 module fakeram7_2048x39 (
-  output [38:0] rd_out,
-  input  [10:0] addr_in,
-  input         we_in,
-  input  [38:0] wd_in,
-  input         clk,
-  input         ce_in
+  output reg [38:0] rd_out,
+  input      [10:0] addr_in,
+  input             we_in,
+  input      [38:0] wd_in,
+  input             clk,
+  input             ce_in
 );
+  reg [38:0] mem [0:2047];
+
+  always @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+  end
 endmodule
 
 (* blackbox *)
 module fakeram7_64x28 (
-  output [27:0] rd_out,
-  input  [5:0]  addr_in,
-  input         we_in,
-  input  [27:0] wd_in,
-  input         clk,
-  input         ce_in
+  output reg [27:0] rd_out,
+  input      [5:0]  addr_in,
+  input             we_in,
+  input      [27:0] wd_in,
+  input             clk,
+  input             ce_in
 );
+  reg [27:0] mem [0:63];
+
+  always @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+  end
 endmodule
 
-/* verilator lint_on UNUSEDSIGNAL */
-/* verilator lint_on UNDRIVEN */
 /* verilator lint_on DECLFILENAME */
