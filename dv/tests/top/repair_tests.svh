@@ -344,6 +344,46 @@ task automatic repair_fn_control();
            "functional mismatches on memories 0x%012h, faults on 0x%012h", fn_mem_errors, faulty));
 endtask
 
+// Second random map with fast-column complement order over two backgrounds
+task automatic repair_all_random_order();
+  void'($urandom(21));
+  repair_clear_faults();
+  for (int m = 0; m < NumMems; m++) repair_random_faults(m);
+  wait_loaded();
+  repair_run(RepairAllMems, ModeRepair, 8, 32'h33);
+  repair_expect_repaired(RepairAllMems, "fast-column complement");
+  repair_check_records(RepairAllMems, "fast-column complement");
+  repair_check_spares(RepairAllMems, "fast-column complement");
+  repair_traffic(RepairAllMems, 2000, "fast-column complement");
+endtask
+
+// Test-only and analyze modes report without enabling a spare
+task automatic repair_modes();
+  abr_mem_info_t info;
+  logic [NumMems-1:0] done, fail;
+  bit covered;
+  int used;
+  repair_clear_faults();
+  repair_stuck(41, 12, 1, 30, 1);
+  repair_stuck(41, 40, 2, 31, 0);
+  wait_loaded();
+  for (int mode = 0; mode < 2; mode++) begin
+    repair_run(repair_group_mask(10), abr_mode_e'(mode), 8);
+    run_summary(done, fail);
+    tb_check(done == repair_group_mask(10) && fail == NumMems'(1) << 41, $sformatf(
+             "mode %0d: DONE 0x%012h FAIL 0x%012h", mode, done, fail));
+    mem_status(41, info);
+    tb_check(info.state == (mode == 0 ? StFail : StRepairable), $sformatf(
+             "mode %0d: memory 41 state %0d", mode, info.state));
+    mem_status(40, info);
+    tb_check(info.state == StPass, $sformatf("mode %0d: memory 40 state %0d", mode, info.state));
+    quiesce(1'b1);
+    repair_covered(41, 12, 30, covered, used);
+    tb_check(used == 0, $sformatf("mode %0d: %0d spares of memory 41 enabled", mode, used));
+    quiesce(1'b0);
+  end
+endtask
+
 // Review 1: stuck bit in row 7 and in unused spare row 0 of a data buffer
 task automatic repair_review1_spare_row();
   repair_clear_faults();
@@ -941,6 +981,8 @@ task automatic repair_dispatch(input string name, output bit found);
     "repair_fn_traffic":          repair_fn_traffic();
     "repair_fn_control":          repair_fn_control();
     "repair_all_random":          repair_all_random();
+    "repair_all_random_order":    repair_all_random_order();
+    "repair_modes":               repair_modes();
     "repair_review1_spare_row":   repair_review1_spare_row();
     "repair_spare_col_defect":    repair_spare_col_defect();
     "repair_early_verdict":       repair_early_verdict();
