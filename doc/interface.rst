@@ -230,9 +230,13 @@ trackers) or through common 0 to common 1 (tag banks). A common column is
 enabled for one block of its group. Spare columns run through every physical
 row, spare rows included.
 
-A write puts each logical bit into its normal cell and also into the slot that
-serves it, if any. A read returns each logical bit from the slot that serves
-it, or from its normal cell.
+A write puts each logical bit into its normal cell and also into every
+enabled slot that names it. A read returns each logical bit from the
+highest-priority enabled slot naming it, or from its normal cell. An enabled
+slot overridden by a higher one is still written but never read or compared.
+An unused slot is written with the test background value of its own position
+on every write, functional writes and retest writes included, and is read
+only in a test pass.
 
 March test
 ----------
