@@ -234,9 +234,9 @@ A write puts each logical bit into its normal cell and also into every
 enabled slot that names it. A read returns each logical bit from the
 highest-priority enabled slot naming it, or from its normal cell. An enabled
 slot overridden by a higher one is still written but never read or compared.
-An unused slot is written with the test background value of its own position
-on every write, functional writes and retest writes included, and is read
-only in a test pass.
+An unused slot holds no data. Functional and retest writes leave an
+unspecified value in it, and it is compared only in a test pass, where the
+March writes it before reading it.
 
 March test
 ----------
