@@ -393,13 +393,23 @@ module abr_top
     /* verilator lint_on UNUSED */
 
     for (genvar s = 0; s < MemsPerGroup; s++) begin : g_slot
+      abr_fail_rec_t slot_rec;
+
+      // Report records of a memory outside the current pass carry no spare
+      // state, so they are kept from the analyzer to avoid clearing the state
+      // that the memory reported in its own pass.
+      always_comb begin
+        slot_rec       = rec[s];
+        slot_rec.valid = rec[s].valid && (!rec[s].report || lane_sel[l][s]);
+      end
+
       abr_local_analyzer u_analyzer (
           .clk_i    (clk_i),
           .rst_ni   (rst_n),
           .clear_i  (an_clear[s]),
           .shape_i  (shape),
           .restart_i(an_restart[s]),
-          .rec_i    (rec[s]),
+          .rec_i    (slot_rec),
           .analyze_i(an_analyze[s]),
           .busy_o   (an_busy[s]),
           .done_o   (an_done[s]),
