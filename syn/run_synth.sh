@@ -33,4 +33,5 @@ rm -rf results reports logs objects
 python3 "$root/syn/synth_report.py" \
   --area "$build/reports/asap7/abr_top/base/synth_stat.txt" \
   --timing "$build/reports/asap7/abr_top/base/abr_sta.rpt" \
+  --macro-libs "$FLOW_HOME/platforms/asap7/lib/NLDM" \
   | tee "$build/synth_summary.txt"

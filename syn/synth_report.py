@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import re
 import sys
 
@@ -12,6 +13,7 @@ MACRO_PREFIX = "fakeram7_"
 
 SECTION = re.compile(r"^=== (.+) ===$")
 COUNT_LINE = re.compile(r"^\s+(\d+)\s+(-|[0-9.]+(?:[eE][-+]?[0-9]+)?)\s+(\S.*?)\s*$")
+LIB_AREA = re.compile(r"^\s*area\s*:\s*([0-9.]+)\s*;")
 CHIP_AREA = re.compile(r"^\s+Chip area for (top )?module '\\?(.+)': ([0-9.]+)$")
 UNIT_LINE = re.compile(
     r"^unit (\S+) slack (-?[0-9.]+) failing (\d+) tns (-?[0-9.]+) levels (\d+) start (\S+) end (\S+)$")
@@ -89,6 +91,26 @@ def parse_module(path, name, lines):
     return module
 
 
+def liberty_area(directory, cell):
+    # The area report rounds large cells to three digits, so macros are
+    # costed from their Liberty files.
+    for line in read(os.path.join(directory, f"{cell}.lib")):
+        match = LIB_AREA.match(line)
+        if match:
+            return float(match.group(1))
+    raise ReportError(f"no area in the Liberty file of {cell}")
+
+
+def attach_macro_areas(modules, directory):
+    areas = {}
+    for module in modules.values():
+        for cell, (count, _) in list(module["cells"].items()):
+            if cell.startswith(MACRO_PREFIX):
+                if cell not in areas:
+                    areas[cell] = liberty_area(directory, cell)
+                module["cells"][cell] = (count, count * areas[cell])
+
+
 def macro_area(module):
     return sum(area for cell, (_, area) in module["cells"].items() if cell.startswith(MACRO_PREFIX))
 
@@ -162,10 +184,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--area", required=True, help="synth_stat.txt of the flow")
     parser.add_argument("--timing", required=True, help="report written by sta.tcl")
+    parser.add_argument("--macro-libs", required=True, help="folder of the fakeram7 Liberty files")
     args = parser.parse_args()
 
     try:
         modules, top, top_area = parse_stat(args.area)
+        attach_macro_areas(modules, args.macro_libs)
         std, macros, macro_um2 = totals(modules, top, {})
         corner, timing, units = parse_timing(args.timing)
     except ReportError as error:
