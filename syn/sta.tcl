@@ -52,6 +52,7 @@ proc path_levels {path_end} {
 # Synthesis leaves high-fanout nets unbuffered, and placement buffers them.
 # The same buffering is done here in memory, without wires, so that the
 # paths show logic depth rather than missing buffer trees.
+set_dont_use $::env(DONT_USE_CELLS)
 repair_design -pre_placement
 
 # Path ends are freed by the next report, so their figures are taken first.
