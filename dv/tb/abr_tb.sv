@@ -67,7 +67,7 @@ module abr_tb
   always #10 tck = ~tck;
 
   // DUT SIGNALS
-  logic               rst_n = 1'b0;
+  logic               rst_n = 1'b1;
   logic               psel = 1'b0;
   logic               penable = 1'b0;
   logic               pwrite = 1'b0;
@@ -78,7 +78,7 @@ module abr_tb
   logic               pready;
   logic [31:0]        prdata;
   logic               pslverr;
-  logic               trst_n = 1'b0;
+  logic               trst_n = 1'b1;
   logic               tms = 1'b1;
   logic               tdi = 1'b0;
   logic               tdo;
@@ -826,6 +826,11 @@ module abr_tb
       tb_fatal("no +TEST=<name> given");
     end
 
+    // Both resets start high and fall before the first clock edge, so the
+    // asynchronous reset of every flop sees an edge whatever its random start.
+    #0.2;
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
     tb_reset(8);
     trst_n = 1'b1;
 
