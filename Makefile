@@ -22,6 +22,7 @@ SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 all: lint test elab
 
 # LINT
+# The synthesis view is linted with the defines the synthesis flow sets.
 lint: lint-regs lint-format lint-verilator lint-slang
 
 lint-regs:
@@ -36,13 +37,13 @@ lint-format:
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL)
 	$(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL) $(MIN_PARAMS)
-	$(VERILATOR) --lint-only -Wall --top-module abr_top -DABR_SYNTH -f $(RTL_F) $(MACRO_MDL)
+	$(VERILATOR) --lint-only -Wall --top-module abr_top -DABR_SYNTH -DSYNTHESIS -f $(RTL_F) $(MACRO_MDL)
 
 lint-slang:
 	$(SLANG) -q --top abr_top $(RTL_SRC) $(SIM_MODEL)
 	$(SLANG) -q --top abr_top $(RTL_SRC) $(SIM_MODEL) -G NumLanes=1 -G HasSelftest=0 \
 	  -G HasFuseProg=0 -G HasDump=0
-	$(SLANG) -q --top abr_top -D ABR_SYNTH $(RTL_SRC) $(MACRO_MDL)
+	$(SLANG) -q --top abr_top -D ABR_SYNTH -D SYNTHESIS $(RTL_SRC) $(MACRO_MDL)
 
 # ELABORATION
 # The macros are black boxes; every other cell must be free of latches, loops,
@@ -50,7 +51,7 @@ lint-slang:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_verilog -lib $(MACRO_MDL); \
-	  read_slang -DABR_SYNTH $(RTL_SRC); hierarchy -check -top abr_top; proc; flatten; \
+	  read_slang -DABR_SYNTH -DSYNTHESIS $(RTL_SRC); hierarchy -check -top abr_top; proc; flatten; \
 	  opt_clean; check -assert -nolatches" 
 	@echo "elab: abr_top clean"
 

@@ -576,6 +576,7 @@ module abr_apb_regs
   assign tap_err_o          = acc_err;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   logic                   apb_setup;
   logic                   rep_waiting;
   logic [RegAddrW+32+4:0] apb_request;
@@ -593,6 +594,7 @@ module abr_apb_regs
   `ABR_REGS_ASSERT(a_rep_answer_expected, rep_rsp_valid_i |-> rec_busy_q && !rep_req_o.valid)
   `ABR_REGS_ASSERT(a_tap_one_pending, tap_pend_q |-> !tap_req_i)
   `ABR_REGS_ASSERT(a_start_stop_apart, !(start_o && stop_o))
+`endif
 
   `undef ABR_REGS_ASSERT
 

@@ -101,10 +101,10 @@ module abr_local_analyzer
       endcase
     end
     if (commit_i) begin
-      for (int unsigned i = 0; i < MaxLocRows; i++) begin
-        if (result_row[i].en) begin
-          spare_d.row_used[i] = 1'b1;
-          spare_d.row_addr[i] = result_row[i].row;
+      for (int unsigned spare = 0; spare < MaxLocRows; spare++) begin
+        if (result_row[spare].en) begin
+          spare_d.row_used[spare] = 1'b1;
+          spare_d.row_addr[spare] = result_row[spare].row;
         end
       end
       for (int unsigned j = 0; j < MaxLocCols; j++) begin
@@ -180,7 +180,7 @@ module abr_local_analyzer
   // MERGE PIPELINE
   logic merge_busy, early;
   abr_row_entry_t    [  BitmapDepth-1:0] entries;
-  abr_col_entry_t    [ColTableDepth-1:0] cols;
+  abr_col_entry_t    [ColTableDepth-1:0] col_table;
   abr_spare_defect_t                     defect;
 
   abr_analyzer_merge u_merge (
@@ -194,12 +194,16 @@ module abr_local_analyzer
       .busy_o    (merge_busy),
       .early_o   (early),
       .entries_o (entries),
-      .cols_o    (cols),
+      .cols_o    (col_table),
       .defect_o  (defect)
   );
 
   // ALLOCATION SEARCH
-  logic search_start, search_abort, search_busy, search_done, search_found;
+  logic search_start, search_abort, search_done, search_found;
+  // Watched by an assertion only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          search_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   abr_row_rep_t [MaxLocRows-1:0] search_row;
   abr_col_rep_t [MaxLocCols-1:0] search_col;
 
@@ -212,7 +216,7 @@ module abr_local_analyzer
       .spare_i   (spare_q),
       .defect_i  (defect),
       .entries_i (entries),
-      .cols_i    (cols),
+      .cols_i    (col_table),
       .busy_o    (search_busy),
       .done_o    (search_done),
       .found_o   (search_found),
