@@ -52,6 +52,35 @@ SKIP = re.compile(r"^\s*(//|$|import|module|endmodule|input|output|localparam|pa
                   r"typedef|\)|\(|end|begin|else\s*begin|`|assert|cover|assume|\$)")
 
 
+def checked_lines(path):
+    """Lines of design logic: assertion sections, checker blocks and macros left out."""
+    skip_depth = 0
+    in_checks = in_define = False
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        stripped = text.strip()
+        if in_define:
+            in_define = stripped.endswith("\\")
+            continue
+        if stripped.startswith("`define"):
+            in_define = stripped.endswith("\\")
+            continue
+        if re.match(r"`(ifndef SYNTHESIS|ifndef ABR_SYNTH|ifdef FORMAL|ifdef ABR_\w*CHECK)", stripped):
+            skip_depth += 1
+            continue
+        if skip_depth and stripped.startswith("`if"):
+            skip_depth += 1
+            continue
+        if skip_depth and stripped.startswith("`endif"):
+            skip_depth -= 1
+            continue
+        if re.match(r"//\s*ASSERTIONS", stripped):
+            in_checks = True
+        if stripped.startswith("endmodule"):
+            in_checks = False
+        if not (skip_depth or in_checks):
+            yield number, text
+
+
 def random_source(seed):
     blob = b""
     block = seed.encode()
@@ -94,7 +123,7 @@ def draw(count, units):
     for unit in units:
         files, _ = UNITS[unit]
         for path in files:
-            for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
+            for number, text in checked_lines(ROOT / path):
                 if SKIP.match(text) or (path, str(number)) in taken:
                     continue
                 if not any(re.search(p, text.split("//")[0]) for p, _ in OPERATORS):
