@@ -322,7 +322,7 @@ module abr_collar
   assign ram_we     = test_mode_i ? we_q : fn_we_i;
   assign ram_row    = test_mode_i && cmd_spare_row ? row_q : steered_row;
   assign ram_col    = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
-  assign word_wdata = test_mode_i ? exp_word(exp_q) : fn_wdata_i;
+  assign word_wdata = (fn_wdata_i & {Bits{!test_mode_i}}) | exp_word(exp_q & {2{test_mode_i}});
 
   // An enabled slot takes the bit it serves. An unused slot gets the test
   // background of its own position, which is harmless in functional use.
@@ -358,7 +358,7 @@ module abr_collar
   end
 
   assign word_rdata = (ram_rdata[Bits-1:0] & ~slot_mask) | slot_rdata;
-  assign fn_rdata_o = (test_mode_i || !rst_ni) ? '0 : word_rdata;
+  assign fn_rdata_o = word_rdata & {Bits{!test_mode_i && rst_ni}};
 
   // COMPARE STAGE (T3)
   // One read or report in flight. The argument holds {test, odd, even expected
