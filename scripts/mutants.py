@@ -198,7 +198,7 @@ def run(build, jobs):
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
         for row, verdict in pool.map(lambda r: run_one(r, build_root), rows):
             waived = verdict == "survived" and row.get("waiver")
-            ok = verdict.startswith("killed") or waived
+            ok = verdict.startswith("killed") or bool(waived)
             passed += ok
             failed += not ok
             note = f" (waived: {row['waiver']})" if waived else ""

@@ -1076,7 +1076,7 @@ module abr_regs_tb;
     repeat (2) @(posedge clk);
     case (test_name)
       "regs_reset": test_reset_values();
-      "regs_access": test_access();
+      "regs_field_access": test_access();
       "regs_errors": test_errors();
       "regs_open": test_open();
       "regs_commands": test_commands();
