@@ -3,7 +3,6 @@ module abr_ram
   import abr_pkg::*;
 #(
     parameter abr_shape_e Shape = ShapeTag,
-    localparam int unsigned PhysRows = int'(shape_phys_rows(Shape)),
     localparam int unsigned PhysBits = int'(shape_phys_bits(Shape))
 ) (
     input  logic                clk_i,
@@ -19,7 +18,7 @@ module abr_ram
 `ifndef ABR_SYNTH
 
   abr_array_model #(
-      .Rows(PhysRows),
+      .Rows(int'(shape_phys_rows(Shape))),
       .Bits(PhysBits)
   ) u_array (
       .clk_i  (clk_i),
@@ -35,92 +34,104 @@ module abr_ram
 `else
 
   // MACRO TILING
-  // Every word below 2048 sits in fakeram7_2048x39 macros placed side by side,
-  // which hold the whole data buffer and tracker, so their read data needs no
-  // multiplexer. The tag bank has 16 words more, the spare rows, which sit in
-  // three fakeram7_64x28 macros with a 2:1 read multiplexer on a registered
-  // flag. This tiling wastes macro area, but the area target is counted at bit
-  // density and a compiled macro of the exact shape would need no more logic.
+  // The logical words sit in the main macros and the spare-row words in
+  // fakeram7_64x28 tiles of their own, so a word's region is a fixed address
+  // bit. The tag bank fills three fakeram7_2048x39 side by side. The data
+  // buffer and tracker use fakeram7_256x256, one bank per 256 words, which
+  // wastes width but keeps the read multiplexer at two or three inputs on a
+  // registered select.
   localparam int unsigned WordW = RowW + ColW;
-  localparam int unsigned MainAddrW = 11;
-  localparam int unsigned MainWidth = 39;
+  localparam bit TagMain = Shape == ShapeTag;
+  localparam int unsigned MainAddrW = TagMain ? 11 : 8;
+  localparam int unsigned MainWidth = TagMain ? 39 : 256;
+  localparam int unsigned LogWordW = $clog2(int'(shape_rows(Shape)) * ColMux);
+  localparam int unsigned Banks = 1 << (LogWordW - MainAddrW);
+  localparam int unsigned MainCols = (PhysBits + MainWidth - 1) / MainWidth;
   localparam int unsigned SpareAddrW = 6;
   localparam int unsigned SpareWidth = 28;
-  localparam bit HasSpare = PhysRows * ColMux > (1 << MainAddrW);
-  localparam int unsigned MainCols = (PhysBits + MainWidth - 1) / MainWidth;
   localparam int unsigned SpareCols = (PhysBits + SpareWidth - 1) / SpareWidth;
+  localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
 
   logic [WordW-1:0] word;
   logic             spare;
+  logic [BankW-1:0] bank;
 
-  assign word = {row_i, col_i};
+  assign word  = {row_i, col_i};
+  assign spare = word[LogWordW];
+
+  if (Banks > 1) begin : g_banked
+    assign bank = word[MainAddrW+:BankW];
+  end else begin : g_one_bank
+    assign bank = '0;
+  end
 
   // Main region
-  logic [MainCols*MainWidth-1:0] main_wdata;
-  logic [MainCols*MainWidth-1:0] main_rdata;
+  logic [             Banks-1:0][MainCols*MainWidth-1:0] main_rdata;
+  logic [MainCols*MainWidth-1:0]                         main_wdata;
 
   assign main_wdata = (MainCols * MainWidth)'(wdata_i);
 
-  for (genvar c = 0; c < MainCols; c++) begin : g_main
-    fakeram7_2048x39 u_macro (
-        .clk    (clk_i),
-        .ce_in  (en_i && !spare),
-        .we_in  (we_i),
-        .addr_in(word[MainAddrW-1:0]),
-        .wd_in  (main_wdata[c*MainWidth+:MainWidth]),
-        .rd_out (main_rdata[c*MainWidth+:MainWidth])
-    );
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    for (genvar c = 0; c < MainCols; c++) begin : g_main
+      if (TagMain) begin : g_tag
+        fakeram7_2048x39 u_macro (
+            .clk    (clk_i),
+            .ce_in  (en_i && !spare),
+            .we_in  (we_i),
+            .addr_in(word[MainAddrW-1:0]),
+            .wd_in  (main_wdata[c*MainWidth+:MainWidth]),
+            .rd_out (main_rdata[b][c*MainWidth+:MainWidth])
+        );
+      end else begin : g_wide
+        fakeram7_256x256 u_macro (
+            .clk    (clk_i),
+            .ce_in  (en_i && !spare && (bank == BankW'(b))),
+            .we_in  (we_i),
+            .addr_in(word[MainAddrW-1:0]),
+            .wd_in  (main_wdata[c*MainWidth+:MainWidth]),
+            .rd_out (main_rdata[b][c*MainWidth+:MainWidth])
+        );
+      end
+    end
   end
 
   // Spare region
-  // The macros are taken to hold rd_out while they are not read, so the flag
-  // follows reads only.
-  if (HasSpare) begin : g_spare
-    logic [SpareCols*SpareWidth-1:0] spare_wdata;
-    logic [SpareCols*SpareWidth-1:0] spare_rdata;
-    logic                            spare_q;
+  logic [SpareCols*SpareWidth-1:0] spare_wdata;
+  logic [SpareCols*SpareWidth-1:0] spare_rdata;
 
-    assign spare       = word[MainAddrW];
-    assign spare_wdata = (SpareCols * SpareWidth)'(wdata_i);
+  assign spare_wdata = (SpareCols * SpareWidth)'(wdata_i);
 
-    for (genvar c = 0; c < SpareCols; c++) begin : g_col
-      fakeram7_64x28 u_macro (
-          .clk    (clk_i),
-          .ce_in  (en_i && spare),
-          .we_in  (we_i),
-          .addr_in(word[SpareAddrW-1:0]),
-          .wd_in  (spare_wdata[c*SpareWidth+:SpareWidth]),
-          .rd_out (spare_rdata[c*SpareWidth+:SpareWidth])
-      );
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (en_i && !we_i) begin
-        spare_q <= spare;
-      end
-    end
-
-    assign rdata_o = spare_q ? spare_rdata[PhysBits-1:0] : main_rdata[PhysBits-1:0];
-
-    // Unused high macro bits
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_high;
-    assign unused_high = ^{main_rdata, spare_rdata};
-    /* verilator lint_on UNUSEDSIGNAL */
-  end else begin : g_no_spare
-    assign spare   = 1'b0;
-    assign rdata_o = main_rdata[PhysBits-1:0];
-
-    // Rows above the physical array are never accessed
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_high;
-    assign unused_high = ^{word[WordW-1:MainAddrW], main_rdata};
-    /* verilator lint_on UNUSEDSIGNAL */
+  for (genvar c = 0; c < SpareCols; c++) begin : g_spare
+    fakeram7_64x28 u_macro (
+        .clk    (clk_i),
+        .ce_in  (en_i && spare),
+        .we_in  (we_i),
+        .addr_in(word[SpareAddrW-1:0]),
+        .wd_in  (spare_wdata[c*SpareWidth+:SpareWidth]),
+        .rd_out (spare_rdata[c*SpareWidth+:SpareWidth])
+    );
   end
 
+  // Read select
+  // The macros hold rd_out until their next read, so the select follows reads
+  // only. It needs no reset because read data before the first read is
+  // undefined anyway.
+  logic             spare_q;
+  logic [BankW-1:0] bank_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i && !we_i) begin
+      spare_q <= spare;
+      bank_q  <= bank;
+    end
+  end
+
+  assign rdata_o = spare_q ? spare_rdata[PhysBits-1:0] : main_rdata[bank_q][PhysBits-1:0];
+
+  // Unused address and data bits
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_mem;
-  assign unused_mem = ^mem_i;
+  logic unused_bits;
+  assign unused_bits = ^{word, main_rdata, spare_rdata, mem_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `endif
