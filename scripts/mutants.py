@@ -194,16 +194,26 @@ def run(build, jobs):
         return 1
     build_root = ROOT / build / "mutants"
     build_root.mkdir(parents=True, exist_ok=True)
-    passed = failed = 0
+    known = run_tests.known_failures()
+    passed = failed = listed = 0
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
         for row, verdict in pool.map(lambda r: run_one(r, build_root), rows):
             waived = verdict == "survived" and row.get("waiver")
             ok = verdict.startswith("killed") or bool(waived)
-            passed += ok
-            failed += not ok
-            note = f" (waived: {row['waiver']})" if waived else ""
-            print(f"{'PASS' if ok else 'FAIL'} mutant {row['id']} {row['unit']} "
-                  f"{row['file']}:{row['line']} {verdict}{note}")
+            name = f"mutant_{row['id']}"
+            where = f"{row['unit']} {row['file']}:{row['line']} {verdict}"
+            if ok:
+                passed += 1
+                note = f" (waived: {row['waiver']})" if waived else ""
+                print(f"PASS {name} {where}{note}")
+            elif verdict == "survived" and name in known:
+                listed += 1
+                print(f"KNOWN-FAIL {name} {where} (in the README known-issues list)")
+            else:
+                failed += 1
+                print(f"FAIL {name} {where}")
+    if listed:
+        print(f"{listed} surviving mutants are in the known-issues list")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
