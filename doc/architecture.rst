@@ -49,6 +49,10 @@ Units
      - ``abr_scheduler``
      - 1
      - Launches groups on lanes under the power budget and runs each group through test, analysis, repair and retest
+   * - Lane control
+     - ``abr_lane_ctrl``
+     - 1 per lane
+     - Runs one group through report, March, analysis, repair records, commit and retest
    * - March engine
      - ``abr_march_engine``
      - 1 per lane
@@ -188,6 +192,62 @@ cycle cap reports unrepairable.
 Tag groups use the local spares only until the group allocator is built, so
 global rows and common columns are never allocated by a lane.
 
+Implementation notes
+--------------------
+
+* The engine puts its first command out three cycles after the start pulse,
+  and a pause element adds exactly ``RETENTION`` idle cycles. The 16
+  programmable elements are held in each lane's engine.
+* The collar registers the command, drives the macro from it, and registers
+  only the summary, so its latency is three cycles for every shape. Each spare
+  column's bit position is decoded once into a one-hot vector that serves the
+  write gather, the read steering and the compare.
+* The analyzer looks a record up as it arrives and merges it in the next
+  cycle. Only the record one cycle ahead can be in flight, and its row,
+  entry and column identifiers are forwarded into the merge. The search tries
+  the must-repair rows alone, then one extra row, then pairs, one candidate a
+  cycle (at most 37), and the check walks the 6 entries and 8 columns before
+  the result is given.
+* Report records reach an analyzer only from the memories of the current
+  pass, so a later pass of the same group never overwrites the spare state
+  that an earlier pass reported.
+* An idle lane points its failure collection at a group that no lane runs.
+
+Macro tiling
+~~~~~~~~~~~~
+
+The RAM wrapper maps the logical words to main macros and the spare-row words
+to fakeram7_64x28 tiles, so the region of a word is one address bit and the
+read multiplexer has at most three inputs on a select registered at the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - Main macros
+     - Spare-row macros
+   * - Tag bank
+     - 3 x fakeram7_2048x39 side by side
+     - 3 x fakeram7_64x28
+   * - Data buffer
+     - 2 x fakeram7_256x256, one per 256 words
+     - 6 x fakeram7_64x28
+   * - Tracker
+     - 1 x fakeram7_256x256
+     - 4 x fakeram7_64x28
+
+Repair chain order
+~~~~~~~~~~~~~~~~~~
+
+Each repair register shifts towards its most significant bit, so the chain
+output carries the MSB first and the input enters at the LSB. A collar holds,
+from the MSB, local row 0 (enable and row), local row 1, local column 0
+(enable and bit) and local column 1, which is 28 bits for a tag bank, 34 for a
+data buffer and 30 for a tracker. A group register holds global row 0, global
+row 1, common column 0 (enable, block and bit) and common column 1, 40 bits.
+The chain runs through collars 0 to 47 and then groups 0 to 7, 1,728 bits in
+all.
+
 Repair state
 ------------
 
@@ -231,6 +291,14 @@ collar summary ``sum_i``, and four records ``rec_o`` at T5.
 one per cycle, ``analyze_i`` pulse, ``done_o`` pulse, ``unrep_o``,
 ``early_o``, ``fault_o`` (failures seen since the last restart), the new
 spares ``new_row_o`` and ``new_col_o``, and ``commit_i`` to mark them used.
+
+``abr_lane_ctrl``: started by the scheduler with the group, its pass
+selections and the run settings; drives the engine, the analyzers' clear,
+restart, analyze and commit, and the lane's repair-bus source, and reports
+the final state of each memory.
+
+The register block's TAP port takes a one-cycle request. Its answer comes in
+the same cycle, or in the next one when an APB access phase takes that cycle.
 
 ``abr_repair_bus`` (parameter ``NumSources``): per source ``req_i`` and
 ``gnt_o``, ``rsp_valid_o`` with the ORed ``rsp_o``; broadcast ``bus_o`` and

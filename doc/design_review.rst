@@ -25,7 +25,7 @@ exist yet.
        that reads spare row 0 again fails every pass.
      - serious
      - A retest covers the logical rows and bits only.
-     - TBD
+     - ``repair_review1_spare_row``, ``repair_spare_col_defect``
    * - 2
      - An in-system test of tag memory 8 alone enables a global row, which
        also steers memories 9 to 11 holding live data.
@@ -47,7 +47,7 @@ exist yet.
      - serious
      - Entries hold three column identifiers, and a row is must-repair past
        the smaller of its slots and the columns that could serve it.
-     - TBD
+     - ``repair_review4_three_cols``; analyzer bench ``tag_three_words``, ``tag_three_words_rows``; every repair checked against the full map in ``rate_*``
    * - 5
      - The area estimate exceeded the budget, mostly from a registered read
        word per collar and four lanes of analyzers.
@@ -62,13 +62,13 @@ exist yet.
      - serious
      - Every record sees every earlier one. Allocation, column counts and
        must-repair marks in flight are forwarded to the lookup stage.
-     - TBD
+     - ``repair_review6_fast_row``, ``repair_review6_fast_col``; analyzer bench ``back_to_back``, ``bitline_fast_row``, ``bitline_fast_col``
    * - 7
      - A tag-group search over every row set overran 2,000 cycles sevenfold.
      - serious
      - Extra rows per block limited to the global rows left over, one
        candidate per cycle, cycle cap.
-     - TBD
+     - worst analysis cycles printed by ``rate_*`` (local search); the tag-group search is not built
    * - 8
      - A reset while a header is programmed leaves a word that fails its
        complement check, and every later session writes over it.
@@ -83,27 +83,27 @@ exist yet.
      - serious
      - Start, record writes and chain operations are refused until the
        broadcast is done.
-     - TBD
+     - ``repair_review9_early_start``, ``regs_start_gate``; the TAP part waits for the TAP
    * - 10
      - A data-buffer spare column slot stuck on every row fails the direct
        reads of both spare rows at bit 144, which rejected both spare rows.
      - minor
      - A direct spare-row failure counts against the row only at logical bit
        positions.
-     - TBD
+     - ``repair_review10_slot_rows``; analyzer bench ``spare_defects``
    * - 11
      - A word-line defect failing bits 0 to 82 of a tag row rejected common
        column 1 although the row goes to a spare row.
      - minor
      - A slot failure on a must-repair row does not reject the column.
-     - TBD
+     - ``repair_review11_word_line``; analyzer bench ``slot_on_must_row``, ``tag_wordline_slots``; the common-column part waits for the group allocator
    * - 12
      - Ready was tied both to the broadcast (8,000 cycles) and to the
        self-test (over 40,000 cycles).
      - minor
      - Repair-loaded meets the 8,000-cycle target, and ready follows it or,
        with the strap set, the self-test.
-     - TBD
+     - not built (self-test sequencer, fuse decode); ``ready_o`` follows repair-loaded, checked by ``regs_start_gate``
    * - 13
      - A bitmap depth per shape is not real, since any lane serves any shape.
      - minor
@@ -114,7 +114,7 @@ exist yet.
        made the headroom negative.
      - minor
      - Launch test on min(enabled, budget), headroom floored at zero.
-     - TBD
+     - ``repair_budget_1``, ``repair_budget_3``, ``repair_budget_4``, ``repair_budget_change``
    * - 15
      - A data buffer with bit line 7 stuck at 0 and three bad bits in row 20.
        Direct reads of both unused spare rows fail at bit 7, both are
@@ -123,7 +123,7 @@ exist yet.
      - An unused spare row keeps its failing columns and is rejected only if
        one of them is left unreplaced. Slot failures on rejected, used or
        must-repair rows are ignored.
-     - TBD
+     - ``repair_bitline_spare_rows``; analyzer bench ``dbuf_bitline_spares``, ``defective_spare_row``
    * - 16
      - Ready rises when the broadcast ends, which is also when a start is
        first accepted, so an ordinary start overwrites live directory data,
@@ -132,7 +132,7 @@ exist yet.
      - A software quiesce request in every build. Start, record writes and
        chain operations are accepted only with the home node unreleased or
        quiesced, and nothing conflicting running.
-     - TBD
+     - ``regs_quiesce``, ``regs_start_gate``
    * - 17
      - A header fuse that fails to blow is found only at the final verify,
        after the payload is written behind it, and at the next power-up the

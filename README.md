@@ -13,8 +13,9 @@ analysis and soft repair with retest, in SystemVerilog for ASAP7 at 400 MHz.
      |          |                              |
   lane 0 ... lane N-1                          |
   +------------------------+                   |
-  | abr_march_engine       |                   |
-  | abr_fail_collect       |             abr_repair_bus <-- abr_fuse_ctrl
+  | abr_lane_ctrl          |                   |
+  | abr_march_engine       |             abr_repair_bus <-- abr_fuse_ctrl
+  | abr_fail_collect       |                   |
   | abr_local_analyzer x 4 |                   |
   +------------------------+                   |
      | commands     ^ failure summaries        |
@@ -25,11 +26,40 @@ analysis and soft repair with retest, in SystemVerilog for ASAP7 at 400 MHz.
   abr_ram (testbench array model, or ASAP7 fakeram7 tiles)
 ```
 
+The specification is `doc/interface.rst`, the design `doc/architecture.rst`,
+the registers `doc/registers.rst` (generated with `sw/abr_regs.h` and
+`rtl/abr_reg_pkg.sv` from `sw/abr_regs.yml` by `sw/gen_regs.py`), the test plan
+`doc/verification.rst`, the review findings `doc/design_review.rst`, the
+bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
+`doc/synthesis.rst`.
+
 ## Features
 
-The specification is in `doc/interface.rst`, the design in
-`doc/architecture.rst`, the registers in `doc/registers.rst` (generated with
-`sw/abr_regs.h` from `sw/abr_regs.yml`).
+- 48 memory collars (32 tag banks of 2,048 x 80, 8 data buffers of 512 x 144,
+  8 trackers of 256 x 96) with a test multiplexer, row and column steering
+  that adds no cycle to the functional path, at-speed compare straight off
+  the macro output, a registered failing-bit summary at a fixed latency, and
+  a soft-repair register on the repair bus.
+- Microcoded March engine per lane: March C-, March SS, checkerboard and
+  retention built in, 16 programmable elements, fast-row and fast-column
+  order, address complement, four data backgrounds, retention pause, hold and
+  stop at an element boundary, one operation per cycle with no bubble.
+- Two lanes (1 to 4) shared by the 12 test groups under a power budget in
+  memories at once, with passes for groups larger than the budget.
+- Failure collection at one record per memory per cycle with no stall.
+- Local-spare analyzer per memory slot: 1-D bitmap of 6 entries with three
+  column identifiers each, column table with failing-row counts, must-repair
+  rows and columns, spare-row and spare-slot defect rules, early unrepairable
+  verdict, sequential allocation search with a cycle cap, and a check of the
+  solution against every stored failure before it is sent.
+- Test only, test and analyze, and test, repair and retest modes with 1 to 3
+  repair passes, per-memory status, done and fail summaries and an interrupt.
+- Repair bus with round-robin arbitration that refuses a record for an
+  enabled or absent spare, group repair registers for global rows and common
+  columns (written over APB; no lane allocates them yet).
+- APB4 register block with the whole register map, error responses,
+  software quiesce, and start, record writes and chain commands gated by the
+  power-up broadcast and by quiesce.
 
 ## Test command
 
@@ -39,7 +69,53 @@ make ci
 
 It runs `make lint`, `make elab`, `make test` and `make mutants` and ends with
 one `N passed, N failed` line. `.ci/run` installs what these use and calls it.
+`make sweep` (bitmap sizing) and `make synth` (needs `$FLOW_HOME`) run outside
+CI.
 
 ## Measured results
 
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Repair rate, tag bank with local spares | 98% of exhaustive | 100.00% (5,637 of 5,637), no uncovered repair | `make test` (`rate_tag_local`) |
+| Repair rate, data buffer | 98% of exhaustive | 100.00% (8,284 of 8,284), no uncovered repair | `make test` (`rate_dbuf`) |
+| Repair rate, tracker | 98% of exhaustive | 100.00% (8,304 of 8,304), no uncovered repair | `make test` (`rate_trk`) |
+| Analysis after the last element | 2,000 cycles | worst 43 cycles over the 30,000 maps | `make test` (`rate_*`) |
+| Bitmap depth | smallest depth meeting 98% on every shape | 6 entries | `make sweep` |
+| Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
+| Core clock at the slow corner | 2,500 ps | worst setup slack +415 ps, no failing endpoint, before placement | `make synth` |
+| Standard-cell area | under 4% of served macro area | 8.73% (23,088 um2 of 264,385 um2) | `make synth` |
+| Power-up | 8,000 cycles | not measured, decode and broadcast not built | |
+
 ## Known issues
+
+Units not built yet, with the ports they hold idle:
+
+- TAP and TAP bridge: `tdo_o` and `tdo_en_o` are held low, and the register
+  block's TAP access port is tied off.
+- Fuse controller decode, broadcast and programming: after reset the fuse
+  words are read in order and repair-loaded is set with no record broadcast.
+  `fuse_prog_o` stays low and `FUSE_CTRL` writes are refused.
+- Repair chain controller: the repair registers have their shift ports, but
+  chain enables are tied low and `CHAIN_CTRL` writes are refused.
+- Group allocator: lanes never allocate global rows or common columns, so a
+  tag bank is repaired with its two local rows and one local column only.
+- Bitmap dump and self-test sequencer: `DUMP_CTRL` and `IST_CTRL` writes are
+  refused, `quiesce_req_o` follows `CTRL.SWQ` only, the self-test strap is
+  synchronized and otherwise ignored, and `ready_o` follows repair-loaded.
+- `FEATURE` reports the self-test, fuse programming and dump options as absent
+  in every build until those units exist.
+
+Figures missed and weaknesses:
+
+- Area: 8.73% of the served macro area against a target under 4%, after two
+  attempts (the first run gave 8.44% with a smaller macro tiling; retiling for
+  fewer read multiplexers and rewriting the collar data path gave the figure
+  above). Tag collars (about 280 um2 each) and the eight local analyzers
+  (about 800 um2 each) are most of it. See `doc/synthesis.rst`.
+- The early unrepairable verdict counts must-repair lines against all free
+  spares instead of the free spares less the must-repair lines of the other
+  kind, so some maps that are already unrepairable are called so only at
+  analysis (for example seed 8 of `rate_tag_local`). The final verdict is
+  right, and the repair-rate tests do not check the early flag.
+- CI takes longer than the ten minutes aimed at, mostly the C++ compile of the
+  top-level testbench.
