@@ -118,4 +118,22 @@ Figures missed and weaknesses:
   analysis (for example seed 8 of `rate_tag_local`). The final verdict is
   right, and the repair-rate tests do not check the early flag.
 - CI takes longer than the ten minutes aimed at, mostly the C++ compile of the
-  top-level testbench.
+  top-level testbench and the unit-bench builds of the mutants.
+- The scheduler and lane control have no unit bench, and a top-level build
+  per mutant does not fit the CI time, so their share of the 30 mutants is not
+  drawn yet. 26 are drawn; `dv/mutants/mutants.tsv` lists them, and two
+  equivalent survivors are waived there with their reasons.
+
+Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv` that no
+test catches yet):
+
+- `mutant_7`: common-column spares reported to an analyzer are never
+  exercised by the analyzer bench, so a wrong address compare survives.
+- `mutant_10`: a fold loop running one entry past the bitmap survives; it is
+  probably equivalent (the extra index is out of range) but not proved.
+- `mutant_11`: a different reset value of the search's candidate flag
+  survives; the flag is read only together with a valid flag that resets to
+  zero, so it is probably equivalent, but not proved.
+- `mutant_12`: the final solution check is a safety net behind a search that
+  only offers covering solutions, so weakening its column accumulation is not
+  seen by any test.
