@@ -134,6 +134,9 @@ test catches yet):
 - `mutant_11`: a different reset value of the search's candidate flag
   survives; the flag is read only together with a valid flag that resets to
   zero, so it is probably equivalent, but not proved.
+- `mutant_26`: a report loop in the collar running one spare row past the
+  end survives; the next loop writes the same report word, so it is probably
+  equivalent, but an eqy proof did not finish in its ten-minute run.
 - `mutant_12`: the final solution check is a safety net behind a search that
   only offers covering solutions, so weakening its column accumulation is not
   seen by any test.
