@@ -86,21 +86,28 @@ outside CI with four cores.
    * - Quantity
      - Value
    * - Standard-cell area, macros excluded
-     - 23,087.5 um2
-   * - Flip-flops
-     - 11,200 (4,231.9 um2)
+     - 23,971.5 um2
    * - Served arrays at fakeram7_2048x39 density
      - 264,385.0 um2
    * - Ratio (target under 4%)
-     - 8.73%, missed
-   * - Macros tiled (152 fakeram7_2048x39, 96 fakeram7_64x28)
-     - 517,010.0 um2
+     - 9.07%, missed
+   * - Macros tiled (96 fakeram7_2048x39, 24 fakeram7_256x256, 176 fakeram7_64x28)
+     - 401,258.9 um2
    * - Ratio to the macros tiled
-     - 4.47%
+     - 5.97%
    * - Worst setup slack at WC, core clock 2,500 ps
-     - +415.5 ps
+     - +371.6 ps
    * - WNS and TNS at WC
-     - 0 ps and 0 ps, no failing endpoint of 25,683
+     - 0 ps and 0 ps, no failing endpoint of 28,979
+
+The area target was tried twice. The first run, with the tiling of least
+macro area (many small macros behind wide read multiplexers), gave 8.44%. The
+second retiled the arrays so that each collar needs at most a three-input
+read multiplexer and rewrote the collar data path around one-hot spare
+vectors. That gave 8.73% with every array in fakeram7_2048x39. Moving the
+data buffers and trackers to fakeram7_256x256 banks then cut the tiled macro
+area from 517,010 um2 to 401,259 um2 for about 700 um2 more logic, which gives
+the 9.07% above. The miss is in the README's known issues.
 
 Area by unit
 ~~~~~~~~~~~~
@@ -116,155 +123,118 @@ synchronizers are small enough to be flattened into the top level.
      - Instances
      - Area (um2)
      - Share
-   * - Tag collar
+   * - Tag collar (compare 1,684.1, RAM wrapper 610.3)
      - 32
-     - 9,036.4
-     - 39.1%
-   * - Local analyzer
+     - 9,232.0
+     - 38.5%
+   * - Local analyzer (merge 3,677.0, search 1,860.3)
      - 8
-     - 6,403.1
-     - 27.7%
-   * - Data-buffer collar
+     - 6,394.5
+     - 26.7%
+   * - Data-buffer collar (compare 745.7, RAM wrapper 471.9)
      - 8
-     - 2,622.3
-     - 11.4%
-   * - Tracker collar
+     - 3,123.4
+     - 13.0%
+   * - Tracker collar (compare 503.9, RAM wrapper 164.6)
      - 8
-     - 1,916.5
-     - 8.3%
+     - 2,089.4
+     - 8.7%
    * - March engine
      - 2
      - 899.1
-     - 3.9%
+     - 3.8%
    * - Scheduler
      - 1
-     - 774.6
-     - 3.4%
+     - 789.0
+     - 3.3%
    * - Failure collection
      - 2
      - 443.6
      - 1.9%
    * - Top level and flattened units
      - 1
-     - 427.2
-     - 1.9%
+     - 428.7
+     - 1.8%
    * - Lane sequencer
      - 2
-     - 265.2
+     - 268.3
      - 1.1%
    * - Register block
      - 1
-     - 237.7
+     - 241.6
      - 1.0%
    * - Repair bus
      - 1
-     - 61.8
+     - 61.9
      - 0.3%
 
-The area target is missed by a factor of 2.2, and the collars and the
-analyzers are 86% of the area:
-
-* A tag collar is 282.4 um2. Of this, 210.7 um2 is the collar itself with 69
-  flip-flops, so nearly all of it is steering and test multiplexing logic.
-  The compare is 52.6 um2 and the spare-row read multiplexer of the RAM
-  wrapper is 19.1 um2.
-* A local analyzer is 800.4 um2, of which the merge stage is 459.6 um2 with
-  382 flip-flops and the allocation search is 233.6 um2.
-* A data-buffer collar is 327.8 um2 and a tracker collar 239.6 um2.
-
-Every flip-flop with an asynchronous reset maps to DFFASRHQNx1, the only
-such cell in the library, at 0.379 um2 against 0.292 um2 for DFFHQNx1.
+The collars and the analyzers are 87% of the area. A tag collar is about
+288 um2, most of it steering, test multiplexing and the compare. A local
+analyzer is about 800 um2, and its merge stage holds most of its flip-flops.
+Every flip-flop with an asynchronous reset maps to DFFASRHQNx1, the only such
+cell in the library, at 0.379 um2 against 0.292 um2 for DFFHQNx1.
 
 Worst path by unit
 ~~~~~~~~~~~~~~~~~~
 
 Slack is setup slack at the slow corner, after in-memory buffering and with
-no wires. The unit is the one that holds the endpoint, and the cell count
-includes the buffers added for fanout.
+no wires. The unit is the one that holds the endpoint.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Slack (ps)
-     - Cells
      - Start
      - End
    * - Top level (APB read data)
-     - 415.5
-     - 12
-     - ``penable_i``
-     - ``prdata_o[5]``
+     - 371.6
+     - ``psel_i``
+     - ``prdata_o[3]``
    * - March engine
-     - 909.1
-     - 20
-     - ``penable_i``
-     - ``u_engine/prog_elem_q[240]``
+     - 886.2
+     - ``psel_i``
+     - ``u_engine/prog_elem_q[254]``
    * - Register block
-     - 1,127.0
-     - 15
-     - ``penable_i``
-     - ``u_regs/retention_q[12]``
+     - 1,131.5
+     - ``psel_i``
+     - ``u_regs/mem_en_q[23]``
+   * - Data-buffer collar
+     - 1,132.5
+     - ``u_ram/spare_q``
+     - ``u_collar/sum_o[16]``
    * - Tag collar
-     - 1,171.1
-     - 13
-     - ``tag_addr_i[112]``
+     - 1,208.8
+     - ``tag_addr_i[9]``
      - macro ``addr_in[10]``
    * - Tracker collar
-     - 1,187.2
-     - 29
-     - ``u_collar/rep_q[12]``
-     - ``u_collar/sum_o[16]``
-   * - Data-buffer collar
-     - 1,188.6
-     - 28
-     - ``u_collar/rep_q[12]``
+     - 1,243.1
+     - ``u_collar/rep_q[11]``
      - ``u_collar/sum_o[16]``
    * - Local analyzer
      - 1,297.3
-     - 29
      - ``u_merge/s2_q[4]``
      - ``u_merge/entries_o[115]``
    * - Scheduler
-     - 1,552.7
-     - 22
+     - 1,554.4
      - ``u_scheduler/next_q[1]``
-     - ``u_scheduler/next_q[1]``
+     - ``u_scheduler/info_q[48]``
    * - Lane sequencer
-     - 1,618.3
-     - 21
-     - ``u_lane_ctrl/pend_q[10]``
+     - 1,585.9
+     - ``u_lane_ctrl/state_q[1]``
      - ``u_lane_ctrl/pend_q[9]``
+   * - Failure collection
+     - 1,675.0
+     - ``u_scheduler/group_active_o[4]``
+     - ``u_fail_collect/rec_o[125]``
    * - Repair bus
-     - 1,681.3
-     - 19
+     - 1,719.6
      - ``u_repair_bus/bus_o[21]``
      - ``u_repair_bus/rsp_o[12]``
-   * - Failure collection
-     - 1,704.3
-     - 18
-     - ``u_scheduler/group_active_o[6]``
-     - ``u_fail_collect/rec_o[125]``
-   * - Group repair register
-     - 1,862.4
-     - 15
-     - ``u_repair_bus/bus_o[21]``
-     - ``u_group_repair.rep_q[17]``
-   * - Group command register
-     - 2,026.5
-     - 11
-     - ``u_scheduler/group_active_o[0]``
-     - ``u_group_cmd.cmd_o[10]``
-   * - Fuse controller
-     - 2,026.9
-     - 8
-     - ``u_fuse_ctrl.phase_q[0]``
-     - ``u_fuse_ctrl.powerup_cycles_o[14]``
 
-The tightest paths run from the APB inputs through the address decode to the
-read data, within one cycle. They have 1,000 ps between the input and output
-delays and should be watched after placement. The TAP is not built yet, so
-the TCK domain has no paths.
+The APB read path, from the access phase through the address decode to
+``prdata_o`` in one cycle, has the least slack and is the one to watch after
+placement.
 
 What was not run
 ----------------

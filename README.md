@@ -82,8 +82,8 @@ CI.
 | Analysis after the last element | 2,000 cycles | worst 43 cycles over the 30,000 maps | `make test` (`rate_*`) |
 | Bitmap depth | smallest depth meeting 98% on every shape | 6 entries | `make sweep` |
 | Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
-| Core clock at the slow corner | 2,500 ps | worst setup slack +415 ps, no failing endpoint, before placement | `make synth` |
-| Standard-cell area | under 4% of served macro area | 8.73% (23,088 um2 of 264,385 um2) | `make synth` |
+| Core clock at the slow corner | 2,500 ps | worst setup slack +372 ps, no failing endpoint, before placement | `make synth` |
+| Standard-cell area | under 4% of served macro area | 9.07% (23,972 um2 of 264,385 um2) | `make synth` |
 | Power-up | 8,000 cycles | not measured, decode and broadcast not built | |
 
 ## Known issues
@@ -107,11 +107,12 @@ Units not built yet, with the ports they hold idle:
 
 Figures missed and weaknesses:
 
-- Area: 8.73% of the served macro area against a target under 4%, after two
-  attempts (the first run gave 8.44% with a smaller macro tiling; retiling for
-  fewer read multiplexers and rewriting the collar data path gave the figure
-  above). Tag collars (about 280 um2 each) and the eight local analyzers
-  (about 800 um2 each) are most of it. See `doc/synthesis.rst`.
+- Area: 9.07% of the served macro area against a target under 4%, after two
+  attempts. The best figure was 8.44%, on the first run with the tiling of
+  least macro area; the current tiling trades about 700 um2 of logic for
+  116,000 um2 less macro area than the all-fakeram7_2048x39 tiling. Tag
+  collars (about 288 um2 each) and the eight local analyzers (about 800 um2
+  each) are most of the logic. See `doc/synthesis.rst`.
 - The early unrepairable verdict counts must-repair lines against all free
   spares instead of the free spares less the must-repair lines of the other
   kind, so some maps that are already unrepairable are called so only at
