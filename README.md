@@ -118,8 +118,9 @@ Figures missed and weaknesses:
   kind, so some maps that are already unrepairable are called so only at
   analysis (for example seed 8 of `rate_tag_local`). The final verdict is
   right, and the repair-rate tests do not check the early flag.
-- CI takes longer than the ten minutes aimed at, mostly the C++ compile of the
-  top-level testbench and the unit-bench builds of the mutants.
+- CI takes longer than the ten minutes aimed at: a clean run of `.ci/run` took
+  22 minutes on eight cores, mostly the C++ compile of the top-level testbench
+  and the unit-bench builds of the mutants.
 - The scheduler and lane control have no unit bench, and a top-level build
   per mutant does not fit the CI time, so their share of the 30 mutants is not
   drawn yet. 26 are drawn; `dv/mutants/mutants.tsv` lists them, and two
