@@ -478,6 +478,12 @@ module abr_collar
     assign sum_o = align_q[AlignStages-1];
   end
 
+  /* verilator lint_off UNUSED */
+  // The fused flag of a write is not kept yet
+  logic unused_fused;
+  assign unused_fused = bus_i.fused;
+  /* verilator lint_on UNUSED */
+
   // ASSERTIONS
   function automatic logic hot_overlap(input logic [Slots-1:0][Bits-1:0] hot);
     for (int s = 0; s < Slots; s++) begin

@@ -148,6 +148,12 @@ module abr_group_repair
 
   assign chain_so_o = rep_q[RepW-1];
 
+  /* verilator lint_off UNUSED */
+  // The fused flag of a write is not kept yet
+  logic unused_fused;
+  assign unused_fused = bus_i.fused;
+  /* verilator lint_on UNUSED */
+
   // ASSERTIONS
   `ABR_ASSERT(GroupIsTag_A, group_i < GroupW'(NumTagGroups))
   `ABR_ASSERT(NoChainDuringBus_A, !(chain_en_i && bus_hit))

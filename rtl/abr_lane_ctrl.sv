@@ -138,7 +138,12 @@ module abr_lane_ctrl
     end
   end
 
-  assign bus_req_o = '{valid: (state_q == LcSend) && pend_q != '0, op: BusWrite, rec: pick_rec};
+  assign bus_req_o = '{
+          valid: (state_q == LcSend) && pend_q != '0,
+          op: BusWrite,
+          fused: 1'b0,
+          rec: pick_rec
+      };
 
   // SEQUENCER
   logic                    eng_end;
@@ -400,7 +405,8 @@ module abr_lane_ctrl
   // Query fields of the bus answer, which only the register block uses, and
   // the refusal, which only an assertion checks
   logic unused;
-  assign unused = ^{bus_rsp_i.hit, bus_rsp_i.refuse, bus_rsp_i.en, bus_rsp_i.block, bus_rsp_i.addr};
+  assign unused = ^{bus_rsp_i.hit, bus_rsp_i.refuse, bus_rsp_i.en, bus_rsp_i.fused, bus_rsp_i.block,
+                    bus_rsp_i.addr};
   /* verilator lint_on UNUSED */
 
   // ASSERTIONS

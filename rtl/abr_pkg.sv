@@ -205,23 +205,28 @@ package abr_pkg;
 
   localparam int unsigned RepRecW = $bits(abr_rep_rec_t);
 
-  typedef enum logic {
-    BusWrite = 1'b0,
-    BusQuery = 1'b1
+  // A write enables a free spare, a query reads one, and a mark sets the fused
+  // flag of an enabled spare once its record is programmed.
+  typedef enum logic [1:0] {
+    BusWrite = 2'd0,
+    BusQuery = 2'd1,
+    BusMark  = 2'd2
   } abr_bus_op_e;
 
   // Repair-bus broadcast
   typedef struct packed {
     logic         valid;
     abr_bus_op_e  op;
+    logic         fused;  // write only: the record comes from the fuse store
     abr_rep_rec_t rec;
   } abr_bus_req_t;
 
   // Answer of one repair register to a broadcast
   typedef struct packed {
     logic               hit;     // the record targets this register
-    logic               refuse;  // write to an enabled or absent spare
+    logic               refuse;  // write to an enabled or absent spare, mark of a free one
     logic               en;      // query answer
+    logic               fused;   // query answer: the spare's record is in the fuse store
     logic [BlockW-1:0]  block;
     logic [LogRowW-1:0] addr;
   } abr_bus_rsp_t;
