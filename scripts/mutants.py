@@ -147,6 +147,15 @@ def draw(count, units):
     print(f"{len(picked)} mutants drawn, table has {len(rows)}")
 
 
+def locate(lines, row):
+    """Line of the mutant's old text: its recorded line, or the one line that holds it now."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    found = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
 def run_one(row, build_root):
     copy = build_root / f"m{row['id']}"
     if copy.exists():
@@ -158,8 +167,8 @@ def run_one(row, build_root):
         shutil.copy2(ROOT / name, copy / name)
     target = copy / row["file"]
     lines = target.read_text().splitlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    number = locate(lines, row)
+    if number is None:
         return row, "line gone"
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
