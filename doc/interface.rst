@@ -493,6 +493,165 @@ sampled at start, so writing them during a run changes only the next run.
 ``BUDGET`` is read at every group launch, so a change in mid-run takes effect
 at the next launch. ``CMD.STOP`` while idle is ignored.
 
+Test access port
+----------------
+
+The TAP is an IEEE 1149.1 controller on ``tck_i`` with a 4-bit instruction
+register and three data registers: BYPASS, IDCODE and REGACC, the register
+access. REGACC reaches every register of the map with the same decode and the
+same refusals as APB. The controller follows the standard state diagram, and
+five rising edges of ``tck_i`` with ``tms_i`` high bring it to
+Test-Logic-Reset from any state. Every register is shifted least significant
+bit first: in Shift-IR and Shift-DR, bit 0 is the first bit out of ``tdo_o``,
+and the first bit shifted in from ``tdi_i`` ends in bit 0 once the whole
+register is shifted.
+
+``tms_i`` and ``tdi_i`` are sampled on the rising edge of ``tck_i``. Captures,
+shifts and updates take effect on the rising edge that leaves Capture, Shift
+and Update. ``tdo_o`` and ``tdo_en_o`` change on the falling edge.
+``tdo_en_o`` is high from the falling edge in Shift-IR or Shift-DR to the
+falling edge in the state that follows, and ``tdo_o`` is low whenever
+``tdo_en_o`` is low.
+
+Instructions
+~~~~~~~~~~~~
+
+Capture-IR loads ``0001``. Test-Logic-Reset selects IDCODE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Instruction
+     - Data register
+   * - ``0001``
+     - IDCODE
+     - 32-bit device identification
+   * - ``0010``
+     - REGACC
+     - 45-bit register access
+   * - ``1111``
+     - BYPASS
+     - 1 bit, Capture-DR loads 0
+   * - every other code
+     - BYPASS
+     - 1 bit, Capture-DR loads 0
+
+There is no boundary-scan register, so the code ``0000`` that the standard
+gives to EXTEST selects BYPASS as well.
+
+The IDCODE register captures the parameter ``IdCode`` of ``abr_tap``, by
+default ``32'h0AB1_5001``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Default
+   * - 31:28
+     - Version
+     - 0
+   * - 27:12
+     - Part number, the part code of the ``ID`` register
+     - ``0xAB15``
+   * - 11:1
+     - Manufacturer identity
+     - 0, a placeholder until an identity is assigned
+   * - 0
+     - Fixed by the standard
+     - 1
+
+Register access
+~~~~~~~~~~~~~~~
+
+Software shifts a request into REGACC, and Update-DR launches it. The access
+crosses into the core clock, runs in the register block exactly as an APB
+access would, and its answer comes back. The next Capture-DR of REGACC loads
+the answer. So every REGACC scan reads the result of the access launched by
+an earlier scan and launches the next one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Shifted in
+     - Loaded by Capture-DR
+   * - 0
+     - ``write``: 1 write, 0 read
+     - ``done``: the last access launched has completed
+   * - 1
+     - Register byte address bit 0
+     - ``error``: that access was refused or met a core reset
+   * - 2
+     - Register byte address bit 1
+     - ``busy``: an access is launched and not yet completed
+   * - 12:3
+     - Register byte address bits 11:2
+     - 0
+   * - 44:13
+     - Write data, ignored by a read
+     - Read data
+
+Bits 12:1 hold the 12-bit byte address as ``paddr_i`` would carry it, so an
+address that is not word aligned is refused.
+
+Capture-DR loads one of four answers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``done``
+     - ``error``
+     - ``busy``
+     - Read data
+   * - No access since the last TAP reset
+     - 0
+     - 0
+     - 0
+     - 0
+   * - An access is in progress
+     - 0
+     - 0
+     - 1
+     - 0
+   * - The last access completed without error
+     - 1
+     - 0
+     - 0
+     - the register's value for a read, 0 for a write
+   * - The last access completed with an error
+     - 1
+     - 1
+     - 0
+     - 0
+
+An access completes with an error in the cases that raise ``pslverr_o`` for
+APB (listed under the register block), and when it meets a core reset (see
+Resets). A refused write changes nothing.
+
+Update-DR of REGACC launches the request held in bits 44:0 when the ``busy``
+flag captured in the same scan was 0. When it was 1, the Update-DR does
+nothing and the request is dropped, so software shifts it again in a later
+scan. The decision depends only on the captured flag, never on whether the
+access finishes during the scan. Every Update-DR of an idle REGACC launches an
+access, whatever was shifted, so software always shifts all 45 bits. A read of
+``ID`` is a harmless access to launch from a scan that only collects a result.
+
+With ``tck_i`` at 50 MHz and ``clk_i`` at 400 MHz an access completes by the
+third rising edge of ``tck_i`` after the edge that leaves Update-DR. A
+Capture-DR reached from Update-DR through at least two cycles in
+Run-Test/Idle (Update-DR, Run-Test/Idle twice, Select-DR-Scan, Capture-DR)
+always captures ``done``. The shortest path (Update-DR, Select-DR-Scan,
+Capture-DR) captures ``busy``. At other clock ratios software polls: it
+repeats the scan with the same request until ``busy`` is captured as 0, and
+that scan both returns the answer and launches the request.
+
+A TAP access and an APB access phase in the same core cycle both complete,
+with the APB access first (see Requests that meet). At most one TAP access is
+in flight at any time.
+
 Requests that meet
 ------------------
 
@@ -515,6 +674,12 @@ Requests that meet
      - Refused with ``pslverr_o``
    * - Stop and a group launch in one cycle
      - The stop wins and the group is not launched
+   * - Update-DR of REGACC in a scan that captured ``busy``
+     - The new request is dropped, the access in flight completes
+   * - TAP access and a core reset
+     - The access completes with ``error`` (see Resets)
+   * - TAP reset during a TAP access
+     - The core side finishes the access if it has taken it and drops it otherwise, the answer is lost
 
 Resets
 ------
@@ -526,11 +691,29 @@ release. Array contents are kept. While the core is in reset ``pready_o`` is
 low, functional accesses are dropped and read data is zero. The first access
 after the synchronized release is served normally.
 
-A TAP reset (``trst_ni`` or five cycles of ``tms_i`` high) returns the TAP
-controller to test-logic-reset and abandons a register access in progress on
-the TAP side. The core side finishes the access it has already taken or drops
-one it has not, and stays idle and consistent. A TAP access that meets a core
-reset completes with the error flag set in its captured data.
+A TAP reset is ``trst_ni`` low or the controller in Test-Logic-Reset, which
+five rising edges of ``tck_i`` with ``tms_i`` high reach from any state.
+``trst_ni`` is asserted asynchronously and released through a synchronizer, so
+the controller stays in Test-Logic-Reset for the first two rising edges of
+``tck_i`` after ``trst_ni`` rises, whatever ``tms_i`` is. A TAP reset selects
+IDCODE, clears ``done``, ``error`` and ``busy``, and abandons a register access
+in progress. The core side finishes an access that it has already taken, whose
+effect then stands, and drops one that it has not taken, which then has no
+effect. Either way the core side returns to idle, and the answer of the
+abandoned access is never captured. A TAP reset does not touch the core
+domain, so APB is served normally while the TAP is in reset.
+
+A TAP access meets a core reset when the core side is in reset at any time
+while the access is launched and not completed, which includes an access
+launched while ``rst_ni`` is low. It completes with ``done`` and ``error`` set
+and read data 0. A write that meets a core reset may or may not have taken
+effect before the reset, and the reset returns the register to its reset value
+in either case. An access whose answer reached the TAP before the core reset
+keeps that answer. The TAP learns that the core has left reset through a
+synchronizer, so an access launched at the first rising edge of ``tck_i``
+after ``rst_ni`` rises completes with an error, one launched at the second may
+complete either way, and one launched at the third or later is served
+normally.
 
 Start, repair-record writes and chain operations are refused until the
 power-up broadcast is done, so no lane can read spare state that the fuses are
@@ -574,7 +757,7 @@ extent of the last good header.
 Not yet built
 -------------
 
-The TAP, the fuse controller's decode, broadcast and programming, the repair
+The fuse controller's decode, broadcast and programming, the repair
 chain, the group allocator, the bitmap dump and the self-test sequencer are
 specified here but not built. Their ports are held at idle values, and the
 power-up sequence reads every fuse word and then sets ``repair_loaded_o`` with
