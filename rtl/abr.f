@@ -1,6 +1,7 @@
 rtl/abr_pkg.sv
 rtl/abr_reg_pkg.sv
 rtl/abr_analyzer_pkg.sv
+rtl/abr_tap_pkg.sv
 rtl/abr_reset_sync.sv
 rtl/abr_sync2.sv
 rtl/abr_ram.sv
@@ -19,4 +20,6 @@ rtl/abr_lane_ctrl.sv
 rtl/abr_scheduler.sv
 rtl/abr_fuse_ctrl.sv
 rtl/abr_apb_regs.sv
+rtl/abr_tap.sv
+rtl/abr_tap_bridge.sv
 rtl/abr_top.sv

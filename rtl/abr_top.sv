@@ -117,6 +117,10 @@ module abr_top
   logic                                               repair_loaded;
   logic                                               fuse_busy;
   logic          [            15:0]                   powerup_cycles;
+  logic                                               tap_req;
+  logic                                               tap_we;
+  logic          [            11:0]                   tap_addr;
+  logic          [            31:0]                   tap_wdata;
   logic                                               tap_done;
   logic          [            31:0]                   tap_rdata;
   logic                                               tap_err;
@@ -178,10 +182,10 @@ module abr_top
       .pready_o         (pready_o),
       .prdata_o         (prdata_o),
       .pslverr_o        (pslverr_o),
-      .tap_req_i        (1'b0),
-      .tap_we_i         (1'b0),
-      .tap_addr_i       (12'd0),
-      .tap_wdata_i      (32'd0),
+      .tap_req_i        (tap_req),
+      .tap_we_i         (tap_we),
+      .tap_addr_i       (tap_addr),
+      .tap_wdata_i      (tap_wdata),
       .tap_done_o       (tap_done),
       .tap_rdata_o      (tap_rdata),
       .tap_err_o        (tap_err),
@@ -223,15 +227,65 @@ module abr_top
   assign repair_loaded_o = repair_loaded;
 
   // TAP
-  assign tdo_o           = 1'b0;
-  assign tdo_en_o        = 1'b0;
+  // The TAP has its own reset synchronizer on TCK. The bridge is the only path
+  // between the TCK domain and the core clock.
+  logic                             tap_rst_n;
+  logic                             tap_reset;
+  logic                             tap_launch;
+  abr_tap_pkg::abr_tap_req_t        tap_request;
+  logic                             tap_busy;
+  logic                             tap_answer_done;
+  logic                             tap_answer_error;
+  logic                      [31:0] tap_answer_rdata;
+
+  abr_reset_sync u_tap_reset_sync (
+      .clk_i (tck_i),
+      .rst_ni(trst_ni),
+      .rst_no(tap_rst_n)
+  );
+
+  abr_tap u_tap (
+      .tck_i   (tck_i),
+      .rst_ni  (tap_rst_n),
+      .tms_i   (tms_i),
+      .tdi_i   (tdi_i),
+      .tdo_o   (tdo_o),
+      .tdo_en_o(tdo_en_o),
+      .reset_o (tap_reset),
+      .launch_o(tap_launch),
+      .req_o   (tap_request),
+      .busy_i  (tap_busy),
+      .done_i  (tap_answer_done),
+      .error_i (tap_answer_error),
+      .rdata_i (tap_answer_rdata)
+  );
+
+  abr_tap_bridge u_tap_bridge (
+      .tck_i      (tck_i),
+      .tap_rst_ni (tap_rst_n),
+      .tap_reset_i(tap_reset),
+      .launch_i   (tap_launch),
+      .req_i      (tap_request),
+      .busy_o     (tap_busy),
+      .done_o     (tap_answer_done),
+      .error_o    (tap_answer_error),
+      .rdata_o    (tap_answer_rdata),
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .reg_req_o  (tap_req),
+      .reg_we_o   (tap_we),
+      .reg_addr_o (tap_addr),
+      .reg_wdata_o(tap_wdata),
+      .reg_done_i (tap_done),
+      .reg_rdata_i(tap_rdata),
+      .reg_err_i  (tap_err)
+  );
 
   /* verilator lint_off UNUSED */
-  // Pins and results that only the TAP and the self-test sequencer use, and
-  // the end of the repair chain
+  // Pins and results that only the self-test sequencer uses, and the end of
+  // the repair chain
   logic unused;
-  assign unused = ^{pprot_i, tck_i, trst_ni, tms_i, tdi_i, selftest_strap, tap_done, tap_rdata,
-                    tap_err, chain[NumTargets], uc_rdata};
+  assign unused = ^{pprot_i, selftest_strap, chain[NumTargets], uc_rdata};
   /* verilator lint_on UNUSED */
 
   // FUSE CONTROLLER

@@ -1,0 +1,202 @@
+// Register-access bridge from the TCK domain into the core clock and back.
+module abr_tap_bridge
+  import abr_tap_pkg::*;
+(
+    // TCK domain
+    input  logic                        tck_i,
+    // The assertions sample the resets in disable iff, which Verilator counts as
+    // a synchronous use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                        tap_rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                        tap_reset_i,
+    input  logic                        launch_i,
+    input  abr_tap_req_t                req_i,
+    output logic                        busy_o,
+    output logic                        done_o,
+    output logic                        error_o,
+    output logic         [TapDataW-1:0] rdata_o,
+    // Core domain
+    input  logic                        clk_i,
+    // Also carried to the TCK domain as the core's up flag
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                        rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic                        reg_req_o,
+    output logic                        reg_we_o,
+    output logic         [TapAddrW-1:0] reg_addr_o,
+    output logic         [TapDataW-1:0] reg_wdata_o,
+    input  logic                        reg_done_i,
+    input  logic         [TapDataW-1:0] reg_rdata_i,
+    input  logic                        reg_err_i
+);
+
+  `define ABR_TCK_ASSERT(name, prop) \
+  name: assert property (@(posedge tck_i) disable iff (!tap_rst_ni) (prop));
+  `define ABR_CORE_ASSERT(name, prop) \
+  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
+  // TCK SIDE
+  // A four-phase handshake. The request stays high until the core answers or
+  // is seen in reset, and a new request waits until the last answer has fallen.
+  abr_tap_req_t hold_q;  // qualified by request_q
+  logic         pending_q;
+  logic         request_q;
+  logic         done_q;
+  logic         error_q;
+  logic         ack_sync;
+  logic         core_up_sync;
+  logic         ack_q;
+  logic         fault_q;
+  logic         answer_err_q;
+  logic         answer_error;
+
+  // CDC: the core's answer level into TCK. It resets high so that after a TAP
+  // reset no request is raised before an answer still up from an abandoned
+  // access has been seen to fall.
+  abr_sync2 #(
+      .ResetValue(1'b1)
+  ) u_sync_ack (
+      .clk_i (tck_i),
+      .rst_ni(tap_rst_ni),
+      .d_i   (ack_q),
+      .q_o   (ack_sync)
+  );
+
+  // CDC: the core's synchronized reset, low while the core is in reset
+  abr_sync2 u_sync_core_up (
+      .clk_i (tck_i),
+      .rst_ni(tap_rst_ni),
+      .d_i   (rst_ni),
+      .q_o   (core_up_sync)
+  );
+
+  // CDC: the answer's error flags are read only while ack_sync is high, when
+  // the core holds them.
+  assign answer_error = answer_err_q | fault_q;
+
+  always_ff @(posedge tck_i) begin
+    if (launch_i) begin
+      hold_q <= req_i;
+    end
+  end
+
+  always_ff @(posedge tck_i or negedge tap_rst_ni) begin
+    if (!tap_rst_ni) begin
+      pending_q <= 1'b0;
+      request_q <= 1'b0;
+      done_q    <= 1'b0;
+      error_q   <= 1'b0;
+    end else if (tap_reset_i) begin
+      pending_q <= 1'b0;
+      request_q <= 1'b0;
+      done_q    <= 1'b0;
+      error_q   <= 1'b0;
+    end else if (launch_i) begin
+      pending_q <= 1'b1;
+      request_q <= !ack_sync;
+      done_q    <= 1'b0;
+      error_q   <= 1'b0;
+    end else if (pending_q && !core_up_sync) begin
+      pending_q <= 1'b0;
+      request_q <= 1'b0;
+      done_q    <= 1'b1;
+      error_q   <= 1'b1;
+    end else if (request_q && ack_sync) begin
+      pending_q <= 1'b0;
+      request_q <= 1'b0;
+      done_q    <= 1'b1;
+      error_q   <= answer_error;
+    end else if (pending_q && !ack_sync) begin
+      request_q <= 1'b1;
+    end
+  end
+
+  assign busy_o  = pending_q;
+  assign done_o  = done_q;
+  assign error_o = error_q;
+
+  // CDC: the read data is held by the core from its answer until the next
+  // request, and done_q rises only after the answer was seen.
+  logic [TapDataW-1:0] answer_rdata_q;
+
+  assign rdata_o = answer_rdata_q & {TapDataW{done_q & !error_q & !hold_q.write}};
+
+  // CORE SIDE
+  // A request found high when the core leaves reset was raised before the
+  // reset, so it is answered with the fault flag instead of being served.
+  logic request_sync;
+  logic armed;
+  logic seen_q;
+  logic issue;
+
+  // CDC: the request level into the core clock
+  abr_sync2 u_sync_request (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (request_q),
+      .q_o   (request_sync)
+  );
+
+  // High once request_sync shows the request rather than its reset value
+  abr_sync2 u_sync_armed (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (1'b1),
+      .q_o   (armed)
+  );
+
+  assign issue = request_sync && !seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q  <= 1'b1;
+      ack_q   <= 1'b0;
+      fault_q <= 1'b1;
+    end else begin
+      if (armed) begin
+        seen_q <= request_sync;
+      end
+      // The register block answers in the cycle of the request or, behind an
+      // APB access, in the next one, when seen_q is already set.
+      ack_q <= request_sync && (seen_q || reg_done_i);
+      if (issue) begin
+        fault_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reg_done_i) begin
+      answer_rdata_q <= reg_rdata_i;
+      answer_err_q   <= reg_err_i;
+    end
+  end
+
+  // CDC: the request fields are held by the TCK side from the launch until
+  // the answer, so they are stable whenever request_sync is high.
+  assign reg_req_o   = issue;
+  assign reg_we_o    = hold_q.write;
+  assign reg_addr_o  = hold_q.addr;
+  assign reg_wdata_o = hold_q.wdata;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  `ABR_TCK_ASSERT(LaunchIdle_A, launch_i |-> !pending_q)
+  `ABR_TCK_ASSERT(RequestPending_A, request_q |-> pending_q)
+  `ABR_TCK_ASSERT(RequestHeld_A,
+                  request_q && !ack_sync && !tap_reset_i && core_up_sync |=> request_q && $stable
+                  (hold_q))
+  `ABR_TCK_ASSERT(DoneIdle_A, done_q |-> !pending_q)
+  `ABR_CORE_ASSERT(IssueArmed_A, issue |-> armed)
+  `ABR_CORE_ASSERT(AnswerInTime_A, issue && !reg_done_i |=> reg_done_i)
+  `ABR_CORE_ASSERT(DoneRequested_A, reg_done_i |-> $past(issue) || issue)
+  `ABR_CORE_ASSERT(AckRequested_A, ack_q |-> $past(request_sync))
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+  `undef ABR_TCK_ASSERT
+  `undef ABR_CORE_ASSERT
+
+endmodule
