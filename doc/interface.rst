@@ -710,10 +710,10 @@ and read data 0. A write that meets a core reset may or may not have taken
 effect before the reset, and the reset returns the register to its reset value
 in either case. An access whose answer reached the TAP before the core reset
 keeps that answer. The TAP learns that the core has left reset through a
-synchronizer, so an access launched at the first rising edge of ``tck_i``
-after ``rst_ni`` rises completes with an error, one launched at the second may
-complete either way, and one launched at the third or later is served
-normally.
+synchronizer, so an access launched at the first or second rising edge of
+``tck_i`` after ``rst_ni`` rises completes with an error, one launched at the
+third may complete either way, and one launched at the fourth or later is
+served normally.
 
 Start, repair-record writes and chain operations are refused until the
 power-up broadcast is done, so no lane can read spare state that the fuses are

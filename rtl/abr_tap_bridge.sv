@@ -39,6 +39,9 @@ module abr_tap_bridge
   // TCK SIDE
   // A four-phase handshake. The request stays high until the core answers or
   // is seen in reset, and a new request waits until the last answer has fallen.
+  // An access launched while the core is seen in reset is answered at once with
+  // an error, and no request is raised while the core is seen in reset, so an
+  // access answered with an error is never served after the reset.
   abr_tap_req_t hold_q;  // qualified by request_q
   logic         pending_q;
   logic         request_q;
@@ -93,10 +96,10 @@ module abr_tap_bridge
       done_q    <= 1'b0;
       error_q   <= 1'b0;
     end else if (launch_i) begin
-      pending_q <= 1'b1;
-      request_q <= !ack_sync;
-      done_q    <= 1'b0;
-      error_q   <= 1'b0;
+      pending_q <= core_up_sync;
+      request_q <= core_up_sync && !ack_sync;
+      done_q    <= !core_up_sync;
+      error_q   <= !core_up_sync;
     end else if (pending_q && !core_up_sync) begin
       pending_q <= 1'b0;
       request_q <= 1'b0;

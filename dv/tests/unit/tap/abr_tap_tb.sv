@@ -1,0 +1,648 @@
+// Unit testbench of the TAP and its bridge against a register-block stand-in.
+module abr_tap_tb;
+  timeunit 1ns; timeprecision 1ps;
+
+  // SPECIFIED VALUES
+  // Typed from the specification, not taken from the design's package
+  localparam logic [31:0] SpecIdcode = 32'h0AB1_5001;
+  localparam logic [3:0] SpecIrCapture = 4'b0001;
+  localparam logic [3:0] CodeIdcode = 4'b0001;
+  localparam logic [3:0] CodeRegacc = 4'b0010;
+  localparam logic [3:0] CodeBypass = 4'b1111;
+  localparam int RegaccBits = 45;
+  localparam int CompletionEdges = 3;
+
+  // Stand-in register map
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrScratch = 12'h010;
+  localparam logic [11:0] AddrConst = 12'h014;
+  localparam logic [31:0] IdValue = 32'hAB15_0100;
+  localparam logic [31:0] ConstValue = 32'h5A5A_0F0F;
+
+  localparam int WatchdogNs = 20_000_000;
+
+  // CLOCKS AND RESETS
+  logic    clk = 1'b0;
+  logic    tck = 1'b0;
+  logic    rst_ni = 1'b1;
+  logic    trst_ni = 1'b1;
+  logic    rst_n;
+  logic    tap_rst_n;
+  realtime tck_phase;
+
+  initial begin
+    tck_phase = 0.05 * real'($urandom_range(0, 399));
+    fork
+      forever #1.25 clk = ~clk;
+      begin
+        #(tck_phase);
+        forever #10 tck = ~tck;
+      end
+    join
+  end
+
+  abr_reset_sync u_core_reset_sync (
+      .clk_i (clk),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  abr_reset_sync u_tap_reset_sync (
+      .clk_i (tck),
+      .rst_ni(trst_ni),
+      .rst_no(tap_rst_n)
+  );
+
+  // DUT
+  logic                             tms = 1'b1;
+  logic                             tdi = 1'b0;
+  logic                             tdo;
+  logic                             tdo_en;
+  logic                             tap_reset;
+  logic                             launch;
+  abr_tap_pkg::abr_tap_req_t        request;
+  logic                             busy;
+  logic                             done;
+  logic                             error;
+  logic                      [31:0] rdata;
+  logic                             reg_req;
+  logic                             reg_we;
+  logic                      [11:0] reg_addr;
+  logic                      [31:0] reg_wdata;
+  logic                             reg_done;
+  logic                      [31:0] reg_rdata;
+  logic                             reg_err;
+
+  abr_tap u_tap (
+      .tck_i   (tck),
+      .rst_ni  (tap_rst_n),
+      .tms_i   (tms),
+      .tdi_i   (tdi),
+      .tdo_o   (tdo),
+      .tdo_en_o(tdo_en),
+      .reset_o (tap_reset),
+      .launch_o(launch),
+      .req_o   (request),
+      .busy_i  (busy),
+      .done_i  (done),
+      .error_i (error),
+      .rdata_i (rdata)
+  );
+
+  abr_tap_bridge u_bridge (
+      .tck_i      (tck),
+      .tap_rst_ni (tap_rst_n),
+      .tap_reset_i(tap_reset),
+      .launch_i   (launch),
+      .req_i      (request),
+      .busy_o     (busy),
+      .done_o     (done),
+      .error_o    (error),
+      .rdata_o    (rdata),
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .reg_req_o  (reg_req),
+      .reg_we_o   (reg_we),
+      .reg_addr_o (reg_addr),
+      .reg_wdata_o(reg_wdata),
+      .reg_done_i (reg_done),
+      .reg_rdata_i(reg_rdata),
+      .reg_err_i  (reg_err)
+  );
+
+  // RESULT REPORTING
+  string test_name = "";
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED %s: %s (at %0t)", test_name, reason, $realtime);
+    $fatal(1);
+  endtask
+
+  initial begin
+    #(WatchdogNs * 1ns);
+    fail("watchdog expired");
+  end
+
+  // REGISTER BLOCK STAND-IN
+  // Serves a request pulse in its cycle, or in the next one when a random APB
+  // access phase takes the cycle, as the register block does.
+  bit             collisions = 1'b1;
+  logic           apb_cycle = 1'b0;
+  logic           pend_q;
+  logic           pend_we_q;
+  logic    [11:0] pend_addr_q;
+  logic    [31:0] pend_wdata_q;
+  logic    [31:0] scratch_q;
+  logic           take;
+  logic           acc_we;
+  logic    [11:0] acc_addr;
+  logic    [31:0] acc_wdata;
+  int             executed = 0;
+  realtime        last_exec_time = 0;
+  logic    [31:0] last_exec_wdata;
+  logic           last_exec_we;
+
+  always @(posedge clk) begin
+    apb_cycle <= collisions && !apb_cycle && ($urandom_range(0, 2) == 0);
+  end
+
+  assign take      = (reg_req || pend_q) && !apb_cycle;
+  assign acc_we    = pend_q ? pend_we_q : reg_we;
+  assign acc_addr  = pend_q ? pend_addr_q : reg_addr;
+  assign acc_wdata = pend_q ? pend_wdata_q : reg_wdata;
+  assign reg_done  = take;
+
+  always_comb begin
+    reg_rdata = '0;
+    reg_err   = 1'b0;
+    unique case (acc_addr)
+      AddrId: begin
+        reg_rdata = IdValue;
+        reg_err   = acc_we;
+      end
+      AddrScratch: reg_rdata = scratch_q;
+      AddrConst: begin
+        reg_rdata = ConstValue;
+        reg_err   = acc_we;
+      end
+      default: reg_err = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q       <= 1'b0;
+      pend_we_q    <= 1'b0;
+      pend_addr_q  <= '0;
+      pend_wdata_q <= '0;
+      scratch_q    <= '0;
+    end else begin
+      if (reg_req && pend_q) fail("request while one is deferred");
+      if (reg_req && apb_cycle) begin
+        pend_q       <= 1'b1;
+        pend_we_q    <= reg_we;
+        pend_addr_q  <= reg_addr;
+        pend_wdata_q <= reg_wdata;
+      end else if (take) begin
+        pend_q <= 1'b0;
+      end
+      if (take && acc_we && !reg_err) scratch_q <= acc_wdata;
+      if (take) begin
+        executed        <= executed + 1;
+        last_exec_time  <= $realtime;
+        last_exec_wdata <= acc_wdata;
+        last_exec_we    <= acc_we;
+      end
+    end
+  end
+
+  // Every request field is stable while the request is served
+  always @(posedge clk) begin
+    if (rst_n && take && !pend_q && $isunknown({reg_we, reg_addr, reg_wdata})) begin
+      fail("unknown request fields at the register port");
+    end
+  end
+
+  // TDO TIMING
+  // tdo_o and tdo_en_o change only on a falling edge of TCK or in a TAP reset
+  realtime last_fall = -1.0;
+
+  always @(negedge tck) last_fall = $realtime;
+
+  always @(tdo or tdo_en) begin
+    if ($realtime > 0 && tap_rst_n && $realtime != last_fall) begin
+      fail("tdo_o or tdo_en_o changed away from a falling edge of TCK");
+    end
+    if (tdo_en === 1'b0 && tdo !== 1'b0) fail("tdo_o high while tdo_en_o is low");
+  end
+
+  // COMPLETION BOUND
+  // At 50 MHz TCK and 400 MHz core an access completes by the third rising
+  // edge after the one that leaves Update-DR, when no reset meets it.
+  bit check_completion = 1'b1;
+  int edges_since_launch = -1;
+
+  always @(posedge tck) begin
+    if (launch) begin
+      edges_since_launch <= 0;
+    end else if (edges_since_launch >= 0) begin
+      if (!busy) begin
+        edges_since_launch <= -1;
+      end else if (edges_since_launch == CompletionEdges) begin
+        if (check_completion) fail("access not complete by the third TCK edge");
+        edges_since_launch <= -1;
+      end else begin
+        edges_since_launch <= edges_since_launch + 1;
+      end
+    end
+  end
+
+  // TAP DRIVER
+  // Inputs change on the falling edge, tdo_o is sampled on the rising edge.
+  bit      at_select = 1'b0;  // controller in Select-DR-Scan, else Run-Test/Idle
+  realtime launch_time;
+
+  task automatic clock_tap(input logic tms_value, input logic tdi_value, output logic tdo_value,
+                           output logic tdo_en_value);
+    @(negedge tck);
+    tms = tms_value;
+    tdi = tdi_value;
+    @(posedge tck);
+    tdo_value    = tdo;
+    tdo_en_value = tdo_en;
+  endtask
+
+  task automatic clock_tms(input logic tms_value);
+    logic unused_tdo;
+    logic unused_en;
+    clock_tap(tms_value, 1'b0, unused_tdo, unused_en);
+  endtask
+
+  // From Test-Logic-Reset, with the two edges of the trst_ni synchronizer
+  task automatic enter_idle();
+    clock_tms(1'b1);
+    clock_tms(1'b1);
+    clock_tms(1'b0);
+    at_select = 1'b0;
+  endtask
+
+  task automatic tms_reset();
+    repeat (5) clock_tms(1'b1);
+    clock_tms(1'b0);
+    at_select = 1'b0;
+  endtask
+
+  task automatic trst_reset();
+    #1;
+    trst_ni = 1'b0;
+    #7;
+    trst_ni = 1'b1;
+    @(posedge tck);
+    enter_idle();
+  endtask
+
+  // One IR or DR scan from Run-Test/Idle or Select-DR-Scan. It ends after the
+  // edge that leaves Update with idle cycles in Run-Test/Idle, or with idle < 0
+  // right after that edge in Run-Test/Idle.
+  task automatic scan(input bit ir, input int bits, input logic [63:0] data_in,
+                      output logic [63:0] data_out, input int idle);
+    logic out_bit;
+    logic en;
+    data_out = '0;
+    if (!at_select) clock_tms(1'b1);
+    if (ir) clock_tms(1'b1);
+    clock_tms(1'b0);
+    clock_tap(1'b0, 1'b0, out_bit, en);
+    if (en !== 1'b0) fail("tdo_en_o high in Capture");
+    for (int i = 0; i < bits; i++) begin
+      clock_tap(i == bits - 1, data_in[i], out_bit, en);
+      if (en !== 1'b1) fail($sformatf("tdo_en_o low at shift bit %0d", i));
+      data_out[i] = out_bit;
+    end
+    clock_tap(1'b1, 1'b0, out_bit, en);
+    if (en !== 1'b0) fail("tdo_en_o high in Exit1");
+    if (idle == 0) begin
+      clock_tms(1'b1);
+      at_select = 1'b1;
+    end else begin
+      clock_tms(1'b0);
+      at_select = 1'b0;
+      repeat (idle - 1) clock_tms(1'b0);
+    end
+    if (!ir) launch_time = $realtime;
+  endtask
+
+  task automatic ir_scan(input logic [3:0] code);
+    logic [63:0] out;
+    scan(1'b1, 4, 64'(code), out, 1);
+    if (out[3:0] !== SpecIrCapture) fail($sformatf("Capture-IR gave %b", out[3:0]));
+  endtask
+
+  // REGISTER ACCESS
+  typedef struct {
+    logic        done;
+    logic        error;
+    logic        busy;
+    logic [31:0] data;
+  } answer_t;
+
+  task automatic regacc(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                        input int idle, output answer_t answer);
+    logic [63:0] out;
+    scan(1'b0, RegaccBits, 64'({data, addr, write}), out, idle);
+    if (out[12:3] !== '0) fail($sformatf("REGACC bits 12:3 captured %h", out[12:3]));
+    answer.done  = out[0];
+    answer.error = out[1];
+    answer.busy  = out[2];
+    answer.data  = out[44:13];
+  endtask
+
+  task automatic expect_answer(input answer_t answer, input logic done_value,
+                               input logic error_value, input logic busy_value,
+                               input logic [31:0] data_value, input string what);
+    if (answer.done !== done_value || answer.error !== error_value ||
+        answer.busy !== busy_value || answer.data !== data_value) begin
+      fail($sformatf(
+           "%s: done %b error %b busy %b data %h, expected %b %b %b %h",
+           what,
+           answer.done,
+           answer.error,
+           answer.busy,
+           answer.data,
+           done_value,
+           error_value,
+           busy_value,
+           data_value
+           ));
+    end
+  endtask
+
+  // Launches one access and returns its answer, collected by a read of ID.
+  task automatic access (input logic write, input logic [11:0] addr, input logic [31:0] data,
+                         output answer_t answer);
+    answer_t previous;
+    regacc(write, addr, data, 2, previous);
+    if (previous.busy) fail("access still busy after two idle cycles");
+    regacc(1'b0, AddrId, '0, 2, answer);
+  endtask
+
+  task automatic check_idle_core(input string what);
+    int start_count;
+    start_count = executed;
+    repeat (40) @(posedge clk);
+    if (executed != start_count) fail($sformatf("%s: core side served a stray access", what));
+    if (reg_req !== 1'b0) fail($sformatf("%s: core side requests while idle", what));
+  endtask
+
+  // TESTS
+  task automatic test_idcode();
+    logic [63:0] in;
+    logic [63:0] out;
+
+    // Selected by trst_ni
+    in = {$urandom, $urandom};
+    scan(1'b0, 64, in, out, 1);
+    if (out[31:0] !== SpecIdcode) fail($sformatf("IDCODE after trst_ni %h", out[31:0]));
+    if (out[63:32] !== in[31:0]) fail("IDCODE register is not 32 bits long");
+
+    // Instruction register length and capture value
+    in = 64'h0000_0000_0000_00F1;
+    scan(1'b1, 8, in, out, 1);
+    if (out[3:0] !== SpecIrCapture) fail($sformatf("Capture-IR gave %b", out[3:0]));
+    if (out[7:4] !== 4'h1) fail("instruction register is not 4 bits long");
+    scan(1'b0, 32, '0, out, 1);
+    if (out[31:0] !== 32'd0) fail("BYPASS not selected by code 1111");
+
+    // Selected by the five-TMS-high reset
+    tms_reset();
+    scan(1'b0, 32, '0, out, 1);
+    if (out[31:0] !== SpecIdcode) fail("IDCODE after the five-TMS reset");
+
+    // Selected by its code, read twice with no idle
+    ir_scan(CodeBypass);
+    ir_scan(CodeIdcode);
+    scan(1'b0, 32, '0, out, 0);
+    if (out[31:0] !== SpecIdcode) fail("IDCODE by its code");
+    scan(1'b0, 32, '0, out, 1);
+    if (out[31:0] !== SpecIdcode) fail("IDCODE recaptured");
+  endtask
+
+  task automatic test_bypass();
+    logic [ 3:0] codes[8] = '{CodeBypass, 4'h0, 4'h3, 4'h4, 4'h7, 4'h8, 4'hA, 4'hE};
+    logic [63:0] in;
+    logic [63:0] out;
+    foreach (codes[i]) begin
+      ir_scan(codes[i]);
+      in = {$urandom, $urandom};
+      scan(1'b0, 24, in, out, i % 2);
+      if (out[0] !== 1'b0) fail($sformatf("BYPASS with code %h did not capture 0", codes[i]));
+      if (out[23:1] !== in[22:0]) fail($sformatf("code %h is not a one-bit BYPASS", codes[i]));
+    end
+  endtask
+
+  task automatic test_write_read();
+    answer_t        answer;
+    logic    [31:0] value;
+    logic    [31:0] dropped;
+    int             start_count;
+
+    ir_scan(CodeRegacc);
+
+    // Nothing launched since the TAP reset
+    regacc(1'b0, AddrId, '0, 2, answer);
+    expect_answer(answer, 1'b0, 1'b0, 1'b0, '0, "first capture");
+    regacc(1'b0, AddrId, '0, 2, answer);
+    expect_answer(answer, 1'b1, 1'b0, 1'b0, IdValue, "read of ID");
+
+    for (int i = 0; i < 40; i++) begin
+      value = $urandom;
+      regacc(1'b1, AddrScratch, value, 2, answer);
+      regacc(1'b0, AddrScratch, '0, 2, answer);
+      expect_answer(answer, 1'b1, 1'b0, 1'b0, '0, "write answer");
+      regacc(1'b0, AddrConst, '0, 2 + i % 3, answer);
+      expect_answer(answer, 1'b1, 1'b0, 1'b0, value, "read back");
+      regacc(1'b1, AddrId, $urandom, 2, answer);
+      expect_answer(answer, 1'b1, 1'b0, 1'b0, ConstValue, "read of a constant");
+      regacc(1'b0, AddrScratch | 12'h1, '0, 2, answer);
+      expect_answer(answer, 1'b1, 1'b1, 1'b0, '0, "write to a read-only register");
+      regacc(1'b1, 12'h100, $urandom, 2, answer);
+      expect_answer(answer, 1'b1, 1'b1, 1'b0, '0, "unaligned read");
+      regacc(1'b0, AddrScratch, '0, 2, answer);
+      expect_answer(answer, 1'b1, 1'b1, 1'b0, '0, "unmapped write");
+      regacc(1'b0, AddrScratch, '0, 2, answer);
+      expect_answer(answer, 1'b1, 1'b0, 1'b0, value, "read after refused writes");
+    end
+
+    // The shortest path captures busy and the request of that scan is dropped
+    value   = $urandom;
+    dropped = ~value;
+    regacc(1'b1, AddrScratch, value, 0, answer);
+    start_count = executed;
+    regacc(1'b1, AddrScratch, dropped, 2, answer);
+    expect_answer(answer, 1'b0, 1'b0, 1'b1, '0, "capture straight after Update-DR");
+    if (executed != start_count + 1) fail("a scan that captured busy launched its request");
+    regacc(1'b0, AddrScratch, '0, 2, answer);
+    expect_answer(answer, 1'b1, 1'b0, 1'b0, '0, "answer of the write behind the dropped one");
+    regacc(1'b0, AddrId, '0, 2, answer);
+    expect_answer(answer, 1'b1, 1'b0, 1'b0, value, "dropped write changed the register");
+
+    // Polling with the same request until busy is captured as 0
+    regacc(1'b1, AddrScratch, dropped, 0, answer);
+    expect_answer(answer, 1'b1, 1'b0, 1'b0, IdValue, "read of ID before polling");
+    do begin
+      regacc(1'b0, AddrScratch, '0, 0, answer);
+    end while (answer.busy);
+    expect_answer(answer, 1'b1, 1'b0, 1'b0, '0, "polled write answer");
+    regacc(1'b0, AddrId, '0, 2, answer);
+    expect_answer(answer, 1'b0, 1'b0, 1'b1, '0, "capture straight after the polled read");
+    regacc(1'b0, AddrId, '0, 2, answer);
+    expect_answer(answer, 1'b1, 1'b0, 1'b0, dropped, "polled read");
+    if (executed != start_count + 6) fail($sformatf("%0d accesses served", executed - start_count));
+
+    // A TAP reset clears the answer
+    tms_reset();
+    ir_scan(CodeRegacc);
+    regacc(1'b0, AddrId, '0, 2, answer);
+    expect_answer(answer, 1'b0, 1'b0, 1'b0, '0, "capture after the five-TMS reset");
+  endtask
+
+  // trst_ni or the five-TMS reset right after the launch of a write
+  task automatic test_trst();
+    answer_t        answer;
+    logic    [31:0] value;
+    logic    [31:0] previous;
+    int             start_count;
+    realtime        delay;
+
+    check_completion = 1'b0;
+    previous         = '0;
+    for (int i = 0; i < 64; i++) begin
+      ir_scan(CodeRegacc);
+      value       = $urandom;
+      start_count = executed;
+      delay       = 0.25 * i;
+      regacc(1'b1, AddrScratch, value, -1, answer);
+      if (i % 8 == 7) begin
+        repeat (5) clock_tms(1'b1);
+        if (answer.busy) fail("busy before the launch");
+        if (done !== 1'b0 || busy !== 1'b0) fail("TAP side not cleared by the five-TMS reset");
+        clock_tms(1'b0);
+        at_select = 1'b0;
+      end else begin
+        #(delay);
+        trst_ni = 1'b0;
+        #3;
+        if (done !== 1'b0 || busy !== 1'b0) fail("TAP side not cleared by trst_ni");
+        trst_ni = 1'b1;
+        @(posedge tck);
+        enter_idle();
+      end
+      check_idle_core("after the TAP reset");
+      if (executed > start_count + 1) fail("write served twice");
+      if (executed == start_count + 1 && (last_exec_we !== 1'b1 || last_exec_wdata !== value)) begin
+        fail("core side served something other than the write");
+      end
+      if (executed == start_count + 1) previous = value;
+
+      // The answer is lost, the register shows whether the write was served
+      ir_scan(CodeRegacc);
+      regacc(1'b0, AddrScratch, '0, 2, answer);
+      expect_answer(answer, 1'b0, 1'b0, 1'b0, '0, "capture after the TAP reset");
+      regacc(1'b0, AddrId, '0, 2, answer);
+      expect_answer(answer, 1'b1, 1'b0, 1'b0, previous, "register after the TAP reset");
+      if (i == 0 && executed != start_count + 2)
+        fail("write served although trst_ni met its launch");
+    end
+  endtask
+
+  // rst_ni in the middle of a write, held low over a whole access, and
+  // released in the edges just before a launch
+  task automatic test_core_reset();
+    answer_t        answer;
+    logic    [31:0] value;
+    int             start_count;
+    realtime        delay;
+    realtime        width;
+    realtime        reset_time;
+    int             served;
+
+    ir_scan(CodeRegacc);
+    access (1'b1, AddrScratch, 32'h1234_5678, answer);
+
+    // Pulses of three widths at a sweep of delays after the launch
+    check_completion = 1'b0;
+    for (int i = 0; i < 72; i++) begin
+      value       = $urandom;
+      start_count = executed;
+      delay       = 0.5 * (i % 24);
+      width       = (i < 24) ? 3.0 : (i < 48) ? 30.0 : 200.0;
+      regacc(1'b1, AddrScratch, value, -1, answer);
+      #(delay);
+      reset_time = $realtime;
+      rst_ni     = 1'b0;
+      #(width);
+      rst_ni = 1'b1;
+      repeat (6) clock_tms(1'b0);
+      served = executed - start_count;
+      if (served > 1) fail("write served twice");
+      if (served == 1 && last_exec_time > reset_time) fail("write served after the core reset");
+      regacc(1'b0, AddrScratch, '0, 2, answer);
+      if (answer.done !== 1'b1 || answer.busy !== 1'b0) fail("write met a core reset, no answer");
+      if (answer.error && answer.data !== '0) fail("error answer with data");
+      if (!answer.error && served == 0) fail("no error although the write was not served");
+      if (answer.error && width > 100.0 && delay < 1.0 && served != 0) begin
+        fail("write served although a long core reset met its launch");
+      end
+      regacc(1'b0, AddrId, '0, 2, answer);
+      expect_answer(answer, 1'b1, 1'b0, 1'b0, '0, "register after the core reset");
+      if (executed != start_count + served + 2) fail("accesses after the core reset not served");
+    end
+
+    // A whole access while rst_ni is low
+    rst_ni      = 1'b0;
+    start_count = executed;
+    regacc(1'b1, AddrScratch, 32'hFFFF_0000, 2, answer);
+    regacc(1'b0, AddrScratch, '0, 2, answer);
+    expect_answer(answer, 1'b1, 1'b1, 1'b0, '0, "write while rst_ni is low");
+    regacc(1'b0, AddrId, '0, 2, answer);
+    expect_answer(answer, 1'b1, 1'b1, 1'b0, '0, "read while rst_ni is low");
+    if (executed != start_count) fail("access served while rst_ni is low");
+
+    // rst_ni rising just before the launch edge: the first two edges give an
+    // error, the fourth and later are served
+    check_completion = 1'b1;
+    for (int edges_before = 1; edges_before <= 6; edges_before++) begin
+      rst_ni = 1'b0;
+      repeat (4) clock_tms(1'b0);
+      start_count = executed;
+      fork
+        regacc(1'b0, AddrConst, '0, 2, answer);
+        begin
+          // A scan from Run-Test/Idle leaves Update-DR on its 50th edge
+          repeat (50 - edges_before) @(posedge tck);
+          #1;
+          rst_ni = 1'b1;
+        end
+      join
+      regacc(1'b0, AddrId, '0, 2, answer);
+      if (edges_before <= 2) begin
+        expect_answer(answer, 1'b1, 1'b1, 1'b0, '0, "launch on the first two edges after rst_ni");
+        if (executed != start_count + 1)
+          fail("access served although it was answered with an error");
+      end else if (edges_before >= 4) begin
+        expect_answer(answer, 1'b1, 1'b0, 1'b0, ConstValue, "launch on a later edge");
+      end else if (answer.done !== 1'b1 || answer.busy !== 1'b0) begin
+        fail("launch on the third edge after rst_ni, no answer");
+      end
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "none";
+      fail("no +TEST given");
+    end
+    // Resets fall after time zero so that every flop sees an edge
+    #0.5;
+    rst_ni  = 1'b0;
+    trst_ni = 1'b0;
+    #(2.0 + 0.01 * real'($urandom_range(0, 999)));
+    rst_ni  = 1'b1;
+    trst_ni = 1'b1;
+    repeat (4) @(posedge tck);
+    trst_reset();
+    case (test_name)
+      "tap_idcode": test_idcode();
+      "tap_bypass": test_bypass();
+      "tap_write_read": test_write_read();
+      "tap_trst_access": test_trst();
+      "tap_core_reset_access": test_core_reset();
+      default: fail("unknown test");
+    endcase
+    repeat (4) @(posedge tck);
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
