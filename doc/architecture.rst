@@ -45,6 +45,10 @@ Units
      - ``abr_apb_regs``
      - 1
      - APB4 slave, run settings, status, microcode access, repair-record access, interrupt
+   * - TAP
+     - ``abr_tap``, ``abr_tap_bridge``
+     - 1
+     - IEEE 1149.1 controller and the register-access crossing into the core clock
    * - Test scheduler
      - ``abr_scheduler``
      - 1
@@ -256,6 +260,37 @@ repair register with its two global rows (enabled in all four blocks) and two
 common columns (each enabled for one block). Every repair register listens to
 the repair bus and decodes its own targets. A record for a spare that is
 already enabled is refused, so no spare is ever assigned twice.
+
+TAP crossing
+------------
+
+The TAP bridge is the only path between ``tck_i`` and ``clk_i``. Update-DR
+copies the 45-bit request into a holding register on the TCK side and raises
+a request level, which a two-flop synchronizer brings into the core clock. The
+core side sends one request pulse to the register block on the rising edge it
+sees, keeps the read data and the error flag of the answer in a holding
+register, and raises an acknowledge level that goes back through a
+synchronizer. The TCK side then drops the request, and the core drops the
+acknowledge once it sees the request low. The request fields and the answer
+cross only while the level that qualifies them is up, so no multi-bit value
+is sampled while it changes.
+
+Resets are made safe by three choices.
+
+* The TCK side's acknowledge synchronizer resets high, so after a TAP reset no
+  new request is raised until an acknowledge still up from an abandoned access
+  has been seen to fall.
+* The core's synchronized reset crosses to the TCK side as a level. A launch
+  while that level is low is answered with an error at once, and a pending
+  access is answered with an error as soon as it falls.
+* The core side leaves reset as if it had already seen the request. A request
+  that is still high when the core side has synchronized its first sample is
+  a request from before the reset, so it is acknowledged with a fault flag
+  that the core reset sets and the next served request clears, and it is
+  never served.
+
+The two holding registers and the TAP shift register carry no reset, because
+every use of them is qualified by a reset control bit.
 
 Unit interfaces
 ---------------

@@ -45,6 +45,10 @@ Benches
    * - Register block
      - ``dv/tests/unit/regs/abr_regs_tb.sv``
      - Every register, every error case, TAP port ordering
+   * - TAP
+     - ``dv/tests/unit/tap/abr_tap_tb.sv``
+     - TAP controller and bridge driven at 50 MHz TCK against a 400 MHz
+       register-block stand-in at a random clock phase
 
 Targets
 -------
@@ -119,6 +123,15 @@ not built yet stays in the plan with no test.
      - every reset value and access, every error case, first access after
        reset, reset under traffic, start gating by broadcast and quiesce
      - ``regs_*``
+   * - TAP
+     - Capture-IR value, IR and IDCODE lengths, IDCODE after ``trst_ni``, the
+       five-TMS reset and its code, BYPASS for every unused code, register
+       write and read, refused accesses, completion bound, busy capture with
+       the request dropped, polling, ``tdo_o`` timing, ``trst_ni`` and the
+       five-TMS reset in mid-access, ``rst_ni`` pulses in mid-access, an
+       access while ``rst_ni`` is low, launches on the edges after ``rst_ni``
+       rises
+     - ``tap_*``
    * - Fuse store
      - round trip across three insertions, reset during header, record and
        trailer programming, a header that fails to blow, power-up target

@@ -4,24 +4,24 @@ module abr_tap
 #(
     parameter logic [IdcodeW-1:0] IdCode = IdcodeDefault
 ) (
-    input  logic                tck_i,
+    input  logic                        tck_i,
     // The assertions sample the reset in disable iff, which Verilator counts as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                rst_ni,
+    input  logic                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                tms_i,
-    input  logic                tdi_i,
-    output logic                tdo_o,
-    output logic                tdo_en_o,
+    input  logic                        tms_i,
+    input  logic                        tdi_i,
+    output logic                        tdo_o,
+    output logic                        tdo_en_o,
     // Register access
-    output logic                reset_o,
-    output logic                launch_o,
-    output abr_tap_req_t        req_o,
-    input  logic                busy_i,
-    input  logic                done_i,
-    input  logic                error_i,
-    input  logic         [31:0] rdata_i
+    output logic                        reset_o,
+    output logic                        launch_o,
+    output abr_tap_req_t                req_o,
+    input  logic                        busy_i,
+    input  logic                        done_i,
+    input  logic                        error_i,
+    input  logic         [TapDataW-1:0] rdata_i
 );
 
   `define ABR_TAP_ASSERT(name, prop) \

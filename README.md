@@ -5,9 +5,11 @@ node: March tests at speed, failure collection at full rate, redundancy
 analysis and soft repair with retest, in SystemVerilog for ASAP7 at 400 MHz.
 
 ```
-        APB4                         TAP (not built)
+        APB4                         TAP
           |                             |
-    abr_apb_regs ----------------------+
+          |                          abr_tap
+          |                             |
+    abr_apb_regs <------------- abr_tap_bridge (TCK to core clock)
           |
     abr_scheduler ----------------------------+
      |          |                              |
@@ -60,6 +62,9 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
 - APB4 register block with the whole register map, error responses,
   software quiesce, and start, record writes and chain commands gated by the
   power-up broadcast and by quiesce.
+- IEEE 1149.1 TAP with BYPASS, IDCODE and a 45-bit register-access data
+  register that reaches every register through a request/acknowledge bridge
+  into the core clock, with defined outcomes for either reset in mid-access.
 
 ## Test command
 
@@ -90,8 +95,6 @@ CI.
 
 Units not built yet, with the ports they hold idle:
 
-- TAP and TAP bridge: `tdo_o` and `tdo_en_o` are held low, and the register
-  block's TAP access port is tied off.
 - Fuse controller decode, broadcast and programming: after reset the fuse
   words are read in order and repair-loaded is set with no record broadcast.
   `fuse_prog_o` stays low and `FUSE_CTRL` writes are refused.
