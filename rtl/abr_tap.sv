@@ -28,7 +28,10 @@ module abr_tap
   name: assert property (@(posedge tck_i) disable iff (!rst_ni) (prop));
 
   // CONTROLLER
-  abr_tap_state_e state_d, state_q;
+  // Kept in its 4-bit encoding, since a one-hot recoding costs twelve
+  // resettable flops
+  abr_tap_state_e state_d;
+  (* fsm_encoding = "none" *)abr_tap_state_e state_q;
 
   always_comb begin
     unique case (state_q)
