@@ -103,7 +103,7 @@ exist yet.
      - minor
      - Repair-loaded meets the 8,000-cycle target, and ready follows it or,
        with the strap set, the self-test.
-     - not built (self-test sequencer, fuse decode); ``ready_o`` follows repair-loaded, checked by ``regs_start_gate``
+     - ``selftest_strap_faults`` (strap set, faults injected, ``ready_o`` low until the self-test ends, then repaired status), ``selftest_strap_low`` (``ready_o`` with ``repair_loaded_o``, no run); ``regs_start_gate``
    * - 13
      - A bitmap depth per shape is not real, since any lane serves any shape.
      - minor

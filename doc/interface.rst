@@ -480,7 +480,10 @@ write changes nothing, for:
 * a ``REP_WR`` or ``REP_SEL`` write while the access is not open or a record is in flight;
 * a ``UC_DATA`` write while a run is busy;
 * a command to a unit that the build leaves out or that is not built yet
-  (``FUSE_CTRL``, ``CHAIN_CTRL``, ``DUMP_CTRL``, ``IST_CTRL``).
+  (``FUSE_CTRL``, ``CHAIN_CTRL``, ``DUMP_CTRL``, ``IST_CTRL``);
+* a ``DUMP_CTRL`` write with ``START`` set while the access is not open, or
+  with ``INDEX`` above 47;
+* an ``IST_CTRL.START`` under the conditions given in `In-system test`_.
 
 The access is open (``STATUS.OPEN``) when the power-up broadcast is done, no
 run and no record is in flight, and the home node is either not yet released
@@ -492,6 +495,11 @@ Settings in ``CTRL``, ``ALGO``, ``RUNOPT``, ``RETENTION`` and ``MEM_EN`` are
 sampled at start, so writing them during a run changes only the next run.
 ``BUDGET`` is read at every group launch, so a change in mid-run takes effect
 at the next launch. ``CMD.STOP`` while idle is ignored.
+
+A run is busy (``STATUS.BUSY``) while a run started by ``CMD.START`` is in
+progress, and also while the power-on self-test is pending or running, while
+an in-system test is in progress and while a dump runs. The access is not open
+while a run is busy, so every kind of start is refused then.
 
 Requests that meet
 ------------------
@@ -515,6 +523,14 @@ Requests that meet
      - Refused with ``pslverr_o``
    * - Stop and a group launch in one cycle
      - The stop wins and the group is not launched
+   * - ``CMD.START``, ``DUMP_CTRL.START`` or ``IST_CTRL.START`` during the self-test, an in-system test or a dump
+     - Refused with ``pslverr_o``, the running sequence goes on
+   * - Quiesce acknowledge and ``CMD.STOP`` in the same cycle while an in-system test waits
+     - The stop wins, no memory is tested, ``IST_STATUS.STOPPED`` is set
+   * - Quiesce acknowledge seen in the last cycle before the time-out
+     - The acknowledge wins and the run starts
+   * - A ``DUMP_DATA`` read and a new record in the same cycle
+     - Both take effect. The read returns the oldest word, or zero if the FIFO was empty, and the new record is kept
 
 Resets
 ------
@@ -535,6 +551,16 @@ reset completes with the error flag set in its captured data.
 Start, repair-record writes and chain operations are refused until the
 power-up broadcast is done, so no lane can read spare state that the fuses are
 about to change.
+
+A core reset during the self-test, an in-system test or a dump ends it with
+the rest of the core state. ``quiesce_req_o`` falls as the reset is asserted,
+because both of its sources are reset. After the release ``IST_STATUS`` and
+``DUMP_STATUS`` read zero, the dump FIFO is empty, and the soft repairs of the
+interrupted sequence are gone. The fuses are broadcast again, and with the
+strap set the self-test runs again from the start. The memories keep whatever
+the interrupted March last wrote. A TAP reset does not touch these units. A
+``DUMP_DATA`` read that the core side has already taken still removes its
+word, even if the TAP is reset before the word is captured.
 
 Repair chain
 ------------
@@ -571,11 +597,220 @@ header can never leave payload words where a later power-up reads headers.
 The append pointer lies past both the last word with any blown bit and the
 extent of the last good header.
 
+Power-on self-test and ready
+----------------------------
+
+``ready_o`` tells the home node that it may use the memories. With the strap
+low, or in a build without the self-test sequencer, it follows
+``repair_loaded_o``. With the strap set, the self-test runs as soon as the
+power-up broadcast is done and ``ready_o`` rises when it ends, whatever the
+result, and stays high until the next core reset. The
+result is in the status registers and the interrupt, which the home node
+reads before it trusts a memory.
+
+``selftest_strap_i`` passes through a two-flop synchronizer and is read once,
+in the cycle the broadcast ends. It must be held from reset release until
+then, and later changes are ignored.
+
+The self-test is one run with fixed settings: March C-, fast-row order without
+complement, the solid background only, test, repair and retest mode with 3
+repair passes, and every memory enabled. Only the power budget is taken from
+``BUDGET``, which is read at every group launch as in any run. Repairs go into
+the soft repair registers and are never programmed into the fuses. The
+analyzers start from the spares that the broadcast enabled, so a fused repair
+is kept and a used spare is replaced only by one of higher priority.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Where
+   * - Per-memory state, repair passes, new spares
+     - ``MEM_SEL``, ``MEM_STATUS``
+   * - Done and fail summaries of the 48 memories
+     - ``DONE0``, ``DONE1``, ``FAIL0``, ``FAIL1``
+   * - Self-test finished
+     - ``IST_STATUS.SELFTEST_DONE``
+   * - A memory ended neither pass nor repaired, or the self-test was stopped
+     - ``IST_STATUS.SELFTEST_FAIL``
+   * - End of the run, a memory found unrepairable
+     - ``IRQ_STATUS.DONE``, ``IRQ_STATUS.UNREP``
+
+``SELFTEST_DONE`` and ``SELFTEST_FAIL`` are set in the cycle ``ready_o``
+rises, which is also the first cycle ``IRQ_STATUS.DONE`` reads set, and they
+are kept until the next core reset. The run is busy from the cycle the synchronized
+strap is seen until the self-test ends, so ``CMD.START``, ``DUMP_CTRL.START``
+and ``IST_CTRL.START`` are refused all that time. ``CMD.STOP`` is accepted. It
+ends the run at the next element boundary as for any run, and a stop that
+comes before the broadcast is done ends the self-test before it starts, with
+no memory tested. ``IRQ_STATUS.DONE`` is set in both cases.
+
+In-system test
+--------------
+
+The in-system test tests the memories enabled in ``MEM_EN`` while the home
+node is running, after taking them from it with the quiesce handshake.
+``IST_CTRL.START`` is accepted when the power-up broadcast is done, no run,
+record, chain operation or fuse operation is busy, and the acknowledge is low
+or ``CTRL.SWQ`` is set. The last condition refuses a start while the home node
+is still leaving the quiesce of an earlier test. The quiesce request is not
+needed for the start itself, since the test asks for it. The sequence is:
+
+1. In the cycle after the accepted write, ``IST_STATUS.BUSY`` and the run's
+   busy rise, the outcome bits of the previous test are cleared and
+   ``quiesce_req_o`` rises.
+2. The test waits for ``quiesce_ack_i``, which is synchronized in two flops.
+3. In the cycle the synchronized acknowledge is seen, a run starts with the
+   settings of ``ALGO``, ``RUNOPT``, ``RETENTION``, ``CTRL.PASSES``,
+   ``BUDGET`` and ``MEM_EN``, in test, repair and retest mode whatever
+   ``CTRL.MODE`` holds. The run clears the per-memory status as any start
+   does.
+4. When the run ends, ``quiesce_req_o`` falls (unless ``CTRL.SWQ`` holds it),
+   ``IST_STATUS.BUSY`` falls and the outcome bits are set, all in the same
+   cycle.
+5. The home node drops the acknowledge after the request falls.
+
+``quiesce_req_o`` is the OR of ``CTRL.SWQ`` and the request of the test. The
+home node must hold the acknowledge until the request falls. An acknowledge
+that falls while the run is in progress stops the run as ``CMD.STOP`` does.
+
+Repair is incremental. The analyzers load the used spares of every memory
+before its March, keep them, and re-repair a row that is already on a spare
+only with a spare of higher priority. Memories outside ``MEM_EN`` are not put
+in test mode, keep their data and their functional ports, and their repair
+registers are not written, so their steering is unchanged. A global row is
+allocated only when all four blocks of its tag group are in the run, so a
+partial tag group never changes the steering of the blocks left out. The
+memories in the run lose their contents, and the home node restores them
+after the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Cause
+     - Memories tested
+     - ``IST_STATUS``
+   * - Done
+     - The run finished every enabled group
+     - all enabled
+     - ``DONE``, and ``FAIL`` if a memory ended neither pass nor repaired
+   * - Time-out
+     - No acknowledge 4,096 cycles after the request rose
+     - none
+     - ``TIMEOUT``
+   * - Stopped while waiting
+     - ``CMD.STOP`` before the acknowledge is seen
+     - none
+     - ``STOPPED``
+   * - Stopped in the run
+     - ``CMD.STOP``, or the acknowledge falling, during the run
+     - the groups finished before the stop
+     - ``STOPPED``, and ``FAIL`` if a finished memory ended neither pass nor repaired
+   * - Core reset
+     - ``rst_ni`` at any point
+     - as far as the March got
+     - all zero after the release
+
+The time-out counts core cycles from the first cycle of the request. An
+acknowledge that reaches ``quiesce_ack_i`` at most 4,093 cycles after
+``quiesce_req_o`` rose is always taken. Otherwise the request falls exactly
+4,096 cycles after it rose. A test that ends without a run (time-out, stopped
+while waiting) sets ``IRQ_STATUS.DONE`` in the cycle it ends, and leaves the
+summaries and per-memory status of the previous run as they were. A test with
+a run sets ``IRQ_STATUS.DONE`` at the end of the run as any run does.
+
+Bitmap dump
+-----------
+
+The dump writes every failure record of one memory into a FIFO that software
+reads through ``DUMP_DATA``, over APB or through the TAP. Writing
+``DUMP_CTRL`` with ``START`` set and the memory in ``INDEX`` empties the FIFO
+and starts a test-only run of that memory alone, with the settings of
+``ALGO``, ``RUNOPT`` and ``RETENTION``. It is accepted under the same
+conditions as ``CMD.START``, since it destroys the contents of the memory. The
+memory ends the run in the pass or fail state, with its done and fail
+summary bits, as in any test-only run. ``DUMP_STATUS.BUSY`` is high from the
+cycle after the start until the run ends, and ``CMD.STOP`` ends the run at the
+next element boundary.
+
+Each record is one word. Reading ``DUMP_DATA`` returns the oldest word and
+removes it from the FIFO. Reading it while the FIFO is empty returns zero
+(``VALID`` low), removes nothing and is not an error. ``DUMP_STATUS.LEVEL``
+gives the words waiting. Words not read stay in the FIFO after the run until
+they are read, the next dump starts or the core is reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31
+     - ``VALID``
+     - One for a record, zero for a read of an empty FIFO
+   * - 30
+     - (zero)
+     -
+   * - 29
+     - ``TEST``
+     - One in a test pass, zero in a retest
+   * - 28
+     - ``MULTI``
+     - More than two bits failed
+   * - 27:26
+     - ``COL``
+     - Column select of the read
+   * - 25:16
+     - ``ROW``
+     - Physical word line of the read (a spare row is its physical row)
+   * - 15:8
+     - ``HI``
+     - Highest failing bit position
+   * - 7:0
+     - ``LO``
+     - Lowest failing bit position
+
+Records are written in the order of the reads. The FIFO holds 4 words. The
+March engine holds before it issues an operation while the free words of the
+FIFO are fewer than the reads already issued whose records could still arrive,
+plus one. So a record is never dropped however slowly the FIFO is read, and
+the March goes on as software reads. A hold inserts idle cycles between
+operations, including during a retention pause, whose count stops, so a dump
+is a diagnosis mode and not an at-speed test. With the FIFO drained, March C-
+is held only in its final read-only element. Faults that need back-to-back
+operations can therefore be seen differently in a dump than in a run at
+speed.
+
+Build options
+-------------
+
+``FEATURE`` reports what was built: ``LANES`` is ``NumLanes``, ``SELFTEST`` is
+``HasSelftest``, ``FUSE_PROG`` is ``HasFuseProg`` and ``DUMP`` is ``HasDump``.
+A build without a unit behaves as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter at 0
+     - Seen at the ports and registers
+   * - ``HasSelftest``
+     - The strap is ignored and ``ready_o`` follows ``repair_loaded_o``.
+       ``IST_CTRL`` writes are refused, ``IST_STATUS`` reads zero and
+       ``quiesce_req_o`` is ``CTRL.SWQ``.
+   * - ``HasFuseProg``
+     - ``FUSE_CTRL`` writes are refused. The power-up read and broadcast are
+       unchanged.
+   * - ``HasDump``
+     - ``DUMP_CTRL`` writes are refused, ``DUMP_DATA`` and ``DUMP_STATUS``
+       read zero, and the engines are never held.
+
+Every other port, register and behaviour is the same in every build.
+
 Not yet built
 -------------
 
 The TAP, the fuse controller's decode, broadcast and programming, the repair
-chain, the group allocator, the bitmap dump and the self-test sequencer are
-specified here but not built. Their ports are held at idle values, and the
+chain and the group allocator are specified here but not built. Their ports are held at idle values, and the
 power-up sequence reads every fuse word and then sets ``repair_loaded_o`` with
 no records broadcast. The README lists these in its known issues.

@@ -476,16 +476,36 @@ package abr_reg_pkg;
   localparam int unsigned DumpCtrlIndexLsb = 8;
   localparam int unsigned DumpCtrlIndexWidth = 6;
   localparam logic [31:0] DumpCtrlIndexMask = 32'h00003f00;
+  localparam int unsigned DumpCtrlIndexMin = 0;
+  localparam int unsigned DumpCtrlIndexMax = 47;
 
   // DUMP_DATA
   localparam logic [RegAddrW-1:0] DumpDataAddr = 12'h0a4;
   localparam logic [31:0] DumpDataReset = 32'h00000000;
-  localparam logic [31:0] DumpDataRdMask = 32'hffffffff;
+  localparam logic [31:0] DumpDataRdMask = 32'hbfffffff;
   localparam logic [31:0] DumpDataWrMask = 32'h00000000;
   localparam logic [31:0] DumpDataClrMask = 32'h00000000;
-  localparam int unsigned DumpDataDataLsb = 0;
-  localparam int unsigned DumpDataDataWidth = 32;
-  localparam logic [31:0] DumpDataDataMask = 32'hffffffff;
+  localparam int unsigned DumpDataLoLsb = 0;
+  localparam int unsigned DumpDataLoWidth = 8;
+  localparam logic [31:0] DumpDataLoMask = 32'h000000ff;
+  localparam int unsigned DumpDataHiLsb = 8;
+  localparam int unsigned DumpDataHiWidth = 8;
+  localparam logic [31:0] DumpDataHiMask = 32'h0000ff00;
+  localparam int unsigned DumpDataRowLsb = 16;
+  localparam int unsigned DumpDataRowWidth = 10;
+  localparam logic [31:0] DumpDataRowMask = 32'h03ff0000;
+  localparam int unsigned DumpDataColLsb = 26;
+  localparam int unsigned DumpDataColWidth = 2;
+  localparam logic [31:0] DumpDataColMask = 32'h0c000000;
+  localparam int unsigned DumpDataMultiLsb = 28;
+  localparam int unsigned DumpDataMultiWidth = 1;
+  localparam logic [31:0] DumpDataMultiMask = 32'h10000000;
+  localparam int unsigned DumpDataTestLsb = 29;
+  localparam int unsigned DumpDataTestWidth = 1;
+  localparam logic [31:0] DumpDataTestMask = 32'h20000000;
+  localparam int unsigned DumpDataValidLsb = 31;
+  localparam int unsigned DumpDataValidWidth = 1;
+  localparam logic [31:0] DumpDataValidMask = 32'h80000000;
 
   // DUMP_STATUS
   localparam logic [RegAddrW-1:0] DumpStatusAddr = 12'h0a8;
@@ -513,7 +533,7 @@ package abr_reg_pkg;
   // IST_STATUS
   localparam logic [RegAddrW-1:0] IstStatusAddr = 12'h0b4;
   localparam logic [31:0] IstStatusReset = 32'h00000000;
-  localparam logic [31:0] IstStatusRdMask = 32'h00000007;
+  localparam logic [31:0] IstStatusRdMask = 32'h0000007f;
   localparam logic [31:0] IstStatusWrMask = 32'h00000000;
   localparam logic [31:0] IstStatusClrMask = 32'h00000000;
   localparam int unsigned IstStatusBusyLsb = 0;
@@ -525,6 +545,18 @@ package abr_reg_pkg;
   localparam int unsigned IstStatusSelftestFailLsb = 2;
   localparam int unsigned IstStatusSelftestFailWidth = 1;
   localparam logic [31:0] IstStatusSelftestFailMask = 32'h00000004;
+  localparam int unsigned IstStatusDoneLsb = 3;
+  localparam int unsigned IstStatusDoneWidth = 1;
+  localparam logic [31:0] IstStatusDoneMask = 32'h00000008;
+  localparam int unsigned IstStatusTimeoutLsb = 4;
+  localparam int unsigned IstStatusTimeoutWidth = 1;
+  localparam logic [31:0] IstStatusTimeoutMask = 32'h00000010;
+  localparam int unsigned IstStatusStoppedLsb = 5;
+  localparam int unsigned IstStatusStoppedWidth = 1;
+  localparam logic [31:0] IstStatusStoppedMask = 32'h00000020;
+  localparam int unsigned IstStatusFailLsb = 6;
+  localparam int unsigned IstStatusFailWidth = 1;
+  localparam logic [31:0] IstStatusFailMask = 32'h00000040;
 
   localparam logic [RegAddrW-1:0] RegAddrs[NumRegs] = '{
       12'h000,
@@ -638,10 +670,10 @@ package abr_reg_pkg;
       32'hffffffff,
       32'h00000003,
       32'h00003f00,
-      32'hffffffff,
+      32'hbfffffff,
       32'h000001ff,
       32'h00000000,
-      32'h00000007
+      32'h0000007f
   };
   localparam logic [31:0] RegWrMasks[NumRegs] = '{
       32'h00000000,
