@@ -14,6 +14,8 @@ RTL_SRC    := $(shell cat $(RTL_F))
 SIM_MODEL  := dv/tb/abr_array_model.sv
 MACRO_MDL  := syn/fakeram7_models.v
 MIN_PARAMS := -GNumLanes=1 -GHasSelftest=0 -GHasFuseProg=0 -GHasDump=0
+# Builds with one option left out, besides the default and the minimal build
+OPTION_OFF := HasSelftest HasFuseProg HasDump
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
@@ -37,23 +39,35 @@ lint-format:
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL)
 	$(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL) $(MIN_PARAMS)
+	for option in $(OPTION_OFF); do \
+	  $(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL) \
+	    -G$$option=0 || exit 1; \
+	done
 	$(VERILATOR) --lint-only -Wall --top-module abr_top -DABR_SYNTH -DSYNTHESIS -f $(RTL_F) $(MACRO_MDL)
 
 lint-slang:
 	$(SLANG) -q --top abr_top $(RTL_SRC) $(SIM_MODEL)
 	$(SLANG) -q --top abr_top $(RTL_SRC) $(SIM_MODEL) -G NumLanes=1 -G HasSelftest=0 \
 	  -G HasFuseProg=0 -G HasDump=0
+	for option in $(OPTION_OFF); do \
+	  $(SLANG) -q --top abr_top $(RTL_SRC) $(SIM_MODEL) -G $$option=0 || exit 1; \
+	done
 	$(SLANG) -q --top abr_top -D ABR_SYNTH -D SYNTHESIS $(RTL_SRC) $(MACRO_MDL)
 
 # ELABORATION
 # The macros are black boxes; every other cell must be free of latches, loops,
-# undriven and multiply driven nets.
+# undriven and multiply driven nets. Each build is elaborated on its own.
+ELAB_BUILDS := default minimal $(OPTION_OFF)
+elab_params = $(if $(filter default,$(1)),,$(if $(filter minimal,$(1)),\
+  -G NumLanes=1 -G HasSelftest=0 -G HasFuseProg=0 -G HasDump=0,-G $(1)=0))
+
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_verilog -lib $(MACRO_MDL); \
-	  read_slang -DABR_SYNTH -DSYNTHESIS $(RTL_SRC); hierarchy -check -top abr_top; proc; flatten; \
-	  opt_clean; check -assert -nolatches" 
-	@echo "elab: abr_top clean"
+	@$(foreach build,$(ELAB_BUILDS),\
+	  $(YOSYS) -q -l $(BUILD)/elab/$(build).log -p "read_verilog -lib $(MACRO_MDL); \
+	    read_slang -DABR_SYNTH -DSYNTHESIS $(call elab_params,$(build)) $(RTL_SRC); \
+	    hierarchy -check -top abr_top; proc; flatten; opt_clean; check -assert -nolatches" \
+	  && echo "elab: abr_top $(build) clean" || exit 1;)
 
 # TESTS
 test:

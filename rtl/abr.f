@@ -18,5 +18,7 @@ rtl/abr_local_analyzer.sv
 rtl/abr_lane_ctrl.sv
 rtl/abr_scheduler.sv
 rtl/abr_fuse_ctrl.sv
+rtl/abr_selftest.sv
+rtl/abr_dump.sv
 rtl/abr_apb_regs.sv
 rtl/abr_top.sv

@@ -8,79 +8,87 @@ module abr_apb_regs
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1
 ) (
-    input  logic                           clk_i,
+    input  logic                             clk_i,
     // The assertions sample the reset in disable iff, which Verilator counts as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                           rst_ni,
+    input  logic                             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // APB4
-    input  logic                           psel_i,
-    input  logic                           penable_i,
-    input  logic                           pwrite_i,
-    input  logic          [          11:0] paddr_i,
-    input  logic          [          31:0] pwdata_i,
-    input  logic          [           3:0] pstrb_i,
-    output logic                           pready_o,
-    output logic          [          31:0] prdata_o,
-    output logic                           pslverr_o,
+    input  logic                             psel_i,
+    input  logic                             penable_i,
+    input  logic                             pwrite_i,
+    input  logic            [          11:0] paddr_i,
+    input  logic            [          31:0] pwdata_i,
+    input  logic            [           3:0] pstrb_i,
+    output logic                             pready_o,
+    output logic            [          31:0] prdata_o,
+    output logic                             pslverr_o,
     // TAP bridge
-    input  logic                           tap_req_i,
-    input  logic                           tap_we_i,
-    input  logic          [          11:0] tap_addr_i,
-    input  logic          [          31:0] tap_wdata_i,
-    output logic                           tap_done_o,
-    output logic          [          31:0] tap_rdata_o,
-    output logic                           tap_err_o,
+    input  logic                             tap_req_i,
+    input  logic                             tap_we_i,
+    input  logic            [          11:0] tap_addr_i,
+    input  logic            [          31:0] tap_wdata_i,
+    output logic                             tap_done_o,
+    output logic            [          31:0] tap_rdata_o,
+    output logic                             tap_err_o,
     // Run control
-    output logic                           start_o,
-    output logic                           stop_o,
-    output abr_run_cfg_t                   cfg_o,
-    output logic                           swq_o,
-    input  logic                           busy_i,
-    input  logic                           stopped_i,
-    input  logic                           run_done_i,
-    input  logic                           unrep_i,
-    input  logic          [   NumMems-1:0] done_i,
-    input  logic          [   NumMems-1:0] fail_i,
-    output logic          [      MemW-1:0] mem_sel_o,
-    input  abr_mem_info_t                  mem_info_i,
-    input  logic          [          15:0] analysis_cycles_i,
+    output logic                             start_o,
+    output logic                             stop_o,
+    output abr_run_cfg_t                     cfg_o,
+    output logic                             swq_o,
+    input  logic                             busy_i,
+    input  logic                             stopped_i,
+    input  logic                             run_done_i,
+    input  logic                             unrep_i,
+    input  logic            [   NumMems-1:0] done_i,
+    input  logic            [   NumMems-1:0] fail_i,
+    output logic            [      MemW-1:0] mem_sel_o,
+    input  abr_mem_info_t                    mem_info_i,
+    input  logic            [          15:0] analysis_cycles_i,
     // Microcode store
-    output logic                           uc_we_o,
-    output logic          [UcodeAddrW-1:0] uc_addr_o,
-    output abr_elem_t                      uc_wdata_o,
-    input  abr_elem_t                      uc_rdata_i,
+    output logic                             uc_we_o,
+    output logic            [UcodeAddrW-1:0] uc_addr_o,
+    output abr_elem_t                        uc_wdata_o,
+    input  abr_elem_t                        uc_rdata_i,
     // Repair bus
-    output abr_bus_req_t                   rep_req_o,
-    input  logic                           rep_gnt_i,
-    input  logic                           rep_rsp_valid_i,
+    output abr_bus_req_t                     rep_req_o,
+    input  logic                             rep_gnt_i,
+    input  logic                             rep_rsp_valid_i,
     // The bus refuses a query that hits no register, so hit adds nothing here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  abr_bus_rsp_t                   rep_rsp_i,
+    input  abr_bus_rsp_t                     rep_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Subsystem state
-    input  logic                           loaded_i,
-    input  logic                           ready_i,
-    input  logic                           qreq_i,
-    input  logic                           qack_i,
-    input  logic          [          15:0] powerup_cycles_i,
-    input  logic                           chain_busy_i,
-    input  logic                           fuse_busy_i,
-    output logic                           irq_o
+    input  logic                             loaded_i,
+    input  logic                             ready_i,
+    input  logic                             qreq_i,
+    input  logic                             qack_i,
+    input  logic            [          15:0] powerup_cycles_i,
+    input  logic                             chain_busy_i,
+    input  logic                             fuse_busy_i,
+    // Self-test sequencer
+    output logic                             ist_start_o,
+    input  abr_ist_status_t                  ist_status_i,
+    // Bitmap dump
+    output logic                             dump_start_o,
+    output logic            [      MemW-1:0] dump_index_o,
+    output logic                             dump_pop_o,
+    input  abr_dump_rec_t                    dump_head_i,
+    input  logic            [DumpLevelW-1:0] dump_level_i,
+    input  logic                             dump_busy_i,
+    output logic                             irq_o
 );
 
-  // The self-test sequencer, fuse programming, the repair chain and the dump are
-  // not built yet. FEATURE reads 0 for the three optional units in every build,
-  // and commands to all four are refused until a unit lands and its flag is set.
-  localparam bit SelftestBuilt = 1'b0;
+  // Fuse programming and the repair chain are not built yet. FEATURE reads 0
+  // for fuse programming in every build, and commands to both are refused until
+  // a unit lands and its flag is set.
   localparam bit FuseProgBuilt = 1'b0;
   localparam bit ChainBuilt = 1'b0;
-  localparam bit DumpBuilt = 1'b0;
 
-  localparam bit SelftestOn = HasSelftest && SelftestBuilt;
+  localparam bit SelftestOn = HasSelftest;
   localparam bit FuseProgOn = HasFuseProg && FuseProgBuilt;
-  localparam bit DumpOn = HasDump && DumpBuilt;
+  localparam bit DumpOn = HasDump;
 
   localparam int unsigned NumCauses = IrqEnableEnWidth;
 
@@ -98,7 +106,9 @@ module abr_apb_regs
       RepSelRecWidth != RepRecW || MemEn0EnWidth + MemEn1EnWidth != NumMems ||
       Done0DoneWidth + Done1DoneWidth != NumMems || Fail0FailWidth + Fail1FailWidth != NumMems ||
       UcDataOpsWidth != 2 * MaxElemOps || RepStatusAddrWidth != LogRowW ||
-      RepStatusBlockWidth != BlockW || NumCauses != 4) begin : g_table_mismatch
+      RepStatusBlockWidth != BlockW || NumCauses != 4 || DumpCtrlIndexWidth != MemW ||
+      DumpDataRowWidth != RowW || DumpDataColWidth != ColW || DumpDataLoWidth != BitW ||
+      DumpDataHiWidth != BitW || DumpStatusLevelWidth < DumpLevelW) begin : g_table_mismatch
     $error("register table does not match abr_pkg");
   end
 
@@ -143,6 +153,9 @@ module abr_apb_regs
   logic         [          31:0] chain_data_q;
   logic                          start_q;
   logic                          stop_q;
+  logic                          ist_start_q;
+  logic                          dump_start_q;
+  logic         [      MemW-1:0] dump_index_q;
   logic                          tap_pend_q;  // TAP access deferred behind APB
   logic                          tap_pend_we_q;
   logic         [  RegAddrW-1:0] tap_pend_addr_q;
@@ -188,10 +201,16 @@ module abr_apb_regs
   // answers, so a TAP access in that cycle cannot start twice.
   logic run_busy;
   logic open;
+  logic ist_open;
 
-  assign run_busy = busy_i | start_q;
+  assign run_busy = busy_i | start_q | ist_start_q | dump_start_q;
   assign open = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i &
       (~ready_i | qack_i);
+
+  // The in-system test asks for the quiesce itself, but not while the home node
+  // still acknowledges an earlier request.
+  assign ist_open = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i &
+      (~qack_i | swq_q);
 
   // DECODE, READ DATA AND REFUSALS
   logic [31:0] rdata;
@@ -350,17 +369,43 @@ module abr_apb_regs
         rdata[ChainStatusBusyLsb] = chain_busy_i;
       end
       DumpCtrlAddr: begin
-        rdata   = DumpCtrlReset & DumpCtrlRdMask;
+        rdata[DumpCtrlIndexLsb+:DumpCtrlIndexWidth] = dump_index_q;
         wr_mask = DumpCtrlWrMask;
-        refuse  = ~DumpOn;
+        refuse = ~DumpOn | run_busy | (acc_wdata[DumpCtrlStartLsb] & ~open) | outside(
+            acc_wdata, DumpCtrlIndexLsb, DumpCtrlIndexWidth, DumpCtrlIndexMin, DumpCtrlIndexMax);
       end
-      DumpDataAddr: rdata = DumpDataReset;
-      DumpStatusAddr: rdata = DumpStatusReset;
+      DumpDataAddr: begin
+        if (DumpOn && dump_level_i != '0) begin
+          rdata[DumpDataValidLsb]                 = 1'b1;
+          rdata[DumpDataTestLsb]                  = dump_head_i.test;
+          rdata[DumpDataMultiLsb]                 = dump_head_i.multi;
+          rdata[DumpDataColLsb+:DumpDataColWidth] = dump_head_i.col;
+          rdata[DumpDataRowLsb+:DumpDataRowWidth] = dump_head_i.row;
+          rdata[DumpDataHiLsb+:DumpDataHiWidth]   = dump_head_i.hi;
+          rdata[DumpDataLoLsb+:DumpDataLoWidth]   = dump_head_i.lo;
+        end
+      end
+      DumpStatusAddr: begin
+        if (DumpOn) begin
+          rdata[DumpStatusLevelLsb+:DumpLevelW] = dump_level_i;
+          rdata[DumpStatusBusyLsb]              = dump_busy_i;
+        end
+      end
       IstCtrlAddr: begin
         wr_mask = IstCtrlWrMask;
-        refuse  = ~SelftestOn;
+        refuse  = ~SelftestOn | (acc_wdata[IstCtrlStartLsb] & ~ist_open);
       end
-      IstStatusAddr: rdata = IstStatusReset;
+      IstStatusAddr: begin
+        if (SelftestOn) begin
+          rdata[IstStatusBusyLsb]         = ist_status_i.busy;
+          rdata[IstStatusSelftestDoneLsb] = ist_status_i.selftest_done;
+          rdata[IstStatusSelftestFailLsb] = ist_status_i.selftest_fail;
+          rdata[IstStatusDoneLsb]         = ist_status_i.done;
+          rdata[IstStatusTimeoutLsb]      = ist_status_i.timeout;
+          rdata[IstStatusStoppedLsb]      = ist_status_i.stopped;
+          rdata[IstStatusFailLsb]         = ist_status_i.fail;
+        end
+      end
       default: mapped = 1'b0;
     endcase
   end
@@ -378,6 +423,8 @@ module abr_apb_regs
   // COMMANDS AND EVENTS
   logic                         start_d;
   logic                         stop_d;
+  logic                         ist_start_d;
+  logic                         dump_start_d;
   logic                         rep_send;
   abr_bus_req_t                 rep_req_d;
   logic         [NumCauses-1:0] irq_set;
@@ -385,6 +432,8 @@ module abr_apb_regs
   logic                         bus_refusal;
 
   assign start_d = wr_to(wr_ok, acc_addr, CmdAddr) & acc_wdata[CmdStartLsb];
+  assign ist_start_d = wr_to(wr_ok, acc_addr, IstCtrlAddr) & acc_wdata[IstCtrlStartLsb];
+  assign dump_start_d = wr_to(wr_ok, acc_addr, DumpCtrlAddr) & acc_wdata[DumpCtrlStartLsb];
   assign stop_d = wr_to(wr_ok, acc_addr, CmdAddr) & acc_wdata[CmdStopLsb] & run_busy;
   assign rep_send = wr_to(wr_ok, acc_addr, RepWrAddr) | wr_to(wr_ok, acc_addr, RepSelAddr);
   assign bus_refusal = rep_rsp_valid_i & rec_busy_q & (rep_req_q.op == BusWrite) & rep_rsp_i.refuse;
@@ -448,6 +497,9 @@ module abr_apb_regs
       chain_data_q <= ChainDataReset;
       start_q <= 1'b0;
       stop_q <= 1'b0;
+      ist_start_q <= 1'b0;
+      dump_start_q <= 1'b0;
+      dump_index_q <= DumpCtrlReset[DumpCtrlIndexLsb+:DumpCtrlIndexWidth];
       tap_pend_q <= 1'b0;
       tap_pend_we_q <= 1'b0;
       tap_pend_addr_q <= '0;
@@ -455,6 +507,8 @@ module abr_apb_regs
     end else begin
       start_q      <= start_d;
       stop_q       <= stop_d;
+      ist_start_q  <= ist_start_d;
+      dump_start_q <= dump_start_d;
       loaded_q     <= loaded_i;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       rep_req_q    <= rep_req_d;
@@ -533,47 +587,58 @@ module abr_apb_regs
       if (wr_to(wr_ok, acc_addr, ChainDataAddr)) begin
         chain_data_q <= acc_wdata;
       end
+      if (wr_to(wr_ok, acc_addr, DumpCtrlAddr)) begin
+        dump_index_q <= acc_wdata[DumpCtrlIndexLsb+:DumpCtrlIndexWidth];
+      end
     end
   end
 
   // MICROCODE PORT
   // The store is written in the access cycle itself, so a read of UC_DATA in the
   // next cycle (a TAP access right behind APB) already sees the new element.
-  assign uc_we_o            = wr_to(wr_ok, acc_addr, UcDataAddr);
-  assign uc_addr_o          = uc_addr_q;
-  assign uc_wdata_o.last    = acc_wdata[UcDataLastLsb];
-  assign uc_wdata_o.pause   = acc_wdata[UcDataPauseLsb];
-  assign uc_wdata_o.chk     = acc_wdata[UcDataChkLsb];
-  assign uc_wdata_o.dir     = abr_dir_e'(acc_wdata[UcDataDirLsb+:UcDataDirWidth]);
+  assign uc_we_o = wr_to(wr_ok, acc_addr, UcDataAddr);
+  assign uc_addr_o = uc_addr_q;
+  assign uc_wdata_o.last = acc_wdata[UcDataLastLsb];
+  assign uc_wdata_o.pause = acc_wdata[UcDataPauseLsb];
+  assign uc_wdata_o.chk = acc_wdata[UcDataChkLsb];
+  assign uc_wdata_o.dir = abr_dir_e'(acc_wdata[UcDataDirLsb+:UcDataDirWidth]);
   assign uc_wdata_o.num_ops = acc_wdata[UcDataNumOpsLsb+:UcDataNumOpsWidth];
-  assign uc_wdata_o.ops     = acc_wdata[UcDataOpsLsb+:UcDataOpsWidth];
+  assign uc_wdata_o.ops = acc_wdata[UcDataOpsLsb+:UcDataOpsWidth];
 
   // OUTPUTS
-  assign cfg_o.mode         = mode_q;
-  assign cfg_o.passes       = passes_q;
-  assign cfg_o.budget       = budget_q;
-  assign cfg_o.algo         = algo_q;
-  assign cfg_o.fast_col     = fast_col_q;
-  assign cfg_o.complement   = complement_q;
-  assign cfg_o.bg_mask      = bg_mask_q;
-  assign cfg_o.retention    = retention_q;
-  assign cfg_o.mem_en       = mem_en_q;
+  assign cfg_o.mode = mode_q;
+  assign cfg_o.passes = passes_q;
+  assign cfg_o.budget = budget_q;
+  assign cfg_o.algo = algo_q;
+  assign cfg_o.fast_col = fast_col_q;
+  assign cfg_o.complement = complement_q;
+  assign cfg_o.bg_mask = bg_mask_q;
+  assign cfg_o.retention = retention_q;
+  assign cfg_o.mem_en = mem_en_q;
 
-  assign start_o            = start_q;
-  assign stop_o             = stop_q;
-  assign swq_o              = swq_q;
-  assign mem_sel_o          = mem_sel_q;
-  assign rep_req_o          = rep_req_q;
-  assign irq_o              = |(irq_status_q & irq_enable_q);
+  assign start_o = start_q;
+  assign stop_o = stop_q;
+  assign ist_start_o = ist_start_q;
+  assign dump_start_o = dump_start_q;
+  assign dump_index_o = dump_index_q;
+
+  // A read of DUMP_DATA removes the word it returns, and one of an empty FIFO
+  // removes nothing.
+  assign dump_pop_o = DumpOn && acc_valid && !acc_write && acc_addr == DumpDataAddr &&
+      dump_level_i != '0;
+  assign swq_o = swq_q;
+  assign mem_sel_o = mem_sel_q;
+  assign rep_req_o = rep_req_q;
+  assign irq_o = |(irq_status_q & irq_enable_q);
 
   // The synchronized reset is itself the ready flag, so the first cycle after
   // release already serves an access without a wait state.
-  assign pready_o           = rst_ni;
-  assign prdata_o           = rdata;
-  assign pslverr_o          = apb_access & acc_err;
-  assign tap_done_o         = tap_take;
-  assign tap_rdata_o        = rdata;
-  assign tap_err_o          = acc_err;
+  assign pready_o = rst_ni;
+  assign prdata_o = rdata;
+  assign pslverr_o = apb_access & acc_err;
+  assign tap_done_o = tap_take;
+  assign tap_rdata_o = rdata;
+  assign tap_err_o = acc_err;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -594,6 +659,7 @@ module abr_apb_regs
   `ABR_REGS_ASSERT(a_rep_answer_expected, rep_rsp_valid_i |-> rec_busy_q && !rep_req_o.valid)
   `ABR_REGS_ASSERT(a_tap_one_pending, tap_pend_q |-> !tap_req_i)
   `ABR_REGS_ASSERT(a_start_stop_apart, !(start_o && stop_o))
+  `ABR_REGS_ASSERT(a_one_start, $onehot0({start_o, ist_start_o, dump_start_o}))
 `endif
 
   `undef ABR_REGS_ASSERT

@@ -351,4 +351,31 @@ package abr_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // SELF-TEST AND DUMP
+  localparam int unsigned DumpDepth = 4;  // dump FIFO records
+  localparam int unsigned DumpLevelW = 3;
+  localparam int unsigned QuiesceTimeout = 4096;  // cycles from request to acknowledge
+  localparam int unsigned SelftestPasses = 3;
+
+  // Self-test and in-system test status, IST_STATUS order
+  typedef struct packed {
+    logic fail;           // a memory of the in-system test ended neither pass nor repaired
+    logic stopped;
+    logic timeout;
+    logic done;           // every enabled group finished
+    logic selftest_fail;
+    logic selftest_done;
+    logic busy;
+  } abr_ist_status_t;
+
+  // Dump record of one failing read, DUMP_DATA order below the valid bit
+  typedef struct packed {
+    logic            test;
+    logic            multi;
+    logic [ColW-1:0] col;
+    logic [RowW-1:0] row;
+    logic [BitW-1:0] hi;
+    logic [BitW-1:0] lo;
+  } abr_dump_rec_t;
+
 endpackage

@@ -72,7 +72,6 @@ module abr_top
   // RESET AND SYNCHRONIZERS
   logic rst_n;
   logic quiesce_ack;
-  logic selftest_strap;
 
   abr_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -87,74 +86,88 @@ module abr_top
       .q_o   (quiesce_ack)
   );
 
-  // The strap only selects the self-test, which this build does not contain.
-  abr_sync2 u_sync_strap (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .d_i   (selftest_strap_i),
-      .q_o   (selftest_strap)
-  );
-
   // SHARED NETS
-  abr_run_cfg_t                                       reg_cfg;
-  abr_run_cfg_t                                       run_cfg;
-  logic                                               reg_start;
-  logic                                               reg_stop;
-  logic                                               swq;
-  logic                                               run_busy;
-  logic                                               run_stopped;
-  logic                                               run_done;
-  logic                                               run_unrep;
-  logic          [     NumMems-1:0]                   mem_done;
-  logic          [     NumMems-1:0]                   mem_fail;
-  logic          [        MemW-1:0]                   mem_sel;
-  abr_mem_info_t                                      mem_info;
-  logic          [            15:0]                   analysis_cycles;
-  logic                                               uc_we;
-  logic          [  UcodeAddrW-1:0]                   uc_addr;
-  abr_elem_t                                          uc_wdata;
-  abr_elem_t     [    NumLanes-1:0]                   uc_rdata;
-  logic                                               repair_loaded;
-  logic                                               fuse_busy;
-  logic          [            15:0]                   powerup_cycles;
-  logic                                               tap_done;
-  logic          [            31:0]                   tap_rdata;
-  logic                                               tap_err;
+  abr_run_cfg_t                                         reg_cfg;
+  abr_run_cfg_t                                         run_cfg;
+  logic                                                 reg_start;
+  logic                                                 reg_stop;
+  logic                                                 swq;
+  logic                                                 run_busy;
+  logic                                                 run_stopped;
+  logic                                                 run_done;
+  logic                                                 run_unrep;
+  logic            [     NumMems-1:0]                   mem_done;
+  logic            [     NumMems-1:0]                   mem_fail;
+  logic            [        MemW-1:0]                   mem_sel;
+  abr_mem_info_t                                        mem_info;
+  logic            [            15:0]                   analysis_cycles;
+  logic                                                 uc_we;
+  logic            [  UcodeAddrW-1:0]                   uc_addr;
+  abr_elem_t                                            uc_wdata;
+  abr_elem_t       [    NumLanes-1:0]                   uc_rdata;
+  logic                                                 repair_loaded;
+  logic                                                 fuse_busy;
+  logic            [            15:0]                   powerup_cycles;
+  logic                                                 tap_done;
+  logic            [            31:0]                   tap_rdata;
+  logic                                                 tap_err;
 
-  logic          [     NumMems-1:0]                   test_mode;
-  logic          [     NumMems-1:0]                   mem_test_sel;
-  logic          [   NumGroups-1:0]                   group_active;
-  logic          [   NumGroups-1:0][       LaneW-1:0] group_lane;
-  abr_cmd_t      [    NumLanes-1:0]                   lane_cmd;
-  abr_cmd_t      [   NumGroups-1:0]                   group_cmd;
-  abr_fail_sum_t [     NumMems-1:0]                   mem_sum;
+  logic            [     NumMems-1:0]                   test_mode;
+  logic            [     NumMems-1:0]                   mem_test_sel;
+  logic            [   NumGroups-1:0]                   group_active;
+  logic            [   NumGroups-1:0][       LaneW-1:0] group_lane;
+  abr_cmd_t        [    NumLanes-1:0]                   lane_cmd;
+  abr_cmd_t        [   NumGroups-1:0]                   group_cmd;
+  abr_fail_sum_t   [     NumMems-1:0]                   mem_sum;
 
-  abr_bus_req_t  [  NumSources-1:0]                   src_req;
-  logic          [  NumSources-1:0]                   src_gnt;
-  logic          [  NumSources-1:0]                   src_rsp_valid;
-  abr_bus_rsp_t                                       bus_rsp;
-  abr_bus_req_t                                       bus;
-  abr_bus_rsp_t  [  NumTargets-1:0]                   tgt_rsp;
+  abr_bus_req_t    [  NumSources-1:0]                   src_req;
+  logic            [  NumSources-1:0]                   src_gnt;
+  logic            [  NumSources-1:0]                   src_rsp_valid;
+  abr_bus_rsp_t                                         bus_rsp;
+  abr_bus_req_t                                         bus;
+  abr_bus_rsp_t    [  NumTargets-1:0]                   tgt_rsp;
 
-  abr_row_rep_t  [NumTagGroups-1:0][     GlbRows-1:0] glb_row;
-  abr_com_rep_t  [NumTagGroups-1:0][     ComCols-1:0] com_col;
-  logic          [    NumTargets:0]                   chain;
+  abr_row_rep_t    [NumTagGroups-1:0][     GlbRows-1:0] glb_row;
+  abr_com_rep_t    [NumTagGroups-1:0][     ComCols-1:0] com_col;
+  logic            [    NumTargets:0]                   chain;
 
   // Scheduler to lanes
-  logic          [    NumLanes-1:0]                   lane_launch;
-  logic          [MemsPerGroup-1:0]                   launch_en;
-  logic          [             2:0]                   launch_size;
-  logic                                               lane_stop;
-  logic          [    NumLanes-1:0][      GroupW-1:0] lane_group;
-  logic          [    NumLanes-1:0]                   lane_busy;
-  logic          [    NumLanes-1:0]                   lane_finish;
-  logic          [    NumLanes-1:0]                   lane_abort;
-  logic          [    NumLanes-1:0][MemsPerGroup-1:0] lane_sel;
-  logic          [    NumLanes-1:0][MemsPerGroup-1:0] lane_wr;
-  abr_mem_info_t [    NumLanes-1:0][MemsPerGroup-1:0] lane_info;
-  logic          [    NumLanes-1:0]                   lane_unrep;
-  logic          [    NumLanes-1:0]                   lane_ana_valid;
-  logic          [    NumLanes-1:0][            15:0] lane_ana_cycles;
+  logic            [    NumLanes-1:0]                   lane_launch;
+  logic            [MemsPerGroup-1:0]                   launch_en;
+  logic            [             2:0]                   launch_size;
+  logic                                                 lane_stop;
+  logic            [    NumLanes-1:0][      GroupW-1:0] lane_group;
+  logic            [    NumLanes-1:0]                   lane_busy;
+  logic            [    NumLanes-1:0]                   lane_finish;
+  logic            [    NumLanes-1:0]                   lane_abort;
+  logic            [    NumLanes-1:0][MemsPerGroup-1:0] lane_sel;
+  logic            [    NumLanes-1:0][MemsPerGroup-1:0] lane_wr;
+  abr_mem_info_t   [    NumLanes-1:0][MemsPerGroup-1:0] lane_info;
+  logic            [    NumLanes-1:0]                   lane_unrep;
+  logic            [    NumLanes-1:0]                   lane_ana_valid;
+  logic            [    NumLanes-1:0][            15:0] lane_ana_cycles;
+
+  // Self-test sequencer and dump
+  logic                                                 sched_start;
+  logic                                                 sched_stop;
+  abr_run_cfg_t                                         sched_cfg;
+  logic                                                 seq_start;
+  logic                                                 seq_selftest;
+  logic                                                 seq_stop;
+  logic                                                 seq_busy;
+  logic                                                 seq_event;
+  logic                                                 seq_qreq;
+  logic                                                 seq_hold_ready;
+  abr_ist_status_t                                      ist_status;
+  logic                                                 ist_start;
+  logic                                                 dump_start;
+  logic            [        MemW-1:0]                   dump_index;
+  logic                                                 dump_pop;
+  abr_dump_rec_t                                        dump_head;
+  logic            [  DumpLevelW-1:0]                   dump_level;
+  logic                                                 dump_busy;
+  logic                                                 dump_hold;
+  abr_fail_rec_t   [    NumLanes-1:0][MemsPerGroup-1:0] lane_rec;
 
   // The repair chain is not built, so its enable stays low and the links only
   // keep the fixed order of the repair registers.
@@ -189,9 +202,9 @@ module abr_top
       .stop_o           (reg_stop),
       .cfg_o            (reg_cfg),
       .swq_o            (swq),
-      .busy_i           (run_busy),
+      .busy_i           (run_busy | seq_busy | dump_busy),
       .stopped_i        (run_stopped),
-      .run_done_i       (run_done),
+      .run_done_i       (run_done | seq_event),
       .unrep_i          (run_unrep),
       .done_i           (mem_done),
       .fail_i           (mem_fail),
@@ -213,25 +226,134 @@ module abr_top
       .powerup_cycles_i (powerup_cycles),
       .chain_busy_i     (1'b0),
       .fuse_busy_i      (fuse_busy),
+      .ist_start_o      (ist_start),
+      .ist_status_i     (ist_status),
+      .dump_start_o     (dump_start),
+      .dump_index_o     (dump_index),
+      .dump_pop_o       (dump_pop),
+      .dump_head_i      (dump_head),
+      .dump_level_i     (dump_level),
+      .dump_busy_i      (dump_busy),
       .irq_o            (irq_o)
   );
 
-  assign quiesce_req_o   = swq;
-
-  // The self-test is not built, so ready follows the fuse broadcast alone.
-  assign ready_o         = repair_loaded;
+  assign quiesce_req_o   = swq | seq_qreq;
+  assign ready_o         = repair_loaded & ~seq_hold_ready;
   assign repair_loaded_o = repair_loaded;
 
+  // SELF-TEST SEQUENCER
+  if (HasSelftest) begin : g_selftest
+    logic selftest_strap;
+
+    abr_sync2 u_sync_strap (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .d_i   (selftest_strap_i),
+        .q_o   (selftest_strap)
+    );
+
+    abr_selftest u_selftest (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .loaded_i     (repair_loaded),
+        .strap_i      (selftest_strap),
+        .ist_start_i  (ist_start),
+        .stop_i       (reg_stop),
+        .status_o     (ist_status),
+        .busy_o       (seq_busy),
+        .event_o      (seq_event),
+        .qack_i       (quiesce_ack),
+        .qreq_o       (seq_qreq),
+        .hold_ready_o (seq_hold_ready),
+        .start_o      (seq_start),
+        .selftest_o   (seq_selftest),
+        .stop_o       (seq_stop),
+        .run_done_i   (run_done),
+        .run_stopped_i(run_stopped),
+        .fail_i       (mem_fail)
+    );
+  end else begin : g_no_selftest
+    assign ist_status     = '0;
+    assign seq_busy       = 1'b0;
+    assign seq_event      = 1'b0;
+    assign seq_qreq       = 1'b0;
+    assign seq_hold_ready = 1'b0;
+    assign seq_start      = 1'b0;
+    assign seq_selftest   = 1'b0;
+    assign seq_stop       = 1'b0;
+
+    /* verilator lint_off UNUSED */
+    // The strap and the in-system start have no function without the sequencer
+    logic unused_selftest;
+    assign unused_selftest = ^{selftest_strap_i, ist_start};
+    /* verilator lint_on UNUSED */
+  end
+
+  // BITMAP DUMP
+  // The dump starts with every lane idle, and the scheduler launches on the
+  // lowest free lane, so the dumped group always runs in lane 0.
+  if (HasDump) begin : g_dump
+    abr_dump u_dump (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .start_i   (dump_start),
+        .slot_i    (dump_index[BlockW-1:0]),
+        .pop_i     (dump_pop),
+        .head_o    (dump_head),
+        .level_o   (dump_level),
+        .busy_o    (dump_busy),
+        .run_done_i(run_done),
+        .cmd_i     (lane_cmd[0]),
+        .rec_i     (lane_rec[0]),
+        .hold_o    (dump_hold)
+    );
+  end else begin : g_no_dump
+    assign dump_head  = '0;
+    assign dump_level = '0;
+    assign dump_busy  = 1'b0;
+    assign dump_hold  = 1'b0;
+
+    /* verilator lint_off UNUSED */
+    // Register block outputs that only the dump reads
+    logic unused_dump;
+    assign unused_dump = ^{dump_start, dump_pop};
+    /* verilator lint_on UNUSED */
+  end
+
+  // RUN START MULTIPLEXER
+  // The scheduler samples its settings at start only, except the budget, which
+  // it reads at every launch and which always comes from the register block.
+  always_comb begin
+    sched_cfg = reg_cfg;
+    if (seq_selftest) begin
+      sched_cfg.mode       = ModeRepair;
+      sched_cfg.passes     = 2'(SelftestPasses);
+      sched_cfg.algo       = AlgoMarchCm;
+      sched_cfg.fast_col   = 1'b0;
+      sched_cfg.complement = 1'b0;
+      sched_cfg.bg_mask    = 4'b0001;
+      sched_cfg.mem_en     = '1;
+    end else if (seq_start) begin
+      sched_cfg.mode = ModeRepair;
+    end else if (dump_start) begin
+      sched_cfg.mode   = ModeTest;
+      sched_cfg.mem_en = NumMems'(1) << dump_index;
+    end
+  end
+
+  assign sched_start = reg_start | seq_start | dump_start;
+  assign sched_stop  = reg_stop | seq_stop;
+
   // TAP
-  assign tdo_o           = 1'b0;
-  assign tdo_en_o        = 1'b0;
+  assign tdo_o       = 1'b0;
+  assign tdo_en_o    = 1'b0;
 
   /* verilator lint_off UNUSED */
-  // Pins and results that only the TAP and the self-test sequencer use, and
-  // the end of the repair chain
+  // Pins and results that only the TAP uses, the end of the repair chain, and
+  // the records of the lanes that never run a dump
   logic unused;
-  assign unused = ^{pprot_i, tck_i, trst_ni, tms_i, tdi_i, selftest_strap, tap_done, tap_rdata,
-                    tap_err, chain[NumTargets], uc_rdata};
+  assign unused = ^{pprot_i, tck_i, trst_ni, tms_i, tdi_i, tap_done, tap_rdata, tap_err,
+                    chain[NumTargets], uc_rdata, lane_rec};
   /* verilator lint_on UNUSED */
 
   // FUSE CONTROLLER
@@ -258,9 +380,9 @@ module abr_top
   ) u_scheduler (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .start_i          (reg_start),
-      .stop_i           (reg_stop),
-      .cfg_i            (reg_cfg),
+      .start_i          (sched_start),
+      .stop_i           (sched_stop),
+      .cfg_i            (sched_cfg),
       .mem_sel_i        (mem_sel),
       .run_cfg_o        (run_cfg),
       .busy_o           (run_busy),
@@ -366,7 +488,7 @@ module abr_top
         .report_i  (eng_report),
         .cfg_i     (run_cfg),
         .stop_i    (eng_stop),
-        .hold_i    (1'b0),
+        .hold_i    (dump_hold),
         .uc_we_i   (uc_we),
         .uc_addr_i (uc_addr),
         .uc_wdata_i(uc_wdata),
@@ -385,6 +507,8 @@ module abr_top
         .sum_i  (mem_sum),
         .rec_o  (rec)
     );
+
+    assign lane_rec[l] = rec;
 
     /* verilator lint_off UNUSED */
     // Status the lane controller does not need

@@ -1,0 +1,167 @@
+// Power-on self-test and in-system test sequencer in front of the scheduler.
+`ifndef ABR_ASSERT
+`ifdef ABR_SYNTH
+`define ABR_ASSERT(name, prop)
+`else
+`define ABR_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+`endif
+`endif
+
+module abr_selftest
+  import abr_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          loaded_i,
+    input  logic                          strap_i,
+    // Register block
+    input  logic                          ist_start_i,
+    input  logic                          stop_i,
+    output abr_ist_status_t               status_o,
+    output logic                          busy_o,
+    output logic                          event_o,
+    // Home node
+    input  logic                          qack_i,
+    output logic                          qreq_o,
+    output logic                          hold_ready_o,
+    // Scheduler
+    output logic                          start_o,
+    output logic                          selftest_o,
+    output logic                          stop_o,
+    input  logic                          run_done_i,
+    input  logic                          run_stopped_i,
+    input  logic            [NumMems-1:0] fail_i
+);
+
+  localparam int unsigned TimerW = $clog2(QuiesceTimeout);
+
+  // Bit 2 of the state is the in-system quiesce request, so the request leaves
+  // a flop and never glitches on its way to the home node.
+  typedef enum logic [2:0] {
+    SeqPowerup  = 3'b000,
+    SeqSelftest = 3'b001,
+    SeqIdle     = 3'b010,
+    SeqQuiesce  = 3'b100,
+    SeqRun      = 3'b101
+  } seq_state_e;
+
+  seq_state_e state_d, state_q;
+  abr_ist_status_t status_d, status_q;
+  logic [TimerW-1:0] timer_d, timer_q;  // loaded on entry to SeqQuiesce
+
+  logic run_fail;
+
+  assign run_fail = |fail_i;
+
+  // SEQUENCER
+  always_comb begin
+    state_d    = state_q;
+    status_d   = status_q;
+    timer_d    = timer_q + 1'b1;
+    start_o    = 1'b0;
+    selftest_o = 1'b0;
+    event_o    = 1'b0;
+
+    unique case (state_q)
+      // The strap is read once, when the broadcast ends. A stop while the
+      // self-test waits for the broadcast ends it before it starts.
+      SeqPowerup: begin
+        if (strap_i && stop_i) begin
+          state_d                = SeqIdle;
+          status_d.selftest_done = 1'b1;
+          status_d.selftest_fail = 1'b1;
+          event_o                = 1'b1;
+        end else if (loaded_i) begin
+          if (strap_i) begin
+            state_d    = SeqSelftest;
+            start_o    = 1'b1;
+            selftest_o = 1'b1;
+          end else begin
+            state_d = SeqIdle;
+          end
+        end
+      end
+
+      SeqSelftest: begin
+        if (run_done_i) begin
+          state_d                = SeqIdle;
+          status_d.selftest_done = 1'b1;
+          status_d.selftest_fail = run_stopped_i || run_fail;
+        end
+      end
+
+      SeqIdle: begin
+        if (ist_start_i) begin
+          state_d          = SeqQuiesce;
+          timer_d          = '0;
+          status_d.done    = 1'b0;
+          status_d.timeout = 1'b0;
+          status_d.stopped = 1'b0;
+          status_d.fail    = 1'b0;
+        end
+      end
+
+      // A stop wins over the acknowledge, and the acknowledge over the time-out.
+      SeqQuiesce: begin
+        if (stop_i) begin
+          state_d          = SeqIdle;
+          status_d.stopped = 1'b1;
+          event_o          = 1'b1;
+        end else if (qack_i) begin
+          state_d = SeqRun;
+          start_o = 1'b1;
+        end else if (timer_q == TimerW'(QuiesceTimeout - 1)) begin
+          state_d          = SeqIdle;
+          status_d.timeout = 1'b1;
+          event_o          = 1'b1;
+        end
+      end
+
+      SeqRun: begin
+        if (run_done_i) begin
+          state_d          = SeqIdle;
+          status_d.done    = !run_stopped_i;
+          status_d.stopped = run_stopped_i;
+          status_d.fail    = run_fail;
+        end
+      end
+
+      default: state_d = SeqIdle;
+    endcase
+
+    status_d.busy = state_d[2];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= SeqPowerup;
+      status_q <= '0;
+    end else begin
+      state_q  <= state_d;
+      status_q <= status_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    timer_q <= timer_d;
+  end
+
+  // OUTPUTS
+  // An acknowledge that falls during the run stops it at the next element
+  // boundary, since the home node may already be using the memories.
+  assign stop_o = (state_q == SeqRun) && !qack_i;
+  assign qreq_o = state_q[2];
+  assign busy_o = state_q[2] || (state_q == SeqSelftest) || (state_q == SeqPowerup && strap_i);
+  assign hold_ready_o = (state_q == SeqSelftest) || (state_q == SeqPowerup && strap_i);
+  assign status_o = status_q;
+
+  // ASSERTIONS
+  `ABR_ASSERT(RequestIsBusy_A, qreq_o == status_o.busy)
+  `ABR_ASSERT(StartOnce_A, start_o |=> !start_o)
+  `ABR_ASSERT(IstStartIdle_A, ist_start_i |-> state_q == SeqIdle)
+  `ABR_ASSERT(OneOutcome_A, $onehot0({status_o.done, status_o.timeout, status_o.stopped}))
+  `ABR_ASSERT(NoRunWhileWaiting_A, state_q == SeqQuiesce |-> !run_done_i)
+  `ABR_ASSERT(SelftestOnce_A, state_q != SeqPowerup |=> state_q != SeqPowerup)
+
+endmodule
