@@ -481,8 +481,8 @@ write changes nothing, for:
 * a ``UC_DATA`` write while a run is busy;
 * a command to a unit that the build leaves out or that is not built yet
   (``FUSE_CTRL``, ``CHAIN_CTRL``, ``DUMP_CTRL``, ``IST_CTRL``);
-* a ``DUMP_CTRL`` write with ``START`` set while the access is not open, or
-  with ``INDEX`` above 47;
+* a ``DUMP_CTRL`` write while a run is busy, with ``START`` set while the
+  access is not open, or with ``INDEX`` above 47;
 * an ``IST_CTRL.START`` under the conditions given in `In-system test`_.
 
 The access is open (``STATUS.OPEN``) when the power-up broadcast is done, no
@@ -656,9 +656,9 @@ or ``CTRL.SWQ`` is set. The last condition refuses a start while the home node
 is still leaving the quiesce of an earlier test. The quiesce request is not
 needed for the start itself, since the test asks for it. The sequence is:
 
-1. In the cycle after the accepted write, ``IST_STATUS.BUSY`` and the run's
-   busy rise, the outcome bits of the previous test are cleared and
-   ``quiesce_req_o`` rises.
+1. The run is busy from the cycle after the accepted write. In the cycle after
+   that, ``IST_STATUS.BUSY`` and ``quiesce_req_o`` rise and the outcome bits
+   of the previous test are cleared.
 2. The test waits for ``quiesce_ack_i``, which is synchronized in two flops.
 3. In the cycle the synchronized acknowledge is seen, a run starts with the
    settings of ``ALGO``, ``RUNOPT``, ``RETENTION``, ``CTRL.PASSES``,
@@ -730,8 +730,9 @@ and starts a test-only run of that memory alone, with the settings of
 ``ALGO``, ``RUNOPT`` and ``RETENTION``. It is accepted under the same
 conditions as ``CMD.START``, since it destroys the contents of the memory. The
 memory ends the run in the pass or fail state, with its done and fail
-summary bits, as in any test-only run. ``DUMP_STATUS.BUSY`` is high from the
-cycle after the start until the run ends, and ``CMD.STOP`` ends the run at the
+summary bits, as in any test-only run. The FIFO is emptied and
+``DUMP_STATUS.BUSY`` rises in the second cycle after the accepted write, and
+``DUMP_STATUS.BUSY`` falls when the run ends. ``CMD.STOP`` ends the run at the
 next element boundary.
 
 Each record is one word. Reading ``DUMP_DATA`` returns the oldest word and
