@@ -9,8 +9,8 @@ typedef struct {
   bit          ro;     // a write is refused
 } regs_entry_t;
 
-// Two lanes; self-test, fuse programming and dump are not built yet
-localparam logic [31:0] RegsFeatureDefault = 32'h000C_3002;
+// Two lanes, self-test and dump built; fuse programming is not built yet
+localparam logic [31:0] RegsFeatureDefault = 32'h000C_3052;
 localparam logic [31:0] RegsIdValue = 32'hAB15_0100;
 
 function automatic void regs_table(output regs_entry_t entries[$]);
@@ -309,13 +309,13 @@ task automatic regs_pslverr();
   regs_expect_err(RegFuseCtrl, 32'h1, 1'b1, "FUSE_CTRL.PROGRAM, unit not built");
   regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ, unit not built");
   regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD, unit not built");
-  regs_expect_err(RegDumpCtrl, 32'h1, 1'b1, "DUMP_CTRL.START, unit not built");
-  regs_expect_err(RegDumpCtrl, 32'h0500, 1'b1, "DUMP_CTRL.INDEX, unit not built");
-  reg_expect(RegDumpCtrl, 32'h0, 32'hFFFF_FFFF, "DUMP_CTRL after refused writes");
-  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START, unit not built");
   reg_expect(RegChainStatus, 32'h0, 32'hFFFF_FFFF, "CHAIN_STATUS after a refused command");
-  reg_expect(RegIstStatus, 32'h0, 32'h1, "IST_STATUS.BUSY after a refused command");
-  tb_check(quiesce_req === 1'b0, "no quiesce request from a refused in-system test");
+
+  // Dump commands while not open or out of range
+  regs_expect_err(RegDumpCtrl, 32'h0101, 1'b1, "DUMP_CTRL.START while not open");
+  regs_expect_err(RegDumpCtrl, 32'h3000, 1'b1, "DUMP_CTRL.INDEX 48");
+  reg_expect(RegDumpCtrl, 32'h0, 32'hFFFF_FFFF, "DUMP_CTRL after refused writes");
+  reg_expect(RegDumpStatus, 32'h0, 32'hFFFF_FFFF, "DUMP_STATUS after refused writes");
 
   // Commands while busy
   quiesce(1'b1);
@@ -327,6 +327,9 @@ task automatic regs_pslverr();
   regs_expect_err(RegRepWr, 32'h0, 1'b1, "REP_WR while busy");
   regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL while busy");
   regs_expect_err(RegCmd, 32'h1, 1'b1, "CMD.START while busy");
+  regs_expect_err(RegDumpCtrl, 32'h0101, 1'b1, "DUMP_CTRL.START while busy");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START while busy");
+  reg_expect(RegIstStatus, 32'h0, 32'h1, "IST_STATUS.BUSY after a refused command");
   run_wait(200_000);
   reg_write(RegUcAddr, 32'h3);
   regs_expect_err(RegUcData, 32'h2234, 1'b0, "UC_DATA write after the run");

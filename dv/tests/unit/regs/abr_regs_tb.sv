@@ -13,54 +13,63 @@ module abr_regs_tb;
   always #5 clk = ~clk;
 
   // DUT SIGNALS
-  logic                           psel = 1'b0;
-  logic                           penable = 1'b0;
-  logic                           pwrite = 1'b0;
-  logic          [          11:0] paddr = '0;
-  logic          [          31:0] pwdata = '0;
-  logic          [           3:0] pstrb = '0;
-  logic                           pready;
-  logic          [          31:0] prdata;
-  logic                           pslverr;
-  logic                           pready_min;
-  logic          [          31:0] prdata_min;
-  logic                           pslverr_min;
-  logic                           tap_req = 1'b0;
-  logic                           tap_we = 1'b0;
-  logic          [          11:0] tap_addr = '0;
-  logic          [          31:0] tap_wdata = '0;
-  logic                           tap_done;
-  logic          [          31:0] tap_rdata;
-  logic                           tap_err;
-  logic                           start;
-  logic                           stop;
-  abr_run_cfg_t                   cfg;
-  logic                           swq;
-  logic                           busy = 1'b0;
-  logic                           stopped = 1'b0;
-  logic                           run_done = 1'b0;
-  logic                           unrep = 1'b0;
-  logic          [   NumMems-1:0] done_bits = '0;
-  logic          [   NumMems-1:0] fail_bits = '0;
-  logic          [      MemW-1:0] mem_sel;
-  abr_mem_info_t                  mem_info = '0;
-  logic          [          15:0] analysis_cycles = '0;
-  logic                           uc_we;
-  logic          [UcodeAddrW-1:0] uc_addr;
-  abr_elem_t                      uc_wdata;
-  abr_elem_t                      uc_rdata;
-  abr_bus_req_t                   rep_req;
-  logic                           rep_gnt;
-  logic                           rep_rsp_valid;
-  abr_bus_rsp_t                   rep_rsp;
-  logic                           loaded = 1'b0;
-  logic                           ready = 1'b0;
-  logic                           qreq = 1'b0;
-  logic                           qack = 1'b0;
-  logic          [          15:0] powerup_cycles = '0;
-  logic                           chain_busy = 1'b0;
-  logic                           fuse_busy = 1'b0;
-  logic                           irq;
+  logic                             psel = 1'b0;
+  logic                             penable = 1'b0;
+  logic                             pwrite = 1'b0;
+  logic            [          11:0] paddr = '0;
+  logic            [          31:0] pwdata = '0;
+  logic            [           3:0] pstrb = '0;
+  logic                             pready;
+  logic            [          31:0] prdata;
+  logic                             pslverr;
+  logic                             pready_min;
+  logic            [          31:0] prdata_min;
+  logic                             pslverr_min;
+  logic                             tap_req = 1'b0;
+  logic                             tap_we = 1'b0;
+  logic            [          11:0] tap_addr = '0;
+  logic            [          31:0] tap_wdata = '0;
+  logic                             tap_done;
+  logic            [          31:0] tap_rdata;
+  logic                             tap_err;
+  logic                             start;
+  logic                             stop;
+  abr_run_cfg_t                     cfg;
+  logic                             swq;
+  logic                             busy = 1'b0;
+  logic                             stopped = 1'b0;
+  logic                             run_done = 1'b0;
+  logic                             unrep = 1'b0;
+  logic            [   NumMems-1:0] done_bits = '0;
+  logic            [   NumMems-1:0] fail_bits = '0;
+  logic            [      MemW-1:0] mem_sel;
+  abr_mem_info_t                    mem_info = '0;
+  logic            [          15:0] analysis_cycles = '0;
+  logic                             uc_we;
+  logic            [UcodeAddrW-1:0] uc_addr;
+  abr_elem_t                        uc_wdata;
+  abr_elem_t                        uc_rdata;
+  abr_bus_req_t                     rep_req;
+  logic                             rep_gnt;
+  logic                             rep_rsp_valid;
+  abr_bus_rsp_t                     rep_rsp;
+  logic                             loaded = 1'b0;
+  logic                             ready = 1'b0;
+  logic                             qreq = 1'b0;
+  logic                             qack = 1'b0;
+  logic            [          15:0] powerup_cycles = '0;
+  logic                             chain_busy = 1'b0;
+  logic                             fuse_busy = 1'b0;
+  logic                             irq;
+  logic                             ist_start;
+  abr_ist_status_t                  ist_status = '0;
+  logic                             dump_start;
+  logic            [      MemW-1:0] dump_index;
+  logic                             dump_pop;
+  abr_dump_rec_t                    dump_head = '0;
+  logic            [DumpLevelW-1:0] dump_level = '0;
+  logic                             dump_busy = 1'b0;
+  logic                             dump_pop_min;
 
   // DEFAULT BUILD
   abr_apb_regs #(
@@ -115,6 +124,14 @@ module abr_regs_tb;
       .powerup_cycles_i (powerup_cycles),
       .chain_busy_i     (chain_busy),
       .fuse_busy_i      (fuse_busy),
+      .ist_start_o      (ist_start),
+      .ist_status_i     (ist_status),
+      .dump_start_o     (dump_start),
+      .dump_index_o     (dump_index),
+      .dump_pop_o       (dump_pop),
+      .dump_head_i      (dump_head),
+      .dump_level_i     (dump_level),
+      .dump_busy_i      (dump_busy),
       .irq_o            (irq)
   );
 
@@ -173,6 +190,14 @@ module abr_regs_tb;
       .powerup_cycles_i (powerup_cycles),
       .chain_busy_i     (chain_busy),
       .fuse_busy_i      (fuse_busy),
+      .ist_start_o      (),
+      .ist_status_i     (ist_status),
+      .dump_start_o     (),
+      .dump_index_o     (),
+      .dump_pop_o       (dump_pop_min),
+      .dump_head_i      (dump_head),
+      .dump_level_i     (dump_level),
+      .dump_busy_i      (dump_busy),
       .irq_o            ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -219,10 +244,17 @@ module abr_regs_tb;
   // COMMAND PULSE COUNTERS
   int starts = 0;
   int stops = 0;
+  int ist_starts = 0;
+  int dump_starts = 0;
+  int pops = 0;
 
   always @(posedge clk) begin
     if (rst_n && start === 1'b1) starts <= starts + 1;
     if (rst_n && stop === 1'b1) stops <= stops + 1;
+    if (rst_n && ist_start === 1'b1) ist_starts <= ist_starts + 1;
+    if (rst_n && dump_start === 1'b1) dump_starts <= dump_starts + 1;
+    if (rst_n && dump_pop === 1'b1) pops <= pops + 1;
+    if (rst_n && dump_pop_min !== 1'b0) fail("minimal build popped the dump FIFO");
   end
 
   // REPAIR BUS MODEL
@@ -282,8 +314,16 @@ module abr_regs_tb;
     if (pready !== 1'b1) fail($sformatf("pready low in the access phase at 0x%03x", addr));
     rdata = prdata;
     err   = pslverr;
-    if (pslverr_min !== pslverr) begin
+    // The minimal build refuses every command to the units it leaves out and
+    // reads their status as zero. Everything else answers as the default build.
+    if (write && (addr == DumpCtrlAddr || addr == IstCtrlAddr)) begin
+      if (pslverr_min !== 1'b1) fail($sformatf("minimal build accepted a write to 0x%03x", addr));
+    end else if (pslverr_min !== pslverr) begin
       fail($sformatf("minimal build pslverr %b, default %b at 0x%03x", pslverr_min, pslverr, addr));
+    end
+    if (!write && (addr == DumpDataAddr || addr == DumpStatusAddr || addr == IstStatusAddr ||
+                   addr == DumpCtrlAddr) && prdata_min !== 32'h0) begin
+      fail($sformatf("minimal build reads 0x%08x at 0x%03x", prdata_min, addr));
     end
     @(posedge clk);
     #1;
@@ -357,13 +397,15 @@ module abr_regs_tb;
     return -1;
   endfunction
 
-  // FEATURE values from the interface: lanes and no optional unit built yet.
-  function automatic logic [31:0] feature_value(input int unsigned lanes);
-    return FeatureReset | (32'(lanes) << FeatureLanesLsb);
+  // FEATURE values from the interface: lanes, the self-test and the dump as
+  // built, fuse programming not built yet.
+  function automatic logic [31:0] feature_value(input int unsigned lanes, input bit options);
+    return FeatureReset | (32'(lanes) << FeatureLanesLsb) |
+        (options ? FeatureSelftestMask | FeatureDumpMask : 32'h0);
   endfunction
 
   function automatic logic [31:0] expected_reset(input int i);
-    if (RegAddrs[i] == FeatureAddr) return feature_value(2);
+    if (RegAddrs[i] == FeatureAddr) return feature_value(2, 1'b1);
     return RegResets[i] & RegRdMasks[i];
   endfunction
 
@@ -386,19 +428,23 @@ module abr_regs_tb;
   task automatic expect_refused(input logic [11:0] addr, input logic [31:0] data, input string what,
                                 input logic [3:0] strobes = 4'hf);
     logic [31:0] prior[NumRegs];
-    int starts0, stops0, ucw0, bus0;
+    int starts0, stops0, ucw0, bus0, ist0, dump0;
     abr_run_cfg_t cfg0;
     abr_bus_req_t req0;
     take_snapshot(prior);
     starts0 = starts;
     stops0  = stops;
+    ist0    = ist_starts;
+    dump0   = dump_starts;
     ucw0    = uc_writes;
     bus0    = bus_seen.size();
     cfg0    = cfg;
     req0    = rep_req;
     apb_write(addr, data, 1'b1, strobes);
     repeat (4) @(posedge clk);
-    if (starts != starts0 || stops != stops0) fail({what, ": refused write sent a command"});
+    if (starts != starts0 || stops != stops0 || ist_starts != ist0 || dump_starts != dump0) begin
+      fail({what, ": refused write sent a command"});
+    end
     if (uc_writes != ucw0) fail({what, ": refused write reached the microcode store"});
     if (bus_seen.size() != bus0 || rep_req !== req0) fail({what, ": refused write sent a record"});
     if (cfg !== cfg0) fail({what, ": refused write changed the run settings"});
@@ -444,7 +490,7 @@ module abr_regs_tb;
             "reset value of 0x%03x is 0x%08x, expected 0x%08x", RegAddrs[i], data, expected_reset(i)
             ));
       end
-      if (RegAddrs[i] == FeatureAddr && prdata_min !== feature_value(1)) begin
+      if (RegAddrs[i] == FeatureAddr && prdata_min !== feature_value(1, 1'b0)) begin
         fail($sformatf("minimal build FEATURE 0x%08x", prdata_min));
       end
     end
@@ -457,7 +503,8 @@ module abr_regs_tb;
         cfg.mem_en !== {MemEn1Reset[15:0], MemEn0Reset}) begin
       fail("run settings at reset differ from the register table");
     end
-    if (start || stop || swq || rep_req.valid || irq || uc_we || mem_sel != 0) begin
+    if (start || stop || swq || rep_req.valid || irq || uc_we || mem_sel != 0 || ist_start ||
+        dump_start || dump_pop || dump_index != 0) begin
       fail("an output is active at reset");
     end
   endtask
@@ -609,6 +656,30 @@ module abr_regs_tb;
     expect_read(DumpStatusAddr, DumpStatusReset, "DUMP_STATUS");
     expect_read(DumpDataAddr, DumpDataReset, "DUMP_DATA");
     expect_read(IstStatusAddr, IstStatusReset, "IST_STATUS");
+
+    // Dump index, dump status and in-system test status
+    write_back(DumpCtrlAddr, 32'hffff_eefe & ~DumpCtrlStartMask, "DUMP_CTRL INDEX 46");
+    if (dump_index !== 6'd46 || dump_starts != 0) fail("DUMP_CTRL INDEX output");
+    ist_status = '{busy: 1'b1, default: 1'b0};
+    expect_read(IstStatusAddr, IstStatusBusyMask, "IST_STATUS.BUSY");
+    ist_status = '{selftest_done: 1'b1, default: 1'b0};
+    expect_read(IstStatusAddr, IstStatusSelftestDoneMask, "IST_STATUS.SELFTEST_DONE");
+    ist_status = '{selftest_fail: 1'b1, default: 1'b0};
+    expect_read(IstStatusAddr, IstStatusSelftestFailMask, "IST_STATUS.SELFTEST_FAIL");
+    ist_status = '{done: 1'b1, default: 1'b0};
+    expect_read(IstStatusAddr, IstStatusDoneMask, "IST_STATUS.DONE");
+    ist_status = '{timeout: 1'b1, default: 1'b0};
+    expect_read(IstStatusAddr, IstStatusTimeoutMask, "IST_STATUS.TIMEOUT");
+    ist_status = '{stopped: 1'b1, default: 1'b0};
+    expect_read(IstStatusAddr, IstStatusStoppedMask, "IST_STATUS.STOPPED");
+    ist_status = '{fail: 1'b1, default: 1'b0};
+    expect_read(IstStatusAddr, IstStatusFailMask, "IST_STATUS.FAIL");
+    ist_status = '0;
+    dump_level = 3'd4;
+    dump_busy  = 1'b1;
+    expect_read(DumpStatusAddr, (32'd4 << DumpStatusLevelLsb) | DumpStatusBusyMask, "DUMP_STATUS");
+    dump_level = '0;
+    dump_busy  = 1'b0;
   endtask
 
   task automatic test_errors();
@@ -660,9 +731,15 @@ module abr_regs_tb;
     expect_refused(FuseCtrlAddr, 32'h0, "FUSE_CTRL");
     expect_refused(ChainCtrlAddr, 32'h1, "CHAIN_CTRL READ");
     expect_refused(ChainCtrlAddr, 32'h2, "CHAIN_CTRL LOAD");
-    expect_refused(DumpCtrlAddr, 32'h0000_0301, "DUMP_CTRL");
-    expect_refused(DumpCtrlAddr, 32'h0000_0300, "DUMP_CTRL INDEX");
-    expect_refused(IstCtrlAddr, 32'h1, "IST_CTRL");
+
+    // Dump and in-system test commands before the broadcast, out of range or busy
+    expect_refused(DumpCtrlAddr, 32'h0000_0301, "DUMP_CTRL START before the broadcast");
+    expect_refused(IstCtrlAddr, 32'h1, "IST_CTRL START before the broadcast");
+    expect_refused(DumpCtrlAddr, 32'h0000_3000, "DUMP_CTRL INDEX 48");
+    expect_refused(DumpCtrlAddr, 32'h0000_3f00, "DUMP_CTRL INDEX 63");
+    busy = 1'b1;
+    expect_refused(DumpCtrlAddr, 32'h0000_0500, "DUMP_CTRL INDEX while busy");
+    busy   = 1'b0;
 
     // Start, records and microcode against the open rule
     loaded = 1'b0;
@@ -757,7 +834,7 @@ module abr_regs_tb;
     apb_write(IrqStatusAddr, IrqStatusLoadedMask);
 
     // Write accepted by the bus
-    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, block: '0, addr: '0};
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, fused: 1'b0, block: '0, addr: '0};
     apb_write(RepWrAddr, 32'hfff4_7a55);
     apb_read(StatusAddr, data);
     if (!data[StatusRecBusyLsb] && bus_seen.size() == 0) fail("record not shown in flight");
@@ -780,7 +857,7 @@ module abr_regs_tb;
     apb_write(IrqStatusAddr, IrqStatusRefusedMask);
 
     // Query of an enabled common column
-    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b1, block: 2'd3, addr: 9'h14f};
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b1, fused: 1'b0, block: 2'd3, addr: 9'h14f};
     apb_write(RepSelAddr, 32'h000c_2600);
     expect_read(RepSelAddr, 32'h000c_2600, "REP_SEL");
     wait_record_done();
@@ -793,7 +870,7 @@ module abr_regs_tb;
     expect_read(IrqStatusAddr, 32'h0, "IRQ_STATUS after a query");
 
     // Query of an absent spare, then a new write clears the result
-    bus_answer = '{hit: 1'b0, refuse: 1'b1, en: 1'b0, block: '0, addr: '0};
+    bus_answer = '{hit: 1'b0, refuse: 1'b1, en: 1'b0, fused: 1'b0, block: '0, addr: '0};
     apb_write(RepSelAddr, 32'h0004_0800);
     wait_record_done();
     void'(bus_seen.pop_front());
@@ -808,7 +885,7 @@ module abr_regs_tb;
     expect_read(StatusAddr, (32'd1 << StatusLoadedLsb) | (32'd1 << StatusRecBusyLsb),
                 "STATUS with a record in flight");
     expect_read(RepStatusAddr, RepStatusBusyMask, "REP_STATUS in flight");
-    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, block: '0, addr: '0};
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, fused: 1'b0, block: '0, addr: '0};
     bus_enable = 1'b1;
     wait_record_done();
     void'(bus_seen.pop_front());
@@ -973,6 +1050,103 @@ module abr_regs_tb;
     end
   endtask
 
+  // In-system test start against its own open rule, and the TAP right behind it
+  task automatic test_ist_start();
+    logic [31:0] data;
+    logic        err;
+    logic        expected;
+    logic        swq_set;
+    int          prior_starts;
+    for (int mask = 0; mask < 128; mask++) begin
+      {loaded, busy, chain_busy, fuse_busy, ready, qack, swq_set} = 7'(mask);
+      apb_write(CtrlAddr, 32'h12 | (32'(swq_set) << CtrlSwqLsb));
+      expected     = loaded & ~busy & ~chain_busy & ~fuse_busy & (~qack | swq_set);
+      prior_starts = ist_starts;
+      apb_write(IstCtrlAddr, 32'h1, !expected);
+      repeat (2) @(posedge clk);
+      if (ist_starts != prior_starts + int'(expected)) begin
+        fail($sformatf(
+             "IST_CTRL start gave %0d pulses for inputs %07b", ist_starts - prior_starts, mask[6:0]
+             ));
+      end
+    end
+    if (starts != 0 || dump_starts != 0) fail("IST_CTRL start reached another unit");
+    apb_write(CtrlAddr, 32'h12);
+    set_open();
+
+    // The start counts as busy in the cycle it leaves
+    fork
+      apb_write(IstCtrlAddr, 32'h1);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        tap_access(1'b1, CmdAddr, 32'h1, data, err);
+        if (!err) fail("CMD start right after an in-system test start was accepted");
+      end
+    join
+    repeat (3) @(posedge clk);
+    if (starts != 0) fail("run started behind an in-system test start");
+  endtask
+
+  // Dump start, DUMP_DATA words and removal, from the interface word format
+  task automatic test_dump();
+    logic          [31:0] data;
+    logic                 err;
+    abr_dump_rec_t        rec;
+    logic          [31:0] word;
+    set_open();
+
+    // Start with the index of the same write
+    apb_write(DumpCtrlAddr, 32'h0000_2901);
+    repeat (2) @(posedge clk);
+    if (dump_starts != 1 || dump_index !== 6'd41 || starts != 0) fail("dump start");
+    expect_read(DumpCtrlAddr, 32'h0000_2900, "DUMP_CTRL after a start");
+    ready = 1'b1;
+    expect_refused(DumpCtrlAddr, 32'h0000_0101, "DUMP_CTRL START with the home node released");
+    set_open();
+    expect_refused(DumpCtrlAddr, 32'h0000_3001, "DUMP_CTRL START with INDEX 48");
+    fork
+      apb_write(DumpCtrlAddr, 32'h0000_0201);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        tap_access(1'b1, DumpCtrlAddr, 32'h0000_0301, data, err);
+        if (!err) fail("second dump start right after the first was accepted");
+      end
+    join
+    repeat (3) @(posedge clk);
+    if (dump_starts != 2 || dump_index !== 6'd2) fail("dump start behind a dump start");
+
+    // Empty FIFO: zero, nothing removed, no error
+    expect_read(DumpDataAddr, 32'h0, "DUMP_DATA of an empty FIFO");
+    if (pops != 0) fail("read of an empty FIFO removed a word");
+
+    // Words in the FIFO: each read returns the head and removes it
+    for (int i = 0; i < 8; i++) begin
+      rec = abr_dump_rec_t'($urandom);
+      rec.row = RowW'($urandom_range(0, 515));
+      dump_head = rec;
+      dump_level = DumpLevelW'($urandom_range(1, DumpDepth));
+      word = 32'h8000_0000 | (32'(rec.test) << 29) | (32'(rec.multi) << 28) |
+          (32'(rec.col) << 26) | (32'(rec.row) << 16) | (32'(rec.hi) << 8) | 32'(rec.lo);
+      if (i % 2 == 0) begin
+        apb_read(DumpDataAddr, data);
+      end else begin
+        tap_access(1'b0, DumpDataAddr, '0, data, err);
+        if (err) fail("TAP read of DUMP_DATA refused");
+      end
+      if (data !== word) fail($sformatf("DUMP_DATA 0x%08x, expected 0x%08x", data, word));
+      if (pops != i + 1) fail($sformatf("%0d words removed after %0d reads", pops, i + 1));
+    end
+
+    // Status reads and writes remove nothing
+    expect_read(DumpStatusAddr, 32'(dump_level) << DumpStatusLevelLsb, "DUMP_STATUS");
+    apb_write(DumpDataAddr, 32'h0, 1'b1);
+    if (pops != 8) fail("a status read or a refused write removed a word");
+    dump_level = '0;
+    dump_head  = '0;
+  endtask
+
   // Reset in mid-traffic, then accesses in the first cycle after release.
   task automatic test_first_cycle();
     logic [31:0] data;
@@ -1084,6 +1258,8 @@ module abr_regs_tb;
       "regs_irq": test_irq();
       "regs_tap": test_tap();
       "regs_first_cycle": test_first_cycle();
+      "regs_ist_start": test_ist_start();
+      "regs_dump": test_dump();
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
