@@ -466,6 +466,20 @@ returns to its source one cycle later. Records can follow each other in
 consecutive cycles, and a record sees the effect of every record granted
 before it. While a chain operation runs the bus grants nothing.
 
+Every spare has a fused flag beside its enable. It means that the spare's
+record is in the fuse store. The bus carries three operations:
+
+* A write enables its spare, as above, and sets the fused flag to the
+  ``fused`` bit of the request. Only the fuse controller sends ``fused`` set.
+* A query changes nothing. Its answer holds the enable, the fused flag, the
+  block and the address of the spare.
+* A mark sets the fused flag of an enabled spare. It is refused for a free
+  spare, for a spare that is already fused and for a spare that does not
+  exist. The fuse controller marks the spares it has programmed.
+
+The fused flag and the address of a free spare carry no meaning. Queries and
+chain readouts may show any value in them.
+
 Register block
 --------------
 
@@ -480,7 +494,9 @@ write changes nothing, for:
 * a ``REP_WR`` or ``REP_SEL`` write while the access is not open or a record is in flight;
 * a ``UC_DATA`` write while a run is busy;
 * a command to a unit that the build leaves out or that is not built yet
-  (``FUSE_CTRL``, ``CHAIN_CTRL``, ``DUMP_CTRL``, ``IST_CTRL``).
+  (``FUSE_CTRL``, ``DUMP_CTRL``, ``IST_CTRL``);
+* a ``FUSE_CTRL``, ``CHAIN_CTRL`` or ``CHAIN_DATA`` write refused as the Fuse
+  store and Repair chain sections say.
 
 The access is open (``STATUS.OPEN``) when the power-up broadcast is done, no
 run and no record is in flight, and the home node is either not yet released
@@ -513,6 +529,8 @@ Requests that meet
      - One grant per cycle, round robin, each record answered once, order between sources free
    * - Chain request while a run, a record, the fuse controller or another chain operation is busy
      - Refused with ``pslverr_o``
+   * - Fuse program command while a run, a record, a chain operation or the fuse controller is busy
+     - Refused with ``pslverr_o``, nothing is written
    * - Stop and a group launch in one cycle
      - The stop wins and the group is not launched
 
@@ -539,43 +557,247 @@ about to change.
 Repair chain
 ------------
 
-The repair chain links every repair register into one shift register: the
-collars of memories 0 to 47, then the group repair registers of groups 0 to 7.
-A readout (``CHAIN_CTRL.READ``) shifts exactly the chain length and feeds the
-output back into the input, so the image is unchanged at the end. A load
-(``CHAIN_CTRL.LOAD``) takes a complete image through ``CHAIN_DATA``. While a
-chain operation runs it holds the repair bus and ``ready_o`` is low.
+The repair chain links every repair register into one shift register of
+1,920 bits. A readout or a load moves the chain by exactly its length, so
+every bit ends where it started (readout) or where the image puts it (load).
+We number the image bits in the order in which they leave the chain end in a
+readout, from 0 to 1,919. A load takes them in the same order, so a readout
+image loaded back restores the same state.
 
-A load whose data stops coming, because its requester is reset or because no
-word arrives for 4,096 cycles, is abandoned. The chain then shifts a full
-image of zeros, the fuse records are broadcast again, ``CHAIN_STATUS.FAILED``
-is set, and ``ready_o`` stays low until the broadcast is done. So a load never
-holds the bus forever and never leaves a partial image live.
+The image holds the collars of memories 0 to 47 and then the group repair
+registers of groups 0 to 7. Within a register the spares come in priority
+order: local row 0, local row 1, local column 0 and local column 1 in a
+collar (a tag bank has one local column), and global row 0, global row 1,
+common column 0 and common column 1 in a group register. Each spare gives, in
+this order, its enable, its fused flag, its block (common columns only, most
+significant bit first) and its address (most significant bit first).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Row spare bits
+     - Column spare bits
+     - Register bits
+     - First image bit
+   * - Tag collar (memory m, 0 to 31)
+     - 11 (row 9)
+     - 9 (bit 7)
+     - 31
+     - 31m
+   * - Data-buffer collar (m, 32 to 39)
+     - 9 (row 7)
+     - 10 (bit 8)
+     - 38
+     - 992 + 38(m - 32)
+   * - Tracker collar (m, 40 to 47)
+     - 8 (row 6)
+     - 9 (bit 7)
+     - 34
+     - 1,296 + 34(m - 40)
+   * - Group register (g, 0 to 7)
+     - 11 (row 9)
+     - 11 (block 2, bit 7)
+     - 44
+     - 1,568 + 44g
+
+For example image bit 0 is the enable of local row 0 of memory 0, bit 1 its
+fused flag, bits 2 to 10 its row from bit 8 down to bit 0, and bit 1,919 is
+bit 0 of the address of common column 1 of group 7.
+
+``CHAIN_DATA`` moves the image in 60 words of 32 bits, first word first.
+Image bit k is bit (k mod 32) of word (k div 32). The chain length is a
+multiple of 32 in every build, so no word is partial.
+
+Readout
+~~~~~~~
+
+``CHAIN_CTRL.READ`` starts a readout. The controller shifts 32 bits off the
+chain end into ``CHAIN_DATA``, feeding each bit back into the chain input,
+and then sets ``CHAIN_STATUS.WORD``. A read of ``CHAIN_DATA`` while ``WORD``
+is set returns the word, clears ``WORD`` and starts the next 32 shifts. The
+readout ends when the 60th word has been read. A read of ``CHAIN_DATA`` while
+``WORD`` is clear returns an unspecified value and moves nothing.
+
+If a word waits 4,096 cycles without being read, the readout finishes its
+recirculation alone. The rest of the chain shifts round without stopping,
+no further word is offered, and ``CHAIN_STATUS.FAILED`` is set. The image is
+unchanged.
+
+Load
+~~~~
+
+``CHAIN_CTRL.LOAD`` starts a load, and ``CHAIN_STATUS.WORD`` is set while the
+controller waits for the next word. A write of ``CHAIN_DATA`` while a load
+waits takes the word, clears ``WORD`` and shifts its 32 bits in, bit 0 first.
+The load ends when the 60th word has been shifted in, and the loaded image is
+live from then on, enables, fused flags and addresses included. A write of
+``CHAIN_DATA`` at any other time is refused with ``pslverr_o``.
+
+A load whose data stops coming, because no word arrives for 4,096 cycles
+while ``WORD`` is set (which is also what happens when its TAP requester is
+reset), is abandoned. The chain then shifts a full image of zeros, which
+frees every spare, ``CHAIN_STATUS.FAILED`` is set, ``CHAIN_STATUS.BUSY``
+falls, and the fuse controller reads the store and broadcasts its records
+again exactly as after a reset. So a load never holds the bus forever and
+never leaves a partial image live.
+
+Acceptance and status
+~~~~~~~~~~~~~~~~~~~~~
+
+A ``CHAIN_CTRL`` write is refused with ``pslverr_o`` while ``STATUS.OPEN`` is
+low (which covers the power-up broadcast, a run, a record in flight, the fuse
+controller and another chain operation, and a home node that is released and
+has not acknowledged quiesce), and when it sets both ``READ`` and ``LOAD``. An
+accepted command clears ``CHAIN_STATUS.FAILED``. From acceptance to the end of
+the operation ``CHAIN_STATUS.BUSY`` is set, the repair bus grants nothing,
+and ``repair_loaded_o``, ``STATUS.LOADED`` and ``ready_o`` are low. After an
+abandoned load they stay low until the broadcast again is done. Their rise at
+the end of the operation sets ``IRQ_STATUS.LOADED`` as at power-up.
+``POWERUP_CYCLES`` counts only the broadcast after a reset.
 
 Fuse store
 ----------
 
-The fuse store is 128 words of 32 bits, and it is append-only. An insertion is
-a header (its length in words and the complement of the length), the records
-packed by kind and shape, and a trailer with a CRC. At power-up every
-insertion whose trailer checks is decoded and broadcast, a header that fails
-its complement check is skipped as one word, and an insertion with a bad
-trailer is skipped by its length.
+The fuse store is 128 words of 32 bits. A blank bit reads 0 and a blown bit
+reads 1. It is append-only. An insertion is a header word, payload words and a
+trailer word, L words in all.
 
-Programming writes the header first and reads it back before writing anything
-after it. If the header reads back wrong, nothing is written behind it and the
-insertion starts again at the next word, which a power-up reaches because it
-skips a bad header as one word. The payload and the trailer are written after
-a good header and verified at the end. So a fuse that fails to blow in a
-header can never leave payload words where a later power-up reads headers.
-The append pointer lies past both the last word with any blown bit and the
-extent of the last good header.
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - Header (first)
+     - 7:0
+     - L, the words of the insertion, header and trailer included, 3 to 128
+   * -
+     - 15:8
+     - ~L
+   * -
+     - 23:16
+     - N, the number of records
+   * -
+     - 31:24
+     - ~N
+   * - Payload (1 to L-2)
+     - 31:0
+     - The records as one bit stream
+   * - Trailer (L-1)
+     - 15:0
+     - CRC of the header and payload words
+   * -
+     - 23:16
+     - Zero
+   * -
+     - 31:24
+     - Signature 0xA5
+
+A header is good when both complements check, L is at least 3 and the
+insertion fits in the store (start + L at most 128). The CRC is
+CRC-16/CCITT-FALSE: polynomial 0x1021, initial value 0xFFFF, no reflection
+and no final XOR. It runs over the header and the payload words, each word
+taken as four bytes, most significant byte first. The trailer checks when its
+CRC matches and bits 31:24 hold 0xA5. Bits 23:16 are not checked.
+
+Records
+~~~~~~~
+
+The payload is one bit stream. Stream bit i is bit (i mod 32) of payload word
+(i div 32), starting at bit 0 of the first payload word. Records are packed
+back to back with no gap, each field least significant bit first, in the
+order of the table. The address width depends on the kind and, for local
+spares, on the shape of the memory named by the record. Bits after the last
+record are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Fields in stream order (width)
+     - Bits
+   * - 0, local row
+     - kind (2), memory (6), spare (1), row (9 tag, 7 data buffer, 6 tracker)
+     - 18, 16, 15
+   * - 1, local column
+     - kind (2), memory (6), spare (1), bit (7 tag, 8 data buffer, 7 tracker)
+     - 16, 17, 16
+   * - 2, global row
+     - kind (2), group (3), spare (1), row (9)
+     - 15
+   * - 3, common column
+     - kind (2), group (3), spare (1), block (2), bit (7)
+     - 15
+
+A local record naming a memory above 47 is decoded with the tracker widths.
+
+Power-up
+~~~~~~~~
+
+After reset the fuse controller walks the store from word 0:
+
+* a blank word (all zero) is skipped as one word;
+* a word that is not a good header is skipped as one word;
+* an insertion with a good header and a trailer that does not check is
+  skipped by its length;
+* an insertion whose trailer checks is decoded, and each of its records is
+  broadcast as a repair-bus write with ``fused`` set. The walk goes on after
+  the insertion.
+
+Records are decoded until N have been read or the payload ends. A record cut
+by the end of the payload is dropped. Every decoded record is broadcast, and
+the repair registers refuse the ones that name an enabled or absent spare, so
+an earlier insertion keeps its spares. ``FUSE_STATUS.RECORDS`` counts the
+records broadcast (saturating at 255). The append pointer
+(``FUSE_STATUS.APPEND``, 0 to 128) lies past both the last word with any blown
+bit and the extent of the last good header, whether its trailer checks or
+not.
+
+``repair_loaded_o`` rises within 8,000 cycles of the reset release for every
+store content, and ``POWERUP_CYCLES`` reports the count.
+
+Programming
+~~~~~~~~~~~
+
+``FUSE_CTRL.PROGRAM`` appends one insertion holding a record for every spare
+that is enabled and not fused. The command is refused with ``pslverr_o``, and
+nothing is written, when the build has no fuse programming, before the
+power-up broadcast is done, and while a run, a record, a chain operation or
+the fuse controller itself is busy. An accepted command clears the error bits
+of ``FUSE_STATUS`` and sets ``BUSY`` until it ends.
+
+The controller queries every spare in this order: local rows (memory 0 to 47,
+spare 0 then 1), local columns (memory 0 to 47, spare 0 then 1), global rows
+(group 0 to 7, spare 0 then 1) and common columns (group 0 to 7, spare 0 then
+1). The records of the insertion follow the same order. With no such spare
+the command ends and writes nothing. Otherwise it programs in these steps:
+
+1. If the insertion does not fit before word 128 at the append pointer,
+   ``FUSE_STATUS.FULL`` is set and nothing is written.
+2. The header is programmed at the append pointer and read back. If the word
+   read differs from the header, ``FUSE_STATUS.HEADER_RETRY`` is set, nothing
+   is written behind it, the append pointer moves one word on and the
+   insertion starts again at step 1.
+3. The payload words and then the trailer are programmed in address order.
+4. Every word of the insertion is read back in order and compared. A
+   mismatch sets ``FUSE_STATUS.VERIFY_FAIL``.
+5. After a verify without mismatch every programmed spare is marked fused
+   with a mark operation on the repair bus.
+
+Every word of the insertion, a payload word of zeros included, gets exactly
+one program strobe of ``FUSE_PULSE`` cycles, with ``fuse_addr_o`` and
+``fuse_wdata_o`` (the bits to blow) held stable and ``fuse_prog_o`` low for
+at least one cycle between words. The append pointer ends past the insertion,
+whether it verified or not. A later insertion only holds spares that are not
+fused, so it never repeats an earlier repair and never drops one. A reset
+during programming loses only the insertion being written. A power-up skips
+its broken header as one word or the whole insertion by its length, and the
+next command appends after it.
 
 Not yet built
 -------------
 
-The TAP, the fuse controller's decode, broadcast and programming, the repair
-chain, the group allocator, the bitmap dump and the self-test sequencer are
-specified here but not built. Their ports are held at idle values, and the
-power-up sequence reads every fuse word and then sets ``repair_loaded_o`` with
-no records broadcast. The README lists these in its known issues.
+The TAP, the group allocator, the bitmap dump and the self-test sequencer are
+specified here but not built. Their ports are held at idle values. The README
+lists these in its known issues.
