@@ -31,11 +31,12 @@ module abr_group_repair
   localparam int unsigned BitAW = $clog2(TagBits);
 
   // Register as one shift vector. Fields from the top: global row 0, global row
-  // 1, common column 0, common column 1, each as its enable followed by its
-  // block (columns only) and address from the MSB down. The chain shifts towards
-  // the top, so chain_so_o first carries the enable of global row 0.
-  localparam int unsigned RowFieldW = 1 + RowAW;
-  localparam int unsigned ColFieldW = 1 + BlockW + BitAW;
+  // 1, common column 0, common column 1, each as its enable, its fused flag,
+  // its block (columns only) and its address from the MSB down. The chain
+  // shifts towards the top, so chain_so_o first carries the enable of global
+  // row 0.
+  localparam int unsigned RowFieldW = 2 + RowAW;
+  localparam int unsigned ColFieldW = 2 + BlockW + BitAW;
   localparam int unsigned RepW = GlbRows * RowFieldW + ComCols * ColFieldW;
 
   function automatic int unsigned row_lsb(input int unsigned spare);
@@ -46,25 +47,40 @@ module abr_group_repair
     return (ComCols - 1 - spare) * ColFieldW;
   endfunction
 
+  // Enable positions, the only bits that need a reset
+  function automatic logic [RepW-1:0] enable_mask();
+    logic [RepW-1:0] mask;
+    mask = '0;
+    for (int j = 0; j < GlbRows; j++) mask[row_lsb(j)+RowFieldW-1] = 1'b1;
+    for (int c = 0; c < ComCols; c++) mask[col_lsb(c)+ColFieldW-1] = 1'b1;
+    return mask;
+  endfunction
+
+  localparam logic [RepW-1:0] EnableMask = enable_mask();
+
   logic [   RepW-1:0]             rep_q;
   logic [   RepW-1:0]             rep_d;
 
   // FIELDS
   logic [GlbRows-1:0]             row_en;
+  logic [GlbRows-1:0]             row_fused;
   logic [GlbRows-1:0][ RowAW-1:0] row_addr;
   logic [ComCols-1:0]             col_en;
+  logic [ComCols-1:0]             col_fused;
   logic [ComCols-1:0][BlockW-1:0] col_block;
   logic [ComCols-1:0][ BitAW-1:0] col_addr;
 
   for (genvar j = 0; j < GlbRows; j++) begin : g_row
-    assign row_en[j]        = rep_q[row_lsb(j)+RowAW];
+    assign row_en[j]        = rep_q[row_lsb(j)+RowAW+1];
+    assign row_fused[j]     = rep_q[row_lsb(j)+RowAW];
     assign row_addr[j]      = rep_q[row_lsb(j)+:RowAW];
     assign glb_row_o[j].en  = row_en[j];
     assign glb_row_o[j].row = LogRowW'(row_addr[j]);
   end
 
   for (genvar c = 0; c < ComCols; c++) begin : g_col
-    assign col_en[c]            = rep_q[col_lsb(c)+BlockW+BitAW];
+    assign col_en[c]            = rep_q[col_lsb(c)+BlockW+BitAW+1];
+    assign col_fused[c]         = rep_q[col_lsb(c)+BlockW+BitAW];
     assign col_block[c]         = rep_q[col_lsb(c)+BitAW+:BlockW];
     assign col_addr[c]          = rep_q[col_lsb(c)+:BitAW];
     assign com_col_o[c].en      = col_en[c];
@@ -78,9 +94,11 @@ module abr_group_repair
   logic               bus_hit;
   logic               bus_range_ok;
   logic               bus_spare_en;
+  logic               bus_spare_fused;
   logic [ BlockW-1:0] bus_spare_block;
   logic [LogRowW-1:0] bus_spare_addr;
   logic               bus_write;
+  logic               bus_mark;
 
   assign bus_row      = bus_i.rec.kind == RepGlbRow;
   assign bus_col      = bus_i.rec.kind == RepComCol;
@@ -89,70 +107,129 @@ module abr_group_repair
 
   always_comb begin
     bus_spare_en    = 1'b0;
+    bus_spare_fused = 1'b0;
     bus_spare_block = '0;
     bus_spare_addr  = '0;
     for (int j = 0; j < GlbRows; j++) begin
       if (bus_row && bus_i.rec.spare == 1'(j)) begin
-        bus_spare_en   = row_en[j];
-        bus_spare_addr = LogRowW'(row_addr[j]);
+        bus_spare_en    = row_en[j];
+        bus_spare_fused = row_fused[j];
+        bus_spare_addr  = LogRowW'(row_addr[j]);
       end
     end
     for (int c = 0; c < ComCols; c++) begin
       if (bus_col && bus_i.rec.spare == 1'(c)) begin
         bus_spare_en    = col_en[c];
+        bus_spare_fused = col_fused[c];
         bus_spare_block = col_block[c];
         bus_spare_addr  = LogRowW'(col_addr[c]);
       end
     end
   end
 
+  // A mark is refused for a free spare and for one already fused
   always_comb begin
-    rsp_o        = '0;
-    rsp_o.hit    = bus_hit;
-    rsp_o.refuse = bus_hit && bus_i.op == BusWrite && (bus_spare_en || !bus_range_ok);
+    rsp_o     = '0;
+    rsp_o.hit = bus_hit;
+    unique case (bus_i.op)
+      BusWrite: rsp_o.refuse = bus_hit && (bus_spare_en || !bus_range_ok);
+      BusMark:  rsp_o.refuse = bus_hit && (!bus_spare_en || bus_spare_fused);
+      default:  rsp_o.refuse = 1'b0;
+    endcase
     if (bus_hit) begin
       rsp_o.en    = bus_spare_en;
+      rsp_o.fused = bus_spare_fused;
       rsp_o.block = bus_spare_block;
       rsp_o.addr  = bus_spare_addr;
     end
   end
 
   assign bus_write = bus_hit && bus_i.op == BusWrite && !rsp_o.refuse;
+  assign bus_mark  = bus_hit && bus_i.op == BusMark && !rsp_o.refuse;
 
   // REGISTER
   always_comb begin
     rep_d = rep_q;
     if (chain_en_i) begin
       rep_d = {rep_q[RepW-2:0], chain_si_i};
-    end else if (bus_write) begin
+    end else if (bus_write || bus_mark) begin
       for (int j = 0; j < GlbRows; j++) begin
         if (bus_row && bus_i.rec.spare == 1'(j)) begin
-          rep_d[row_lsb(j)+:RowFieldW] = {1'b1, bus_i.rec.addr[RowAW-1:0]};
+          if (bus_write) begin
+            rep_d[row_lsb(j)+:RowFieldW] = {1'b1, bus_i.fused, bus_i.rec.addr[RowAW-1:0]};
+          end else begin
+            rep_d[row_lsb(j)+RowAW] = 1'b1;
+          end
         end
       end
       for (int c = 0; c < ComCols; c++) begin
         if (bus_col && bus_i.rec.spare == 1'(c)) begin
-          rep_d[col_lsb(c)+:ColFieldW] = {1'b1, bus_i.rec.block, bus_i.rec.addr[BitAW-1:0]};
+          if (bus_write) begin
+            rep_d[col_lsb(c)+:ColFieldW] = {1'b1, bus_i.fused, bus_i.rec.block,
+                                            bus_i.rec.addr[BitAW-1:0]};
+          end else begin
+            rep_d[col_lsb(c)+BlockW+BitAW] = 1'b1;
+          end
         end
+      end
+    end
+  end
+
+  // The fused flags and addresses are qualified by the enables, so only the
+  // enables are reset.
+  localparam int unsigned NumEnables = GlbRows + ComCols;
+  localparam int unsigned FieldBits = RepW - NumEnables;
+
+  logic [NumEnables-1:0] enable_q;
+  logic [NumEnables-1:0] enable_d;
+  logic [ FieldBits-1:0] field_q;
+  logic [ FieldBits-1:0] field_d;
+
+  always_comb begin
+    int unsigned e;
+    int unsigned f;
+    e = 0;
+    f = 0;
+    for (int b = 0; b < RepW; b++) begin
+      if (EnableMask[b]) begin
+        rep_q[b] = enable_q[e];
+        e++;
+      end else begin
+        rep_q[b] = field_q[f];
+        f++;
+      end
+    end
+  end
+
+  always_comb begin
+    int unsigned e;
+    int unsigned f;
+    e = 0;
+    f = 0;
+    for (int b = 0; b < RepW; b++) begin
+      if (EnableMask[b]) begin
+        enable_d[e] = rep_d[b];
+        e++;
+      end else begin
+        field_d[f] = rep_d[b];
+        f++;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rep_q <= '0;
+      enable_q <= '0;
     end else begin
-      rep_q <= rep_d;
+      enable_q <= enable_d;
     end
   end
 
-  assign chain_so_o = rep_q[RepW-1];
+  always_ff @(posedge clk_i) begin
+    field_q <= field_d;
+  end
 
-  /* verilator lint_off UNUSED */
-  // The fused flag of a write is not kept yet
-  logic unused_fused;
-  assign unused_fused = bus_i.fused;
-  /* verilator lint_on UNUSED */
+  assign chain_so_o = rep_q[RepW-1];
 
   // ASSERTIONS
   `ABR_ASSERT(GroupIsTag_A, group_i < GroupW'(NumTagGroups))
@@ -160,12 +237,14 @@ module abr_group_repair
 
   for (genvar j = 0; j < GlbRows; j++) begin : g_row_check
     `ABR_ASSERT(RowSpareKept_A, row_en[j] && !chain_en_i |=> row_en[j] && $stable(row_addr[j]))
+    `ABR_ASSERT(RowFusedKept_A, row_en[j] && row_fused[j] && !chain_en_i |=> row_fused[j])
   end
 
   for (genvar c = 0; c < ComCols; c++) begin : g_col_check
     `ABR_ASSERT(
         ColSpareKept_A,
         col_en[c] && !chain_en_i |=> col_en[c] && $stable(col_block[c]) && $stable(col_addr[c]))
+    `ABR_ASSERT(ColFusedKept_A, col_en[c] && col_fused[c] && !chain_en_i |=> col_fused[c])
   end
 
 endmodule
