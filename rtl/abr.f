@@ -18,5 +18,6 @@ rtl/abr_local_analyzer.sv
 rtl/abr_lane_ctrl.sv
 rtl/abr_scheduler.sv
 rtl/abr_fuse_ctrl.sv
+rtl/abr_repair_chain.sv
 rtl/abr_apb_regs.sv
 rtl/abr_top.sv

@@ -67,15 +67,32 @@ module abr_apb_regs
     input  logic          [          15:0] powerup_cycles_i,
     input  logic                           chain_busy_i,
     input  logic                           fuse_busy_i,
+    // Fuse controller
+    output logic                           fuse_program_o,
+    output logic          [          15:0] fuse_pulse_o,
+    input  logic                           fuse_full_i,
+    input  logic                           fuse_retry_i,
+    input  logic                           fuse_vfail_i,
+    input  logic          [           7:0] fuse_append_i,
+    input  logic          [           7:0] fuse_records_i,
+    // Repair chain
+    output logic                           chain_read_o,
+    output logic                           chain_load_o,
+    output logic                           chain_data_rd_o,
+    output logic                           chain_data_wr_o,
+    output logic          [          31:0] chain_wdata_o,
+    input  logic          [          31:0] chain_data_i,
+    input  logic                           chain_word_i,
+    input  logic                           chain_loading_i,
+    input  logic                           chain_failed_i,
     output logic                           irq_o
 );
 
-  // The self-test sequencer, fuse programming, the repair chain and the dump are
-  // not built yet. FEATURE reads 0 for the three optional units in every build,
-  // and commands to all four are refused until a unit lands and its flag is set.
+  // The self-test sequencer and the dump are not built yet. FEATURE reads 0 for
+  // them in every build, and their commands are refused until a unit lands and
+  // its flag is set.
   localparam bit SelftestBuilt = 1'b0;
-  localparam bit FuseProgBuilt = 1'b0;
-  localparam bit ChainBuilt = 1'b0;
+  localparam bit FuseProgBuilt = 1'b1;
   localparam bit DumpBuilt = 1'b0;
 
   localparam bit SelftestOn = HasSelftest && SelftestBuilt;
@@ -140,7 +157,6 @@ module abr_apb_regs
   logic         [ NumCauses-1:0] irq_enable_q;
   logic                          loaded_q;
   logic         [          15:0] fuse_pulse_q;
-  logic         [          31:0] chain_data_q;
   logic                          start_q;
   logic                          stop_q;
   logic                          tap_pend_q;  // TAP access deferred behind APB
@@ -190,8 +206,11 @@ module abr_apb_regs
   logic open;
 
   assign run_busy = busy_i | start_q;
+  logic prog_open;
+
   assign open = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i &
       (~ready_i | qack_i);
+  assign prog_open = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i;
 
   // DECODE, READ DATA AND REFUSALS
   logic [31:0] rdata;
@@ -327,27 +346,42 @@ module abr_apb_regs
       rdata[AnalysisCyclesCyclesLsb+:AnalysisCyclesCyclesWidth] = analysis_cycles_i;
       FuseCtrlAddr: begin
         wr_mask = FuseCtrlWrMask;
-        refuse  = ~FuseProgOn;
+        refuse  = ~FuseProgOn | (acc_wdata[FuseCtrlProgramLsb] & ~prog_open);
       end
       FuseStatusAddr: begin
-        rdata                    = FuseStatusReset;
-        rdata[FuseStatusBusyLsb] = fuse_busy_i;
+        rdata[FuseStatusBusyLsb]                            = fuse_busy_i;
+        rdata[FuseStatusVerifyFailLsb]                      = fuse_vfail_i;
+        rdata[FuseStatusFullLsb]                            = fuse_full_i;
+        rdata[FuseStatusHeaderRetryLsb]                     = fuse_retry_i;
+        rdata[FuseStatusAppendLsb+:FuseStatusAppendWidth]   = fuse_append_i;
+        rdata[FuseStatusRecordsLsb+:FuseStatusRecordsWidth] = fuse_records_i;
       end
       FusePulseAddr: begin
         rdata[FusePulseCyclesLsb+:FusePulseCyclesWidth] = fuse_pulse_q;
-        wr_mask                                         = FusePulseWrMask;
+        wr_mask = FusePulseWrMask;
+        refuse = outside(
+          acc_wdata,
+          FusePulseCyclesLsb,
+          FusePulseCyclesWidth,
+          FusePulseCyclesMin,
+          FusePulseCyclesMax
+        );
       end
       ChainCtrlAddr: begin
         wr_mask = ChainCtrlWrMask;
-        refuse  = ~ChainBuilt;
+        refuse  = (acc_wdata[ChainCtrlReadLsb] | acc_wdata[ChainCtrlLoadLsb]) &
+            (~open | (acc_wdata[ChainCtrlReadLsb] & acc_wdata[ChainCtrlLoadLsb]));
       end
+      // Only a readout word reads back, so nothing else leaks through the port
       ChainDataAddr: begin
-        rdata   = chain_data_q;
+        if (chain_word_i && !chain_loading_i) rdata = chain_data_i;
         wr_mask = ChainDataWrMask;
+        refuse  = ~(chain_word_i & chain_loading_i);
       end
       ChainStatusAddr: begin
-        rdata                     = ChainStatusReset;
-        rdata[ChainStatusBusyLsb] = chain_busy_i;
+        rdata[ChainStatusBusyLsb]   = chain_busy_i;
+        rdata[ChainStatusFailedLsb] = chain_failed_i;
+        rdata[ChainStatusWordLsb]   = chain_word_i;
       end
       DumpCtrlAddr: begin
         rdata   = DumpCtrlReset & DumpCtrlRdMask;
@@ -445,7 +479,6 @@ module abr_apb_regs
       irq_enable_q <= IrqEnableReset[IrqEnableEnLsb+:IrqEnableEnWidth];
       loaded_q <= 1'b0;
       fuse_pulse_q <= FusePulseReset[FusePulseCyclesLsb+:FusePulseCyclesWidth];
-      chain_data_q <= ChainDataReset;
       start_q <= 1'b0;
       stop_q <= 1'b0;
       tap_pend_q <= 1'b0;
@@ -530,9 +563,6 @@ module abr_apb_regs
       if (wr_to(wr_ok, acc_addr, FusePulseAddr)) begin
         fuse_pulse_q <= acc_wdata[FusePulseCyclesLsb+:FusePulseCyclesWidth];
       end
-      if (wr_to(wr_ok, acc_addr, ChainDataAddr)) begin
-        chain_data_q <= acc_wdata;
-      end
     end
   end
 
@@ -547,6 +577,16 @@ module abr_apb_regs
   assign uc_wdata_o.dir     = abr_dir_e'(acc_wdata[UcDataDirLsb+:UcDataDirWidth]);
   assign uc_wdata_o.num_ops = acc_wdata[UcDataNumOpsLsb+:UcDataNumOpsWidth];
   assign uc_wdata_o.ops     = acc_wdata[UcDataOpsLsb+:UcDataOpsWidth];
+
+  // FUSE AND CHAIN COMMANDS
+  // Commands go out in the access cycle, so the unit is busy from the next one.
+  assign fuse_program_o     = wr_to(wr_ok, acc_addr, FuseCtrlAddr) & acc_wdata[FuseCtrlProgramLsb];
+  assign fuse_pulse_o       = fuse_pulse_q;
+  assign chain_read_o       = wr_to(wr_ok, acc_addr, ChainCtrlAddr) & acc_wdata[ChainCtrlReadLsb];
+  assign chain_load_o       = wr_to(wr_ok, acc_addr, ChainCtrlAddr) & acc_wdata[ChainCtrlLoadLsb];
+  assign chain_data_rd_o    = acc_valid & ~acc_write & acc_addr == ChainDataAddr;
+  assign chain_data_wr_o    = wr_to(wr_ok, acc_addr, ChainDataAddr);
+  assign chain_wdata_o      = acc_wdata;
 
   // OUTPUTS
   assign cfg_o.mode         = mode_q;

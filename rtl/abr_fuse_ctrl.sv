@@ -68,7 +68,7 @@ module abr_fuse_ctrl
   localparam int unsigned KindLsb = TargetLsb + MemW;
 
   typedef enum logic [3:0] {
-    StStart,
+    StStart,    // one idle cycle before a read
     StRead,     // fuse_rd_o high, data in the next cycle
     StCheck,
     StCrc,      // one nibble per cycle
@@ -199,6 +199,7 @@ module abr_fuse_ctrl
   abr_rep_rec_t                   rec_d;
   logic                           req_q;
   logic                           req_d;
+  logic                           req_write_q;  // decoded record, sent as a fused write
   logic                           last_q;  // every spare has been visited
   logic                           last_d;
   logic         [           15:0] pulse_q;
@@ -508,8 +509,10 @@ module abr_fuse_ctrl
       StPulse: begin
         pulse_d = pulse_q - 1'b1;
         if (pulse_q == '0) begin
+          // The macro blows the word as the strobe falls, so the read-back
+          // waits one cycle
           if (at_header) begin
-            state_d = StRead;
+            state_d = StStart;
           end else if (at_trailer) begin
             // Verify from the header on
             pass_d   = PassVerify;
@@ -556,27 +559,28 @@ module abr_fuse_ctrl
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StStart;
-      pass_q    <= PassWalk;
-      addr_q    <= '0;
-      rd_q      <= 1'b0;
-      prog_q    <= 1'b0;
-      start_q   <= '0;
-      end_q     <= '0;
-      append_q  <= '0;
-      nrec_q    <= '0;
-      records_q <= '0;
-      bitpos_q  <= '0;
-      field_q   <= FieldKind;
-      count_q   <= '0;
-      req_q     <= 1'b0;
-      last_q    <= 1'b0;
-      loaded_q  <= 1'b0;
-      powered_q <= 1'b0;
-      cycles_q  <= '0;
-      full_q    <= 1'b0;
-      retry_q   <= 1'b0;
-      vfail_q   <= 1'b0;
+      state_q     <= StStart;
+      pass_q      <= PassWalk;
+      addr_q      <= '0;
+      rd_q        <= 1'b0;
+      prog_q      <= 1'b0;
+      start_q     <= '0;
+      end_q       <= '0;
+      append_q    <= '0;
+      nrec_q      <= '0;
+      records_q   <= '0;
+      bitpos_q    <= '0;
+      field_q     <= FieldKind;
+      count_q     <= '0;
+      req_q       <= 1'b0;
+      req_write_q <= 1'b0;
+      last_q      <= 1'b0;
+      loaded_q    <= 1'b0;
+      powered_q   <= 1'b0;
+      cycles_q    <= '0;
+      full_q      <= 1'b0;
+      retry_q     <= 1'b0;
+      vfail_q     <= 1'b0;
     end else begin
       state_q   <= state_d;
       pass_q    <= pass_d;
@@ -592,6 +596,8 @@ module abr_fuse_ctrl
       field_q   <= field_d;
       count_q   <= count_d;
       req_q     <= req_d;
+      // A new request takes its operation from the pass
+      if (req_d && !(req_q && !bus_gnt_i)) req_write_q <= pass_q == PassDecode;
       last_q    <= last_d;
       loaded_q  <= loaded_d;
       powered_q <= powered_q || loaded_d;
@@ -617,8 +623,8 @@ module abr_fuse_ctrl
   assign fuse_wdata_o = word_q;
   assign bus_req_o = '{
           valid: req_q,
-          op: (pass_q == PassDecode) ? BusWrite : (pass_q == PassMark) ? BusMark : BusQuery,
-          fused: pass_q == PassDecode,
+          op: req_write_q ? BusWrite : (pass_q == PassMark) ? BusMark : BusQuery,
+          fused: req_write_q,
           rec: rec_q
       };
   assign loaded_o = loaded_q;
@@ -640,7 +646,11 @@ module abr_fuse_ctrl
   `ABR_ASSERT(ReadOrProgram_A, !(fuse_rd_o && fuse_prog_o))
   `ABR_ASSERT(ProgramHeld_A, fuse_prog_o && $past(fuse_prog_o) |-> $stable(fuse_addr_o) && $stable
                              (fuse_wdata_o))
-  `ABR_ASSERT(ProgramBuilt_A, fuse_prog_o |-> HasFuseProg && loaded_o)
+  if (HasFuseProg) begin : g_prog_check
+    `ABR_ASSERT(ProgramLoaded_A, fuse_prog_o |-> loaded_o)
+  end else begin : g_no_prog_check
+    `ABR_ASSERT(NoProgram_A, !fuse_prog_o)
+  end
   `ABR_ASSERT(RequestHeld_A, bus_req_o.valid && !bus_gnt_i |=> bus_req_o.valid && $stable(bus_req_o
                                                                                              ))
   `ABR_ASSERT(AppendInStore_A, append_q <= PtrW'(FuseWords))

@@ -47,17 +47,6 @@ module abr_group_repair
     return (ComCols - 1 - spare) * ColFieldW;
   endfunction
 
-  // Enable positions, the only bits that need a reset
-  function automatic logic [RepW-1:0] enable_mask();
-    logic [RepW-1:0] mask;
-    mask = '0;
-    for (int j = 0; j < GlbRows; j++) mask[row_lsb(j)+RowFieldW-1] = 1'b1;
-    for (int c = 0; c < ComCols; c++) mask[col_lsb(c)+ColFieldW-1] = 1'b1;
-    return mask;
-  endfunction
-
-  localparam logic [RepW-1:0] EnableMask = enable_mask();
-
   logic [   RepW-1:0]             rep_q;
   logic [   RepW-1:0]             rep_d;
 
@@ -175,58 +164,12 @@ module abr_group_repair
     end
   end
 
-  // The fused flags and addresses are qualified by the enables, so only the
-  // enables are reset.
-  localparam int unsigned NumEnables = GlbRows + ComCols;
-  localparam int unsigned FieldBits = RepW - NumEnables;
-
-  logic [NumEnables-1:0] enable_q;
-  logic [NumEnables-1:0] enable_d;
-  logic [ FieldBits-1:0] field_q;
-  logic [ FieldBits-1:0] field_d;
-
-  always_comb begin
-    int unsigned e;
-    int unsigned f;
-    e = 0;
-    f = 0;
-    for (int b = 0; b < RepW; b++) begin
-      if (EnableMask[b]) begin
-        rep_q[b] = enable_q[e];
-        e++;
-      end else begin
-        rep_q[b] = field_q[f];
-        f++;
-      end
-    end
-  end
-
-  always_comb begin
-    int unsigned e;
-    int unsigned f;
-    e = 0;
-    f = 0;
-    for (int b = 0; b < RepW; b++) begin
-      if (EnableMask[b]) begin
-        enable_d[e] = rep_d[b];
-        e++;
-      end else begin
-        field_d[f] = rep_d[b];
-        f++;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q <= '0;
+      rep_q <= '0;
     end else begin
-      enable_q <= enable_d;
+      rep_q <= rep_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    field_q <= field_d;
   end
 
   assign chain_so_o = rep_q[RepW-1];

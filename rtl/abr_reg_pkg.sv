@@ -399,7 +399,7 @@ package abr_reg_pkg;
   // FUSE_STATUS
   localparam logic [RegAddrW-1:0] FuseStatusAddr = 12'h084;
   localparam logic [31:0] FuseStatusReset = 32'h00000000;
-  localparam logic [31:0] FuseStatusRdMask = 32'h00ff7f07;
+  localparam logic [31:0] FuseStatusRdMask = 32'h00ffff0f;
   localparam logic [31:0] FuseStatusWrMask = 32'h00000000;
   localparam logic [31:0] FuseStatusClrMask = 32'h00000000;
   localparam int unsigned FuseStatusBusyLsb = 0;
@@ -411,9 +411,12 @@ package abr_reg_pkg;
   localparam int unsigned FuseStatusFullLsb = 2;
   localparam int unsigned FuseStatusFullWidth = 1;
   localparam logic [31:0] FuseStatusFullMask = 32'h00000004;
+  localparam int unsigned FuseStatusHeaderRetryLsb = 3;
+  localparam int unsigned FuseStatusHeaderRetryWidth = 1;
+  localparam logic [31:0] FuseStatusHeaderRetryMask = 32'h00000008;
   localparam int unsigned FuseStatusAppendLsb = 8;
-  localparam int unsigned FuseStatusAppendWidth = 7;
-  localparam logic [31:0] FuseStatusAppendMask = 32'h00007f00;
+  localparam int unsigned FuseStatusAppendWidth = 8;
+  localparam logic [31:0] FuseStatusAppendMask = 32'h0000ff00;
   localparam int unsigned FuseStatusRecordsLsb = 16;
   localparam int unsigned FuseStatusRecordsWidth = 8;
   localparam logic [31:0] FuseStatusRecordsMask = 32'h00ff0000;
@@ -427,6 +430,8 @@ package abr_reg_pkg;
   localparam int unsigned FusePulseCyclesLsb = 0;
   localparam int unsigned FusePulseCyclesWidth = 16;
   localparam logic [31:0] FusePulseCyclesMask = 32'h0000ffff;
+  localparam int unsigned FusePulseCyclesMin = 1;
+  localparam int unsigned FusePulseCyclesMax = 65535;
 
   // CHAIN_CTRL
   localparam logic [RegAddrW-1:0] ChainCtrlAddr = 12'h090;
@@ -454,7 +459,7 @@ package abr_reg_pkg;
   // CHAIN_STATUS
   localparam logic [RegAddrW-1:0] ChainStatusAddr = 12'h098;
   localparam logic [31:0] ChainStatusReset = 32'h00000000;
-  localparam logic [31:0] ChainStatusRdMask = 32'h00000003;
+  localparam logic [31:0] ChainStatusRdMask = 32'h00000007;
   localparam logic [31:0] ChainStatusWrMask = 32'h00000000;
   localparam logic [31:0] ChainStatusClrMask = 32'h00000000;
   localparam int unsigned ChainStatusBusyLsb = 0;
@@ -463,6 +468,9 @@ package abr_reg_pkg;
   localparam int unsigned ChainStatusFailedLsb = 1;
   localparam int unsigned ChainStatusFailedWidth = 1;
   localparam logic [31:0] ChainStatusFailedMask = 32'h00000002;
+  localparam int unsigned ChainStatusWordLsb = 2;
+  localparam int unsigned ChainStatusWordWidth = 1;
+  localparam logic [31:0] ChainStatusWordMask = 32'h00000004;
 
   // DUMP_CTRL
   localparam logic [RegAddrW-1:0] DumpCtrlAddr = 12'h0a0;
@@ -632,11 +640,11 @@ package abr_reg_pkg;
       32'h0000ffff,
       32'h0000ffff,
       32'h00000000,
-      32'h00ff7f07,
+      32'h00ffff0f,
       32'h0000ffff,
       32'h00000000,
       32'hffffffff,
-      32'h00000003,
+      32'h00000007,
       32'h00003f00,
       32'hffffffff,
       32'h000001ff,

@@ -69,6 +69,23 @@ module abr_top
   localparam int unsigned RegSource = NumLanes + 1;
   localparam int unsigned NumTargets = NumMems + NumTagGroups;
 
+  // Repair chain bits of one register: per spare an enable, a fused flag, a
+  // block for common columns and the address
+  function automatic int unsigned chain_bits(input int unsigned rows, input int unsigned row_spares,
+                                             input int unsigned bits, input int unsigned col_spares,
+                                             input int unsigned block_bits);
+    return row_spares * (2 + $clog2(rows)) + col_spares * (2 + block_bits + $clog2(bits));
+  endfunction
+
+  localparam int unsigned TagChainBits = chain_bits(TagRows, TagLocRows, TagBits, TagLocCols, 0);
+  localparam int unsigned DbufChainBits = chain_bits(
+      DbufRows, DbufLocRows, DbufBits, DbufLocCols, 0
+  );
+  localparam int unsigned TrkChainBits = chain_bits(TrkRows, TrkLocRows, TrkBits, TrkLocCols, 0);
+  localparam int unsigned GroupChainBits = chain_bits(TagRows, GlbRows, TagBits, ComCols, BlockW);
+  localparam int unsigned ChainBits = NumTagMems * TagChainBits + NumDbufMems * DbufChainBits +
+      NumTrkMems * TrkChainBits + NumTagGroups * GroupChainBits;
+
   // RESET AND SYNCHRONIZERS
   logic rst_n;
   logic quiesce_ack;
@@ -115,8 +132,29 @@ module abr_top
   abr_elem_t                                          uc_wdata;
   abr_elem_t     [    NumLanes-1:0]                   uc_rdata;
   logic                                               repair_loaded;
+  logic                                               fuse_loaded;
   logic                                               fuse_busy;
+  logic                                               fuse_program;
+  logic          [            15:0]                   fuse_pulse;
+  logic                                               fuse_full;
+  logic                                               fuse_retry;
+  logic                                               fuse_vfail;
+  logic          [             7:0]                   fuse_append;
+  logic          [             7:0]                   fuse_records;
   logic          [            15:0]                   powerup_cycles;
+  logic                                               chain_read;
+  logic                                               chain_load;
+  logic                                               chain_data_rd;
+  logic                                               chain_data_wr;
+  logic          [            31:0]                   chain_wdata;
+  logic          [            31:0]                   chain_data;
+  logic                                               chain_busy;
+  logic                                               chain_word;
+  logic                                               chain_loading;
+  logic                                               chain_failed;
+  logic                                               chain_lock;
+  logic                                               chain_rebroadcast;
+  logic                                               chain_en;
   logic                                               tap_done;
   logic          [            31:0]                   tap_rdata;
   logic                                               tap_err;
@@ -155,10 +193,6 @@ module abr_top
   logic          [    NumLanes-1:0]                   lane_unrep;
   logic          [    NumLanes-1:0]                   lane_ana_valid;
   logic          [    NumLanes-1:0][            15:0] lane_ana_cycles;
-
-  // The repair chain is not built, so its enable stays low and the links only
-  // keep the fixed order of the repair registers.
-  assign chain[0] = 1'b0;
 
   // REGISTER BLOCK
   abr_apb_regs #(
@@ -211,14 +245,32 @@ module abr_top
       .qreq_i           (quiesce_req_o),
       .qack_i           (quiesce_ack),
       .powerup_cycles_i (powerup_cycles),
-      .chain_busy_i     (1'b0),
+      .chain_busy_i     (chain_busy),
       .fuse_busy_i      (fuse_busy),
+      .fuse_program_o   (fuse_program),
+      .fuse_pulse_o     (fuse_pulse),
+      .fuse_full_i      (fuse_full),
+      .fuse_retry_i     (fuse_retry),
+      .fuse_vfail_i     (fuse_vfail),
+      .fuse_append_i    (fuse_append),
+      .fuse_records_i   (fuse_records),
+      .chain_read_o     (chain_read),
+      .chain_load_o     (chain_load),
+      .chain_data_rd_o  (chain_data_rd),
+      .chain_data_wr_o  (chain_data_wr),
+      .chain_wdata_o    (chain_wdata),
+      .chain_data_i     (chain_data),
+      .chain_word_i     (chain_word),
+      .chain_loading_i  (chain_loading),
+      .chain_failed_i   (chain_failed),
       .irq_o            (irq_o)
   );
 
   assign quiesce_req_o   = swq;
 
-  // The self-test is not built, so ready follows the fuse broadcast alone.
+  // The self-test is not built, so ready follows the fuse broadcast alone. A
+  // chain operation moves live steering, so it takes repair-loaded down too.
+  assign repair_loaded   = fuse_loaded & ~chain_busy;
   assign ready_o         = repair_loaded;
   assign repair_loaded_o = repair_loaded;
 
@@ -227,15 +279,16 @@ module abr_top
   assign tdo_en_o        = 1'b0;
 
   /* verilator lint_off UNUSED */
-  // Pins and results that only the TAP and the self-test sequencer use, and
-  // the end of the repair chain
+  // Pins and results that only the TAP and the self-test sequencer use
   logic unused;
   assign unused = ^{pprot_i, tck_i, trst_ni, tms_i, tdi_i, selftest_strap, tap_done, tap_rdata,
-                    tap_err, chain[NumTargets], uc_rdata};
+                    tap_err, uc_rdata};
   /* verilator lint_on UNUSED */
 
   // FUSE CONTROLLER
-  abr_fuse_ctrl u_fuse_ctrl (
+  abr_fuse_ctrl #(
+      .HasFuseProg(HasFuseProg)
+  ) u_fuse_ctrl (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .fuse_addr_o     (fuse_addr_o),
@@ -247,9 +300,47 @@ module abr_top
       .bus_gnt_i       (src_gnt[FuseSource]),
       .bus_rsp_valid_i (src_rsp_valid[FuseSource]),
       .bus_rsp_i       (bus_rsp),
-      .loaded_o        (repair_loaded),
+      .program_i       (fuse_program),
+      .pulse_cycles_i  (fuse_pulse),
+      .rebroadcast_i   (chain_rebroadcast),
+      .loaded_o        (fuse_loaded),
       .busy_o          (fuse_busy),
+      .full_o          (fuse_full),
+      .header_retry_o  (fuse_retry),
+      .verify_fail_o   (fuse_vfail),
+      .append_o        (fuse_append),
+      .records_o       (fuse_records),
       .powerup_cycles_o(powerup_cycles)
+  );
+
+  // REPAIR CHAIN
+  if (ChainBits != 1920) begin : g_chain_mismatch
+    $error("repair chain length differs from the specification's 1,920 bits");
+  end
+
+  // Image order is collar 0 first and group register 7 last. Register r shifts
+  // into link r, so link 0 is the chain end and link NumTargets its input.
+  abr_repair_chain #(
+      .ChainBits(ChainBits)
+  ) u_repair_chain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .read_i       (chain_read),
+      .load_i       (chain_load),
+      .data_rd_i    (chain_data_rd),
+      .data_wr_i    (chain_data_wr),
+      .wdata_i      (chain_wdata),
+      .data_o       (chain_data),
+      .busy_o       (chain_busy),
+      .word_o       (chain_word),
+      .loading_o    (chain_loading),
+      .failed_o     (chain_failed),
+      .bus_idle_i   (!bus.valid),
+      .lock_o       (chain_lock),
+      .rebroadcast_o(chain_rebroadcast),
+      .chain_en_o   (chain_en),
+      .chain_si_o   (chain[NumTargets]),
+      .chain_so_i   (chain[0])
   );
 
   // SCHEDULER
@@ -448,7 +539,7 @@ module abr_top
       .rsp_i      (tgt_rsp),
       .rsp_valid_o(src_rsp_valid),
       .rsp_o      (bus_rsp),
-      .lock_i     (1'b0)
+      .lock_i     (chain_lock)
   );
 
   // GROUP REPAIR REGISTERS
@@ -461,9 +552,9 @@ module abr_top
         .rsp_o     (tgt_rsp[NumMems+g]),
         .glb_row_o (glb_row[g]),
         .com_col_o (com_col[g]),
-        .chain_en_i(1'b0),
-        .chain_si_i(chain[NumMems+g]),
-        .chain_so_o(chain[NumMems+g+1])
+        .chain_en_i(chain_en),
+        .chain_si_i(chain[NumMems+g+1]),
+        .chain_so_o(chain[NumMems+g])
     );
   end
 
@@ -488,9 +579,9 @@ module abr_top
         .rsp_o      (tgt_rsp[i]),
         .glb_row_i  (glb_row[i/MemsPerGroup]),
         .com_col_i  (com_col[i/MemsPerGroup]),
-        .chain_en_i (1'b0),
-        .chain_si_i (chain[i]),
-        .chain_so_o (chain[i+1])
+        .chain_en_i (chain_en),
+        .chain_si_i (chain[i+1]),
+        .chain_so_o (chain[i])
     );
   end
 
@@ -517,9 +608,9 @@ module abr_top
         .rsp_o      (tgt_rsp[Mem]),
         .glb_row_i  ('0),
         .com_col_i  ('0),
-        .chain_en_i (1'b0),
-        .chain_si_i (chain[Mem]),
-        .chain_so_o (chain[Mem+1])
+        .chain_en_i (chain_en),
+        .chain_si_i (chain[Mem+1]),
+        .chain_so_o (chain[Mem])
     );
   end
 
@@ -546,9 +637,9 @@ module abr_top
         .rsp_o      (tgt_rsp[Mem]),
         .glb_row_i  ('0),
         .com_col_i  ('0),
-        .chain_en_i (1'b0),
-        .chain_si_i (chain[Mem]),
-        .chain_so_o (chain[Mem+1])
+        .chain_en_i (chain_en),
+        .chain_si_i (chain[Mem+1]),
+        .chain_so_o (chain[Mem])
     );
   end
 

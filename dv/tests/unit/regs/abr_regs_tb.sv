@@ -60,6 +60,22 @@ module abr_regs_tb;
   logic          [          15:0] powerup_cycles = '0;
   logic                           chain_busy = 1'b0;
   logic                           fuse_busy = 1'b0;
+  logic                           fuse_program;
+  logic          [          15:0] fuse_pulse;
+  logic                           fuse_full = 1'b0;
+  logic                           fuse_retry = 1'b0;
+  logic                           fuse_vfail = 1'b0;
+  logic          [           7:0] fuse_append = '0;
+  logic          [           7:0] fuse_records = '0;
+  logic                           chain_read;
+  logic                           chain_load;
+  logic                           chain_data_rd;
+  logic                           chain_data_wr;
+  logic          [          31:0] chain_wdata;
+  logic          [          31:0] chain_data = '0;
+  logic                           chain_word = 1'b0;
+  logic                           chain_loading = 1'b0;
+  logic                           chain_failed = 1'b0;
   logic                           irq;
 
   // DEFAULT BUILD
@@ -115,6 +131,22 @@ module abr_regs_tb;
       .powerup_cycles_i (powerup_cycles),
       .chain_busy_i     (chain_busy),
       .fuse_busy_i      (fuse_busy),
+      .fuse_program_o   (fuse_program),
+      .fuse_pulse_o     (fuse_pulse),
+      .fuse_full_i      (fuse_full),
+      .fuse_retry_i     (fuse_retry),
+      .fuse_vfail_i     (fuse_vfail),
+      .fuse_append_i    (fuse_append),
+      .fuse_records_i   (fuse_records),
+      .chain_read_o     (chain_read),
+      .chain_load_o     (chain_load),
+      .chain_data_rd_o  (chain_data_rd),
+      .chain_data_wr_o  (chain_data_wr),
+      .chain_wdata_o    (chain_wdata),
+      .chain_data_i     (chain_data),
+      .chain_word_i     (chain_word),
+      .chain_loading_i  (chain_loading),
+      .chain_failed_i   (chain_failed),
       .irq_o            (irq)
   );
 
@@ -173,6 +205,22 @@ module abr_regs_tb;
       .powerup_cycles_i (powerup_cycles),
       .chain_busy_i     (chain_busy),
       .fuse_busy_i      (fuse_busy),
+      .fuse_program_o   (),
+      .fuse_pulse_o     (),
+      .fuse_full_i      (fuse_full),
+      .fuse_retry_i     (fuse_retry),
+      .fuse_vfail_i     (fuse_vfail),
+      .fuse_append_i    (fuse_append),
+      .fuse_records_i   (fuse_records),
+      .chain_read_o     (),
+      .chain_load_o     (),
+      .chain_data_rd_o  (),
+      .chain_data_wr_o  (),
+      .chain_wdata_o    (),
+      .chain_data_i     (chain_data),
+      .chain_word_i     (chain_word),
+      .chain_loading_i  (chain_loading),
+      .chain_failed_i   (chain_failed),
       .irq_o            ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -217,13 +265,31 @@ module abr_regs_tb;
   end
 
   // COMMAND PULSE COUNTERS
-  int starts = 0;
-  int stops = 0;
+  int          starts = 0;
+  int          stops = 0;
+  int          programs = 0;
+  int          chain_reads = 0;
+  int          chain_loads = 0;
+  int          data_reads = 0;
+  int          data_writes = 0;
+  logic [31:0] data_written;
 
   always @(posedge clk) begin
     if (rst_n && start === 1'b1) starts <= starts + 1;
     if (rst_n && stop === 1'b1) stops <= stops + 1;
+    if (rst_n && fuse_program === 1'b1) programs <= programs + 1;
+    if (rst_n && chain_read === 1'b1) chain_reads <= chain_reads + 1;
+    if (rst_n && chain_load === 1'b1) chain_loads <= chain_loads + 1;
+    if (rst_n && chain_data_rd === 1'b1) data_reads <= data_reads + 1;
+    if (rst_n && chain_data_wr === 1'b1) begin
+      data_writes  <= data_writes + 1;
+      data_written <= chain_wdata;
+    end
   end
+
+  function automatic int commands_sent();
+    return starts + stops + programs + chain_reads + chain_loads + data_writes;
+  endfunction
 
   // REPAIR BUS MODEL
   // Grants a held request after a random wait, broadcasts it in the next cycle
@@ -282,7 +348,8 @@ module abr_regs_tb;
     if (pready !== 1'b1) fail($sformatf("pready low in the access phase at 0x%03x", addr));
     rdata = prdata;
     err   = pslverr;
-    if (pslverr_min !== pslverr) begin
+    // The minimal build has no fuse programming, so it refuses every FUSE_CTRL write
+    if (pslverr_min !== (pslverr | (write && addr == FuseCtrlAddr))) begin
       fail($sformatf("minimal build pslverr %b, default %b at 0x%03x", pslverr_min, pslverr, addr));
     end
     @(posedge clk);
@@ -386,19 +453,22 @@ module abr_regs_tb;
   task automatic expect_refused(input logic [11:0] addr, input logic [31:0] data, input string what,
                                 input logic [3:0] strobes = 4'hf);
     logic [31:0] prior[NumRegs];
-    int starts0, stops0, ucw0, bus0;
+    int starts0, stops0, ucw0, bus0, commands0;
     abr_run_cfg_t cfg0;
     abr_bus_req_t req0;
     take_snapshot(prior);
-    starts0 = starts;
-    stops0  = stops;
-    ucw0    = uc_writes;
-    bus0    = bus_seen.size();
-    cfg0    = cfg;
-    req0    = rep_req;
+    starts0   = starts;
+    stops0    = stops;
+    commands0 = commands_sent();
+    ucw0      = uc_writes;
+    bus0      = bus_seen.size();
+    cfg0      = cfg;
+    req0      = rep_req;
     apb_write(addr, data, 1'b1, strobes);
     repeat (4) @(posedge clk);
-    if (starts != starts0 || stops != stops0) fail({what, ": refused write sent a command"});
+    if (starts != starts0 || stops != stops0 || commands_sent() != commands0) begin
+      fail({what, ": refused write sent a command"});
+    end
     if (uc_writes != ucw0) fail({what, ": refused write reached the microcode store"});
     if (bus_seen.size() != bus0 || rep_req !== req0) fail({what, ": refused write sent a record"});
     if (cfg !== cfg0) fail({what, ": refused write changed the run settings"});
@@ -499,8 +569,28 @@ module abr_regs_tb;
     if (mem_sel !== 6'd47) fail("MEM_SEL output");
     write_back(IrqEnableAddr, 32'hffff_fff0, "IRQ_ENABLE");
     write_back(FusePulseAddr, 32'hdead_beef, "FUSE_PULSE");
-    write_back(ChainDataAddr, 32'hdead_beef, "CHAIN_DATA");
-    write_back(ChainDataAddr, 32'h0123_4567, "CHAIN_DATA");
+    if (fuse_pulse !== 16'hbeef) fail("FUSE_PULSE output");
+    write_back(FusePulseAddr, 32'h0000_0001, "FUSE_PULSE");
+
+    // CHAIN_DATA shows a readout word only while one waits, and takes a write
+    // only while a load waits
+    chain_data = 32'h5a5a_0ff0;
+    expect_read(ChainDataAddr, 32'h0, "CHAIN_DATA with no word");
+    chain_word = 1'b1;
+    expect_read(ChainDataAddr, 32'h5a5a_0ff0, "CHAIN_DATA readout word");
+    chain_loading = 1'b1;
+    expect_read(ChainDataAddr, 32'h0, "CHAIN_DATA during a load");
+    apb_write(ChainDataAddr, 32'hdead_beef);
+    @(posedge clk);
+    if (data_writes != 1 || data_written !== 32'hdead_beef) fail("CHAIN_DATA write not passed on");
+    if (data_reads != 3) fail($sformatf("%0d CHAIN_DATA read pulses, expected 3", data_reads));
+    chain_word = 1'b0;
+    expect_refused(ChainDataAddr, 32'h0123_4567, "CHAIN_DATA while the load shifts");
+    chain_loading = 1'b0;
+    expect_refused(ChainDataAddr, 32'h0123_4567, "CHAIN_DATA with no load");
+    chain_word = 1'b1;
+    expect_refused(ChainDataAddr, 32'h0123_4567, "CHAIN_DATA during a readout");
+    chain_word = 1'b0;
 
     // Write-only and command registers read as zero
     expect_read(CmdAddr, 32'h0, "CMD");
@@ -600,12 +690,28 @@ module abr_regs_tb;
     analysis_cycles = 16'h07d0;
     expect_read(PowerupCyclesAddr, 32'h0000_beef, "POWERUP_CYCLES");
     expect_read(AnalysisCyclesAddr, 32'h0000_07d0, "ANALYSIS_CYCLES");
-    fuse_busy  = 1'b1;
-    chain_busy = 1'b1;
-    expect_read(FuseStatusAddr, FuseStatusReset | FuseStatusBusyMask, "FUSE_STATUS");
-    expect_read(ChainStatusAddr, ChainStatusReset | ChainStatusBusyMask, "CHAIN_STATUS");
-    fuse_busy  = 1'b0;
-    chain_busy = 1'b0;
+    fuse_busy    = 1'b1;
+    chain_busy   = 1'b1;
+    fuse_append  = 8'd128;
+    fuse_records = 8'd201;
+    expect_read(
+        FuseStatusAddr,
+        FuseStatusBusyMask | (32'd128 << FuseStatusAppendLsb) | (32'd201 << FuseStatusRecordsLsb),
+        "FUSE_STATUS");
+    expect_read(ChainStatusAddr, ChainStatusBusyMask, "CHAIN_STATUS");
+    {fuse_busy, fuse_vfail, fuse_full, fuse_retry} = 4'b0100;
+    expect_read(FuseStatusAddr,
+                FuseStatusVerifyFailMask | (32'd128 << FuseStatusAppendLsb) |
+                (32'd201 << FuseStatusRecordsLsb),
+                "FUSE_STATUS verify");
+    {fuse_vfail, fuse_full, fuse_retry} = 3'b011;
+    fuse_append                         = 8'd0;
+    fuse_records                        = 8'd0;
+    expect_read(FuseStatusAddr, FuseStatusFullMask | FuseStatusHeaderRetryMask, "FUSE_STATUS full");
+    {fuse_full, fuse_retry}                = 2'b00;
+    {chain_busy, chain_failed, chain_word} = 3'b011;
+    expect_read(ChainStatusAddr, ChainStatusFailedMask | ChainStatusWordMask, "CHAIN_STATUS");
+    {chain_failed, chain_word} = 2'b00;
     expect_read(DumpStatusAddr, DumpStatusReset, "DUMP_STATUS");
     expect_read(DumpDataAddr, DumpDataReset, "DUMP_DATA");
     expect_read(IstStatusAddr, IstStatusReset, "IST_STATUS");
@@ -655,11 +761,10 @@ module abr_regs_tb;
     apb_write(RunoptAddr, 32'h10);
     apb_write(MemSelAddr, 32'd47);
 
-    // Units not built take no command in either build
-    expect_refused(FuseCtrlAddr, 32'h1, "FUSE_CTRL");
-    expect_refused(FuseCtrlAddr, 32'h0, "FUSE_CTRL");
-    expect_refused(ChainCtrlAddr, 32'h1, "CHAIN_CTRL READ");
-    expect_refused(ChainCtrlAddr, 32'h2, "CHAIN_CTRL LOAD");
+    // Fuse and chain commands before the broadcast, and units not built
+    expect_refused(FuseCtrlAddr, 32'h1, "FUSE_CTRL before the broadcast");
+    expect_refused(ChainCtrlAddr, 32'h1, "CHAIN_CTRL READ before the broadcast");
+    expect_refused(ChainCtrlAddr, 32'h2, "CHAIN_CTRL LOAD before the broadcast");
     expect_refused(DumpCtrlAddr, 32'h0000_0301, "DUMP_CTRL");
     expect_refused(DumpCtrlAddr, 32'h0000_0300, "DUMP_CTRL INDEX");
     expect_refused(IstCtrlAddr, 32'h1, "IST_CTRL");
@@ -690,6 +795,32 @@ module abr_regs_tb;
     expect_refused(RepSelAddr, 32'h0_1005, "REP_SEL while the fuses are read");
     set_open();
     expect_refused(CmdAddr, 32'h3, "START with STOP");
+    expect_refused(ChainCtrlAddr, 32'h3, "CHAIN_CTRL READ with LOAD");
+
+    // Fuse programming needs no quiesce but every unit idle
+    for (int mask = 1; mask < 16; mask++) begin
+      set_open();
+      {busy, chain_busy, fuse_busy} = 3'(mask);
+      loaded                        = !mask[3];
+      expect_refused(FuseCtrlAddr, 32'h1, $sformatf("FUSE_CTRL with busy inputs %04b", mask[3:0]));
+    end
+    set_open();
+    ready = 1'b1;
+    expect_refused(ChainCtrlAddr, 32'h1, "CHAIN_CTRL READ with the home node released");
+    expect_refused(ChainCtrlAddr, 32'h2, "CHAIN_CTRL LOAD with the home node released");
+    apb_write(FuseCtrlAddr, 32'h0);
+    apb_write(FuseCtrlAddr, 32'h1);
+    repeat (2) @(posedge clk);
+    if (programs != 1) fail($sformatf("%0d program pulses, expected 1", programs));
+    qack = 1'b1;
+    apb_write(ChainCtrlAddr, 32'h0);
+    apb_write(ChainCtrlAddr, 32'h1);
+    apb_write(ChainCtrlAddr, 32'h2);
+    repeat (2) @(posedge clk);
+    if (chain_reads != 1 || chain_loads != 1) begin
+      fail($sformatf("%0d readout and %0d load pulses, expected 1 each", chain_reads, chain_loads));
+    end
+    set_open();
 
     // A record in flight closes the access
     bus_enable = 1'b0;
@@ -697,6 +828,8 @@ module abr_regs_tb;
     expect_refused(CmdAddr, 32'h1, "START with a record in flight");
     expect_refused(RepWrAddr, 32'h0_1006, "REP_WR with a record in flight");
     expect_refused(RepSelAddr, 32'h0_1006, "REP_SEL with a record in flight");
+    expect_refused(FuseCtrlAddr, 32'h1, "FUSE_CTRL with a record in flight");
+    expect_refused(ChainCtrlAddr, 32'h1, "CHAIN_CTRL with a record in flight");
     bus_enable = 1'b1;
     wait_record_done();
   endtask
@@ -757,7 +890,7 @@ module abr_regs_tb;
     apb_write(IrqStatusAddr, IrqStatusLoadedMask);
 
     // Write accepted by the bus
-    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, block: '0, addr: '0};
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, fused: 1'b0, block: '0, addr: '0};
     apb_write(RepWrAddr, 32'hfff4_7a55);
     apb_read(StatusAddr, data);
     if (!data[StatusRecBusyLsb] && bus_seen.size() == 0) fail("record not shown in flight");
@@ -780,7 +913,7 @@ module abr_regs_tb;
     apb_write(IrqStatusAddr, IrqStatusRefusedMask);
 
     // Query of an enabled common column
-    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b1, block: 2'd3, addr: 9'h14f};
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b1, fused: 1'b0, block: 2'd3, addr: 9'h14f};
     apb_write(RepSelAddr, 32'h000c_2600);
     expect_read(RepSelAddr, 32'h000c_2600, "REP_SEL");
     wait_record_done();
@@ -793,7 +926,7 @@ module abr_regs_tb;
     expect_read(IrqStatusAddr, 32'h0, "IRQ_STATUS after a query");
 
     // Query of an absent spare, then a new write clears the result
-    bus_answer = '{hit: 1'b0, refuse: 1'b1, en: 1'b0, block: '0, addr: '0};
+    bus_answer = '{hit: 1'b0, refuse: 1'b1, en: 1'b0, fused: 1'b0, block: '0, addr: '0};
     apb_write(RepSelAddr, 32'h0004_0800);
     wait_record_done();
     void'(bus_seen.pop_front());
@@ -808,7 +941,7 @@ module abr_regs_tb;
     expect_read(StatusAddr, (32'd1 << StatusLoadedLsb) | (32'd1 << StatusRecBusyLsb),
                 "STATUS with a record in flight");
     expect_read(RepStatusAddr, RepStatusBusyMask, "REP_STATUS in flight");
-    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, block: '0, addr: '0};
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, fused: 1'b0, block: '0, addr: '0};
     bus_enable = 1'b1;
     wait_record_done();
     void'(bus_seen.pop_front());
@@ -938,7 +1071,7 @@ module abr_regs_tb;
     tap_access(1'b1, IdAddr, 32'h0, data, err);
     if (!err) fail("TAP write to a read-only register");
     tap_access(1'b1, FuseCtrlAddr, 32'h1, data, err);
-    if (!err) fail("TAP write to FUSE_CTRL");
+    if (!err) fail("TAP program before the broadcast");
     loaded = 1'b0;
     tap_access(1'b1, CmdAddr, 32'h1, data, err);
     if (!err) fail("TAP start before the broadcast");

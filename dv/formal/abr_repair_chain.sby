@@ -1,0 +1,21 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 24
+cover: mode cover
+cover: depth 160
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -DABR_SYNTH --top abr_repair_chain_props abr_repair_chain.sv abr_repair_chain_props.sv
+prep -top abr_repair_chain_props
+
+[files]
+rtl/abr_repair_chain.sv
+dv/formal/abr_repair_chain_props.sv

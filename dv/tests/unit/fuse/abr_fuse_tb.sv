@@ -1,0 +1,572 @@
+// Unit testbench of the fuse controller against its own store encoder and spare table.
+module abr_fuse_tb;
+  timeunit 1ns; timeprecision 1ps;
+  import abr_pkg::*;
+
+  localparam int unsigned FuseWords = 128;
+  localparam int unsigned PowerupTarget = 8000;
+  localparam int unsigned WatchdogCycles = 2000000;
+  localparam int unsigned Pulse = 3;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT
+  logic         [ 6:0] fuse_addr;
+  logic                fuse_rd;
+  logic                fuse_prog;
+  logic         [31:0] fuse_wdata;
+  logic         [31:0] fuse_rdata;
+  abr_bus_req_t        bus_req;
+  logic                bus_gnt;
+  logic                bus_rsp_valid;
+  abr_bus_rsp_t        bus_rsp;
+  logic                program_cmd = 1'b0;
+  logic                rebroadcast = 1'b0;
+  logic                loaded;
+  logic                busy;
+  logic                full;
+  logic                retry;
+  logic                vfail;
+  logic         [ 7:0] append;
+  logic         [ 7:0] records;
+  logic         [15:0] powerup_cycles;
+
+  abr_fuse_ctrl #(
+      .HasFuseProg(1'b1)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .fuse_addr_o     (fuse_addr),
+      .fuse_rd_o       (fuse_rd),
+      .fuse_prog_o     (fuse_prog),
+      .fuse_wdata_o    (fuse_wdata),
+      .fuse_rdata_i    (fuse_rdata),
+      .bus_req_o       (bus_req),
+      .bus_gnt_i       (bus_gnt),
+      .bus_rsp_valid_i (bus_rsp_valid),
+      .bus_rsp_i       (bus_rsp),
+      .program_i       (program_cmd),
+      .pulse_cycles_i  (16'(Pulse)),
+      .rebroadcast_i   (rebroadcast),
+      .loaded_o        (loaded),
+      .busy_o          (busy),
+      .full_o          (full),
+      .header_retry_o  (retry),
+      .verify_fail_o   (vfail),
+      .append_o        (append),
+      .records_o       (records),
+      .powerup_cycles_o(powerup_cycles)
+  );
+
+  // RESULT REPORTING
+  string       test_name = "";
+  int unsigned cycle = 0;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED %s: %s", test_name, reason);
+    $fatal(1);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) fail("cycle watchdog expired");
+  end
+
+  // FUSE MACRO MODEL
+  // A bit marked stuck low never blows. A word is blown when its strobe falls, and
+  // the strobe must hold its address and data for exactly Pulse cycles.
+  logic [31:0] store           [FuseWords];
+  logic [31:0] stuck_low       [FuseWords];
+  int          prog_cycles = 0;
+  int          prog_words = 0;
+  logic [ 6:0] prog_addr;
+  logic [31:0] prog_data;
+  int          reads = 0;
+
+  always @(posedge clk) begin
+    if (fuse_rd) begin
+      fuse_rdata <= store[fuse_addr];
+      reads      <= reads + 1;
+    end
+    if (fuse_rd && fuse_prog) fail("read and program strobes together");
+    if (fuse_prog) begin
+      if (prog_cycles != 0 && (fuse_addr !== prog_addr || fuse_wdata !== prog_data)) begin
+        fail("address or data moved under the program strobe");
+      end
+      prog_cycles <= prog_cycles + 1;
+      prog_addr   <= fuse_addr;
+      prog_data   <= fuse_wdata;
+    end else if (prog_cycles != 0) begin
+      if (prog_cycles != Pulse) fail($sformatf("program strobe of %0d cycles", prog_cycles));
+      store[prog_addr] <= store[prog_addr] | (prog_data & ~stuck_low[prog_addr]);
+      prog_words       <= prog_words + 1;
+      prog_cycles      <= 0;
+    end
+  end
+
+  // SPARE TABLE AND REPAIR BUS MODEL
+  // Grants after a random wait, broadcasts in the next cycle and answers one
+  // cycle later, with the refusal rules of the repair registers.
+  typedef struct {
+    bit         en;
+    bit         fused;
+    logic [1:0] block;
+    logic [8:0] addr;
+  } spare_t;
+
+  spare_t       spares             [4] [NumMems][2];
+  abr_bus_req_t writes             [$];
+  int           marks = 0;
+  int           bus_wait = 0;
+  logic         gnt_q = 1'b0;
+  abr_bus_req_t bcast_q = '0;
+  logic         rsp_valid_q = 1'b0;
+  abr_bus_rsp_t rsp_q = '0;
+  bit           bus_slow = 1'b0;
+
+  function automatic bit spare_exists(input abr_rep_rec_t rec);
+    if (rec.kind == RepLocRow) return rec.target < NumMems;
+    if (rec.kind == RepLocCol) return rec.target < NumMems && (rec.spare == 0 || rec.target >= 32);
+    return rec.target < NumTagGroups;
+  endfunction
+
+  function automatic int addr_limit(input abr_rep_rec_t rec);
+    abr_shape_e shape = mem_shape(rec.target);
+    if (rec.kind == RepGlbRow) return TagRows;
+    if (rec.kind == RepComCol) return TagBits;
+    if (rec.kind == RepLocRow) return int'(shape_rows(shape));
+    return int'(shape_bits(shape));
+  endfunction
+
+  assign bus_gnt       = gnt_q;
+  assign bus_rsp_valid = rsp_valid_q;
+  assign bus_rsp       = rsp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    abr_rep_rec_t rec;
+    abr_bus_rsp_t answer;
+    spare_t       s;
+    if (!rst_n) begin
+      gnt_q       <= 1'b0;
+      bcast_q     <= '0;
+      rsp_valid_q <= 1'b0;
+      bus_wait    <= 0;
+    end else begin
+      gnt_q       <= 1'b0;
+      bcast_q     <= '0;
+      rsp_valid_q <= 1'b0;
+      if (bus_req.valid && !gnt_q) begin
+        if (bus_wait == 0) begin
+          gnt_q    <= 1'b1;
+          bus_wait <= bus_slow ? $urandom_range(0, 3) : 0;
+        end else begin
+          bus_wait <= bus_wait - 1;
+        end
+      end
+      if (gnt_q) bcast_q <= bus_req;
+      if (bcast_q.valid) begin
+        rec    = bcast_q.rec;
+        answer = '0;
+        rsp_valid_q <= 1'b1;
+        if (spare_exists(rec)) begin
+          s            = spares[rec.kind][rec.target][rec.spare];
+          answer.hit   = 1'b1;
+          answer.en    = s.en;
+          answer.fused = s.fused;
+          answer.block = s.block;
+          answer.addr  = s.addr;
+          unique case (bcast_q.op)
+            BusWrite: begin
+              answer.refuse = s.en || int'(rec.addr) >= addr_limit(rec);
+              writes.push_back(bcast_q);
+              if (!answer.refuse) begin
+                spares[rec.kind][rec.target][rec.spare] = '{
+                    1'b1,
+                    bcast_q.fused,
+                    (rec.kind == RepComCol) ? rec.block : 2'b00,
+                    rec.addr
+                };
+              end
+            end
+            BusMark: begin
+              answer.refuse = !s.en || s.fused;
+              if (!answer.refuse) begin
+                spares[rec.kind][rec.target][rec.spare].fused = 1'b1;
+                marks++;
+              end
+            end
+            default: ;
+          endcase
+        end else begin
+          answer.refuse = 1'b1;
+          if (bcast_q.op == BusWrite) writes.push_back(bcast_q);
+        end
+        rsp_q <= answer;
+      end
+    end
+  end
+
+  // STORE ENCODER
+  // Written from the interface specification, apart from the design.
+  function automatic int addr_width(input abr_rep_rec_t rec);
+    if (rec.kind == RepGlbRow) return 9;
+    if (rec.kind == RepComCol) return 7;
+    if (rec.target < 32) return rec.kind == RepLocRow ? 9 : 7;
+    if (rec.target < 40) return rec.kind == RepLocRow ? 7 : 8;
+    return rec.kind == RepLocRow ? 6 : 7;
+  endfunction
+
+  function automatic void put_bits(ref bit stream[$], input int value, input int width);
+    for (int b = 0; b < width; b++) stream.push_back(1'((value >> b) & 1));
+  endfunction
+
+  function automatic void put_record(ref bit stream[$], input abr_rep_rec_t rec);
+    bit group_kind = rec.kind == RepGlbRow || rec.kind == RepComCol;
+    put_bits(stream, int'(rec.kind), 2);
+    put_bits(stream, int'(rec.target), group_kind ? 3 : 6);
+    put_bits(stream, int'(rec.spare), 1);
+    if (rec.kind == RepComCol) put_bits(stream, int'(rec.block), 2);
+    put_bits(stream, int'(rec.addr), addr_width(rec));
+  endfunction
+
+  function automatic logic [15:0] crc_word(input logic [15:0] crc, input logic [31:0] word);
+    for (int b = 31; b >= 0; b--) begin
+      bit top = crc[15] ^ word[b];
+      crc = {crc[14:0], 1'b0};
+      if (top) crc ^= 16'h1021;
+    end
+    return crc;
+  endfunction
+
+  // Words of one insertion holding the records in order
+  function automatic void encode(input abr_rep_rec_t recs[$], output logic [31:0] words[$]);
+    bit          stream         [$];
+    logic [31:0] word;
+    logic [15:0] crc = 16'hFFFF;
+    int          payload;
+    int          length;
+    foreach (recs[i]) put_record(stream, recs[i]);
+    payload = (stream.size() + 31) / 32;
+    if (payload == 0) payload = 1;
+    length = payload + 2;
+    words.delete();
+    words.push_back({~8'(recs.size()), 8'(recs.size()), ~8'(length), 8'(length)});
+    for (int w = 0; w < payload; w++) begin
+      word = '0;
+      for (int b = 0; b < 32; b++) if (w * 32 + b < stream.size()) word[b] = stream[w*32+b];
+      words.push_back(word);
+    end
+    foreach (words[i]) crc = crc_word(crc, words[i]);
+    words.push_back({8'hA5, 8'h00, crc});
+  endfunction
+
+  function automatic abr_rep_rec_t make(input abr_rep_kind_e kind, input int target,
+                                        input int spare, input int block, input int addr);
+    abr_rep_rec_t rec = '0;
+    rec.kind   = kind;
+    rec.target = MemW'(target);
+    rec.spare  = 1'(spare);
+    rec.block  = (kind == RepComCol) ? BlockW'(block) : '0;
+    rec.addr   = LogRowW'(addr);
+    return rec;
+  endfunction
+
+  // A random record for an existing spare with an address in range
+  function automatic abr_rep_rec_t random_record();
+    abr_rep_kind_e kind = abr_rep_kind_e'($urandom_range(0, 3));
+    abr_rep_rec_t rec;
+    int target = (kind inside {RepLocRow, RepLocCol}) ? $urandom_range(
+        0, 47
+    ) : $urandom_range(
+        0, 7
+    );
+    int spare = $urandom_range(0, 1);
+    if (kind == RepLocCol && target < 32) spare = 0;
+    rec      = make(kind, target, spare, $urandom_range(0, 3), 0);
+    rec.addr = LogRowW'($urandom_range(0, addr_limit(rec) - 1));
+    return rec;
+  endfunction
+
+  function automatic void place(input int at, input logic [31:0] words[$]);
+    foreach (words[i]) store[at+i] = words[i];
+  endfunction
+
+  // SEQUENCING HELPERS
+  task automatic power_up();
+    int waited = 0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    writes.delete();
+    foreach (spares[k, t, s]) spares[k][t][s] = '{1'b0, 1'b0, 2'b00, 9'h000};
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    while (!loaded) begin
+      @(posedge clk);
+      if (++waited > 20000) fail("repair-loaded never rose");
+    end
+    if (powerup_cycles > PowerupTarget) begin
+      fail($sformatf("power-up took %0d cycles", powerup_cycles));
+    end
+    // Let the last broadcast land
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic run_program();
+    int waited = 0;
+    @(posedge clk);
+    #1;
+    program_cmd = 1'b1;
+    @(posedge clk);
+    #1;
+    program_cmd = 1'b0;
+    while (busy) begin
+      @(posedge clk);
+      if (++waited > 200000) fail("programming never ended");
+    end
+  endtask
+
+  // Every broadcast record, in order, must be the expected one, sent as a fused write
+  task automatic expect_writes(input abr_rep_rec_t want[$]);
+    if (writes.size() != want.size()) begin
+      fail($sformatf("%0d records broadcast, expected %0d", writes.size(), want.size()));
+    end
+    foreach (want[i]) begin
+      if (writes[i].op !== BusWrite || !writes[i].fused || writes[i].rec !== want[i]) begin
+        fail($sformatf(
+             "record %0d broadcast as op %0d fused %b rec 0x%05x, expected 0x%05x",
+             i,
+             writes[i].op,
+             writes[i].fused,
+             writes[i].rec,
+             want[i]
+             ));
+      end
+    end
+  endtask
+
+  task automatic expect_status(input int want_append, input bit want_full, input bit want_retry,
+                               input bit want_vfail);
+    if (append !== 8'(want_append) || full !== want_full || retry !== want_retry ||
+        vfail !== want_vfail) begin
+      fail($sformatf(
+           "append %0d full %b retry %b vfail %b, expected %0d %b %b %b",
+           append,
+           full,
+           retry,
+           vfail,
+           want_append,
+           want_full,
+           want_retry,
+           want_vfail
+           ));
+    end
+  endtask
+
+  task automatic clear_store();
+    foreach (store[i]) begin
+      store[i]     = '0;
+      stuck_low[i] = '0;
+    end
+  endtask
+
+  // TESTS
+  // Good insertions around a blank word, a broken header, a bad trailer and a
+  // stray blown word.
+  task automatic test_walk();
+    abr_rep_rec_t        first[$];
+    abr_rep_rec_t        third[$];
+    abr_rep_rec_t        bad  [$];
+    abr_rep_rec_t        want [$];
+    logic         [31:0] words[$];
+    clear_store();
+    for (int i = 0; i < 9; i++) first.push_back(random_record());
+    for (int i = 0; i < 5; i++) bad.push_back(random_record());
+    for (int i = 0; i < 12; i++) third.push_back(random_record());
+    encode(first, words);
+    place(0, words);
+    store[words.size()+1] = 32'h1234_5678;  // complements fail
+    encode(bad, words);
+    words[words.size()-1] ^= 32'h0000_0100;  // CRC off by one bit
+    place(first.size() / 2 + 10, words);
+    encode(third, words);
+    place(40, words);
+    store[100] = 32'h0000_0040;  // stray blown word, no header
+    want       = {first, third};
+    power_up();
+    expect_writes(want);
+    expect_status(101, 1'b0, 1'b0, 1'b0);
+    if (records !== 8'(want.size())) fail($sformatf("RECORDS %0d", records));
+    if (reads < 128 - 50) fail($sformatf("only %0d words read", reads));
+  endtask
+
+  // A store full of records, the most decode work there can be
+  task automatic test_powerup_full();
+    abr_rep_rec_t        recs  [$];
+    logic         [31:0] words [$];
+    bit                  stream[$];
+    clear_store();
+    // Local rows of tag banks are the longest records that still fill the store
+    do begin
+      abr_rep_rec_t rec = make(
+          RepLocRow, $urandom_range(0, 31), $urandom_range(0, 1), 0, $urandom_range(0, 511)
+      );
+      stream.delete();
+      foreach (recs[i]) put_record(stream, recs[i]);
+      put_record(stream, rec);
+      if (stream.size() > 126 * 32 || recs.size() == 255) break;
+      recs.push_back(rec);
+    end while (1);
+    encode(recs, words);
+    place(0, words);
+    power_up();
+    expect_writes(recs);
+    $display("power-up of a full store (%0d words, %0d records): %0d cycles", words.size(),
+             recs.size(), powerup_cycles);
+    // Many short insertions
+    clear_store();
+    recs.delete();
+    for (int at = 0; at + 3 <= FuseWords; at += 3) begin
+      abr_rep_rec_t one[$];
+      one.push_back(random_record());
+      encode(one, words);
+      place(at, words);
+      recs.push_back(one[0]);
+    end
+    power_up();
+    expect_writes(recs);
+    $display("power-up of %0d three-word insertions: %0d cycles", recs.size(), powerup_cycles);
+    // A blank store
+    clear_store();
+    power_up();
+    recs.delete();
+    expect_writes(recs);
+    expect_status(0, 1'b0, 1'b0, 1'b0);
+    $display("power-up of a blank store: %0d cycles", powerup_cycles);
+  endtask
+
+  // Enable spares, program, check the words and marks, power up again; three rounds
+  task automatic test_round_trip();
+    abr_rep_rec_t        fused_recs[$];
+    abr_rep_rec_t        round     [$];
+    logic         [31:0] words     [$];
+    int                  at = 0;
+    clear_store();
+    power_up();
+    for (int r = 0; r < 3; r++) begin
+      round.delete();
+      // New spares in enumeration order, none fused yet
+      for (int n = 0; n < 6 + 4 * r; n++) begin
+        abr_rep_rec_t rec = random_record();
+        spare_t       s = spares[rec.kind][rec.target][rec.spare];
+        if (!s.en) spares[rec.kind][rec.target][rec.spare] = '{1'b1, 1'b0, rec.block, rec.addr};
+      end
+      foreach (spares[k, t, s]) begin
+        if (spares[k][t][s].en && !spares[k][t][s].fused) begin
+          round.push_back(make(abr_rep_kind_e'(k), t, s, spares[k][t][s].block, spares[k][t][s].addr
+                          ));
+        end
+      end
+      marks = 0;
+      run_program();
+      encode(round, words);
+      foreach (words[i]) begin
+        if (store[at+i] !== words[i]) begin
+          fail($sformatf(
+               "round %0d word %0d is 0x%08x, expected 0x%08x", r, at + i, store[at+i], words[i]));
+        end
+      end
+      at += words.size();
+      expect_status(at, 1'b0, 1'b0, 1'b0);
+      if (marks != round.size()) fail($sformatf("%0d marks for %0d records", marks, round.size()));
+      fused_recs = {fused_recs, round};
+      // Power-up brings back every round so far
+      power_up();
+      expect_writes(fused_recs);
+      foreach (fused_recs[i]) begin
+        abr_rep_rec_t rec = fused_recs[i];
+        if (!spares[rec.kind][rec.target][rec.spare].fused) fail("spare not fused after power-up");
+      end
+    end
+    // Nothing new to program writes nothing
+    begin
+      int words_before = prog_words;
+      run_program();
+      if (prog_words != words_before) fail("programming with no new spare wrote words");
+    end
+  endtask
+
+  // A header bit that never blows, a payload bit that never blows, a full store
+  task automatic test_errors();
+    abr_rep_rec_t        recs      [$];
+    abr_rep_rec_t        want      [$];
+    logic         [31:0] words     [$];
+    int                  first_end;
+    clear_store();
+    power_up();
+    spares[RepLocRow][33][1] = '{1'b1, 1'b0, 2'b00, 9'd100};
+    spares[RepComCol][6][0]  = '{1'b1, 1'b0, 2'b10, 9'd79};
+    recs.push_back(make(RepLocRow, 33, 1, 0, 100));
+    recs.push_back(make(RepComCol, 6, 0, 2, 79));
+    encode(recs, words);
+    stuck_low[0] = words[0] & ~(words[0] - 1);  // lowest set bit of the header
+    run_program();
+    first_end = 1 + words.size();
+    expect_status(first_end, 1'b0, 1'b1, 1'b0);
+    foreach (words[i]) if (store[1+i] !== words[i]) fail("insertion after a header retry");
+    power_up();
+    expect_writes(recs);
+
+    // Payload bit that never blows: verify fails and nothing is marked
+    spares[RepLocCol][40][1] = '{1'b1, 1'b0, 2'b00, 9'd95};
+    recs.delete();
+    recs.push_back(make(RepLocCol, 40, 1, 0, 95));
+    encode(recs, words);
+    stuck_low[first_end+1] = words[1];
+    marks                  = 0;
+    run_program();
+    expect_status(first_end + words.size(), 1'b0, 1'b0, 1'b1);
+    if (marks != 0 || spares[RepLocCol][40][1].fused) fail("spare marked after a failed verify");
+    power_up();
+    want.push_back(make(RepLocRow, 33, 1, 0, 100));
+    want.push_back(make(RepComCol, 6, 0, 2, 79));
+    expect_writes(want);
+
+    // No room: nothing written
+    store[120] = 32'h0000_0001;
+    power_up();
+    expect_status(121, 1'b0, 1'b0, 1'b0);
+    for (int i = 0; i < 40; i++) spares[RepLocRow][i][0] = '{1'b1, 1'b0, 2'b00, 9'(i)};
+    begin
+      int words_before = prog_words;
+      run_program();
+      if (prog_words != words_before) fail("a full store was written");
+      expect_status(121, 1'b1, 1'b0, 1'b0);
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    clear_store();
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "none";
+      fail("no +TEST given");
+    end
+    case (test_name)
+      "fuse_unit_walk": test_walk();
+      "fuse_unit_powerup": test_powerup_full();
+      "fuse_unit_round_trip": test_round_trip();
+      "fuse_unit_errors": test_errors();
+      default: fail("unknown test");
+    endcase
+    repeat (5) @(posedge clk);
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+endmodule
