@@ -239,14 +239,16 @@ read multiplexer has at most three inputs on a select registered at the read.
 Repair chain order
 ~~~~~~~~~~~~~~~~~~
 
-Each repair register shifts towards its most significant bit, so the chain
-output carries the MSB first and the input enters at the LSB. A collar holds,
-from the MSB, local row 0 (enable and row), local row 1, local column 0
-(enable and bit) and local column 1, which is 28 bits for a tag bank, 34 for a
-data buffer and 30 for a tracker. A group register holds global row 0, global
-row 1, common column 0 (enable, block and bit) and common column 1, 40 bits.
-The chain runs through collars 0 to 47 and then groups 0 to 7, 1,728 bits in
-all.
+Each repair register shifts towards its most significant bit, so a register
+gives its MSB first and takes its input at the LSB. A collar holds, from the
+MSB, local row 0 (enable, fused flag and row), local row 1, local column 0
+(enable, fused flag and bit) and local column 1, which is 31 bits for a tag
+bank, 38 for a data buffer and 34 for a tracker. A group register holds global
+row 0, global row 1, common column 0 (enable, fused flag, block and bit) and
+common column 1, 44 bits. The chain controller feeds group register 7 and
+takes the chain end from collar 0, with each register shifting into the one
+before it, so the image leaves collar 0 first and group register 7 last,
+1,920 bits in all.
 
 Repair state
 ------------

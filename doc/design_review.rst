@@ -40,7 +40,7 @@ exist yet.
      - Chain operations only with lanes and fuse controller idle and the home
        node unreleased or quiesced; the operation holds the bus, shifts
        exactly the chain length and always completes.
-     - not built (repair chain); the register block refuses chain commands
+     - ``chain_readout``, ``chain_refused_busy``, ``chain_load_abandon``; proof ``dv/formal/abr_repair_chain.sby``
    * - 4
      - Tag row 37 fails at bits 3, 20 and 61 in three words. With two column
        slots per entry bit 61 was dropped and the memory reported repaired.
@@ -76,7 +76,7 @@ exist yet.
      - Header holds its length with its complement, a broken header is
        skipped as one word, a bad trailer by the length, and the append
        pointer lies past both.
-     - not built (fuse programming)
+     - ``fuse_reset_header``, ``fuse_reset_payload``, ``fuse_reset_trailer``; unit bench ``fuse_unit_walk``
    * - 9
      - A start over the TAP at cycle 20 races the power-up broadcast for the
        same spare.
@@ -103,7 +103,7 @@ exist yet.
      - minor
      - Repair-loaded meets the 8,000-cycle target, and ready follows it or,
        with the strap set, the self-test.
-     - not built (self-test sequencer, fuse decode); ``ready_o`` follows repair-loaded, checked by ``regs_start_gate``
+     - ``fuse_powerup_full``, ``fuse_unit_powerup``; the self-test part is not built; ``ready_o`` follows repair-loaded, checked by ``regs_start_gate``
    * - 13
      - A bitmap depth per shape is not real, since any lane serves any shape.
      - minor
@@ -141,7 +141,7 @@ exist yet.
      - The header is read back before anything after it is written. A bad
        header leaves the following words blank and the insertion restarts at
        the next word.
-     - not built (fuse programming); in the test plan
+     - ``fuse_header_stuck``, ``fuse_payload_stuck``; unit bench ``fuse_unit_errors``
    * - 18
      - A chain load of 54 words whose requester is reset after 20 words
        either holds the bus forever or leaves a partial image live.
@@ -149,4 +149,4 @@ exist yet.
      - On a requester reset or a time-out the chain shifts a full image of
        zeros, the fuses are broadcast again and the load is flagged failed,
        with the home node kept off the memories until then.
-     - not built (repair chain); in the test plan
+     - ``chain_load_abandon``, ``chain_load``

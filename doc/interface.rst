@@ -616,8 +616,8 @@ Readout
 chain end into ``CHAIN_DATA``, feeding each bit back into the chain input,
 and then sets ``CHAIN_STATUS.WORD``. A read of ``CHAIN_DATA`` while ``WORD``
 is set returns the word, clears ``WORD`` and starts the next 32 shifts. The
-readout ends when the 60th word has been read. A read of ``CHAIN_DATA`` while
-``WORD`` is clear returns an unspecified value and moves nothing.
+readout ends when the 60th word has been read. A read of ``CHAIN_DATA`` at any
+other time returns zero and moves nothing.
 
 If a word waits 4,096 cycles without being read, the readout finishes its
 recirculation alone. The rest of the chain shifts round without stopping,

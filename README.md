@@ -57,6 +57,14 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
 - Repair bus with round-robin arbitration that refuses a record for an
   enabled or absent spare, group repair registers for global rows and common
   columns (written over APB; no lane allocates them yet).
+- Fuse controller: power-up walk of the 128-word store (header complements,
+  CRC-16 trailer, broken headers and bad trailers skipped) with every record
+  broadcast as a fused write, and append-only programming of the spares not
+  yet fused with header read-back, verify and fused marks.
+- Repair chain of 1,920 bits through every repair register, with
+  recirculating readout and image load through `CHAIN_DATA`, a time-out that
+  finishes an abandoned readout or clears an abandoned load and broadcasts
+  the fuses again.
 - APB4 register block with the whole register map, error responses,
   software quiesce, and start, record writes and chain commands gated by the
   power-up broadcast and by quiesce.
@@ -84,7 +92,7 @@ CI.
 | Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
 | Core clock at the slow corner | 2,500 ps | worst setup slack +372 ps, no failing endpoint, before placement | `make synth` |
 | Standard-cell area | under 4% of served macro area | 9.07% (23,972 um2 of 264,385 um2) | `make synth` |
-| Power-up | 8,000 cycles | not measured, decode and broadcast not built | |
+| Power-up | 8,000 cycles | worst 5,770 cycles, a full store of 224 records (fuse controller alone) | `make test` (`fuse_unit_powerup`) |
 
 ## Known issues
 
@@ -92,18 +100,13 @@ Units not built yet, with the ports they hold idle:
 
 - TAP and TAP bridge: `tdo_o` and `tdo_en_o` are held low, and the register
   block's TAP access port is tied off.
-- Fuse controller decode, broadcast and programming: after reset the fuse
-  words are read in order and repair-loaded is set with no record broadcast.
-  `fuse_prog_o` stays low and `FUSE_CTRL` writes are refused.
-- Repair chain controller: the repair registers have their shift ports, but
-  chain enables are tied low and `CHAIN_CTRL` writes are refused.
 - Group allocator: lanes never allocate global rows or common columns, so a
   tag bank is repaired with its two local rows and one local column only.
 - Bitmap dump and self-test sequencer: `DUMP_CTRL` and `IST_CTRL` writes are
   refused, `quiesce_req_o` follows `CTRL.SWQ` only, the self-test strap is
   synchronized and otherwise ignored, and `ready_o` follows repair-loaded.
-- `FEATURE` reports the self-test, fuse programming and dump options as absent
-  in every build until those units exist.
+- `FEATURE` reports the self-test and dump options as absent in every build
+  until those units exist.
 
 Figures missed and weaknesses:
 
