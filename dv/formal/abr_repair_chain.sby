@@ -4,12 +4,12 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 24
+prove: depth 4
 cover: mode cover
 cover: depth 160
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -14,6 +14,7 @@ module abr_repair_chain_props (
   localparam int unsigned TimeoutCycles = 4;
   localparam int unsigned WordW = 32;
   localparam int unsigned CountW = $clog2(ChainBits + 1) + 1;
+  localparam int unsigned PosW = $clog2(ChainBits + 1);
 
   logic [WordW-1:0] data;
   logic             busy;
@@ -74,25 +75,20 @@ module abr_repair_chain_props (
   end
 
   // REFERENCE
-  // Image at a readout command, image built from the words of a load (word 0
-  // ends at the top, bit 0 first), and shifts since the command or since the
-  // zero fill began.
+  // Image at a readout command, the word a load is shifting in, and shifts
+  // since the command or since the zero fill began.
   logic [ChainBits-1:0] snap_q;
-  logic [ChainBits-1:0] expect_q;
+  logic [    WordW-1:0] pending_q;
   logic [   CountW-1:0] shifts_q;
   logic                 reading_q;
   logic                 clearing_q;
-  logic                 take_word;
   logic                 command;
+  logic                 take_word;
+  logic                 load_shift;
 
-  logic [WordW-1:0] wdata_reversed;
-
-  always_comb begin
-    for (int j = 0; j < WordW; j++) wdata_reversed[WordW-1-j] = wdata_i[j];
-  end
-
-  assign command   = read_i || load_i;
-  assign take_word = busy && loading && word && data_wr_i;
+  assign command    = read_i || load_i;
+  assign take_word  = busy && loading && word && data_wr_i;
+  assign load_shift = chain_en && loading && !failed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,7 +98,7 @@ module abr_repair_chain_props (
     end else begin
       if (command) begin
         shifts_q   <= '0;
-          reading_q  <= read_i;
+        reading_q  <= read_i;
         clearing_q <= 1'b0;
       end else if (busy && loading && failed && !clearing_q) begin
         shifts_q   <= CountW'(chain_en);
@@ -115,30 +111,68 @@ module abr_repair_chain_props (
 
   always_ff @(posedge clk_i) begin
     if (command) snap_q <= chain_q;
-    if (take_word) expect_q <= {expect_q[ChainBits-WordW-1:0], wdata_reversed};
+    if (take_word) pending_q <= wdata_i;
+    else if (load_shift) pending_q <= {chain_so, pending_q[WordW-1:1]};
   end
+
+  function automatic logic [ChainBits-1:0] rotate(input logic [ChainBits-1:0] image,
+                                                  input logic [CountW-1:0] amount);
+    return (image << amount) | (image >> (CountW'(ChainBits) - amount));
+  endfunction
+
+  function automatic logic [ChainBits-1:0] low_bits(input logic [CountW-1:0] amount);
+    return (ChainBits)'((65'd1 << amount) - 65'd1);
+  endfunction
+
+  // Controller states, in the order of their declaration
+  logic lock_state;
+  logic shift_state;
+  logic drain_state;
+  logic clear_state;
+  logic hand_state;
+
+  assign lock_state  = u_dut.state_q == 3'd1;
+  assign shift_state = u_dut.state_q == 3'd2;
+  assign drain_state = u_dut.state_q == 3'd4;
+  assign clear_state = u_dut.state_q == 3'd5;
+  assign hand_state  = u_dut.state_q == 3'd6;
 
   // PROPERTIES
   always_ff @(posedge clk_i) begin
     if (started_q && rst_ni && $past(rst_ni)) begin
-      // Never more than the chain length per pass
+      // Never more than the chain length in one pass, and a pass ends after
+      // exactly the chain length
       assert (shifts_q <= CountW'(ChainBits));
+      if ($past(busy) && !busy && (reading_q || !failed)) assert (shifts_q == CountW'(ChainBits));
+      if (rebroadcast) assert (clearing_q && shifts_q == CountW'(ChainBits));
 
       // A readout only rotates the image, so it ends where it began
-      if ($past(busy) && !busy && reading_q) begin
-        assert (shifts_q == CountW'(ChainBits));
-        assert (chain_q == snap_q);
-      end
+      if (busy && reading_q) assert (chain_q == rotate(snap_q, shifts_q));
+      if ($past(busy) && !busy && reading_q) assert (chain_q == snap_q);
 
-      // A completed load leaves exactly its words, an abandoned one zeros
-      if ($past(busy) && !busy && !reading_q && !failed) begin
-        assert (shifts_q == CountW'(ChainBits));
-        assert (chain_q == expect_q);
+      // A load shifts in the words written, bit 0 first, and an abandoned
+      // load fills the chain with zeros
+      if (load_shift) assert (chain_si == pending_q[0]);
+      if (busy && clearing_q) assert ((chain_q & low_bits(shifts_q)) == '0);
+      if (rebroadcast) assert (chain_q == '0);
+
+      // Inductive strengthening: the controller's count and word agree with
+      // the reference
+      if (busy && (reading_q || !failed || clearing_q)) begin
+        assert (u_dut.position_q == PosW'(shifts_q));
       end
-      if (rebroadcast) begin
-        assert (clearing_q && shifts_q == CountW'(ChainBits));
-        assert (chain_q == '0);
-      end
+      if (load_shift) assert (u_dut.data_q == pending_q);
+      if (busy) assert (loading == !reading_q);
+      if (clearing_q) assert (failed && !reading_q);
+      if (lock_state) assert (shifts_q == '0 && !failed);
+      if (busy && loading && failed) assert (clear_state || hand_state);
+      if (busy && loading && failed && !clearing_q) assert (u_dut.position_q == '0 && clear_state);
+      if (busy && reading_q && failed) assert (drain_state);
+      if (drain_state || clear_state) assert (failed);
+      if (hand_state) assert (clearing_q);
+      if (shift_state || word) assert (shifts_q < CountW'(ChainBits) || (word && reading_q));
+      if (word) assert (shifts_q[4:0] == '0 && (loading || shifts_q != '0));
+      assert (u_dut.state_q <= 3'd6);
 
       // Every kind of ending is reachable
       cover ($past(busy) && !busy && reading_q && !failed);
