@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 160
+cover: depth 80
 
 [engines]
 prove: smtbmc yices

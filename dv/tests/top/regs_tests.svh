@@ -9,8 +9,8 @@ typedef struct {
   bit          ro;     // a write is refused
 } regs_entry_t;
 
-// Two lanes; self-test, fuse programming and dump are not built yet
-localparam logic [31:0] RegsFeatureDefault = 32'h000C_3002;
+// Two lanes and fuse programming; self-test and dump are not built yet
+localparam logic [31:0] RegsFeatureDefault = 32'h000C_3022;
 localparam logic [31:0] RegsIdValue = 32'hAB15_0100;
 
 function automatic void regs_table(output regs_entry_t entries[$]);
@@ -44,7 +44,14 @@ function automatic void regs_table(output regs_entry_t entries[$]);
       '{RegFuseStatus, "FUSE_STATUS", 32'h0, 32'h0, 1'b1},
       '{RegFusePulse, "FUSE_PULSE", 32'd2000, 32'hFFFF, 1'b0},
       '{RegChainCtrl, "CHAIN_CTRL", 32'h0, 32'h0, 1'b0},
-      '{RegChainData, "CHAIN_DATA", 32'h0, 32'hFFFF_FFFF, 1'b0},
+      // CHAIN_DATA takes a write only while a chain load waits for a word
+      '{
+          RegChainData,
+          "CHAIN_DATA",
+          32'h0,
+          32'h0,
+          1'b1
+      },
       '{RegChainStatus, "CHAIN_STATUS", 32'h0, 32'h0, 1'b1},
       '{RegDumpCtrl, "DUMP_CTRL", 32'h0, 32'h0, 1'b0},
       '{RegDumpData, "DUMP_DATA", 32'h0, 32'h0, 1'b1},
@@ -148,7 +155,7 @@ task automatic regs_access();
     rw = entries[i].rw;
     if (entries[i].ro || rw == 0) continue;
     if (entries[i].addr inside {RegCtrl, RegBudget, RegAlgo, RegRunopt, RegMemSel, RegRepSel,
-                              RegDumpCtrl})
+                              RegDumpCtrl, RegFusePulse})
       continue;
     patterns = '{rw, 32'h0, rw & 32'h5555_5555, rw & 32'hAAAA_AAAA};
     foreach (patterns[p]) begin
@@ -199,6 +206,13 @@ task automatic regs_access();
     reg_write(RegMemSel, value);
     reg_expect(RegMemSel, value, 32'hFFFF_FFFF, "MEM_SEL read back");
   end
+  foreach (patterns[p]) begin
+    logic [31:0] value;
+    value = (p == 0) ? 32'hFFFF : (p == 1) ? 32'd1 : (p == 2) ? 32'h5555 : 32'hAAAA;
+    reg_write(RegFusePulse, value);
+    reg_expect(RegFusePulse, value, 32'hFFFF_FFFF, "FUSE_PULSE read back");
+  end
+  reg_write(RegFusePulse, 32'd2000);
 
   // Microcode store: every element keeps its own word
   for (int e = 0; e < UcodeProgDepth; e++) begin
@@ -305,10 +319,11 @@ task automatic regs_pslverr();
   regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL while not open");
   reg_expect(RegStatus, 32'h0, 32'h41, "no run and no record after refused commands");
 
-  // Commands to units that are not built
-  regs_expect_err(RegFuseCtrl, 32'h1, 1'b1, "FUSE_CTRL.PROGRAM, unit not built");
-  regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ, unit not built");
-  regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD, unit not built");
+  // Chain commands while not open, FUSE_PULSE 0, and commands to units that
+  // are not built
+  regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ while not open");
+  regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD while not open");
+  regs_refused(RegFusePulse, 32'h0, "FUSE_PULSE 0");
   regs_expect_err(RegDumpCtrl, 32'h1, 1'b1, "DUMP_CTRL.START, unit not built");
   regs_expect_err(RegDumpCtrl, 32'h0500, 1'b1, "DUMP_CTRL.INDEX, unit not built");
   reg_expect(RegDumpCtrl, 32'h0, 32'hFFFF_FFFF, "DUMP_CTRL after refused writes");

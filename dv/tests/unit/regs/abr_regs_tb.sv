@@ -424,9 +424,11 @@ module abr_regs_tb;
     return -1;
   endfunction
 
-  // FEATURE values from the interface: lanes and no optional unit built yet.
+  // FEATURE values from the interface: lanes, and fuse programming in the
+  // default build, which is the only optional unit built yet.
   function automatic logic [31:0] feature_value(input int unsigned lanes);
-    return FeatureReset | (32'(lanes) << FeatureLanesLsb);
+    return FeatureReset | (32'(lanes) << FeatureLanesLsb) |
+        ((lanes == 2) ? FeatureFuseProgMask : 32'h0);
   endfunction
 
   function automatic logic [31:0] expected_reset(input int i);
