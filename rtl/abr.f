@@ -21,6 +21,7 @@ rtl/abr_scheduler.sv
 rtl/abr_fuse_ctrl.sv
 rtl/abr_selftest.sv
 rtl/abr_dump.sv
+rtl/abr_repair_chain.sv
 rtl/abr_apb_regs.sv
 rtl/abr_tap.sv
 rtl/abr_tap_bridge.sv

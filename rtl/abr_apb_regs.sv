@@ -77,17 +77,29 @@ module abr_apb_regs
     input  abr_dump_rec_t                    dump_head_i,
     input  logic            [DumpLevelW-1:0] dump_level_i,
     input  logic                             dump_busy_i,
+    // Fuse controller
+    output logic                             fuse_program_o,
+    output logic            [          15:0] fuse_pulse_o,
+    input  logic                             fuse_full_i,
+    input  logic                             fuse_retry_i,
+    input  logic                             fuse_vfail_i,
+    input  logic            [           7:0] fuse_append_i,
+    input  logic            [           7:0] fuse_records_i,
+    // Repair chain
+    output logic                             chain_read_o,
+    output logic                             chain_load_o,
+    output logic                             chain_data_rd_o,
+    output logic                             chain_data_wr_o,
+    output logic            [          31:0] chain_wdata_o,
+    input  logic            [          31:0] chain_data_i,
+    input  logic                             chain_word_i,
+    input  logic                             chain_loading_i,
+    input  logic                             chain_failed_i,
     output logic                             irq_o
 );
 
-  // Fuse programming and the repair chain are not built yet. FEATURE reads 0
-  // for fuse programming in every build, and commands to both are refused until
-  // a unit lands and its flag is set.
-  localparam bit FuseProgBuilt = 1'b0;
-  localparam bit ChainBuilt = 1'b0;
-
   localparam bit SelftestOn = HasSelftest;
-  localparam bit FuseProgOn = HasFuseProg && FuseProgBuilt;
+  localparam bit FuseProgOn = HasFuseProg;
   localparam bit DumpOn = HasDump;
 
   localparam int unsigned NumCauses = IrqEnableEnWidth;
@@ -150,7 +162,6 @@ module abr_apb_regs
   logic         [ NumCauses-1:0] irq_enable_q;
   logic                          loaded_q;
   logic         [          15:0] fuse_pulse_q;
-  logic         [          31:0] chain_data_q;
   logic                          start_q;
   logic                          stop_q;
   logic                          ist_start_q;
@@ -204,8 +215,11 @@ module abr_apb_regs
   logic ist_open;
 
   assign run_busy = busy_i | start_q | ist_start_q | dump_start_q;
+  logic prog_open;
+
   assign open = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i &
       (~ready_i | qack_i);
+  assign prog_open = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i;
 
   // The in-system test asks for the quiesce itself, but not while the home node
   // still acknowledges an earlier request.
@@ -346,27 +360,42 @@ module abr_apb_regs
       rdata[AnalysisCyclesCyclesLsb+:AnalysisCyclesCyclesWidth] = analysis_cycles_i;
       FuseCtrlAddr: begin
         wr_mask = FuseCtrlWrMask;
-        refuse  = ~FuseProgOn;
+        refuse  = ~FuseProgOn | (acc_wdata[FuseCtrlProgramLsb] & ~prog_open);
       end
       FuseStatusAddr: begin
-        rdata                    = FuseStatusReset;
-        rdata[FuseStatusBusyLsb] = fuse_busy_i;
+        rdata[FuseStatusBusyLsb]                            = fuse_busy_i;
+        rdata[FuseStatusVerifyFailLsb]                      = fuse_vfail_i;
+        rdata[FuseStatusFullLsb]                            = fuse_full_i;
+        rdata[FuseStatusHeaderRetryLsb]                     = fuse_retry_i;
+        rdata[FuseStatusAppendLsb+:FuseStatusAppendWidth]   = fuse_append_i;
+        rdata[FuseStatusRecordsLsb+:FuseStatusRecordsWidth] = fuse_records_i;
       end
       FusePulseAddr: begin
         rdata[FusePulseCyclesLsb+:FusePulseCyclesWidth] = fuse_pulse_q;
-        wr_mask                                         = FusePulseWrMask;
+        wr_mask = FusePulseWrMask;
+        refuse = outside(
+          acc_wdata,
+          FusePulseCyclesLsb,
+          FusePulseCyclesWidth,
+          FusePulseCyclesMin,
+          FusePulseCyclesMax
+        );
       end
       ChainCtrlAddr: begin
         wr_mask = ChainCtrlWrMask;
-        refuse  = ~ChainBuilt;
+        refuse  = (acc_wdata[ChainCtrlReadLsb] | acc_wdata[ChainCtrlLoadLsb]) &
+            (~open | (acc_wdata[ChainCtrlReadLsb] & acc_wdata[ChainCtrlLoadLsb]));
       end
+      // Only a readout word reads back, so nothing else leaks through the port
       ChainDataAddr: begin
-        rdata   = chain_data_q;
+        if (chain_word_i && !chain_loading_i) rdata = chain_data_i;
         wr_mask = ChainDataWrMask;
+        refuse  = ~(chain_word_i & chain_loading_i);
       end
       ChainStatusAddr: begin
-        rdata                     = ChainStatusReset;
-        rdata[ChainStatusBusyLsb] = chain_busy_i;
+        rdata[ChainStatusBusyLsb]   = chain_busy_i;
+        rdata[ChainStatusFailedLsb] = chain_failed_i;
+        rdata[ChainStatusWordLsb]   = chain_word_i;
       end
       DumpCtrlAddr: begin
         rdata[DumpCtrlIndexLsb+:DumpCtrlIndexWidth] = dump_index_q;
@@ -494,7 +523,6 @@ module abr_apb_regs
       irq_enable_q <= IrqEnableReset[IrqEnableEnLsb+:IrqEnableEnWidth];
       loaded_q <= 1'b0;
       fuse_pulse_q <= FusePulseReset[FusePulseCyclesLsb+:FusePulseCyclesWidth];
-      chain_data_q <= ChainDataReset;
       start_q <= 1'b0;
       stop_q <= 1'b0;
       ist_start_q <= 1'b0;
@@ -584,9 +612,6 @@ module abr_apb_regs
       if (wr_to(wr_ok, acc_addr, FusePulseAddr)) begin
         fuse_pulse_q <= acc_wdata[FusePulseCyclesLsb+:FusePulseCyclesWidth];
       end
-      if (wr_to(wr_ok, acc_addr, ChainDataAddr)) begin
-        chain_data_q <= acc_wdata;
-      end
       if (wr_to(wr_ok, acc_addr, DumpCtrlAddr)) begin
         dump_index_q <= acc_wdata[DumpCtrlIndexLsb+:DumpCtrlIndexWidth];
       end
@@ -604,6 +629,16 @@ module abr_apb_regs
   assign uc_wdata_o.dir = abr_dir_e'(acc_wdata[UcDataDirLsb+:UcDataDirWidth]);
   assign uc_wdata_o.num_ops = acc_wdata[UcDataNumOpsLsb+:UcDataNumOpsWidth];
   assign uc_wdata_o.ops = acc_wdata[UcDataOpsLsb+:UcDataOpsWidth];
+
+  // FUSE AND CHAIN COMMANDS
+  // Commands go out in the access cycle, so the unit is busy from the next one.
+  assign fuse_program_o = wr_to(wr_ok, acc_addr, FuseCtrlAddr) & acc_wdata[FuseCtrlProgramLsb];
+  assign fuse_pulse_o = fuse_pulse_q;
+  assign chain_read_o = wr_to(wr_ok, acc_addr, ChainCtrlAddr) & acc_wdata[ChainCtrlReadLsb];
+  assign chain_load_o = wr_to(wr_ok, acc_addr, ChainCtrlAddr) & acc_wdata[ChainCtrlLoadLsb];
+  assign chain_data_rd_o = acc_valid & ~acc_write & acc_addr == ChainDataAddr;
+  assign chain_data_wr_o = wr_to(wr_ok, acc_addr, ChainDataAddr);
+  assign chain_wdata_o = acc_wdata;
 
   // OUTPUTS
   assign cfg_o.mode = mode_q;
