@@ -31,6 +31,11 @@ Parameters
      - 1
      - Diagnostic bitmap dump
 
+   * - ``GroupCap``
+     - 2000
+     - Cycle cap of the tag-group allocation, counted from the end of the
+       group's last March element
+
 The minimal build sets ``NumLanes`` to 1 and the three options to 0.
 
 Ports
@@ -419,6 +424,94 @@ Each memory ends a run in one state, readable through ``MEM_SEL`` and
 memory whose state is neither pass nor repaired. ``IRQ_STATUS.DONE`` is set
 when the whole run ends, normally or by stop.
 
+Tag-group allocation
+--------------------
+
+Data buffers and trackers are repaired with their own local spares. A tag
+group is allocated as a whole: after its last March element the lane assigns
+every block's local rows and local column together with the group's free
+global rows and common columns, so that every failure of every block in the
+analysis is covered. This applies in analyze and repair mode.
+
+The blocks in the analysis are the enabled blocks of the group in the test
+pass, and the blocks whose retest failed in a later repair pass. With a budget
+below four the group runs in passes, and the passes combine: the analyzers
+keep the bitmaps of every pass and the analysis runs once after the last one,
+so all four enabled blocks are in it.
+
+* Global rows are used only when all four blocks of the group are in the
+  analysis. Otherwise the free global rows are treated as unavailable, and no
+  global row is enabled in that pass. This holds whichever blocks fail, so a
+  run with one to three blocks of a tag group enabled never enables a global
+  row.
+* Common columns can go to any block in the analysis, in every pass.
+* A global row takes a word line that fails in two or more blocks, or a row of
+  a single block that its local rows cannot take.
+* An unused global row with a failure at a logical bit in any block, and an
+  unused common column whose slot fails in a block, are not given (the
+  common column not to that block). A slot failure on a row that goes to a
+  spare row, such as a word line failing at every bit, does not count.
+
+Spares already in use, from the fuses or an earlier pass, stay. A failure on
+a row or bit that a spare already serves can be taken only by a spare of
+higher priority (rows: local 0, local 1, global 0, global 1; tag columns:
+local 0, common 0, common 1), or by a spare of the other kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line that fails again
+     - Spares that can take it
+   * - Word line on local row 0
+     - local row 1, a global row, or columns
+   * - Word line on local row 1
+     - a global row, or columns
+   * - Word line on global row 0
+     - global row 1 if free, or columns in every failing block
+   * - Word line on global row 1
+     - columns only
+   * - Bit on the local column of a block
+     - a common column for that block, or rows
+   * - Bit on common column 0 of a block
+     - common column 1 for that block if free, or rows
+   * - Bit on common column 1 of a block
+     - rows only
+
+Otherwise free spares are taken lowest index first. Which new global row or
+common column serves which line is free apart from these rules, and is read
+back with a ``REP_SEL`` query.
+
+In repair mode the lane then sends the new records on the repair bus: for
+each block in the analysis its local rows (kind 0) and local column (kind 1),
+then the global rows (kind 2, target the tag group, ``addr`` the row), then
+the common columns (kind 3, target the tag group, ``block`` the block served,
+``addr`` the bit). After every answer is back it retests the blocks in the
+analysis. No record for a spare that is already enabled is ever sent.
+
+When the spares do not fit, nothing of the group is enabled in that pass:
+
+* If no assignment covers every failure of every block in the analysis, if a
+  block of the analysis has an early unrepairable verdict, or if the
+  allocation reaches ``GroupCap`` cycles, every block of the analysis that
+  has failures ends unrepairable (state 3). ``EARLY`` is set only for a block
+  that had the early verdict itself. No record is sent for any block of the
+  group, and no retest follows.
+* A block of the analysis without failures ends pass as usual.
+* In analyze mode the same rule sets repairable (state 6) or unrepairable.
+
+The allocation takes one candidate per cycle and at most 1,200 cycles at the
+default sizes, so the cap of 2,000 is not reached by any fault map with
+``GroupCap`` at its default. A testbench that overrides ``GroupCap`` sees the
+cap: every allocation of a tag group with at least one failing block takes
+more than 64 cycles, so with ``GroupCap`` at 64 or less every such group ends
+unrepairable with ``EARLY`` clear, nothing is enabled, and a group without
+failures still passes.
+
+``MEM_STATUS.NEW_ROWS`` counts the local rows and the global rows enabled by
+the run that serve the memory. A global row serves all four blocks of its
+group, so it counts in each of them. ``NEW_COLS`` counts the local column and
+the common columns enabled for that block. Both saturate at 3.
+
 Repair records
 --------------
 
@@ -575,7 +668,7 @@ Not yet built
 -------------
 
 The TAP, the fuse controller's decode, broadcast and programming, the repair
-chain, the group allocator, the bitmap dump and the self-test sequencer are
+chain, the bitmap dump and the self-test sequencer are
 specified here but not built. Their ports are held at idle values, and the
 power-up sequence reads every fuse word and then sets ``repair_loaded_o`` with
 no records broadcast. The README lists these in its known issues.
