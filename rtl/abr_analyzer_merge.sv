@@ -10,10 +10,13 @@ module abr_analyzer_merge
     input  logic                                  clear_i,
     input  logic                                  restart_i,
     input  logic              [              1:0] loc_cols_i,  // local spare columns of the shape
+    input  logic              [              1:0] grp_rows_i,  // free global rows this block may use
+    input  logic              [              1:0] grp_cols_i,  // free common columns
     /* verilator lint_off UNUSEDSIGNAL */  // row addresses are used in the record decode
     input  abr_spare_state_t                      spare_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  abr_merge_rec_t                        rec_i,
+    input  logic              [        SlotW-1:0] slot_reject_i,  // slots failing on a global row
     output logic                                  busy_o,
     output logic                                  early_o,
     output abr_row_entry_t    [  BitmapDepth-1:0] entries_o,
@@ -60,25 +63,26 @@ module abr_analyzer_merge
   logic [ColTableDepth-1:0] col_full_d, col_full_q;  // one more failing row makes it must-repair
 
   // SPARE LIMITS
-  // Free spares that could still take a must-repair row or column. Defects found later
-  // only lower these, so a mark set against the larger figure stays valid.
-  logic [1:0] rows_free, cols_free, row_limit;
-  logic [EntryIdW:0] must_rows;
-  logic [  ColIdW:0] must_cols;
+  // Free spares that could still take a must-repair row or column, group spares included.
+  // Defects found later only lower these, so a mark set against the larger figure stays
+  // valid.
+  localparam int unsigned FreeW = 3;
+
+  logic [FreeW-1:0] rows_free, cols_free;
+  logic [1:0] row_limit_d, row_limit_q;
+  logic [FreeW-1:0] row_room_d, row_room_q;  // rows a column may still fail on
+  logic [EntryIdW:0] must_rows, must_rows_d;
+  logic [ColIdW:0] must_cols, must_cols_d;
 
   always_comb begin
-    rows_free = '0;
-    cols_free = '0;
+    rows_free = FreeW'(grp_rows_i);
+    cols_free = FreeW'(grp_cols_i);
     for (int unsigned i = 0; i < MaxLocRows; i++) begin
-      rows_free += 2'(!spare_i.row_used[i] && !defect_q.row_bad[i]);
+      rows_free += FreeW'(!spare_i.row_used[i] && !defect_q.row_bad[i]);
     end
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      cols_free += 2'((2'(j) < loc_cols_i) && !spare_i.col_used[j] && !defect_q.col_bad[j]);
+      cols_free += FreeW'((2'(j) < loc_cols_i) && !spare_i.col_used[j] && !defect_q.col_bad[j]);
     end
-    // Constant while the shapes have fewer column spares than entry slots
-    /* verilator lint_off CMPCONST */
-    row_limit = (cols_free > 2'(EntryCols)) ? 2'(EntryCols) : cols_free;
-    /* verilator lint_on CMPCONST */
   end
 
   // STAGE 1: LOOKUP
@@ -140,7 +144,7 @@ module abr_analyzer_merge
   logic [BitmapDepth-1:0] ent_known, ent_free, ent_target;
   logic ent_found, cur_live, was_must, cur_valid, cur_must;
   logic      [ColTableDepth-1:0] cur_cols;
-  logic      [   MaxLocCols-1:0] cur_slot;
+  logic      [        SlotW-1:0] cur_slot;
   abr_prio_e                     cur_prio;
   logic                          want_cols;
   logic [ColTableDepth-1:0] lo_known, hi_known, col_free, free_first, free_second;
@@ -148,10 +152,11 @@ module abr_analyzer_merge
   logic [ColTableDepth-1:0] lo_id, hi_id, rec_cols, old_cols, count_inc, col_alloc;
   logic [ColTableDepth-1:0] col_must_q, col_must_new, row_cols_new, live_new;
   logic lo_in_row, hi_in_row, lo_is_must, hi_is_must, lo_is_full, hi_is_full;
-  logic lo_inc, hi_inc, lo_must, hi_must, row_over;
+  logic lo_inc, hi_inc, lo_must, hi_must, row_over, fixed_must;
+  logic [ColTableDepth-1:0] count_dec;
   logic [RowCountW-1:0] col_rows_new[ColTableDepth];
   logic becomes_must, must_now, need_entry, keep_slot, overflow;
-  logic [MaxLocCols-1:0] slot_reject;
+  logic [SlotW-1:0] slot_reject;
 
   always_comb begin
     normal    = rec.valid && !rec.spare;
@@ -207,13 +212,13 @@ module abr_analyzer_merge
     hi_in_row    = (old_cols & hi_known) != '0;
     lo_is_must   = (col_must_q & lo_known) != '0;
     hi_is_must   = (col_must_q & hi_known) != '0;
-    lo_is_full   = lo_new ? (rows_free == '0) : ((col_full_q & lo_known) != '0);
-    hi_is_full   = hi_new ? (rows_free == '0) : ((col_full_q & hi_known) != '0);
-    lo_inc       = normal && lo_ok && !lo_in_row && !lo_is_must;
-    hi_inc       = normal && hi_ok && !hi_in_row && !hi_is_must;
+    lo_is_full   = lo_new ? (row_room_q == '0) : ((col_full_q & lo_known) != '0);
+    hi_is_full   = hi_new ? (row_room_q == '0) : ((col_full_q & hi_known) != '0);
+    fixed_must   = normal && !was_must && (rec.multi || col_full);
+    lo_inc       = normal && lo_ok && !lo_in_row && !lo_is_must && !fixed_must;
+    hi_inc       = normal && hi_ok && !hi_in_row && !hi_is_must && !fixed_must;
     lo_must      = lo_inc && lo_is_full;
     hi_must      = hi_inc && hi_is_full;
-    count_inc    = (lo_inc ? lo_id : '0) | (hi_inc ? hi_id : '0);
     col_must_new = (lo_must ? lo_id : '0) | (hi_must ? hi_id : '0);
     live_new     = (lo_inc && !lo_must ? lo_id : '0) | (hi_inc && !hi_must ? hi_id : '0);
     for (int unsigned k = 0; k < ColTableDepth; k++) begin
@@ -224,9 +229,15 @@ module abr_analyzer_merge
     // Must-repair row. Entries never hold a must-repair column, so the old columns
     // all stay.
     row_over = count_cols(old_cols) + (ColIdW + 1)'(lo_inc && !lo_must) +
-        (ColIdW + 1)'(hi_inc && !hi_must) > (ColIdW + 1)'(row_limit);
+        (ColIdW + 1)'(hi_inc && !hi_must) > (ColIdW + 1)'(row_limit_q);
     becomes_must = normal && !was_must && (rec.multi || col_full || row_over);
     must_now = was_must || becomes_must;
+
+    // A row that turns must-repair leaves the counts of its columns, and columns that it
+    // only reaches in this record are not counted.
+    count_inc = (lo_inc && (lo_must || !becomes_must) ? lo_id : '0) |
+                (hi_inc && (hi_must || !becomes_must) ? hi_id : '0);
+    count_dec = becomes_must ? old_cols : '0;
     row_cols_new = must_now ? '0 : (old_cols | live_new);
     need_entry = normal && (must_now || (row_cols_new != '0));
 
@@ -257,6 +268,9 @@ module abr_analyzer_merge
           col_d[k].must  = 1'b0;
         end
         if (count_inc[k]) col_d[k].rows = col_rows_new[k];
+        if (count_dec[k] && !(&col_q[k].rows) && col_q[k].rows != '0) begin
+          col_d[k].rows = col_q[k].rows - RowCountW'(1);
+        end
         if (col_must_new[k]) col_d[k].must = 1'b1;
       end
 
@@ -292,24 +306,45 @@ module abr_analyzer_merge
       end
       if (overflow) early_d = 1'b1;
     end
+    defect_d.col_bad |= slot_reject_i;
 
-    // Must-repair counts beyond the spares, or a must-repair no local spare may serve
+    // Must-repair counts beyond the spares that can take them, or a must-repair line that
+    // no free spare may serve
     if ((must_rows > (EntryIdW + 1)'(rows_free)) || (must_cols > (ColIdW + 1)'(cols_free))) begin
       early_d = 1'b1;
     end
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      if (ent_q[e].valid && ent_q[e].must && (ent_q[e].prio == PrioNone)) early_d = 1'b1;
+      if (ent_q[e].valid && ent_q[e].must && ((ent_q[e].prio == PrioNone) ||
+                                               (ent_q[e].prio >= PrioGroup && grp_rows_i == '0))) begin
+        early_d = 1'b1;
+      end
     end
     for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      if (col_q[k].valid && col_q[k].must && (col_q[k].prio == PrioNone)) early_d = 1'b1;
+      if (col_q[k].valid && col_q[k].must && ((col_q[k].prio == PrioNone) ||
+                                               (col_q[k].prio >= PrioGroup && grp_cols_i == '0))) begin
+        early_d = 1'b1;
+      end
     end
   end
 
-  // The limit compare runs on the next state, off the merge path. A spare row rejected
-  // in this cycle lowers the limit one cycle late, which only delays a mark.
+  // The limits run on the next state, off the merge path. A line of the other kind becoming
+  // must-repair, or a spare row rejected, in this cycle lowers a limit one cycle late, which
+  // only delays a mark. Must-repair lines of the other kind take their spares first.
   always_comb begin
+    logic [  BitmapDepth-1:0] must_ent;
+    logic [ColTableDepth-1:0] must_col;
+    logic [        FreeW-1:0] cols_left;
+    for (int unsigned e = 0; e < BitmapDepth; e++) must_ent[e] = ent_d[e].valid && ent_d[e].must;
+    for (int unsigned k = 0; k < ColTableDepth; k++) must_col[k] = col_d[k].valid && col_d[k].must;
+    must_rows_d = count_entries(must_ent);
+    must_cols_d = count_cols(must_col);
+    row_room_d  = ((EntryIdW + 1)'(rows_free) > must_rows_d) ?
+                  FreeW'((EntryIdW + 1)'(rows_free) - must_rows_d) : '0;
+    cols_left   = ((ColIdW + 1)'(cols_free) > must_cols_d) ?
+                  FreeW'((ColIdW + 1)'(cols_free) - must_cols_d) : '0;
+    row_limit_d = (cols_left > FreeW'(EntryCols)) ? 2'(EntryCols) : 2'(cols_left);
     for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      col_full_d[k] = col_d[k].rows >= RowCountW'(rows_free);
+      col_full_d[k] = col_d[k].rows >= RowCountW'(row_room_d);
     end
   end
 
@@ -363,6 +398,8 @@ module abr_analyzer_merge
       defect_q      <= '0;
       early_q       <= 1'b0;
       col_full_q    <= '0;
+      row_limit_q   <= 2'(EntryCols);
+      row_room_q    <= '1;
       prev_ent_ok_q <= 1'b0;
       prev_ent_q    <= '0;
       prev_lo_ok_q  <= 1'b0;
@@ -375,6 +412,8 @@ module abr_analyzer_merge
       defect_q      <= '0;
       early_q       <= 1'b0;
       col_full_q    <= '0;
+      row_limit_q   <= 2'(EntryCols);
+      row_room_q    <= '1;
       prev_ent_ok_q <= 1'b0;
       prev_lo_ok_q  <= 1'b0;
       prev_hi_ok_q  <= 1'b0;
@@ -384,6 +423,8 @@ module abr_analyzer_merge
       defect_q      <= defect_kept;
       early_q       <= 1'b0;
       col_full_q    <= '0;
+      row_limit_q   <= 2'(EntryCols);
+      row_room_q    <= '1;
       prev_ent_ok_q <= 1'b0;
       prev_lo_ok_q  <= 1'b0;
       prev_hi_ok_q  <= 1'b0;
@@ -393,6 +434,8 @@ module abr_analyzer_merge
       defect_q      <= defect_d;
       early_q       <= early_d;
       col_full_q    <= col_full_d;
+      row_limit_q   <= row_limit_d;
+      row_room_q    <= row_room_d;
       prev_ent_ok_q <= prev_ent_ok_d;
       prev_ent_q    <= prev_ent_d;
       prev_lo_ok_q  <= prev_lo_ok_d;

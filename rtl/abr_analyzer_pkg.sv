@@ -7,12 +7,18 @@ package abr_analyzer_pkg;
   localparam int unsigned ColIdW = $clog2(ColTableDepth);
   localparam int unsigned RowCountW = 3;  // failing rows per column, saturating
   localparam int unsigned CapW = $clog2(AnalysisCap + 1);
+  localparam int unsigned SlotW = 3;  // spare column slots, physical bits past the logical ones
+  localparam int unsigned NeedW = 2;  // common columns a block needs, 3 for none that fits
+  localparam int unsigned ExtraLevels = GlbRows + 1;
 
-  // Lowest spare index that may still serve an address: 0, 1, or none
-  typedef enum logic [1:0] {
-    PrioAny  = 2'd0,
-    PrioHigh = 2'd1,
-    PrioNone = 2'd2
+  // Lowest spare that may still serve an address, after the spare serving it now. Rows rank
+  // local 0, local 1, global 0, global 1; tag columns local 0, common 0, common 1.
+  typedef enum logic [2:0] {
+    PrioAny   = 3'd0,  // every spare
+    PrioHigh  = 3'd1,  // local spare 1 and up
+    PrioGroup = 3'd2,  // group spares only
+    PrioTop   = 3'd3,  // global row 1 or common column 1 only
+    PrioNone  = 3'd4   // no spare of this kind
   } abr_prio_e;
 
   // Decoded failure record in the merge pipeline
@@ -29,7 +35,7 @@ package abr_analyzer_pkg;
     logic [BitW-1:0]       hi;
     abr_prio_e             lo_prio;
     abr_prio_e             hi_prio;
-    logic [MaxLocCols-1:0] slot;       // failing unused local column slots
+    logic [SlotW-1:0]      slot;       // failing unused column slots
   } abr_merge_rec_t;
 
   // Row entry of the 1-D bitmap
@@ -39,7 +45,7 @@ package abr_analyzer_pkg;
     logic [ColTableDepth-1:0] cols;   // one-hot column identifiers, at most EntryCols
     logic                     must;
     abr_prio_e                prio;
-    logic [MaxLocCols-1:0]    slot;   // slot failures seen on this row
+    logic [SlotW-1:0]         slot;   // slot failures seen on this row
   } abr_row_entry_t;
 
   // Column table entry
@@ -61,14 +67,67 @@ package abr_analyzer_pkg;
     logic [GlbRows-1:0][LogRowW-1:0]    glb_addr;
     logic [ComCols-1:0]                 com_used;  // enabled for this block
     logic [ComCols-1:0][BitW-1:0]       com_addr;
+    logic [ComCols-1:0]                 com_any;   // enabled for any block of the group
   } abr_spare_state_t;
 
   // Defects of unused local spares
   typedef struct packed {
     logic [MaxLocRows-1:0]                    row_bad;   // rejected whatever the solution
     logic [MaxLocRows-1:0][ColTableDepth-1:0] row_cols;  // failing columns of a spare row
-    logic [MaxLocRows-1:0][MaxLocCols-1:0]    row_slot;  // failing slots of a spare row
-    logic [MaxLocCols-1:0]                    col_bad;
+    logic [MaxLocRows-1:0][SlotW-1:0]         row_slot;  // failing slots of a spare row
+    logic [SlotW-1:0]                         col_bad;   // by slot: tag common columns at 1, 2
   } abr_spare_defect_t;
+
+  // GROUP ALLOCATION
+  // Group spares seen from one block
+  typedef struct packed {
+    logic [GlbRows-1:0] glb_used;
+    logic [GlbRows-1:0] glb_bad;   // unused global row failing in this block
+    logic [ComCols-1:0] com_used;  // enabled for any block
+    logic [ComCols-1:0] com_bad;   // not usable in this block
+  } abr_group_spare_t;
+
+  // Column a block hands to the group
+  typedef struct packed {
+    logic            en;
+    logic            top;  // only common column 1 may take it
+    logic [BitW-1:0] pos;
+  } abr_group_col_t;
+
+  // Allocator to one analyzer slot
+  typedef struct packed {
+    logic                probe_clear;  // no entry is covered by a global row
+    logic                probe_load;  // entries on probe_row become covered by global rows
+    logic                probe_add;
+    logic [LogRowW-1:0]  probe_row;
+    logic [EntryIdW-1:0] walk_entry;
+    logic                score;       // start a scoring sweep
+    logic                final_run;   // start the final sweep
+    logic                cancel;      // stop the sweeps at the cycle cap
+    logic [1:0]          extra;       // extra rows: most for scoring, granted for the final sweep
+    logic [1:0]          com;         // common columns granted
+    logic                com_top;     // common column 1 is among them
+    logic                done;        // allocation verdict
+    logic                ok;
+  } abr_alloc_cmd_t;
+
+  // One analyzer slot to the allocator
+  typedef struct packed {
+    logic                                ready;  // drained and waiting for the allocator
+    logic                                early;
+    logic                                fault;
+    logic                                probe_hit;
+    logic                                probe_top;
+    logic                                walk_ok;
+    logic                                walk_top;
+    logic [LogRowW-1:0]                  walk_row;
+    logic                                done;
+    logic                                found;
+    logic [ExtraLevels-1:0][NeedW-1:0]   need;   // common columns needed per extra row count
+    logic [ExtraLevels-1:0]              need_top;
+    abr_row_rep_t [GlbRows-1:0]          ext_row;
+    abr_group_col_t [ComCols-1:0]        grp_col;
+    abr_group_spare_t                    spare;
+  } abr_alloc_rsp_t;
 
 endpackage

@@ -20,7 +20,19 @@ module abr_analyzer_search
     output logic                                  done_o,
     output logic                                  found_o,
     output abr_row_rep_t      [   MaxLocRows-1:0] new_row_o,
-    output abr_col_rep_t      [   MaxLocCols-1:0] new_col_o
+    output abr_col_rep_t      [   MaxLocCols-1:0] new_col_o,
+    // Group allocation
+    input  logic                                  group_i,
+    input  abr_alloc_cmd_t                        cmd_i,
+    output logic                                  probe_hit_o,
+    output logic                                  probe_top_o,
+    output logic                                  walk_ok_o,
+    output logic                                  walk_top_o,
+    output logic              [      LogRowW-1:0] walk_row_o,
+    output logic              [  ExtraLevels-1:0][NeedW-1:0] need_o,
+    output logic              [  ExtraLevels-1:0] need_top_o,
+    output abr_row_rep_t      [      GlbRows-1:0] ext_row_o,
+    output abr_group_col_t    [      ComCols-1:0] grp_col_o
 );
 
 `ifndef ABR_ASSERT
@@ -55,7 +67,10 @@ module abr_analyzer_search
 
   // FIXED INPUTS OF THE SEARCH
   logic [BitmapDepth-1:0] ent_valid, ent_must, ent_free_row, ent_high, ent_none;
-  logic [ColTableDepth-1:0] col_must, col_any, col_high, col_none;
+  logic [BitmapDepth-1:0] ent_group, ent_top, ent_row_ok, ent_elig, must_eff;
+  logic [ColTableDepth-1:0] col_must, col_any, col_high, col_none, col_other, col_top, col_dead;
+  logic [BitmapDepth-1:0] excl_d, excl_q;  // entries on the global rows of the choice
+  logic grp_q, score_q;
   logic [MaxLocRows-1:0] row_avail;
   logic [           1:0] rows_avail;
   logic [    EntryIdW:0] must_count;
@@ -65,14 +80,23 @@ module abr_analyzer_search
       ent_valid[e]    = entries_i[e].valid;
       ent_must[e]     = entries_i[e].valid && entries_i[e].must;
       ent_high[e]     = entries_i[e].prio == PrioHigh;
-      ent_none[e]     = entries_i[e].prio == PrioNone;
+      ent_none[e]     = entries_i[e].prio >= PrioGroup;
+      ent_group[e]    = entries_i[e].prio == PrioGroup;
+      ent_top[e]      = entries_i[e].prio == PrioTop;
+      ent_row_ok[e]   = entries_i[e].valid && entries_i[e].prio <= PrioTop;
       ent_free_row[e] = entries_i[e].valid && !entries_i[e].must && !ent_none[e];
+      ent_elig[e]     = entries_i[e].valid && !entries_i[e].must && !excl_q[e] &&
+                        entries_i[e].prio <= PrioGroup;
     end
+    must_eff = ent_must & ~excl_q;
     for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      col_must[k] = cols_i[k].valid && cols_i[k].must;
-      col_any[k]  = cols_i[k].prio == PrioAny;
-      col_high[k] = cols_i[k].prio == PrioHigh;
-      col_none[k] = cols_i[k].prio == PrioNone;
+      col_must[k]  = cols_i[k].valid && cols_i[k].must;
+      col_any[k]   = cols_i[k].prio == PrioAny;
+      col_high[k]  = cols_i[k].prio == PrioHigh;
+      col_none[k]  = cols_i[k].prio >= PrioGroup;
+      col_other[k] = cols_i[k].prio == PrioHigh || cols_i[k].prio == PrioGroup;
+      col_top[k]   = cols_i[k].prio == PrioTop;
+      col_dead[k]  = cols_i[k].prio == PrioNone;
     end
     rows_avail = '0;
     for (int unsigned i = 0; i < MaxLocRows; i++) begin
@@ -91,8 +115,10 @@ module abr_analyzer_search
   logic cand_valid_d, cand_valid_q;
   logic [BitmapDepth-1:0] cand_d, cand_q;
   logic [1:0] cand_rows_d, cand_rows_q;
+  logic [BitmapDepth:0] mask_d, mask_q;  // group sweep over every set of eligible entries
 
   always_comb begin
+    mask_d       = mask_q;
     extra_d      = extra_q;
     first_d      = first_q;
     second_d     = second_q;
@@ -111,8 +137,13 @@ module abr_analyzer_search
     endcase
     enum_end = ((EntryIdW + 1)'(must_count) + (EntryIdW + 1)'(extra_q)) >
                (EntryIdW + 1)'(rows_avail);
+    if (grp_q) enum_end = mask_q[BitmapDepth];
 
-    if (state_q == StSearch && !enum_end) begin
+    if (state_q == StSearch && grp_q && !enum_end) begin
+      cand_valid_d = (mask_q[BitmapDepth-1:0] & ~ent_elig) == '0;
+      cand_d       = must_eff | mask_q[BitmapDepth-1:0];
+      mask_d       = mask_q + (BitmapDepth + 1)'(1);
+    end else if (state_q == StSearch && !enum_end) begin
       cand_valid_d = 1'b1;
       if (extra_q >= 2'd1) begin
         cand_d[first_q] = 1'b1;
@@ -195,7 +226,7 @@ module abr_analyzer_search
   always_comb begin
     base_cols = col_must;
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      if (ent_valid[e] && !cand_q[e]) base_cols |= entries_i[e].cols;
+      if (ent_valid[e] && !cand_q[e] && !excl_q[e]) base_cols |= entries_i[e].cols;
     end
     cand_high = count_entries(cand_q & ent_high);
     cand_none = (cand_q & ent_none) != '0;
@@ -209,19 +240,106 @@ module abr_analyzer_search
     rows_a_ok = !cand_none && ((use_a & ~row_avail) == '0) &&
                 ((cand_rows_q == 2'd1) ? (cand_high == '0) : (cand_high <= (EntryIdW + 1)'(1)));
     rows_b_ok = !cand_none && (cand_rows_q == 2'd1) && row_avail[1];
+    if (grp_q) use_a = grp_use;
     opt_a = eval_option(base_cols, use_a);
     opt_b = eval_option(base_cols, 2'b10);
 
     eval_ok_d = cand_valid_q && ((rows_a_ok && opt_a.ok) || (rows_b_ok && opt_b.ok));
+    if (grp_q) eval_ok_d = cand_valid_q && !score_q && grp_fit;
     eval_use_d = use_a;
     eval_cols_d = opt_a.cols;
     eval_avail_d = opt_a.col_avail;
-    if (rows_b_ok && opt_b.ok && (!(rows_a_ok && opt_a.ok) || (opt_b.cols_used < opt_a.cols_used)))
-    begin
+    if (!grp_q && rows_b_ok && opt_b.ok &&
+        (!(rows_a_ok && opt_a.ok) || (opt_b.cols_used < opt_a.cols_used))) begin
       eval_use_d   = 2'b10;
       eval_cols_d  = opt_b.cols;
       eval_avail_d = opt_b.col_avail;
     end
+  end
+
+  // GROUP CANDIDATE
+  // A candidate row set splits into local rows and extra rows, which the allocator serves
+  // with global rows. Entries on group spares never take a local row, and entries on local
+  // row 0 take local row 1 only. What the local column cannot take is counted as common
+  // columns; a column on common column 0 needs common column 1.
+  localparam int unsigned KeyW = NeedW + 1;
+
+  logic [EntryIdW:0] grp_rows, grp_group, grp_high, grp_loc, grp_loc_any, grp_local, grp_x;
+  logic [1:0] grp_use;
+  logic [CountW-1:0] grp_any, grp_other, grp_top_cols, grp_need_raw;
+  logic [NeedW-1:0] grp_need;
+  logic grp_top, grp_valid, grp_fit;
+  logic [KeyW-1:0] grp_key;
+
+  function automatic logic [EntryIdW:0] min_entries(input logic [EntryIdW:0] a,
+                                                    input logic [EntryIdW:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  always_comb begin
+    grp_rows    = count_entries(cand_q);
+    grp_group   = count_entries(cand_q & ent_group);
+    grp_high    = count_entries(cand_q & ent_high);
+    grp_loc     = grp_rows - grp_group;
+    grp_loc_any = grp_loc - grp_high;
+    case (row_avail)
+      2'b11: begin
+        grp_local = min_entries(min_entries(grp_loc, (EntryIdW + 1)'(2)),
+                                grp_loc_any + (EntryIdW + 1)'(1));
+      end
+      2'b10:   grp_local = min_entries(grp_loc, (EntryIdW + 1)'(1));
+      2'b01:   grp_local = min_entries(grp_loc_any, (EntryIdW + 1)'(1));
+      default: grp_local = '0;
+    endcase
+    grp_x = grp_rows - grp_local;
+    if (grp_local == (EntryIdW + 1)'(2)) grp_use = 2'b11;
+    else if (grp_local == (EntryIdW + 1)'(1)) begin
+      grp_use = (row_avail[0] && grp_loc_any != '0) ? 2'b01 : 2'b10;
+    end else grp_use = 2'b00;
+
+    grp_any      = count_ones(opt_a.cols & col_any);
+    grp_other    = count_ones(opt_a.cols & col_other);
+    grp_top_cols = count_ones(opt_a.cols & col_top);
+    grp_need_raw = grp_other + grp_top_cols +
+                   ((grp_any > CountW'(opt_a.col_avail[0])) ?
+                    grp_any - CountW'(opt_a.col_avail[0]) : '0);
+    grp_need     = (grp_need_raw > CountW'(2)) ? NeedW'(3) : NeedW'(grp_need_raw);
+    grp_top      = grp_top_cols != '0;
+    grp_valid    = ((cand_q & (ent_top | (ent_none & ~ent_group))) == '0) &&
+                   ((opt_a.cols & col_dead) == '0) && (grp_top_cols <= CountW'(1)) &&
+                   (grp_x <= (EntryIdW + 1)'(cmd_i.extra)) && (grp_need != NeedW'(3));
+    grp_fit      = grp_valid && (grp_need <= cmd_i.com) && (!grp_top || cmd_i.com_top);
+    grp_key      = {grp_need, grp_top};
+  end
+
+  // Fewest common columns for each count of extra rows, kept over a scoring sweep
+  logic score_ok_q;
+  logic [EntryIdW:0] score_x_q;
+  logic [KeyW-1:0] score_key_q;
+  logic [ExtraLevels-1:0][KeyW-1:0] best_d, best_q;
+
+  always_comb begin
+    best_d = best_q;
+    if (state_q == StIdle && group_i && cmd_i.score) best_d = '1;
+    else if (score_q && score_ok_q) begin
+      for (int unsigned x = 0; x < ExtraLevels; x++) begin
+        if (score_x_q <= (EntryIdW + 1)'(x) && score_key_q < best_q[x]) best_d[x] = score_key_q;
+      end
+    end
+  end
+
+  // Probe of the allocator: entries on one word line
+  logic [BitmapDepth-1:0] probe_hit;
+
+  always_comb begin
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      probe_hit[e] = ent_row_ok[e] && (entries_i[e].row == cmd_i.probe_row);
+    end
+    excl_d = excl_q;
+    if (!group_i) excl_d = '0;
+    else if (cmd_i.probe_clear) excl_d = '0;
+    else if (cmd_i.probe_load) excl_d = probe_hit;
+    else if (cmd_i.probe_add) excl_d = excl_q | probe_hit;
   end
 
   // SOLUTION
@@ -277,8 +395,11 @@ module abr_analyzer_search
       end
     end
 
+    if (grp_q) new_row_d = grp_new_row;
+
     new_col_d = '0;
-    if (sol_col_count == CountW'(1)) begin
+    if (grp_q) new_col_d = grp_new_col;
+    else if (sol_col_count == CountW'(1)) begin
       if (col_lo_high || !sol_avail_q[0]) begin
         new_col_d[1] = '{en: 1'b1, bit_pos: col_lo};
       end else begin
@@ -292,6 +413,70 @@ module abr_analyzer_search
         new_col_d[0] = '{en: 1'b1, bit_pos: col_lo};
         new_col_d[1] = '{en: 1'b1, bit_pos: col_hi};
       end
+    end
+  end
+
+  // GROUP SOLUTION
+  // Entries on local row 0 go to local row 1 first, then the others fill the local rows
+  // from spare 0, and the rest are extra rows. The local column takes the first column
+  // that any spare may serve, and the rest go to common columns.
+  abr_row_rep_t   [MaxLocRows-1:0] grp_new_row;
+  abr_col_rep_t   [MaxLocCols-1:0] grp_new_col;
+  abr_row_rep_t   [   GlbRows-1:0] grp_ext;
+  abr_group_col_t [   ComCols-1:0] grp_cols;
+
+  always_comb begin
+    logic [BitmapDepth-1:0] placed;
+    logic [ColTableDepth-1:0] col_placed;
+    int unsigned ext_count, com_count;
+    grp_new_row = '0;
+    grp_new_col = '0;
+    grp_ext     = '0;
+    grp_cols    = '0;
+    placed      = '0;
+    col_placed  = '0;
+    ext_count   = 0;
+    com_count   = 0;
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      if (sol_rows_q[e] && ent_high[e] && sol_use_q[1] && !grp_new_row[1].en) begin
+        grp_new_row[1] = '{en: 1'b1, row: entries_i[e].row};
+        placed[e]      = 1'b1;
+      end
+    end
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      if (sol_rows_q[e] && !placed[e] && entries_i[e].prio == PrioAny) begin
+        if (sol_use_q[0] && !grp_new_row[0].en) begin
+          grp_new_row[0] = '{en: 1'b1, row: entries_i[e].row};
+          placed[e]      = 1'b1;
+        end else if (sol_use_q[1] && !grp_new_row[1].en) begin
+          grp_new_row[1] = '{en: 1'b1, row: entries_i[e].row};
+          placed[e]      = 1'b1;
+        end
+      end
+    end
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      if (sol_rows_q[e] && !placed[e] && ext_count < GlbRows) begin
+        grp_ext[ext_count] = '{en: 1'b1, row: entries_i[e].row};
+        ext_count++;
+      end
+    end
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
+      if (sol_cols_q[k] && col_any[k] && sol_avail_q[0] && !grp_new_col[0].en) begin
+        grp_new_col[0] = '{en: 1'b1, bit_pos: cols_i[k].pos};
+        col_placed[k]  = 1'b1;
+      end
+    end
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
+      if (sol_cols_q[k] && !col_placed[k] && com_count < ComCols) begin
+        grp_cols[com_count] = '{en: 1'b1, top: col_top[k], pos: cols_i[k].pos};
+        com_count++;
+      end
+    end
+    if (!grp_q) begin
+      grp_new_row = '0;
+      grp_new_col = '0;
+      grp_ext     = '0;
+      grp_cols    = '0;
     end
   end
 
@@ -322,6 +507,14 @@ module abr_analyzer_search
         row_covered = 1'b1;
       end
     end
+    if (grp_q) begin
+      if (excl_q[walk_q[EntryIdW-1:0]]) row_covered = 1'b1;
+      for (int unsigned g = 0; g < GlbRows; g++) begin
+        if (grp_ext[g].en && (grp_ext[g].row == walk_ent.row) && walk_ent.prio <= PrioGroup) begin
+          row_covered = 1'b1;
+        end
+      end
+    end
     col_required = walk_col.valid && (needed_q[walk_col_id] || walk_col.must);
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
       if (new_row_q[s].en && defect_i.row_cols[s][walk_col_id]) col_required = 1'b1;
@@ -334,8 +527,33 @@ module abr_analyzer_search
       end
     end
 
+    if (grp_q) begin
+      for (int unsigned c = 0; c < ComCols; c++) begin
+        if (grp_cols[c].en && (grp_cols[c].pos == walk_col.pos) &&
+            (walk_col.prio <= PrioGroup || (walk_col.prio == PrioTop && grp_cols[c].top))) begin
+          col_covered = 1'b1;
+        end
+      end
+    end
+
     // Spares taken must be free, sound and distinct.
     static_ok = 1'b1;
+    if (grp_ext[0].en && grp_ext[1].en && grp_ext[0].row == grp_ext[1].row) static_ok = 1'b0;
+    if (grp_cols[0].en && grp_cols[1].en && grp_cols[0].pos == grp_cols[1].pos) static_ok = 1'b0;
+    for (int unsigned s = 0; s < MaxLocRows; s++) begin
+      for (int unsigned g = 0; g < GlbRows; g++) begin
+        if (new_row_q[s].en && grp_ext[g].en && new_row_q[s].row == grp_ext[g].row) begin
+          static_ok = 1'b0;
+        end
+      end
+    end
+    for (int unsigned j = 0; j < MaxLocCols; j++) begin
+      for (int unsigned c = 0; c < ComCols; c++) begin
+        if (new_col_q[j].en && grp_cols[c].en && new_col_q[j].bit_pos == grp_cols[c].pos) begin
+          static_ok = 1'b0;
+        end
+      end
+    end
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
       if (new_row_q[s].en && !row_avail[s]) static_ok = 1'b0;
       for (int unsigned j = 0; j < MaxLocCols; j++) begin
@@ -388,7 +606,7 @@ module abr_analyzer_search
 
     case (state_q)
       StIdle: begin
-        if (start_i) begin
+        if (start_i || (group_i && (cmd_i.score || cmd_i.final_run))) begin
           state_d     = StSearch;
           sol_found_d = 1'b0;
         end
@@ -416,6 +634,14 @@ module abr_analyzer_search
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= StIdle;
+      grp_q        <= 1'b0;
+      score_q      <= 1'b0;
+      excl_q       <= '0;
+      mask_q       <= '0;
+      best_q       <= '1;
+      score_ok_q   <= 1'b0;
+      score_x_q    <= '0;
+      score_key_q  <= '0;
       extra_q      <= '0;
       first_q      <= '0;
       second_q     <= EntryIdW'(1);
@@ -440,6 +666,12 @@ module abr_analyzer_search
       check_fail_q <= 1'b0;
     end else begin
       state_q      <= state_d;
+      excl_q       <= excl_d;
+      best_q       <= best_d;
+      if (state_q == StIdle && (start_i || (group_i && (cmd_i.score || cmd_i.final_run)))) begin
+        grp_q   <= group_i && !start_i;
+        score_q <= group_i && cmd_i.score;
+      end
       sol_found_q  <= sol_found_d;
       sol_rows_q   <= sol_rows_d;
       sol_use_q    <= sol_use_d;
@@ -455,6 +687,10 @@ module abr_analyzer_search
         cand_valid_q <= cand_valid_d;
         cand_q       <= cand_d;
         cand_rows_q  <= cand_rows_d;
+        mask_q       <= mask_d;
+        score_ok_q   <= cand_valid_q && grp_valid;
+        score_x_q    <= grp_x;
+        score_key_q  <= grp_key;
         eval_valid_q <= cand_valid_q;
         eval_ok_q    <= eval_ok_d;
         eval_rows_q  <= cand_q;
@@ -465,7 +701,9 @@ module abr_analyzer_search
         extra_q      <= '0;
         first_q      <= '0;
         second_q     <= EntryIdW'(1);
+        mask_q       <= '0;
         cand_valid_q <= 1'b0;
+        score_ok_q   <= 1'b0;
         eval_valid_q <= 1'b0;
       end
       if (state_q == StIdle && start_i) begin
@@ -484,6 +722,18 @@ module abr_analyzer_search
   assign new_row_o = new_row_q;
   assign new_col_o = new_col_q;
 
+  assign probe_hit_o = probe_hit != '0;
+  assign probe_top_o = (probe_hit & ent_top) != '0;
+  assign walk_ok_o   = ent_row_ok[cmd_i.walk_entry];
+  assign walk_top_o  = ent_top[cmd_i.walk_entry];
+  assign walk_row_o  = entries_i[cmd_i.walk_entry].row;
+  assign ext_row_o   = grp_ext;
+  assign grp_col_o   = grp_cols;
+  for (genvar x = 0; x < ExtraLevels; x++) begin : g_need
+    assign need_o[x]     = best_q[x][KeyW-1:1];
+    assign need_top_o[x] = best_q[x][0];
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   `ABR_ASSERT(SolutionCoversFailures, done_o && sol_found_q |-> !check_fail_q)
@@ -496,6 +746,10 @@ module abr_analyzer_search
               done_o && found_o |-> (({new_col_q[1].en, new_col_q[0].en} & spare_i.col_used) == '0))
   `ABR_ASSERT(CandidateHoldsMustRows, cand_valid_q |-> ((cand_q & ent_must) == ent_must))
   `ABR_ASSERT(StartOnlyWhenIdle, start_i |-> state_q == StIdle)
+  `ABR_ASSERT(GroupStartOnlyWhenIdle,
+              group_i && (cmd_i.score || cmd_i.final_run) |-> state_q == StIdle)
+  `ABR_ASSERT(NoProbeWhileSearching,
+              cmd_i.probe_clear || cmd_i.probe_load || cmd_i.probe_add |-> state_q == StIdle)
 `endif
 
 endmodule

@@ -23,7 +23,15 @@ module abr_local_analyzer
     output logic                           fault_o,
     output abr_row_rep_t  [MaxLocRows-1:0] new_row_o,
     output abr_col_rep_t  [MaxLocCols-1:0] new_col_o,
-    input  logic                           commit_i
+    input  logic                           commit_i,
+    // Group allocation of a tag group
+    input  logic          [    BlockW-1:0] block_i,
+    input  logic                           group_i,    // the allocator decides this analysis
+    input  logic                           whole_i,    // all four blocks are in the analysis
+    input  abr_alloc_cmd_t                 alloc_cmd_i,
+    output abr_alloc_rsp_t                 alloc_rsp_o,
+    input  abr_row_rep_t  [   GlbRows-1:0] grp_row_i,  // group spares to mark used at commit
+    input  abr_com_rep_t  [   ComCols-1:0] grp_col_i
 );
 
 `ifndef ABR_ASSERT
@@ -40,6 +48,7 @@ module abr_local_analyzer
   logic       [RowW-1:0] rows;
   logic       [BitW-1:0] bits;
   logic       [     1:0] loc_cols;
+  logic       [     1:0] slots;
   logic                  is_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -51,12 +60,14 @@ module abr_local_analyzer
   assign bits     = shape_bits(shape_q);
   assign loc_cols = shape_loc_cols(shape_q);
   assign is_tag   = shape_q == ShapeTag;
+  assign slots    = is_tag ? 2'(1 + ComCols) : loc_cols;
 
   // CONTROL STATES
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StCollect,
     StDrain,
     StSearch,
+    StGroup,
     StFinish
   } abr_analyzer_state_e;
 
@@ -96,6 +107,7 @@ module abr_local_analyzer
         default: begin
           spare_d.com_used[report_sel[0]] = rec_sum.fail && is_tag &&
                                             (rec_sum.hi[2:1] == rec_i.mem[BlockW-1:0]);
+          spare_d.com_any[report_sel[0]]  = rec_sum.fail && is_tag;
           spare_d.com_addr[report_sel[0]] = report_addr[BitW-1:0];
         end
       endcase
@@ -113,6 +125,21 @@ module abr_local_analyzer
           spare_d.col_addr[j] = result_col[j].bit_pos;
         end
       end
+      for (int unsigned g = 0; g < GlbRows; g++) begin
+        if (grp_row_i[g].en) begin
+          spare_d.glb_used[g] = 1'b1;
+          spare_d.glb_addr[g] = grp_row_i[g].row;
+        end
+      end
+      for (int unsigned c = 0; c < ComCols; c++) begin
+        if (grp_col_i[c].en) begin
+          spare_d.com_any[c] = 1'b1;
+          if (grp_col_i[c].block == block_i) begin
+            spare_d.com_used[c] = 1'b1;
+            spare_d.com_addr[c] = grp_col_i[c].bit_pos;
+          end
+        end
+      end
     end
   end
 
@@ -123,25 +150,22 @@ module abr_local_analyzer
   end
 
   // RECORD DECODE
-  // The highest-priority spare already serving an address decides which spare may
-  // re-repair it: a higher local one, or none when a group spare or the last local
-  // spare serves it.
+  // The highest-priority spare already serving an address decides which spares may
+  // re-repair it. The checks run in rising priority, so the last match decides.
   function automatic abr_prio_e row_prio(input logic [LogRowW-1:0] row);
     row_prio = PrioAny;
     if (spare_q.row_used[0] && spare_q.row_addr[0] == row) row_prio = PrioHigh;
-    if (spare_q.row_used[1] && spare_q.row_addr[1] == row) row_prio = PrioNone;
-    for (int unsigned g = 0; g < GlbRows; g++) begin
-      if (spare_q.glb_used[g] && spare_q.glb_addr[g] == row) row_prio = PrioNone;
-    end
+    if (spare_q.row_used[1] && spare_q.row_addr[1] == row) row_prio = PrioGroup;
+    if (spare_q.glb_used[0] && spare_q.glb_addr[0] == row) row_prio = PrioTop;
+    if (spare_q.glb_used[1] && spare_q.glb_addr[1] == row) row_prio = PrioNone;
   endfunction
 
   function automatic abr_prio_e col_prio(input logic [BitW-1:0] pos);
     col_prio = PrioAny;
-    if (spare_q.col_used[0] && spare_q.col_addr[0] == pos) col_prio = PrioHigh;
-    if (spare_q.col_used[1] && spare_q.col_addr[1] == pos) col_prio = PrioNone;
-    for (int unsigned c = 0; c < ComCols; c++) begin
-      if (spare_q.com_used[c] && spare_q.com_addr[c] == pos) col_prio = PrioNone;
-    end
+    if (spare_q.col_used[0] && spare_q.col_addr[0] == pos) col_prio = is_tag ? PrioGroup : PrioHigh;
+    if (spare_q.col_used[1] && spare_q.col_addr[1] == pos) col_prio = PrioGroup;
+    if (spare_q.com_used[0] && spare_q.com_addr[0] == pos) col_prio = PrioTop;
+    if (spare_q.com_used[1] && spare_q.com_addr[1] == pos) col_prio = PrioNone;
   endfunction
 
   logic accept, failing, row_normal, row_spare, spare_idx, spare_free;
@@ -171,17 +195,61 @@ module abr_local_analyzer
     merge_rec.hi        = rec_sum.hi;
     merge_rec.lo_prio   = col_prio(rec_sum.lo);
     merge_rec.hi_prio   = col_prio(rec_sum.hi);
-    for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      merge_rec.slot[j] = rec_i.test && !rec_sum.multi && (2'(j) < loc_cols) &&
+    for (int unsigned j = 0; j < SlotW; j++) begin
+      merge_rec.slot[j] = rec_i.test && !rec_sum.multi && (2'(j) < slots) &&
                           ((rec_sum.lo == bits + BitW'(j)) || (rec_sum.hi == bits + BitW'(j)));
     end
   end
 
-  // MERGE PIPELINE
   logic merge_busy, early;
   abr_row_entry_t    [  BitmapDepth-1:0] entries;
   abr_col_entry_t    [ColTableDepth-1:0] col_table;
   abr_spare_defect_t                     defect;
+
+  // GLOBAL SPARE ROWS
+  // A direct read of an unused global row that fails at a logical bit makes the row unusable
+  // in the group. Failures at slots only reject those slots, so a bad slot column does not
+  // take both global rows with it.
+  logic [GlbRows-1:0] glb_bad_d, glb_bad_q;
+  logic [  SlotW-1:0] glb_slot_bad;
+  logic glb_read, glb_idx;
+
+  always_comb begin
+    glb_idx      = rec_i.row[0];
+    glb_read     = accept && failing && is_tag && rec_i.test &&
+                   (rec_i.row[RowW-1:1] == rows[RowW-1:1] + (RowW - 1)'(1)) &&
+                   !spare_q.glb_used[glb_idx];
+    glb_bad_d    = glb_bad_q;
+    glb_slot_bad = '0;
+    if (glb_read && lo_logical) glb_bad_d[glb_idx] = 1'b1;
+    if (glb_read && !lo_logical) begin
+      for (int unsigned j = 0; j < SlotW; j++) begin
+        glb_slot_bad[j] = (rec_sum.lo <= bits + BitW'(j)) && (rec_sum.hi >= bits + BitW'(j));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) glb_bad_q <= '0;
+    else if (clear_i) glb_bad_q <= '0;
+    else glb_bad_q <= glb_bad_d;
+  end
+
+  // Group spares the must-repair limits and the early verdict count
+  logic [1:0] grp_rows, grp_cols;
+
+  always_comb begin
+    grp_rows = '0;
+    grp_cols = '0;
+    for (int unsigned g = 0; g < GlbRows; g++) begin
+      grp_rows += 2'(group_i && whole_i && !spare_q.glb_used[g] && !glb_bad_q[g]);
+    end
+    for (int unsigned c = 0; c < ComCols; c++) begin
+      grp_cols += 2'(group_i && !spare_q.com_any[c] && !defect.col_bad[1+c]);
+    end
+  end
+
+  // MERGE PIPELINE
 
   abr_analyzer_merge u_merge (
       .clk_i     (clk_i),
@@ -189,8 +257,11 @@ module abr_local_analyzer
       .clear_i   (clear_i),
       .restart_i (restart_i),
       .loc_cols_i(loc_cols),
+      .grp_rows_i(grp_rows),
+      .grp_cols_i(grp_cols),
       .spare_i   (spare_q),
       .rec_i     (merge_rec),
+      .slot_reject_i(glb_slot_bad),
       .busy_o    (merge_busy),
       .early_o   (early),
       .entries_o (entries),
@@ -206,6 +277,12 @@ module abr_local_analyzer
   /* verilator lint_on UNUSEDSIGNAL */
   abr_row_rep_t [MaxLocRows-1:0] search_row;
   abr_col_rep_t [MaxLocCols-1:0] search_col;
+  logic probe_hit, probe_top, walk_ok, walk_top;
+  logic [LogRowW-1:0] walk_row;
+  logic [ExtraLevels-1:0][NeedW-1:0] need;
+  logic [ExtraLevels-1:0] need_top;
+  abr_row_rep_t [GlbRows-1:0] ext_row;
+  abr_group_col_t [ComCols-1:0] grp_col;
 
   abr_analyzer_search u_search (
       .clk_i     (clk_i),
@@ -221,8 +298,44 @@ module abr_local_analyzer
       .done_o    (search_done),
       .found_o   (search_found),
       .new_row_o (search_row),
-      .new_col_o (search_col)
+      .new_col_o (search_col),
+      .group_i    (group_i && state_q == StGroup),
+      .cmd_i      (alloc_cmd_i),
+      .probe_hit_o(probe_hit),
+      .probe_top_o(probe_top),
+      .walk_ok_o  (walk_ok),
+      .walk_top_o (walk_top),
+      .walk_row_o (walk_row),
+      .need_o     (need),
+      .need_top_o (need_top),
+      .ext_row_o  (ext_row),
+      .grp_col_o  (grp_col)
   );
+
+  always_comb begin
+    alloc_rsp_o                = '0;
+    alloc_rsp_o.ready          = state_q == StGroup;
+    alloc_rsp_o.early          = early;
+    alloc_rsp_o.fault          = fault_q;
+    alloc_rsp_o.probe_hit      = probe_hit;
+    alloc_rsp_o.probe_top      = probe_top;
+    alloc_rsp_o.walk_ok        = walk_ok;
+    alloc_rsp_o.walk_top       = walk_top;
+    alloc_rsp_o.walk_row       = walk_row;
+    alloc_rsp_o.done           = search_done;
+    alloc_rsp_o.found          = search_found;
+    alloc_rsp_o.need           = need;
+    alloc_rsp_o.need_top       = need_top;
+    alloc_rsp_o.ext_row        = ext_row;
+    alloc_rsp_o.grp_col        = grp_col;
+    alloc_rsp_o.spare.glb_used = spare_q.glb_used;
+    alloc_rsp_o.spare.glb_bad  = glb_bad_q;
+    alloc_rsp_o.spare.com_used = spare_q.com_any;
+    for (int unsigned c = 0; c < ComCols; c++) begin
+      alloc_rsp_o.spare.com_bad[c] = defect.col_bad[1+c] | defect.row_slot[0][1+c] |
+                                     defect.row_slot[1][1+c];
+    end
+  end
 
   // CONTROL
   logic [CapW-1:0] cycles_d, cycles_q;
@@ -256,9 +369,20 @@ module abr_local_analyzer
         if (early || capped) begin
           state_d = StFinish;
           unrep_d = 1'b1;
+        end else if (!merge_busy && group_i) begin
+          state_d = StGroup;
         end else if (!merge_busy) begin
           state_d      = StSearch;
           search_start = 1'b1;
+        end
+      end
+      // The allocator owns the cycle cap of a group analysis.
+      StGroup: begin
+        search_abort = alloc_cmd_i.cancel;
+        if (alloc_cmd_i.done) begin
+          state_d  = StFinish;
+          unrep_d  = !alloc_cmd_i.ok && fault_q;
+          result_d = alloc_cmd_i.ok;
         end
       end
       StSearch: begin
@@ -283,7 +407,7 @@ module abr_local_analyzer
       done_d       = 1'b0;
       unrep_d      = 1'b0;
       result_d     = 1'b0;
-      search_abort = state_q == StSearch;
+      search_abort = state_q == StSearch || state_q == StGroup;
     end
   end
 
@@ -326,10 +450,11 @@ module abr_local_analyzer
   `ABR_ASSERT(
       NoRecordWhileAnalyzing,
       rec_i.valid && !rec_i.report && rec_sum.fail |-> state_q == StCollect || clear_i || restart_i)
-  `ABR_ASSERT(AnalysisWithinCap, done_o |-> cycles_q < CapW'(CapCycles))
+  `ABR_ASSERT(AnalysisWithinCap, done_o && !group_i |-> cycles_q < CapW'(CapCycles))
   `ABR_ASSERT(DoneOnlyAfterAnalysis, done_o |-> $past(state_q == StFinish))
   `ABR_ASSERT(NoRepairWithVerdict, unrep_q |-> (result_row == '0 && result_col == '0))
-  `ABR_ASSERT(SearchOnlyInSearch, search_busy |-> state_q == StSearch || $past(search_abort))
+  `ABR_ASSERT(SearchOnlyInSearch,
+              search_busy |-> state_q inside {StSearch, StGroup} || $past(search_abort))
   `ABR_ASSERT(
       NoSpareTakenTwice,
       done_o && !unrep_o |-> (({result_row[1].en, result_row[0].en} & spare_q.row_used) == '0) && (({result_col[1].en, result_col[0].en} & spare_q.col_used) == '0))

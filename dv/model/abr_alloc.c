@@ -318,3 +318,110 @@ void abr_rate_describe(void) {
   }
   fflush(stdout);
 }
+
+// TAG-GROUP REPAIR-RATE HOOKS
+// A whole group of four blocks: records per block, the exhaustive group solver,
+// and the coverage check of the spares the lane chose.
+static struct {
+  abr_fm_case_t item;
+  abr_fm_map_t map;
+  int num_recs[ABR_FM_MAX_BLOCKS];
+  abr_fm_rec_t rec[ABR_FM_MAX_BLOCKS][ABR_FM_MAX_RECS];
+  int repairable;
+  abr_alloc_group_t sol;
+  abr_alloc_group_t got;
+} group_rate;
+
+int abr_rate_group_load(int index) {
+  const abr_fm_geom_t *geom = abr_fm_geom(ABR_FM_TAG);
+  int block;
+  abr_fm_case(ABR_FM_SET_TAG_GROUP, index, &group_rate.item);
+  if (rate_cell_limit != ABR_FM_SET_MAX_CELLS) group_rate.item.cells = 1 + index % rate_cell_limit;
+  abr_fm_generate(&group_rate.map, ABR_FM_TAG, ABR_FM_MAX_BLOCKS, group_rate.item.cells,
+                  group_rate.item.seed);
+  for (block = 0; block < ABR_FM_MAX_BLOCKS; block++) {
+    group_rate.num_recs[block] =
+        abr_fm_records(&group_rate.map, block, group_rate.item.fast_col, group_rate.item.complement,
+                       group_rate.rec[block], ABR_FM_MAX_RECS);
+  }
+  memset(&group_rate.sol, 0, sizeof(group_rate.sol));
+  memset(&group_rate.got, 0, sizeof(group_rate.got));
+  group_rate.repairable = abr_alloc_group(&group_rate.map, geom->glb_rows, geom->com_cols,
+                                          geom->loc_rows, geom->loc_cols, &group_rate.sol);
+  rate.item = group_rate.item;
+  rate.repairable = group_rate.repairable;
+  return group_rate.map.count;
+}
+
+int abr_rate_group_records(int block) {
+  if (block < 0 || block >= ABR_FM_MAX_BLOCKS) return 0;
+  return group_rate.num_recs[block];
+}
+
+void abr_rate_group_record(int block, int index, int *row, int *col, int *lo, int *hi, int *multi) {
+  const abr_fm_rec_t *rec;
+  if (block < 0 || block >= ABR_FM_MAX_BLOCKS) block = 0;
+  if (index < 0 || index >= group_rate.num_recs[block]) index = 0;
+  rec = &group_rate.rec[block][index];
+  *row = rec->row;
+  *col = rec->col;
+  *lo = rec->lo;
+  *hi = rec->hi;
+  *multi = rec->multi;
+}
+
+void abr_rate_group_local(int block, int row_en, int row0, int row1, int col_en, int col0) {
+  abr_alloc_local_t *part;
+  if (block < 0 || block >= ABR_FM_MAX_BLOCKS) return;
+  part = &group_rate.got.block[block];
+  part->rows = 0;
+  part->cols = 0;
+  if (row_en & 1) part->row[part->rows++] = row0;
+  if (row_en & 2) part->row[part->rows++] = row1;
+  if (col_en & 1) part->col[part->cols++] = col0;
+}
+
+int abr_rate_group_check(int glb_en, int glb0, int glb1, int com_en, int com_block0, int com_bit0,
+                         int com_block1, int com_bit1) {
+  abr_alloc_group_t *got = &group_rate.got;
+  got->glb_rows = 0;
+  got->com_cols = 0;
+  if (glb_en & 1) got->glb_row[got->glb_rows++] = glb0;
+  if (glb_en & 2) got->glb_row[got->glb_rows++] = glb1;
+  if (com_en & 1) {
+    got->com_block[got->com_cols] = com_block0;
+    got->com_bit[got->com_cols++] = com_bit0;
+  }
+  if (com_en & 2) {
+    got->com_block[got->com_cols] = com_block1;
+    got->com_bit[got->com_cols++] = com_bit1;
+  }
+  return abr_alloc_group_uncovered(&group_rate.map, got);
+}
+
+void abr_rate_group_describe(void) {
+  const abr_alloc_group_t *sol = &group_rate.sol;
+  int i, block;
+  printf("  group map seed %u cells %d order %s%s:", (unsigned)group_rate.item.seed,
+         group_rate.item.cells, group_rate.item.fast_col ? "fast-column" : "fast-row",
+         group_rate.item.complement ? " complement" : "");
+  for (i = 0; i < group_rate.map.count; i++) {
+    const abr_fm_cell_t *cell = &group_rate.map.cell[i];
+    printf(" (b%d %d,%d,%d)", cell->block, cell->row, cell->col, cell->bit);
+  }
+  printf("\n");
+  if (group_rate.repairable) {
+    printf("  exhaustive: global rows");
+    for (i = 0; i < sol->glb_rows; i++) printf(" %d", sol->glb_row[i]);
+    for (block = 0; block < group_rate.map.blocks; block++) {
+      printf("; b%d rows", block);
+      for (i = 0; i < sol->block[block].rows; i++) printf(" %d", sol->block[block].row[i]);
+      printf(" cols");
+      for (i = 0; i < sol->block[block].cols; i++) printf(" %d", sol->block[block].col[i]);
+    }
+    printf("; common");
+    for (i = 0; i < sol->com_cols; i++) printf(" b%d:%d", sol->com_block[i], sol->com_bit[i]);
+    printf("\n");
+  }
+  fflush(stdout);
+}

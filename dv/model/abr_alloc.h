@@ -57,6 +57,15 @@ void abr_rate_solution(int *row_en, int *row0, int *row1, int *col_en, int *col0
 int abr_rate_check(int row_en, int row0, int row1, int col_en, int col0, int col1);
 void abr_rate_describe(void);
 
+// Tag-group maps: four blocks, a local solution per block and the group spares
+int abr_rate_group_load(int index);
+int abr_rate_group_records(int block);
+void abr_rate_group_record(int block, int index, int *row, int *col, int *lo, int *hi, int *multi);
+void abr_rate_group_local(int block, int row_en, int row0, int row1, int col_en, int col0);
+int abr_rate_group_check(int glb_en, int glb0, int glb1, int com_en, int com_block0, int com_bit0,
+                         int com_block1, int com_bit1);
+void abr_rate_group_describe(void);
+
 #ifdef __cplusplus
 }
 #endif

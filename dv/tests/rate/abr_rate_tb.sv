@@ -1,6 +1,7 @@
-// Repair-rate bench: clustered fault maps driven straight into one local analyzer.
+// Repair-rate bench: clustered fault maps driven straight into the analyzers of a lane.
 module abr_rate_tb
   import abr_pkg::*;
+  import abr_analyzer_pkg::*;
 ;
   // C MODEL
   import "DPI-C" function int abr_rate_load(
@@ -28,6 +29,36 @@ module abr_rate_tb
     input int col1
   );
   import "DPI-C" function void abr_rate_describe();
+  import "DPI-C" function int abr_rate_group_load(input int index);
+  import "DPI-C" function int abr_rate_group_records(input int block);
+  import "DPI-C" function void abr_rate_group_record(
+    input  int block,
+    input  int index,
+    output int row,
+    output int col,
+    output int lo,
+    output int hi,
+    output int multi
+  );
+  import "DPI-C" function void abr_rate_group_local(
+    input int block,
+    input int row_en,
+    input int row0,
+    input int row1,
+    input int col_en,
+    input int col0
+  );
+  import "DPI-C" function int abr_rate_group_check(
+    input int glb_en,
+    input int glb0,
+    input int glb1,
+    input int com_en,
+    input int com_block0,
+    input int com_bit0,
+    input int com_block1,
+    input int com_bit1
+  );
+  import "DPI-C" function void abr_rate_group_describe();
 
   localparam int unsigned DefaultMaps = 10000;
   localparam int unsigned TargetPermille = 980;
@@ -35,13 +66,79 @@ module abr_rate_tb
   localparam int unsigned MaxDescribed = 8;
 
   // DUT
-  logic                           clk;
-  logic                           rst_n;
-  logic                           clear;
-  abr_shape_e                     shape;
-  logic                           restart;
+  // Slot 0 alone serves the local-spare tests. A tag group uses all four slots and the
+  // group allocator, as a lane does.
+  logic                                             clk;
+  logic                                             rst_n;
+  logic                                             clear;
+  abr_shape_e                                       shape;
+  logic                                             restart;
+  logic                                             group_mode;
+  abr_fail_rec_t  [MemsPerGroup-1:0]                slot_rec;
+  logic                                             analyze;
+  logic           [MemsPerGroup-1:0]                slot_busy;
+  logic           [MemsPerGroup-1:0]                slot_done;
+  logic           [MemsPerGroup-1:0]                slot_unrep;
+  logic           [MemsPerGroup-1:0]                slot_early;
+  logic           [MemsPerGroup-1:0]                slot_fault;
+  abr_row_rep_t   [MemsPerGroup-1:0][MaxLocRows-1:0] slot_row;
+  abr_col_rep_t   [MemsPerGroup-1:0][MaxLocCols-1:0] slot_col;
+  logic                                             commit;
+  abr_alloc_cmd_t [MemsPerGroup-1:0]                alloc_cmd;
+  abr_alloc_rsp_t [MemsPerGroup-1:0]                alloc_rsp;
+  logic                                             alloc_busy;
+  logic                                             alloc_done;
+  logic                                             alloc_ok;
+  logic                                             alloc_capped;
+  abr_row_rep_t   [GlbRows-1:0]                     glb_row;
+  abr_com_rep_t   [ComCols-1:0]                     com_col;
+
+  for (genvar s = 0; s < MemsPerGroup; s++) begin : g_slot
+    abr_local_analyzer u_analyzer (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .clear_i    (clear),
+        .shape_i    (shape),
+        .restart_i  (restart),
+        .rec_i      (slot_rec[s]),
+        .analyze_i  (analyze && (group_mode || s == 0)),
+        .busy_o     (slot_busy[s]),
+        .done_o     (slot_done[s]),
+        .unrep_o    (slot_unrep[s]),
+        .early_o    (slot_early[s]),
+        .fault_o    (slot_fault[s]),
+        .new_row_o  (slot_row[s]),
+        .new_col_o  (slot_col[s]),
+        .commit_i   (commit),
+        .block_i    (BlockW'(s)),
+        .group_i    (group_mode),
+        .whole_i    (group_mode),
+        .alloc_cmd_i(alloc_cmd[s]),
+        .alloc_rsp_o(alloc_rsp[s]),
+        .grp_row_i  (glb_row),
+        .grp_col_i  (com_col)
+    );
+  end
+
+  abr_group_allocator u_allocator (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .start_i  (analyze && group_mode),
+      .run_i    ('1),
+      .rsp_i    (alloc_rsp),
+      .cmd_o    (alloc_cmd),
+      .busy_o   (alloc_busy),
+      .done_o   (alloc_done),
+      .ok_o     (alloc_ok),
+      .capped_o (alloc_capped),
+      .glb_row_o(glb_row),
+      .com_col_o(com_col)
+  );
+
+  abr_fail_rec_t [MemsPerGroup-1:0] group_rec;
+
+  // Slot 0 views of the local-spare tests
   abr_fail_rec_t                  rec;
-  logic                           analyze;
   logic                           busy;
   logic                           done;
   logic                           unrep;
@@ -49,25 +146,19 @@ module abr_rate_tb
   logic                           fault;
   abr_row_rep_t  [MaxLocRows-1:0] new_row;
   abr_col_rep_t  [MaxLocCols-1:0] new_col;
-  logic                           commit;
 
-  abr_local_analyzer u_analyzer (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .clear_i  (clear),
-      .shape_i  (shape),
-      .restart_i(restart),
-      .rec_i    (rec),
-      .analyze_i(analyze),
-      .busy_o   (busy),
-      .done_o   (done),
-      .unrep_o  (unrep),
-      .early_o  (early),
-      .fault_o  (fault),
-      .new_row_o(new_row),
-      .new_col_o(new_col),
-      .commit_i (commit)
-  );
+  always_comb begin
+    slot_rec = '0;
+    if (!group_mode) slot_rec[0] = rec;
+    else slot_rec = group_rec;
+  end
+  assign busy    = slot_busy[0];
+  assign done    = group_mode ? (slot_done != '0) : slot_done[0];
+  assign unrep   = group_mode ? (slot_unrep != '0) : slot_unrep[0];
+  assign early   = group_mode ? (slot_early != '0) : slot_early[0];
+  assign fault   = group_mode ? (slot_fault != '0) : slot_fault[0];
+  assign new_row = slot_row[0];
+  assign new_col = slot_col[0];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -289,6 +380,191 @@ module abr_rate_tb
     end
   endtask
 
+
+  // ONE TAG-GROUP MAP
+  task automatic run_group_map(input int index);
+    int num_recs[MemsPerGroup];
+    int most, cycles;
+    int row, col, lo, hi, multi;
+    int seed, cells, exhaustive;
+    int uncovered, glb_en, com_en;
+    logic [MemsPerGroup-1:0] seen, got_unrep, got_early;
+    logic got_ok, got_capped;
+    abr_fail_sum_t summary;
+
+    void'(abr_rate_group_load(index));
+    seed       = abr_rate_seed();
+    cells      = abr_rate_cells();
+    exhaustive = abr_rate_repairable();
+    most       = 0;
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      num_recs[b] = abr_rate_group_records(b);
+      if (num_recs[b] > most) most = num_recs[b];
+    end
+
+    // Clear and spare-state reports, every spare unused
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      for (int b = 0; b < MemsPerGroup; b++) begin
+        group_rec[b]     = report_rec(k);
+        group_rec[b].mem = MemW'(b);
+      end
+      @(negedge clk);
+    end
+    if (fault) error($sformatf("seed %0d: fault_o set before any failure record", seed));
+    if (early) error($sformatf("seed %0d: early_o set before any failure record", seed));
+
+    // Every block's records in its own slot, all slots in step
+    for (int k = 0; k < most; k++) begin
+      for (int b = 0; b < MemsPerGroup; b++) begin
+        group_rec[b] = '0;
+        if (k < num_recs[b]) begin
+          abr_rate_group_record(b, k, row, col, lo, hi, multi);
+          group_rec[b].valid = 1'b1;
+          group_rec[b].test  = 1'b1;
+          group_rec[b].mem   = MemW'(b);
+          group_rec[b].row   = RowW'(row);
+          group_rec[b].col   = ColW'(col);
+          summary.fail       = 1'b1;
+          summary.multi      = multi[0];
+          summary.hi         = BitW'(hi);
+          summary.lo         = BitW'(lo);
+          group_rec[b].sum   = summary;
+        end
+      end
+      @(negedge clk);
+    end
+    group_rec     = '0;
+
+    // Analysis until every slot is done
+    analyze       = 1'b1;
+    awaiting_done = 1'b1;
+    @(negedge clk);
+    analyze = 1'b0;
+    cycles  = 1;
+    seen    = slot_done;
+    while (seen != '1 && cycles < DoneTimeout) begin
+      @(negedge clk);
+      cycles++;
+      seen |= slot_done;
+    end
+    if (seen != '1) begin
+      error($sformatf("seed %0d: slots %b done within %0d cycles", seed, seen, DoneTimeout));
+      abr_rate_group_describe();
+      awaiting_done = 1'b0;
+      return;
+    end
+    got_unrep  = slot_unrep;
+    got_early  = slot_early;
+    got_ok     = alloc_ok;
+    got_capped = alloc_capped;
+    @(negedge clk);
+    awaiting_done = 1'b0;
+
+    if (trace)
+      $display(
+          "map seed %0d cells %0d exhaustive %0d unrep %b early %b ok %0d capped %0d cycles %0d",
+          seed,
+          cells,
+          exhaustive,
+          got_unrep,
+          got_early,
+          got_ok,
+          got_capped,
+          cycles
+      );
+    total_cycles += cycles;
+    if (cycles > worst_cycles) begin
+      worst_cycles = cycles;
+      worst_seed   = seed;
+    end
+    if (got_early != '0) early_maps++;
+    if (exhaustive != 0) repairable_maps++;
+    if (got_ok && got_unrep != '0)
+      error($sformatf("seed %0d: allocation ok but blocks %b unrepairable", seed, got_unrep));
+    if (!got_ok && got_unrep == '0 && slot_fault != '0)
+      error($sformatf("seed %0d: no allocation but no block unrepairable", seed));
+
+    if (got_ok) begin
+      for (int b = 0; b < MemsPerGroup; b++) begin
+        int row_en, col_en;
+        row_en = 0;
+        col_en = 0;
+        for (int i = 0; i < MaxLocRows; i++) begin
+          if (slot_row[b][i].en) begin
+            row_en |= 1 << i;
+            if (int'(slot_row[b][i].row) >= int'(TagRows))
+              error($sformatf("seed %0d: block %0d local row %0d outside", seed, b, i));
+          end
+        end
+        if (slot_col[b][0].en) col_en = 1;
+        if (slot_col[b][1].en) error($sformatf("seed %0d: block %0d absent column 1", seed, b));
+        if (slot_col[b][0].en && slot_col[b][0].bit_pos >= BitW'(TagBits))
+          error($sformatf("seed %0d: block %0d local column outside", seed, b));
+        abr_rate_group_local(b, row_en, int'(slot_row[b][0].row), int'(slot_row[b][1].row),
+                             col_en, int'(slot_col[b][0].bit_pos));
+      end
+      glb_en = 0;
+      com_en = 0;
+      for (int g = 0; g < GlbRows; g++) begin
+        if (glb_row[g].en) begin
+          glb_en |= 1 << g;
+          if (int'(glb_row[g].row) >= int'(TagRows))
+            error($sformatf("seed %0d: global row %0d outside", seed, g));
+        end
+      end
+      for (int c = 0; c < ComCols; c++) begin
+        if (com_col[c].en) begin
+          com_en |= 1 << c;
+          if (com_col[c].bit_pos >= BitW'(TagBits))
+            error($sformatf("seed %0d: common column %0d outside", seed, c));
+        end
+      end
+      uncovered = abr_rate_group_check(
+          glb_en,
+          int'(glb_row[0].row),
+          int'(glb_row[1].row),
+          com_en,
+          int'(com_col[0].block),
+          int'(com_col[0].bit_pos),
+          int'(com_col[1].block),
+          int'(com_col[1].bit_pos)
+      );
+      if (uncovered != 0) begin
+        error($sformatf(
+              "seed %0d cells %0d: repair leaves %0d faulty cells uncovered", seed, cells, uncovered
+              ));
+        for (int b = 0; b < MemsPerGroup; b++) begin
+          $display("  block %0d rows %0d:%0d %0d:%0d column %0d:%0d", b, slot_row[b][0].en,
+                   slot_row[b][0].row, slot_row[b][1].en, slot_row[b][1].row, slot_col[b][0].en,
+                   slot_col[b][0].bit_pos);
+        end
+        $display("  global rows %0d:%0d %0d:%0d, common %0d:b%0d:%0d %0d:b%0d:%0d", glb_row[0].en,
+                 glb_row[0].row, glb_row[1].en, glb_row[1].row, com_col[0].en, com_col[0].block,
+                 com_col[0].bit_pos, com_col[1].en, com_col[1].block, com_col[1].bit_pos);
+        abr_rate_group_describe();
+      end else if (exhaustive == 0) begin
+        error($sformatf("seed %0d: covering repair on a map the exhaustive solver rejects", seed));
+        abr_rate_group_describe();
+      end else begin
+        repaired_maps++;
+      end
+    end else if (exhaustive != 0) begin
+      missed_maps++;
+      string note;
+      note = "";
+      if (got_early != '0) note = {note, " early"};
+      if (got_capped) note = {note, " cycle cap"};
+      $display("miss seed %0d cells %0d%s", seed, cells, note);
+      if (described < MaxDescribed) begin
+        abr_rate_group_describe();
+        described++;
+      end
+    end
+  endtask
+
   // MAIN
   initial begin
     int permille;
@@ -298,6 +574,8 @@ module abr_rate_tb
     analyze         = 1'b0;
     commit          = 1'b0;
     rec             = '0;
+    group_rec       = '0;
+    group_mode      = 1'b0;
     shape           = ShapeTag;
     rst_n           = 1'b0;
     awaiting_done   = 1'b0;
@@ -322,6 +600,10 @@ module abr_rate_tb
     if ($value$plusargs("CELLS=%d", cell_limit)) abr_rate_limit(cell_limit);
     case (test_name)
       "rate_tag_local": shape_code = 0;
+      "rate_tag_group": begin
+        shape_code = 0;
+        group_mode = 1'b1;
+      end
       "rate_dbuf":      shape_code = 1;
       "rate_trk":       shape_code = 2;
       default: begin
@@ -336,7 +618,8 @@ module abr_rate_tb
     repeat (2) @(negedge clk);
 
     for (int index = first_map; index < first_map + num_maps; index++) begin
-      run_map(index);
+      if (group_mode) run_group_map(index);
+      else run_map(index);
       maps_run++;
       if (errors > 50) break;
     end
