@@ -3,25 +3,25 @@ module abr_analyzer_merge
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
 (
-    input  logic                                  clk_i,
+    input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
-    input  logic                                  rst_ni,
+    input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                  clear_i,
-    input  logic                                  restart_i,
-    input  logic              [              1:0] loc_cols_i,  // local spare columns of the shape
-    input  logic              [              1:0] grp_rows_i,  // free global rows this block may use
-    input  logic              [              1:0] grp_cols_i,  // free common columns
+    input logic clear_i,
+    input logic restart_i,
+    input logic [1:0] loc_cols_i,  // local spare columns of the shape
+    input logic [1:0] grp_rows_i,  // free global rows this block may use
+    input logic [1:0] grp_cols_i,  // free common columns
     /* verilator lint_off UNUSEDSIGNAL */  // row addresses are used in the record decode
-    input  abr_spare_state_t                      spare_i,
+    input abr_spare_state_t spare_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  abr_merge_rec_t                        rec_i,
-    input  logic              [        SlotW-1:0] slot_reject_i,  // slots failing on a global row
-    output logic                                  busy_o,
-    output logic                                  early_o,
-    output abr_row_entry_t    [  BitmapDepth-1:0] entries_o,
-    output abr_col_entry_t    [ColTableDepth-1:0] cols_o,
-    output abr_spare_defect_t                     defect_o
+    input abr_merge_rec_t rec_i,
+    input logic [SlotW-1:0] slot_reject_i,  // slots failing on a global row
+    output logic busy_o,
+    output logic early_o,
+    output abr_row_entry_t [BitmapDepth-1:0] entries_o,
+    output abr_col_entry_t [ColTableDepth-1:0] cols_o,
+    output abr_spare_defect_t defect_o
 );
 
 `ifndef ABR_ASSERT
@@ -154,7 +154,7 @@ module abr_analyzer_merge
   logic lo_in_row, hi_in_row, lo_is_must, hi_is_must, lo_is_full, hi_is_full;
   logic lo_inc, hi_inc, lo_must, hi_must, row_over, fixed_must;
   logic [ColTableDepth-1:0] count_dec;
-  logic [RowCountW-1:0] col_rows_new[ColTableDepth];
+  logic [    RowCountW-1:0] col_rows_new[ColTableDepth];
   logic becomes_must, must_now, need_entry, keep_slot, overflow;
   logic [SlotW-1:0] slot_reject;
 

@@ -23,19 +23,19 @@ package abr_analyzer_pkg;
 
   // Decoded failure record in the merge pipeline
   typedef struct packed {
-    logic                  valid;
-    logic                  spare;      // direct access to an unused local spare row
-    logic                  spare_idx;
-    logic [LogRowW-1:0]    row;
-    abr_prio_e             row_prio;
-    logic                  multi;
-    logic                  lo_fail;    // lo is a failing logical bit
-    logic                  hi_fail;    // hi is a second failing logical bit
-    logic [BitW-1:0]       lo;
-    logic [BitW-1:0]       hi;
-    abr_prio_e             lo_prio;
-    abr_prio_e             hi_prio;
-    logic [SlotW-1:0]      slot;       // failing unused column slots
+    logic               valid;
+    logic               spare;      // direct access to an unused local spare row
+    logic               spare_idx;
+    logic [LogRowW-1:0] row;
+    abr_prio_e          row_prio;
+    logic               multi;
+    logic               lo_fail;    // lo is a failing logical bit
+    logic               hi_fail;    // hi is a second failing logical bit
+    logic [BitW-1:0]    lo;
+    logic [BitW-1:0]    hi;
+    abr_prio_e          lo_prio;
+    abr_prio_e          hi_prio;
+    logic [SlotW-1:0]   slot;       // failing unused column slots
   } abr_merge_rec_t;
 
   // Row entry of the 1-D bitmap
@@ -97,37 +97,37 @@ package abr_analyzer_pkg;
   // Allocator to one analyzer slot
   typedef struct packed {
     logic                probe_clear;  // no entry is covered by a global row
-    logic                probe_load;  // entries on probe_row become covered by global rows
+    logic                probe_load;   // entries on probe_row become covered by global rows
     logic                probe_add;
     logic [LogRowW-1:0]  probe_row;
     logic [EntryIdW-1:0] walk_entry;
-    logic                score;       // start a scoring sweep
-    logic                final_run;   // start the final sweep
-    logic                cancel;      // stop the sweeps at the cycle cap
-    logic [1:0]          extra;       // extra rows: most for scoring, granted for the final sweep
-    logic [1:0]          com;         // common columns granted
-    logic                com_top;     // common column 1 is among them
-    logic                done;        // allocation verdict
+    logic                score;        // start a scoring sweep
+    logic                final_run;    // start the final sweep
+    logic                cancel;       // stop the sweeps at the cycle cap
+    logic [1:0]          extra;        // extra rows: most for scoring, granted for the final sweep
+    logic [1:0]          com;          // common columns granted
+    logic                com_top;      // common column 1 is among them
+    logic                done;         // allocation verdict
     logic                ok;
   } abr_alloc_cmd_t;
 
   // One analyzer slot to the allocator
   typedef struct packed {
-    logic                                ready;  // drained and waiting for the allocator
-    logic                                early;
-    logic                                fault;
-    logic                                probe_hit;
-    logic                                probe_top;
-    logic                                walk_ok;
-    logic                                walk_top;
-    logic [LogRowW-1:0]                  walk_row;
-    logic                                done;
-    logic                                found;
-    logic [ExtraLevels-1:0][NeedW-1:0]   need;   // common columns needed per extra row count
-    logic [ExtraLevels-1:0]              need_top;
-    abr_row_rep_t [GlbRows-1:0]          ext_row;
-    abr_group_col_t [ComCols-1:0]        grp_col;
-    abr_group_spare_t                    spare;
+    logic                              ready;      // drained and waiting for the allocator
+    logic                              early;
+    logic                              fault;
+    logic                              probe_hit;
+    logic                              probe_top;
+    logic                              walk_ok;
+    logic                              walk_top;
+    logic [LogRowW-1:0]                walk_row;
+    logic                              done;
+    logic                              found;
+    logic [ExtraLevels-1:0][NeedW-1:0] need;       // common columns needed per extra row count
+    logic [ExtraLevels-1:0]            need_top;
+    abr_row_rep_t [GlbRows-1:0]        ext_row;
+    abr_group_col_t [ComCols-1:0]      grp_col;
+    abr_group_spare_t                  spare;
   } abr_alloc_rsp_t;
 
 endpackage

@@ -3,36 +3,38 @@ module abr_analyzer_search
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
 (
-    input  logic                                  clk_i,
+    input  logic                                             clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
-    input  logic                                  rst_ni,
+    input  logic                                             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                  start_i,
-    input  logic                                  abort_i,
-    input  logic              [              1:0] loc_cols_i,
+    input  logic                                             start_i,
+    input  logic                                             abort_i,
+    input  logic              [              1:0]            loc_cols_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the in-use flags limit the search
-    input  abr_spare_state_t                      spare_i,
+    input  abr_spare_state_t                                 spare_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  abr_spare_defect_t                     defect_i,
-    input  abr_row_entry_t    [  BitmapDepth-1:0] entries_i,
-    input  abr_col_entry_t    [ColTableDepth-1:0] cols_i,
-    output logic                                  busy_o,
-    output logic                                  done_o,
-    output logic                                  found_o,
-    output abr_row_rep_t      [   MaxLocRows-1:0] new_row_o,
-    output abr_col_rep_t      [   MaxLocCols-1:0] new_col_o,
+    input  abr_spare_defect_t                                defect_i,
+    input  abr_row_entry_t    [  BitmapDepth-1:0]            entries_i,
+    input  abr_col_entry_t    [ColTableDepth-1:0]            cols_i,
+    output logic                                             busy_o,
+    output logic                                             done_o,
+    output logic                                             found_o,
+    output abr_row_rep_t      [   MaxLocRows-1:0]            new_row_o,
+    output abr_col_rep_t      [   MaxLocCols-1:0]            new_col_o,
     // Group allocation
-    input  logic                                  group_i,
-    input  abr_alloc_cmd_t                        cmd_i,
-    output logic                                  probe_hit_o,
-    output logic                                  probe_top_o,
-    output logic                                  walk_ok_o,
-    output logic                                  walk_top_o,
-    output logic              [      LogRowW-1:0] walk_row_o,
+    input  logic                                             group_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the verdict fields are for the analyzer
+    input  abr_alloc_cmd_t                                   cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                             probe_hit_o,
+    output logic                                             probe_top_o,
+    output logic                                             walk_ok_o,
+    output logic                                             walk_top_o,
+    output logic              [      LogRowW-1:0]            walk_row_o,
     output logic              [  ExtraLevels-1:0][NeedW-1:0] need_o,
-    output logic              [  ExtraLevels-1:0] need_top_o,
-    output abr_row_rep_t      [      GlbRows-1:0] ext_row_o,
-    output abr_group_col_t    [      ComCols-1:0] grp_col_o
+    output logic              [  ExtraLevels-1:0]            need_top_o,
+    output abr_row_rep_t      [      GlbRows-1:0]            ext_row_o,
+    output abr_group_col_t    [      ComCols-1:0]            grp_col_o
 );
 
 `ifndef ABR_ASSERT
@@ -71,19 +73,23 @@ module abr_analyzer_search
   logic [ColTableDepth-1:0] col_must, col_any, col_high, col_none, col_other, col_top, col_dead;
   logic [BitmapDepth-1:0] excl_d, excl_q;  // entries on the global rows of the choice
   logic grp_q, score_q;
-  logic [MaxLocRows-1:0] row_avail;
-  logic [           1:0] rows_avail;
-  logic [    EntryIdW:0] must_count;
+  logic         [           1:0] grp_use;  // local spare rows of a group candidate
+  logic                          grp_fit;
+  abr_row_rep_t [MaxLocRows-1:0] grp_new_row;
+  abr_col_rep_t [MaxLocCols-1:0] grp_new_col;
+  logic         [MaxLocRows-1:0] row_avail;
+  logic         [           1:0] rows_avail;
+  logic         [    EntryIdW:0] must_count;
 
   always_comb begin
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      ent_valid[e]    = entries_i[e].valid;
-      ent_must[e]     = entries_i[e].valid && entries_i[e].must;
-      ent_high[e]     = entries_i[e].prio == PrioHigh;
-      ent_none[e]     = entries_i[e].prio >= PrioGroup;
-      ent_group[e]    = entries_i[e].prio == PrioGroup;
-      ent_top[e]      = entries_i[e].prio == PrioTop;
-      ent_row_ok[e]   = entries_i[e].valid && entries_i[e].prio <= PrioTop;
+      ent_valid[e] = entries_i[e].valid;
+      ent_must[e] = entries_i[e].valid && entries_i[e].must;
+      ent_high[e] = entries_i[e].prio == PrioHigh;
+      ent_none[e] = entries_i[e].prio >= PrioGroup;
+      ent_group[e] = entries_i[e].prio == PrioGroup;
+      ent_top[e] = entries_i[e].prio == PrioTop;
+      ent_row_ok[e] = entries_i[e].valid && entries_i[e].prio <= PrioTop;
       ent_free_row[e] = entries_i[e].valid && !entries_i[e].must && !ent_none[e];
       ent_elig[e]     = entries_i[e].valid && !entries_i[e].must && !excl_q[e] &&
                         entries_i[e].prio <= PrioGroup;
@@ -241,13 +247,13 @@ module abr_analyzer_search
                 ((cand_rows_q == 2'd1) ? (cand_high == '0) : (cand_high <= (EntryIdW + 1)'(1)));
     rows_b_ok = !cand_none && (cand_rows_q == 2'd1) && row_avail[1];
     if (grp_q) use_a = grp_use;
-    opt_a = eval_option(base_cols, use_a);
-    opt_b = eval_option(base_cols, 2'b10);
+    opt_a     = eval_option(base_cols, use_a);
+    opt_b     = eval_option(base_cols, 2'b10);
 
     eval_ok_d = cand_valid_q && ((rows_a_ok && opt_a.ok) || (rows_b_ok && opt_b.ok));
     if (grp_q) eval_ok_d = cand_valid_q && !score_q && grp_fit;
-    eval_use_d = use_a;
-    eval_cols_d = opt_a.cols;
+    eval_use_d   = use_a;
+    eval_cols_d  = opt_a.cols;
     eval_avail_d = opt_a.col_avail;
     if (!grp_q && rows_b_ok && opt_b.ok &&
         (!(rows_a_ok && opt_a.ok) || (opt_b.cols_used < opt_a.cols_used))) begin
@@ -265,10 +271,9 @@ module abr_analyzer_search
   localparam int unsigned KeyW = NeedW + 1;
 
   logic [EntryIdW:0] grp_rows, grp_group, grp_high, grp_loc, grp_loc_any, grp_local, grp_x;
-  logic [1:0] grp_use;
   logic [CountW-1:0] grp_any, grp_other, grp_top_cols, grp_need_raw;
   logic [NeedW-1:0] grp_need;
-  logic grp_top, grp_valid, grp_fit;
+  logic grp_top, grp_valid;
   logic [KeyW-1:0] grp_key;
 
   function automatic logic [EntryIdW:0] min_entries(input logic [EntryIdW:0] a,
@@ -284,8 +289,8 @@ module abr_analyzer_search
     grp_loc_any = grp_loc - grp_high;
     case (row_avail)
       2'b11: begin
-        grp_local = min_entries(min_entries(grp_loc, (EntryIdW + 1)'(2)),
-                                grp_loc_any + (EntryIdW + 1)'(1));
+        grp_local =
+            min_entries(min_entries(grp_loc, (EntryIdW + 1)'(2)), grp_loc_any + (EntryIdW + 1)'(1));
       end
       2'b10:   grp_local = min_entries(grp_loc, (EntryIdW + 1)'(1));
       2'b01:   grp_local = min_entries(grp_loc_any, (EntryIdW + 1)'(1));
@@ -297,25 +302,25 @@ module abr_analyzer_search
       grp_use = (row_avail[0] && grp_loc_any != '0) ? 2'b01 : 2'b10;
     end else grp_use = 2'b00;
 
-    grp_any      = count_ones(opt_a.cols & col_any);
-    grp_other    = count_ones(opt_a.cols & col_other);
+    grp_any = count_ones(opt_a.cols & col_any);
+    grp_other = count_ones(opt_a.cols & col_other);
     grp_top_cols = count_ones(opt_a.cols & col_top);
     grp_need_raw = grp_other + grp_top_cols +
                    ((grp_any > CountW'(opt_a.col_avail[0])) ?
                     grp_any - CountW'(opt_a.col_avail[0]) : '0);
-    grp_need     = (grp_need_raw > CountW'(2)) ? NeedW'(3) : NeedW'(grp_need_raw);
-    grp_top      = grp_top_cols != '0;
+    grp_need = (grp_need_raw > CountW'(2)) ? NeedW'(3) : NeedW'(grp_need_raw);
+    grp_top = grp_top_cols != '0;
     grp_valid    = ((cand_q & (ent_top | (ent_none & ~ent_group))) == '0) &&
                    ((opt_a.cols & col_dead) == '0) && (grp_top_cols <= CountW'(1)) &&
                    (grp_x <= (EntryIdW + 1)'(cmd_i.extra)) && (grp_need != NeedW'(3));
-    grp_fit      = grp_valid && (grp_need <= cmd_i.com) && (!grp_top || cmd_i.com_top);
-    grp_key      = {grp_need, grp_top};
+    grp_fit = grp_valid && (grp_need <= cmd_i.com) && (!grp_top || cmd_i.com_top);
+    grp_key = {grp_need, grp_top};
   end
 
   // Fewest common columns for each count of extra rows, kept over a scoring sweep
-  logic score_ok_q;
+  logic              score_ok_q;
   logic [EntryIdW:0] score_x_q;
-  logic [KeyW-1:0] score_key_q;
+  logic [  KeyW-1:0] score_key_q;
   logic [ExtraLevels-1:0][KeyW-1:0] best_d, best_q;
 
   always_comb begin
@@ -420,13 +425,11 @@ module abr_analyzer_search
   // Entries on local row 0 go to local row 1 first, then the others fill the local rows
   // from spare 0, and the rest are extra rows. The local column takes the first column
   // that any spare may serve, and the rest go to common columns.
-  abr_row_rep_t   [MaxLocRows-1:0] grp_new_row;
-  abr_col_rep_t   [MaxLocCols-1:0] grp_new_col;
-  abr_row_rep_t   [   GlbRows-1:0] grp_ext;
-  abr_group_col_t [   ComCols-1:0] grp_cols;
+  abr_row_rep_t   [GlbRows-1:0] grp_ext;
+  abr_group_col_t [ComCols-1:0] grp_cols;
 
   always_comb begin
-    logic [BitmapDepth-1:0] placed;
+    logic [  BitmapDepth-1:0] placed;
     logic [ColTableDepth-1:0] col_placed;
     int unsigned ext_count, com_count;
     grp_new_row = '0;
@@ -665,9 +668,9 @@ module abr_analyzer_search
       needed_q     <= '0;
       check_fail_q <= 1'b0;
     end else begin
-      state_q      <= state_d;
-      excl_q       <= excl_d;
-      best_q       <= best_d;
+      state_q <= state_d;
+      excl_q  <= excl_d;
+      best_q  <= best_d;
       if (state_q == StIdle && (start_i || (group_i && (cmd_i.score || cmd_i.final_run)))) begin
         grp_q   <= group_i && !start_i;
         score_q <= group_i && cmd_i.score;
@@ -716,11 +719,11 @@ module abr_analyzer_search
     end
   end
 
-  assign busy_o    = state_q != StIdle;
-  assign done_o    = state_q == StDone;
-  assign found_o   = sol_found_q && !check_fail_q;
-  assign new_row_o = new_row_q;
-  assign new_col_o = new_col_q;
+  assign busy_o      = state_q != StIdle;
+  assign done_o      = state_q == StDone;
+  assign found_o     = sol_found_q && !check_fail_q;
+  assign new_row_o   = new_row_q;
+  assign new_col_o   = new_col_q;
 
   assign probe_hit_o = probe_hit != '0;
   assign probe_top_o = (probe_hit & ent_top) != '0;
@@ -744,7 +747,7 @@ module abr_analyzer_search
               done_o && found_o |-> (({new_row_q[1].en, new_row_q[0].en} & spare_i.row_used) == '0))
   `ABR_ASSERT(NoUsedSpareColTaken,
               done_o && found_o |-> (({new_col_q[1].en, new_col_q[0].en} & spare_i.col_used) == '0))
-  `ABR_ASSERT(CandidateHoldsMustRows, cand_valid_q |-> ((cand_q & ent_must) == ent_must))
+  `ABR_ASSERT(CandidateHoldsMustRows, cand_valid_q |-> ((cand_q & must_eff) == must_eff))
   `ABR_ASSERT(StartOnlyWhenIdle, start_i |-> state_q == StIdle)
   `ABR_ASSERT(GroupStartOnlyWhenIdle,
               group_i && (cmd_i.score || cmd_i.final_run) |-> state_q == StIdle)

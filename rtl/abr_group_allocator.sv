@@ -5,20 +5,20 @@ module abr_group_allocator
 #(
     parameter int unsigned CapCycles = AnalysisCap
 ) (
-    input  logic                                    clk_i,
+    input  logic                              clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
-    input  logic                                    rst_ni,
+    input  logic                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                    start_i,
-    input  logic           [MemsPerGroup-1:0]       run_i,      // blocks in the analysis
-    input  abr_alloc_rsp_t [MemsPerGroup-1:0]       rsp_i,
-    output abr_alloc_cmd_t [MemsPerGroup-1:0]       cmd_o,
-    output logic                                    busy_o,
-    output logic                                    done_o,
-    output logic                                    ok_o,
-    output logic                                    capped_o,
-    output abr_row_rep_t   [     GlbRows-1:0]       glb_row_o,  // new global rows while ok_o
-    output abr_com_rep_t   [     ComCols-1:0]       com_col_o   // new common columns while ok_o
+    input  logic                              start_i,
+    input  logic           [MemsPerGroup-1:0] run_i,      // blocks in the analysis
+    input  abr_alloc_rsp_t [MemsPerGroup-1:0] rsp_i,
+    output abr_alloc_cmd_t [MemsPerGroup-1:0] cmd_o,
+    output logic                              busy_o,
+    output logic                              done_o,
+    output logic                              ok_o,
+    output logic                              capped_o,
+    output abr_row_rep_t   [     GlbRows-1:0] glb_row_o,  // new global rows while ok_o
+    output abr_com_rep_t   [     ComCols-1:0] com_col_o   // new common columns while ok_o
 );
 
 `ifndef ABR_ASSERT
@@ -57,13 +57,13 @@ module abr_group_allocator
   logic [CycW-1:0] cycles_q;
   logic [MemsPerGroup-1:0] run_q, seen_d, seen_q, found_d, found_q;
   logic ok_d, ok_q, capped_d, capped_q;
-  logic assign_ok;
+  logic                                 assign_ok;
 
   // GROUP SPARES
-  logic [GlbRows-1:0] glb_free;
-  logic [ComCols-1:0] com_free;
+  logic [     GlbRows-1:0]              glb_free;
+  logic [     ComCols-1:0]              com_free;
   logic [MemsPerGroup-1:0][ComCols-1:0] com_ok;  // common column sound in the block
-  logic [1:0] glb_count;
+  logic [             1:0]              glb_count;
   logic whole, all_ready, any_early;
 
   always_comb begin
@@ -94,13 +94,13 @@ module abr_group_allocator
   // Word lines that fail in two or more blocks, or that a global row 0 already serves,
   // gathered by walking every entry of every block and probing the other blocks with it.
   logic [Lines-1:0] line_valid_q, line_top_q;
-  logic [Lines-1:0][LogRowW-1:0] line_row_q;
-  logic [BlockW-1:0] walk_block_q;
-  logic [EntryIdW-1:0] walk_entry_q;
-  logic walk_last;
+  logic [   Lines-1:0][LogRowW-1:0] line_row_q;
+  logic [  BlockW-1:0]              walk_block_q;
+  logic [EntryIdW-1:0]              walk_entry_q;
+  logic                             walk_last;
   logic probe_valid_q, probe_top_q;
   logic [LogRowW-1:0] probe_row_q;
-  logic [2:0] probe_hits;
+  logic [        2:0] probe_hits;
   logic probe_top, probe_known, add_line;
   logic [Lines-1:0] line_free_first;
 
@@ -155,13 +155,13 @@ module abr_group_allocator
   // Vector v hands extra rows to the blocks: 0 none, 1 to 4 one row to a block, 5 to 8 two
   // rows to a block, 9 to 14 one row each to a pair of blocks. The blocks' common-column
   // needs for it are then matched to the free common columns.
-  logic [VectorW-1:0] vector_q;
-  logic [MemsPerGroup-1:0][1:0] vec_extra;
-  logic [MemsPerGroup-1:0][NeedW-1:0] vec_need;
-  logic [MemsPerGroup-1:0] vec_top;
-  logic vec_fit;
-  logic [ComCols-1:0] vec_com_en;
-  logic [ComCols-1:0][BlockW-1:0] vec_com_block;
+  logic [     VectorW-1:0]             vector_q;
+  logic [MemsPerGroup-1:0][       1:0] vec_extra;
+  logic [MemsPerGroup-1:0][ NeedW-1:0] vec_need;
+  logic [MemsPerGroup-1:0]             vec_top;
+  logic                                vec_fit;
+  logic [     ComCols-1:0]             vec_com_en;
+  logic [     ComCols-1:0][BlockW-1:0] vec_com_block;
 
   function automatic logic [MemsPerGroup-1:0][1:0] vector_extra(input logic [VectorW-1:0] v);
     vector_extra = '0;
@@ -249,12 +249,12 @@ module abr_group_allocator
   end
 
   // Decision handed to the final sweeps
-  logic [MemsPerGroup-1:0][1:0] sel_extra_q;
-  logic [ComCols-1:0] sel_com_en_q;
-  logic [ComCols-1:0][BlockW-1:0] sel_com_block_q;
+  logic [MemsPerGroup-1:0][       1:0] sel_extra_q;
+  logic [     ComCols-1:0]             sel_com_en_q;
+  logic [     ComCols-1:0][BlockW-1:0] sel_com_block_q;
 
   // CONTROL
-  logic [MemsPerGroup-1:0] rsp_done;
+  logic [MemsPerGroup-1:0]             rsp_done;
   logic vector_last, capped;
 
   always_comb begin
@@ -464,8 +464,8 @@ module abr_group_allocator
 
     // A chosen line on global row 0
     for (int unsigned w = 0; w < 2; w++) begin
-      want_row = line_row_q[(w == 0) ? choice_a_q : choice_b_q];
-      want = (choice_size_q > 2'(w)) && line_top_q[(w == 0) ? choice_a_q : choice_b_q];
+      want_row = line_row_q[(w==0)?choice_a_q : choice_b_q];
+      want     = (choice_size_q > 2'(w)) && line_top_q[(w==0)?choice_a_q : choice_b_q];
       if (want) begin
         if (glb_free[1] && !glb_row[1].en) glb_row[1] = '{en: 1'b1, row: want_row};
         else assign_ok = 1'b0;
@@ -475,12 +475,12 @@ module abr_group_allocator
     // Other chosen lines, then the extra rows of the blocks
     for (int unsigned w = 0; w < 2 + MemsPerGroup * GlbRows; w++) begin
       if (w < 2) begin
-        want_row = line_row_q[(w == 0) ? choice_a_q : choice_b_q];
-        want = (choice_size_q > 2'(w)) && !line_top_q[(w == 0) ? choice_a_q : choice_b_q];
+        want_row = line_row_q[(w==0)?choice_a_q : choice_b_q];
+        want     = (choice_size_q > 2'(w)) && !line_top_q[(w==0)?choice_a_q : choice_b_q];
       end else begin
         want_row = rsp_i[(w-2)/GlbRows].ext_row[(w-2)%GlbRows].row;
         want = run_q[(w-2)/GlbRows] && rsp_i[(w-2)/GlbRows].ext_row[(w-2)%GlbRows].en &&
-               !row_taken(glb_row, want_row);
+            !row_taken(glb_row, want_row);
       end
       if (want) begin
         if (glb_free[0] && !glb_row[0].en) glb_row[0] = '{en: 1'b1, row: want_row};
@@ -518,22 +518,22 @@ module abr_group_allocator
   // COMMANDS
   always_comb begin
     for (int unsigned b = 0; b < MemsPerGroup; b++) begin
-      cmd_o[b]             = '0;
+      cmd_o[b] = '0;
       cmd_o[b].probe_clear = state_q == AlProbe && choice_size_q == 2'd0;
-      cmd_o[b].probe_load  = state_q == AlProbe && choice_size_q != 2'd0;
-      cmd_o[b].probe_add   = state_q == AlProbeAdd && choice_size_q == 2'd2;
+      cmd_o[b].probe_load = state_q == AlProbe && choice_size_q != 2'd0;
+      cmd_o[b].probe_add = state_q == AlProbeAdd && choice_size_q == 2'd2;
       cmd_o[b].probe_row   = (state_q == AlProbeAdd) ? line_row_q[choice_b_q] :
                              (state_q == AlProbe) ? line_row_q[choice_a_q] : probe_row_q;
-      cmd_o[b].walk_entry  = walk_entry_q;
-      cmd_o[b].score       = state_q == AlScore && run_q[b] && choice_ok;
-      cmd_o[b].final_run   = state_q == AlFinal && run_q[b];
-      cmd_o[b].cancel       = state_d == AlDone && capped_d && !capped_q;
-      cmd_o[b].extra       = (state_q inside {AlScore, AlScoreWait}) ? extra_max : sel_extra_q[b];
+      cmd_o[b].walk_entry = walk_entry_q;
+      cmd_o[b].score = state_q == AlScore && run_q[b] && choice_ok;
+      cmd_o[b].final_run = state_q == AlFinal && run_q[b];
+      cmd_o[b].cancel = state_d == AlDone && capped_d && !capped_q;
+      cmd_o[b].extra = (state_q inside {AlScore, AlScoreWait}) ? extra_max : sel_extra_q[b];
       cmd_o[b].com         = 2'(sel_com_en_q[0] && sel_com_block_q[0] == BlockW'(b)) +
                              2'(sel_com_en_q[1] && sel_com_block_q[1] == BlockW'(b));
-      cmd_o[b].com_top     = sel_com_en_q[1] && sel_com_block_q[1] == BlockW'(b);
-      cmd_o[b].done        = state_q == AlDone;
-      cmd_o[b].ok          = ok_q;
+      cmd_o[b].com_top = sel_com_en_q[1] && sel_com_block_q[1] == BlockW'(b);
+      cmd_o[b].done = state_q == AlDone;
+      cmd_o[b].ok = ok_q;
     end
   end
 
@@ -549,10 +549,8 @@ module abr_group_allocator
 `ifndef SYNTHESIS
   `ABR_ASSERT(StartWhenIdle, start_i |-> state_q == AlIdle || state_q == AlDone)
   `ABR_ASSERT(NoGlobalRowForPartialGroup, ok_q |-> whole || glb_row_o == '0)
-  `ABR_ASSERT(NoUsedGlobalRowTaken,
-              ok_q |-> ({glb_row_o[1].en, glb_row_o[0].en} & ~glb_free) == '0)
-  `ABR_ASSERT(NoUsedCommonTaken,
-              ok_q |-> ({com_col_o[1].en, com_col_o[0].en} & ~com_free) == '0)
+  `ABR_ASSERT(NoUsedGlobalRowTaken, ok_q |-> ({glb_row_o[1].en, glb_row_o[0].en} & ~glb_free) == '0)
+  `ABR_ASSERT(NoUsedCommonTaken, ok_q |-> ({com_col_o[1].en, com_col_o[0].en} & ~com_free) == '0)
   `ABR_ASSERT(DistinctGlobalRows,
               ok_q && glb_row_o[0].en && glb_row_o[1].en |-> glb_row_o[0].row != glb_row_o[1].row)
   `ABR_ASSERT(WithinCap, done_o |-> cycles_q <= CycW'(CapCycles))

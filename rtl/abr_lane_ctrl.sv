@@ -48,6 +48,12 @@ module abr_lane_ctrl
     input  logic          [MemsPerGroup-1:0]                 an_fault_i,
     input  abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row_i,
     input  abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col_i,
+    // Group allocator of a tag group
+    output logic                                             group_o,
+    output logic                                             whole_o,
+    output logic                                             alloc_start_o,
+    input  abr_row_rep_t  [     GlbRows-1:0]                 glb_row_i,
+    input  abr_com_rep_t  [     ComCols-1:0]                 com_col_i,
     // Repair bus source
     output abr_bus_req_t                                     bus_req_o,
     input  logic                                             bus_gnt_i,
@@ -57,7 +63,8 @@ module abr_lane_ctrl
 
   localparam int unsigned SizeW = 3;
   localparam int unsigned SparesPerMem = MaxLocRows + MaxLocCols;
-  localparam int unsigned NumPend = MemsPerGroup * SparesPerMem;
+  localparam int unsigned LocPend = MemsPerGroup * SparesPerMem;
+  localparam int unsigned NumPend = LocPend + GlbRows + ComCols;
   localparam int unsigned DrainW = $clog2(RecLat + 1);
   localparam int unsigned OutW = 2;
 
@@ -91,6 +98,12 @@ module abr_lane_ctrl
     end
   endfunction
 
+  function automatic logic [1:0] sat_add(input logic [1:0] a, input logic [1:0] b);
+    logic [2:0] sum;
+    sum = 3'(a) + 3'(b);
+    return sum[2] ? 2'd3 : sum[1:0];
+  endfunction
+
   lane_state_e state_d, state_q;
   logic [MemsPerGroup-1:0] en_d, en_q;
   logic [SizeW-1:0] size_d, size_q;
@@ -122,12 +135,25 @@ module abr_lane_ctrl
     end
   end
 
+  // Local records of blocks 0 to 3, then global rows, then common columns
   always_comb begin
     automatic int slot = int'(pick) / SparesPerMem;
     automatic int spare = int'(pick) % SparesPerMem;
+    automatic int group_spare = int'(pick) - LocPend;
     pick_rec        = '0;
     pick_rec.target = mem_base_i | MemW'(slot);
-    if (spare < MaxLocRows) begin
+    if (int'(pick) >= LocPend + GlbRows) begin
+      pick_rec.kind   = RepComCol;
+      pick_rec.target = MemW'(mem_base_i[MemW-1:BlockW]);
+      pick_rec.spare  = 1'(group_spare - GlbRows);
+      pick_rec.block  = com_col_i[group_spare-GlbRows].block;
+      pick_rec.addr   = LogRowW'(com_col_i[group_spare-GlbRows].bit_pos);
+    end else if (int'(pick) >= LocPend) begin
+      pick_rec.kind   = RepGlbRow;
+      pick_rec.target = MemW'(mem_base_i[MemW-1:BlockW]);
+      pick_rec.spare  = 1'(group_spare);
+      pick_rec.addr   = glb_row_i[group_spare].row;
+    end else if (spare < MaxLocRows) begin
       pick_rec.kind  = RepLocRow;
       pick_rec.spare = spare[0];
       pick_rec.addr  = an_new_row_i[slot][spare].row;
@@ -146,7 +172,12 @@ module abr_lane_ctrl
       };
 
   // SEQUENCER
-  logic                    eng_end;
+  logic       eng_end;
+  logic       is_tag;
+  logic [1:0] glb_new;
+
+  assign is_tag  = mem_base_i < MemW'(FirstDbufMem);
+  assign glb_new = 2'(glb_row_i[0].en) + 2'(glb_row_i[1].en);
   logic [MemsPerGroup-1:0] early_unrep;
 
   assign eng_end     = eng_done_i || (busy_seen_q && !eng_busy_i);
@@ -291,16 +322,29 @@ module abr_lane_ctrl
           end
         end
 
-        // Spares of the memories that go on to repair
+        // Spares of the memories that go on to repair. A global row serves every block of
+        // the analysis, and a common column the block it names.
+        if (is_tag && todo_d != '0) begin
+          for (int g = 0; g < GlbRows; g++) pend_d[LocPend+g] = glb_row_i[g].en;
+          for (int c = 0; c < ComCols; c++) pend_d[LocPend+GlbRows+c] = com_col_i[c].en;
+          for (int s = 0; s < MemsPerGroup; s++) begin
+            if (run_q[s]) info_d[s].new_rows = sat_add(info_d[s].new_rows, glb_new);
+            for (int c = 0; c < ComCols; c++) begin
+              if (todo_d[s] && com_col_i[c].en && com_col_i[c].block == BlockW'(s)) begin
+                info_d[s].new_cols = sat_add(info_d[s].new_cols, 2'd1);
+              end
+            end
+          end
+        end
         for (int s = 0; s < MemsPerGroup; s++) begin
           if (todo_d[s]) begin
             for (int r = 0; r < MaxLocRows; r++) begin
               pend_d[s*SparesPerMem+r] = an_new_row_i[s][r].en;
-              if (an_new_row_i[s][r].en) info_d[s].new_rows += 1'b1;
+              if (an_new_row_i[s][r].en) info_d[s].new_rows = sat_add(info_d[s].new_rows, 2'd1);
             end
             for (int c = 0; c < MaxLocCols; c++) begin
               pend_d[s*SparesPerMem+MaxLocRows+c] = an_new_col_i[s][c].en;
-              if (an_new_col_i[s][c].en) info_d[s].new_cols += 1'b1;
+              if (an_new_col_i[s][c].en) info_d[s].new_cols = sat_add(info_d[s].new_cols, 2'd1);
             end
           end
         end
@@ -381,25 +425,29 @@ module abr_lane_ctrl
   end
 
   // OUTPUTS
-  assign busy_o       = state_q != LcIdle;
-  assign finish_o     = state_q == LcFinish;
-  assign abort_o      = state_q == LcAbort;
-  assign sel_o        = sel_q;
-  assign wr_o         = wr_q;
-  assign info_o       = info_q;
-  assign unrep_o      = unrep_q;
-  assign ana_valid_o  = ana_valid_q;
-  assign ana_cycles_o = ana_cnt_q;
+  assign busy_o        = state_q != LcIdle;
+  assign finish_o      = state_q == LcFinish;
+  assign abort_o       = state_q == LcAbort;
+  assign sel_o         = sel_q;
+  assign wr_o          = wr_q;
+  assign info_o        = info_q;
+  assign unrep_o       = unrep_q;
+  assign ana_valid_o   = ana_valid_q;
+  assign ana_cycles_o  = ana_cnt_q;
 
-  assign eng_start_o  = state_q == LcLaunch && !stop_i;
-  assign eng_test_o   = test_q;
-  assign eng_report_o = test_q;
-  assign eng_stop_o   = eng_stop_q;
+  assign eng_start_o   = state_q == LcLaunch && !stop_i;
+  assign eng_test_o    = test_q;
+  assign eng_report_o  = test_q;
+  assign eng_stop_o    = eng_stop_q;
 
-  assign an_clear_o   = (state_q == LcClear) ? '1 : '0;
-  assign an_restart_o = (state_q == LcRestart) ? run_q : '0;
-  assign an_analyze_o = (state_q == LcAnalyze) ? run_q : '0;
-  assign an_commit_o  = (state_q == LcCommit) ? run_q : '0;
+  assign an_clear_o    = (state_q == LcClear) ? '1 : '0;
+  assign an_restart_o  = (state_q == LcRestart) ? run_q : '0;
+  assign an_analyze_o  = (state_q == LcAnalyze) ? run_q : '0;
+  assign an_commit_o   = (state_q == LcCommit) ? run_q : '0;
+
+  assign group_o       = is_tag;
+  assign whole_o       = run_q == '1;
+  assign alloc_start_o = state_q == LcAnalyze && is_tag;
 
   /* verilator lint_off UNUSED */
   // Query fields of the bus answer, which only the register block uses, and

@@ -5,33 +5,33 @@ module abr_local_analyzer
 #(
     parameter int unsigned CapCycles = AnalysisCap
 ) (
-    input  logic                           clk_i,
+    input  logic                            clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
-    input  logic                           rst_ni,
+    input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                           clear_i,
-    input  abr_shape_e                     shape_i,
-    input  logic                           restart_i,
+    input  logic                            clear_i,
+    input  abr_shape_e                      shape_i,
+    input  logic                            restart_i,
     /* verilator lint_off UNUSEDSIGNAL */  // spares cover all four words, so col is not needed
-    input  abr_fail_rec_t                  rec_i,
+    input  abr_fail_rec_t                   rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           analyze_i,
-    output logic                           busy_o,
-    output logic                           done_o,
-    output logic                           unrep_o,
-    output logic                           early_o,
-    output logic                           fault_o,
-    output abr_row_rep_t  [MaxLocRows-1:0] new_row_o,
-    output abr_col_rep_t  [MaxLocCols-1:0] new_col_o,
-    input  logic                           commit_i,
+    input  logic                            analyze_i,
+    output logic                            busy_o,
+    output logic                            done_o,
+    output logic                            unrep_o,
+    output logic                            early_o,
+    output logic                            fault_o,
+    output abr_row_rep_t   [MaxLocRows-1:0] new_row_o,
+    output abr_col_rep_t   [MaxLocCols-1:0] new_col_o,
+    input  logic                            commit_i,
     // Group allocation of a tag group
-    input  logic          [    BlockW-1:0] block_i,
-    input  logic                           group_i,    // the allocator decides this analysis
-    input  logic                           whole_i,    // all four blocks are in the analysis
-    input  abr_alloc_cmd_t                 alloc_cmd_i,
-    output abr_alloc_rsp_t                 alloc_rsp_o,
-    input  abr_row_rep_t  [   GlbRows-1:0] grp_row_i,  // group spares to mark used at commit
-    input  abr_com_rep_t  [   ComCols-1:0] grp_col_i
+    input  logic           [    BlockW-1:0] block_i,
+    input  logic                            group_i,      // the allocator decides this analysis
+    input  logic                            whole_i,      // all four blocks are in the analysis
+    input  abr_alloc_cmd_t                  alloc_cmd_i,
+    output abr_alloc_rsp_t                  alloc_rsp_o,
+    input  abr_row_rep_t   [   GlbRows-1:0] grp_row_i,    // group spares to mark used at commit
+    input  abr_com_rep_t   [   ComCols-1:0] grp_col_i
 );
 
 `ifndef ABR_ASSERT
@@ -107,7 +107,7 @@ module abr_local_analyzer
         default: begin
           spare_d.com_used[report_sel[0]] = rec_sum.fail && is_tag &&
                                             (rec_sum.hi[2:1] == rec_i.mem[BlockW-1:0]);
-          spare_d.com_any[report_sel[0]]  = rec_sum.fail && is_tag;
+          spare_d.com_any[report_sel[0]] = rec_sum.fail && is_tag;
           spare_d.com_addr[report_sel[0]] = report_addr[BitW-1:0];
         end
       endcase
@@ -211,15 +211,15 @@ module abr_local_analyzer
   // in the group. Failures at slots only reject those slots, so a bad slot column does not
   // take both global rows with it.
   logic [GlbRows-1:0] glb_bad_d, glb_bad_q;
-  logic [  SlotW-1:0] glb_slot_bad;
+  logic [SlotW-1:0] glb_slot_bad;
   logic glb_read, glb_idx;
 
   always_comb begin
-    glb_idx      = rec_i.row[0];
+    glb_idx = rec_i.row[0];
     glb_read     = accept && failing && is_tag && rec_i.test &&
                    (rec_i.row[RowW-1:1] == rows[RowW-1:1] + (RowW - 1)'(1)) &&
                    !spare_q.glb_used[glb_idx];
-    glb_bad_d    = glb_bad_q;
+    glb_bad_d = glb_bad_q;
     glb_slot_bad = '0;
     if (glb_read && lo_logical) glb_bad_d[glb_idx] = 1'b1;
     if (glb_read && !lo_logical) begin
@@ -252,21 +252,21 @@ module abr_local_analyzer
   // MERGE PIPELINE
 
   abr_analyzer_merge u_merge (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (clear_i),
-      .restart_i (restart_i),
-      .loc_cols_i(loc_cols),
-      .grp_rows_i(grp_rows),
-      .grp_cols_i(grp_cols),
-      .spare_i   (spare_q),
-      .rec_i     (merge_rec),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .restart_i    (restart_i),
+      .loc_cols_i   (loc_cols),
+      .grp_rows_i   (grp_rows),
+      .grp_cols_i   (grp_cols),
+      .spare_i      (spare_q),
+      .rec_i        (merge_rec),
       .slot_reject_i(glb_slot_bad),
-      .busy_o    (merge_busy),
-      .early_o   (early),
-      .entries_o (entries),
-      .cols_o    (col_table),
-      .defect_o  (defect)
+      .busy_o       (merge_busy),
+      .early_o      (early),
+      .entries_o    (entries),
+      .cols_o       (col_table),
+      .defect_o     (defect)
   );
 
   // ALLOCATION SEARCH
@@ -277,28 +277,29 @@ module abr_local_analyzer
   /* verilator lint_on UNUSEDSIGNAL */
   abr_row_rep_t [MaxLocRows-1:0] search_row;
   abr_col_rep_t [MaxLocCols-1:0] search_col;
+  logic fault_d, fault_q;
   logic probe_hit, probe_top, walk_ok, walk_top;
-  logic [LogRowW-1:0] walk_row;
-  logic [ExtraLevels-1:0][NeedW-1:0] need;
-  logic [ExtraLevels-1:0] need_top;
-  abr_row_rep_t [GlbRows-1:0] ext_row;
-  abr_group_col_t [ComCols-1:0] grp_col;
+  logic           [    LogRowW-1:0]            walk_row;
+  logic           [ExtraLevels-1:0][NeedW-1:0] need;
+  logic           [ExtraLevels-1:0]            need_top;
+  abr_row_rep_t   [    GlbRows-1:0]            ext_row;
+  abr_group_col_t [    ComCols-1:0]            grp_col;
 
   abr_analyzer_search u_search (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (search_start),
-      .abort_i   (search_abort),
-      .loc_cols_i(loc_cols),
-      .spare_i   (spare_q),
-      .defect_i  (defect),
-      .entries_i (entries),
-      .cols_i    (col_table),
-      .busy_o    (search_busy),
-      .done_o    (search_done),
-      .found_o   (search_found),
-      .new_row_o (search_row),
-      .new_col_o (search_col),
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (search_start),
+      .abort_i    (search_abort),
+      .loc_cols_i (loc_cols),
+      .spare_i    (spare_q),
+      .defect_i   (defect),
+      .entries_i  (entries),
+      .cols_i     (col_table),
+      .busy_o     (search_busy),
+      .done_o     (search_done),
+      .found_o    (search_found),
+      .new_row_o  (search_row),
+      .new_col_o  (search_col),
       .group_i    (group_i && state_q == StGroup),
       .cmd_i      (alloc_cmd_i),
       .probe_hit_o(probe_hit),
@@ -340,7 +341,7 @@ module abr_local_analyzer
   // CONTROL
   logic [CapW-1:0] cycles_d, cycles_q;
   logic capped;
-  logic done_d, done_q, unrep_d, unrep_q, fault_d, fault_q;
+  logic done_d, done_q, unrep_d, unrep_q;
   logic result_d, result_q;  // the search result is the repair to report
 
   assign capped = cycles_q >= CapW'(CapLast);
@@ -453,8 +454,8 @@ module abr_local_analyzer
   `ABR_ASSERT(AnalysisWithinCap, done_o && !group_i |-> cycles_q < CapW'(CapCycles))
   `ABR_ASSERT(DoneOnlyAfterAnalysis, done_o |-> $past(state_q == StFinish))
   `ABR_ASSERT(NoRepairWithVerdict, unrep_q |-> (result_row == '0 && result_col == '0))
-  `ABR_ASSERT(SearchOnlyInSearch,
-              search_busy |-> state_q inside {StSearch, StGroup} || $past(search_abort))
+  `ABR_ASSERT(SearchOnlyInSearch, search_busy |-> state_q inside {StSearch, StGroup} || $past
+                                  (search_abort))
   `ABR_ASSERT(
       NoSpareTakenTwice,
       done_o && !unrep_o |-> (({result_row[1].en, result_row[0].en} & spare_q.row_used) == '0) && (({result_col[1].en, result_col[0].en} & spare_q.col_used) == '0))

@@ -5,7 +5,8 @@ module abr_top
     parameter int unsigned NumLanes    = 2,
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
-    parameter bit          HasDump     = 1'b1
+    parameter bit          HasDump     = 1'b1,
+    parameter int unsigned GroupCap    = AnalysisCap
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -293,26 +294,37 @@ module abr_top
 
   // LANES
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
-    abr_shape_e                                       shape;
-    logic                                             eng_start;
-    logic                                             eng_test;
-    logic                                             eng_report;
-    logic                                             eng_stop;
-    logic                                             eng_busy;
-    logic                                             eng_done;
-    logic                                             eng_stopped;
-    abr_fail_rec_t [MemsPerGroup-1:0]                 rec;
-    logic          [MemsPerGroup-1:0]                 an_clear;
-    logic          [MemsPerGroup-1:0]                 an_restart;
-    logic          [MemsPerGroup-1:0]                 an_analyze;
-    logic          [MemsPerGroup-1:0]                 an_commit;
-    logic          [MemsPerGroup-1:0]                 an_busy;
-    logic          [MemsPerGroup-1:0]                 an_done;
-    logic          [MemsPerGroup-1:0]                 an_unrep;
-    logic          [MemsPerGroup-1:0]                 an_early;
-    logic          [MemsPerGroup-1:0]                 an_fault;
-    abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row;
-    abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col;
+    abr_shape_e                                                          shape;
+    logic                                                                group;
+    logic                                                                whole;
+    logic                                                                alloc_start;
+    abr_analyzer_pkg::abr_alloc_cmd_t [MemsPerGroup-1:0]                 alloc_cmd;
+    abr_analyzer_pkg::abr_alloc_rsp_t [MemsPerGroup-1:0]                 alloc_rsp;
+    abr_row_rep_t                     [     GlbRows-1:0]                 alloc_glb_row;
+    abr_com_rep_t                     [     ComCols-1:0]                 alloc_com_col;
+    logic                                                                alloc_busy;
+    logic                                                                alloc_done;
+    logic                                                                alloc_ok;
+    logic                                                                alloc_capped;
+    logic                                                                eng_start;
+    logic                                                                eng_test;
+    logic                                                                eng_report;
+    logic                                                                eng_stop;
+    logic                                                                eng_busy;
+    logic                                                                eng_done;
+    logic                                                                eng_stopped;
+    abr_fail_rec_t                    [MemsPerGroup-1:0]                 rec;
+    logic                             [MemsPerGroup-1:0]                 an_clear;
+    logic                             [MemsPerGroup-1:0]                 an_restart;
+    logic                             [MemsPerGroup-1:0]                 an_analyze;
+    logic                             [MemsPerGroup-1:0]                 an_commit;
+    logic                             [MemsPerGroup-1:0]                 an_busy;
+    logic                             [MemsPerGroup-1:0]                 an_done;
+    logic                             [MemsPerGroup-1:0]                 an_unrep;
+    logic                             [MemsPerGroup-1:0]                 an_early;
+    logic                             [MemsPerGroup-1:0]                 an_fault;
+    abr_row_rep_t                     [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row;
+    abr_col_rep_t                     [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col;
 
     assign shape = group_shape(lane_group[l]);
 
@@ -351,6 +363,11 @@ module abr_top
         .an_fault_i     (an_fault),
         .an_new_row_i   (an_new_row),
         .an_new_col_i   (an_new_col),
+        .group_o        (group),
+        .whole_o        (whole),
+        .alloc_start_o  (alloc_start),
+        .glb_row_i      (alloc_glb_row),
+        .com_col_i      (alloc_com_col),
         .bus_req_o      (src_req[l]),
         .bus_gnt_i      (src_gnt[l]),
         .bus_rsp_valid_i(src_rsp_valid[l]),
@@ -389,7 +406,7 @@ module abr_top
     /* verilator lint_off UNUSED */
     // Status the lane controller does not need
     logic unused_lane;
-    assign unused_lane = ^{eng_stopped, an_busy};
+    assign unused_lane = ^{eng_stopped, an_busy, alloc_busy, alloc_done, alloc_ok, alloc_capped};
     /* verilator lint_on UNUSED */
 
     for (genvar s = 0; s < MemsPerGroup; s++) begin : g_slot
@@ -404,23 +421,47 @@ module abr_top
       end
 
       abr_local_analyzer u_analyzer (
-          .clk_i    (clk_i),
-          .rst_ni   (rst_n),
-          .clear_i  (an_clear[s]),
-          .shape_i  (shape),
-          .restart_i(an_restart[s]),
-          .rec_i    (slot_rec),
-          .analyze_i(an_analyze[s]),
-          .busy_o   (an_busy[s]),
-          .done_o   (an_done[s]),
-          .unrep_o  (an_unrep[s]),
-          .early_o  (an_early[s]),
-          .fault_o  (an_fault[s]),
-          .new_row_o(an_new_row[s]),
-          .new_col_o(an_new_col[s]),
-          .commit_i (an_commit[s])
+          .clk_i      (clk_i),
+          .rst_ni     (rst_n),
+          .clear_i    (an_clear[s]),
+          .shape_i    (shape),
+          .restart_i  (an_restart[s]),
+          .rec_i      (slot_rec),
+          .analyze_i  (an_analyze[s]),
+          .busy_o     (an_busy[s]),
+          .done_o     (an_done[s]),
+          .unrep_o    (an_unrep[s]),
+          .early_o    (an_early[s]),
+          .fault_o    (an_fault[s]),
+          .new_row_o  (an_new_row[s]),
+          .new_col_o  (an_new_col[s]),
+          .commit_i   (an_commit[s]),
+          .block_i    (BlockW'(s)),
+          .group_i    (group),
+          .whole_i    (whole),
+          .alloc_cmd_i(alloc_cmd[s]),
+          .alloc_rsp_o(alloc_rsp[s]),
+          .grp_row_i  (alloc_glb_row),
+          .grp_col_i  (alloc_com_col)
       );
     end
+
+    abr_group_allocator #(
+        .CapCycles(GroupCap)
+    ) u_allocator (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_n),
+        .start_i  (alloc_start),
+        .run_i    (an_analyze),
+        .rsp_i    (alloc_rsp),
+        .cmd_o    (alloc_cmd),
+        .busy_o   (alloc_busy),
+        .done_o   (alloc_done),
+        .ok_o     (alloc_ok),
+        .capped_o (alloc_capped),
+        .glb_row_o(alloc_glb_row),
+        .com_col_o(alloc_com_col)
+    );
   end
 
   // GROUP COMMAND REGISTERS

@@ -68,30 +68,30 @@ module abr_rate_tb
   // DUT
   // Slot 0 alone serves the local-spare tests. A tag group uses all four slots and the
   // group allocator, as a lane does.
-  logic                                             clk;
-  logic                                             rst_n;
-  logic                                             clear;
-  abr_shape_e                                       shape;
-  logic                                             restart;
-  logic                                             group_mode;
-  abr_fail_rec_t  [MemsPerGroup-1:0]                slot_rec;
-  logic                                             analyze;
-  logic           [MemsPerGroup-1:0]                slot_busy;
-  logic           [MemsPerGroup-1:0]                slot_done;
-  logic           [MemsPerGroup-1:0]                slot_unrep;
-  logic           [MemsPerGroup-1:0]                slot_early;
-  logic           [MemsPerGroup-1:0]                slot_fault;
+  logic                                              clk;
+  logic                                              rst_n;
+  logic                                              clear;
+  abr_shape_e                                        shape;
+  logic                                              restart;
+  logic                                              group_mode;
+  abr_fail_rec_t  [MemsPerGroup-1:0]                 slot_rec;
+  logic                                              analyze;
+  logic           [MemsPerGroup-1:0]                 slot_busy;
+  logic           [MemsPerGroup-1:0]                 slot_done;
+  logic           [MemsPerGroup-1:0]                 slot_unrep;
+  logic           [MemsPerGroup-1:0]                 slot_early;
+  logic           [MemsPerGroup-1:0]                 slot_fault;
   abr_row_rep_t   [MemsPerGroup-1:0][MaxLocRows-1:0] slot_row;
   abr_col_rep_t   [MemsPerGroup-1:0][MaxLocCols-1:0] slot_col;
-  logic                                             commit;
-  abr_alloc_cmd_t [MemsPerGroup-1:0]                alloc_cmd;
-  abr_alloc_rsp_t [MemsPerGroup-1:0]                alloc_rsp;
-  logic                                             alloc_busy;
-  logic                                             alloc_done;
-  logic                                             alloc_ok;
-  logic                                             alloc_capped;
-  abr_row_rep_t   [GlbRows-1:0]                     glb_row;
-  abr_com_rep_t   [ComCols-1:0]                     com_col;
+  logic                                              commit;
+  abr_alloc_cmd_t [MemsPerGroup-1:0]                 alloc_cmd;
+  abr_alloc_rsp_t [MemsPerGroup-1:0]                 alloc_rsp;
+  logic                                              alloc_busy;
+  logic                                              alloc_done;
+  logic                                              alloc_ok;
+  logic                                              alloc_capped;
+  abr_row_rep_t   [     GlbRows-1:0]                 glb_row;
+  abr_com_rep_t   [     ComCols-1:0]                 com_col;
 
   for (genvar s = 0; s < MemsPerGroup; s++) begin : g_slot
     abr_local_analyzer u_analyzer (
@@ -138,14 +138,14 @@ module abr_rate_tb
   abr_fail_rec_t [MemsPerGroup-1:0] group_rec;
 
   // Slot 0 views of the local-spare tests
-  abr_fail_rec_t                  rec;
-  logic                           busy;
-  logic                           done;
-  logic                           unrep;
-  logic                           early;
-  logic                           fault;
-  abr_row_rep_t  [MaxLocRows-1:0] new_row;
-  abr_col_rep_t  [MaxLocCols-1:0] new_col;
+  abr_fail_rec_t                    rec;
+  logic                             busy;
+  logic                             done;
+  logic                             unrep;
+  logic                             early;
+  logic                             fault;
+  abr_row_rep_t  [  MaxLocRows-1:0] new_row;
+  abr_col_rep_t  [  MaxLocCols-1:0] new_col;
 
   always_comb begin
     slot_rec = '0;
@@ -391,6 +391,7 @@ module abr_rate_tb
     logic [MemsPerGroup-1:0] seen, got_unrep, got_early;
     logic got_ok, got_capped;
     abr_fail_sum_t summary;
+    string         note;
 
     void'(abr_rate_group_load(index));
     seed       = abr_rate_seed();
@@ -503,8 +504,8 @@ module abr_rate_tb
         if (slot_col[b][1].en) error($sformatf("seed %0d: block %0d absent column 1", seed, b));
         if (slot_col[b][0].en && slot_col[b][0].bit_pos >= BitW'(TagBits))
           error($sformatf("seed %0d: block %0d local column outside", seed, b));
-        abr_rate_group_local(b, row_en, int'(slot_row[b][0].row), int'(slot_row[b][1].row),
-                             col_en, int'(slot_col[b][0].bit_pos));
+        abr_rate_group_local(b, row_en, int'(slot_row[b][0].row), int'(slot_row[b][1].row), col_en,
+                             int'(slot_col[b][0].bit_pos));
       end
       glb_en = 0;
       com_en = 0;
@@ -553,7 +554,6 @@ module abr_rate_tb
       end
     end else if (exhaustive != 0) begin
       missed_maps++;
-      string note;
       note = "";
       if (got_early != '0) note = {note, " early"};
       if (got_capped) note = {note, " cycle cap"};

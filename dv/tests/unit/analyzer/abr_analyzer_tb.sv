@@ -1,11 +1,13 @@
 // Directed testbench of the local analyzer and the failure collection unit.
 module abr_analyzer_tb
   import abr_pkg::*;
+  import abr_analyzer_pkg::*;
 ;
 
   localparam int unsigned Watchdog = 4_000_000;
   localparam int unsigned ShortCap = 8;
   localparam int unsigned DoneTimeout = AnalysisCap + 16;
+  localparam int unsigned GroupShortCap = 48;
 
   // CLOCK AND RESET
   logic clk;
@@ -37,42 +39,127 @@ module abr_analyzer_tb
   abr_col_rep_t  [MaxLocCols-1:0] capped_col;
 
   abr_local_analyzer u_dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .clear_i  (clear),
-      .shape_i  (shape),
-      .restart_i(restart),
-      .rec_i    (rec),
-      .analyze_i(analyze),
-      .busy_o   (busy),
-      .done_o   (done),
-      .unrep_o  (unrep),
-      .early_o  (early),
-      .fault_o  (fault),
-      .new_row_o(new_row),
-      .new_col_o(new_col),
-      .commit_i (commit)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .clear_i    (clear),
+      .shape_i    (shape),
+      .restart_i  (restart),
+      .rec_i      (rec),
+      .analyze_i  (analyze),
+      .busy_o     (busy),
+      .done_o     (done),
+      .unrep_o    (unrep),
+      .early_o    (early),
+      .fault_o    (fault),
+      .new_row_o  (new_row),
+      .new_col_o  (new_col),
+      .commit_i   (commit),
+      .block_i    ('0),
+      .group_i    (1'b0),
+      .whole_i    (1'b0),
+      .alloc_cmd_i('0),
+      .alloc_rsp_o(),
+      .grp_row_i  ('0),
+      .grp_col_i  ('0)
   );
 
   abr_local_analyzer #(
       .CapCycles(ShortCap)
   ) u_capped (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .clear_i  (clear),
-      .shape_i  (shape),
-      .restart_i(restart),
-      .rec_i    (rec),
-      .analyze_i(analyze),
-      .busy_o   (capped_busy),
-      .done_o   (capped_done),
-      .unrep_o  (capped_unrep),
-      .early_o  (capped_early),
-      .fault_o  (capped_fault),
-      .new_row_o(capped_row),
-      .new_col_o(capped_col),
-      .commit_i (commit)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .clear_i    (clear),
+      .shape_i    (shape),
+      .restart_i  (restart),
+      .rec_i      (rec),
+      .analyze_i  (analyze),
+      .busy_o     (capped_busy),
+      .done_o     (capped_done),
+      .unrep_o    (capped_unrep),
+      .early_o    (capped_early),
+      .fault_o    (capped_fault),
+      .new_row_o  (capped_row),
+      .new_col_o  (capped_col),
+      .commit_i   (commit),
+      .block_i    ('0),
+      .group_i    (1'b0),
+      .whole_i    (1'b0),
+      .alloc_cmd_i('0),
+      .alloc_rsp_o(),
+      .grp_row_i  ('0),
+      .grp_col_i  ('0)
   );
+
+  // TAG GROUP
+  // Four analyzer slots and the group allocator as a lane wires them, twice: with the
+  // default cycle cap and with a cap too short for any allocation.
+  logic                                                               grp_whole;
+  logic          [MemsPerGroup-1:0]                                   grp_run;
+  abr_fail_rec_t [MemsPerGroup-1:0]                                   grp_rec;
+  logic                                                               grp_analyze;
+  logic          [             1:0][MemsPerGroup-1:0]                 grp_done;
+  logic          [             1:0][MemsPerGroup-1:0]                 grp_unrep;
+  logic          [             1:0][MemsPerGroup-1:0]                 grp_early;
+  logic          [             1:0][MemsPerGroup-1:0]                 grp_fault;
+  abr_row_rep_t  [             1:0][MemsPerGroup-1:0][MaxLocRows-1:0] grp_row;
+  abr_col_rep_t  [             1:0][MemsPerGroup-1:0][MaxLocCols-1:0] grp_col;
+  abr_row_rep_t  [             1:0][     GlbRows-1:0]                 grp_glb;
+  abr_com_rep_t  [             1:0][     ComCols-1:0]                 grp_com;
+  logic          [             1:0]                                   grp_ok;
+  logic          [             1:0]                                   grp_capped;
+  logic          [             1:0]                                   grp_alloc_done;
+
+  for (genvar h = 0; h < 2; h++) begin : g_harness
+    abr_alloc_cmd_t [MemsPerGroup-1:0] alloc_cmd;
+    abr_alloc_rsp_t [MemsPerGroup-1:0] alloc_rsp;
+    logic                              alloc_busy;
+
+    for (genvar b = 0; b < MemsPerGroup; b++) begin : g_block
+      logic slot_busy;
+
+      abr_local_analyzer u_slot (
+          .clk_i      (clk),
+          .rst_ni     (rst_n),
+          .clear_i    (clear),
+          .shape_i    (ShapeTag),
+          .restart_i  (restart),
+          .rec_i      (grp_rec[b]),
+          .analyze_i  (grp_analyze && grp_run[b]),
+          .busy_o     (slot_busy),
+          .done_o     (grp_done[h][b]),
+          .unrep_o    (grp_unrep[h][b]),
+          .early_o    (grp_early[h][b]),
+          .fault_o    (grp_fault[h][b]),
+          .new_row_o  (grp_row[h][b]),
+          .new_col_o  (grp_col[h][b]),
+          .commit_i   (commit),
+          .block_i    (BlockW'(b)),
+          .group_i    (1'b1),
+          .whole_i    (grp_whole),
+          .alloc_cmd_i(alloc_cmd[b]),
+          .alloc_rsp_o(alloc_rsp[b]),
+          .grp_row_i  (grp_glb[h]),
+          .grp_col_i  (grp_com[h])
+      );
+    end
+
+    abr_group_allocator #(
+        .CapCycles(h == 0 ? AnalysisCap : GroupShortCap)
+    ) u_allocator (
+        .clk_i    (clk),
+        .rst_ni   (rst_n),
+        .start_i  (grp_analyze),
+        .run_i    (grp_run),
+        .rsp_i    (alloc_rsp),
+        .cmd_o    (alloc_cmd),
+        .busy_o   (alloc_busy),
+        .done_o   (grp_alloc_done[h]),
+        .ok_o     (grp_ok[h]),
+        .capped_o (grp_capped[h]),
+        .glb_row_o(grp_glb[h]),
+        .com_col_o(grp_com[h])
+    );
+  end
 
   // FAILURE COLLECTION
   logic          [      GroupW-1:0] group;
@@ -975,6 +1062,405 @@ module abr_analyzer_tb
     if (repaired < maps / 4) error($sformatf("only %0d of %0d maps repaired", repaired, maps));
   endtask
 
+
+  // TAG-GROUP CASES
+  // Failing bits per block and physical word, and the logical cells a repair must cover
+  logic [MaxPhysBits-1:0] grp_word      [int];
+  int                     grp_cell_block[$];
+  int                     grp_cell_row  [$];
+  int                     grp_cell_bit  [$];
+  logic [1:0][MemsPerGroup-1:0] grp_got_unrep, grp_got_early;
+  abr_row_rep_t [1:0][MemsPerGroup-1:0][MaxLocRows-1:0] grp_got_row;
+  abr_col_rep_t [1:0][MemsPerGroup-1:0][MaxLocCols-1:0] grp_got_col;
+  abr_row_rep_t [1:0][     GlbRows-1:0]                 grp_got_glb;
+  abr_com_rep_t [1:0][     ComCols-1:0]                 grp_got_com;
+  logic [1:0] grp_got_ok, grp_got_capped;
+  int grp_cycles;
+
+  task automatic grp_report(input int sel, input bit en, input int addr, input int block);
+    abr_fail_sum_t summary;
+    summary         = '0;
+    summary.fail    = en;
+    summary.lo      = BitW'(addr);
+    summary.hi[0]   = addr[8];
+    summary.hi[2:1] = 2'(block);
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      grp_rec[b]        = '0;
+      grp_rec[b].valid  = 1'b1;
+      grp_rec[b].report = 1'b1;
+      grp_rec[b].test   = 1'b1;
+      grp_rec[b].mem    = MemW'(b);
+      grp_rec[b].row    = RowW'(sel);
+      grp_rec[b].sum    = summary;
+    end
+    tick();
+    grp_rec = '0;
+  endtask
+
+  // Clear with every spare unused except one used global row or common column
+  task automatic grp_clear(input int used_sel = -1, input int used_addr = 0,
+                           input int used_block = 0);
+    shape = ShapeTag;
+    clear = 1'b1;
+    tick();
+    clear = 1'b0;
+    for (int k = 0; k < 8; k++)
+      grp_report(k, k == used_sel, (k == used_sel) ? used_addr : 0,
+                 (k == used_sel) ? used_block : 0);
+    grp_run   = '1;
+    grp_whole = 1'b1;
+    grp_word.delete();
+    grp_cell_block.delete();
+    grp_cell_row.delete();
+    grp_cell_bit.delete();
+  endtask
+
+  task automatic grp_add(input int block, input int row, input int col, input int bit_pos);
+    int key;
+    key = (block * 1024 + row) * 4 + col;
+    if (!grp_word.exists(key)) grp_word[key] = '0;
+    grp_word[key][bit_pos] = 1'b1;
+    if (row < TagRows && bit_pos < TagBits) begin
+      grp_cell_block.push_back(block);
+      grp_cell_row.push_back(row);
+      grp_cell_bit.push_back(bit_pos);
+    end
+  endtask
+
+  // A word line failing at every bit of a block, spare slots included
+  task automatic grp_add_line(input int block, input int row);
+    for (int b = 0; b < TagPhysBits; b++) grp_add(block, row, 0, b);
+  endtask
+
+  // Every failing word as a record to its own slot, in ascending address order
+  task automatic grp_send();
+    foreach (grp_word[key]) begin
+      logic          [MaxPhysBits-1:0] word;
+      abr_fail_sum_t                   summary;
+      int block, lo, hi, count;
+      block = key / 4096;
+      word  = grp_word[key];
+      lo    = -1;
+      hi    = -1;
+      count = 0;
+      for (int b = 0; b < MaxPhysBits; b++) begin
+        if (word[b]) begin
+          if (lo < 0) lo = b;
+          hi = b;
+          count++;
+        end
+      end
+      summary.fail         = 1'b1;
+      summary.multi        = count > 2;
+      summary.lo           = BitW'(lo);
+      summary.hi           = BitW'(hi);
+      grp_rec              = '0;
+      grp_rec[block].valid = 1'b1;
+      grp_rec[block].test  = 1'b1;
+      grp_rec[block].mem   = MemW'(block);
+      grp_rec[block].row   = RowW'((key / 4) % 1024);
+      grp_rec[block].col   = ColW'(key % 4);
+      grp_rec[block].sum   = summary;
+      tick();
+    end
+    grp_rec = '0;
+  endtask
+
+  task automatic grp_analysis(input logic [MemsPerGroup-1:0] run);
+    logic [1:0][MemsPerGroup-1:0] seen;
+    grp_run   = run;
+    grp_whole = run == '1;
+    tick(2);
+    grp_analyze = 1'b1;
+    tick();
+    grp_analyze = 1'b0;
+    grp_cycles  = 1;
+    seen        = '0;
+    while ((seen[0] & run) != run || (seen[1] & run) != run) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int b = 0; b < MemsPerGroup; b++) begin
+          if (grp_done[h][b] && !seen[h][b]) begin
+            seen[h][b]          = 1'b1;
+            grp_got_unrep[h][b] = grp_unrep[h][b];
+            grp_got_early[h][b] = grp_early[h][b];
+            grp_got_row[h][b]   = grp_row[h][b];
+            grp_got_col[h][b]   = grp_col[h][b];
+            grp_got_glb[h]      = grp_glb[h];
+            grp_got_com[h]      = grp_com[h];
+            grp_got_ok[h]       = grp_ok[h];
+            grp_got_capped[h]   = grp_capped[h];
+            if (h == 0 && grp_cycles > worst_cycles) worst_cycles = grp_cycles;
+          end
+        end
+      end
+      if (grp_cycles > int'(DoneTimeout)) begin
+        error($sformatf("group slots done %b %b within %0d cycles", seen[1], seen[0], DoneTimeout));
+        return;
+      end
+      tick();
+      grp_cycles++;
+    end
+    if (worst_cycles > int'(AnalysisCap))
+      error($sformatf("analysis took %0d cycles", worst_cycles));
+  endtask
+
+  // Every faulty cell of a block in the run is on a spare the harness assigned
+  function automatic void grp_expect_covered(input int h, input logic [MemsPerGroup-1:0] run);
+    foreach (grp_cell_row[i]) begin
+      int b;
+      bit covered;
+      b = grp_cell_block[i];
+      if (!run[b]) continue;
+      covered = 1'b0;
+      for (int g = 0; g < GlbRows; g++) begin
+        if (grp_got_glb[h][g].en && int'(grp_got_glb[h][g].row) == grp_cell_row[i]) covered = 1;
+      end
+      for (int r = 0; r < MaxLocRows; r++) begin
+        if (grp_got_row[h][b][r].en && int'(grp_got_row[h][b][r].row) == grp_cell_row[i])
+          covered = 1;
+      end
+      if (grp_got_col[h][b][0].en && int'(grp_got_col[h][b][0].bit_pos) == grp_cell_bit[i])
+        covered = 1;
+      for (int c = 0; c < ComCols; c++) begin
+        if (grp_got_com[h][c].en && int'(grp_got_com[h][c].block) == b &&
+            int'(grp_got_com[h][c].bit_pos) == grp_cell_bit[i])
+          covered = 1;
+      end
+      if (!covered)
+        error($sformatf(
+              "block %0d cell (%0d, %0d) left uncovered", b, grp_cell_row[i], grp_cell_bit[i]));
+    end
+  endfunction
+
+  function automatic void grp_expect(input bit exp_ok, input logic [MemsPerGroup-1:0] exp_unrep,
+                                     input logic [MemsPerGroup-1:0] exp_early);
+    if (grp_got_ok[0] !== exp_ok)
+      error($sformatf("allocation ok %0b, expected %0b", grp_got_ok[0], exp_ok));
+    if ((grp_got_unrep[0] & grp_run) !== exp_unrep)
+      error($sformatf("unrep_o %b, expected %b", grp_got_unrep[0] & grp_run, exp_unrep));
+    if ((grp_got_early[0] & grp_run) !== exp_early)
+      error($sformatf("early_o %b, expected %b", grp_got_early[0] & grp_run, exp_early));
+    if (exp_ok) grp_expect_covered(0, grp_run);
+    if (!grp_got_ok[0] && (grp_got_glb[0] != '0 || grp_got_com[0] != '0))
+      error("group spares reported without an allocation");
+    // The short cap never allows an allocation of a failing group
+    if (grp_got_ok[1] && grp_fault[1] != '0) error("allocation beyond the short cycle cap");
+    if (!grp_got_ok[1] && grp_fault[1] != '0 && !grp_got_capped[1] && grp_got_early[1] == '0)
+      error("short-cap allocation failed without reaching its cap");
+    if (grp_fault[1] == '0 && (grp_got_unrep[1] & grp_run) != '0)
+      error("fault-free group refused under the short cap");
+  endfunction
+
+  function automatic void grp_expect_glb(input int spare, input bit en, input int row = 0);
+    if (grp_got_glb[0][spare].en !== en || (en && int'(grp_got_glb[0][spare].row) != row))
+      error($sformatf(
+            "global row %0d: en %0b row %0d, expected en %0b row %0d",
+            spare,
+            grp_got_glb[0][spare].en,
+            grp_got_glb[0][spare].row,
+            en,
+            row
+            ));
+  endfunction
+
+  function automatic void grp_expect_com(input int spare, input bit en, input int block = 0,
+                                         input int bit_pos = 0);
+    if (grp_got_com[0][spare].en !== en ||
+        (en && (int'(grp_got_com[0][spare].block) != block ||
+                int'(grp_got_com[0][spare].bit_pos) != bit_pos)))
+      error($sformatf(
+            "common column %0d: en %0b block %0d bit %0d, expected en %0b block %0d bit %0d",
+            spare,
+            grp_got_com[0][spare].en,
+            grp_got_com[0][spare].block,
+            grp_got_com[0][spare].bit_pos,
+            en,
+            block,
+            bit_pos
+            ));
+  endfunction
+
+  // Word line 77 fails in every block, and every block has two more bad word lines, so
+  // the local rows take the block's own lines and a global row takes 77.
+  task automatic test_group_global_row();
+    grp_clear();
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      grp_add_line(b, 77);
+      grp_add_line(b, 100 + b);
+      grp_add_line(b, 200 + b);
+    end
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    grp_expect_glb(0, 1'b1, 77);
+    grp_expect_glb(1, 1'b0);
+    grp_expect_com(0, 1'b0);
+    grp_expect_com(1, 1'b0);
+  endtask
+
+  // The same map with block 3 out of the run: no global row, so three bad lines in a
+  // block are unrepairable, and the early verdict says so before the analysis.
+  task automatic test_group_partial();
+    grp_clear();
+    for (int b = 0; b < MemsPerGroup - 1; b++) begin
+      grp_add_line(b, 77);
+      grp_add_line(b, 100 + b);
+      grp_add_line(b, 200 + b);
+    end
+    grp_run   = 4'b0111;
+    grp_whole = 1'b0;
+    grp_send();
+    grp_analysis(4'b0111);
+    grp_expect(1'b0, 4'b0111, 4'b0111);
+
+    // Common columns stay allocatable: three bad bit lines in block 1
+    grp_clear();
+    grp_run   = 4'b0111;
+    grp_whole = 1'b0;
+    for (int r = 0; r < 5; r++) begin
+      grp_add(1, 10 + r, 0, 5);
+      grp_add(1, 20 + r, 1, 9);
+      grp_add(1, 30 + r, 2, 12);
+    end
+    grp_send();
+    grp_analysis(4'b0111);
+    grp_expect(1'b1, '0, '0);
+    grp_expect_glb(0, 1'b0);
+    grp_expect_glb(1, 1'b0);
+    if (!grp_got_col[0][1][0].en) error("local column of block 1 not used");
+    if (!grp_got_com[0][0].en || !grp_got_com[0][1].en) error("both common columns expected");
+  endtask
+
+  // Three bad bit lines in block 2: the local column and both common columns
+  task automatic test_group_common();
+    grp_clear();
+    for (int r = 0; r < 5; r++) begin
+      grp_add(2, 10 + r, 0, 5);
+      grp_add(2, 20 + r, 1, 9);
+      grp_add(2, 30 + r, 2, 12);
+    end
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    grp_expect_glb(0, 1'b0);
+    grp_expect_glb(1, 1'b0);
+    grp_expect_com(0, 1'b1, 2, 9);
+    grp_expect_com(1, 1'b1, 2, 12);
+    if (!grp_got_col[0][2][0].en || grp_got_col[0][2][0].bit_pos != BitW'(5))
+      error("local column of block 2 not on bit 5");
+  endtask
+
+  // A word line failing at every bit and slot in all four blocks goes to a global row, and
+  // its slot failures leave both common columns usable for two bad bit lines of block 0.
+  task automatic test_group_wordline_commons();
+    grp_clear();
+    for (int b = 0; b < MemsPerGroup; b++) grp_add_line(b, 300);
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      grp_add_line(b, 310 + b);
+      grp_add_line(b, 320 + b);
+    end
+    for (int r = 0; r < 5; r++) begin
+      grp_add(0, 10 + r, 0, 5);
+      grp_add(0, 20 + r, 1, 9);
+      grp_add(0, 30 + r, 2, 12);
+    end
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    grp_expect_glb(0, 1'b1, 300);
+    if (!grp_got_com[0][0].en || !grp_got_com[0][1].en) error("both common columns expected");
+  endtask
+
+  // Word line 40 is on global row 0 and fails again in block 1: only global row 1 may
+  // take it, since three failing bits rule out columns.
+  task automatic test_group_used_global();
+    grp_clear(RptGlbRow0, 40, 0);
+    grp_add(1, 40, 2, 3);
+    grp_add(1, 40, 2, 30);
+    grp_add(1, 40, 2, 60);
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    grp_expect_glb(0, 1'b0);
+    grp_expect_glb(1, 1'b1, 40);
+    for (int r = 0; r < MaxLocRows; r++) begin
+      if (grp_got_row[0][1][r].en) error("local row taken for a line on global row 0");
+    end
+
+    // With global row 1 in use as well, nothing may take it, which the early verdict sees
+    grp_clear(RptGlbRow0, 40, 0);
+    grp_report(RptGlbRow1, 1'b1, 41, 0);
+    grp_add(1, 40, 2, 3);
+    grp_add(1, 40, 2, 30);
+    grp_add(1, 40, 2, 60);
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b0, 4'b0010, 4'b0010);
+  endtask
+
+  // Bit 33 of block 2 is on common column 0 and fails on five rows: only common column 1
+  // may take it.
+  task automatic test_group_used_common();
+    grp_clear(RptComCol0, 33, 2);
+    for (int r = 0; r < 5; r++) grp_add(2, 50 + r, r % 4, 33);
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    grp_expect_com(0, 1'b0);
+    grp_expect_com(1, 1'b1, 2, 33);
+    if (grp_got_col[0][2][0].en) error("local column taken for a bit on common column 0");
+  endtask
+
+  // A fault-free group passes under both caps, and a failing one is refused under the
+  // short cap.
+  task automatic test_group_cap();
+    grp_clear();
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    if (grp_got_capped[0]) error("fault-free group reached the default cap");
+    grp_clear();
+    grp_add(0, 5, 0, 7);
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    if (!grp_got_capped[1] || grp_got_unrep[1][0] !== 1'b1)
+      error("failing group under the short cap not refused at the cap");
+    if (grp_got_unrep[1][3:1] != '0) error("fault-free block refused under the short cap");
+  endtask
+
+  // Bit 5 fails on three rows, so it takes the only column spare. Rows 40, 50 and 60
+  // then fail at one other bit each, and no column is left for them: three must-repair
+  // rows against two spare rows give the verdict before the March ends.
+  task automatic test_early_other_kind();
+    do_clear(ShapeTag);
+    send_rec(10, 0, 5, 5, 1'b0);
+    send_rec(20, 0, 5, 5, 1'b0);
+    send_rec(30, 0, 5, 5, 1'b0);
+    send_rec(40, 0, 7, 7, 1'b0);
+    send_rec(50, 0, 8, 8, 1'b0);
+    send_rec(60, 0, 9, 9, 1'b0);
+    tick(3);
+    if (!early) error("no early verdict with three must-repair rows and two spare rows");
+    run_analysis();
+    expect_verdict(1'b1, 1'b1);
+
+    // One row fewer is repairable, and no verdict comes early
+    do_clear(ShapeTag);
+    send_rec(10, 0, 5, 5, 1'b0);
+    send_rec(20, 0, 5, 5, 1'b0);
+    send_rec(30, 0, 5, 5, 1'b0);
+    send_rec(40, 0, 7, 7, 1'b0);
+    send_rec(50, 0, 8, 8, 1'b0);
+    tick(3);
+    if (early) error("early verdict on a repairable map");
+    run_analysis();
+    expect_verdict(1'b0, 1'b0);
+    expect_row(0, 1'b1, 40);
+    expect_row(1, 1'b1, 50);
+    expect_col(0, 1'b1, 5);
+  endtask
+
   // MAIN
   initial begin
     clear        = 1'b0;
@@ -983,6 +1469,10 @@ module abr_analyzer_tb
     commit       = 1'b0;
     shape        = ShapeTag;
     rec          = '0;
+    grp_rec      = '0;
+    grp_run      = '0;
+    grp_whole    = 1'b0;
+    grp_analyze  = 1'b0;
     group        = '0;
     cmd          = '0;
     sums         = '0;
@@ -996,25 +1486,33 @@ module abr_analyzer_tb
     tick(2);
 
     case (test_name)
-      "back_to_back":         test_back_to_back();
-      "bitline_fast_row":     test_bitline(1'b0);
-      "bitline_fast_col":     test_bitline(1'b1);
-      "tag_three_words":      test_tag_three_words(1'b0);
-      "tag_three_words_rows": test_tag_three_words(1'b1);
-      "bitmap_overflow":      test_overflow();
-      "spare_defects":        test_spare_defects();
-      "defective_spare_row":  test_defective_spare_row();
-      "slot_on_must_row":     test_slot_on_must_row();
-      "dbuf_bitline_spares":  test_dbuf_bitline_spares();
-      "tag_wordline_slots":   test_tag_wordline_slots();
-      "reported_spares":      test_reported_spares();
-      "retest":               test_retest();
-      "no_fault":             test_no_fault();
-      "reset_mid_traffic":    test_reset_mid_traffic();
-      "cap":                  test_cap();
-      "collect":              test_collect();
-      "random":               test_random();
-      "random_spares":        test_random_spares();
+      "back_to_back":           test_back_to_back();
+      "bitline_fast_row":       test_bitline(1'b0);
+      "bitline_fast_col":       test_bitline(1'b1);
+      "tag_three_words":        test_tag_three_words(1'b0);
+      "tag_three_words_rows":   test_tag_three_words(1'b1);
+      "bitmap_overflow":        test_overflow();
+      "spare_defects":          test_spare_defects();
+      "defective_spare_row":    test_defective_spare_row();
+      "slot_on_must_row":       test_slot_on_must_row();
+      "dbuf_bitline_spares":    test_dbuf_bitline_spares();
+      "tag_wordline_slots":     test_tag_wordline_slots();
+      "reported_spares":        test_reported_spares();
+      "retest":                 test_retest();
+      "no_fault":               test_no_fault();
+      "reset_mid_traffic":      test_reset_mid_traffic();
+      "cap":                    test_cap();
+      "collect":                test_collect();
+      "random":                 test_random();
+      "random_spares":          test_random_spares();
+      "group_global_row":       test_group_global_row();
+      "group_partial":          test_group_partial();
+      "group_common":           test_group_common();
+      "group_wordline_commons": test_group_wordline_commons();
+      "group_used_global":      test_group_used_global();
+      "group_used_common":      test_group_used_common();
+      "group_cap":              test_group_cap();
+      "early_other_kind":       test_early_other_kind();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);
