@@ -23,6 +23,7 @@ Block diagram
          | abr_march_engine          |                |
          | abr_fail_collect          |                |
          | abr_local_analyzer x4     |                |
+         | abr_group_allocator       |                |
          +---------------------------+                |
               |  commands     ^ summaries             |
          abr_group_cmd (12)   |                 abr_repair_bus <-- abr_fuse_ctrl
@@ -77,6 +78,10 @@ Units
      - ``abr_local_analyzer``
      - 4 per lane
      - 1-D bitmap, must-repair, spare defects, early verdict, local allocation search
+   * - Group allocator
+     - ``abr_group_allocator``
+     - 1 per lane
+     - Global rows and common columns of a tag group, sequencing of the four slot searches
    * - Repair bus
      - ``abr_repair_bus``
      - 1
@@ -141,7 +146,8 @@ For each group the lane:
    every collar reports its spare state over the record path;
 2. runs the March over the physical array, streaming records into the
    analyzers;
-3. after the last element, starts the local allocation in the four analyzers;
+3. after the last element, starts the local allocation in the four analyzers,
+   and for a tag group the group allocator, which drives the four searches;
 4. in repair mode, sends the new repair records on the repair bus and retests
    the logical space with the same program;
 5. if the retest fails and passes remain, analyzes the retest records on top
@@ -177,10 +183,17 @@ stage, so a record always sees every earlier record.
   the column table full, or must-repair counts beyond the spares, give the
   early unrepairable verdict.
 
-The spares that could still serve a row or a column are the free spares of
-the other kind less the lines of that kind already marked must-repair. A
-column's count of failing rows leaves out rows that are already must-repair,
-because those cells go to a spare row anyway.
+The spares that could still serve a row or a column are the free spares of the
+other kind less the must-repair lines of the other kind, so must-repair lines
+take their spares first. On a tag group the free spares include the group's
+free global rows (only when all four blocks are in the analysis) and its free
+common columns. A column's count of failing rows leaves out rows that are
+already must-repair, because those cells go to a spare row anyway, and a row
+that turns must-repair leaves the counts of its columns. The limits are
+computed from the next state and registered, so a mark that a line of the
+other kind makes necessary comes one record late, which only delays it. The
+early verdict compares the must-repair counts with the same free spares, and
+also fires on a must-repair line that only a spare already in use could serve.
 
 The final allocation searches the stored entries one candidate per cycle. A
 candidate is a set of at most the free spare rows. The remaining entries'
@@ -189,8 +202,58 @@ spare columns, so one candidate takes one cycle. The solution is checked
 against every stored failure before it is sent. A search that reaches its
 cycle cap reports unrepairable.
 
-Tag groups use the local spares only until the group allocator is built, so
-global rows and common columns are never allocated by a lane.
+Group allocation
+~~~~~~~~~~~~~~~~
+
+A tag group is allocated as a whole by ``abr_group_allocator``, which drives
+the searches of the four analyzer slots. The slots work on their own bitmaps,
+and the allocator only moves word-line addresses and small counts.
+
+1. It waits until every slot of the analysis has drained its merge pipeline.
+   If a slot has the early verdict, the group fails at once.
+2. If global rows are available, it walks the 24 entries of the four slots,
+   one a cycle, and probes the other slots with each entry's row. A word line
+   that fails in two or more blocks, or that global row 0 already serves, goes
+   into a list of four lines.
+3. For each global choice (none, each listed line, each pair, within the free
+   global rows) the slots mark the entries on the chosen lines as covered and
+   run a scoring sweep. The sweep visits every set of eligible entries, one a
+   cycle (64 cycles), splits the set into local rows and extra rows, and
+   records, for 0, 1 and 2 extra rows, the fewest common columns the rest of
+   the block needs and whether one of them must be common column 1.
+4. The allocator tries the 15 ways of handing at most the left-over global
+   rows to the blocks as extra rows, one a cycle, and matches the blocks'
+   common-column needs to the free common columns that are sound in each
+   block.
+5. On a fit, every slot runs a final sweep with its granted extra rows and
+   common columns, takes the first set that fits, assigns its spares and
+   checks them against every stored entry and column (the local check, with
+   the chosen global rows, extra rows and common columns added). If a slot
+   finds nothing, the allocator goes on with the next way, then the next
+   choice.
+6. Global rows go to the chosen lines and the extra rows (a line on global row
+   0 to global row 1, the others lowest free spare first, and two blocks asking
+   for the same word line share one). Common column c goes to the block the
+   match named.
+
+An entry that local row 1 or global row 0 serves is never a candidate for a
+local row, and an entry on global row 1 is never a candidate for any row, so
+re-repairs always rise in priority. The same holds for columns on the local
+column and on common column 0.
+
+At the default sizes the allocation takes at most 26 walk cycles, 11 choices
+of about 70 cycles with up to 15 ways each, and one final sweep of about 80
+cycles, so it stays below 1,200 cycles. The cap (``GroupCap``, 2,000 by
+default) is taken 13 cycles early so that the verdict, counted from the last
+element, lands inside it, and a cap hit fails the group. Over the 10,000
+tag-group maps of ``rate_tag_group`` the worst analysis took 170 cycles,
+because the empty global choice fits on most maps.
+
+A global row or common column whose spare cells fail is not given. An unused
+global row read directly in the test pass that fails at a logical bit is bad
+for the group. A failing slot of a common column, on a row that is not
+must-repair or on a direct read of a spare row, makes that common column
+unusable in that block.
 
 Implementation notes
 --------------------
@@ -202,6 +265,10 @@ Implementation notes
   only the summary, so its latency is three cycles for every shape. Each spare
   column's bit position is decoded once into a one-hot vector that serves the
   write gather, the read steering and the compare.
+* The allocator holds 4 line addresses, the global choice, the way and its
+  common-column match. The slot outputs it reads (line probe, entry walk,
+  needs per extra-row count, extra rows and common-column requests) come
+  straight from the slots' registers, so it keeps no copy of a solution.
 * The analyzer looks a record up as it arrives and merges it in the next
   cycle. Only the record one cycle ahead can be in flight, and its row,
   entry and column identifiers are forwarded into the merge. The search tries
@@ -291,6 +358,15 @@ collar summary ``sum_i``, and four records ``rec_o`` at T5.
 one per cycle, ``analyze_i`` pulse, ``done_o`` pulse, ``unrep_o``,
 ``early_o``, ``fault_o`` (failures seen since the last restart), the new
 spares ``new_row_o`` and ``new_col_o``, and ``commit_i`` to mark them used.
+In a tag group ``group_i`` hands the search to the allocator, ``whole_i``
+says that all four blocks are in the analysis, ``alloc_cmd_i`` and
+``alloc_rsp_o`` carry the probe, walk, sweeps and verdict, and ``grp_row_i``
+and ``grp_col_i`` are the group spares that ``commit_i`` marks used.
+
+``abr_group_allocator`` (parameter ``CapCycles``): ``start_i`` with the blocks
+of the analysis ``run_i``, the slot interfaces ``cmd_o`` and ``rsp_i``, and
+``done_o`` with ``ok_o`` and ``capped_o``. While ``ok_o`` holds, ``glb_row_o``
+and ``com_col_o`` are the new global rows and common columns.
 
 ``abr_lane_ctrl``: started by the scheduler with the group, its pass
 selections and the run settings; drives the engine, the analyzers' clear,

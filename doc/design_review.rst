@@ -32,7 +32,7 @@ exist yet.
      - serious
      - Global rows are allocatable only when all four blocks of the group are
        in the run.
-     - not built (group allocator); lanes never allocate global rows
+     - ``group_partial_no_global``; analyzer bench ``group_partial``
    * - 3
      - A chain readout during a retest with the home node running rotates
        live steering, and an abandoned readout leaves the chain rotated.
@@ -68,7 +68,7 @@ exist yet.
      - serious
      - Extra rows per block limited to the global rows left over, one
        candidate per cycle, cycle cap.
-     - worst analysis cycles printed by ``rate_*`` (local search); the tag-group search is not built
+     - ``rate_tag_group`` (worst analysis cycles printed against 2,000 for every shape by ``rate_*``), ``group_cycle_cap``; analyzer bench ``group_cap``
    * - 8
      - A reset while a header is programmed leaves a word that fails its
        complement check, and every later session writes over it.
@@ -96,7 +96,7 @@ exist yet.
        column 1 although the row goes to a spare row.
      - minor
      - A slot failure on a must-repair row does not reject the column.
-     - ``repair_review11_word_line``; analyzer bench ``slot_on_must_row``, ``tag_wordline_slots``; the common-column part waits for the group allocator
+     - ``repair_review11_word_line``, ``group_wordline_common_free``; analyzer bench ``slot_on_must_row``, ``tag_wordline_slots``, ``group_wordline_commons``
    * - 12
      - Ready was tied both to the broadcast (8,000 cycles) and to the
        self-test (over 40,000 cycles).

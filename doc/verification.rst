@@ -30,8 +30,9 @@ Benches
        copy), record monitor at the lane record interface
    * - Repair rate
      - ``dv/tests/rate/abr_rate_tb.sv``
-     - One local analyzer fed 10,000 clustered fault maps per shape, checked
-       against the exhaustive solver
+     - One local analyzer fed 10,000 clustered fault maps per shape, and four
+       analyzer slots with the group allocator fed 10,000 maps of whole tag
+       groups, checked against the exhaustive local and group solvers
    * - Analyzer
      - ``dv/tests/unit/analyzer/abr_analyzer_tb.sv``
      - Directed and random cases of the merge pipeline, spare defects and the
@@ -58,7 +59,8 @@ Targets
    * - Repair rate
      - at least 98% of the maps the exhaustive solver repairs, no repair that
        leaves a faulty cell uncovered
-     - ``make test`` (``rate_tag_local``, ``rate_dbuf``, ``rate_trk``)
+     - ``make test`` (``rate_tag_local``, ``rate_dbuf``, ``rate_trk``,
+       ``rate_tag_group``)
    * - Analysis time
      - solution within 2,000 cycles of the last element
      - ``make test`` (worst case printed by the rate tests)
@@ -129,8 +131,10 @@ not built yet stays in the plan with no test.
      - not built
    * - Group allocation
      - global rows only with the whole tag group in the run, word line across
-       four blocks, common columns
-     - not built
+       four blocks, common columns, slot failures on a global word line,
+       re-repair of a used global row and common column, cycle cap, early
+       verdict with must-repair lines of the other kind
+     - analyzer bench ``group_*``, ``early_other_kind``, ``rate_tag_group``
 
 Mutants
 -------

@@ -17,6 +17,7 @@ analysis and soft repair with retest, in SystemVerilog for ASAP7 at 400 MHz.
   | abr_march_engine       |             abr_repair_bus <-- abr_fuse_ctrl
   | abr_fail_collect       |                   |
   | abr_local_analyzer x 4 |                   |
+  | abr_group_allocator    |                   |
   +------------------------+                   |
      | commands     ^ failure summaries        |
   abr_group_cmd     |                          v
@@ -52,11 +53,15 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
   rows and columns, spare-row and spare-slot defect rules, early unrepairable
   verdict, sequential allocation search with a cycle cap, and a check of the
   solution against every stored failure before it is sent.
+- Group allocator per lane: global rows and common columns of a tag group
+  over the four analyzer slots, one candidate per cycle under a cycle cap,
+  global rows only when all four blocks are in the run, re-repairs of used
+  group spares only by a spare of higher priority.
 - Test only, test and analyze, and test, repair and retest modes with 1 to 3
   repair passes, per-memory status, done and fail summaries and an interrupt.
 - Repair bus with round-robin arbitration that refuses a record for an
   enabled or absent spare, group repair registers for global rows and common
-  columns (written over APB; no lane allocates them yet).
+  columns.
 - APB4 register block with the whole register map, error responses,
   software quiesce, and start, record writes and chain commands gated by the
   power-up broadcast and by quiesce.
@@ -79,7 +84,8 @@ CI.
 | Repair rate, tag bank with local spares | 98% of exhaustive | 100.00% (5,637 of 5,637), no uncovered repair | `make test` (`rate_tag_local`) |
 | Repair rate, data buffer | 98% of exhaustive | 100.00% (8,284 of 8,284), no uncovered repair | `make test` (`rate_dbuf`) |
 | Repair rate, tracker | 98% of exhaustive | 100.00% (8,304 of 8,304), no uncovered repair | `make test` (`rate_trk`) |
-| Analysis after the last element | 2,000 cycles | worst 43 cycles over the 30,000 maps | `make test` (`rate_*`) |
+| Repair rate, whole tag group | 98% of exhaustive | 99.63% (9,963 of 10,000), no uncovered repair | `make test` (`rate_tag_group`) |
+| Analysis after the last element | 2,000 cycles | worst 43 cycles (local shapes), 170 cycles (tag group) | `make test` (`rate_*`) |
 | Bitmap depth | smallest depth meeting 98% on every shape | 6 entries | `make sweep` |
 | Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
 | Core clock at the slow corner | 2,500 ps | worst setup slack +372 ps, no failing endpoint, before placement | `make synth` |
@@ -97,8 +103,6 @@ Units not built yet, with the ports they hold idle:
   `fuse_prog_o` stays low and `FUSE_CTRL` writes are refused.
 - Repair chain controller: the repair registers have their shift ports, but
   chain enables are tied low and `CHAIN_CTRL` writes are refused.
-- Group allocator: lanes never allocate global rows or common columns, so a
-  tag bank is repaired with its two local rows and one local column only.
 - Bitmap dump and self-test sequencer: `DUMP_CTRL` and `IST_CTRL` writes are
   refused, `quiesce_req_o` follows `CTRL.SWQ` only, the self-test strap is
   synchronized and otherwise ignored, and `ready_o` follows repair-loaded.
@@ -113,11 +117,9 @@ Figures missed and weaknesses:
   116,000 um2 less macro area than the all-fakeram7_2048x39 tiling. Tag
   collars (about 288 um2 each) and the eight local analyzers (about 800 um2
   each) are most of the logic. See `doc/synthesis.rst`.
-- The early unrepairable verdict counts must-repair lines against all free
-  spares instead of the free spares less the must-repair lines of the other
-  kind, so some maps that are already unrepairable are called so only at
-  analysis (for example seed 8 of `rate_tag_local`). The final verdict is
-  right, and the repair-rate tests do not check the early flag.
+- `MEM_STATUS.NEW_ROWS` and `NEW_COLS` are two bits wide and saturate at 3,
+  while a tag bank can take up to four new rows (two local, two global) in
+  one run.
 - CI takes longer than the ten minutes aimed at: a clean run of `.ci/run` took
   22 minutes on eight cores, mostly the C++ compile of the top-level testbench
   and the unit-bench builds of the mutants.
