@@ -242,8 +242,9 @@ re-repairs always rise in priority. The same holds for columns on the local
 column and on common column 0.
 
 At the default sizes the allocation takes at most 26 walk cycles, 11 choices
-of about 70 cycles with up to 15 ways each, and one final sweep of about 80
-cycles, so it stays below 1,200 cycles. The cap (``GroupCap``, 2,000 by
+of about 86 cycles (sweep and 15 ways) and one final sweep of about 84
+cycles, about 1,100 cycles in all. Only a final sweep that fails after a
+fitting way adds to this, and the cap bounds it. The cap (``GroupCap``, 2,000 by
 default) is taken 13 cycles early so that the verdict, counted from the last
 element, lands inside it, and a cap hit fails the group. Over the 10,000
 tag-group maps of ``rate_tag_group`` the worst analysis took 170 cycles,

@@ -499,15 +499,17 @@ When the spares do not fit, nothing of the group is enabled in that pass:
 * A block of the analysis without failures ends pass as usual.
 * In analyze mode the same rule sets repairable (state 6) or unrepairable.
 
-The allocation takes one candidate per cycle and at most 1,200 cycles at the
-default sizes, so the cap of 2,000 is not reached by any fault map with
-``GroupCap`` at its default. A testbench that overrides ``GroupCap`` sees the
-cap: every allocation of a tag group with at least one failing block takes
-more than 64 cycles, so with ``GroupCap`` at 64 or less every such group
-without an early verdict ends with its failing blocks unrepairable and
-``EARLY`` clear, nothing of the group is enabled, and a group without failures
-still passes. The cap is counted from the start of the analysis, after the
-record pipeline has drained.
+The allocation takes one candidate per cycle. At the default sizes it needs at
+most about 1,100 cycles whenever the first way that fits the scoring also
+passes its final sweep, which holds for every map of ``rate_tag_group`` (worst
+177 cycles from the last element), so no known fault map reaches the cap of
+2,000 with ``GroupCap`` at its default. A testbench checks the cap by
+overriding ``GroupCap``: every allocation of a tag group with at least one
+failing block takes more than 64 cycles, so with ``GroupCap`` at 64 or less
+every such group without an early verdict ends with its failing blocks
+unrepairable and ``EARLY`` clear, nothing of the group is enabled, and a group
+without failures still passes. The cap is counted from the start of the
+analysis, after the record pipeline has drained.
 
 ``MEM_STATUS.NEW_ROWS`` counts the local rows and the global rows enabled by
 the run that serve the memory. A global row serves all four blocks of its

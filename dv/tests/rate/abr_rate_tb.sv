@@ -632,8 +632,12 @@ module abr_rate_tb
         (repairable_maps != 0) ? (10000 * repaired_maps) / repairable_maps / 100 : 100,
         (repairable_maps != 0) ? (10000 * repaired_maps) / repairable_maps % 100 : 0, missed_maps,
         early_maps);
-    $display("%s: worst analysis %0d cycles (seed %0d) against %0d, mean %0d", test_name,
-             worst_cycles, worst_seed, AnalysisCap, (maps_run != 0) ? total_cycles / maps_run : 0);
+    // A lane drains the record pipeline for RecLat + 1 cycles after the last element and
+    // starts the analysis in the next cycle.
+    $display(
+        "%s: worst analysis %0d cycles after the last element (seed %0d) against %0d, mean %0d",
+        test_name, worst_cycles + int'(RecLat) + 2, worst_seed, AnalysisCap,
+        (maps_run != 0) ? total_cycles / maps_run + int'(RecLat) + 2 : 0);
 
     if (stray_done != 0) error($sformatf("done_o pulsed %0d times without analyze_i", stray_done));
     if (1000 * repaired_maps < TargetPermille * repairable_maps)
@@ -641,7 +645,7 @@ module abr_rate_tb
           $sformatf(
           "repair rate %0d.%0d%% below 98%% of the exhaustive repairs", permille / 10, permille % 10
           ));
-    if (worst_cycles > int'(AnalysisCap))
+    if (worst_cycles + int'(RecLat) + 2 > int'(AnalysisCap))
       error($sformatf("analysis took %0d cycles, over %0d", worst_cycles, AnalysisCap));
 
     if (errors == 0) begin
