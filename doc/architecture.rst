@@ -246,9 +246,9 @@ of about 86 cycles (sweep and 15 ways) and one final sweep of about 84
 cycles, about 1,100 cycles in all. Only a final sweep that fails after a
 fitting way adds to this, and the cap bounds it. The cap (``GroupCap``, 2,000 by
 default) is taken 13 cycles early so that the verdict, counted from the last
-element, lands inside it, and a cap hit fails the group. Over the 10,000
-tag-group maps of ``rate_tag_group`` the worst analysis took 170 cycles,
-because the empty global choice fits on most maps.
+element, lands inside it, and a cap hit fails the group. In practice the
+empty global choice fits on most maps, so the allocation usually ends after
+one scoring sweep and one final sweep.
 
 A global row or common column whose spare cells fail is not given. An unused
 global row read directly in the test pass that fails at a logical bit is bad

@@ -501,9 +501,8 @@ When the spares do not fit, nothing of the group is enabled in that pass:
 
 The allocation takes one candidate per cycle. At the default sizes it needs at
 most about 1,100 cycles whenever the first way that fits the scoring also
-passes its final sweep, which holds for every map of ``rate_tag_group`` (worst
-177 cycles from the last element), so no known fault map reaches the cap of
-2,000 with ``GroupCap`` at its default. A testbench checks the cap by
+passes its final sweep, which holds for every map of ``rate_tag_group``, so no
+known fault map reaches the cap of 2,000 with ``GroupCap`` at its default. A testbench checks the cap by
 overriding ``GroupCap``: every allocation of a tag group with at least one
 failing block takes more than 64 cycles, so with ``GroupCap`` at 64 or less
 every such group without an early verdict ends with its failing blocks

@@ -85,7 +85,7 @@ CI.
 | Repair rate, data buffer | 98% of exhaustive | 100.00% (8,284 of 8,284), no uncovered repair | `make test` (`rate_dbuf`) |
 | Repair rate, tracker | 98% of exhaustive | 100.00% (8,304 of 8,304), no uncovered repair | `make test` (`rate_trk`) |
 | Repair rate, whole tag group | 98% of exhaustive | 99.63% (9,963 of 10,000), no uncovered repair | `make test` (`rate_tag_group`) |
-| Analysis after the last element | 2,000 cycles | worst 43 cycles (local shapes), 170 cycles (tag group) | `make test` (`rate_*`) |
+| Analysis after the last element | 2,000 cycles | worst 50 cycles (local shapes), 177 cycles (tag group) | `make test` (`rate_*`) |
 | Bitmap depth | smallest depth meeting 98% on every shape | 6 entries | `make sweep` |
 | Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
 | Core clock at the slow corner | 2,500 ps | worst setup slack +372 ps, no failing endpoint, before placement | `make synth` |
