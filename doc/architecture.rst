@@ -215,8 +215,8 @@ and the allocator only moves word-line addresses and small counts.
    one a cycle, and probes the other slots with each entry's row. A word line
    that fails in two or more blocks, or that global row 0 already serves, goes
    into a list of four lines.
-3. For each global choice (none, each listed line, each pair, within the free
-   global rows) the slots mark the entries on the chosen lines as covered and
+3. For each global choice (each pair of listed lines, each line, then none,
+   within the free global rows) the slots mark the entries on the chosen lines as covered and
    run a scoring sweep. The sweep visits every set of eligible entries, one a
    cycle (64 cycles), splits the set into local rows and extra rows, and
    records, for 0, 1 and 2 extra rows, the fewest common columns the rest of

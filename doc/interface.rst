@@ -446,7 +446,12 @@ so all four enabled blocks are in it.
   row.
 * Common columns can go to any block in the analysis, in every pass.
 * A global row takes a word line that fails in two or more blocks, or a row of
-  a single block that its local rows cannot take.
+  a single block that its local rows cannot take. Word lines failing in two or
+  more blocks are offered to the free global rows first: the allocator tries
+  every pair of such lines, then every single line, then none, and keeps the
+  first choice with which every block fits. So a word line failing in all four
+  blocks of a whole group goes to global row 0 when it is free, even if the
+  local rows could take it.
 * An unused global row with a failure at a logical bit in any block, and an
   unused common column whose slot fails in a block, are not given (the
   common column not to that block). A slot failure on a row that goes to a

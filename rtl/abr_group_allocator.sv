@@ -42,6 +42,7 @@ module abr_group_allocator
     AlWait,
     AlWalk,
     AlWalkEnd,
+    AlChoose,
     AlProbe,
     AlProbeAdd,
     AlScore,
@@ -126,11 +127,14 @@ module abr_group_allocator
   end
 
   // GLOBAL CHOICE
-  // None, then each listed line, then each pair. A line on global row 0 needs global row 1.
+  // Each pair of listed lines, then each line, then none, so that a word line failing in
+  // several blocks goes to one global row when it fits. A line on global row 0 needs
+  // global row 1.
   logic [1:0] choice_size_q;
   logic [LineW-1:0] choice_a_q, choice_b_q;
   logic [LineW:0] line_count;
   logic choice_ok, choice_last;
+  logic [1:0] choice_first;
   logic [1:0] extra_max;
 
   always_comb begin
@@ -139,16 +143,10 @@ module abr_group_allocator
     choice_ok = (choice_size_q <= glb_count) &&
                 !(choice_size_q == 2'd2 && line_top_q[choice_a_q] && line_top_q[choice_b_q]);
     extra_max = (glb_count > choice_size_q) ? glb_count - choice_size_q : '0;
-    case (choice_size_q)
-      2'd0: choice_last = (line_count == '0) || (glb_count == '0);
-      2'd1: begin
-        choice_last = ((LineW + 1)'(choice_a_q) + (LineW + 1)'(1) >= line_count) &&
-                      ((line_count < (LineW + 1)'(2)) || (glb_count < 2'd2));
-      end
-      default: begin
-        choice_last = ((LineW + 1)'(choice_a_q) + (LineW + 1)'(2) >= line_count);
-      end
-    endcase
+    choice_last = choice_size_q == 2'd0;
+    if (line_count >= (LineW + 1)'(2) && glb_count == 2'd2) choice_first = 2'd2;
+    else if (line_count != '0 && glb_count != '0) choice_first = 2'd1;
+    else choice_first = 2'd0;
   end
 
   // EXTRA ROWS AND COMMON COLUMNS
@@ -277,7 +275,8 @@ module abr_group_allocator
         else if (all_ready) state_d = (glb_count == '0) ? AlProbe : AlWalk;
       end
       AlWalk: if (walk_last) state_d = AlWalkEnd;
-      AlWalkEnd: state_d = AlProbe;
+      AlWalkEnd: state_d = AlChoose;
+      AlChoose: state_d = AlProbe;
       AlProbe: state_d = choice_ok ? AlProbeAdd : AlNext;
       AlProbeAdd: state_d = AlScore;
       AlScore: begin
@@ -404,29 +403,32 @@ module abr_group_allocator
       if (state_q == AlFinalWait && state_d == AlCombine) vector_q <= vector_q + VectorW'(1);
       if (state_q == AlFinalWait && state_d == AlNext) vector_q <= '0;
 
+      if (state_q == AlChoose) begin
+        choice_size_q <= choice_first;
+        choice_a_q    <= '0;
+        choice_b_q    <= LineW'(1);
+      end
       if (state_q == AlNext) begin
         case (choice_size_q)
-          2'd0: begin
-            choice_size_q <= 2'd1;
-            choice_a_q    <= '0;
+          2'd2: begin
+            if ((LineW + 1)'(choice_b_q) + (LineW + 1)'(1) < line_count) begin
+              choice_b_q <= choice_b_q + LineW'(1);
+            end else if ((LineW + 1)'(choice_a_q) + (LineW + 1)'(2) < line_count) begin
+              choice_a_q <= choice_a_q + LineW'(1);
+              choice_b_q <= choice_a_q + LineW'(2);
+            end else begin
+              choice_size_q <= 2'd1;
+              choice_a_q    <= '0;
+            end
           end
           2'd1: begin
             if ((LineW + 1)'(choice_a_q) + (LineW + 1)'(1) < line_count) begin
               choice_a_q <= choice_a_q + LineW'(1);
             end else begin
-              choice_size_q <= 2'd2;
-              choice_a_q    <= '0;
-              choice_b_q    <= LineW'(1);
+              choice_size_q <= 2'd0;
             end
           end
-          default: begin
-            if ((LineW + 1)'(choice_b_q) + (LineW + 1)'(1) < line_count) begin
-              choice_b_q <= choice_b_q + LineW'(1);
-            end else begin
-              choice_a_q <= choice_a_q + LineW'(1);
-              choice_b_q <= choice_a_q + LineW'(2);
-            end
-          end
+          default: ;
         endcase
       end
     end

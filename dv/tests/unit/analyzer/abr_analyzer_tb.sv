@@ -1296,6 +1296,17 @@ module abr_analyzer_tb
     grp_expect_glb(1, 1'b0);
     grp_expect_com(0, 1'b0);
     grp_expect_com(1, 1'b0);
+
+    // A word line failing in two blocks goes to a global row although local rows are free
+    grp_clear();
+    grp_add_line(0, 90);
+    grp_add_line(2, 90);
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    grp_expect_glb(0, 1'b1, 90);
+    grp_expect_glb(1, 1'b0);
+    if (grp_got_row[0][0] != '0 || grp_got_row[0][2] != '0) error("local row taken for line 90");
   endtask
 
   // The same map with block 3 out of the run: no global row, so three bad lines in a
