@@ -17,7 +17,7 @@ MIN_PARAMS := -GNumLanes=1 -GHasSelftest=0 -GHasFuseProg=0 -GHasDump=0
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
-        mutants mutant-draw sweep synth clean ci
+        mutants mutant-draw sweep synth formal clean ci
 
 all: lint test elab
 
@@ -58,6 +58,22 @@ elab:
 # TESTS
 test:
 	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+# FORMAL
+# Every proof in dv/formal runs. A missing tool, a failed or undecided proof
+# and an empty proof list all fail the target.
+FORMAL_SBY := $(sort $(wildcard dv/formal/*.sby))
+
+formal:
+	@command -v sby >/dev/null || { echo "FAIL formal: sby not found"; exit 1; }
+	@[ -n "$(FORMAL_SBY)" ] || { echo "FAIL formal: no .sby file in dv/formal"; exit 1; }
+	@mkdir -p $(BUILD)/formal; fail=0; \
+	for sby in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby .sby); \
+	  if sby -f --prefix $(BUILD)/formal/$$name $$sby > $(BUILD)/formal/$$name.log 2>&1; then \
+	    echo "PASS formal $$name"; \
+	  else fail=1; echo "FAIL formal $$name (log: $(BUILD)/formal/$$name.log)"; fi; \
+	done; [ $$fail -eq 0 ]
 
 # MUTANTS
 mutants:
