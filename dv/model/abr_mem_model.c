@@ -246,15 +246,21 @@ void abr_mem_read(const abr_mem_t *mem, int row, int col, uint8_t *data) {
 
   if (num_rows == 0 || num_cols == 0) {
     memset(data, fill, (size_t)bits);
-    return;
-  }
-  memcpy(data, &mem->cells[cell_index(mem, rows[0], cols[0], 0)], (size_t)bits);
-  for (r = 0; r < num_rows; r++) {
-    for (c = 0; c < num_cols; c++) {
-      const uint8_t *word = &mem->cells[cell_index(mem, rows[r], cols[c], 0)];
-      for (k = 0; k < bits; k++) data[k] = mem->wired_or ? (data[k] | word[k]) : (data[k] & word[k]);
+  } else {
+    memcpy(data, &mem->cells[cell_index(mem, rows[0], cols[0], 0)], (size_t)bits);
+    for (r = 0; r < num_rows; r++) {
+      for (c = 0; c < num_cols; c++) {
+        const uint8_t *word = &mem->cells[cell_index(mem, rows[r], cols[c], 0)];
+        for (k = 0; k < bits; k++)
+          data[k] = mem->wired_or ? (data[k] | word[k]) : (data[k] & word[k]);
+      }
     }
   }
+
+  /* stuck outputs */
+  for (k = 0; k < mem->num_faults; k++)
+    if (mem->faults[k].kind == ABR_FAULT_IO_STUCK)
+      data[mem->faults[k].victim.bit] = (uint8_t)mem->faults[k].value;
 }
 
 /* DPI: ARRAY ACCESS */
@@ -430,6 +436,17 @@ int abr_dpi_fault_decoder(int id, int col_select, int kind, int from, int to, in
   if ((fault = new_fault(mem, col_select ? col_kinds[kind] : row_kinds[kind])) == NULL) return -1;
   fault->from = from;
   fault->to = kind == 2 ? -1 : to;
+  fault->value = value & 1;
+  return 0;
+}
+
+int abr_dpi_fault_io_stuck(int id, int bit, int value) {
+  abr_mem_t *mem = abr_mem_get(id);
+  abr_fault_t *fault;
+
+  if (mem == NULL || bit < 0 || bit >= mem->geom->phys_bits) return -1;
+  if ((fault = new_fault(mem, ABR_FAULT_IO_STUCK)) == NULL) return -1;
+  fault->victim = make_cell(0, 0, bit);
   fault->value = value & 1;
   return 0;
 }

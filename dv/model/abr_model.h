@@ -66,6 +66,10 @@ const abr_geom_t *abr_mem_geom(int mem);
  *     returns value in every bit;
  *   COL_ALSO, COL_INSTEAD, COL_NONE: the same for a column select, in every row.
  * Decoder faults of one address apply in injection order.
+ *
+ * I/O stuck: physical bit position bit reads value in every word of every row
+ * and column select, as a stuck sense amplifier would. Cells are still
+ * written, so clearing the fault restores them.
  */
 
 typedef enum {
@@ -79,7 +83,8 @@ typedef enum {
   ABR_FAULT_ROW_NONE = 7,
   ABR_FAULT_COL_ALSO = 8,
   ABR_FAULT_COL_INSTEAD = 9,
-  ABR_FAULT_COL_NONE = 10
+  ABR_FAULT_COL_NONE = 10,
+  ABR_FAULT_IO_STUCK = 11
 } abr_fault_kind_t;
 
 typedef struct {
@@ -141,6 +146,7 @@ int abr_dpi_fault_coupling(int mem, int kind, int aggr_row, int aggr_col, int ag
                            int vict_row, int vict_col, int vict_bit, int value);
 /* kind: 0 also, 1 instead, 2 none; col_select 0 for a row decoder fault */
 int abr_dpi_fault_decoder(int mem, int col_select, int kind, int from, int to, int value);
+int abr_dpi_fault_io_stuck(int mem, int bit, int value);
 
 /* DPI: MARCH PREDICTION
  *
