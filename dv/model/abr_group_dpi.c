@@ -2,6 +2,10 @@
 
 #include "abr_alloc.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* TAG-GROUP SOLVER FOR THE TOP-LEVEL BENCH
  *
  * The bench lists the logical faulty cells of one tag group as (block, row,
@@ -138,3 +142,7 @@ void abr_dpi_group_com_col(int index, int *block, int *bit) {
   *block = ok ? solution.com_block[index] : -1;
   *bit = ok ? solution.com_bit[index] : -1;
 }
+
+#ifdef __cplusplus
+}
+#endif

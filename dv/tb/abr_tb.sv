@@ -813,6 +813,7 @@ module abr_tb
   `include "march_tests.svh"
   `include "regs_tests.svh"
   `include "repair_tests.svh"
+  `include "group_tests.svh"
 
   // DISPATCH
   initial begin
@@ -838,6 +839,7 @@ module abr_tb
     march_dispatch(test_name, found);
     if (!found) regs_dispatch(test_name, found);
     if (!found) repair_dispatch(test_name, found);
+    if (!found) group_dispatch(test_name, found);
     if (!found) tb_error($sformatf("no test family knows %s", test_name));
     tb_verdict();
   end
