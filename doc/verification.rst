@@ -128,9 +128,42 @@ not built yet stays in the plan with no test.
        refused while busy, requester reset during a load
      - not built
    * - Group allocation
-     - global rows only with the whole tag group in the run, word line across
-       four blocks, common columns
-     - not built
+     - word line across four blocks on one global row, four blocks failing
+       in every cycle of an element with records equal to the C prediction,
+       a used global row and a used common column failing again, a word line
+       failing at every slot with the common columns needed, global rows
+       only with the whole tag group in the run and live data kept in the
+       other blocks, the allocation cycle cap; outcomes from the exhaustive
+       group solver
+     - ``group_*``
+
+Formal
+------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal`` and fails when a
+proof fails, is left undecided or cannot run. Its output goes to
+``build/formal``. The properties of each proof are also written as concurrent
+SVA in a module bound into the unit, which the top-level bench compiles, so
+they are checked in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Environment
+     - Method
+   * - ``abr_fail_collect``
+     - Each of the four slots gives exactly one record for every failing read
+       and every report command, ``RecLat`` cycles after the engine issued
+       it, with that command's row, column select and flags, the memory of
+       the slot and the collar's summary, and no record otherwise
+     - A collar raises its fail bit only in the summary of a read or report
+       of the lane's group, ``RecLat`` - 1 cycles after the command. The
+       group is below 12 and may change in any cycle.
+     - k-induction at depth 8 (not bounded), with cover traces of four
+       failures in one cycle, four reports in one cycle and four failures in
+       two cycles in a row
 
 Mutants
 -------

@@ -19,7 +19,8 @@ def rtl_sources(root=ROOT):
 
 def benches(root=ROOT):
     """Each bench: (name, top module, sources, list files)."""
-    found = [("top", "abr_tb", ["dv/tb/abr_tb.sv"],
+    binds = [str(p.relative_to(root)) for p in sorted(root.glob("dv/formal/*_sva.sv"))]
+    found = [("top", "abr_tb", ["dv/tb/abr_tb.sv"] + binds,
               sorted(root.glob("dv/tests/top/*.list")))]
     for folder in sorted(root.glob("dv/tests/*/*/tests.list")) + \
             sorted(root.glob("dv/tests/rate/tests.list")):
