@@ -128,14 +128,15 @@ not built yet stays in the plan with no test.
        refused while busy, requester reset during a load
      - not built
    * - Group allocation
-     - word line across four blocks on one global row, four blocks failing
-       in every cycle of an element with records equal to the C prediction,
-       a used global row and a used common column failing again, a word line
-       failing at every slot with the common columns needed, global rows
-       only with the whole tag group in the run and live data kept in the
-       other blocks, the allocation cycle cap; outcomes from the exhaustive
-       group solver
-     - ``group_*``
+     - global rows only with the whole tag group in the run and live data
+       kept in the other blocks, word line across four blocks on one global
+       row, common columns, slot failures on a global word line with both
+       common columns needed, re-repair of a used global row and common
+       column, four blocks failing in every cycle of an element with records
+       equal to the C prediction, cycle cap, early verdict with must-repair
+       lines of the other kind; outcomes from the exhaustive group solver
+     - ``group_*`` (top level), analyzer bench ``group_*``,
+       ``early_other_kind``, ``rate_tag_group``
 
 Formal
 ------
