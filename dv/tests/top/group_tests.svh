@@ -75,6 +75,7 @@ typedef struct {
 
 group_run_t group_cfg;
 group_cell_t group_cells[$];  // logical failures the run must cover
+abr_rep_rec_t group_preload[$];  // spares enabled over REP_WR before the run
 int group_c_result;
 int group_c_spares;
 int group_c_glb;
@@ -153,6 +154,7 @@ function automatic void group_new_run(input string what, input int group, input 
   group_cfg.loc_rows  = int'(TagLocRows);
   group_cfg.loc_cols  = int'(TagLocCols);
   group_cells.delete();
+  group_preload.delete();
   repair_faulty      = '0;
   repair_check_cells = 1'b1;
 endfunction
@@ -186,13 +188,19 @@ function automatic void group_setup(input group_test_e test, input int run);
       for (int m = 12; m < 16; m++) void'(march_predict(m, group_march_cfg(), 1'b1));
     end
 
-    // Word line 221 goes to global row 0, then global row 0 fails in block 1
-    // at four bits of one word, which only global row 1 can take
+    // With every local row already in use, word line 221 goes to global row
+    // 0. Then global row 0 fails in block 1 at four bits of one word, which
+    // only global row 1 can take.
     GroupUsedGlobal: begin
       if (run == 0) begin
-        group_new_run("word line 221", 4, 4'hF);
-        for (int m = 16; m < 20; m++) group_word_line(m, 221);
+        group_new_run("word line 221 with the local rows in use", 4, 4'hF);
+        for (int m = 16; m < 20; m++) begin
+          group_word_line(m, 221);
+          for (int s = 0; s < TagLocRows; s++)
+          group_preload.push_back(repair_rec(RepLocRow, m, s, 0, 400 + s));
+        end
         repair_check_cells = 1'b0;
+        group_cfg.loc_rows = 0;
       end else begin
         group_new_run("global row 0 fails again", 4, 4'hF);
         for (int k = 0; k < 4; k++) begin
@@ -209,13 +217,15 @@ function automatic void group_setup(input group_test_e test, input int run);
 
     // Bits 9 and 61 of block 2 fail in five rows each, so they take the
     // local column and common column 0. Then the slot of common column 0
-    // fails in five other rows, which only common column 1 can take.
+    // fails in five other rows, which only common column 1 can take. The
+    // rows of a bit are read one after the other, so a bit turns must-repair
+    // before its rows fill the bitmap.
     GroupUsedCommon: begin
       if (run == 0) begin
         group_new_run("bit lines 9 and 61", 5, 4'hF);
         for (int r = 0; r < 5; r++) begin
-          group_stuck(22, 30 + 40 * r, r % ColMux, 9, 1);
-          group_stuck(22, 50 + 40 * r, (r + 1) % ColMux, 61, 1);
+          group_stuck(22, 30 + r, 0, 9, 1);
+          group_stuck(22, 40 + r, 1, 61, 1);
         end
       end else begin
         int served;
@@ -232,13 +242,14 @@ function automatic void group_setup(input group_test_e test, input int run);
     end
 
     // Word line 77 fails at every physical bit, spare slots included, while
-    // block 3 needs the local column and both common columns
+    // block 3 needs the local column and both common columns. The rows of a
+    // bit are read one after the other, as above.
     GroupWordLineCommonFree: begin
       int bits[3] = '{12, 45, 70};
       group_new_run("word line 77 and three bit lines", 6, 4'hF);
       for (int m = 24; m < 28; m++) group_word_line(m, 77);
       foreach (bits[i])
-      for (int r = 0; r < 5; r++) group_stuck(27, 100 + 60 * r + i, (r + i) % ColMux, bits[i], 1);
+      for (int r = 0; r < 5; r++) group_stuck(27, 100 + 10 * i + r, 0, bits[i], 1);
       repair_check_cells = 1'b0;
     end
 
@@ -711,11 +722,11 @@ function automatic void group_check(input group_test_e test, input int run);
     // A slot failure on a word line that goes to a spare row rejects no column
     GroupWordLineCommonFree: begin
       tb_check(
-          group_after.glb_row[0].en && group_after.glb_row[0].addr == 77 &&
-                   group_after.com_col[0].en && group_after.com_col[0].block == 3 &&
-                   group_after.com_col[1].en && group_after.com_col[1].block == 3,
+          group_after.loc_col[3].en && group_after.com_col[0].en &&
+              group_after.com_col[0].block == 3 && group_after.com_col[1].en &&
+              group_after.com_col[1].block == 3,
           $sformatf(
-          "%s: expected global row 0 on row 77 and both common columns for block 3, enabled:%s",
+          "%s: expected the local column and both common columns for block 3, enabled:%s",
           what,
           group_spares_text(
               group_after
@@ -769,7 +780,9 @@ function automatic void group_check(input group_test_e test, input int run);
                  what,
                  GroupCapBuilt,
                  GroupCapShort,
-                 (group_info[0].state == StRepaired) ? "repaired" : "not repaired",
+                 march_choose(
+                     group_info[0].state == StRepaired, "repaired", "not repaired"
+                 ),
                  group_analysis
                  ));
       end
@@ -826,6 +839,16 @@ task automatic group_test(input group_test_e test);
             group_live_data[b].push_back(word);
           end
         end
+      end
+    end
+
+    // Spares in use before the run
+    if (group_preload.size() != 0) begin
+      quiesce(1'b1);
+      foreach (group_preload[i]) begin
+        logic [31:0] status;
+        repair_write_record(group_preload[i], status);
+        if (status[1]) tb_error($sformatf("REP_WR record 0x%05h refused", group_preload[i]));
       end
     end
 
