@@ -46,6 +46,18 @@ Benches
      - ``dv/tests/unit/regs/abr_regs_tb.sv``
      - Every register, every error case, TAP port ordering
 
+The fuse macro model in ``dv/tb/abr_fuse_macro.svh`` holds 128 words that
+survive a core reset. It answers a read in the next cycle only and drives a
+random word in every other cycle. It checks every program strobe against the
+``FUSE_PULSE`` value the test wrote, with address and data stable, and flags a
+strobe into a word that already holds blown bits or one sent with no program
+command. Tests can mark bits that never blow and can cut the core reset into
+the middle of a chosen strobe, which then blows half of its bits. The C model
+in ``dv/model/abr_fuse.c`` encodes and decodes insertions, walks a store as a
+power-up does, predicts a program command bit for bit (header retries, verify,
+marks and the append pointer) and builds the repair chain image of a spare
+state.
+
 Targets
 -------
 
@@ -67,7 +79,8 @@ Targets
      - ``make sweep``
    * - Power-up
      - fuse read, decode and broadcast within 8,000 cycles of reset release
-     - not measured yet (decode and broadcast not built)
+     - ``make test`` (``fuse_powerup_full`` prints the cycles for a full store
+       of the largest record mix)
    * - Area
      - under 4% of the served macro area at bit density
      - ``make synth``
@@ -120,13 +133,18 @@ not built yet stays in the plan with no test.
        reset, reset under traffic, start gating by broadcast and quiesce
      - ``regs_*``
    * - Fuse store
-     - round trip across three insertions, reset during header, record and
-       trailer programming, a header that fails to blow, power-up target
-     - not built
+     - round trip across three insertions with lane repairs and a new fault
+       on a used spare, reset during header, payload and trailer programming,
+       a header bit and a payload bit that fail to blow, no room left, program
+       command refused while busy, power-up target on a full store; every
+       store word and strobe against the C model's encoding
+     - ``fuse_*``
    * - Repair chain
-     - exact chain length, readout leaves the image unchanged, chain request
-       refused while busy, requester reset during a load
-     - not built
+     - readout equal to the C model's image and leaving the state unchanged,
+       readout word left unread, load steering functional data, load
+       abandoned after 20 words, chain request refused while busy or while
+       the home node runs unquiesced
+     - ``chain_*``
    * - Group allocation
      - global rows only with the whole tag group in the run, word line across
        four blocks, common columns

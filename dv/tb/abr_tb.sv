@@ -245,36 +245,7 @@ module abr_tb
     input int value);
   import "DPI-C" abr_dpi_bad_accesses = function int tb_dpi_bad_accesses();
 
-  // FUSE MACRO MODEL
-  // Bits are blown when the program strobe falls, so a strobe cut short by a
-  // reset still blows its bits if it lasted fuse_min_pulse cycles.
-  logic        [31:0] fuse_mem             [FuseWords];
-  int unsigned        fuse_min_pulse = 1;
-  int unsigned        fuse_pulse_count = 0;
-  int unsigned        fuse_prog_words = 0;
-  int unsigned        fuse_read_count = 0;
-  logic        [ 6:0] fuse_prog_addr;
-  logic        [31:0] fuse_prog_data;
-
-  initial for (int w = 0; w < FuseWords; w++) fuse_mem[w] = '0;
-
-  always @(posedge clk) begin
-    if (fuse_rd) begin
-      fuse_rdata      <= fuse_mem[fuse_addr];
-      fuse_read_count <= fuse_read_count + 1;
-    end
-    if (fuse_prog) begin
-      fuse_pulse_count <= fuse_pulse_count + 1;
-      fuse_prog_addr   <= fuse_addr;
-      fuse_prog_data   <= fuse_wdata;
-    end else if (fuse_pulse_count != 0) begin
-      if (fuse_pulse_count >= fuse_min_pulse) begin
-        fuse_mem[fuse_prog_addr] <= fuse_mem[fuse_prog_addr] | fuse_prog_data;
-        fuse_prog_words          <= fuse_prog_words + 1;
-      end
-      fuse_pulse_count <= 0;
-    end
-  end
+  `include "abr_fuse_macro.svh"
 
   // HOME NODE
   // The home node uses the memories once ready_o is high, stops its traffic as
@@ -813,6 +784,7 @@ module abr_tb
   `include "march_tests.svh"
   `include "regs_tests.svh"
   `include "repair_tests.svh"
+  `include "fuse_tests.svh"
 
   // DISPATCH
   initial begin
@@ -838,6 +810,7 @@ module abr_tb
     march_dispatch(test_name, found);
     if (!found) regs_dispatch(test_name, found);
     if (!found) repair_dispatch(test_name, found);
+    if (!found) fuse_dispatch(test_name, found);
     if (!found) tb_error($sformatf("no test family knows %s", test_name));
     tb_verdict();
   end
