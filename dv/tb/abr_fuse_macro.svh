@@ -1,6 +1,6 @@
 // FUSE MACRO MODEL
-// A word read is answered in the next cycle only; every other cycle drives a
-// random word so that a late sample is caught. A program strobe must last
+// A word read is answered in the next cycle only, and every other cycle
+// drives a random word so that a late sample is caught. A program strobe must last
 // FUSE_PULSE cycles with address and data stable, and it blows its bits when
 // it falls. A strobe cut by a core reset blows the first fuse_cut_share
 // sixteenths of its set bits, counted from bit 0. Bits in fuse_weak never blow.
@@ -51,9 +51,11 @@ function automatic logic [31:0] fuse_partial(input logic [31:0] data);
   return kept;
 endfunction
 
+// Outputs from the random initial state are ignored before the first edge
+// has applied the reset.
 always @(posedge clk) begin
   // Read port
-  if (fuse_rd === 1'b1) begin
+  if (fuse_rd === 1'b1 && cycle != 0) begin
     if (!rst_n) tb_error($sformatf("fuse read of word %0d while the core is in reset", fuse_addr));
     if (fuse_prog === 1'b1) tb_error("fuse read and program strobe in the same cycle");
     fuse_rdata      <= fuse_mem[fuse_addr];
@@ -64,7 +66,7 @@ always @(posedge clk) begin
   end
 
   // Program port
-  if (fuse_prog === 1'b1) begin
+  if (fuse_prog === 1'b1 && cycle != 0) begin
     if (!rst_n) tb_error("fuse program strobe while the core is in reset");
     if (fuse_pulse_len == 0) begin
       fuse_prog_addr = fuse_addr;

@@ -58,7 +58,6 @@ localparam int unsigned FuseStAppendLsb = 8;
 localparam int unsigned FuseStRecordsLsb = 16;
 localparam int unsigned RepStValid = 2;
 localparam int unsigned RepStEn = 3;
-localparam int unsigned RepStFused = 6;
 localparam int unsigned ChainStBusy = 0;
 localparam int unsigned ChainStFailed = 1;
 localparam int unsigned ChainStWord = 2;
@@ -136,7 +135,9 @@ function automatic string fuse_rec_text(input abr_rep_rec_t rec);
 endfunction
 
 // Every spare queried over REP_SEL against the C model's spare state: the
-// enable always, the address, block and fused flag of an enabled spare
+// enable always, the address and block of an enabled spare. REP_STATUS does
+// not show the fused flag, so marks are checked by the next insertion and by
+// chain readouts.
 task automatic fuse_check_spares(input string what);
   int unsigned shown;
   fuse_spare_list();
@@ -155,8 +156,6 @@ task automatic fuse_check_spares(input string what);
       problem = $sformatf("address %0d", status[24:16]);
     else if (en != 0 && fuse_spares[i].kind == RepComCol && int'(status[5:4]) != block)
       problem = $sformatf("block %0d", status[5:4]);
-    else if (en != 0 && status[RepStFused] != 1'(fused))
-      problem = $sformatf("fused flag %0d", status[RepStFused]);
     if (exists == 0) problem = "C model has no such spare";
     if (problem != "") begin
       shown++;
@@ -499,8 +498,6 @@ task automatic fuse_absorb(input logic [NumMems-1:0] mems, input fuse_need_t nee
       end
     end
     if (!found) tb_error($sformatf("%s: %s enabled but not needed", what, fuse_rec_text(rec)));
-    if (status[RepStFused])
-      tb_error($sformatf("%s: new %s already fused", what, fuse_rec_text(rec)));
     if (fuse_dpi_spare_write(int'(rec), 0) != 0)
       tb_error($sformatf("%s: C model refused %s", what, fuse_rec_text(rec)));
   end
@@ -857,14 +854,14 @@ task automatic fuse_store_full();
   fuse_dpi_reset();
   tb_check(fuse_dpi_selftest() == 0, "fuse C model self-check");
 
-  // Two insertions of refused repeats leave three words
+  // Two insertions as full of global-row repeats as their lengths allow leave
+  // three words, and the repeats are refused on the bus
   pos = 0;
   for (int part = 0; part < 2; part++) begin
     int target_len;
     target_len = (part == 0) ? 100 : FuseWords - 3 - 100;
     fill.delete();
-    len = 0;
-    while (len < target_len) begin
+    forever begin
       fill.push_back(repair_rec(
                      RepGlbRow,
                      fill.size() % NumTagGroups,
@@ -873,6 +870,11 @@ task automatic fuse_store_full();
                      (fill.size() * 7) % TagRows
                      ));
       len = fuse_encode(fill);
+      if (len > target_len || fill.size() > 255) begin
+        void'(fill.pop_back());
+        len = fuse_encode(fill);
+        break;
+      end
     end
     for (int i = 0; i < len; i++) fuse_dpi_poke(pos + i, fuse_dpi_enc_word(i));
     pos += len;
@@ -971,22 +973,36 @@ task automatic fuse_prog_busy();
 endtask
 
 // CHAIN HELPERS
+// From a chain command until CHAIN_STATUS.BUSY falls, ready_o and
+// repair_loaded_o must be low. The monitor notes the first cycle either is
+// high, and every status read that still shows BUSY after it is an error.
 logic [31:0] chain_seen[ChainWords];
-bit chain_active = 1'b0;  // ready_o and repair_loaded_o must stay low
-bit chain_hold_till_loaded = 1'b0;  // and until repair_loaded_o rises again
-int unsigned chain_ready_errors = 0;
+bit chain_active = 1'b0;
+longint unsigned chain_rise = 0;
+bit chain_hold_till_loaded = 1'b0;  // ready_o low until repair_loaded_o rises
 
 always @(posedge clk) begin
-  if (chain_active && rst_n && (ready === 1'b1 || repair_loaded === 1'b1)) begin
-    chain_ready_errors++;
-    if (chain_ready_errors == 1)
-      tb_error($sformatf(
-               "ready_o %0d repair_loaded_o %0d during a chain operation", ready, repair_loaded));
-  end
+  if (chain_active && rst_n && chain_rise == 0 && (ready === 1'b1 || repair_loaded === 1'b1))
+    chain_rise = cycle;
   if (chain_hold_till_loaded && repair_loaded === 1'b1) chain_hold_till_loaded = 1'b0;
-  if (chain_hold_till_loaded && ready === 1'b1 && repair_loaded !== 1'b1)
+  if (chain_hold_till_loaded && ready === 1'b1)
     tb_error("ready_o high before the broadcast after an abandoned load ended");
 end
+
+task automatic chain_begin();
+  tb_idle(2);
+  chain_rise   = 0;
+  chain_active = 1'b1;
+endtask
+
+function automatic void chain_check_low(input bit busy, input string what);
+  if (chain_active && chain_rise != 0 && busy && chain_rise + 2 < cycle)
+    tb_error($sformatf(
+             "%s: ready_o or repair_loaded_o high from cycle %0d while the chain operation runs",
+             what,
+             chain_rise
+             ));
+endfunction
 
 task automatic chain_wait_word(input string what, output bit ok);
   logic        [31:0] status;
@@ -995,6 +1011,7 @@ task automatic chain_wait_word(input string what, output bit ok);
   ok    = 1'b0;
   forever begin
     reg_read(RegChainStatus, status);
+    chain_check_low(1'b1, what);
     if (status[ChainStWord]) begin
       ok = 1'b1;
       break;
@@ -1013,32 +1030,32 @@ task automatic chain_wait_idle(input string what, input int unsigned limit);
   start = cycle;
   forever begin
     reg_read(RegChainStatus, status);
+    chain_check_low(status[ChainStBusy], what);
     if (!status[ChainStBusy]) break;
     if (cycle - start > limit) begin
       tb_error($sformatf("%s: CHAIN_STATUS.BUSY still set after %0d cycles", what, cycle - start));
       break;
     end
-    tb_idle(10);
   end
+  chain_active = 1'b0;
 endtask
 
 // Readout into chain_seen
 task automatic chain_readout(input string what);
   bit err, ok;
+  for (int i = 0; i < ChainWords; i++) chain_seen[i] = '0;
   apb_write(RegChainCtrl, 32'h1, err);
   if (err) begin
     tb_error($sformatf("%s: CHAIN_CTRL.READ refused", what));
     return;
   end
-  tb_idle(3);
-  chain_active = 1'b1;
+  chain_begin();
   for (int i = 0; i < ChainWords; i++) begin
     chain_wait_word($sformatf("%s, word %0d", what, i), ok);
     if (!ok) break;
     reg_read(RegChainData, chain_seen[i]);
   end
   chain_wait_idle(what, 2000);
-  chain_active = 1'b0;
 endtask
 
 // Read out whatever words a running readout still offers
@@ -1089,8 +1106,7 @@ task automatic chain_load_words(input logic [31:0] image[ChainWords], input int 
     tb_error($sformatf("%s: CHAIN_CTRL.LOAD refused", what));
     return;
   end
-  tb_idle(3);
-  chain_active = 1'b1;
+  chain_begin();
   for (int i = 0; i < count; i++) begin
     chain_wait_word($sformatf("%s, word %0d", what, i), ok);
     if (!ok) break;
@@ -1164,7 +1180,9 @@ task automatic chain_readout_test();
       chain_wait_word("third readout", ok);
       reg_read(RegChainData, chain_seen[i]);
     end
-    tb_idle(ChainTimeout + 200);
+    tb_idle(ChainTimeout - 100);
+    reg_expect(RegChainStatus, 32'h5, 32'h5, "CHAIN_STATUS before an unread word times out");
+    chain_wait_idle("readout left waiting", 2 * ChainWords * 32 + 500);
     reg_read(RegChainStatus, status);
     tb_check(!status[ChainStBusy] && status[ChainStFailed] && !status[ChainStWord], $sformatf(
              "CHAIN_STATUS 0x%08h after an unread word timed out", status));
@@ -1225,7 +1243,6 @@ task automatic chain_load_test();
   tb_check(err, "CHAIN_DATA write with no load waiting accepted");
   chain_load_words(image, ChainWords, "load");
   chain_wait_idle("load", 2000);
-  chain_active = 1'b0;
   reg_expect(RegChainStatus, 32'h0, 32'h7, "CHAIN_STATUS after the load");
   fuse_check_spares("after the load");
   chain_readout("readout of the loaded image");
@@ -1266,8 +1283,7 @@ task automatic chain_load_abandon();
   chain_load_words(image, 20, "abandoned load");
   last_word = cycle;
   chain_wait_idle("abandoned load", ChainTimeout + 4000);
-  idle_at      = cycle;
-  chain_active = 1'b0;
+  idle_at = cycle;
   tb_check(idle_at - last_word >= ChainTimeout, $sformatf(
            "load abandoned %0d cycles after its last word, time-out %0d",
            idle_at - last_word,

@@ -9,8 +9,8 @@ typedef struct {
   bit          ro;     // a write is refused
 } regs_entry_t;
 
-// Two lanes; self-test, fuse programming and dump are not built yet
-localparam logic [31:0] RegsFeatureDefault = 32'h000C_3002;
+// Two lanes and fuse programming; self-test and dump are not built yet
+localparam logic [31:0] RegsFeatureDefault = 32'h000C_3022;
 localparam logic [31:0] RegsIdValue = 32'hAB15_0100;
 
 function automatic void regs_table(output regs_entry_t entries[$]);
@@ -44,7 +44,7 @@ function automatic void regs_table(output regs_entry_t entries[$]);
       '{RegFuseStatus, "FUSE_STATUS", 32'h0, 32'h0, 1'b1},
       '{RegFusePulse, "FUSE_PULSE", 32'd2000, 32'hFFFF, 1'b0},
       '{RegChainCtrl, "CHAIN_CTRL", 32'h0, 32'h0, 1'b0},
-      '{RegChainData, "CHAIN_DATA", 32'h0, 32'hFFFF_FFFF, 1'b0},
+      '{RegChainData, "CHAIN_DATA", 32'h0, 32'h0, 1'b0},
       '{RegChainStatus, "CHAIN_STATUS", 32'h0, 32'h0, 1'b1},
       '{RegDumpCtrl, "DUMP_CTRL", 32'h0, 32'h0, 1'b0},
       '{RegDumpData, "DUMP_DATA", 32'h0, 32'h0, 1'b1},
@@ -148,7 +148,7 @@ task automatic regs_access();
     rw = entries[i].rw;
     if (entries[i].ro || rw == 0) continue;
     if (entries[i].addr inside {RegCtrl, RegBudget, RegAlgo, RegRunopt, RegMemSel, RegRepSel,
-                              RegDumpCtrl})
+                              RegDumpCtrl, RegFusePulse})
       continue;
     patterns = '{rw, 32'h0, rw & 32'h5555_5555, rw & 32'hAAAA_AAAA};
     foreach (patterns[p]) begin
@@ -183,6 +183,13 @@ task automatic regs_access();
     reg_write(RegBudget, value);
     reg_expect(RegBudget, value, 32'hFFFF_FFFF, "BUDGET read back");
   end
+  foreach (patterns[p]) begin
+    logic [31:0] value;
+    value = (p == 0) ? 32'd1 : (p == 1) ? 32'hFFFF : (p == 2) ? 32'h5555 : 32'hAAAA;
+    reg_write(RegFusePulse, value);
+    reg_expect(RegFusePulse, value, 32'hFFFF_FFFF, "FUSE_PULSE read back");
+  end
+  reg_write(RegFusePulse, 32'd2000);
   for (int a = 0; a <= 4; a++) begin
     reg_write(RegAlgo, 32'(a));
     reg_expect(RegAlgo, 32'(a), 32'hFFFF_FFFF, "ALGO read back");
@@ -298,6 +305,9 @@ task automatic regs_pslverr();
   reg_expect(RegStatus, 32'h0, 32'h1, "no run after a start with a strobe cleared");
   regs_refused(RegCmd, 32'h3, "CMD.START and CMD.STOP together");
   reg_expect(RegStatus, 32'h0, 32'h1, "no run after START and STOP together");
+  regs_refused(RegChainCtrl, 32'h3, "CHAIN_CTRL.READ and LOAD together");
+  reg_expect(RegChainStatus, 32'h0, 32'h1, "no chain operation after READ and LOAD together");
+  regs_refused(RegFusePulse, 32'h0, "FUSE_PULSE 0");
   quiesce(1'b0);
   reg_expect(RegStatus, 32'h0, 32'h1 << StatusOpen, "STATUS.OPEN with the home node released");
   regs_expect_err(RegCmd, 32'h1, 1'b1, "CMD.START while not open");
@@ -305,10 +315,17 @@ task automatic regs_pslverr();
   regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL while not open");
   reg_expect(RegStatus, 32'h0, 32'h41, "no run and no record after refused commands");
 
+  // Chain commands need the access open, and a program command with no
+  // spare to program ends without writing
+  regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ while not open");
+  regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD while not open");
+  regs_expect_err(RegChainData, 32'h0, 1'b1, "CHAIN_DATA write with no load waiting");
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b0, "FUSE_CTRL.PROGRAM with nothing to program");
+  tb_idle(300);
+  reg_expect(RegFuseStatus, 32'h0, 32'hF,
+             "FUSE_STATUS after a program command with nothing to program");
+
   // Commands to units that are not built
-  regs_expect_err(RegFuseCtrl, 32'h1, 1'b1, "FUSE_CTRL.PROGRAM, unit not built");
-  regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ, unit not built");
-  regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD, unit not built");
   regs_expect_err(RegDumpCtrl, 32'h1, 1'b1, "DUMP_CTRL.START, unit not built");
   regs_expect_err(RegDumpCtrl, 32'h0500, 1'b1, "DUMP_CTRL.INDEX, unit not built");
   reg_expect(RegDumpCtrl, 32'h0, 32'hFFFF_FFFF, "DUMP_CTRL after refused writes");
@@ -327,6 +344,8 @@ task automatic regs_pslverr();
   regs_expect_err(RegRepWr, 32'h0, 1'b1, "REP_WR while busy");
   regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL while busy");
   regs_expect_err(RegCmd, 32'h1, 1'b1, "CMD.START while busy");
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b1, "FUSE_CTRL.PROGRAM while busy");
+  regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ while busy");
   run_wait(200_000);
   reg_write(RegUcAddr, 32'h3);
   regs_expect_err(RegUcData, 32'h2234, 1'b0, "UC_DATA write after the run");
