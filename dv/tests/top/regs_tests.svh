@@ -190,6 +190,13 @@ task automatic regs_access();
     reg_write(RegBudget, value);
     reg_expect(RegBudget, value, 32'hFFFF_FFFF, "BUDGET read back");
   end
+  foreach (patterns[p]) begin
+    logic [31:0] value;
+    value = (p == 0) ? 32'd1 : (p == 1) ? 32'hFFFF : (p == 2) ? 32'h5555 : 32'hAAAA;
+    reg_write(RegFusePulse, value);
+    reg_expect(RegFusePulse, value, 32'hFFFF_FFFF, "FUSE_PULSE read back");
+  end
+  reg_write(RegFusePulse, 32'd2000);
   for (int a = 0; a <= 4; a++) begin
     reg_write(RegAlgo, 32'(a));
     reg_expect(RegAlgo, 32'(a), 32'hFFFF_FFFF, "ALGO read back");
@@ -312,6 +319,9 @@ task automatic regs_pslverr();
   reg_expect(RegStatus, 32'h0, 32'h1, "no run after a start with a strobe cleared");
   regs_refused(RegCmd, 32'h3, "CMD.START and CMD.STOP together");
   reg_expect(RegStatus, 32'h0, 32'h1, "no run after START and STOP together");
+  regs_refused(RegChainCtrl, 32'h3, "CHAIN_CTRL.READ and LOAD together");
+  reg_expect(RegChainStatus, 32'h0, 32'h1, "no chain operation after READ and LOAD together");
+  regs_refused(RegFusePulse, 32'h0, "FUSE_PULSE 0");
   quiesce(1'b0);
   reg_expect(RegStatus, 32'h0, 32'h1 << StatusOpen, "STATUS.OPEN with the home node released");
   regs_expect_err(RegCmd, 32'h1, 1'b1, "CMD.START while not open");
@@ -319,10 +329,16 @@ task automatic regs_pslverr();
   regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL while not open");
   reg_expect(RegStatus, 32'h0, 32'h41, "no run and no record after refused commands");
 
-  // Chain commands while not open, and FUSE_PULSE 0
+  // Chain commands need the access open, FUSE_PULSE refuses 0, and a program
+  // command with no spare to program ends without writing
   regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ while not open");
   regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD while not open");
   regs_refused(RegFusePulse, 32'h0, "FUSE_PULSE 0");
+  regs_expect_err(RegChainData, 32'h0, 1'b1, "CHAIN_DATA write with no load waiting");
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b0, "FUSE_CTRL.PROGRAM with nothing to program");
+  tb_idle(300);
+  reg_expect(RegFuseStatus, 32'h0, 32'hF,
+             "FUSE_STATUS after a program command with nothing to program");
   reg_expect(RegChainStatus, 32'h0, 32'hFFFF_FFFF, "CHAIN_STATUS after a refused command");
 
   // Dump commands while not open or out of range
@@ -344,6 +360,8 @@ task automatic regs_pslverr();
   regs_expect_err(RegDumpCtrl, 32'h0101, 1'b1, "DUMP_CTRL.START while busy");
   regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START while busy");
   reg_expect(RegIstStatus, 32'h0, 32'h1, "IST_STATUS.BUSY after a refused command");
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b1, "FUSE_CTRL.PROGRAM while busy");
+  regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ while busy");
   run_wait(200_000);
   reg_write(RegUcAddr, 32'h3);
   regs_expect_err(RegUcData, 32'h2234, 1'b0, "UC_DATA write after the run");
