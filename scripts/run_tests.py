@@ -17,10 +17,32 @@ def rtl_sources(root=ROOT):
     return [l.strip() for l in (root / "rtl/abr.f").read_text().split() if l.strip()]
 
 
+def split_line(line):
+    """Test name, run arguments and -G build parameters of one list line."""
+    words = line.split("#", 1)[0].split()
+    if not words:
+        return None
+    params = tuple(w for w in words[1:] if w.startswith("-G"))
+    return words[0], [w for w in words[1:] if not w.startswith("-G")], params
+
+
 def benches(root=ROOT):
-    """Each bench: (name, top module, sources, list files)."""
-    found = [("top", "abr_tb", ["dv/tb/abr_tb.sv"],
-              sorted(root.glob("dv/tests/top/*.list")))]
+    """Each bench: (name, top module, sources, list files, -G parameters).
+
+    A top-level list line may carry -G parameters; each distinct set of them is
+    a bench variant built once, and lines without any run on the default build.
+    """
+    top_lists = sorted(root.glob("dv/tests/top/*.list"))
+    variants = []
+    for lst in top_lists:
+        for line in lst.read_text().splitlines():
+            entry = split_line(line)
+            if entry and entry[2] and entry[2] not in variants:
+                variants.append(entry[2])
+    found = [("top", "abr_tb", ["dv/tb/abr_tb.sv"], top_lists, ())]
+    for params in variants:
+        name = "top_" + "_".join(p[2:].replace("=", "") for p in params)
+        found.append((name, "abr_tb", ["dv/tb/abr_tb.sv"], top_lists, params))
     for folder in sorted(root.glob("dv/tests/*/*/tests.list")) + \
             sorted(root.glob("dv/tests/rate/tests.list")):
         folder = folder.parent
@@ -28,7 +50,7 @@ def benches(root=ROOT):
         if len(tops) != 1:
             sys.exit(f"{folder.relative_to(root)}: expected one *_tb.sv, found {len(tops)}")
         found.append((folder.name, tops[0].stem,
-                      [str(tops[0].relative_to(root))], [folder / "tests.list"]))
+                      [str(tops[0].relative_to(root))], [folder / "tests.list"], ()))
     return found
 
 
@@ -36,9 +58,9 @@ def list_tests(bench):
     tests = []
     for lst in bench[3]:
         for line in lst.read_text().splitlines():
-            words = line.split("#", 1)[0].split()
-            if words:
-                tests.append((words[0], words[1:]))
+            entry = split_line(line)
+            if entry and entry[2] == bench[4]:
+                tests.append(entry[:2])
     return tests
 
 
@@ -53,14 +75,14 @@ def known_failures():
 
 
 def build(bench, build_dir, jobs, root=ROOT):
-    name, top, srcs, _ = bench
+    name, top, srcs, _, params = bench
     out = build_dir / "tb" / name
     out.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-j", str(jobs), "--top-module", top, "-Mdir", str(out),
            "-CFLAGS", "-O1", "+incdir+dv/tb", "+incdir+dv/tests/top",
            "+incdir+" + str(pathlib.Path(srcs[0]).parent), "-Idv/model",
-           "-CFLAGS", "-I" + str(root / "dv/model")]
+           "-CFLAGS", "-I" + str(root / "dv/model")] + list(params)
     cmd += rtl_sources(root) + ["dv/tb/abr_array_model.sv"] + srcs
     cmd += [str(p.relative_to(root)) for p in sorted(root.glob("dv/model/*.c"))]
     log = out / "build.log"
@@ -96,12 +118,19 @@ def main():
     results = {}
     jobs = []
     all_benches = benches()
-    # The top-level bench is by far the largest build, so it gets every job and
-    # the unit benches share the machine with it.
+    # The top-level benches are by far the largest builds, so they get every job
+    # and the unit benches share the machine with them. A bench none of whose
+    # tests is selected is not built.
+    def wanted(bench):
+        tests = list_tests(bench)
+        return not tests or not opt.only or any(opt.only in t for t, _ in tests)
     with cf.ThreadPoolExecutor(max_workers=opt.jobs) as pool:
-        built = {b[0]: pool.submit(build, b, build_dir, opt.jobs if b[0] == "top" else 1)
-                 for b in all_benches}
+        built = {b[0]: pool.submit(build, b, build_dir,
+                                   opt.jobs if b[0].startswith("top") else 1)
+                 for b in all_benches if wanted(b)}
         for bench in all_benches:
+            if bench[0] not in built:
+                continue
             ok, binary, log = built[bench[0]].result()
             tests = list_tests(bench)
             if not tests:

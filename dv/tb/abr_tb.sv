@@ -1,9 +1,15 @@
 module abr_tb
   import abr_pkg::*;
-;
+#(
+    // Build options of the design under test, set with -G for a bench variant
+    parameter int unsigned NumLanes    = 2,
+    parameter bit          HasSelftest = 1'b1,
+    parameter bit          HasFuseProg = 1'b1,
+    parameter bit          HasDump     = 1'b1
+);
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int unsigned TbLanes = 2;
+  localparam int unsigned TbLanes = NumLanes;
   localparam int unsigned FuseWords = 128;
 
   // REGISTER OFFSETS
@@ -111,7 +117,12 @@ module abr_tb
   logic [ 7:0][ 95:0] trk_wdata;
   logic [ 7:0][ 95:0] trk_rdata;
 
-  abr_top dut (
+  abr_top #(
+      .NumLanes   (NumLanes),
+      .HasSelftest(HasSelftest),
+      .HasFuseProg(HasFuseProg),
+      .HasDump    (HasDump)
+  ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .psel_i          (psel),
@@ -636,13 +647,15 @@ module abr_tb
 
   // A single driver process runs every APB transfer, so the tasks that
   // callers inline stay small.
-  bit          apb_pending = 1'b0;
-  bit          apb_req_write;
-  logic [11:0] apb_req_addr;
-  logic [31:0] apb_req_wdata;
-  logic [ 3:0] apb_req_strb;
-  logic [31:0] apb_rsp_data;
-  bit          apb_rsp_err;
+  bit                     apb_pending = 1'b0;
+  bit                     apb_req_write;
+  logic            [11:0] apb_req_addr;
+  logic            [31:0] apb_req_wdata;
+  logic            [ 3:0] apb_req_strb;
+  logic            [31:0] apb_rsp_data;
+  bit                     apb_rsp_err;
+  // Cycle count at the falling edge where the response was sampled
+  longint unsigned        apb_rsp_cycle;
 
   initial begin
     forever begin
@@ -665,9 +678,10 @@ module abr_tb
         if (waits > 1000) tb_fatal($sformatf("APB access to 0x%03h never completed", apb_req_addr));
         @(posedge clk);
       end
-      apb_rsp_data = prdata;
-      apb_rsp_err  = pslverr;
-      apb_waits    = waits;
+      apb_rsp_data  = prdata;
+      apb_rsp_err   = pslverr;
+      apb_rsp_cycle = cycle;
+      apb_waits     = waits;
       @(posedge clk);
       psel    <= 1'b0;
       penable <= 1'b0;
@@ -696,16 +710,25 @@ module abr_tb
     err  = apb_rsp_err;
   endtask
 
+  // With reg_via_tap set these go through the TAP register access instead
+  bit reg_via_tap = 1'b0;
+
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
     bit err;
-    apb_write(addr, data, err);
-    if (err) tb_error($sformatf("write 0x%08h to 0x%03h got PSLVERR", data, addr));
+    if (reg_via_tap) tap_write(addr, data, err);
+    else apb_write(addr, data, err);
+    if (err)
+      tb_error(
+          $sformatf(
+          "write 0x%08h to 0x%03h got %s", data, addr, reg_via_tap ? "the TAP error" : "PSLVERR"));
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
     bit err;
-    apb_read(addr, data, err);
-    if (err) tb_error($sformatf("read of 0x%03h got PSLVERR", addr));
+    if (reg_via_tap) tap_read(addr, data, err);
+    else apb_read(addr, data, err);
+    if (err)
+      tb_error($sformatf("read of 0x%03h got %s", addr, reg_via_tap ? "the TAP error" : "PSLVERR"));
   endtask
 
   task automatic reg_expect(input logic [11:0] addr, input logic [31:0] value,
@@ -809,10 +832,14 @@ module abr_tb
     fail = {f1[15:0], f0};
   endtask
 
+  // TAP DRIVER
+  `include "abr_tap_driver.svh"
+
   // TEST FAMILIES
   `include "march_tests.svh"
   `include "regs_tests.svh"
   `include "repair_tests.svh"
+  `include "periph_tests.svh"
 
   // DISPATCH
   initial begin
@@ -838,6 +865,7 @@ module abr_tb
     march_dispatch(test_name, found);
     if (!found) regs_dispatch(test_name, found);
     if (!found) repair_dispatch(test_name, found);
+    if (!found) periph_dispatch(test_name, found);
     if (!found) tb_error($sformatf("no test family knows %s", test_name));
     tb_verdict();
   end
