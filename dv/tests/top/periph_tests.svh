@@ -1131,7 +1131,7 @@ task automatic periph_selftest_strap_faults();
   repair_expect_repaired(all_mems, "self-test");
   repair_check_records(all_mems, "self-test");
   repair_check_spares(all_mems, "self-test");
-  tb_check(fuse_prog_words == 0, "fuse words programmed by the self-test");
+  tb_check(fuse_pulses == 0, "fuse words programmed by the self-test");
   repair_traffic(all_mems, 3000, "self-test");
   tb_check(ready === 1'b1, "ready_o fell after the self-test");
 endtask
@@ -1623,7 +1623,7 @@ task automatic periph_opt_smoke();
     apb_write(RegFuseCtrl, 32'h1, err);
     tb_check(err, "FUSE_CTRL.PROGRAM accepted in a build without fuse programming");
     tb_idle(100);
-    tb_check(fuse_prog_words == 0 && fuse_prog !== 1'b1,
+    tb_check(fuse_pulses == 0 && fuse_prog !== 1'b1,
              "fuse programmed without fuse programming");
   end
   if (!HasDump) begin
