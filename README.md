@@ -60,6 +60,13 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
 - APB4 register block with the whole register map, error responses,
   software quiesce, and start, record writes and chain commands gated by the
   power-up broadcast and by quiesce.
+- Power-on self-test with soft repair behind a strap, and an in-system test
+  under the quiesce handshake with a 4,096-cycle time-out, both driving the
+  scheduler through a start multiplexer.
+- Bitmap dump of one memory into a four-record FIFO read through `DUMP_DATA`,
+  with the March engine held so that no record is lost.
+- Build options without the self-test sequencer, fuse programming or the dump,
+  each linted and elaborated alone and all together.
 
 ## Test command
 
@@ -99,11 +106,8 @@ Units not built yet, with the ports they hold idle:
   chain enables are tied low and `CHAIN_CTRL` writes are refused.
 - Group allocator: lanes never allocate global rows or common columns, so a
   tag bank is repaired with its two local rows and one local column only.
-- Bitmap dump and self-test sequencer: `DUMP_CTRL` and `IST_CTRL` writes are
-  refused, `quiesce_req_o` follows `CTRL.SWQ` only, the self-test strap is
-  synchronized and otherwise ignored, and `ready_o` follows repair-loaded.
-- `FEATURE` reports the self-test, fuse programming and dump options as absent
-  in every build until those units exist.
+- `FEATURE` reports fuse programming as absent in every build until that unit
+  exists.
 
 Figures missed and weaknesses:
 
