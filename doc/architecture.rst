@@ -89,6 +89,14 @@ Units
      - ``abr_fuse_ctrl``
      - 1
      - Power-up read and broadcast, programming
+   * - Self-test sequencer
+     - ``abr_selftest``
+     - 0 or 1
+     - Power-on self-test, in-system test under quiesce, ready hold
+   * - Bitmap dump
+     - ``abr_dump``
+     - 0 or 1
+     - Record FIFO of one memory and the engine hold
    * - Wrappers
      - ``abr_reset_sync``, ``abr_sync2``
      - several
@@ -151,6 +159,35 @@ For each group the lane:
 An early unrepairable verdict shows in the memory's state at once. When every
 selected memory of the group is unrepairable the engine stops at the next
 element boundary.
+
+Self-test, in-system test and dump
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The self-test sequencer and the dump do not drive the lanes. A multiplexer in
+front of the scheduler takes the start from the register block, the sequencer
+or the dump, and overrides the run settings only in the cycle of a start,
+because the scheduler samples them then. The budget is never overridden,
+since the scheduler reads it at every launch. The self-test forces March C-,
+fast-row order, the solid background, repair mode, three passes and every
+memory. The in-system test forces repair mode, and the dump forces test-only
+mode and the one memory. Every start is refused while any of them is busy, so
+the three never meet at the scheduler.
+
+A dump starts with every lane idle, and the scheduler launches on the lowest
+free lane, so the dumped group always runs in lane 0 and the dump taps only
+that lane's command and records. The row, column select and test flag of a
+record come from the aligned command and are the same in all four slots, so
+only the 18-bit summary is selected by the memory's slot.
+
+The FIFO holds 4 records of 30 bits. Its depth sets only the speed of a dump,
+not its correctness, because the engine is held whenever the free words are
+fewer than the reads of the last ``RecLat`` + 1 cycles plus one. A read can
+only be issued when its record, and every record still in flight, has a word
+waiting for it. With four words and a six-cycle window, the alternating read
+and write elements of March C- run without a hold while the FIFO is drained,
+and a dump is limited by how fast software reads anyway (an APB read takes
+two cycles, a TAP read far more). A deeper FIFO would cost about 13 um2 a
+record against the 100 um2 line of the sequencer and the dump together.
 
 Analysis
 --------
@@ -299,6 +336,19 @@ the final state of each memory.
 
 The register block's TAP port takes a one-cycle request. Its answer comes in
 the same cycle, or in the next one when an APB access phase takes that cycle.
+
+``abr_selftest``: ``loaded_i`` and the synchronized ``strap_i``, the register
+block's ``ist_start_i`` and ``stop_i``, the synchronized ``qack_i``; drives
+``qreq_o`` (straight from a state bit), ``hold_ready_o``, ``busy_o``,
+``status_o`` and an ``event_o`` pulse for a sequence that ends without a run;
+towards the scheduler a ``start_o`` pulse, ``selftest_o`` (the start is the
+self-test's) and ``stop_o``, and it watches ``run_done_i``, ``run_stopped_i``
+and the fail summary.
+
+``abr_dump``: ``start_i`` with the memory's slot ``slot_i``, ``pop_i`` from a
+``DUMP_DATA`` read, the FIFO head ``head_o`` and ``level_o``, ``busy_o``
+until ``run_done_i``, lane 0's engine command ``cmd_i`` and records ``rec_i``,
+and ``hold_o`` to the engines.
 
 ``abr_repair_bus`` (parameter ``NumSources``): per source ``req_i`` and
 ``gnt_o``, ``rsp_valid_o`` with the ORed ``rsp_o``; broadcast ``bus_o`` and
