@@ -78,6 +78,13 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
 - IEEE 1149.1 TAP with BYPASS, IDCODE and a 45-bit register-access data
   register that reaches every register through a request/acknowledge bridge
   into the core clock, with defined outcomes for either reset in mid-access.
+- Power-on self-test with soft repair behind a strap, and an in-system test
+  under the quiesce handshake with a 4,096-cycle time-out, both driving the
+  scheduler through a start multiplexer.
+- Bitmap dump of one memory into a four-record FIFO read through `DUMP_DATA`,
+  with the March engine held so that no record is lost.
+- Build options without the self-test sequencer, fuse programming or the dump,
+  each linted and elaborated alone and all together.
 
 ## Test command
 
@@ -109,11 +116,6 @@ CI.
 
 Units not built yet, with the ports they hold idle:
 
-- Bitmap dump and self-test sequencer: `DUMP_CTRL` and `IST_CTRL` writes are
-  refused, `quiesce_req_o` follows `CTRL.SWQ` only, the self-test strap is
-  synchronized and otherwise ignored, and `ready_o` follows repair-loaded.
-- `FEATURE` reports the self-test and dump options as absent in every build
-  until those units exist.
 
 Figures missed and weaknesses:
 
