@@ -332,6 +332,29 @@ task automatic fuse_program_check(input string what);
              expected_addr
              ));
   fuse_compare_store(what);
+  if (fuse_exp_records != 0 && !fuse_exp_full && !fuse_exp_verify) fuse_check_marked(what);
+endtask
+
+// After a clean verify every programmed spare is fused, so a second command
+// finds nothing to program and writes nothing
+task automatic fuse_check_marked(input string what);
+  logic [31:0] status;
+  int full, retry, verify, start, len, records, append;
+  append  = fuse_dpi_append();
+  records = fuse_dpi_program(full, retry, verify, start, len);
+  if (records != 0)
+    tb_error($sformatf("%s: C model has %0d spares left to program", what, records));
+  fuse_program_cmd(status, {what, ", second command"});
+  if (fuse_log_addr.size() != 0)
+    tb_error($sformatf(
+             "%s: a second program command wrote %0d words at %p, so the insertion's spares were not all marked fused",
+             what,
+             fuse_log_addr.size(),
+             fuse_log_addr
+             ));
+  tb_check(fuse_status_append(status) == append && !status[FuseStFull], $sformatf(
+           "%s: FUSE_STATUS 0x%08h after a command with nothing to program", what, status));
+  fuse_compare_store({what, ", second command"});
 endtask
 
 // Insertion of the records as programming orders them, by the C model's
