@@ -200,8 +200,15 @@ Implementation notes
   programmable elements are held in each lane's engine.
 * The collar registers the command, drives the macro from it, and registers
   only the summary, so its latency is three cycles for every shape. Each spare
-  column's bit position is decoded once into a one-hot vector that serves the
-  write gather, the read steering and the compare.
+  column's bit position is predecoded into a byte select and a lane within the
+  byte. The write gather and the read steering combine the two per bit, and
+  the compare takes the steered word.
+* The bus query and the report command read a collar's spare state through
+  one multiplexer. The analyzers still need the report command, because they
+  take spare state only from the record path.
+* Spare enables, command valid bits and the summary are reset. Spare
+  addresses, fused flags and the command fields are not, since their enable or
+  valid bit qualifies them.
 * The analyzer looks a record up as it arrives and merges it in the next
   cycle. Only the record one cycle ahead can be in flight, and its row,
   entry and column identifiers are forwarded into the merge. The search tries
@@ -216,9 +223,13 @@ Implementation notes
 Macro tiling
 ~~~~~~~~~~~~
 
-The RAM wrapper maps the logical words to main macros and the spare-row words
-to fakeram7_64x28 tiles, so the region of a word is one address bit and the
-read multiplexer has at most three inputs on a select registered at the read.
+Every shape uses fakeram7_2048x39 side by side. A data buffer or a tracker
+holds all its physical words, spare rows included, within one macro depth, so
+its read data needs no multiplexer. A tag bank fills the main macros with its
+logical words and keeps the spare-row words in fakeram7_64x28 tiles, so the
+region of a word is one address bit and the read multiplexer has two inputs
+on a select registered at the read. The tiling wastes macro depth in the data
+buffers and trackers, which the area target does not count.
 
 .. list-table::
    :header-rows: 1
@@ -230,23 +241,23 @@ read multiplexer has at most three inputs on a select registered at the read.
      - 3 x fakeram7_2048x39 side by side
      - 3 x fakeram7_64x28
    * - Data buffer
-     - 2 x fakeram7_256x256, one per 256 words
-     - 6 x fakeram7_64x28
+     - 4 x fakeram7_2048x39, spare rows included
+     - none
    * - Tracker
-     - 1 x fakeram7_256x256
-     - 4 x fakeram7_64x28
+     - 3 x fakeram7_2048x39, spare rows included
+     - none
 
 Repair chain order
 ~~~~~~~~~~~~~~~~~~
 
 Each repair register shifts towards its most significant bit, so the chain
 output carries the MSB first and the input enters at the LSB. A collar holds,
-from the MSB, local row 0 (enable and row), local row 1, local column 0
-(enable and bit) and local column 1, which is 28 bits for a tag bank, 34 for a
-data buffer and 30 for a tracker. A group register holds global row 0, global
-row 1, common column 0 (enable, block and bit) and common column 1, 40 bits.
-The chain runs through collars 0 to 47 and then groups 0 to 7, 1,728 bits in
-all.
+from the MSB, local row 0 (enable, fused flag and row), local row 1, local
+column 0 (enable, fused flag and bit) and local column 1, which is 31 bits for
+a tag bank, 38 for a data buffer and 34 for a tracker. A group register holds
+global row 0, global row 1, common column 0 (enable, fused flag, block and
+bit) and common column 1, 44 bits. The chain runs through collars 0 to 47 and
+then groups 0 to 7, 1,920 bits in all.
 
 Repair state
 ------------

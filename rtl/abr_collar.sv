@@ -55,7 +55,8 @@ module abr_collar
   localparam int unsigned SpareRows = PhysRows - Rows;  // local, then global
   localparam int unsigned Slots = PhysBits - Bits;  // local, then common
   localparam int unsigned Bytes = (Bits + 7) / 8;
-  localparam int unsigned ByteVecW = 8 * Bytes;
+  localparam int unsigned ByteW = BitW - 3;
+  localparam int unsigned Spares = 8;  // report codes, abr_report_e
 
   // The macro answers one cycle after the access. Alignment stages pad the
   // summary so that every shape delivers it CollarLat cycles after cmd_i.
@@ -64,11 +65,11 @@ module abr_collar
 
   // Soft-repair register as one shift vector. Fields from the top: local row 0,
   // local row 1, local column 0, local column 1 (data buffers and trackers),
-  // each as its enable followed by its address from the MSB down. The chain
-  // shifts towards the top, so chain_so_o first carries the enable of local row
-  // 0 and chain_si_i enters at the LSB of the last column address.
-  localparam int unsigned RowFieldW = 1 + RowAW;
-  localparam int unsigned ColFieldW = 1 + BitAW;
+  // each as its enable, its fused flag and its address from the MSB down. The
+  // chain shifts towards the top, so chain_so_o first carries the enable of
+  // local row 0 and chain_si_i enters at the LSB of the last column address.
+  localparam int unsigned RowFieldW = 2 + RowAW;
+  localparam int unsigned ColFieldW = 2 + BitAW;
   localparam int unsigned RepW = LocRows * RowFieldW + LocCols * ColFieldW;
 
   function automatic int unsigned row_lsb(input int unsigned spare);
@@ -79,97 +80,43 @@ module abr_collar
     return (LocCols - 1 - spare) * ColFieldW;
   endfunction
 
+  // Enables are control state and are reset. Fused flags and addresses count
+  // only under their enable and are not.
+  function automatic logic [RepW-1:0] enable_positions();
+    logic [RepW-1:0] positions = '0;
+    for (int unsigned i = 0; i < LocRows; i++) positions[row_lsb(i)+RowFieldW-1] = 1'b1;
+    for (int unsigned c = 0; c < LocCols; c++) positions[col_lsb(c)+ColFieldW-1] = 1'b1;
+    return positions;
+  endfunction
+
+  localparam logic [RepW-1:0] EnableBits = enable_positions();
+
+  // Compare stage, where a report reads the spare view
+  logic                          stg_read_q;
+  logic                          stg_report_q;
+  logic [        2:0]            stg_arg_q;  // {test, odd, even expected bits}, or the report code
+
   // REPAIR REGISTER
   logic [   RepW-1:0]            rep_q;
   logic [   RepW-1:0]            rep_d;
   logic [LocRows-1:0]            loc_row_en;
+  logic [LocRows-1:0]            loc_row_fused;
   logic [LocRows-1:0][RowAW-1:0] loc_row_addr;
   logic [LocCols-1:0]            loc_col_en;
+  logic [LocCols-1:0]            loc_col_fused;
   logic [LocCols-1:0][BitAW-1:0] loc_col_addr;
 
   for (genvar i = 0; i < LocRows; i++) begin : g_loc_row
-    assign loc_row_en[i]   = rep_q[row_lsb(i)+RowAW];
-    assign loc_row_addr[i] = rep_q[row_lsb(i)+:RowAW];
+    assign loc_row_en[i]    = rep_q[row_lsb(i)+RowAW+1];
+    assign loc_row_fused[i] = rep_q[row_lsb(i)+RowAW];
+    assign loc_row_addr[i]  = rep_q[row_lsb(i)+:RowAW];
   end
 
   for (genvar c = 0; c < LocCols; c++) begin : g_loc_col
-    assign loc_col_en[c]   = rep_q[col_lsb(c)+BitAW];
-    assign loc_col_addr[c] = rep_q[col_lsb(c)+:BitAW];
+    assign loc_col_en[c]    = rep_q[col_lsb(c)+BitAW+1];
+    assign loc_col_fused[c] = rep_q[col_lsb(c)+BitAW];
+    assign loc_col_addr[c]  = rep_q[col_lsb(c)+:BitAW];
   end
-
-  // Bus decode
-  logic               bus_row;
-  logic               bus_col;
-  logic               bus_hit;
-  logic               bus_absent;
-  logic               bus_spare_en;
-  logic [LogRowW-1:0] bus_spare_addr;
-  logic               bus_range_ok;
-  logic               bus_write;
-
-  assign bus_row    = bus_i.rec.kind == RepLocRow;
-  assign bus_col    = bus_i.rec.kind == RepLocCol;
-  assign bus_hit    = bus_i.valid && (bus_row || bus_col) && bus_i.rec.target == mem_i;
-  assign bus_absent = bus_col && int'(bus_i.rec.spare) >= LocCols;
-
-  always_comb begin
-    bus_spare_en   = 1'b0;
-    bus_spare_addr = '0;
-    for (int i = 0; i < LocRows; i++) begin
-      if (bus_row && bus_i.rec.spare == 1'(i)) begin
-        bus_spare_en   = loc_row_en[i];
-        bus_spare_addr = LogRowW'(loc_row_addr[i]);
-      end
-    end
-    for (int c = 0; c < LocCols; c++) begin
-      if (bus_col && bus_i.rec.spare == 1'(c)) begin
-        bus_spare_en   = loc_col_en[c];
-        bus_spare_addr = LogRowW'(loc_col_addr[c]);
-      end
-    end
-  end
-
-  // One bit wider, since the tag bank uses the whole 9-bit row range
-  assign bus_range_ok = {1'b0, bus_i.rec.addr} < (LogRowW + 1)'(bus_row ? Rows : Bits);
-
-  always_comb begin
-    rsp_o = '0;
-    rsp_o.hit = bus_hit;
-    rsp_o.en = bus_hit && bus_spare_en;
-    rsp_o.addr = bus_hit ? bus_spare_addr : '0;
-    rsp_o.refuse = bus_hit && (bus_absent ||
-                               (bus_i.op == BusWrite && (bus_spare_en || !bus_range_ok)));
-  end
-
-  assign bus_write = bus_hit && bus_i.op == BusWrite && !rsp_o.refuse;
-
-  always_comb begin
-    rep_d = rep_q;
-    if (chain_en_i) begin
-      rep_d = {rep_q[RepW-2:0], chain_si_i};
-    end else if (bus_write) begin
-      for (int i = 0; i < LocRows; i++) begin
-        if (bus_row && bus_i.rec.spare == 1'(i)) begin
-          rep_d[row_lsb(i)+:RowFieldW] = {1'b1, bus_i.rec.addr[RowAW-1:0]};
-        end
-      end
-      for (int c = 0; c < LocCols; c++) begin
-        if (bus_col && bus_i.rec.spare == 1'(c)) begin
-          rep_d[col_lsb(c)+:ColFieldW] = {1'b1, bus_i.rec.addr[BitAW-1:0]};
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rep_q <= '0;
-    end else begin
-      rep_q <= rep_d;
-    end
-  end
-
-  assign chain_so_o = rep_q[RepW-1];
 
   // SPARE STATE SEEN BY STEERING
   // Spare rows rise in priority with their index: local 0, local 1, global 0,
@@ -206,6 +153,130 @@ module abr_collar
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
+  // Spare view
+  // Every spare as {enable, block, address} in abr_report_e order. The bus
+  // query and the report command read spare state through this one
+  // multiplexer. Absent spares read as zero, and the address and fused flag of
+  // a free spare carry no meaning.
+  localparam int unsigned ViewW = 1 + BlockW + LogRowW;
+
+  logic [Spares-1:0][ViewW-1:0] view;
+  logic [Spares-1:0]            view_fused;
+
+  always_comb begin
+    view       = '0;
+    view_fused = '0;
+    for (int i = 0; i < LocRows; i++) begin
+      view[int'(RptLocRow0)+i]       = {loc_row_en[i], BlockW'(0), LogRowW'(loc_row_addr[i])};
+      view_fused[int'(RptLocRow0)+i] = loc_row_fused[i];
+    end
+    for (int c = 0; c < LocCols; c++) begin
+      view[int'(RptLocCol0)+c]       = {loc_col_en[c], BlockW'(0), LogRowW'(loc_col_addr[c])};
+      view_fused[int'(RptLocCol0)+c] = loc_col_fused[c];
+    end
+    if (IsTag) begin
+      for (int j = 0; j < GlbRows; j++) begin
+        view[int'(RptGlbRow0)+j] = {glb_row_i[j].en, BlockW'(0), glb_row_i[j].row};
+      end
+      for (int j = 0; j < ComCols; j++) begin
+        view[int'(RptComCol0)+j] = {
+          com_col_i[j].en, com_col_i[j].block, LogRowW'(com_col_i[j].bit_pos)
+        };
+      end
+    end
+  end
+
+  // Bus decode
+  logic                      bus_row;
+  logic                      bus_col;
+  logic                      bus_hit;
+  logic                      bus_absent;
+  logic                      bus_range_ok;
+  logic                      bus_update;
+  logic [$clog2(Spares)-1:0] view_code;
+  logic [         ViewW-1:0] view_sel;
+  logic                      view_sel_fused;
+  logic                      spare_en;
+  logic                      spare_fused;
+
+  assign bus_row        = bus_i.rec.kind == RepLocRow;
+  assign bus_col        = bus_i.rec.kind == RepLocCol;
+  assign bus_hit        = bus_i.valid && (bus_row || bus_col) && bus_i.rec.target == mem_i;
+  assign bus_absent     = bus_col && int'(bus_i.rec.spare) >= LocCols;
+
+  // A report in the compare stage and a bus record for this memory never meet,
+  // since reports open a group and records reach a memory only between runs or
+  // after its own lane's March.
+  assign view_code      = stg_report_q ? stg_arg_q : {1'b0, bus_col, bus_i.rec.spare};
+  assign view_sel       = view[view_code];
+  assign view_sel_fused = view_fused[view_code];
+  assign spare_en       = view_sel[ViewW-1];
+  assign spare_fused    = spare_en && view_sel_fused;
+
+  // One bit wider, since the tag bank uses the whole 9-bit row range
+  assign bus_range_ok   = {1'b0, bus_i.rec.addr} < (LogRowW + 1)'(bus_row ? Rows : Bits);
+
+  always_comb begin
+    rsp_o = '0;
+    rsp_o.hit = bus_hit;
+    rsp_o.en = bus_hit && spare_en;
+    rsp_o.fused = bus_hit && spare_fused;
+    rsp_o.addr = bus_hit ? view_sel[LogRowW-1:0] : '0;
+    rsp_o.refuse = bus_hit && (bus_absent ||
+                               (bus_i.op == BusWrite && (spare_en || !bus_range_ok)) ||
+                               (bus_i.op == BusMark && (!spare_en || spare_fused)));
+  end
+
+  assign bus_update = bus_hit && (bus_i.op == BusWrite || bus_i.op == BusMark) && !rsp_o.refuse;
+
+  always_comb begin
+    rep_d = rep_q;
+    if (chain_en_i) begin
+      rep_d = {rep_q[RepW-2:0], chain_si_i};
+    end else if (bus_update) begin
+      for (int i = 0; i < LocRows; i++) begin
+        if (bus_row && bus_i.rec.spare == 1'(i)) begin
+          if (bus_i.op == BusMark) begin
+            rep_d[row_lsb(i)+RowAW] = 1'b1;
+          end else begin
+            rep_d[row_lsb(i)+:RowFieldW] = {1'b1, bus_i.fused, bus_i.rec.addr[RowAW-1:0]};
+          end
+        end
+      end
+      for (int c = 0; c < LocCols; c++) begin
+        if (bus_col && bus_i.rec.spare == 1'(c)) begin
+          if (bus_i.op == BusMark) begin
+            rep_d[col_lsb(c)+BitAW] = 1'b1;
+          end else begin
+            rep_d[col_lsb(c)+:ColFieldW] = {1'b1, bus_i.fused, bus_i.rec.addr[BitAW-1:0]};
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < RepW; b++) begin : g_rep
+    logic bit_q;
+
+    if (EnableBits[b]) begin : g_enable
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bit_q <= 1'b0;
+        end else begin
+          bit_q <= rep_d[b];
+        end
+      end
+    end else begin : g_data
+      always_ff @(posedge clk_i) begin
+        bit_q <= rep_d[b];
+      end
+    end
+
+    assign rep_q[b] = bit_q;
+  end
+
+  assign chain_so_o = rep_q[RepW-1];
+
   // A slot further up that names the same bit takes over.
   logic [Slots-1:0] slot_serve;
 
@@ -220,22 +291,24 @@ module abr_collar
     end
   end
 
-  // Slot decode
-  // Each serving slot becomes a one-hot vector over the logical bits, the AND
-  // of a byte mask and a bit within the byte. Write gather, read steering and
-  // compare all use these vectors.
-  logic [Slots-1:0][Bits-1:0] slot_byte;
-  logic [Slots-1:0][     7:0] slot_lane;  // zero unless the slot serves
-  logic [Slots-1:0][Bits-1:0] slot_hot;
-  logic [ Bits-1:0]           slot_mask;
+  // Slot predecode
+  // A slot's bit position splits into a byte select and a lane within the
+  // byte. The write gather uses the lanes of every slot, the read steering
+  // only those of serving slots. A position past the logical bits selects no
+  // byte and so steers nothing.
+  logic [Slots-1:0][Bytes-1:0] slot_byte;
+  logic [Slots-1:0][      7:0] slot_lane;
+  logic [Slots-1:0][      7:0] serve_lane;
 
   always_comb begin
-    slot_mask = '0;
     for (int s = 0; s < Slots; s++) begin
-      slot_byte[s] = Bits'(ByteVecW'(8'hff) << {slot_bit[s][BitW-1:3], 3'b000});
-      slot_lane[s] = 8'(slot_serve[s]) << slot_bit[s][2:0];
-      slot_hot[s]  = slot_byte[s] & Bits'({Bytes{slot_lane[s]}});
-      slot_mask    = slot_mask | slot_hot[s];
+      for (int h = 0; h < Bytes; h++) begin
+        slot_byte[s][h] = slot_bit[s][BitW-1:3] == ByteW'(h);
+      end
+      for (int j = 0; j < 8; j++) begin
+        slot_lane[s][j]  = slot_bit[s][2:0] == 3'(j);
+        serve_lane[s][j] = slot_lane[s][j] && slot_serve[s];
+      end
     end
   end
 
@@ -310,13 +383,14 @@ module abr_collar
   end
 
   // MACRO ACCESS
-  logic                ram_en;
-  logic                ram_we;
-  logic [    RowW-1:0] ram_row;
-  logic [    ColW-1:0] ram_col;
-  logic [    Bits-1:0] word_wdata;
-  logic [   Slots-1:0] slot_wdata;
-  logic [PhysBits-1:0] ram_rdata;
+  logic                     ram_en;
+  logic                     ram_we;
+  logic [    RowW-1:0]      ram_row;
+  logic [    ColW-1:0]      ram_col;
+  logic [    Bits-1:0]      word_wdata;
+  logic [   Slots-1:0][7:0] lane_wdata;
+  logic [   Slots-1:0]      slot_wdata;
+  logic [PhysBits-1:0]      ram_rdata;
 
   assign ram_en     = test_mode_i ? cmd_run : fn_en_i && rst_ni;
   assign ram_we     = test_mode_i ? we_q : fn_we_i;
@@ -324,11 +398,21 @@ module abr_collar
   assign ram_col    = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
   assign word_wdata = (fn_wdata_i & {Bits{!test_mode_i}}) | exp_word(exp_q & {2{test_mode_i}});
 
-  // An enabled slot takes the bit it serves. An unused slot gets the test
-  // background of its own position, which is harmless in functional use.
+  // Write gather
+  // An enabled slot takes the bit it names, gathered per lane over the bytes
+  // and then over the lanes. An unused slot gets the test background of its
+  // own position, which is harmless in functional use.
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      slot_wdata[s] = |(slot_hot[s] & word_wdata) || (!slot_en[s] && exp_q[s%2]);
+      lane_wdata[s] = '0;
+      for (int h = 0; h < Bytes; h++) begin
+        for (int j = 0; j < 8; j++) begin
+          if (8 * h + j < Bits) begin
+            lane_wdata[s][j] = lane_wdata[s][j] | (slot_byte[s][h] & word_wdata[8*h+j]);
+          end
+        end
+      end
+      slot_wdata[s] = slot_en[s] ? |(slot_lane[s] & lane_wdata[s]) : exp_q[s%2];
     end
   end
 
@@ -346,27 +430,35 @@ module abr_collar
   );
 
   // READ STEERING
-  logic [Bits-1:0] slot_rdata;
-  logic [Bits-1:0] word_rdata;
+  // A serving slot's read data sets or clears the bit it names. Its value is
+  // spread over its lane, and each logical bit takes it where the slot's byte
+  // select is set.
+  logic [Slots-1:0][7:0] lane_one;
+  logic [Slots-1:0][7:0] lane_zero;
+  logic [ Bits-1:0]      steer_one;
+  logic [ Bits-1:0]      steer_zero;
+  logic [ Bits-1:0]      word_rdata;
 
   always_comb begin
-    slot_rdata = '0;
     for (int s = 0; s < Slots; s++) begin
-      slot_rdata = slot_rdata |
-          (slot_byte[s] & Bits'({Bytes{slot_lane[s] & {8{ram_rdata[Bits+s]}}}}));
+      lane_one[s]  = serve_lane[s] & {8{ram_rdata[Bits+s]}};
+      lane_zero[s] = serve_lane[s] & {8{!ram_rdata[Bits+s]}};
+    end
+    for (int k = 0; k < Bits; k++) begin
+      steer_one[k]  = 1'b0;
+      steer_zero[k] = 1'b0;
+      for (int s = 0; s < Slots; s++) begin
+        steer_one[k]  = steer_one[k] | (slot_byte[s][k/8] & lane_one[s][k%8]);
+        steer_zero[k] = steer_zero[k] | (slot_byte[s][k/8] & lane_zero[s][k%8]);
+      end
     end
   end
 
-  assign word_rdata = (ram_rdata[Bits-1:0] & ~slot_mask) | slot_rdata;
+  assign word_rdata = (ram_rdata[Bits-1:0] | steer_one) & ~steer_zero;
   assign fn_rdata_o = word_rdata & {Bits{!test_mode_i && rst_ni}};
 
   // COMPARE STAGE (T3)
-  // One read or report in flight. The argument holds {test, odd, even expected
-  // bits} for a read and the spare selector for a report.
-  logic       stg_read_q;
-  logic       stg_report_q;
-  logic [2:0] stg_arg_q;
-
+  // One read or report in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stg_read_q   <= 1'b0;
@@ -400,41 +492,13 @@ module abr_collar
   );
 
   // Spare report
-  // Every spare as {enable, block, address}, in abr_report_e order. Absent
-  // spares read as zero.
-  localparam int unsigned RptW = 1 + BlockW + LogRowW;
-
-  logic [7:0][RptW-1:0] rpt_word;
+  abr_fail_sum_t rpt_sum;
 
   always_comb begin
-    rpt_word = '0;
-    for (int i = 0; i < LocRows; i++) begin
-      rpt_word[int'(RptLocRow0)+i] = {loc_row_en[i], BlockW'(0), LogRowW'(loc_row_addr[i])};
-    end
-    for (int c = 0; c < LocCols; c++) begin
-      rpt_word[int'(RptLocCol0)+c] = {loc_col_en[c], BlockW'(0), LogRowW'(loc_col_addr[c])};
-    end
-    if (IsTag) begin
-      for (int j = 0; j < GlbRows; j++) begin
-        rpt_word[int'(RptGlbRow0)+j] = {glb_row_i[j].en, BlockW'(0), glb_row_i[j].row};
-      end
-      for (int j = 0; j < ComCols; j++) begin
-        rpt_word[int'(RptComCol0)+j] = {
-          com_col_i[j].en, com_col_i[j].block, LogRowW'(com_col_i[j].bit_pos)
-        };
-      end
-    end
-  end
-
-  abr_fail_sum_t            rpt_sum;
-  logic          [RptW-1:0] rpt_sel;
-
-  always_comb begin
-    rpt_sel      = rpt_word[stg_arg_q];
     rpt_sum      = '0;
-    rpt_sum.fail = rpt_sel[RptW-1];
-    rpt_sum.hi   = BitW'(rpt_sel[RptW-2:LogRowW-1]);
-    rpt_sum.lo   = rpt_sel[BitW-1:0];
+    rpt_sum.fail = view_sel[ViewW-1];
+    rpt_sum.hi   = BitW'(view_sel[ViewW-2:LogRowW-1]);
+    rpt_sum.lo   = view_sel[BitW-1:0];
   end
 
   // SUMMARY REGISTER (T4)
@@ -478,38 +542,38 @@ module abr_collar
     assign sum_o = align_q[AlignStages-1];
   end
 
-  /* verilator lint_off UNUSED */
-  // The fused flag of a write is not kept yet
-  logic unused_fused;
-  assign unused_fused = bus_i.fused;
-  /* verilator lint_on UNUSED */
-
   // ASSERTIONS
-  function automatic logic hot_overlap(input logic [Slots-1:0][Bits-1:0] hot);
+  function automatic logic serve_overlap(input logic [Slots-1:0][Bytes-1:0] byte_sel,
+                                         input logic [Slots-1:0][7:0] lane_sel);
     for (int s = 0; s < Slots; s++) begin
       for (int t = s + 1; t < Slots; t++) begin
-        if (|(hot[s] & hot[t])) return 1'b1;
+        if (|(byte_sel[s] & byte_sel[t]) && |(lane_sel[s] & lane_sel[t])) return 1'b1;
       end
     end
     return 1'b0;
   endfunction
 
-  `ABR_ASSERT(SlotHotDisjoint_A, !hot_overlap(slot_hot))
   `ABR_ASSERT(FunctionalBlocked_A, test_mode_i |-> ram_en == cmd_run)
   `ABR_ASSERT(TestNeedsTestMode_A,
               cmd_i.valid && sel_i && (cmd_i.op == OpRead || cmd_i.op == OpWrite) |=> test_mode_i)
   `ABR_ASSERT(SummaryOnlyOnRead_A, !(stg_read_q || stg_report_q) |-> sum_d == '0)
   `ABR_ASSERT(ReportNeverMulti_A, stg_report_q |-> !sum_d.multi)
   `ABR_ASSERT(NoChainDuringBus_A, !(chain_en_i && bus_hit))
+  `ABR_ASSERT(NoReportDuringBus_A, !(stg_report_q && bus_hit))
+  `ABR_ASSERT(ServingSlotsDisjoint_A, !serve_overlap(slot_byte, serve_lane))
 
   for (genvar i = 0; i < LocRows; i++) begin : g_row_check
     `ABR_ASSERT(RowSpareKept_A,
                 loc_row_en[i] && !chain_en_i |=> loc_row_en[i] && $stable(loc_row_addr[i]))
+    `ABR_ASSERT(RowFusedKept_A,
+                loc_row_en[i] && loc_row_fused[i] && !chain_en_i |=> loc_row_fused[i])
   end
 
   for (genvar c = 0; c < LocCols; c++) begin : g_col_check
     `ABR_ASSERT(ColSpareKept_A,
                 loc_col_en[c] && !chain_en_i |=> loc_col_en[c] && $stable(loc_col_addr[c]))
+    `ABR_ASSERT(ColFusedKept_A,
+                loc_col_en[c] && loc_col_fused[c] && !chain_en_i |=> loc_col_fused[c])
   end
 
 endmodule

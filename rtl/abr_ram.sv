@@ -34,104 +34,94 @@ module abr_ram
 `else
 
   // MACRO TILING
-  // The logical words sit in the main macros and the spare-row words in
-  // fakeram7_64x28 tiles of their own, so a word's region is a fixed address
-  // bit. The tag bank fills three fakeram7_2048x39 side by side. The data
-  // buffer and tracker use fakeram7_256x256, one bank per 256 words, which
-  // wastes width but keeps the read multiplexer at two or three inputs on a
-  // registered select.
+  // Every shape uses fakeram7_2048x39 side by side. The data buffer and the
+  // tracker fit all their physical words, spare rows included, in one macro
+  // depth, so their read data needs no multiplexer. The tag bank fills the
+  // main macros with its logical words and keeps the spare-row words in
+  // fakeram7_64x28 tiles of their own, selected by a fixed address bit.
   localparam int unsigned WordW = RowW + ColW;
-  localparam bit TagMain = Shape == ShapeTag;
-  localparam int unsigned MainAddrW = TagMain ? 11 : 8;
-  localparam int unsigned MainWidth = TagMain ? 39 : 256;
-  localparam int unsigned LogWordW = $clog2(int'(shape_rows(Shape)) * ColMux);
-  localparam int unsigned Banks = 1 << (LogWordW - MainAddrW);
+  localparam int unsigned MainAddrW = 11;
+  localparam int unsigned MainWidth = 39;
   localparam int unsigned MainCols = (PhysBits + MainWidth - 1) / MainWidth;
-  localparam int unsigned SpareAddrW = 6;
-  localparam int unsigned SpareWidth = 28;
-  localparam int unsigned SpareCols = (PhysBits + SpareWidth - 1) / SpareWidth;
-  localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int unsigned PhysWords = int'(shape_phys_rows(Shape)) * ColMux;
+  localparam bit OneRegion = PhysWords <= (1 << MainAddrW);
+  localparam int unsigned LogWordW = $clog2(int'(shape_rows(Shape)) * ColMux);
 
-  logic [WordW-1:0] word;
-  logic             spare;
-  logic [BankW-1:0] bank;
+  logic [             WordW-1:0] word;
+  logic                          main_en;
+  logic [MainCols*MainWidth-1:0] main_wdata;
+  logic [MainCols*MainWidth-1:0] main_rdata;
 
-  assign word  = {row_i, col_i};
-  assign spare = word[LogWordW];
-
-  if (Banks > 1) begin : g_banked
-    assign bank = word[MainAddrW+:BankW];
-  end else begin : g_one_bank
-    assign bank = '0;
-  end
-
-  // Main region
-  logic [             Banks-1:0][MainCols*MainWidth-1:0] main_rdata;
-  logic [MainCols*MainWidth-1:0]                         main_wdata;
-
+  assign word       = {row_i, col_i};
   assign main_wdata = (MainCols * MainWidth)'(wdata_i);
 
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    for (genvar c = 0; c < MainCols; c++) begin : g_main
-      if (TagMain) begin : g_tag
-        fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .ce_in  (en_i && !spare),
-            .we_in  (we_i),
-            .addr_in(word[MainAddrW-1:0]),
-            .wd_in  (main_wdata[c*MainWidth+:MainWidth]),
-            .rd_out (main_rdata[b][c*MainWidth+:MainWidth])
-        );
-      end else begin : g_wide
-        fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (en_i && !spare && (bank == BankW'(b))),
-            .we_in  (we_i),
-            .addr_in(word[MainAddrW-1:0]),
-            .wd_in  (main_wdata[c*MainWidth+:MainWidth]),
-            .rd_out (main_rdata[b][c*MainWidth+:MainWidth])
-        );
-      end
-    end
-  end
-
-  // Spare region
-  logic [SpareCols*SpareWidth-1:0] spare_wdata;
-  logic [SpareCols*SpareWidth-1:0] spare_rdata;
-
-  assign spare_wdata = (SpareCols * SpareWidth)'(wdata_i);
-
-  for (genvar c = 0; c < SpareCols; c++) begin : g_spare
-    fakeram7_64x28 u_macro (
+  for (genvar c = 0; c < MainCols; c++) begin : g_main
+    fakeram7_2048x39 u_macro (
         .clk    (clk_i),
-        .ce_in  (en_i && spare),
+        .ce_in  (main_en),
         .we_in  (we_i),
-        .addr_in(word[SpareAddrW-1:0]),
-        .wd_in  (spare_wdata[c*SpareWidth+:SpareWidth]),
-        .rd_out (spare_rdata[c*SpareWidth+:SpareWidth])
+        .addr_in(word[MainAddrW-1:0]),
+        .wd_in  (main_wdata[c*MainWidth+:MainWidth]),
+        .rd_out (main_rdata[c*MainWidth+:MainWidth])
     );
   end
 
-  // Read select
-  // The macros hold rd_out until their next read, so the select follows reads
-  // only. It needs no reset because read data before the first read is
-  // undefined anyway.
-  logic             spare_q;
-  logic [BankW-1:0] bank_q;
+  if (OneRegion) begin : g_one_region
+    assign main_en = en_i;
+    assign rdata_o = main_rdata[PhysBits-1:0];
 
-  always_ff @(posedge clk_i) begin
-    if (en_i && !we_i) begin
-      spare_q <= spare;
-      bank_q  <= bank;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_region;
+    assign unused_region = ^{word[WordW-1:MainAddrW], main_rdata};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_spare_region
+    localparam int unsigned SpareAddrW = 6;
+    localparam int unsigned SpareWidth = 28;
+    localparam int unsigned SpareCols = (PhysBits + SpareWidth - 1) / SpareWidth;
+
+    logic                            spare;
+    logic [SpareCols*SpareWidth-1:0] spare_wdata;
+    logic [SpareCols*SpareWidth-1:0] spare_rdata;
+
+    assign spare       = word[LogWordW];
+    assign main_en     = en_i && !spare;
+    assign spare_wdata = (SpareCols * SpareWidth)'(wdata_i);
+
+    for (genvar c = 0; c < SpareCols; c++) begin : g_spare
+      fakeram7_64x28 u_macro (
+          .clk    (clk_i),
+          .ce_in  (en_i && spare),
+          .we_in  (we_i),
+          .addr_in(word[SpareAddrW-1:0]),
+          .wd_in  (spare_wdata[c*SpareWidth+:SpareWidth]),
+          .rd_out (spare_rdata[c*SpareWidth+:SpareWidth])
+      );
     end
-  end
 
-  assign rdata_o = spare_q ? spare_rdata[PhysBits-1:0] : main_rdata[bank_q][PhysBits-1:0];
+    // Read select
+    // The macros hold rd_out until their next read, so the select follows
+    // reads only. It needs no reset because read data before the first read
+    // is undefined anyway.
+    logic spare_q;
+
+    always_ff @(posedge clk_i) begin
+      if (en_i && !we_i) begin
+        spare_q <= spare;
+      end
+    end
+
+    assign rdata_o = spare_q ? spare_rdata[PhysBits-1:0] : main_rdata[PhysBits-1:0];
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_region;
+    assign unused_region = ^{main_rdata, spare_rdata};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // Unused address and data bits
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_bits;
-  assign unused_bits = ^{word, main_rdata, spare_rdata, mem_i};
+  logic [MemW-1:0] unused_bits;
+  assign unused_bits = mem_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
 `endif

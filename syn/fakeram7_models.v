@@ -41,19 +41,3 @@ endmodule
 
 /* verilator lint_on DECLFILENAME */
 
-(* blackbox *)
-module fakeram7_256x256 (
-  output reg [255:0] rd_out,
-  input      [7:0]   addr_in,
-  input              we_in,
-  input      [255:0] wd_in,
-  input              clk,
-  input              ce_in
-);
-  reg [255:0] mem [0:255];
-
-  always @(posedge clk) begin
-    if (ce_in && we_in) mem[addr_in] <= wd_in;
-    if (ce_in && !we_in) rd_out <= mem[addr_in];
-  end
-endmodule

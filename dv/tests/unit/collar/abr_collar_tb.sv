@@ -34,7 +34,8 @@ module abr_collar_tb;
   localparam int DevPhysRows[NumDev] = '{516, 130};
   localparam int DevBits[NumDev] = '{80, 144};
   localparam int DevPhysBits[NumDev] = '{83, 146};
-  localparam int ChainLen = 40 + 34 + 28;
+  localparam int TagChainLen = 2 * 11 + 9;
+  localparam int DbufChainLen = 2 * 9 + 2 * 10;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -158,8 +159,10 @@ module abr_collar_tb;
   // REFERENCE STATE
   // Spare state as the specification defines it. Rows are listed in rising
   // priority: local 0, local 1, global 0, global 1. Slots likewise.
+  // The fused flag and the address of a free spare carry no meaning.
   typedef struct {
     bit en;
+    bit fused;
     int addr;
     int block;
   } spare_t;
@@ -264,9 +267,9 @@ module abr_collar_tb;
     return row;
   endfunction
 
-  function automatic abr_fail_sum_t report(int dev, int code);
+  function automatic abr_fail_sum_t report(int dev, int code, output abr_fail_sum_t care);
     abr_fail_sum_t res = '0;
-    spare_t        spare = '{0, 0, 0};
+    spare_t        spare = '{0, 0, 0, 0};
     case (code)
       0, 1: spare = loc_row[dev][code];
       2: spare = loc_col[dev][0];
@@ -277,17 +280,23 @@ module abr_collar_tb;
     res.fail = spare.en;
     res.lo   = BitW'(spare.addr);
     res.hi   = BitW'((spare.block << 1) | (spare.addr >> 8));
+    care     = '1;
+    if (!spare.en) begin
+      care.lo = '0;
+      care.hi = '0;
+    end
     return res;
   endfunction
 
   // Expected summary of one command at one device, applying its writes
-  function automatic abr_fail_sum_t expect_cmd(int dev, abr_cmd_t op);
+  function automatic abr_fail_sum_t expect_cmd(int dev, abr_cmd_t op, output abr_fail_sum_t care);
     abr_fail_sum_t res = '0;
     int            row;
     int            col = int'(op.col);
     int            fails              [$];
+    care = '1;
     if (!op.valid) return res;
-    if (op.op == OpReport) return report(dev, int'(op.row[2:0]));
+    if (op.op == OpReport) return report(dev, int'(op.row[2:0]), care);
     row = test_row(dev, op);
     if (row < 0) return res;
     for (int k = 0; k < DevBits[dev]; k++) begin
@@ -316,7 +325,8 @@ module abr_collar_tb;
   endfunction
 
   // DRIVERS
-  abr_fail_sum_t expected[int][NumDev];
+  abr_fail_sum_t expected     [int][NumDev];
+  abr_fail_sum_t expected_care[int][NumDev];  // bits that carry meaning
 
   task automatic idle_inputs();
     fn_en    = '0;
@@ -336,7 +346,8 @@ module abr_collar_tb;
     cycle++;
     if (expected.exists(cycle - CollarLat)) begin
       for (int d = 0; d < NumDev; d++) begin
-        check(sum[d] == expected[cycle-CollarLat][d], $sformatf(
+        check((sum[d] & expected_care[cycle-CollarLat][d]) == expected[cycle-CollarLat][d],
+              $sformatf(
               "dev %0d summary of cycle %0d: got %p, expected %p",
               d,
               cycle - CollarLat,
@@ -345,6 +356,7 @@ module abr_collar_tb;
               ));
       end
       expected.delete(cycle - CollarLat);
+      expected_care.delete(cycle - CollarLat);
     end else begin
       for (int d = 0; d < NumDev; d++) begin
         check(sum[d] == '0, $sformatf("dev %0d summary without a command: %p", d, sum[d]));
@@ -360,7 +372,8 @@ module abr_collar_tb;
     for (int d = 0; d < NumDev; d++) begin
       local_op           = op;
       local_op.valid     = op.valid && sel[d];
-      expected[cycle][d] = expect_cmd(d, local_op);
+      expected[cycle][d] = expect_cmd(d, local_op, expected_care[cycle][d]);
+      expected[cycle][d] &= expected_care[cycle][d];
     end
     step();
   endtask
@@ -369,13 +382,14 @@ module abr_collar_tb;
     repeat (CollarLat + 1) step();
   endtask
 
-  // One repair-bus broadcast, checked against the refusal rules
-  // Answers of the three targets to one broadcast, and the write it makes
-  function automatic void model_bus(abr_bus_req_t req, output abr_bus_rsp_t want[3]);
+  // Answers of the three targets to one broadcast, the answer bits that carry
+  // meaning, and the write or mark it makes
+  function automatic void model_bus(abr_bus_req_t req, output abr_bus_rsp_t want[3],
+                                    output abr_bus_rsp_t care[3]);
     int            owner = -1;
     int            spare = int'(req.rec.spare);
     int            addr = int'(req.rec.addr);
-    spare_t        state = '{0, 0, 0};
+    spare_t        state = '{0, 0, 0, 0};
     bit            absent;
     bit            in_range = 1'b0;
     bit            refuse;
@@ -396,19 +410,27 @@ module abr_collar_tb;
       in_range = (kind == RepLocRow || kind == RepGlbRow) ? addr < DevRows[owner%2] :
           addr < DevBits[owner%2];
     end
-    refuse = absent || (req.op == BusWrite && (state.en || !in_range));
+    refuse = absent || (req.op == BusWrite && (state.en || !in_range)) ||
+        (req.op == BusMark && (!state.en || state.fused));
     for (int t = 0; t < 3; t++) begin
       want[t] = '0;
+      care[t] = '1;
       if (t == owner && req.valid) begin
         want[t].hit    = 1'b1;
         want[t].refuse = refuse;
         want[t].en     = state.en;
-        want[t].addr   = LogRowW'(state.addr);
+        want[t].fused  = state.en && state.fused;
+        want[t].addr   = state.en ? LogRowW'(state.addr) : '0;
         want[t].block  = kind == RepComCol ? BlockW'(state.block) : '0;
+        if (!state.en) begin
+          care[t].fused = 1'b0;
+          care[t].addr  = '0;
+        end
       end
     end
-    if (req.valid && owner >= 0 && req.op == BusWrite && !refuse) begin
-      state = '{1, addr, int'(req.rec.block)};
+    if (req.valid && owner >= 0 && !refuse && req.op inside {BusWrite, BusMark}) begin
+      if (req.op == BusWrite) state = '{1, req.fused, addr, int'(req.rec.block)};
+      else state.fused = 1'b1;
       case (kind)
         RepLocRow: loc_row[owner][spare] = state;
         RepLocCol: loc_col[owner][spare] = state;
@@ -420,19 +442,21 @@ module abr_collar_tb;
 
   // One repair-bus broadcast, checked against the refusal rules
   task automatic bus_send(abr_bus_op_e op, abr_rep_kind_e kind, int target, int spare, int block,
-                          int addr);
+                          int addr, bit fused = 1'b0);
     abr_bus_rsp_t want[3];
+    abr_bus_rsp_t care[3];
     bus.valid      = 1'b1;
     bus.op         = op;
+    bus.fused      = fused;
     bus.rec.kind   = kind;
     bus.rec.target = MemW'(target);
     bus.rec.spare  = 1'(spare);
     bus.rec.block  = BlockW'(block);
     bus.rec.addr   = LogRowW'(addr);
     #1;
-    model_bus(bus, want);
+    model_bus(bus, want, care);
     for (int t = 0; t < 3; t++) begin
-      check(rsp[t] == want[t], $sformatf(
+      check((rsp[t] & care[t]) == want[t], $sformatf(
             "answer of target %0d to %s kind %0d spare %0d addr %0d: %p, expected %p",
             t,
             op.name(),
@@ -453,10 +477,10 @@ module abr_collar_tb;
     bus_mode  = 1'b0;
     src_req   = '0;
     rst_n     = 1'b0;
-    foreach (loc_row[d, i]) loc_row[d][i] = '{0, 0, 0};
-    foreach (loc_col[d, i]) loc_col[d][i] = '{0, 0, 0};
-    foreach (grp_row[i]) grp_row[i] = '{0, 0, 0};
-    foreach (grp_col[i]) grp_col[i] = '{0, 0, 0};
+    foreach (loc_row[d, i]) loc_row[d][i] = '{0, 0, 0, 0};
+    foreach (loc_col[d, i]) loc_col[d][i] = '{0, 0, 0, 0};
+    foreach (grp_row[i]) grp_row[i] = '{0, 0, 0, 0};
+    foreach (grp_col[i]) grp_col[i] = '{0, 0, 0, 0};
     cell_val.delete();
     stuck.delete();
     for (int d = 0; d < NumDev; d++) begin
@@ -697,42 +721,112 @@ module abr_collar_tb;
   endtask
 
   // Shift the whole chain with recirculation, check the bit order against the
-  // register layout, then load a new image and check that it steers.
-  function automatic void push_field(ref bit stream[$], input bit en, input int value,
-                                     input int width);
-    stream.push_back(en);
-    for (int b = width - 1; b >= 0; b--) stream.push_back(1'(value >> b));
+  // register layout, then load a new image and check that it steers. Bits
+  // that carry no meaning (fused flag and address of a free spare) are masked.
+  int group_chain_len;  // measured, with or without fused flags
+
+  function automatic void push_field(ref bit stream[$], ref bit care[$], input spare_t spare,
+                                     input bit has_fused, input int value, input int width);
+    stream.push_back(spare.en);
+    care.push_back(1'b1);
+    if (has_fused) begin
+      stream.push_back(spare.fused);
+      care.push_back(spare.en);
+    end
+    for (int b = width - 1; b >= 0; b--) begin
+      stream.push_back(1'(value >> b));
+      care.push_back(spare.en);
+    end
   endfunction
 
-  function automatic void image(ref bit stream[$]);
+  function automatic void image(ref bit stream[$], ref bit care[$]);
+    bit group_fused = group_chain_len == 44;
     stream.delete();
+    care.delete();
     // group register: global rows, then common columns with their block
-    for (int j = 0; j < 2; j++) push_field(stream, grp_row[j].en, grp_row[j].addr, 9);
+    for (int j = 0; j < 2; j++)
+    push_field(stream, care, grp_row[j], group_fused, grp_row[j].addr, 9);
     for (int j = 0; j < 2; j++) begin
-      push_field(stream, grp_col[j].en, (grp_col[j].block << 7) | grp_col[j].addr, 9);
+      push_field(stream, care, grp_col[j], group_fused, (grp_col[j].block << 7) | grp_col[j].addr,
+                 9);
     end
     // data buffer: 7-bit rows, 8-bit columns
-    for (int i = 0; i < 2; i++) push_field(stream, loc_row[1][i].en, loc_row[1][i].addr, 7);
-    for (int i = 0; i < 2; i++) push_field(stream, loc_col[1][i].en, loc_col[1][i].addr, 8);
+    for (int i = 0; i < 2; i++)
+    push_field(stream, care, loc_row[1][i], 1'b1, loc_row[1][i].addr, 7);
+    for (int i = 0; i < 2; i++)
+    push_field(stream, care, loc_col[1][i], 1'b1, loc_col[1][i].addr, 8);
     // tag bank: 9-bit rows, one 7-bit column
-    for (int i = 0; i < 2; i++) push_field(stream, loc_row[0][i].en, loc_row[0][i].addr, 9);
-    push_field(stream, loc_col[0][0].en, loc_col[0][0].addr, 7);
+    for (int i = 0; i < 2; i++)
+    push_field(stream, care, loc_row[0][i], 1'b1, loc_row[0][i].addr, 9);
+    push_field(stream, care, loc_col[0][0], 1'b1, loc_col[0][0].addr, 7);
   endfunction
 
-  task automatic test_chain();
-    bit want[$];
-    bit got [$];
-    program_spares();
-    image(want);
-    check(want.size() == ChainLen, "chain image length");
-    for (int i = 0; i < ChainLen; i++) begin
+  // The chain is flushed with zeros and a single one is sent through it, so
+  // its length is the number of shifts until the one comes out. This clears
+  // every spare.
+  task automatic measure_chain();
+    int length = 0;
+    for (int i = 0; i < 200; i++) begin
+      chain_en = 1'b1;
+      step();
+    end
+    chain_en = 1'b1;
+    chain_si = 1'b1;
+    step();
+    do begin
+      chain_en = 1'b1;
+      #1;
+      length++;
+      if (chain_out) break;
+      step();
+    end while (length < 200);
+    step();
+    group_chain_len = length - TagChainLen - DbufChainLen;
+    check(group_chain_len == 40 || group_chain_len == 44, $sformatf(
+          "chain length %0d, collars %0d and %0d", length, TagChainLen, DbufChainLen));
+    for (int i = 0; i < length; i++) begin
+      chain_en = 1'b1;
+      step();
+    end
+  endtask
+
+  // Shifts the chain by its length, recirculating, and returns what came out
+  task automatic chain_readout(output bit got[$]);
+    got.delete();
+    for (int i = 0; i < TagChainLen + DbufChainLen + group_chain_len; i++) begin
       chain_en = 1'b1;
       chain_si = chain_out;
       #1;
       got.push_back(chain_out);
       step();
     end
-    check(got == want, $sformatf("chain readout %p, expected %p", got, want));
+  endtask
+
+  task automatic chain_load(input bit data[$]);
+    foreach (data[i]) begin
+      chain_en = 1'b1;
+      chain_si = data[i];
+      step();
+    end
+  endtask
+
+  function automatic void check_image(bit got[$], bit want[$], bit care[$], string what);
+    bit same = got.size() == want.size();
+    for (int i = 0; same && i < want.size(); i++) begin
+      if (care[i] && got[i] != want[i]) same = 1'b0;
+    end
+    check(same, $sformatf("%s %p, expected %p under care %p", what, got, want, care));
+  endfunction
+
+  task automatic test_chain();
+    bit want[$];
+    bit care[$];
+    bit got [$];
+    measure_chain();
+    program_spares();
+    image(want, care);
+    chain_readout(got);
+    check_image(got, want, care, "chain readout");
     // the recirculated image still steers and answers queries
     bus_send(BusQuery, RepGlbRow, TagGroup, 1, 0, 0);
     bus_send(BusQuery, RepLocCol, DbufMem, 0, 0, 0);
@@ -740,17 +834,13 @@ module abr_collar_tb;
     func_write(0, 6 * 4 + 1, 144'h1234_5678_9abc_def0_1357);
     func_read(0, 6 * 4 + 1, 1'b0);
     // load an image with data buffer local row 0 on row 55 and nothing else
-    foreach (loc_row[d, i]) loc_row[d][i] = '{0, 0, 0};
-    foreach (loc_col[d, i]) loc_col[d][i] = '{0, 0, 0};
-    foreach (grp_row[i]) grp_row[i] = '{0, 0, 0};
-    foreach (grp_col[i]) grp_col[i] = '{0, 0, 0};
-    loc_row[1][0] = '{1, 55, 0};
-    image(want);
-    for (int i = 0; i < ChainLen; i++) begin
-      chain_en = 1'b1;
-      chain_si = want[i];
-      step();
-    end
+    foreach (loc_row[d, i]) loc_row[d][i] = '{0, 0, 0, 0};
+    foreach (loc_col[d, i]) loc_col[d][i] = '{0, 0, 0, 0};
+    foreach (grp_row[i]) grp_row[i] = '{0, 0, 0, 0};
+    foreach (grp_col[i]) grp_col[i] = '{0, 0, 0, 0};
+    loc_row[1][0] = '{1, 1, 55, 0};
+    image(want, care);
+    chain_load(want);
     for (int s = 0; s < 2; s++) begin
       bus_send(BusQuery, RepLocRow, DbufMem, s, 0, 0);
       bus_send(BusQuery, RepLocRow, TagMem, s, 0, 0);
@@ -758,6 +848,78 @@ module abr_collar_tb;
     end
     func_write(1, 55 * 4 + 2, '1);
     func_read(1, 55 * 4 + 2, 1'b0);
+  endtask
+
+  // Fused flags: writes from the fuse store, marks of enabled spares, refusal
+  // of marks on free, fused and absent spares, and the flags in queries, in
+  // reports and on the chain.
+  task automatic test_fused();
+    bit want[$];
+    bit care[$];
+    bit got [$];
+    measure_chain();
+    bus_send(BusMark, RepLocRow, TagMem, 0, 0, 6);
+    bus_send(BusMark, RepLocCol, TagMem, 1, 0, 3);
+    bus_send(BusWrite, RepLocRow, TagMem, 0, 0, 6, 1'b1);
+    bus_send(BusWrite, RepLocRow, TagMem, 1, 0, 20);
+    bus_send(BusWrite, RepLocCol, TagMem, 0, 0, 5, 1'b1);
+    bus_send(BusWrite, RepLocRow, DbufMem, 1, 0, 100);
+    bus_send(BusWrite, RepLocCol, DbufMem, 0, 0, 17, 1'b1);
+    bus_send(BusWrite, RepLocCol, DbufMem, 1, 0, 143);
+    // a fused spare is still refused a second write, fused or not
+    bus_send(BusWrite, RepLocRow, TagMem, 0, 0, 7, 1'b1);
+    bus_send(BusWrite, RepLocCol, DbufMem, 0, 0, 18);
+    // marks: free, enabled, already fused, absent
+    bus_send(BusMark, RepLocRow, DbufMem, 0, 0, 0);
+    bus_send(BusMark, RepLocRow, TagMem, 1, 0, 20);
+    bus_send(BusMark, RepLocRow, TagMem, 1, 0, 20);
+    bus_send(BusMark, RepLocRow, TagMem, 0, 0, 6);
+    bus_send(BusMark, RepLocCol, DbufMem, 1, 0, 143);
+    bus_send(BusMark, RepLocCol, TagMem, 1, 0, 0);
+    for (int s = 0; s < 2; s++) begin
+      bus_send(BusQuery, RepLocRow, TagMem, s, 0, 0);
+      bus_send(BusQuery, RepLocRow, DbufMem, s, 0, 0);
+      bus_send(BusQuery, RepLocCol, DbufMem, s, 0, 0);
+    end
+    bus_send(BusQuery, RepLocCol, TagMem, 0, 0, 0);
+    // marked spares steer as before
+    func_write(0, 20 * 4 + 3, 144'h5a5a_0f0f_3c3c_9696_a5a5);
+    func_read(0, 20 * 4 + 3, 1'b0);
+    func_write(1, 100 * 4, {$urandom, $urandom, $urandom, $urandom, $urandom});
+    func_read(1, 100 * 4, 1'b0);
+    // the fused flags on the chain, and loaded back from it
+    image(want, care);
+    chain_readout(got);
+    check_image(got, want, care, "chain readout with fused flags");
+    foreach (loc_row[d, i]) loc_row[d][i] = '{0, 0, 0, 0};
+    foreach (loc_col[d, i]) loc_col[d][i] = '{0, 0, 0, 0};
+    loc_row[0][1] = '{1, 1, 300, 0};
+    loc_col[0][0] = '{1, 0, 79, 0};
+    loc_col[1][1] = '{1, 1, 0, 0};
+    loc_row[1][0] = '{1, 0, 127, 0};
+    image(want, care);
+    chain_load(want);
+    for (int s = 0; s < 2; s++) begin
+      bus_send(BusQuery, RepLocRow, TagMem, s, 0, 0);
+      bus_send(BusQuery, RepLocRow, DbufMem, s, 0, 0);
+      bus_send(BusQuery, RepLocCol, DbufMem, s, 0, 0);
+    end
+    bus_send(BusQuery, RepLocCol, TagMem, 0, 0, 0);
+    bus_send(BusMark, RepLocRow, DbufMem, 0, 0, 127);
+    bus_send(BusMark, RepLocCol, TagMem, 0, 0, 79);
+    bus_send(BusMark, RepLocRow, TagMem, 1, 0, 300);
+    bus_send(BusMark, RepLocRow, TagMem, 0, 0, 0);
+    // reports still read enable and address
+    sel       = '1;
+    test_mode = '1;
+    for (int code = 0; code < 4; code++) begin
+      abr_cmd_t op = '0;
+      op.valid = 1'b1;
+      op.op    = OpReport;
+      op.row   = RowW'(code);
+      issue(op);
+    end
+    drain();
   endtask
 
   // Four sources send random records through the arbiter while the lock comes
@@ -768,19 +930,31 @@ module abr_collar_tb;
     abr_bus_req_t sent         [         $];
     int           sent_src     [         $];
     abr_bus_rsp_t answers      [         $];
+    abr_bus_rsp_t answer_care  [         $];
     int           answer_src   [         $];
     int           grants = 0;
     int           answered = 0;
     abr_bus_rsp_t want         [         3];
+    abr_bus_rsp_t care         [         3];
     abr_bus_rsp_t want_all;
     abr_bus_req_t req;
     bus_mode = 1'b1;
     for (int s = 0; s < NumSources; s++) begin
       for (int n = 0; n < 40; n++) begin
-        req = '0;
-        req.valid = 1'b1;
-        req.op = abr_bus_op_e'($urandom_range(0, 3) == 0);
+        req          = '0;
+        req.valid    = 1'b1;
         req.rec.kind = abr_rep_kind_e'($urandom_range(0, 3));
+        // Marks and fused writes go to the collars only. The group register's
+        // fused flag is outside this bench.
+        case ($urandom_range(
+            0, 5
+        ))
+          0: req.op = BusQuery;
+          1: req.op = req.rec.kind inside {RepLocRow, RepLocCol} ? BusMark : BusQuery;
+          default: req.op = BusWrite;
+        endcase
+        req.fused = req.op == BusWrite && req.rec.kind inside {RepLocRow, RepLocCol} &&
+            $urandom_range(0, 1) == 1;
         req.rec.target = MemW'(req.rec.kind inside {RepGlbRow, RepComCol} ?
                                ($urandom_range(0, 5) == 0 ? 2 : TagGroup) :
                                ($urandom_range(0, 1) ? TagMem : DbufMem));
@@ -806,16 +980,18 @@ module abr_collar_tb;
       end
       if (sent.size() > 0) begin
         check(bus_out == sent[0], $sformatf("broadcast %p, expected %p", bus_out, sent[0]));
-        model_bus(sent[0], want);
+        model_bus(sent[0], want, care);
         want_all        = want[0] | want[1] | want[2];
         want_all.refuse = want_all.refuse || !want_all.hit;
         answers.push_back(want_all);
+        answer_care.push_back(care[0] & care[1] & care[2]);
         answer_src.push_back(sent_src[0]);
         void'(sent.pop_front());
         void'(sent_src.pop_front());
       end else begin
         check(!bus_out.valid, "broadcast without a grant");
         answers.push_back('0);
+        answer_care.push_back('1);
         answer_src.push_back(-1);
       end
       if (answers.size() > 1) begin
@@ -824,10 +1000,12 @@ module abr_collar_tb;
                 "answer valid %b, expected source %0d", src_rsp_valid, answer_src[0]));
         end
         if (answer_src[0] >= 0) begin
-          check(bus_rsp == answers[0], $sformatf("answer %p, expected %p", bus_rsp, answers[0]));
+          check((bus_rsp & answer_care[0]) == answers[0], $sformatf(
+                "answer %p, expected %p", bus_rsp, answers[0]));
           answered++;
         end
         void'(answers.pop_front());
+        void'(answer_care.pop_front());
         void'(answer_src.pop_front());
       end
       check($countones(src_gnt) <= 1 && !(lock && src_gnt != '0),
@@ -870,6 +1048,7 @@ module abr_collar_tb;
       "collar_march": test_march(1'b0);
       "collar_retest": test_march(1'b1);
       "collar_chain": test_chain();
+      "collar_fused": test_fused();
       "collar_bus": test_bus();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
