@@ -156,8 +156,8 @@ module abr_collar
   // Spare view
   // Every spare as {enable, block, address} in abr_report_e order. The bus
   // query and the report command read spare state through this one
-  // multiplexer. Absent spares read as zero, and the address and fused flag of
-  // a free spare carry no meaning.
+  // multiplexer. Absent spares read as zero. Addresses and fused flags are
+  // not reset, so the selected spare's are cleared unless it is enabled.
   localparam int unsigned ViewW = 1 + BlockW + LogRowW;
 
   logic [Spares-1:0][ViewW-1:0] view;
@@ -195,6 +195,7 @@ module abr_collar
   logic                      bus_update;
   logic [$clog2(Spares)-1:0] view_code;
   logic [         ViewW-1:0] view_sel;
+  logic [         ViewW-2:0] view_addr;  // block and address
   logic                      view_sel_fused;
   logic                      spare_en;
   logic                      spare_fused;
@@ -212,6 +213,7 @@ module abr_collar
   assign view_sel_fused = view_fused[view_code];
   assign spare_en       = view_sel[ViewW-1];
   assign spare_fused    = spare_en && view_sel_fused;
+  assign view_addr      = view_sel[ViewW-2:0] & {(ViewW - 1) {spare_en}};
 
   // One bit wider, since the tag bank uses the whole 9-bit row range
   assign bus_range_ok   = {1'b0, bus_i.rec.addr} < (LogRowW + 1)'(bus_row ? Rows : Bits);
@@ -221,7 +223,7 @@ module abr_collar
     rsp_o.hit = bus_hit;
     rsp_o.en = bus_hit && spare_en;
     rsp_o.fused = bus_hit && spare_fused;
-    rsp_o.addr = bus_hit ? view_sel[LogRowW-1:0] : '0;
+    rsp_o.addr = bus_hit ? view_addr[LogRowW-1:0] : '0;
     rsp_o.refuse = bus_hit && (bus_absent ||
                                (bus_i.op == BusWrite && (spare_en || !bus_range_ok)) ||
                                (bus_i.op == BusMark && (!spare_en || spare_fused)));
@@ -496,9 +498,9 @@ module abr_collar
 
   always_comb begin
     rpt_sum      = '0;
-    rpt_sum.fail = view_sel[ViewW-1];
-    rpt_sum.hi   = BitW'(view_sel[ViewW-2:LogRowW-1]);
-    rpt_sum.lo   = view_sel[BitW-1:0];
+    rpt_sum.fail = spare_en;
+    rpt_sum.hi   = BitW'(view_addr[ViewW-2:LogRowW-1]);
+    rpt_sum.lo   = view_addr[BitW-1:0];
   end
 
   // SUMMARY REGISTER (T4)
