@@ -7,11 +7,12 @@ slow corner. With ``ABR_SYNTH`` defined, the RAM wrapper tiles each memory
 with fakeram7 macros, which the flow keeps as black boxes. Everything else,
 collars included, is standard cells. The run is::
 
-   make synth BUILD=build/synth
+   make synth BUILD=build
 
-It needs ``$FLOW_HOME`` to point at OpenROAD-flow-scripts and took 21
-minutes on four cores in our last run, most of it in Yosys. The flow works in
-``$(BUILD)/synth``, and the summary printed at the end is also written to
+It needs ``$FLOW_HOME`` to point at OpenROAD-flow-scripts. Our last run took
+77 minutes with ``NUM_CORES=2`` on a machine shared with other builds, most
+of it in ABC (an earlier run took 21 minutes on four cores). The flow works
+in ``$(BUILD)/synth``, and the summary printed at the end is also written to
 ``synth_summary.txt`` there.
 
 Flow
@@ -77,8 +78,10 @@ The exceptions are:
 Results
 -------
 
-The figures below are from ``make synth`` on the committed design, run
-outside CI with four cores.
+The figures below are from ``make synth`` run outside CI with two cores, on
+the collar redesign before one later change: the spare view of a collar now
+clears the address and block of a free spare, which adds eleven AND gates per
+collar (about 1 um2) that these figures do not hold.
 
 .. list-table::
    :header-rows: 1
@@ -86,28 +89,90 @@ outside CI with four cores.
    * - Quantity
      - Value
    * - Standard-cell area, macros excluded
-     - 23,971.5 um2
+     - 22,455.2 um2
    * - Served arrays at fakeram7_2048x39 density
      - 264,385.0 um2
    * - Ratio (target under 4%)
-     - 9.07%, missed
-   * - Macros tiled (96 fakeram7_2048x39, 24 fakeram7_256x256, 176 fakeram7_64x28)
-     - 401,258.9 um2
+     - 8.49%, missed
+   * - Macros tiled (152 fakeram7_2048x39, 96 fakeram7_64x28)
+     - 517,010.0 um2
    * - Ratio to the macros tiled
-     - 5.97%
+     - 4.34%
    * - Worst setup slack at WC, core clock 2,500 ps
-     - +371.6 ps
+     - +375.2 ps
    * - WNS and TNS at WC
-     - 0 ps and 0 ps, no failing endpoint of 28,979
+     - 0 ps and 0 ps, no failing endpoint of 25,846
 
-The area target was tried twice. The first run, with the tiling of least
-macro area (many small macros behind wide read multiplexers), gave 8.44%. The
-second retiled the arrays so that each collar needs at most a three-input
-read multiplexer and rewrote the collar data path around one-hot spare
-vectors. That gave 8.73% with every array in fakeram7_2048x39. Moving the
-data buffers and trackers to fakeram7_256x256 banks then cut the tiled macro
-area from 517,010 um2 to 401,259 um2 for about 700 um2 more logic, which gives
-the 9.07% above. The miss is in the README's known issues.
+The area target has been tried three times. The first run, with the tiling
+of least macro area (many small macros behind wide read multiplexers), gave
+8.44%. The second retiled the arrays so that each collar needs at most a
+three-input read multiplexer and rewrote the collar data path around one-hot
+spare vectors, which gave 8.73% with every array in fakeram7_2048x39 and then
+9.07% with the data buffers and trackers in fakeram7_256x256 banks. The third
+redesigned the collar data paths against the per-instance budgets and put the
+data buffers and trackers back into fakeram7_2048x39, now with their spare
+rows inside the main macros, which gives the 8.49% above. The miss is in the
+README's known issues.
+
+Collar budgets
+~~~~~~~~~~~~~~
+
+Per instance, RAM wrapper included, from ``make synth`` before and after the
+third attempt:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Collar
+     - Budget (um2)
+     - Before (um2)
+     - After (um2)
+     - Compare tree after (um2)
+   * - Tag bank
+     - 130
+     - 288.5
+     - 268.1
+     - 50.2
+   * - Data buffer
+     - 215
+     - 390.4
+     - 327.4
+     - 96.3
+   * - Tracker
+     - 150
+     - 261.2
+     - 233.2
+     - 62.1
+
+No collar meets its budget. The changes of the third attempt were:
+
+* The data buffers and trackers hold every physical word in one macro depth,
+  so their RAM wrappers lost the read multiplexer (59 um2 and 21 um2 per
+  instance). The tag bank fills its main macros, so it keeps the two-input
+  multiplexer to its spare-row tiles (19 um2).
+* Read steering sets or clears a bit from per-lane copies of each serving
+  slot's data, selected per byte. The slot selects come from byte and lane
+  predecoders instead of shifted byte masks.
+* The bus query and the report command read spare state through one
+  multiplexer. The report path stays, because the analyzers take spare state
+  only from report records.
+* Spare addresses and fused flags have no reset. This saves little, because
+  the flow maps a plain flop to DFFHQx4 (0.365 um2), not DFFHQNx1 (0.292 um2),
+  against 0.379 um2 for DFFASRHQNx1.
+
+We also synthesized one collar of each shape alone with the same flow
+settings to find where the area goes. In the tag collar the column steering
+and write gather take about 95 um2, the compare tree 53 um2, the flops
+27 um2, and the compare XORs, test multiplexing, row steering, repair
+register and bus decode most of the rest. Formulations that gave no clear
+gain there and were dropped: keep attributes on the steering nets, a priority
+multiplexer chain in place of the slot priority decode, a binary multiplexer
+tree for the write gather, a gather from the functional data alone, leaf
+groups of four bits in the compare tree, and a summary register without the
+idle clear. Excluding DFFHQx4 from the flow saved about 3 um2 of flops per
+collar but was not adopted. We see no way to reach 130 um2 for a tag collar
+while it steers three column slots and compares 83 bits at speed, since the
+compare tree and the steering alone exceed it.
 
 Area by unit
 ~~~~~~~~~~~~
@@ -123,56 +188,55 @@ synchronizers are small enough to be flattened into the top level.
      - Instances
      - Area (um2)
      - Share
-   * - Tag collar (compare 1,684.1, RAM wrapper 610.3)
+   * - Tag collar (compare 1,605.4, RAM wrapper 610.3)
      - 32
-     - 9,232.0
-     - 38.5%
-   * - Local analyzer (merge 3,677.0, search 1,860.3)
+     - 8,578.6
+     - 38.2%
+   * - Local analyzer (merge 3,659.2, search 1,775.0)
      - 8
-     - 6,394.5
-     - 26.7%
-   * - Data-buffer collar (compare 745.7, RAM wrapper 471.9)
+     - 6,295.1
+     - 28.0%
+   * - Data-buffer collar (compare 770.2, RAM wrapper 0.3)
      - 8
-     - 3,123.4
-     - 13.0%
-   * - Tracker collar (compare 503.9, RAM wrapper 164.6)
+     - 2,618.9
+     - 11.7%
+   * - Tracker collar (compare 496.4, RAM wrapper 0.3)
      - 8
-     - 2,089.4
-     - 8.7%
+     - 1,865.3
+     - 8.3%
    * - March engine
      - 2
-     - 899.1
-     - 3.8%
+     - 890.2
+     - 4.0%
    * - Scheduler
      - 1
-     - 789.0
-     - 3.3%
+     - 759.5
+     - 3.4%
    * - Failure collection
      - 2
      - 443.6
-     - 1.9%
+     - 2.0%
    * - Top level and flattened units
      - 1
-     - 428.7
-     - 1.8%
+     - 425.9
+     - 1.9%
    * - Lane sequencer
      - 2
-     - 268.3
-     - 1.1%
+     - 262.1
+     - 1.2%
    * - Register block
      - 1
-     - 241.6
-     - 1.0%
+     - 244.5
+     - 1.1%
    * - Repair bus
      - 1
-     - 61.9
+     - 71.5
      - 0.3%
 
-The collars and the analyzers are 87% of the area. A tag collar is about
-288 um2, most of it steering, test multiplexing and the compare. A local
-analyzer is about 800 um2, and its merge stage holds most of its flip-flops.
-Every flip-flop with an asynchronous reset maps to DFFASRHQNx1, the only such
-cell in the library, at 0.379 um2 against 0.292 um2 for DFFHQNx1.
+The collars and the analyzers are 86% of the area. A tag collar is about
+268 um2, most of it column steering, the compare and test multiplexing. A
+local analyzer is about 790 um2, and its merge stage holds most of its
+flip-flops.
 
 Worst path by unit
 ~~~~~~~~~~~~~~~~~~
@@ -188,49 +252,49 @@ no wires. The unit is the one that holds the endpoint.
      - Start
      - End
    * - Top level (APB read data)
-     - 371.6
+     - 375.2
      - ``psel_i``
-     - ``prdata_o[3]``
+     - ``prdata_o[11]``
    * - March engine
-     - 886.2
-     - ``psel_i``
-     - ``u_engine/prog_elem_q[254]``
+     - 855.9
+     - ``penable_i``
+     - ``u_engine/prog_elem_q[256]``
    * - Register block
-     - 1,131.5
-     - ``psel_i``
-     - ``u_regs/mem_en_q[23]``
+     - 1,043.3
+     - ``penable_i``
+     - ``u_regs/retention_q[14]``
    * - Data-buffer collar
-     - 1,132.5
-     - ``u_ram/spare_q``
+     - 1,168.4
+     - ``u_collar/g_rep[16].bit_q``
      - ``u_collar/sum_o[16]``
    * - Tag collar
-     - 1,208.8
-     - ``tag_addr_i[9]``
-     - macro ``addr_in[10]``
-   * - Tracker collar
-     - 1,243.1
-     - ``u_collar/rep_q[11]``
+     - 1,179.4
+     - ``u_group_repair.rep_q[2]``
      - ``u_collar/sum_o[16]``
+   * - Tracker collar
+     - 1,238.0
+     - ``trk_addr_i[60]``
+     - macro ``addr_in[3]``
    * - Local analyzer
-     - 1,297.3
-     - ``u_merge/s2_q[4]``
-     - ``u_merge/entries_o[115]``
+     - 1,413.2
+     - ``u_merge/entries_o[114]``
+     - ``u_search/eval_cols_q[6]``
    * - Scheduler
-     - 1,554.4
+     - 1,472.7
      - ``u_scheduler/next_q[1]``
-     - ``u_scheduler/info_q[48]``
-   * - Lane sequencer
-     - 1,585.9
-     - ``u_lane_ctrl/state_q[1]``
-     - ``u_lane_ctrl/pend_q[9]``
-   * - Failure collection
-     - 1,675.0
-     - ``u_scheduler/group_active_o[4]``
-     - ``u_fail_collect/rec_o[125]``
+     - ``u_scheduler/info_q[170]``
    * - Repair bus
-     - 1,719.6
-     - ``u_repair_bus/bus_o[21]``
-     - ``u_repair_bus/rsp_o[12]``
+     - 1,562.1
+     - ``u_repair_bus/bus_o[18]``
+     - ``u_repair_bus/rsp_o[13]``
+   * - Lane sequencer
+     - 1,632.9
+     - ``u_lane_ctrl/state_q[3]``
+     - ``u_lane_ctrl/pend_q[13]``
+   * - Failure collection
+     - 1,663.1
+     - ``u_scheduler/group_active_o[6]``
+     - ``u_fail_collect/rec_o[125]``
 
 The APB read path, from the access phase through the address decode to
 ``prdata_o`` in one cycle, has the least slack and is the one to watch after
