@@ -41,7 +41,8 @@ Benches
      - Command stream against a generator written from the specification
    * - Collar
      - ``dv/tests/unit/collar/abr_collar_tb.sv``
-     - Steering, compare, repair register, chain shifting and the repair bus
+     - Steering, compare, repair register with fused flags and marks, chain
+       shifting and the repair bus
    * - Register block
      - ``dv/tests/unit/regs/abr_regs_tb.sv``
      - Every register, every error case, TAP port ordering
