@@ -305,8 +305,15 @@ Implementation notes
   programmable elements are held in each lane's engine.
 * The collar registers the command, drives the macro from it, and registers
   only the summary, so its latency is three cycles for every shape. Each spare
-  column's bit position is decoded once into a one-hot vector that serves the
-  write gather, the read steering and the compare.
+  column's bit position is predecoded into a byte select and a lane within the
+  byte. The write gather and the read steering combine the two per bit, and
+  the compare takes the steered word.
+* The bus query and the report command read a collar's spare state through
+  one multiplexer. The analyzers still need the report command, because they
+  take spare state only from the record path.
+* Spare enables, command valid bits and the summary are reset. Spare
+  addresses, fused flags and the command fields are not, since their enable or
+  valid bit qualifies them.
 * The allocator holds 4 line addresses, the global choice, the way and its
   common-column match. The slot outputs it reads (line probe, entry walk,
   needs per extra-row count, extra rows and common-column requests) come
@@ -325,9 +332,13 @@ Implementation notes
 Macro tiling
 ~~~~~~~~~~~~
 
-The RAM wrapper maps the logical words to main macros and the spare-row words
-to fakeram7_64x28 tiles, so the region of a word is one address bit and the
-read multiplexer has at most three inputs on a select registered at the read.
+Every shape uses fakeram7_2048x39 side by side. A data buffer or a tracker
+holds all its physical words, spare rows included, within one macro depth, so
+its read data needs no multiplexer. A tag bank fills the main macros with its
+logical words and keeps the spare-row words in fakeram7_64x28 tiles, so the
+region of a word is one address bit and the read multiplexer has two inputs
+on a select registered at the read. The tiling wastes macro depth in the data
+buffers and trackers, which the area target does not count.
 
 .. list-table::
    :header-rows: 1
@@ -339,11 +350,11 @@ read multiplexer has at most three inputs on a select registered at the read.
      - 3 x fakeram7_2048x39 side by side
      - 3 x fakeram7_64x28
    * - Data buffer
-     - 2 x fakeram7_256x256, one per 256 words
-     - 6 x fakeram7_64x28
+     - 4 x fakeram7_2048x39, spare rows included
+     - none
    * - Tracker
-     - 1 x fakeram7_256x256
-     - 4 x fakeram7_64x28
+     - 3 x fakeram7_2048x39, spare rows included
+     - none
 
 Repair chain order
 ~~~~~~~~~~~~~~~~~~
