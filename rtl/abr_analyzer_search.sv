@@ -425,8 +425,8 @@ module abr_analyzer_search
   // Entries on local row 0 go to local row 1 first, then the others fill the local rows
   // from spare 0, and the rest are extra rows. The local column takes the first column
   // that any spare may serve, and the rest go to common columns.
-  abr_row_rep_t   [GlbRows-1:0] grp_ext;
-  abr_group_col_t [ComCols-1:0] grp_cols;
+  abr_row_rep_t [GlbRows-1:0] grp_ext, grp_ext_q;
+  abr_group_col_t [ComCols-1:0] grp_cols, grp_cols_q;
 
   always_comb begin
     logic [  BitmapDepth-1:0] placed;
@@ -513,7 +513,7 @@ module abr_analyzer_search
     if (grp_q) begin
       if (excl_q[walk_q[EntryIdW-1:0]]) row_covered = 1'b1;
       for (int unsigned g = 0; g < GlbRows; g++) begin
-        if (grp_ext[g].en && (grp_ext[g].row == walk_ent.row) && walk_ent.prio <= PrioGroup) begin
+        if (grp_ext_q[g].en && (grp_ext_q[g].row == walk_ent.row) && walk_ent.prio <= PrioGroup) begin
           row_covered = 1'b1;
         end
       end
@@ -532,8 +532,8 @@ module abr_analyzer_search
 
     if (grp_q) begin
       for (int unsigned c = 0; c < ComCols; c++) begin
-        if (grp_cols[c].en && (grp_cols[c].pos == walk_col.pos) &&
-            (walk_col.prio <= PrioGroup || (walk_col.prio == PrioTop && grp_cols[c].top))) begin
+        if (grp_cols_q[c].en && (grp_cols_q[c].pos == walk_col.pos) &&
+            (walk_col.prio <= PrioGroup || (walk_col.prio == PrioTop && grp_cols_q[c].top))) begin
           col_covered = 1'b1;
         end
       end
@@ -541,18 +541,20 @@ module abr_analyzer_search
 
     // Spares taken must be free, sound and distinct.
     static_ok = 1'b1;
-    if (grp_ext[0].en && grp_ext[1].en && grp_ext[0].row == grp_ext[1].row) static_ok = 1'b0;
-    if (grp_cols[0].en && grp_cols[1].en && grp_cols[0].pos == grp_cols[1].pos) static_ok = 1'b0;
+    if (grp_ext_q[0].en && grp_ext_q[1].en && grp_ext_q[0].row == grp_ext_q[1].row)
+      static_ok = 1'b0;
+    if (grp_cols_q[0].en && grp_cols_q[1].en && grp_cols_q[0].pos == grp_cols_q[1].pos)
+      static_ok = 1'b0;
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
       for (int unsigned g = 0; g < GlbRows; g++) begin
-        if (new_row_q[s].en && grp_ext[g].en && new_row_q[s].row == grp_ext[g].row) begin
+        if (new_row_q[s].en && grp_ext_q[g].en && new_row_q[s].row == grp_ext_q[g].row) begin
           static_ok = 1'b0;
         end
       end
     end
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
       for (int unsigned c = 0; c < ComCols; c++) begin
-        if (new_col_q[j].en && grp_cols[c].en && new_col_q[j].bit_pos == grp_cols[c].pos) begin
+        if (new_col_q[j].en && grp_cols_q[c].en && new_col_q[j].bit_pos == grp_cols_q[c].pos) begin
           static_ok = 1'b0;
         end
       end
@@ -664,6 +666,8 @@ module abr_analyzer_search
       sol_avail_q  <= '0;
       new_row_q    <= '0;
       new_col_q    <= '0;
+      grp_ext_q    <= '0;
+      grp_cols_q   <= '0;
       walk_q       <= '0;
       needed_q     <= '0;
       check_fail_q <= 1'b0;
@@ -709,12 +713,16 @@ module abr_analyzer_search
         score_ok_q   <= 1'b0;
         eval_valid_q <= 1'b0;
       end
-      if (state_q == StIdle && start_i) begin
-        new_row_q <= '0;
-        new_col_q <= '0;
+      if (state_q == StIdle && (start_i || (group_i && (cmd_i.score || cmd_i.final_run)))) begin
+        new_row_q  <= '0;
+        new_col_q  <= '0;
+        grp_ext_q  <= '0;
+        grp_cols_q <= '0;
       end else if (state_q == StAssign) begin
-        new_row_q <= new_row_d;
-        new_col_q <= new_col_d;
+        new_row_q  <= new_row_d;
+        new_col_q  <= new_col_d;
+        grp_ext_q  <= grp_ext;
+        grp_cols_q <= grp_cols;
       end
     end
   end
@@ -730,8 +738,8 @@ module abr_analyzer_search
   assign walk_ok_o   = ent_row_ok[cmd_i.walk_entry];
   assign walk_top_o  = ent_top[cmd_i.walk_entry];
   assign walk_row_o  = entries_i[cmd_i.walk_entry].row;
-  assign ext_row_o   = grp_ext;
-  assign grp_col_o   = grp_cols;
+  assign ext_row_o   = grp_ext_q;
+  assign grp_col_o   = grp_cols_q;
   for (genvar x = 0; x < ExtraLevels; x++) begin : g_need
     assign need_o[x]     = best_q[x][KeyW-1:1];
     assign need_top_o[x] = best_q[x][0];

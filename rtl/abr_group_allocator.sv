@@ -50,6 +50,8 @@ module abr_group_allocator
     AlCombine,
     AlFinal,
     AlFinalWait,
+    AlAssign,
+    AlJudge,
     AlNext,
     AlDone
   } abr_alloc_state_e;
@@ -58,7 +60,7 @@ module abr_group_allocator
   logic [CycW-1:0] cycles_q;
   logic [MemsPerGroup-1:0] run_q, seen_d, seen_q, found_d, found_q;
   logic ok_d, ok_q, capped_d, capped_q;
-  logic                                 assign_ok;
+  logic assign_ok, assign_ok_q;
 
   // GROUP SPARES
   logic [     GlbRows-1:0]              glb_free;
@@ -301,13 +303,16 @@ module abr_group_allocator
         for (int unsigned b = 0; b < MemsPerGroup; b++) begin
           if (rsp_done[b] && rsp_i[b].found) found_d[b] = 1'b1;
         end
-        if (seen_d == '1) begin
-          if (found_d == '1 && assign_ok) begin
-            ok_d    = 1'b1;
-            state_d = AlDone;
-          end else if (vector_last) state_d = AlNext;
-          else state_d = AlCombine;
-        end
+        if (seen_d == '1) state_d = AlAssign;
+      end
+      // The assignment is registered before it is judged, off the slots' paths.
+      AlAssign: state_d = AlJudge;
+      AlJudge: begin
+        if (found_q == '1 && assign_ok_q) begin
+          ok_d    = 1'b1;
+          state_d = AlDone;
+        end else if (vector_last) state_d = AlNext;
+        else state_d = AlCombine;
       end
       AlNext: state_d = choice_last ? AlDone : AlProbe;
       default: state_d = AlIdle;
@@ -400,8 +405,8 @@ module abr_group_allocator
         end
         if (!vec_fit) vector_q <= vector_last ? '0 : vector_q + VectorW'(1);
       end
-      if (state_q == AlFinalWait && state_d == AlCombine) vector_q <= vector_q + VectorW'(1);
-      if (state_q == AlFinalWait && state_d == AlNext) vector_q <= '0;
+      if (state_q == AlJudge && state_d == AlCombine) vector_q <= vector_q + VectorW'(1);
+      if (state_q == AlJudge && state_d == AlNext) vector_q <= '0;
 
       if (state_q == AlChoose) begin
         choice_size_q <= choice_first;
@@ -447,8 +452,20 @@ module abr_group_allocator
   // global row 0 to global row 1, the others lowest free spare first. Two blocks asking for
   // an extra row on the same word line share one global row. Common column c goes to the
   // block the decision names; a block with two takes its column on common 0 with common 1.
-  abr_row_rep_t [GlbRows-1:0] glb_row;
-  abr_com_rep_t [ComCols-1:0] com_col;
+  abr_row_rep_t [GlbRows-1:0] glb_row, glb_row_q;
+  abr_com_rep_t [ComCols-1:0] com_col, com_col_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      glb_row_q   <= '0;
+      com_col_q   <= '0;
+      assign_ok_q <= 1'b0;
+    end else if (state_q == AlAssign) begin
+      glb_row_q   <= glb_row;
+      com_col_q   <= com_col;
+      assign_ok_q <= assign_ok;
+    end
+  end
 
   function automatic logic row_taken(input abr_row_rep_t [GlbRows-1:0] rows,
                                      input logic [LogRowW-1:0] row);
@@ -544,8 +561,8 @@ module abr_group_allocator
   assign done_o    = state_q == AlDone;
   assign ok_o      = ok_q;
   assign capped_o  = capped_q;
-  assign glb_row_o = ok_q ? glb_row : '0;
-  assign com_col_o = ok_q ? com_col : '0;
+  assign glb_row_o = ok_q ? glb_row_q : '0;
+  assign com_col_o = ok_q ? com_col_q : '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

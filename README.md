@@ -88,8 +88,8 @@ CI.
 | Analysis after the last element | 2,000 cycles | worst 50 cycles (local shapes), 177 cycles (tag group) | `make test` (`rate_*`) |
 | Bitmap depth | smallest depth meeting 98% on every shape | 6 entries | `make sweep` |
 | Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
-| Core clock at the slow corner | 2,500 ps | worst setup slack +372 ps, no failing endpoint, before placement | `make synth` |
-| Standard-cell area | under 4% of served macro area | 9.07% (23,972 um2 of 264,385 um2) | `make synth` |
+| Core clock at the slow corner | 2,500 ps | worst setup slack -977 ps, 205 failing endpoints, before placement, measured before the group assignment was registered (see known issues) | `make synth` |
+| Standard-cell area | under 4% of served macro area | 10.12% (26,759.5 um2 of 264,385 um2) | `make synth` |
 | Power-up | 8,000 cycles | not measured, decode and broadcast not built | |
 
 ## Known issues
@@ -110,6 +110,18 @@ Units not built yet, with the ports they hold idle:
   in every build until those units exist.
 
 Figures missed and weaknesses:
+
+- Group allocation timing: the one synthesis run with the group allocator
+  found paths of about 88 levels (-977 ps) from the analyzer entries through
+  the slots' extra-row and common-column requests and the allocator's
+  assignment into the lane status, the repair bus and the analyzers' spare
+  state. Both the slot requests and the allocator's assignment are now
+  registered, which cuts these paths, but synthesis has not been rerun, so
+  the slack of the remaining group-sweep paths is not known.
+- Group allocation area: the allocator is 356 um2 per lane against its line
+  of 130 um2, and the group sweeps, probe and checks grow each local analyzer
+  from about 800 um2 to about 1,078 um2 (merge +65, search +191, slot +22)
+  against its line of 190 um2 (`make synth`).
 
 - Area: 9.07% of the served macro area against a target under 4%, after two
   attempts. The best figure was 8.44%, on the first run with the tiling of
