@@ -269,7 +269,11 @@ Implementation notes
 * The allocator holds 4 line addresses, the global choice, the way and its
   common-column match. The slot outputs it reads (line probe, entry walk,
   needs per extra-row count, extra rows and common-column requests) come
-  straight from the slots' registers, so it keeps no copy of a solution.
+  straight from the slots' registers. A slot registers its extra rows and
+  common-column requests when it assigns its spares, and the allocator
+  registers the global rows and common columns it builds from them before it
+  judges them, so no path runs from a bitmap entry to the lane or the bus in
+  one cycle.
 * The analyzer looks a record up as it arrives and merges it in the next
   cycle. Only the record one cycle ahead can be in flight, and its row,
   entry and column identifiers are forwarded into the merge. The search tries
