@@ -567,11 +567,15 @@ module abr_group_allocator
   // ASSERTIONS
 `ifndef SYNTHESIS
   `ABR_ASSERT(StartWhenIdle, start_i |-> state_q == AlIdle || state_q == AlDone)
-  `ABR_ASSERT(NoGlobalRowForPartialGroup, ok_q |-> whole || glb_row_o == '0)
-  `ABR_ASSERT(NoUsedGlobalRowTaken, ok_q |-> ({glb_row_o[1].en, glb_row_o[0].en} & ~glb_free) == '0)
-  `ABR_ASSERT(NoUsedCommonTaken, ok_q |-> ({com_col_o[1].en, com_col_o[0].en} & ~com_free) == '0)
-  `ABR_ASSERT(DistinctGlobalRows,
-              ok_q && glb_row_o[0].en && glb_row_o[1].en |-> glb_row_o[0].row != glb_row_o[1].row)
+  // Spare state changes once the lane commits, so the choice is checked when it is made
+  `ABR_ASSERT(NoGlobalRowForPartialGroup, done_o && ok_q |-> whole || glb_row_o == '0)
+  `ABR_ASSERT(NoUsedGlobalRowTaken,
+              done_o && ok_q |-> ({glb_row_o[1].en, glb_row_o[0].en} & ~glb_free) == '0)
+  `ABR_ASSERT(NoUsedCommonTaken,
+              done_o && ok_q |-> ({com_col_o[1].en, com_col_o[0].en} & ~com_free) == '0)
+  `ABR_ASSERT(
+      DistinctGlobalRows,
+      done_o && ok_q && glb_row_o[0].en && glb_row_o[1].en |-> glb_row_o[0].row != glb_row_o[1].row)
   `ABR_ASSERT(WithinCap, done_o |-> cycles_q <= CycW'(CapCycles))
 `endif
 
