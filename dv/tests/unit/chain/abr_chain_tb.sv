@@ -8,8 +8,9 @@ module abr_chain_tb;
   localparam int unsigned WatchdogCycles = 400000;
 
   // CLOCK AND RESET
+  // The reset falls after time zero so that it is seen as an edge.
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -64,12 +65,12 @@ module abr_chain_tb;
   assign chain_so = chain[ChainBits-1];
 
   always @(posedge clk) begin
-    if (chain_en) begin
+    if (rst_n && chain_en) begin
       chain  <= {chain[ChainBits-2:0], chain_si};
       shifts <= shifts + 1;
       if (!lock) fail("chain shifts without the bus lock");
     end
-    if (rebroadcast) rebroadcasts <= rebroadcasts + 1;
+    if (rst_n && rebroadcast) rebroadcasts <= rebroadcasts + 1;
   end
 
   // RESULT REPORTING
@@ -226,6 +227,8 @@ module abr_chain_tb;
       test_name = "none";
       fail("no +TEST given");
     end
+    #1;
+    rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;

@@ -9,8 +9,9 @@ module abr_fuse_tb;
   localparam int unsigned Pulse = 3;
 
   // CLOCK AND RESET
+  // The reset falls after time zero so that it is seen as an edge.
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -88,23 +89,27 @@ module abr_fuse_tb;
   int          reads = 0;
 
   always @(posedge clk) begin
-    if (fuse_rd) begin
-      fuse_rdata <= store[fuse_addr];
-      reads      <= reads + 1;
-    end
-    if (fuse_rd && fuse_prog) fail("read and program strobes together");
-    if (fuse_prog) begin
-      if (prog_cycles != 0 && (fuse_addr !== prog_addr || fuse_wdata !== prog_data)) begin
-        fail("address or data moved under the program strobe");
+    if (!rst_n) begin
+      prog_cycles <= 0;
+    end else begin
+      if (fuse_rd) begin
+        fuse_rdata <= store[fuse_addr];
+        reads      <= reads + 1;
       end
-      prog_cycles <= prog_cycles + 1;
-      prog_addr   <= fuse_addr;
-      prog_data   <= fuse_wdata;
-    end else if (prog_cycles != 0) begin
-      if (prog_cycles != Pulse) fail($sformatf("program strobe of %0d cycles", prog_cycles));
-      store[prog_addr] <= store[prog_addr] | (prog_data & ~stuck_low[prog_addr]);
-      prog_words       <= prog_words + 1;
-      prog_cycles      <= 0;
+      if (fuse_rd && fuse_prog) fail("read and program strobes together");
+      if (fuse_prog) begin
+        if (prog_cycles != 0 && (fuse_addr !== prog_addr || fuse_wdata !== prog_data)) begin
+          fail("address or data moved under the program strobe");
+        end
+        prog_cycles <= prog_cycles + 1;
+        prog_addr   <= fuse_addr;
+        prog_data   <= fuse_wdata;
+      end else if (prog_cycles != 0) begin
+        if (prog_cycles != Pulse) fail($sformatf("program strobe of %0d cycles", prog_cycles));
+        store[prog_addr] <= store[prog_addr] | (prog_data & ~stuck_low[prog_addr]);
+        prog_words       <= prog_words + 1;
+        prog_cycles      <= 0;
+      end
     end
   end
 
@@ -552,6 +557,8 @@ module abr_fuse_tb;
 
   // SEQUENCE
   initial begin
+    #1;
+    rst_n = 1'b0;
     clear_store();
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "none";
