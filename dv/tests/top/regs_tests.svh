@@ -321,9 +321,17 @@ task automatic regs_pslverr();
   regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD while not open");
   regs_expect_err(RegChainData, 32'h0, 1'b1, "CHAIN_DATA write with no load waiting");
   regs_expect_err(RegFuseCtrl, 32'h1, 1'b0, "FUSE_CTRL.PROGRAM with nothing to program");
-  tb_idle(300);
-  reg_expect(RegFuseStatus, 32'h0, 32'hF,
-             "FUSE_STATUS after a program command with nothing to program");
+  begin
+    logic        [31:0] status;
+    int unsigned        polls;
+    polls = 0;
+    do begin
+      reg_read(RegFuseStatus, status);
+      polls++;
+    end while (status[0] && polls < 2000);
+    tb_check(status[3:0] == 4'h0, $sformatf(
+             "FUSE_STATUS 0x%08h after a program command with nothing to program", status));
+  end
 
   // Commands to units that are not built
   regs_expect_err(RegDumpCtrl, 32'h1, 1'b1, "DUMP_CTRL.START, unit not built");
