@@ -179,15 +179,15 @@ that lane's command and records. The row, column select and test flag of a
 record come from the aligned command and are the same in all four slots, so
 only the 18-bit summary is selected by the memory's slot.
 
-The FIFO holds 4 records of 30 bits. Its depth sets only the speed of a dump,
+The FIFO holds 2 records of 30 bits. Its depth sets only the speed of a dump,
 not its correctness, because the engine is held whenever the free words are
 fewer than the reads of the last ``RecLat`` + 1 cycles plus one. A read can
 only be issued when its record, and every record still in flight, has a word
-waiting for it. With four words and a six-cycle window, the alternating read
-and write elements of March C- run without a hold while the FIFO is drained,
-and a dump is limited by how fast software reads anyway (an APB read takes
-two cycles, a TAP read far more). A deeper FIFO would cost about 13 um2 a
-record against the 100 um2 line of the sequencer and the dump together.
+waiting for it. With two words the engine issues at most two reads in any six
+cycles, which is still far faster than software drains records (an APB read
+takes two cycles plus the software loop, a TAP read far more). Each record of
+depth costs about 12 um2, and four records put the sequencer and the dump
+over their 100 um2 line in ``make synth``.
 
 Analysis
 --------

@@ -772,16 +772,16 @@ they are read, the next dump starts or the core is reset.
      - ``LO``
      - Lowest failing bit position
 
-Records are written in the order of the reads. The FIFO holds 4 words. The
+Records are written in the order of the reads. The FIFO holds 2 words. The
 March engine holds before it issues an operation while the free words of the
 FIFO are fewer than the reads already issued whose records could still arrive,
 plus one. So a record is never dropped however slowly the FIFO is read, and
 the March goes on as software reads. A hold inserts idle cycles between
 operations, including during a retention pause, whose count stops, so a dump
-is a diagnosis mode and not an at-speed test. With the FIFO drained, March C-
-is held only in its final read-only element. Faults that need back-to-back
-operations can therefore be seen differently in a dump than in a run at
-speed.
+is a diagnosis mode and not an at-speed test. Even with the FIFO drained, the
+engine issues at most two reads in any six consecutive cycles. Faults that
+need back-to-back operations can therefore be seen differently in a dump than
+in a run at speed.
 
 Build options
 -------------

@@ -352,8 +352,8 @@ package abr_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SELF-TEST AND DUMP
-  localparam int unsigned DumpDepth = 4;  // dump FIFO records
-  localparam int unsigned DumpLevelW = 3;
+  localparam int unsigned DumpDepth = 2;  // dump FIFO records
+  localparam int unsigned DumpLevelW = 2;
   localparam int unsigned QuiesceTimeout = 4096;  // cycles from request to acknowledge
   localparam int unsigned SelftestPasses = 3;
 

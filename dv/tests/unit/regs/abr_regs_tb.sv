@@ -675,9 +675,10 @@ module abr_regs_tb;
     ist_status = '{fail: 1'b1, default: 1'b0};
     expect_read(IstStatusAddr, IstStatusFailMask, "IST_STATUS.FAIL");
     ist_status = '0;
-    dump_level = 3'd4;
+    dump_level = DumpLevelW'(DumpDepth);
     dump_busy  = 1'b1;
-    expect_read(DumpStatusAddr, (32'd4 << DumpStatusLevelLsb) | DumpStatusBusyMask, "DUMP_STATUS");
+    expect_read(DumpStatusAddr, (32'(DumpDepth) << DumpStatusLevelLsb) | DumpStatusBusyMask,
+                "DUMP_STATUS");
     dump_level = '0;
     dump_busy  = 1'b0;
   endtask

@@ -63,7 +63,7 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
 - Power-on self-test with soft repair behind a strap, and an in-system test
   under the quiesce handshake with a 4,096-cycle time-out, both driving the
   scheduler through a start multiplexer.
-- Bitmap dump of one memory into a four-record FIFO read through `DUMP_DATA`,
+- Bitmap dump of one memory into a two-record FIFO read through `DUMP_DATA`,
   with the March engine held so that no record is lost.
 - Build options without the self-test sequencer, fuse programming or the dump,
   each linted and elaborated alone and all together.
