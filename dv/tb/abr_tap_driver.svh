@@ -66,6 +66,16 @@ function automatic tap_state_e tap_next(input tap_state_e state, input bit tms_v
   endcase
 endfunction
 
+// A TAP that breaks the protocol ends the test after a few messages rather
+// than at the watchdog
+int unsigned tap_errors = 0;
+
+function automatic void tap_error(input string msg);
+  tap_errors++;
+  if (tap_errors <= 4) tb_error(msg);
+  if (tap_errors == 64) tb_fatal("64 TAP protocol errors");
+endfunction
+
 // One TCK cycle: drive at the falling edge, sample at the rising edge
 task automatic tap_do_step(input bit tms_value, input bit tdi_value, output logic tdo_value);
   tap_state_e prior;
@@ -80,9 +90,9 @@ task automatic tap_do_step(input bit tms_value, input bit tdi_value, output logi
     bit shifting;
     shifting = prior inside {TapShiftDr, TapShiftIr};
     if (tdo_en !== shifting)
-      tb_error($sformatf("tdo_en_o is %b in TAP state %s", tdo_en, prior.name()));
+      tap_error($sformatf("tdo_en_o is %b in TAP state %s", tdo_en, prior.name()));
     if (tdo_en === 1'b0 && tdo !== 1'b0)
-      tb_error($sformatf("tdo_o is %b with tdo_en_o low in TAP state %s", tdo, prior.name()));
+      tap_error($sformatf("tdo_o is %b with tdo_en_o low in TAP state %s", tdo, prior.name()));
   end
   if (!trst_n) begin
     tap_state = TapReset;
@@ -141,7 +151,7 @@ task automatic tap_do_ir(input logic [3:0] ir, output logic [3:0] captured);
   tap_do_step(1'b0, 1'b0, unused);  // Run-Test/Idle
   captured = out[3:0];
   if (captured !== TapIrCapture)
-    tb_error($sformatf("Capture-IR loaded %b, expected %b", captured, TapIrCapture));
+    tap_error($sformatf("Capture-IR loaded %b, expected %b", captured, TapIrCapture));
   tap_ir = ir;
 endtask
 
@@ -203,7 +213,7 @@ task automatic tap_do_regacc(input logic [TapMaxBits-1:0] request, output tap_an
   tap_do_dr(TapRegaccLen, request, captured, 0);
   answer = tap_answer(captured);
   if (answer.zero !== '0 || ^captured[44:0] === 1'bx)
-    tb_error($sformatf("REGACC captured 0x%012h with bits 12:3 not zero or unknown", captured));
+    tap_error($sformatf("REGACC captured 0x%012h with bits 12:3 not zero or unknown", captured));
 endtask
 
 // Launch a request, repeating the scan while it captures busy
@@ -239,7 +249,7 @@ task automatic tap_do_collect(output tap_answer_t answer);
       break;
     end
   end
-  if (!answer.done) tb_error($sformatf("REGACC answer without done: %s", tap_answer_text(answer)));
+  if (!answer.done) tap_error($sformatf("REGACC answer without done: %s", tap_answer_text(answer)));
   if (answer.error && answer.rdata !== '0)
     tb_error($sformatf("REGACC error answer with data: %s", tap_answer_text(answer)));
 endtask

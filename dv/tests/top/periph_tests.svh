@@ -1220,9 +1220,11 @@ task automatic periph_ist_quiesce();
   end
   periph_snapshot(old_state);
 
-  // The home node fills the memories
+  // The home node fills the memories left out; the selected ones hold the
+  // injected faults and lose their contents anyway
   quiesce(1'b0);
   fn_clear_stats();
+  fn_allow  = others;
   fn_rate   = 60;
   fn_enable = 1'b1;
   tb_idle(2000);
@@ -1428,8 +1430,10 @@ task automatic periph_ist_stop();
       tb_idle(200);
       reg_read(RegDone1, done1);
       if (done1[3:0] == 4'hF) break;
-      if (pe_qreq_fall != 0) begin
-        tb_error("in-system test ended before its first group was done");
+      reg_read(RegIstStatus, status);
+      if (!status[IstBusy]) begin
+        tb_error($sformatf(
+                 "stop %0d: in-system test not running before its first group was done", how));
         break;
       end
     end
