@@ -5,7 +5,8 @@ module abr_tb
     parameter int unsigned NumLanes    = 2,
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
-    parameter bit          HasDump     = 1'b1
+    parameter bit          HasDump     = 1'b1,
+    parameter int unsigned GroupCap    = 2000
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -121,7 +122,8 @@ module abr_tb
       .NumLanes   (NumLanes),
       .HasSelftest(HasSelftest),
       .HasFuseProg(HasFuseProg),
-      .HasDump    (HasDump)
+      .HasDump    (HasDump),
+      .GroupCap   (GroupCap)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),

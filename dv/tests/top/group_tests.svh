@@ -18,8 +18,8 @@ import "DPI-C" abr_dpi_group_solve = function int group_dpi_solve(
 import "DPI-C" abr_dpi_group_spares = function int group_dpi_spares();
 import "DPI-C" abr_dpi_group_glb_rows = function int group_dpi_glb_rows();
 
-// GroupCap of the abr_top instance, which the bench leaves at its default
-localparam int unsigned GroupCapBuilt = 2000;
+// GroupCap of the abr_top instance, 2000 unless the build overrides it
+localparam int unsigned GroupCapBuilt = GroupCap;
 // Every tag-group allocation with a failing block takes longer than this
 localparam int unsigned GroupCapShort = 64;
 

@@ -599,10 +599,17 @@ endtask
 // APB and TAP meet on RETENTION in one cycle: APB first, TAP next. kind 0
 // writes on both sides, 1 a TAP read against an APB write, 2 an APB read
 // against a TAP write. The APB access is moved cycle by cycle over the TAP's.
+// The fork sits in a task of its own rather than in the offset loop, because
+// a loop around a fork is unrolled in the simulator build, which then takes
+// several times longer to compile.
 task automatic periph_same_cycle_kind(input int kind, output int unsigned met);
-  string names[3] = '{"TAP write, APB write", "TAP read, APB write", "TAP write, APB read"};
   met = 0;
-  for (int k = 0; k < 16; k++) begin
+  for (int k = 0; k < 16; k++) periph_same_cycle_at(kind, k, met);
+endtask
+
+task automatic periph_same_cycle_at(input int kind, input int k, inout int unsigned met);
+  string names[3] = '{"TAP write, APB write", "TAP read, APB write", "TAP write, APB read"};
+  begin
     logic [31:0] old_value, tap_value, apb_value, final_value, apb_rdata;
     tap_answer_t answer;
     bit          apb_err;
@@ -638,7 +645,7 @@ task automatic periph_same_cycle_kind(input int kind, output int unsigned met);
                tap_idx + 1,
                apb_idx + 1
                ));
-      continue;
+      return;
     end
     tap_cycle = periph_tap_log[tap_idx].cycle;
     apb_cycle = periph_apb_log[apb_idx].cycle;
@@ -1627,8 +1634,7 @@ task automatic periph_opt_smoke();
     apb_write(RegFuseCtrl, 32'h1, err);
     tb_check(err, "FUSE_CTRL.PROGRAM accepted in a build without fuse programming");
     tb_idle(100);
-    tb_check(fuse_pulses == 0 && fuse_prog !== 1'b1,
-             "fuse programmed without fuse programming");
+    tb_check(fuse_pulses == 0 && fuse_prog !== 1'b1, "fuse programmed without fuse programming");
   end
   if (!HasDump) begin
     apb_write(RegDumpCtrl, (32'd40 << 8) | 32'h1, err);

@@ -267,8 +267,22 @@ task automatic repair_check_spares(input logic [NumMems-1:0] mems, input string 
         end
       end
     end
+    // A global row serves all four blocks of its tag group, and a common
+    // column the block it names
+    if (m < NumTagMems) begin
+      for (int spare = 0; spare < 2; spare++) begin
+        repair_query(repair_rec(RepGlbRow, m / 4, spare, 0, 0), status);
+        if (status[2] && status[3]) rows.push_back(int'(status[24:16]));
+        repair_query(repair_rec(RepComCol, m / 4, spare, 0, 0), status);
+        if (status[2] && status[3] && int'(status[5:4]) == m % 4)
+          bits.push_back(int'(status[24:16]));
+      end
+    end
     mem_status(m, info);
-    if (int'(info.new_rows) != rows.size() || int'(info.new_cols) != bits.size())
+
+    // The counts are two bits wide and saturate
+    if (int'(info.new_rows) != ((rows.size() > 3) ? 3 : rows.size()) ||
+        int'(info.new_cols) != ((bits.size() > 3) ? 3 : bits.size()))
       tb_error($sformatf(
                "%s: memory %0d MEM_STATUS counts %0d rows %0d columns, enabled %0d and %0d",
                what,
