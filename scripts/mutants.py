@@ -25,6 +25,8 @@ UNITS = {
     "regs": (["rtl/abr_apb_regs.sv"], "regs"),
     "collar": (["rtl/abr_collar.sv", "rtl/abr_collar_cmp.sv"], "collar"),
     "repair": (["rtl/abr_repair_bus.sv", "rtl/abr_group_repair.sv"], "collar"),
+    "allocator": (["rtl/abr_group_allocator.sv"], "analyzer"),
+    "lane": (["rtl/abr_scheduler.sv", "rtl/abr_lane_ctrl.sv"], "repair_all_random"),
 }
 
 # Fixed operator list: (pattern, replacement)
