@@ -537,7 +537,9 @@ task automatic periph_tap_all_registers();
   // is dropped while the access in flight completes
   begin
     logic [TapMaxBits-1:0] captured;
+    // Two idle cycles let the read launched by the last answer complete
     tap_select(TapIrRegacc);
+    tap_idle(2);
     tap_dr_shift(TapRegaccLen, tap_request(1'b1, RegRetention, 32'h0000_0111), captured);
     answer = tap_answer(captured);
     tb_check(!answer.busy, "REGACC busy before the dropped-request case");
@@ -620,6 +622,7 @@ task automatic periph_same_cycle_at(input int kind, input int k, inout int unsig
     apb_value = 32'hB000 + 32'(k);
     reg_write(RegRetention, old_value);
     tap_select(TapIrRegacc);
+    tap_idle(2);
     periph_log_start();
     fork
       tap_launch(kind != 1, RegRetention, tap_value, answer);
@@ -813,6 +816,7 @@ task automatic periph_reset_trst_mid_write();
     new_value = 32'h0C00 + 32'(point);
     reg_write(RegRetention, old_value);
     tap_select(TapIrRegacc);
+    tap_idle(2);
     periph_log_start();
     if (point == 0) begin
       // In Shift-DR, before anything is launched
@@ -933,6 +937,7 @@ task automatic periph_reset_core_mid_tap();
 
   // Launched at the first rising TCK edge after the release: error; APB in
   // its access phase when pready_o rises is served
+  tap_idle(2);
   tap_dr_shift(TapRegaccLen, tap_request(1'b0, RegBudget, 32'h0), captured);
   fork
     begin
