@@ -633,11 +633,11 @@ module abr_tap_tb;
     repeat (4) @(posedge tck);
     trst_reset();
     case (test_name)
-      "tap_idcode": test_idcode();
-      "tap_bypass": test_bypass();
-      "tap_write_read": test_write_read();
-      "tap_trst_access": test_trst();
-      "tap_core_reset_access": test_core_reset();
+      "tap_unit_idcode": test_idcode();
+      "tap_unit_bypass": test_bypass();
+      "tap_unit_write_read": test_write_read();
+      "tap_unit_trst_access": test_trst();
+      "tap_unit_core_reset_access": test_core_reset();
       default: fail("unknown test");
     endcase
     repeat (4) @(posedge tck);
