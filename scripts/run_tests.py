@@ -84,6 +84,10 @@ def build(bench, build_dir, jobs, root=ROOT):
            "-CFLAGS", "-O1", "+incdir+dv/tb", "+incdir+dv/tests/top",
            "+incdir+" + str(pathlib.Path(srcs[0]).parent), "-Idv/model",
            "-CFLAGS", "-I" + str(root / "dv/model")] + list(params)
+    # A variant build runs only its own list lines, so the bench leaves out the
+    # test families that no variant line uses.
+    if params:
+        cmd.append("+define+ABR_TB_VARIANT")
     cmd += rtl_sources(root) + ["dv/tb/abr_array_model.sv"] + srcs
     cmd += [str(p.relative_to(root)) for p in sorted(root.glob("dv/model/*.c"))]
     log = out / "build.log"

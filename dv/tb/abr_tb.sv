@@ -809,11 +809,15 @@ module abr_tb
   `include "abr_tap_driver.svh"
 
   // TEST FAMILIES
+  // A build variant runs only the option and group-cap lines of the lists,
+  // so it leaves out the families they do not use to keep its compile short.
   `include "march_tests.svh"
+`ifndef ABR_TB_VARIANT
   `include "regs_tests.svh"
+  `include "fuse_tests.svh"
+`endif
   `include "repair_tests.svh"
   `include "group_tests.svh"
-  `include "fuse_tests.svh"
   `include "periph_tests.svh"
 
   // DISPATCH
@@ -838,10 +842,12 @@ module abr_tb
 
     found  = 1'b0;
     march_dispatch(test_name, found);
+`ifndef ABR_TB_VARIANT
     if (!found) regs_dispatch(test_name, found);
+    if (!found) fuse_dispatch(test_name, found);
+`endif
     if (!found) repair_dispatch(test_name, found);
     if (!found) group_dispatch(test_name, found);
-    if (!found) fuse_dispatch(test_name, found);
     if (!found) periph_dispatch(test_name, found);
     if (!found) tb_error($sformatf("no test family knows %s", test_name));
     tb_verdict();

@@ -338,6 +338,7 @@ task automatic periph_ist_wait(input longint unsigned limit, output logic [31:0]
   end
 endtask
 
+`ifndef ABR_TB_VARIANT
 // TAP TESTS
 task automatic periph_tap_idcode();
   logic [TapMaxBits-1:0] out;
@@ -1592,6 +1593,8 @@ task automatic periph_dump_records();
   quiesce(1'b0);
 endtask
 
+`endif
+
 // BUILD OPTIONS
 task automatic periph_opt_smoke();
   logic [NumMems-1:0] mems;
@@ -1670,7 +1673,8 @@ endtask
 task automatic periph_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "tap_idcode": periph_tap_idcode();
+`ifndef ABR_TB_VARIANT
+"tap_idcode": periph_tap_idcode();
     "tap_bypass": periph_tap_bypass();
     "tap_all_registers": periph_tap_all_registers();
     "tap_repair_run": periph_tap_repair_run();
@@ -1685,6 +1689,7 @@ task automatic periph_dispatch(input string name, output bit found);
     "ist_timeout": periph_ist_timeout();
     "ist_stop": periph_ist_stop();
     "dump_records": periph_dump_records();
+`endif
     "opt_no_selftest", "opt_no_fuseprog", "opt_no_dump", "opt_minimal": periph_opt_smoke();
     default: found = 1'b0;
   endcase
