@@ -26,7 +26,8 @@ UNITS = {
     "collar": (["rtl/abr_collar.sv", "rtl/abr_collar_cmp.sv"], "collar"),
     "repair": (["rtl/abr_repair_bus.sv", "rtl/abr_group_repair.sv"], "collar"),
     "allocator": (["rtl/abr_group_allocator.sv"], "analyzer"),
-    "lane": (["rtl/abr_scheduler.sv", "rtl/abr_lane_ctrl.sv"], "repair_all_random"),
+    # No unit bench for these, so a light top-level build variant catches them
+    "lane": (["rtl/abr_scheduler.sv", "rtl/abr_lane_ctrl.sv"], "opt_no_dump"),
 }
 
 # Fixed operator list: (pattern, replacement)
@@ -142,7 +143,8 @@ def draw(count, units):
         usable = [(p, n) for p, n in OPERATORS if re.search(p, code)]
         pattern, repl = usable[int(shuf([str(i) for i in range(len(usable))], entry)[0])]
         new = code.replace(re.search(pattern, code).group(0), repl, 1) + text[len(code):]
-        rows.append({"id": str(len(rows) + 1), "unit": unit, "file": path, "line": number,
+        rows.append({"id": str(max((int(r["id"]) for r in rows), default=0) + 1),
+                     "unit": unit, "file": path, "line": number,
                      "old": text.strip(), "new": new.strip(), "test": UNITS[unit][1],
                      "waiver": ""})
     write_table(rows)
