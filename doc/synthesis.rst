@@ -78,6 +78,80 @@ The exceptions are:
 Results
 -------
 
+Integrated design
+~~~~~~~~~~~~~~~~~
+
+The last ``make synth`` ran on the whole design as it now stands, with the
+group allocator, the fuse controller, the repair chain, the TAP, the
+self-test sequencer and the dump, on two cores of a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Standard-cell area, macros excluded
+     - 26,405.3 um2
+   * - Ratio to the served arrays at fakeram7_2048x39 density (target under 4%)
+     - 9.99%, missed
+   * - Ratio to the macros tiled (517,010.0 um2)
+     - 5.11%
+   * - Worst setup slack at WC, core clock 2,500 ps
+     - +139.6 ps, no failing endpoint of 27,554
+
+The worst path runs inside the group allocator (60 levels, +139.6 ps), then
+from the register block's input to ``prdata_o`` (+314.9 ps) and from the
+allocator into a slot's search (+676.7 ps). Against the budget lines, with
+every instance summed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Budget (um2)
+     - Area (um2)
+   * - Tag collars, 32
+     - 4,160
+     - 8,731.2
+   * - Data-buffer collars, 8
+     - 1,720
+     - 2,624.7
+   * - Tracker collars, 8
+     - 1,200
+     - 1,864.1
+   * - Local analyzers, 8
+     - 1,520
+     - 8,715.0
+   * - Group allocators, 2
+     - 260
+     - 774.1
+   * - March engines, 2
+     - 350
+     - 901.6
+   * - Scheduler, lane control and failure collection
+     - 550
+     - 1,498.1
+   * - Register block, TAP and bridge
+     - 300
+     - 230.4 for the register block; the TAP and bridge are in the top-level glue
+   * - Repair bus (group registers and chain control are in the glue)
+     - 180
+     - 66.8
+   * - Fuse controller
+     - 120
+     - 268.6
+   * - Top-level glue (group repair and command registers, chain control,
+       TAP, bridge, self-test sequencer, dump, synchronizers)
+     - 
+     - 730.6
+
+Every unit but the register block is over its line. The collars and the
+local analyzers are two thirds of the area. The figures of the earlier
+attempts follow.
+
+Collar redesign
+~~~~~~~~~~~~~~~
+
 The figures below are from ``make synth`` run outside CI with two cores, on
 the collar redesign before one later change: the spare view of a collar now
 clears the address and block of a free spare, which adds eleven AND gates per

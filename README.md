@@ -73,8 +73,8 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
   finishes an abandoned readout or clears an abandoned load and broadcasts
   the fuses again.
 - APB4 register block with the whole register map, error responses,
-  software quiesce, and start, record writes and chain commands gated by the
-  power-up broadcast and by quiesce.
+  software quiesce, and start, record writes, chain and fuse commands gated by
+  the power-up broadcast and by quiesce.
 - IEEE 1149.1 TAP with BYPASS, IDCODE and a 45-bit register-access data
   register that reaches every register through a request/acknowledge bridge
   into the core clock, with defined outcomes for either reset in mid-access.
@@ -94,61 +94,86 @@ make ci
 
 It runs `make lint`, `make elab`, `make test` and `make mutants` and ends with
 one `N passed, N failed` line. `.ci/run` installs what these use and calls it.
-`make sweep` (bitmap sizing) and `make synth` (needs `$FLOW_HOME`) run outside
-CI.
+`make formal` (the SymbiYosys proofs of failure collection and of the repair
+chain), `make sweep` (bitmap sizing) and `make synth` (needs `$FLOW_HOME`) run
+outside CI.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Repair rate, tag bank with local spares | 98% of exhaustive | 100.00% (5,637 of 5,637), no uncovered repair | `make test` (`rate_tag_local`) |
+| Repair rate, whole tag group with global rows and common columns | 98% of exhaustive | 99.63% (9,963 of 10,000); the 37 misses are early verdicts, no uncovered repair | `make test` (`rate_tag_group`) |
 | Repair rate, data buffer | 98% of exhaustive | 100.00% (8,284 of 8,284), no uncovered repair | `make test` (`rate_dbuf`) |
 | Repair rate, tracker | 98% of exhaustive | 100.00% (8,304 of 8,304), no uncovered repair | `make test` (`rate_trk`) |
-| Repair rate, whole tag group | 98% of exhaustive | 99.63% (9,963 of 10,000), no uncovered repair | `make test` (`rate_tag_group`) |
-| Analysis after the last element | 2,000 cycles | worst 50 cycles (local shapes), 177 cycles (tag group) | `make test` (`rate_*`) |
+| Analysis after the last element | 2,000 cycles | worst 50 cycles (local shapes), 178 cycles (tag group) | `make test` (`rate_*`) |
 | Bitmap depth | smallest depth meeting 98% on every shape | 6 entries | `make sweep` |
 | Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
-| Core clock at the slow corner | 2,500 ps | worst setup slack +372 ps, no failing endpoint, before placement | `make synth` |
-| Standard-cell area | under 4% of served macro area | 9.07% (23,972 um2 of 264,385 um2) | `make synth` |
-| Power-up | 8,000 cycles | worst 5,770 cycles, a full store of 224 records (fuse controller alone) | `make test` (`fuse_unit_powerup`) |
+| Power-up with a full store | 8,000 cycles | 5,480 cycles from reset release, 245 records in two insertions filling the store | `make test` (`fuse_powerup_full`) |
+| Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
+| Repair chain shifts exactly its length | proof | proved by induction at depth 4 on a 64-bit chain | `make formal` |
+| Core clock at the slow corner | 2,500 ps | worst setup slack +139.6 ps, no failing endpoint, before placement | `make synth` |
+| Standard-cell area | under 4% of served macro area | 9.99% (26,405 um2 of 264,385 um2) | `make synth` |
 
 ## Known issues
 
-Units not built yet, with the ports they hold idle:
+Failing tests:
 
+- `ist_quiesce`: the in-system test itself ends with `IST_STATUS.DONE` and
+  its memories repaired, but the test's spare snapshot over `REP_SEL`
+  afterwards finds no enabled spare, not even a repair of memory 42 made
+  before the in-system test, so every injected cell is reported as served by
+  no spare. Whether the queries are refused or the spares are lost is not
+  diagnosed yet.
+- `tap_all_registers`: the test writes 0 to `FUSE_PULSE` and writes
+  `CHAIN_DATA` outside a chain load over the TAP, both of which the
+  specification refuses, and later finds the register access still busy
+  before its dropped-request case. The test has to follow the specification;
+  every other TAP test passes.
 
 Figures missed and weaknesses:
 
-- Area: 9.07% of the served macro area against a target under 4%, after two
-  attempts. The best figure was 8.44%, on the first run with the tiling of
-  least macro area; the current tiling trades about 700 um2 of logic for
-  116,000 um2 less macro area than the all-fakeram7_2048x39 tiling. Tag
-  collars (about 288 um2 each) and the eight local analyzers (about 800 um2
-  each) are most of the logic. See `doc/synthesis.rst`.
+- Area: 9.99% of the served macro area (26,405 um2 of standard cells)
+  against a target under 4% (`make synth`). The collar data paths were
+  redesigned once against the per-unit budgets (tag collar 288 to 273 um2,
+  data buffer 390 to 328 um2, tracker 261 to 233 um2), and the best figure of
+  all attempts, 8.44%, is from a design without the group allocator, the fuse
+  controller and the periphery. Every unit but the register block is over its
+  budget line; the local analyzers (1,089 um2 each against 190) grew with the
+  group sweeps, the allocator is 387 um2 per lane against 130, and the fuse
+  controller 269 um2 against 120. The local-analyzer redesign and the shared
+  store of programmable March elements are not done. See `doc/synthesis.rst`.
+- CI is far over the ten minutes aimed at. `make test` took 60 minutes on
+  eight cores shared with other builds, most of it the default top-level
+  bench: its Verilator conversion took about 18 CPU minutes and two of its
+  generated C++ files about 20 minutes each to compile, because every test
+  task is inlined into one dispatch process. A lint-only run of the bench
+  without `apb_tap_same_cycle` took a fifth of the time, so that test's
+  fork of a TAP and an APB access is the largest single cost. The four
+  build-option variants and the group-cap variant are lighter builds that
+  leave out the families they do not run. A clean `.ci/run` was not timed.
 - `MEM_STATUS.NEW_ROWS` and `NEW_COLS` are two bits wide and saturate at 3,
   while a tag bank can take up to four new rows (two local, two global) in
   one run.
-- CI takes longer than the ten minutes aimed at: a clean run of `.ci/run` took
-  22 minutes on eight cores, mostly the C++ compile of the top-level testbench
-  and the unit-bench builds of the mutants.
-- The scheduler and lane control have no unit bench, and a top-level build
-  per mutant does not fit the CI time, so their share of the 30 mutants is not
-  drawn yet. 26 are drawn; `dv/mutants/mutants.tsv` lists them, and two
-  equivalent survivors are waived there with their reasons.
+- `REP_STATUS` does not show the fused flag that a repair-bus query answers
+  with, so software sees it only in a chain readout.
+- A `FUSE_CTRL.PROGRAM` refused while a run, a record, a chain operation or
+  the fuse controller is busy answers with `PSLVERR` only and sets no status
+  bit of its own.
+- The register block keeps its own copy of a TAP request deferred behind an
+  APB access, although the bridge already holds the request until it is
+  answered, which costs about 20 um2.
 
 Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv` that no
-test catches yet):
+test catches yet; two more are waived there as equivalent, with reasons):
 
-- `mutant_7`: common-column spares reported to an analyzer are never
-  exercised by the analyzer bench, so a wrong address compare survives.
+- `mutant_7`: a wrong address compare of common-column spare state in the
+  analyzer merge survives the analyzer bench.
 - `mutant_10`: a fold loop running one entry past the bitmap survives; it is
   probably equivalent (the extra index is out of range) but not proved.
 - `mutant_11`: a different reset value of the search's candidate flag
   survives; the flag is read only together with a valid flag that resets to
   zero, so it is probably equivalent, but not proved.
-- `mutant_26`: a report loop in the collar running one spare row past the
-  end survives; the next loop writes the same report word, so it is probably
-  equivalent, but an eqy proof did not finish in its ten-minute run.
 - `mutant_12`: the final solution check is a safety net behind a search that
   only offers covering solutions, so weakening its column accumulation is not
   seen by any test.
