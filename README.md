@@ -160,6 +160,10 @@ Figures missed and weaknesses:
 - A `FUSE_CTRL.PROGRAM` refused while a run, a record, a chain operation or
   the fuse controller is busy answers with `PSLVERR` only and sets no status
   bit of its own.
+- The scheduler mutant 29 (`dv/mutants/mutants.tsv`) is killed by
+  `opt_no_dump` only when that test's 3,000,000-cycle run limit expires,
+  which took 14 minutes on a loaded machine against the 15-minute wall-clock
+  limit of a mutant run, although the passing run needs about 44,000 cycles.
 - The register block keeps its own copy of a TAP request deferred behind an
   APB access, although the bridge already holds the request until it is
   answered, which costs about 20 um2.
