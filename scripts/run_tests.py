@@ -27,23 +27,25 @@ def split_line(line):
 
 
 def benches(root=ROOT):
-    """Each bench: (name, top module, sources, list files, -G parameters).
+    """Each bench: (name, top module, sources, list files, -G parameters, defines).
 
-    A top-level list line may carry -G parameters; each distinct set of them is
-    a bench variant built once, and lines without any run on the default build.
+    Every top-level list is a test family with a build of its own, which calls
+    only that family's dispatch. A list line may carry -G parameters; each
+    distinct set of them in a list is a further build of that family.
     """
-    top_lists = sorted(root.glob("dv/tests/top/*.list"))
-    variants = []
-    for lst in top_lists:
+    binds = [str(p.relative_to(root)) for p in sorted(root.glob("dv/formal/*_sva.sv"))]
+    found = []
+    for lst in sorted(root.glob("dv/tests/top/*.list")):
+        family = lst.stem
+        variants = []
         for line in lst.read_text().splitlines():
             entry = split_line(line)
-            if entry and entry[2] and entry[2] not in variants:
+            if entry and entry[2] not in variants:
                 variants.append(entry[2])
-    binds = [str(p.relative_to(root)) for p in sorted(root.glob("dv/formal/*_sva.sv"))]
-    found = [("top", "abr_tb", ["dv/tb/abr_tb.sv"] + binds, top_lists, ())]
-    for params in variants:
-        name = "top_" + "_".join(p[2:].replace("=", "") for p in params)
-        found.append((name, "abr_tb", ["dv/tb/abr_tb.sv"] + binds, top_lists, params))
+        for params in variants:
+            name = "_".join(["top", family] + [p[2:].replace("=", "") for p in params])
+            found.append((name, "abr_tb", ["dv/tb/abr_tb.sv"] + binds, [lst], params,
+                          [f"+define+ABR_TB_FAMILY_DISPATCH={family}_dispatch"]))
     for folder in sorted(root.glob("dv/tests/*/*/tests.list")) + \
             sorted(root.glob("dv/tests/rate/tests.list")):
         folder = folder.parent
@@ -51,7 +53,7 @@ def benches(root=ROOT):
         if len(tops) != 1:
             sys.exit(f"{folder.relative_to(root)}: expected one *_tb.sv, found {len(tops)}")
         found.append((folder.name, tops[0].stem,
-                      [str(tops[0].relative_to(root))], [folder / "tests.list"], ()))
+                      [str(tops[0].relative_to(root))], [folder / "tests.list"], (), []))
     return found
 
 
@@ -76,18 +78,14 @@ def known_failures():
 
 
 def build(bench, build_dir, jobs, root=ROOT):
-    name, top, srcs, _, params = bench
+    name, top, srcs, _, params, defines = bench
     out = build_dir / "tb" / name
     out.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-j", str(jobs), "--top-module", top, "-Mdir", str(out),
            "-CFLAGS", "-O1", "+incdir+dv/tb", "+incdir+dv/tests/top",
            "+incdir+" + str(pathlib.Path(srcs[0]).parent), "-Idv/model",
-           "-CFLAGS", "-I" + str(root / "dv/model")] + list(params)
-    # A variant build runs only its own list lines, so the bench leaves out the
-    # test families that no variant line uses.
-    if params:
-        cmd.append("+define+ABR_TB_VARIANT")
+           "-CFLAGS", "-I" + str(root / "dv/model")] + list(params) + defines
     cmd += rtl_sources(root) + ["dv/tb/abr_array_model.sv"] + srcs
     cmd += [str(p.relative_to(root)) for p in sorted(root.glob("dv/model/*.c"))]
     log = out / "build.log"
@@ -131,7 +129,7 @@ def main():
         return not tests or not opt.only or any(opt.only in t for t, _ in tests)
     with cf.ThreadPoolExecutor(max_workers=opt.jobs) as pool:
         built = {b[0]: pool.submit(build, b, build_dir,
-                                   opt.jobs if b[0].startswith("top") else 1)
+                                   2 if b[0].startswith("top") else 1)
                  for b in all_benches if wanted(b)}
         for bench in all_benches:
             if bench[0] not in built:

@@ -809,13 +809,9 @@ module abr_tb
   `include "abr_tap_driver.svh"
 
   // TEST FAMILIES
-  // A build variant runs only the option and group-cap lines of the lists,
-  // so it leaves out the families they do not use to keep its compile short.
   `include "march_tests.svh"
-`ifndef ABR_TB_VARIANT
   `include "regs_tests.svh"
   `include "fuse_tests.svh"
-`endif
   `include "repair_tests.svh"
   `include "group_tests.svh"
   `include "periph_tests.svh"
@@ -840,15 +836,20 @@ module abr_tb
     tb_reset(8);
     trst_n = 1'b1;
 
-    found  = 1'b0;
+    // Every task is inlined into this process, so a build for one family
+    // calls only that family's dispatch to keep its compile short.
+    found = 1'b0;
+`ifdef ABR_TB_FAMILY_DISPATCH
+    `ABR_TB_FAMILY_DISPATCH(test_name, found);
+`else
     march_dispatch(test_name, found);
-`ifndef ABR_TB_VARIANT
     if (!found) regs_dispatch(test_name, found);
     if (!found) fuse_dispatch(test_name, found);
-`endif
     if (!found) repair_dispatch(test_name, found);
     if (!found) group_dispatch(test_name, found);
     if (!found) periph_dispatch(test_name, found);
+    if (!found) options_dispatch(test_name, found);
+`endif
     if (!found) tb_error($sformatf("no test family knows %s", test_name));
     tb_verdict();
   end

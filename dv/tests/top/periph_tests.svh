@@ -338,7 +338,6 @@ task automatic periph_ist_wait(input longint unsigned limit, output logic [31:0]
   end
 endtask
 
-`ifndef ABR_TB_VARIANT
 // TAP TESTS
 task automatic periph_tap_idcode();
   logic [TapMaxBits-1:0] out;
@@ -1593,8 +1592,6 @@ task automatic periph_dump_records();
   quiesce(1'b0);
 endtask
 
-`endif
-
 // BUILD OPTIONS
 task automatic periph_opt_smoke();
   logic [NumMems-1:0] mems;
@@ -1673,8 +1670,7 @@ endtask
 task automatic periph_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-`ifndef ABR_TB_VARIANT
-"tap_idcode": periph_tap_idcode();
+    "tap_idcode": periph_tap_idcode();
     "tap_bypass": periph_tap_bypass();
     "tap_all_registers": periph_tap_all_registers();
     "tap_repair_run": periph_tap_repair_run();
@@ -1689,7 +1685,13 @@ task automatic periph_dispatch(input string name, output bit found);
     "ist_timeout": periph_ist_timeout();
     "ist_stop": periph_ist_stop();
     "dump_records": periph_dump_records();
-`endif
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic options_dispatch(input string name, output bit found);
+  found = 1'b1;
+  case (name)
     "opt_no_selftest", "opt_no_fuseprog", "opt_no_dump", "opt_minimal": periph_opt_smoke();
     default: found = 1'b0;
   endcase
