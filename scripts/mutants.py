@@ -121,7 +121,11 @@ def write_table(rows):
 def draw(count, units):
     """Draw count lines over the units, half of them control lines."""
     rows = read_table()
-    taken = {(r["file"], r["line"]) for r in rows}
+    # Lines already drawn are found by their text, since earlier rows' lines move
+    taken = set()
+    for r in rows:
+        number = locate((ROOT / r["file"]).read_text().splitlines(), r)
+        taken.add((r["file"], str(number if number else r["line"])))
     pools = {"control": [], "data": []}
     for unit in units:
         files, _ = UNITS[unit]
@@ -152,12 +156,19 @@ def draw(count, units):
 
 
 def locate(lines, row):
-    """Line of the mutant's old text: its recorded line, or the one line that holds it now."""
+    """Line of the mutant's old text: its recorded line, or the line nearest to it that holds it now.
+
+    A text found at two lines equally far from the recorded one is ambiguous and
+    counts as gone.
+    """
     number = int(row["line"])
     if number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return number
-    found = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-    return found[0] if len(found) == 1 else None
+    found = sorted((abs(i + 1 - number), i + 1) for i, text in enumerate(lines)
+                   if text.strip() == row["old"])
+    if not found or (len(found) > 1 and found[0][0] == found[1][0]):
+        return None
+    return found[0][1]
 
 
 def run_one(row, build_root):

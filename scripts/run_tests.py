@@ -121,20 +121,21 @@ def main():
     results = {}
     jobs = []
     all_benches = benches()
-    # The top-level benches are by far the largest builds, so they get every job
-    # and the unit benches share the machine with them. A bench none of whose
-    # tests is selected is not built.
+    # The top-level builds are the largest, so they come first and compile with
+    # two jobs each. A bench none of whose tests is selected is not built.
     def wanted(bench):
         tests = list_tests(bench)
         return not tests or not opt.only or any(opt.only in t for t, _ in tests)
+    logdir = build_dir / "logs"
+    logdir.mkdir(parents=True, exist_ok=True)
+    seen = set()
+    # Tests of a bench start as soon as its own build ends
     with cf.ThreadPoolExecutor(max_workers=opt.jobs) as pool:
-        built = {b[0]: pool.submit(build, b, build_dir,
-                                   2 if b[0].startswith("top") else 1)
+        built = {pool.submit(build, b, build_dir, 2 if b[0].startswith("top") else 1): b
                  for b in all_benches if wanted(b)}
-        for bench in all_benches:
-            if bench[0] not in built:
-                continue
-            ok, binary, log = built[bench[0]].result()
+        for done in cf.as_completed(built):
+            bench = built[done]
+            ok, binary, log = done.result()
             tests = list_tests(bench)
             if not tests:
                 print(f"FAIL {bench[0]}: no tests listed")
@@ -145,13 +146,12 @@ def main():
                 for test, _ in tests:
                     results[test] = False
                 continue
-            logdir = build_dir / "logs"
-            logdir.mkdir(parents=True, exist_ok=True)
             for test, args in tests:
-                if test in results or any(test == t for t, _ in jobs):
+                if test in seen:
                     print(f"FAIL {test}: listed twice")
                     results[test + "_listed_twice"] = False
                     continue
+                seen.add(test)
                 if opt.only and opt.only not in test:
                     continue
                 jobs.append((test, pool.submit(run, binary, test, args,
