@@ -107,11 +107,11 @@ sweep:
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
 
-# Every stage runs; lint and elab count as one check each, test and mutants by
+# Every stage runs; lint, elab and formal count as one check each, test and mutants by
 # their own tallies. A stage whose tally is missing counts as failed.
 ci:
 	@mkdir -p $(BUILD); pass=0; fail=0; \
-	for stage in lint elab; do \
+	for stage in lint elab formal; do \
 	  if $(MAKE) --no-print-directory $$stage; then pass=$$((pass + 1)); echo "PASS $$stage"; \
 	  else fail=$$((fail + 1)); echo "FAIL $$stage"; fi; \
 	done; \

@@ -176,7 +176,7 @@ Formal
 ------
 
 ``make formal`` runs every SymbiYosys proof in ``dv/formal`` and fails when a
-proof fails, is left undecided or cannot run. Its output goes to
+proof fails, is left undecided or cannot run. It is a stage of ``make ci``. Its output goes to
 ``build/formal``. The properties of each proof are also written as concurrent
 SVA in a module bound into the unit, which the top-level bench compiles, so
 they are checked in every top-level test.
@@ -199,6 +199,16 @@ they are checked in every top-level test.
      - k-induction at depth 8 (not bounded), with cover traces of four
        failures in one cycle, four reports in one cycle and four failures in
        two cycles in a row
+   * - ``abr_repair_chain``
+     - A pass shifts exactly the chain length and never more. A readout is a
+       rotation of the image it began with and ends with that image. A load
+       shifts in the written words bit 0 first, and an abandoned load fills
+       the chain with zeros before the rebroadcast.
+     - A 64-bit chain with a time-out of 4 cycles. The register block sends
+       one command at a time, and only to an idle controller.
+     - k-induction at depth 4 (not bounded) with Bitwuzla, with cover traces
+       of a readout, a readout that fails, a load and a rebroadcast on a
+       32-bit chain
 
 Mutants
 -------

@@ -6,14 +6,15 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 80
+cover: depth 48
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DABR_SYNTH --top abr_repair_chain_props abr_repair_chain.sv abr_repair_chain_props.sv
+prove: read_slang -DSYNTHESIS -DABR_SYNTH --top abr_repair_chain_props abr_repair_chain.sv abr_repair_chain_props.sv
+cover: read_slang -DSYNTHESIS -DABR_SYNTH -G ChainBits=32 --top abr_repair_chain_props abr_repair_chain.sv abr_repair_chain_props.sv
 prep -top abr_repair_chain_props
 
 [files]

@@ -1,5 +1,7 @@
 // Proof harness of the repair chain controller on a short chain of its own.
-module abr_repair_chain_props (
+module abr_repair_chain_props #(
+    parameter int unsigned ChainBits = 64
+) (
     input logic        clk_i,
     input logic        rst_ni,
     input logic        read_i,
@@ -10,7 +12,6 @@ module abr_repair_chain_props (
     input logic        bus_idle_i
 );
 
-  localparam int unsigned ChainBits = 64;
   localparam int unsigned TimeoutCycles = 4;
   localparam int unsigned WordW = 32;
   localparam int unsigned CountW = $clog2(ChainBits + 1) + 1;
