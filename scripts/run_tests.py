@@ -6,6 +6,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import time
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -94,6 +95,11 @@ def build(bench, build_dir, jobs, root=ROOT):
     return rc == 0, out / f"V{top}", log
 
 
+def timed(func, *args, **kwargs):
+    start = time.monotonic()
+    return func(*args, **kwargs), time.monotonic() - start
+
+
 def run(binary, test, args, log, timeout, root=ROOT):
     seed = zlib.crc32(test.encode()) % 100000 + 1
     cmd = [str(binary), f"+TEST={test}", "+verilator+rand+reset+2",
@@ -119,6 +125,7 @@ def main():
     known = known_failures()
 
     results = {}
+    times = {}
     jobs = []
     all_benches = benches()
     # The top-level builds are the largest, so they come first and compile with
@@ -131,11 +138,12 @@ def main():
     seen = set()
     # Tests of a bench start as soon as its own build ends
     with cf.ThreadPoolExecutor(max_workers=opt.jobs) as pool:
-        built = {pool.submit(build, b, build_dir, 2 if b[0].startswith("top") else 1): b
+        built = {pool.submit(timed, build, b, build_dir, 2 if b[0].startswith("top") else 1): b
                  for b in all_benches if wanted(b)}
         for done in cf.as_completed(built):
             bench = built[done]
-            ok, binary, log = done.result()
+            (ok, binary, log), seconds = done.result()
+            print(f"BUILD {bench[0]} {seconds:.0f} s", flush=True)
             tests = list_tests(bench)
             if not tests:
                 print(f"FAIL {bench[0]}: no tests listed")
@@ -154,18 +162,19 @@ def main():
                 seen.add(test)
                 if opt.only and opt.only not in test:
                     continue
-                jobs.append((test, pool.submit(run, binary, test, args,
+                jobs.append((test, pool.submit(timed, run, binary, test, args,
                                                logdir / f"{test}.log", opt.timeout)))
         for test, fut in jobs:
-            results[test] = fut.result()
+            results[test], times[test] = fut.result()
 
     passed = failed = 0
     for test in sorted(results):
         ok = results[test]
+        took = f" ({times[test]:.0f} s)" if test in times else ""
         if ok:
             passed += 1
             note = "  (listed as a known issue but passes)" if test in known else ""
-            print(f"PASS {test}{note}")
+            print(f"PASS {test}{took}{note}")
         elif test in known:
             print(f"KNOWN-FAIL {test}  (in the README known-issues list)")
         else:
