@@ -78,13 +78,20 @@ def known_failures():
     return set(re.findall(r"^- `([A-Za-z0-9_]+)`", body, re.M))
 
 
+# A generated file this large holds a test process, which GCC takes many
+# minutes to optimize, so it alone is compiled without optimization. The
+# precompiled header is built with optimization and GCC refuses it then, so
+# that file includes the plain header.
+PROCESS_FILE_BYTES = 4_000_000
+
+
 def build(bench, build_dir, jobs, root=ROOT):
     name, top, srcs, _, params, defines = bench
     out = build_dir / "tb" / name
     out.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-j", str(jobs), "--top-module", top, "-Mdir", str(out),
-           "-CFLAGS", "-O1", "+incdir+dv/tb", "+incdir+dv/tests/top",
+    cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+           "-Wno-lint", "-Wno-style", "--top-module", top, "-Mdir", str(out),
+           "+incdir+dv/tb", "+incdir+dv/tests/top",
            "+incdir+" + str(pathlib.Path(srcs[0]).parent), "-Idv/model",
            "-CFLAGS", "-I" + str(root / "dv/model")] + list(params) + defines
     cmd += rtl_sources(root) + ["dv/tb/abr_array_model.sv"] + srcs
@@ -92,6 +99,18 @@ def build(bench, build_dir, jobs, root=ROOT):
     log = out / "build.log"
     with open(log, "w") as fh:
         rc = subprocess.run(cmd, cwd=root, stdout=fh, stderr=subprocess.STDOUT).returncode
+        if rc == 0:
+            rules = "".join(f"{f.stem}.o: override OPT_FAST = -O0\n"
+                            f"{f.stem}.o: override VK_PCH_I_FAST = -include V{top}__pch.h\n"
+                            for f in sorted(out.glob(f"V{top}*.cpp"))
+                            if f.stat().st_size > PROCESS_FILE_BYTES)
+            (out / "process_files.mk").write_text(rules)
+            fh.write(rules)
+            fh.flush()
+            rc = subprocess.run(["make", "-C", str(out), "-f", f"V{top}.mk", "-f",
+                                 "process_files.mk", "-j", str(jobs), "OPT_FAST=-O1",
+                                 "OPT_SLOW=-O1", f"V{top}"],
+                                stdout=fh, stderr=subprocess.STDOUT).returncode
     return rc == 0, out / f"V{top}", log
 
 
@@ -150,7 +169,7 @@ def main():
                 results[f"{bench[0]}_listed"] = False
                 continue
             if not ok:
-                print(f"FAIL {bench[0]}: build failed, see {log.relative_to(ROOT)}")
+                print(f"FAIL {bench[0]}: build failed, see {log}")
                 for test, _ in tests:
                     results[test] = False
                 continue
