@@ -156,12 +156,14 @@ module abr_apb_regs
   logic                          rep_refused_q;
   logic                          rep_valid_q;
   logic                          rep_en_q;
+  logic                          rep_fused_q;
   logic         [    BlockW-1:0] rep_block_q;
   logic         [   LogRowW-1:0] rep_addr_q;
   logic         [ NumCauses-1:0] irq_status_q;
   logic         [ NumCauses-1:0] irq_enable_q;
   logic                          loaded_q;
   logic         [          15:0] fuse_pulse_q;
+  logic                          fuse_refused_q;  // last program command refused
   logic                          start_q;
   logic                          stop_q;
   logic                          ist_start_q;
@@ -211,20 +213,21 @@ module abr_apb_regs
   // A start is counted as busy in the cycle it leaves, before the scheduler
   // answers, so a TAP access in that cycle cannot start twice.
   logic run_busy;
+  logic idle;
   logic open;
+  logic prog_open;
   logic ist_open;
 
-  assign run_busy = busy_i | start_q | ist_start_q | dump_start_q;
-  logic prog_open;
+  assign run_busy  = busy_i | start_q | ist_start_q | dump_start_q;
+  assign idle      = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i;
+  assign open      = idle & (~ready_i | qack_i);
 
-  assign open = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i &
-      (~ready_i | qack_i);
-  assign prog_open = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i;
+  // Fuse programming leaves the memories alone, so it needs no quiesce.
+  assign prog_open = idle;
 
   // The in-system test asks for the quiesce itself, but not while the home node
   // still acknowledges an earlier request.
-  assign ist_open = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i &
-      (~qack_i | swq_q);
+  assign ist_open  = idle & (~qack_i | swq_q);
 
   // DECODE, READ DATA AND REFUSALS
   logic [31:0] rdata;
@@ -344,6 +347,7 @@ module abr_apb_regs
         rdata[RepStatusRefusedLsb]                    = rep_refused_q;
         rdata[RepStatusValidLsb]                      = rep_valid_q;
         rdata[RepStatusEnLsb]                         = rep_en_q;
+        rdata[RepStatusFusedLsb]                      = rep_fused_q;
         rdata[RepStatusBlockLsb+:RepStatusBlockWidth] = rep_block_q;
         rdata[RepStatusAddrLsb+:RepStatusAddrWidth]   = rep_addr_q;
       end
@@ -367,6 +371,7 @@ module abr_apb_regs
         rdata[FuseStatusVerifyFailLsb]                      = fuse_vfail_i;
         rdata[FuseStatusFullLsb]                            = fuse_full_i;
         rdata[FuseStatusHeaderRetryLsb]                     = fuse_retry_i;
+        rdata[FuseStatusRefusedLsb]                         = fuse_refused_q;
         rdata[FuseStatusAppendLsb+:FuseStatusAppendWidth]   = fuse_append_i;
         rdata[FuseStatusRecordsLsb+:FuseStatusRecordsWidth] = fuse_records_i;
       end
@@ -459,6 +464,7 @@ module abr_apb_regs
   logic         [NumCauses-1:0] irq_set;
   logic         [NumCauses-1:0] irq_clear;
   logic                         bus_refusal;
+  logic                         prog_write;
 
   assign start_d = wr_to(wr_ok, acc_addr, CmdAddr) & acc_wdata[CmdStartLsb];
   assign ist_start_d = wr_to(wr_ok, acc_addr, IstCtrlAddr) & acc_wdata[IstCtrlStartLsb];
@@ -466,6 +472,10 @@ module abr_apb_regs
   assign stop_d = wr_to(wr_ok, acc_addr, CmdAddr) & acc_wdata[CmdStopLsb] & run_busy;
   assign rep_send = wr_to(wr_ok, acc_addr, RepWrAddr) | wr_to(wr_ok, acc_addr, RepSelAddr);
   assign bus_refusal = rep_rsp_valid_i & rec_busy_q & (rep_req_q.op == BusWrite) & rep_rsp_i.refuse;
+
+  // Any FUSE_CTRL write with PROGRAM set, from APB or the TAP, accepted or not
+  assign prog_write = acc_valid & acc_write & acc_addr == FuseCtrlAddr &
+      acc_wdata[FuseCtrlProgramLsb];
 
   always_comb begin
     rep_req_d       = rep_req_q;
@@ -517,12 +527,14 @@ module abr_apb_regs
       rep_refused_q <= RepStatusReset[RepStatusRefusedLsb];
       rep_valid_q <= RepStatusReset[RepStatusValidLsb];
       rep_en_q <= RepStatusReset[RepStatusEnLsb];
+      rep_fused_q <= RepStatusReset[RepStatusFusedLsb];
       rep_block_q <= RepStatusReset[RepStatusBlockLsb+:RepStatusBlockWidth];
       rep_addr_q <= RepStatusReset[RepStatusAddrLsb+:RepStatusAddrWidth];
       irq_status_q <= IrqStatusReset[NumCauses-1:0];
       irq_enable_q <= IrqEnableReset[IrqEnableEnLsb+:IrqEnableEnWidth];
       loaded_q <= 1'b0;
       fuse_pulse_q <= FusePulseReset[FusePulseCyclesLsb+:FusePulseCyclesWidth];
+      fuse_refused_q <= FuseStatusReset[FuseStatusRefusedLsb];
       start_q <= 1'b0;
       stop_q <= 1'b0;
       ist_start_q <= 1'b0;
@@ -557,6 +569,7 @@ module abr_apb_regs
         rep_refused_q <= 1'b0;
         rep_valid_q   <= 1'b0;
         rep_en_q      <= 1'b0;
+        rep_fused_q   <= 1'b0;
         rep_block_q   <= '0;
         rep_addr_q    <= '0;
       end else if (rep_rsp_valid_i && rec_busy_q) begin
@@ -566,9 +579,16 @@ module abr_apb_regs
         end else if (!rep_rsp_i.refuse) begin
           rep_valid_q <= 1'b1;
           rep_en_q    <= rep_rsp_i.en;
+          // The fused flag of a free spare carries no meaning
+          rep_fused_q <= rep_rsp_i.en & rep_rsp_i.fused;
           rep_block_q <= rep_rsp_i.block;
           rep_addr_q  <= rep_rsp_i.addr;
         end
+      end
+
+      // Program command refused or accepted
+      if (prog_write) begin
+        fuse_refused_q <= acc_err;
       end
 
       // Settings
@@ -695,6 +715,7 @@ module abr_apb_regs
   `ABR_REGS_ASSERT(a_tap_one_pending, tap_pend_q |-> !tap_req_i)
   `ABR_REGS_ASSERT(a_start_stop_apart, !(start_o && stop_o))
   `ABR_REGS_ASSERT(a_one_start, $onehot0({start_o, ist_start_o, dump_start_o}))
+  `ABR_REGS_ASSERT(a_program_clears_refused, fuse_program_o |=> !fuse_refused_q)
 `endif
 
   `undef ABR_REGS_ASSERT

@@ -315,7 +315,7 @@ package abr_reg_pkg;
   // REP_STATUS
   localparam logic [RegAddrW-1:0] RepStatusAddr = 12'h068;
   localparam logic [31:0] RepStatusReset = 32'h00000000;
-  localparam logic [31:0] RepStatusRdMask = 32'h01ff003f;
+  localparam logic [31:0] RepStatusRdMask = 32'h01ff007f;
   localparam logic [31:0] RepStatusWrMask = 32'h00000000;
   localparam logic [31:0] RepStatusClrMask = 32'h00000000;
   localparam int unsigned RepStatusBusyLsb = 0;
@@ -333,6 +333,9 @@ package abr_reg_pkg;
   localparam int unsigned RepStatusBlockLsb = 4;
   localparam int unsigned RepStatusBlockWidth = 2;
   localparam logic [31:0] RepStatusBlockMask = 32'h00000030;
+  localparam int unsigned RepStatusFusedLsb = 6;
+  localparam int unsigned RepStatusFusedWidth = 1;
+  localparam logic [31:0] RepStatusFusedMask = 32'h00000040;
   localparam int unsigned RepStatusAddrLsb = 16;
   localparam int unsigned RepStatusAddrWidth = 9;
   localparam logic [31:0] RepStatusAddrMask = 32'h01ff0000;
@@ -399,7 +402,7 @@ package abr_reg_pkg;
   // FUSE_STATUS
   localparam logic [RegAddrW-1:0] FuseStatusAddr = 12'h084;
   localparam logic [31:0] FuseStatusReset = 32'h00000000;
-  localparam logic [31:0] FuseStatusRdMask = 32'h00ffff0f;
+  localparam logic [31:0] FuseStatusRdMask = 32'h00ffff1f;
   localparam logic [31:0] FuseStatusWrMask = 32'h00000000;
   localparam logic [31:0] FuseStatusClrMask = 32'h00000000;
   localparam int unsigned FuseStatusBusyLsb = 0;
@@ -414,6 +417,9 @@ package abr_reg_pkg;
   localparam int unsigned FuseStatusHeaderRetryLsb = 3;
   localparam int unsigned FuseStatusHeaderRetryWidth = 1;
   localparam logic [31:0] FuseStatusHeaderRetryMask = 32'h00000008;
+  localparam int unsigned FuseStatusRefusedLsb = 4;
+  localparam int unsigned FuseStatusRefusedWidth = 1;
+  localparam logic [31:0] FuseStatusRefusedMask = 32'h00000010;
   localparam int unsigned FuseStatusAppendLsb = 8;
   localparam int unsigned FuseStatusAppendWidth = 8;
   localparam logic [31:0] FuseStatusAppendMask = 32'h0000ff00;
@@ -666,13 +672,13 @@ package abr_reg_pkg;
       32'h00033317,
       32'h00000000,
       32'h000fffff,
-      32'h01ff003f,
+      32'h01ff007f,
       32'h0000000f,
       32'h0000000f,
       32'h0000ffff,
       32'h0000ffff,
       32'h00000000,
-      32'h00ffff0f,
+      32'h00ffff1f,
       32'h0000ffff,
       32'h00000000,
       32'hffffffff,
