@@ -360,6 +360,13 @@ module abr_regs_tb;
     end
   end
 
+  // MINIMAL BUILD FUSE_STATUS.REFUSED
+  // Without fuse programming every FUSE_CTRL write with PROGRAM set is refused,
+  // so the flag is set from the first one until a reset.
+  bit min_prog_refused = 1'b0;
+
+  always @(negedge rst_n) min_prog_refused = 1'b0;
+
   // APB AND TAP DRIVERS
   // Inputs change 1 time unit after the rising edge, outputs are sampled 4 units
   // after it, inside the access phase.
@@ -384,12 +391,23 @@ module abr_regs_tb;
     // reads their status as zero. Everything else answers as the default build.
     if (write && (addr == DumpCtrlAddr || addr == IstCtrlAddr || addr == FuseCtrlAddr)) begin
       if (pslverr_min !== 1'b1) fail($sformatf("minimal build accepted a write to 0x%03x", addr));
+      if (addr == FuseCtrlAddr && data[FuseCtrlProgramLsb]) min_prog_refused = 1'b1;
     end else if (pslverr_min !== pslverr) begin
       fail($sformatf("minimal build pslverr %b, default %b at 0x%03x", pslverr_min, pslverr, addr));
     end
     if (!write && (addr == DumpDataAddr || addr == DumpStatusAddr || addr == IstStatusAddr ||
                    addr == DumpCtrlAddr) && prdata_min !== 32'h0) begin
       fail($sformatf("minimal build reads 0x%08x at 0x%03x", prdata_min, addr));
+    end
+    if (!write && addr == FuseStatusAddr &&
+        (prdata_min !== ((prdata & ~FuseStatusRefusedMask) |
+                         (min_prog_refused ? FuseStatusRefusedMask : 32'h0)))) begin
+      fail($sformatf(
+           "minimal build FUSE_STATUS 0x%08x, default 0x%08x, REFUSED expected %b",
+           prdata_min,
+           prdata,
+           min_prog_refused
+           ));
     end
     @(posedge clk);
     #1;
@@ -490,7 +508,8 @@ module abr_regs_tb;
     end
   endtask
 
-  // A refused write raises pslverr, sends nothing and changes no register.
+  // A refused write raises pslverr, sends nothing and changes no register, but
+  // a refused program command sets FUSE_STATUS.REFUSED.
   task automatic expect_refused(input logic [11:0] addr, input logic [31:0] data, input string what,
                                 input logic [3:0] strobes = 4'hf);
     logic [31:0] prior[NumRegs];
@@ -516,6 +535,9 @@ module abr_regs_tb;
     if (uc_writes != ucw0) fail({what, ": refused write reached the microcode store"});
     if (bus_seen.size() != bus0 || rep_req !== req0) fail({what, ": refused write sent a record"});
     if (cfg !== cfg0) fail({what, ": refused write changed the run settings"});
+    if (addr == FuseCtrlAddr && data[FuseCtrlProgramLsb]) begin
+      prior[reg_index(FuseStatusAddr)] |= FuseStatusRefusedMask;
+    end
     expect_unchanged(prior, what);
   endtask
 
@@ -880,13 +902,24 @@ module abr_regs_tb;
       expect_refused(FuseCtrlAddr, 32'h1, $sformatf("FUSE_CTRL with busy inputs %04b", mask[3:0]));
     end
     set_open();
+    expect_read(FuseStatusAddr, FuseStatusRefusedMask, "FUSE_STATUS after refused programs");
+    set_open();
     ready = 1'b1;
     expect_refused(ChainCtrlAddr, 32'h1, "CHAIN_CTRL READ with the home node released");
     expect_refused(ChainCtrlAddr, 32'h2, "CHAIN_CTRL LOAD with the home node released");
+    // Only an accepted program command clears FUSE_STATUS.REFUSED
+    expect_refused(FuseCtrlAddr, 32'h0, "FUSE_CTRL without PROGRAM, strobe cleared", 4'h7);
     apb_write(FuseCtrlAddr, 32'h0);
+    expect_read(FuseStatusAddr, FuseStatusRefusedMask, "FUSE_STATUS after a write without PROGRAM");
     apb_write(FuseCtrlAddr, 32'h1);
     repeat (2) @(posedge clk);
     if (programs != 1) fail($sformatf("%0d program pulses, expected 1", programs));
+    expect_read(FuseStatusAddr, 32'h0, "FUSE_STATUS after an accepted program command");
+    expect_refused(FuseCtrlAddr, 32'h1, "FUSE_CTRL.PROGRAM with a strobe cleared", 4'hb);
+    apb_write(FuseCtrlAddr, 32'h1);
+    expect_read(FuseStatusAddr, 32'h0, "FUSE_STATUS after a second accepted program command");
+    repeat (2) @(posedge clk);
+    if (programs != 2) fail($sformatf("%0d program pulses, expected 2", programs));
     qack = 1'b1;
     apb_write(ChainCtrlAddr, 32'h0);
     apb_write(ChainCtrlAddr, 32'h1);
@@ -999,6 +1032,21 @@ module abr_regs_tb;
                 (32'd3 << RepStatusBlockLsb) | (32'h14f << RepStatusAddrLsb),
                 "query result");
     expect_read(IrqStatusAddr, 32'h0, "IRQ_STATUS after a query");
+
+    // Fused flag: shown for an enabled spare, zero for a free one
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, fused: 1'b1, block: '0, addr: '0};
+    apb_write(RepSelAddr, 32'h0000_1100);
+    wait_record_done();
+    void'(bus_seen.pop_front());
+    expect_read(RepStatusAddr, RepStatusValidMask, "query of a free spare with its fused flag set");
+    bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b1, fused: 1'b1, block: '0, addr: 9'h1a3};
+    apb_write(RepSelAddr, 32'h0002_b000);
+    wait_record_done();
+    void'(bus_seen.pop_front());
+    expect_read(
+        RepStatusAddr,
+        RepStatusValidMask | RepStatusEnMask | RepStatusFusedMask | (32'h1a3 << RepStatusAddrLsb),
+        "query of a fused spare");
 
     // Query of an absent spare, then a new write clears the result
     bus_answer = '{hit: 1'b0, refuse: 1'b1, en: 1'b0, fused: 1'b0, block: '0, addr: '0};
@@ -1147,6 +1195,7 @@ module abr_regs_tb;
     if (!err) fail("TAP write to a read-only register");
     tap_access(1'b1, FuseCtrlAddr, 32'h1, data, err);
     if (!err) fail("TAP program before the broadcast");
+    expect_read(FuseStatusAddr, FuseStatusRefusedMask, "FUSE_STATUS after a refused TAP program");
     loaded = 1'b0;
     tap_access(1'b1, CmdAddr, 32'h1, data, err);
     if (!err) fail("TAP start before the broadcast");
@@ -1179,6 +1228,14 @@ module abr_regs_tb;
     if (apb_err || err || data !== (32'h0012_3456 & UcDataRdMask)) begin
       fail($sformatf("TAP read 0x%08x of a microcode element written by APB", data));
     end
+
+    // An accepted TAP program command clears FUSE_STATUS.REFUSED
+    set_open();
+    tap_access(1'b1, FuseCtrlAddr, 32'h1, data, err);
+    if (err) fail("TAP program with every unit idle refused");
+    repeat (2) @(posedge clk);
+    if (programs != 1) fail($sformatf("%0d program pulses after a TAP program", programs));
+    expect_read(FuseStatusAddr, 32'h0, "FUSE_STATUS after an accepted TAP program");
   endtask
 
   // In-system test start against its own open rule, and the TAP right behind it
@@ -1283,6 +1340,10 @@ module abr_regs_tb;
     logic [31:0] data;
     logic        err;
     set_open();
+    fuse_busy = 1'b1;
+    apb_write(FuseCtrlAddr, 32'h1, 1'b1);
+    fuse_busy = 1'b0;
+    expect_read(FuseStatusAddr, FuseStatusRefusedMask, "FUSE_STATUS before the reset");
     apb_write(BudgetAddr, 32'd5);
     apb_write(CtrlAddr, 32'h131);
     pulse(run_done);
