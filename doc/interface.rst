@@ -573,7 +573,9 @@ record is in the fuse store. The bus carries three operations:
 * A write enables its spare, as above, and sets the fused flag to the
   ``fused`` bit of the request. Only the fuse controller sends ``fused`` set.
 * A query changes nothing. Its answer holds the enable, the fused flag, the
-  block and the address of the spare.
+  block and the address of the spare. A ``REP_SEL`` query shows the answer in
+  ``REP_STATUS``, where ``FUSED`` is the fused flag of an enabled spare and
+  reads 0 for a free one.
 * A mark sets the fused flag of an enabled spare. It is refused for a free
   spare, for a spare that is already fused and for a spare that does not
   exist. The fuse controller marks the spares it has programmed.
@@ -798,7 +800,7 @@ Requests that meet
    * - Chain request while a run, a record, the fuse controller or another chain operation is busy
      - Refused with ``pslverr_o``
    * - Fuse program command while a run, a record, a chain operation or the fuse controller is busy
-     - Refused with ``pslverr_o``, nothing is written
+     - Refused with ``pslverr_o``, ``FUSE_STATUS.REFUSED`` is set, nothing is written
    * - Stop and a group launch in one cycle
      - The stop wins and the group is not launched
    * - Update-DR of REGACC in a scan that captured ``busy``
@@ -1075,7 +1077,18 @@ that is enabled and not fused. The command is refused with ``pslverr_o``, and
 nothing is written, when the build has no fuse programming, before the
 power-up broadcast is done, and while a run, a record, a chain operation or
 the fuse controller itself is busy. An accepted command clears the error bits
-of ``FUSE_STATUS`` and sets ``BUSY`` until it ends.
+of ``FUSE_STATUS`` (``VERIFY_FAIL``, ``FULL``, ``HEADER_RETRY`` and
+``REFUSED``) and sets ``BUSY`` until it ends.
+
+``FUSE_STATUS.REFUSED`` tells software that its last program command was not
+taken. It follows every ``FUSE_CTRL`` write with ``PROGRAM`` set, over APB or
+the TAP: a refused one sets it, for any reason including a cleared strobe, and
+an accepted one clears it. A write with ``PROGRAM`` clear, an access to any
+other address (an unaligned one included), the end of a programming and reads
+leave it unchanged, and a core reset clears it. The refusal still raises
+``pslverr_o`` or the TAP ``error`` flag. A build without fuse programming
+refuses every command, so there the flag is set by the first command and
+stays set until a core reset.
 
 The controller queries every spare in this order: local rows (memory 0 to 47,
 spare 0 then 1), local columns (memory 0 to 47, spare 0 then 1), global rows
@@ -1308,8 +1321,9 @@ A build without a unit behaves as follows.
        ``IST_CTRL`` writes are refused, ``IST_STATUS`` reads zero and
        ``quiesce_req_o`` is ``CTRL.SWQ``.
    * - ``HasFuseProg``
-     - ``FUSE_CTRL`` writes are refused. The power-up read and broadcast are
-       unchanged.
+     - ``FUSE_CTRL`` writes are refused, and one with ``PROGRAM`` set sets
+       ``FUSE_STATUS.REFUSED`` as in the full build. The power-up read and
+       broadcast are unchanged.
    * - ``HasDump``
      - ``DUMP_CTRL`` writes are refused, ``DUMP_DATA`` and ``DUMP_STATUS``
        read zero, and the engines are never held.

@@ -137,7 +137,11 @@ not built yet stays in the plan with no test.
      - analyzer bench, ``rate_*``
    * - Registers
      - every reset value and access, every error case, first access after
-       reset, reset under traffic, start gating by broadcast and quiesce
+       reset, reset under traffic, start gating by broadcast and quiesce,
+       ``FUSE_STATUS.REFUSED`` set by refused program commands over APB and
+       the TAP and in the build without fuse programming, kept by writes
+       without ``PROGRAM`` and cleared by an accepted command and by reset,
+       ``REP_STATUS.FUSED`` for fused and free spares
      - ``regs_*``
    * - TAP
      - Capture-IR value, IR and IDCODE lengths, IDCODE after ``trst_ni``, the
@@ -152,8 +156,12 @@ not built yet stays in the plan with no test.
      - round trip across three insertions with lane repairs and a new fault
        on a used spare, reset during header, payload and trailer programming,
        a header bit and a payload bit that fail to blow, no room left, program
-       command refused while busy, power-up target on a full store; every
-       store word and strobe against the C model's encoding
+       command refused while busy (``FUSE_STATUS.REFUSED`` set, store
+       unchanged, cleared by the next accepted command), power-up target on a
+       full store; every store word and strobe against the C model's
+       encoding, the enable and ``REP_STATUS.FUSED`` of every spare against
+       the C model's spare state, a programmed spare read as fused and a
+       spare enabled over ``REP_WR`` as not fused
      - ``fuse_*``
    * - Repair chain
      - readout equal to the C model's image and leaving the state unchanged,

@@ -54,10 +54,12 @@ localparam int unsigned FuseStBusy = 0;
 localparam int unsigned FuseStVerifyFail = 1;
 localparam int unsigned FuseStFull = 2;
 localparam int unsigned FuseStHeaderRetry = 3;
+localparam int unsigned FuseStRefused = 4;
 localparam int unsigned FuseStAppendLsb = 8;
 localparam int unsigned FuseStRecordsLsb = 16;
 localparam int unsigned RepStValid = 2;
 localparam int unsigned RepStEn = 3;
+localparam int unsigned RepStFused = 6;
 localparam int unsigned ChainStBusy = 0;
 localparam int unsigned ChainStFailed = 1;
 localparam int unsigned ChainStWord = 2;
@@ -135,9 +137,8 @@ function automatic string fuse_rec_text(input abr_rep_rec_t rec);
 endfunction
 
 // Every spare queried over REP_SEL against the C model's spare state: the
-// enable always, the address and block of an enabled spare. REP_STATUS does
-// not show the fused flag, so marks are checked by the next insertion and by
-// chain readouts.
+// enable and the fused flag always (a free spare reads as not fused), the
+// address and block of an enabled spare.
 task automatic fuse_check_spares(input string what);
   int unsigned shown;
   fuse_spare_list();
@@ -152,6 +153,8 @@ task automatic fuse_check_spares(input string what);
     problem = "";
     if (!status[RepStValid]) problem = "query not valid";
     else if (status[RepStEn] != 1'(en)) problem = $sformatf("enable %0d", status[RepStEn]);
+    else if (status[RepStFused] != (en != 0 && fused != 0))
+      problem = $sformatf("fused %0d", status[RepStFused]);
     else if (en != 0 && int'(status[24:16]) != addr)
       problem = $sformatf("address %0d", status[24:16]);
     else if (en != 0 && fuse_spares[i].kind == RepComCol && int'(status[5:4]) != block)
@@ -299,6 +302,8 @@ task automatic fuse_program_check(input string what);
           ));
   tb_check(status[FuseStFull] == 1'(fuse_exp_full), $sformatf(
            "%s: FUSE_STATUS.FULL %0d, C model %0d", what, status[FuseStFull], fuse_exp_full));
+  tb_check(!status[FuseStRefused], $sformatf(
+           "%s: FUSE_STATUS.REFUSED after an accepted command", what));
   tb_check(status[FuseStHeaderRetry] == (fuse_exp_retry != 0), $sformatf(
            "%s: FUSE_STATUS.HEADER_RETRY %0d, C model retries %0d",
            what,
@@ -925,9 +930,11 @@ task automatic fuse_store_full();
 endtask
 
 // FUSE_CTRL.PROGRAM refused while the broadcast, a run, the fuse controller
-// itself or a chain operation is busy
+// itself or a chain operation is busy. Each refusal sets FUSE_STATUS.REFUSED
+// and the next accepted command clears it.
 task automatic fuse_prog_busy();
   abr_rep_rec_t        set_a  [$];
+  abr_rep_rec_t        queried[2];
   logic         [31:0] status;
   bit                  err;
   fuse_set_a(set_a);
@@ -940,6 +947,17 @@ task automatic fuse_prog_busy();
   tb_check(repair_loaded === 1'b0, "test too late, the broadcast was already done");
   tb_check(err, "FUSE_CTRL.PROGRAM before the power-up broadcast accepted");
   wait_loaded();
+  reg_expect(RegFuseStatus, 32'h1 << FuseStRefused, 32'h1 << FuseStRefused,
+             "FUSE_STATUS.REFUSED after the broadcast");
+
+  // An accepted command with no spare to program clears it
+  apb_write(RegFuseCtrl, 32'h1, err);
+  tb_check(!err, "FUSE_CTRL.PROGRAM refused after the broadcast");
+  do begin
+    tb_idle(20);
+    reg_read(RegFuseStatus, status);
+  end while (status[FuseStBusy]);
+  tb_check(!status[FuseStRefused], "FUSE_STATUS.REFUSED after an accepted command");
   quiesce(1'b1);
   fuse_set_pulse(FuseTestPulse);
   fuse_soft_set(set_a);
@@ -954,9 +972,11 @@ task automatic fuse_prog_busy();
   tb_check(err, "FUSE_CTRL.PROGRAM accepted while a lane runs");
   reg_read(RegFuseStatus, status);
   tb_check(!status[FuseStBusy], "FUSE_STATUS.BUSY after a refused command");
+  tb_check(status[FuseStRefused], "FUSE_STATUS.REFUSED clear after a command refused in a run");
   run_wait(500_000);
   fn_forget(repair_group_mask(10));
   tb_check(fuse_pulses == 0, $sformatf("%0d fuse strobes after refused commands", fuse_pulses));
+  fuse_compare_store("program refused while a lane runs");
 
   // While the fuse controller programs: a second command, a record write and
   // a chain command are refused
@@ -965,9 +985,12 @@ task automatic fuse_prog_busy();
   fuse_log_addr.delete();
   reg_write(RegFuseCtrl, 32'h1);
   tb_idle(5);
-  reg_expect(RegFuseStatus, 32'h1, 32'h1, "FUSE_STATUS.BUSY while programming");
+  reg_expect(RegFuseStatus, 32'h1, 32'h1 | 32'h1 << FuseStRefused,
+             "FUSE_STATUS.BUSY set and REFUSED cleared by the accepted command");
   apb_write(RegFuseCtrl, 32'h1, err);
   tb_check(err, "second FUSE_CTRL.PROGRAM accepted while programming");
+  reg_expect(RegFuseStatus, 32'h1 << FuseStRefused, 32'h1 << FuseStRefused,
+             "FUSE_STATUS.REFUSED after a command refused while programming");
   apb_write(RegRepWr, 32'(repair_rec(RepLocRow, 44, 0, 0, 9)), err);
   tb_check(err, "REP_WR accepted while programming");
   apb_write(RegChainCtrl, 32'h1, err);
@@ -982,8 +1005,22 @@ task automatic fuse_prog_busy();
            "%0d strobes, C model expects %0d", fuse_log_addr.size(), fuse_exp_len));
   fuse_check_spares("programming with refused commands");
 
-  // During a chain readout
+  // A programmed spare reads fused, a spare enabled over REP_WR does not
   fuse_soft(repair_rec(RepLocRow, 44, 0, 0, 9));
+  queried = '{set_a[0], repair_rec(RepLocRow, 44, 0, 0, 0)};
+  foreach (queried[i]) begin
+    repair_query(queried[i], status);
+    tb_check(status[RepStValid] && status[RepStEn] && status[RepStFused] == (i == 0), $sformatf(
+             "%s: REP_STATUS 0x%08h, expected enabled and %s",
+             fuse_rec_text(
+                 queried[i]
+             ),
+             status,
+             i == 0 ? "fused" : "not fused"
+             ));
+  end
+
+  // During a chain readout
   apb_write(RegChainCtrl, 32'h1, err);
   tb_check(!err, "CHAIN_CTRL.READ refused with the access open");
   tb_idle(10);

@@ -1638,6 +1638,7 @@ task automatic periph_opt_smoke();
   if (!HasFuseProg) begin
     apb_write(RegFuseCtrl, 32'h1, err);
     tb_check(err, "FUSE_CTRL.PROGRAM accepted in a build without fuse programming");
+    reg_expect(RegFuseStatus, 32'h10, 32'h1F, "FUSE_STATUS.REFUSED set, BUSY and errors clear");
     tb_idle(100);
     tb_check(fuse_pulses == 0 && fuse_prog !== 1'b1, "fuse programmed without fuse programming");
   end
