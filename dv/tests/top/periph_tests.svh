@@ -211,7 +211,9 @@ task automatic periph_query(input abr_rep_kind_e kind, input int target, input i
                             output periph_spare_t state);
   logic [31:0] status;
   repair_query(repair_rec(kind, target, spare, 0, 0), status);
-  state = {status[24:16], 11'd0, status[5:2]};
+  tb_info($sformatf(
+          "query kind %0d target %0d spare %0d: REP_STATUS 0x%08h", kind, target, spare, status));
+  state = {status[24:16], 12'd0, status[5:2]};
 endtask
 
 task automatic periph_snapshot(output periph_spares_t spares);
