@@ -185,8 +185,7 @@ function automatic void periph_rw_table(output periph_rw_t entries[$]);
       '{RegMemEn1, "MEM_EN1", '{32'h0, 32'hFFFF, 32'hA5A5}, 32'hFFFF, 32'hFFFF},
       '{RegMemSel, "MEM_SEL", '{32'd47, 32'd0, 32'd21, 32'd42}, 32'h3F, 32'd0},
       '{RegIrqEnable, "IRQ_ENABLE", '{32'hF, 32'h0, 32'h5, 32'hA}, 32'hF, 32'h0},
-      '{RegFusePulse, "FUSE_PULSE", '{32'hFFFF, 32'h0, 32'h5555, 32'hAAAA}, 32'hFFFF, 32'd2000},
-      '{RegChainData, "CHAIN_DATA", '{32'hFFFF_FFFF, 32'h0, 32'h5555_AAAA}, 32'hFFFF_FFFF, 32'h0},
+      '{RegFusePulse, "FUSE_PULSE", '{32'hFFFF, 32'h1, 32'h5555, 32'hAAAA}, 32'hFFFF, 32'd2000},
       '{RegDumpCtrl, "DUMP_CTRL", '{32'd47 << 8, 32'd21 << 8, 32'd0}, 32'h3F00, 32'h0}
   };
 endfunction
@@ -491,6 +490,35 @@ task automatic periph_tap_all_registers();
       reg_expect(RegRepSel, queries[q], 32'hFFFF_FFFF, "REP_SEL written over the TAP");
     end
   end
+
+  // CHAIN_DATA takes a word only while a load waits, so the TAP writes a whole
+  // image: two spares from the C model, read back over APB, then freed again
+  // by a load of zeros.
+  begin
+    logic [31:0] image[ChainWords];
+    bit          ok;
+    fuse_dpi_spare_clear();
+    void'(fuse_dpi_spare_write(int'(repair_rec(RepLocRow, 21, 1, 0, 300)), 0));
+    void'(fuse_dpi_spare_write(int'(repair_rec(RepComCol, 5, 0, 3, 61)), 1));
+    for (int i = 0; i < ChainWords; i++) image[i] = 32'(fuse_dpi_chain_word(i));
+    tap_write(RegChainCtrl, 32'h2, tap_err);
+    tb_check(!tap_err, "TAP CHAIN_CTRL.LOAD refused");
+    ok = !tap_err;
+    for (int i = 0; i < ChainWords && ok; i++) begin
+      chain_wait_word($sformatf("load over the TAP, word %0d", i), ok);
+      if (!ok) break;
+      tap_write(RegChainData, image[i], tap_err);
+      tb_check(!tap_err, $sformatf("TAP write of CHAIN_DATA word %0d refused during a load", i));
+    end
+    chain_wait_idle("load over the TAP", 2000);
+    reg_expect(RegChainStatus, 32'h0, 32'h7, "CHAIN_STATUS after a load over the TAP");
+    chain_readout("readout of the image loaded over the TAP");
+    chain_check_image("readout of the image loaded over the TAP");
+    fuse_dpi_spare_clear();
+    for (int i = 0; i < ChainWords; i++) image[i] = '0;
+    chain_load_words(image, ChainWords, "load of zeros");
+    chain_wait_idle("load of zeros", 2000);
+  end
   quiesce(1'b0);
 
   // Write-one-to-clear and commands
@@ -514,6 +542,8 @@ task automatic periph_tap_all_registers();
         '{RegAlgo, 32'd5, "ALGO 5"},
         '{RegRunopt, 32'h0, "RUNOPT.BG 0"},
         '{RegMemSel, 32'd48, "MEM_SEL 48"},
+        '{RegFusePulse, 32'h0, "FUSE_PULSE 0"},
+        '{RegChainData, 32'h5555_AAAA, "CHAIN_DATA write with no load waiting"},
         '{RegCmd, 32'h3, "CMD START with STOP"},
         '{12'h0C0, 32'h1, "write outside the map"},
         '{12'h016, 32'h1, "misaligned write"}
