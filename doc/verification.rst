@@ -142,7 +142,8 @@ not built yet stays in the plan with no test.
    * - TAP
      - Capture-IR value, IR and IDCODE lengths, IDCODE after ``trst_ni``, the
        five-TMS reset and its code, BYPASS for every unused code, register
-       write and read, refused accesses, completion bound, busy capture with
+       write and read, refused accesses, a repair-chain load through
+       ``CHAIN_DATA``, completion bound, busy capture with
        the request dropped, polling, ``tdo_o`` timing, ``trst_ni`` and the
        five-TMS reset in mid-access, ``rst_ni`` pulses in mid-access, an
        access while ``rst_ni`` is low, launches on the edges after ``rst_ni``
