@@ -633,13 +633,26 @@ endtask
 // APB and TAP meet on RETENTION in one cycle: APB first, TAP next. kind 0
 // writes on both sides, 1 a TAP read against an APB write, 2 an APB read
 // against a TAP write. The APB access is moved cycle by cycle over the TAP's.
-// The fork sits in a task of its own rather than in the offset loop, because
-// a loop around a fork is unrolled in the simulator build, which then takes
-// several times longer to compile.
-task automatic periph_same_cycle_kind(input int kind, output int unsigned met);
-  met = 0;
-  for (int k = 0; k < 16; k++) periph_same_cycle_at(kind, k, met);
-endtask
+// The APB side runs in a process of its own, started by an event, so the test
+// needs no fork beside the TAP launch.
+event               periph_same_go;
+bit                 periph_same_busy = 1'b0;
+bit                 periph_same_read;
+int unsigned        periph_same_offset;
+logic        [31:0] periph_same_wdata;
+logic        [31:0] periph_same_rdata;
+bit                 periph_same_err;
+
+initial begin
+  forever begin
+    @(periph_same_go);
+    @(tap_launched);
+    tb_idle(periph_same_offset);
+    if (periph_same_read) apb_read(RegRetention, periph_same_rdata, periph_same_err);
+    else apb_write(RegRetention, periph_same_wdata, periph_same_err);
+    periph_same_busy = 1'b0;
+  end
+end
 
 task automatic periph_same_cycle_at(input int kind, input int k, inout int unsigned met);
   string names[3] = '{"TAP write, APB write", "TAP read, APB write", "TAP write, APB read"};
@@ -656,15 +669,15 @@ task automatic periph_same_cycle_at(input int kind, input int k, inout int unsig
     tap_select(TapIrRegacc);
     tap_idle(2);
     periph_log_start();
-    fork
-      tap_launch(kind != 1, RegRetention, tap_value, answer);
-      begin
-        @(tap_launched);
-        tb_idle(k);
-        if (kind == 2) apb_read(RegRetention, apb_rdata, apb_err);
-        else apb_write(RegRetention, apb_value, apb_err);
-      end
-    join
+    periph_same_read   = kind == 2;
+    periph_same_offset = k;
+    periph_same_wdata  = apb_value;
+    periph_same_busy   = 1'b1;
+    ->periph_same_go;
+    tap_launch(kind != 1, RegRetention, tap_value, answer);
+    wait (!periph_same_busy);
+    apb_rdata = periph_same_rdata;
+    apb_err   = periph_same_err;
     tap_collect(answer);
     tb_idle(20);
     periph_log_on = 1'b0;
@@ -737,7 +750,8 @@ task automatic periph_apb_tap_same_cycle();
   wait_loaded();
   tap_trst();
   for (int kind = 0; kind < 3; kind++) begin
-    periph_same_cycle_kind(kind, met);
+    met = 0;
+    for (int k = 0; k < 16; k++) periph_same_cycle_at(kind, k, met);
     tb_check(met >= 1, $sformatf(
              "case %0d: no offset put the APB and TAP accesses in the same cycle", kind));
     tb_info($sformatf("case %0d: %0d offsets met in one cycle", kind, met));
