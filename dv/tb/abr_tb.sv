@@ -838,7 +838,7 @@ module abr_tb
 
     // Every task is inlined into this process, so a build for one family
     // calls only that family's dispatch to keep its compile short.
-    found = 1'b0;
+    found  = 1'b0;
 `ifdef ABR_TB_FAMILY_DISPATCH
     `ABR_TB_FAMILY_DISPATCH(test_name, found);
 `else
