@@ -185,8 +185,7 @@ function automatic void periph_rw_table(output periph_rw_t entries[$]);
       '{RegMemEn1, "MEM_EN1", '{32'h0, 32'hFFFF, 32'hA5A5}, 32'hFFFF, 32'hFFFF},
       '{RegMemSel, "MEM_SEL", '{32'd47, 32'd0, 32'd21, 32'd42}, 32'h3F, 32'd0},
       '{RegIrqEnable, "IRQ_ENABLE", '{32'hF, 32'h0, 32'h5, 32'hA}, 32'hF, 32'h0},
-      '{RegFusePulse, "FUSE_PULSE", '{32'hFFFF, 32'h0, 32'h5555, 32'hAAAA}, 32'hFFFF, 32'd2000},
-      '{RegChainData, "CHAIN_DATA", '{32'hFFFF_FFFF, 32'h0, 32'h5555_AAAA}, 32'hFFFF_FFFF, 32'h0},
+      '{RegFusePulse, "FUSE_PULSE", '{32'hFFFF, 32'h1, 32'h5555, 32'hAAAA}, 32'hFFFF, 32'd2000},
       '{RegDumpCtrl, "DUMP_CTRL", '{32'd47 << 8, 32'd21 << 8, 32'd0}, 32'h3F00, 32'h0}
   };
 endfunction
@@ -211,7 +210,9 @@ task automatic periph_query(input abr_rep_kind_e kind, input int target, input i
                             output periph_spare_t state);
   logic [31:0] status;
   repair_query(repair_rec(kind, target, spare, 0, 0), status);
-  state = {status[24:16], 11'd0, status[5:2]};
+  tb_info($sformatf(
+          "query kind %0d target %0d spare %0d: REP_STATUS 0x%08h", kind, target, spare, status));
+  state = {status[24:16], 12'd0, status[5:2]};
 endtask
 
 task automatic periph_snapshot(output periph_spares_t spares);
@@ -489,6 +490,35 @@ task automatic periph_tap_all_registers();
       reg_expect(RegRepSel, queries[q], 32'hFFFF_FFFF, "REP_SEL written over the TAP");
     end
   end
+
+  // CHAIN_DATA takes a word only while a load waits, so the TAP writes a whole
+  // image: two spares from the C model, read back over APB, then freed again
+  // by a load of zeros.
+  begin
+    logic [31:0] image[ChainWords];
+    bit          ok;
+    fuse_dpi_spare_clear();
+    void'(fuse_dpi_spare_write(int'(repair_rec(RepLocRow, 21, 1, 0, 300)), 0));
+    void'(fuse_dpi_spare_write(int'(repair_rec(RepComCol, 5, 0, 3, 61)), 1));
+    for (int i = 0; i < ChainWords; i++) image[i] = 32'(fuse_dpi_chain_word(i));
+    tap_write(RegChainCtrl, 32'h2, tap_err);
+    tb_check(!tap_err, "TAP CHAIN_CTRL.LOAD refused");
+    ok = !tap_err;
+    for (int i = 0; i < ChainWords && ok; i++) begin
+      chain_wait_word($sformatf("load over the TAP, word %0d", i), ok);
+      if (!ok) break;
+      tap_write(RegChainData, image[i], tap_err);
+      tb_check(!tap_err, $sformatf("TAP write of CHAIN_DATA word %0d refused during a load", i));
+    end
+    chain_wait_idle("load over the TAP", 2000);
+    reg_expect(RegChainStatus, 32'h0, 32'h7, "CHAIN_STATUS after a load over the TAP");
+    chain_readout("readout of the image loaded over the TAP");
+    chain_check_image("readout of the image loaded over the TAP");
+    fuse_dpi_spare_clear();
+    for (int i = 0; i < ChainWords; i++) image[i] = '0;
+    chain_load_words(image, ChainWords, "load of zeros");
+    chain_wait_idle("load of zeros", 2000);
+  end
   quiesce(1'b0);
 
   // Write-one-to-clear and commands
@@ -512,6 +542,8 @@ task automatic periph_tap_all_registers();
         '{RegAlgo, 32'd5, "ALGO 5"},
         '{RegRunopt, 32'h0, "RUNOPT.BG 0"},
         '{RegMemSel, 32'd48, "MEM_SEL 48"},
+        '{RegFusePulse, 32'h0, "FUSE_PULSE 0"},
+        '{RegChainData, 32'h5555_AAAA, "CHAIN_DATA write with no load waiting"},
         '{RegCmd, 32'h3, "CMD START with STOP"},
         '{12'h0C0, 32'h1, "write outside the map"},
         '{12'h016, 32'h1, "misaligned write"}
@@ -601,13 +633,26 @@ endtask
 // APB and TAP meet on RETENTION in one cycle: APB first, TAP next. kind 0
 // writes on both sides, 1 a TAP read against an APB write, 2 an APB read
 // against a TAP write. The APB access is moved cycle by cycle over the TAP's.
-// The fork sits in a task of its own rather than in the offset loop, because
-// a loop around a fork is unrolled in the simulator build, which then takes
-// several times longer to compile.
-task automatic periph_same_cycle_kind(input int kind, output int unsigned met);
-  met = 0;
-  for (int k = 0; k < 16; k++) periph_same_cycle_at(kind, k, met);
-endtask
+// The APB side runs in a process of its own, started by an event, so the test
+// needs no fork beside the TAP launch.
+event               periph_same_go;
+bit                 periph_same_busy = 1'b0;
+bit                 periph_same_read;
+int unsigned        periph_same_offset;
+logic        [31:0] periph_same_wdata;
+logic        [31:0] periph_same_rdata;
+bit                 periph_same_err;
+
+initial begin
+  forever begin
+    @(periph_same_go);
+    @(tap_launched);
+    tb_idle(periph_same_offset);
+    if (periph_same_read) apb_read(RegRetention, periph_same_rdata, periph_same_err);
+    else apb_write(RegRetention, periph_same_wdata, periph_same_err);
+    periph_same_busy = 1'b0;
+  end
+end
 
 task automatic periph_same_cycle_at(input int kind, input int k, inout int unsigned met);
   string names[3] = '{"TAP write, APB write", "TAP read, APB write", "TAP write, APB read"};
@@ -624,15 +669,15 @@ task automatic periph_same_cycle_at(input int kind, input int k, inout int unsig
     tap_select(TapIrRegacc);
     tap_idle(2);
     periph_log_start();
-    fork
-      tap_launch(kind != 1, RegRetention, tap_value, answer);
-      begin
-        @(tap_launched);
-        tb_idle(k);
-        if (kind == 2) apb_read(RegRetention, apb_rdata, apb_err);
-        else apb_write(RegRetention, apb_value, apb_err);
-      end
-    join
+    periph_same_read   = kind == 2;
+    periph_same_offset = k;
+    periph_same_wdata  = apb_value;
+    periph_same_busy   = 1'b1;
+    ->periph_same_go;
+    tap_launch(kind != 1, RegRetention, tap_value, answer);
+    wait (!periph_same_busy);
+    apb_rdata = periph_same_rdata;
+    apb_err   = periph_same_err;
     tap_collect(answer);
     tb_idle(20);
     periph_log_on = 1'b0;
@@ -705,7 +750,8 @@ task automatic periph_apb_tap_same_cycle();
   wait_loaded();
   tap_trst();
   for (int kind = 0; kind < 3; kind++) begin
-    periph_same_cycle_kind(kind, met);
+    met = 0;
+    for (int k = 0; k < 16; k++) periph_same_cycle_at(kind, k, met);
     tb_check(met >= 1, $sformatf(
              "case %0d: no offset put the APB and TAP accesses in the same cycle", kind));
     tb_info($sformatf("case %0d: %0d offsets met in one cycle", kind, met));
