@@ -26,8 +26,13 @@ UNITS = {
     "collar": (["rtl/abr_collar.sv", "rtl/abr_collar_cmp.sv"], "collar"),
     "repair": (["rtl/abr_repair_bus.sv", "rtl/abr_group_repair.sv"], "collar"),
     "allocator": (["rtl/abr_group_allocator.sv"], "analyzer"),
-    # No unit bench for these, so a light top-level build variant catches them
+    "fuse": (["rtl/abr_fuse_ctrl.sv"], "fuse"),
+    "chain": (["rtl/abr_repair_chain.sv"], "chain"),
+    "tap": (["rtl/abr_tap.sv", "rtl/abr_tap_bridge.sv"], "tap"),
+    # No unit bench for these, so one top-level test catches them
     "lane": (["rtl/abr_scheduler.sv", "rtl/abr_lane_ctrl.sv"], "opt_no_dump"),
+    "selftest": (["rtl/abr_selftest.sv"], "selftest_strap_faults"),
+    "dump": (["rtl/abr_dump.sv"], "dump_records"),
 }
 
 # Fixed operator list: (pattern, replacement)
@@ -210,8 +215,8 @@ def run_one(row, build_root):
     return row, "survived"
 
 
-def run(build, jobs):
-    rows = read_table()
+def run(build, jobs, ids=None):
+    rows = [r for r in read_table() if not ids or r["id"] in ids]
     if not rows:
         print("no mutants in the table")
         print("0 passed, 1 failed")
@@ -251,11 +256,12 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--build", default="build")
     r.add_argument("--jobs", type=int, default=2)
+    r.add_argument("--ids", help="comma-separated rows to run instead of the whole table")
     opt = ap.parse_args()
     if opt.cmd == "draw":
         draw(opt.count, opt.units.split())
         return 0
-    return run(opt.build, opt.jobs)
+    return run(opt.build, opt.jobs, opt.ids.split(",") if opt.ids else None)
 
 
 if __name__ == "__main__":
