@@ -14,6 +14,17 @@ Every test is self-checking, runs on a fixed seed from a random initial state
 a run that hangs. ``make test`` builds every bench, runs every listed test and
 ends with the tally.
 
+Each list in ``dv/tests/top`` is a family of top-level tests with a build of
+its own, which calls only that family's dispatch task. Verilator inlines every
+task into the process that calls it, so a single build of all families made
+generated files of 15 to 18 MB that took about 20 minutes each to compile. A list line may carry ``-G``
+parameters, and each set of them is a further build of its family (the build
+options and the group cycle cap). The generated file that holds the test
+process is compiled without optimization and the rest at ``-O1``, which
+compiles a family in a few CPU minutes, while its tests run about as fast as
+with every file at ``-O1`` (``fuse_round_trip`` took 87.5 s against 84.2 s of
+CPU time on the same machine).
+
 Benches
 -------
 
