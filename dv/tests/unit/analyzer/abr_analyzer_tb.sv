@@ -1472,6 +1472,47 @@ module abr_analyzer_tb
     expect_col(0, 1'b1, 5);
   endtask
 
+  // A direct read of spare row 0 fails at bit 30. The restart of a retest forgets the
+  // column table, so spare row 0 stays usable only if a spare column in use for this block
+  // serves bit 30. A must-repair row of the retest then takes spare row 0, and otherwise
+  // spare row 1.
+  task automatic test_restart_spare_row_kept();
+    for (int c = 0; c < 6; c++) begin
+      int sel, addr, block, errors_before;
+      bit usable;
+      case (c)
+        0: {sel, addr, block, usable} = {int'(RptComCol0), 32'd30, 32'd0, 1'b1};
+        1: {sel, addr, block, usable} = {int'(RptComCol1), 32'd30, 32'd0, 1'b1};
+        2: {sel, addr, block, usable} = {int'(RptComCol0), 32'd31, 32'd0, 1'b0};
+        3: {sel, addr, block, usable} = {int'(RptComCol0), 32'd30, 32'd1, 1'b0};
+        4: {sel, addr, block, usable} = {int'(RptLocCol0), 32'd30, 32'd0, 1'b1};
+        default: {sel, addr, block, usable} = {-32'd1, 32'd0, 32'd0, 1'b0};
+      endcase
+      errors_before = errors;
+      do_clear(ShapeTag);
+      if (sel >= 0) send_report(sel, 1'b1, addr, block);
+      send_rec(TagRows, 0, 30, 30, 1'b0);
+      run_analysis();
+      expect_verdict(1'b0, 1'b0);
+      expect_row(0, 1'b0);
+      expect_row(1, 1'b0);
+      expect_col(0, 1'b0);
+      do_commit();
+
+      do_restart();
+      send_rec(100, 0, 3, 60, 1'b1, 1'b0);
+      run_analysis();
+      expect_verdict(1'b0, 1'b0);
+      expect_row(0, usable, 100);
+      expect_row(1, !usable, 100);
+      expect_col(0, 1'b0);
+      if (errors != errors_before) begin
+        error($sformatf(
+              "case %0d: spare selection %0d on bit %0d for block %0d", c, sel, addr, block));
+      end
+    end
+  endtask
+
   // MAIN
   initial begin
     clear        = 1'b0;
@@ -1524,6 +1565,7 @@ module abr_analyzer_tb
       "group_used_common":      test_group_used_common();
       "group_cap":              test_group_cap();
       "early_other_kind":       test_early_other_kind();
+      "restart_spare_row_kept": test_restart_spare_row_kept();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);
