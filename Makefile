@@ -19,7 +19,7 @@ OPTION_OFF := HasSelftest HasFuseProg HasDump
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
-        mutants mutant-draw sweep synth formal clean ci
+        mutants mutant-proofs mutant-draw sweep synth formal clean ci
 
 all: lint test elab
 
@@ -92,6 +92,10 @@ formal:
 # MUTANTS
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS)
+
+# Equivalence proofs of mutants that no input sequence can observe
+mutant-proofs:
+	$(PYTHON) scripts/mutants.py prove --build $(BUILD) --jobs 2
 
 mutant-draw:
 	$(PYTHON) scripts/mutants.py draw --count $(COUNT) --units "$(UNITS)"

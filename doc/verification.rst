@@ -135,6 +135,11 @@ not built yet stays in the plan with no test.
        orders, three failing words on one tag word line, bitmap overflow,
        spare defects, retest analysis, cycle cap
      - analyzer bench, ``rate_*``
+   * - Analysis
+     - a failing spare row kept through a restart only when a spare column
+       in use for the block (local, common 0 or common 1) serves its bit, and
+       rejected for a column on another bit or another block
+     - ``restart_spare_row_kept``
    * - Registers
      - every reset value and access, every error case, first access after
        reset, reset under traffic, start gating by broadcast and quiesce
@@ -210,3 +215,35 @@ units whose own tests pass, each with a fault from a fixed operator list. A
 mutant counts as killed only when its test fails in simulation (a check, an
 assertion or the cycle watchdog). A build error or a wall-clock time-out is
 not a kill.
+
+A mutant that no input sequence can observe is proved equivalent instead.
+Its proof is ``dv/mutants/mutant_<id>.eqy``: eqy compares the clean RTL with
+a copy of the mutated file, which ``scripts/mutants.py prove`` writes under
+``build/mutants/proof_<id>``. ``make mutant-proofs`` runs every such proof and
+fails when one does not finish, and ``make mutants`` runs the proof of a
+mutant that survives its tests and counts the mutant as passed only when the
+proof finishes. Both proofs use the ``sby`` strategy of eqy (k-induction at
+depth 4 with yices on every partition).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Why no test can see it
+   * - 10, the fold loop of the merge one entry past the bitmap
+     - The extra pass writes only past the packed entry array, which is
+       dropped, and its condition reads past the array: X in four-state
+       simulation, which an ``if`` does not take, and 0 in Verilator. The
+       proof reads it as 0 in the mutated copy. Taken as any value, as a
+       synthesis tool may take an X, it can set a spare-column reject bit, so
+       the mutant is equivalent in simulation, not in every netlist.
+   * - 11, the reset value of the search's evaluation flag
+     - The flag is read only together with its valid bit, which reset clears
+       and which is written in the same cycle as the flag. The proof leaves
+       both registers out of the matching, so one partition holds them and
+       the induction follows them over cycles.
+
+We checked the method on changes that are observable. With the flag of 11
+matched as a cut point, eqy finds its partition not equivalent, and with the
+flag written as 1 instead of its next value, it finds the six partitions
+that read the flag not equivalent.

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants into the table, or run the table's mutants on copies."""
+"""Draw one-line RTL mutants into the table, run the table's mutants on copies, or prove
+the equivalent ones with eqy."""
 import argparse
 import concurrent.futures as cf
 import hashlib
@@ -199,6 +200,62 @@ def run_one(row, build_root):
     return row, "survived"
 
 
+def proof_file(row):
+    """Equivalence proof of a mutant that no input sequence can observe, if it has one."""
+    path = ROOT / "dv/mutants" / f"mutant_{row['id']}.eqy"
+    return path if path.exists() else None
+
+
+def prove_one(row, build_root, jobs):
+    """Run the mutant's proof: the clean RTL in rtl/ against the mutated file in mutant/."""
+    proof = proof_file(row)
+    if shutil.which("eqy") is None:
+        return "eqy not found"
+    work = build_root / f"proof_{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    lines = (ROOT / row["file"]).read_text().splitlines()
+    number = locate(lines, row)
+    if number is None:
+        return "line gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    target = work / "mutant" / row["file"]
+    target.parent.mkdir(parents=True, exist_ok=True)
+    target.write_text("\n".join(lines) + "\n")
+    log = work / "eqy.log"
+    cmd = ["eqy", "-j", str(jobs), "-d", "eqy", str(proof)]
+    try:
+        res = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=3600)
+        text, rc = res.stdout + res.stderr, res.returncode
+    except subprocess.TimeoutExpired:
+        text, rc = "wall-clock time-out\n", -1
+    log.write_text(text)
+    if rc == 0 and "DONE (PASS" in text:
+        return "proved equivalent"
+    return f"proof not finished, see {log.relative_to(ROOT)}"
+
+
+def prove(build, jobs):
+    rows = [r for r in read_table() if proof_file(r)]
+    build_root = ROOT / build / "mutants"
+    build_root.mkdir(parents=True, exist_ok=True)
+    passed = failed = 0
+    for row in rows:
+        verdict = prove_one(row, build_root, jobs)
+        name = f"mutant_{row['id']}"
+        where = f"{row['unit']} {row['file']}:{row['line']} {verdict}"
+        if verdict == "proved equivalent":
+            passed += 1
+            print(f"PASS {name} {where}")
+        else:
+            failed += 1
+            print(f"FAIL {name} {where}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not rows else 0
+
+
 def run(build, jobs):
     rows = read_table()
     if not rows:
@@ -211,15 +268,21 @@ def run(build, jobs):
     passed = failed = listed = 0
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
         for row, verdict in pool.map(lambda r: run_one(r, build_root), rows):
+            # A mutant that survives its tests passes on a finished equivalence proof.
+            if verdict == "survived" and proof_file(row):
+                proof = prove_one(row, build_root, 2)
+                verdict = f"survived, {proof}"
+                if proof == "proved equivalent":
+                    verdict += f" by {proof_file(row).relative_to(ROOT)}"
             waived = verdict == "survived" and row.get("waiver")
-            ok = verdict.startswith("killed") or bool(waived)
+            ok = verdict.startswith("killed") or bool(waived) or verdict.endswith(".eqy")
             name = f"mutant_{row['id']}"
             where = f"{row['unit']} {row['file']}:{row['line']} {verdict}"
             if ok:
                 passed += 1
                 note = f" (waived: {row['waiver']})" if waived else ""
                 print(f"PASS {name} {where}{note}")
-            elif verdict == "survived" and name in known:
+            elif verdict.startswith("survived") and name in known:
                 listed += 1
                 print(f"KNOWN-FAIL {name} {where} (in the README known-issues list)")
             else:
@@ -240,10 +303,15 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--build", default="build")
     r.add_argument("--jobs", type=int, default=2)
+    p = sub.add_parser("prove")
+    p.add_argument("--build", default="build")
+    p.add_argument("--jobs", type=int, default=2)
     opt = ap.parse_args()
     if opt.cmd == "draw":
         draw(opt.count, opt.units.split())
         return 0
+    if opt.cmd == "prove":
+        return prove(opt.build, opt.jobs)
     return run(opt.build, opt.jobs)
 
 
