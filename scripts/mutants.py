@@ -269,13 +269,15 @@ def run(build, jobs):
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
         for row, verdict in pool.map(lambda r: run_one(r, build_root), rows):
             # A mutant that survives its tests passes on a finished equivalence proof.
+            proved = False
             if verdict == "survived" and proof_file(row):
                 proof = prove_one(row, build_root, 2)
+                proved = proof == "proved equivalent"
                 verdict = f"survived, {proof}"
-                if proof == "proved equivalent":
+                if proved:
                     verdict += f" by {proof_file(row).relative_to(ROOT)}"
             waived = verdict == "survived" and row.get("waiver")
-            ok = verdict.startswith("killed") or bool(waived) or verdict.endswith(".eqy")
+            ok = verdict.startswith("killed") or bool(waived) or proved
             name = f"mutant_{row['id']}"
             where = f"{row['unit']} {row['file']}:{row['line']} {verdict}"
             if ok:
