@@ -204,6 +204,23 @@ they are checked in every top-level test.
      - k-induction at depth 8 (not bounded), with cover traces of four
        failures in one cycle, four reports in one cycle and four failures in
        two cycles in a row
+   * - ``abr_search_check``
+     - In the check of a search, every column that an entry left without a
+       spare row needs is on a new spare column or common column, so the
+       check's column accumulation never decides a verdict. In simulation the
+       search's own ``SolutionCoversFailures`` assertion, which is stronger,
+       stands for it.
+     - The bitmap is held during the search and has the shape the merge
+       gives it (distinct rows and positions, one to three columns per entry
+       that is not must-repair, none per must-repair entry, priorities of the
+       enumeration). The group input stays as the search started, no search
+       starts and no probe comes while one runs, and a grant is at most two
+       extra rows and two common columns.
+     - Bounded check of 20 cycles from any state of a search, local or
+       group, that has not yet formed a candidate, with the candidate
+       counters anywhere they can be. The last column of a check is walked
+       17 cycles after its candidate is formed, so this covers every check.
+       Cover trace of a needed column in the check
 
 Mutants
 -------
@@ -242,6 +259,15 @@ depth 4 with yices on every partition).
        and which is written in the same cycle as the flag. The proof leaves
        both registers out of the matching, so one partition holds them and
        the induction follows them over cycles.
+
+Mutant 12 (the check's column accumulation ANDed instead of ORed) has no
+equivalence proof, because it is not equivalent at the analyzer's ports: a
+final sweep granted three extra rows picks a candidate that the two global
+rows cannot serve, and only the accumulation rejects it. The allocator never
+grants more than the free global rows, and the clean search flags that case
+with its ``SolutionCoversFailures`` assertion. Within that contract the
+``abr_search_check`` proof shows that the accumulation never decides a
+verdict, so no test that keeps to the contract can kill the mutant.
 
 We checked the method on changes that are observable. With the flag of 11
 matched as a cut point, eqy finds its partition not equivalent, and with the
