@@ -117,20 +117,6 @@ outside CI.
 
 ## Known issues
 
-Failing tests:
-
-- `ist_quiesce`: the in-system test itself ends with `IST_STATUS.DONE` and
-  its memories repaired, but the test's spare snapshot over `REP_SEL`
-  afterwards finds no enabled spare, not even a repair of memory 42 made
-  before the in-system test, so every injected cell is reported as served by
-  no spare. Whether the queries are refused or the spares are lost is not
-  diagnosed yet.
-- `tap_all_registers`: the test writes 0 to `FUSE_PULSE` and writes
-  `CHAIN_DATA` outside a chain load over the TAP, both of which the
-  specification refuses, and later finds the register access still busy
-  before its dropped-request case. The test has to follow the specification;
-  every other TAP test passes.
-
 Figures missed and weaknesses:
 
 - Area: 9.99% of the served macro area (26,405 um2 of standard cells)
@@ -141,43 +127,30 @@ Figures missed and weaknesses:
   controller and the periphery. Every unit but the register block is over its
   budget line; the local analyzers (1,089 um2 each against 190) grew with the
   group sweeps, the allocator is 387 um2 per lane against 130, and the fuse
-  controller 269 um2 against 120. The local-analyzer redesign and the shared
-  store of programmable March elements are not done. See `doc/synthesis.rst`.
-- CI is far over the ten minutes aimed at. `make test` took 60 minutes on
-  eight cores shared with other builds, most of it the default top-level
-  bench: its Verilator conversion took about 18 CPU minutes and two of its
-  generated C++ files about 20 minutes each to compile, because every test
-  task is inlined into one dispatch process. A lint-only run of the bench
-  without `apb_tap_same_cycle` took a fifth of the time, so that test's
-  fork of a TAP and an APB access is the largest single cost. The four
-  build-option variants and the group-cap variant are lighter builds that
-  leave out the families they do not run. A clean `.ci/run` was not timed.
+  controller 269 um2 against 120. See `doc/synthesis.rst`.
+- CI is over the half hour aimed at once every unit runs at the top level.
+  CI_TIME_PLACEHOLDER
 - `MEM_STATUS.NEW_ROWS` and `NEW_COLS` are two bits wide and saturate at 3,
   while a tag bank can take up to four new rows (two local, two global) in
   one run.
-- `REP_STATUS` does not show the fused flag that a repair-bus query answers
-  with, so software sees it only in a chain readout.
-- A `FUSE_CTRL.PROGRAM` refused while a run, a record, a chain operation or
-  the fuse controller is busy answers with `PSLVERR` only and sets no status
-  bit of its own.
-- The scheduler mutant 29 (`dv/mutants/mutants.tsv`) is killed by
-  `opt_no_dump` only when that test's 3,000,000-cycle run limit expires,
-  which took 14 minutes on a loaded machine against the 15-minute wall-clock
-  limit of a mutant run, although the passing run needs about 44,000 cycles.
 - The register block keeps its own copy of a TAP request deferred behind an
   APB access, although the bridge already holds the request until it is
   answered, which costs about 20 um2.
+- Mutant rows 17 and 31 (`dv/mutants/mutants.tsv`) name the same line of the
+  register block, the reset branch of its one reset block: row 31 was drawn
+  after the line of row 17 had moved, when a draw still compared recorded
+  line numbers. Draws now find earlier rows by their text.
+- Mutant 10 is proved equivalent with the out-of-range read of its extra loop
+  pass taken as 0, as simulation takes it. A synthesis tool may take that X
+  as any value, and then the mutant can set a spare-column reject bit, so it
+  is equivalent in simulation only.
 
 Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv` that no
 test catches yet; two more are waived there as equivalent, with reasons):
 
-- `mutant_7`: a wrong address compare of common-column spare state in the
-  analyzer merge survives the analyzer bench.
-- `mutant_10`: a fold loop running one entry past the bitmap survives; it is
-  probably equivalent (the extra index is out of range) but not proved.
-- `mutant_11`: a different reset value of the search's candidate flag
-  survives; the flag is read only together with a valid flag that resets to
-  zero, so it is probably equivalent, but not proved.
-- `mutant_12`: the final solution check is a safety net behind a search that
-  only offers covering solutions, so weakening its column accumulation is not
-  seen by any test.
+- `mutant_12`: the check's column accumulation ANDed instead of ORed. It is
+  observable only when the allocator grants a slot more extra rows than the
+  free global rows, which the allocator never does and the clean search
+  flags with an assertion. Within that contract a bounded check
+  (`make mutant-proofs`) shows that the accumulation never decides a verdict,
+  so no test inside the contract can kill it.
