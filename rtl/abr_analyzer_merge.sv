@@ -17,6 +17,7 @@ module abr_analyzer_merge
     /* verilator lint_on UNUSEDSIGNAL */
     input abr_merge_rec_t rec_i,
     input logic [SlotW-1:0] slot_reject_i,  // slots failing on a global row
+    input logic [ColTableDepth-1:0] repaired_i,  // columns the committed repair serves
     output logic busy_o,
     output logic early_o,
     output abr_row_entry_t [BitmapDepth-1:0] entries_o,
@@ -56,8 +57,16 @@ module abr_analyzer_merge
   endfunction
 
   // STATE
+  // Entry and column fields other than the valid bits are qualified by them and have no
+  // reset or clear.
   abr_row_entry_t [BitmapDepth-1:0] ent_d, ent_q;
   abr_col_entry_t [ColTableDepth-1:0] col_d, col_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the valid bits are kept apart
+  abr_row_entry_t [  BitmapDepth-1:0] ent_data_q;
+  abr_col_entry_t [ColTableDepth-1:0] col_data_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [  BitmapDepth-1:0] ent_valid_q;
+  logic           [ColTableDepth-1:0] col_valid_q;
   abr_spare_defect_t defect_d, defect_q;
   logic early_d, early_q;
   logic [ColTableDepth-1:0] col_full_d, col_full_q;  // one more failing row makes it must-repair
@@ -71,8 +80,8 @@ module abr_analyzer_merge
   logic [FreeW-1:0] rows_free, cols_free;
   logic [1:0] row_limit_d, row_limit_q;
   logic [FreeW-1:0] row_room_d, row_room_q;  // rows a column may still fail on
-  logic [EntryIdW:0] must_rows, must_rows_d;
-  logic [ColIdW:0] must_cols, must_cols_d;
+  logic [EntryIdW:0] must_rows_q, must_rows_d;
+  logic [ColIdW:0] must_cols_q, must_cols_d;
 
   always_comb begin
     rows_free = FreeW'(grp_rows_i);
@@ -85,64 +94,34 @@ module abr_analyzer_merge
     end
   end
 
-  // STAGE 1: LOOKUP
-  // The decoded record is looked up as it arrives. The record ahead of it is being merged
-  // in the same cycle, so its row and columns are compared here and its entry and column
-  // identifiers forwarded in stage 2.
-  typedef struct packed {
-    abr_merge_rec_t           rec;
-    logic [BitmapDepth-1:0]   row_hit;
-    logic [ColTableDepth-1:0] lo_hit;
-    logic [ColTableDepth-1:0] hi_hit;
-    logic                     row_prev;
-    logic                     lo_prev_lo;
-    logic                     lo_prev_hi;
-    logic                     hi_prev_lo;
-    logic                     hi_prev_hi;
-  } abr_lookup_t;
-
-  abr_lookup_t s2_d, s2_q;
-
-  always_comb begin
-    s2_d     = '0;
-    s2_d.rec = rec_i;
-    for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      s2_d.row_hit[e] = ent_q[e].valid && !rec_i.spare && (ent_q[e].row == rec_i.row);
-    end
-    for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      s2_d.lo_hit[k] = col_q[k].valid && rec_i.lo_fail && (col_q[k].pos == rec_i.lo);
-      s2_d.hi_hit[k] = col_q[k].valid && rec_i.hi_fail && (col_q[k].pos == rec_i.hi);
-    end
-    s2_d.row_prev = s2_q.rec.valid && !s2_q.rec.spare && !rec_i.spare && (s2_q.rec.row == rec_i.row);
-    s2_d.lo_prev_lo = s2_q.rec.valid && s2_q.rec.lo_fail && rec_i.lo_fail &&
-                      (s2_q.rec.lo == rec_i.lo);
-    s2_d.lo_prev_hi = s2_q.rec.valid && s2_q.rec.hi_fail && rec_i.lo_fail &&
-                      (s2_q.rec.hi == rec_i.lo);
-    s2_d.hi_prev_lo = s2_q.rec.valid && s2_q.rec.lo_fail && rec_i.hi_fail &&
-                      (s2_q.rec.lo == rec_i.hi);
-    s2_d.hi_prev_hi = s2_q.rec.valid && s2_q.rec.hi_fail && rec_i.hi_fail &&
-                      (s2_q.rec.hi == rec_i.hi);
-    if (!rec_i.valid) s2_d = '0;
-  end
+  // DECODED RECORD
+  // The record is registered once after its decode and looked up and merged in the next
+  // cycle against the tables as the record ahead of it left them, so no lookup result is
+  // forwarded.
+  logic rec_valid_q;
+  abr_merge_rec_t rec_q, rec;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s2_q <= '0;
-    else if (clear_i || restart_i) s2_q <= '0;
-    else s2_q <= s2_d;
+    if (!rst_ni) rec_valid_q <= 1'b0;
+    else if (clear_i || restart_i) rec_valid_q <= 1'b0;
+    else rec_valid_q <= rec_i.valid;
   end
 
-  // STAGE 2: MERGE
-  abr_merge_rec_t rec;
-  assign rec = s2_q.rec;
+  // Qualified by the valid bit
+  always_ff @(posedge clk_i) rec_q <= rec_i;
 
-  // Identifiers of the record merged in the previous cycle
-  logic prev_ent_ok_d, prev_ent_ok_q, prev_lo_ok_d, prev_lo_ok_q, prev_hi_ok_d, prev_hi_ok_q;
-  logic [BitmapDepth-1:0] prev_ent_d, prev_ent_q;
-  logic [ColTableDepth-1:0] prev_lo_d, prev_lo_q, prev_hi_d, prev_hi_q;
+  always_comb begin
+    rec       = rec_q;
+    rec.valid = rec_valid_q;
+  end
+
+  // STAGE 2: LOOKUP AND MERGE
+  logic [BitmapDepth-1:0] row_hit;
+  logic [ColTableDepth-1:0] lo_hit, hi_hit;
 
   logic normal, spare_rec, spare_idx;
   logic [BitmapDepth-1:0] ent_known, ent_free, ent_target;
-  logic ent_found, cur_live, was_must, cur_valid, cur_must;
+  logic ent_found, cur_live, was_must, cur_must;
   logic      [ColTableDepth-1:0] cur_cols;
   logic      [        SlotW-1:0] cur_slot;
   abr_prio_e                     cur_prio;
@@ -163,33 +142,38 @@ module abr_analyzer_merge
     spare_rec = rec.valid && rec.spare;
     spare_idx = rec.spare_idx;
 
+    // Lookup
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      row_hit[e] = ent_q[e].valid && !rec.spare && (ent_q[e].row == rec.row);
+    end
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
+      lo_hit[k] = col_q[k].valid && rec.lo_fail && (col_q[k].pos == rec.lo);
+      hi_hit[k] = col_q[k].valid && rec.hi_fail && (col_q[k].pos == rec.hi);
+    end
+
     // Entry of the row
-    ent_known = (s2_q.row_prev && prev_ent_ok_q) ? prev_ent_q : s2_q.row_hit;
+    ent_known = row_hit;
     ent_found = normal && (ent_known != '0);
-    cur_valid = 1'b0;
     cur_must  = 1'b0;
     cur_cols  = '0;
     cur_slot  = '0;
     cur_prio  = PrioAny;
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
       if (ent_known[e]) begin
-        cur_valid = ent_q[e].valid;
-        cur_must  = ent_q[e].must;
-        cur_cols  = ent_q[e].cols;
-        cur_slot  = ent_q[e].slot;
-        cur_prio  = ent_q[e].prio;
+        cur_must = ent_q[e].must;
+        cur_cols = ent_q[e].cols;
+        cur_slot = ent_q[e].slot;
+        cur_prio = ent_q[e].prio;
       end
     end
-    cur_live = ent_found && cur_valid;
-    was_must = cur_live && cur_must;
-    old_cols = cur_live ? cur_cols : '0;
+    cur_live  = ent_found;
+    was_must  = cur_live && cur_must;
+    old_cols  = cur_live ? cur_cols : '0;
 
     // Column identifiers, allocating new ones in the table
     want_cols = rec.valid && !rec.multi && (rec.spare ? !defect_q.row_bad[spare_idx] : !was_must);
-    lo_known = (s2_q.lo_prev_lo && prev_lo_ok_q) ? prev_lo_q :
-               (s2_q.lo_prev_hi && prev_hi_ok_q) ? prev_hi_q : s2_q.lo_hit;
-    hi_known = (s2_q.hi_prev_lo && prev_lo_ok_q) ? prev_lo_q :
-               (s2_q.hi_prev_hi && prev_hi_ok_q) ? prev_hi_q : s2_q.hi_hit;
+    lo_known  = lo_hit;
+    hi_known  = hi_hit;
     for (int unsigned k = 0; k < ColTableDepth; k++) begin
       col_free[k]   = !col_q[k].valid;
       col_must_q[k] = col_q[k].valid && col_q[k].must;
@@ -310,7 +294,7 @@ module abr_analyzer_merge
 
     // Must-repair counts beyond the spares that can take them, or a must-repair line that
     // no free spare may serve
-    if ((must_rows > (EntryIdW + 1)'(rows_free)) || (must_cols > (ColIdW + 1)'(cols_free))) begin
+    if ((must_rows_q > (EntryIdW + 1)'(rows_free)) || (must_cols_q > (ColIdW + 1)'(cols_free))) begin
       early_d = 1'b1;
     end
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
@@ -348,24 +332,6 @@ module abr_analyzer_merge
     end
   end
 
-  always_comb begin
-    prev_ent_ok_d = normal && (ent_found || (need_entry && !overflow));
-    prev_ent_d    = ent_target;
-    prev_lo_ok_d  = lo_ok;
-    prev_lo_d     = lo_id;
-    prev_hi_ok_d  = hi_ok;
-    prev_hi_d     = hi_id;
-  end
-
-  always_comb begin
-    logic [  BitmapDepth-1:0] must_ent;
-    logic [ColTableDepth-1:0] must_col;
-    for (int unsigned e = 0; e < BitmapDepth; e++) must_ent[e] = ent_q[e].valid && ent_q[e].must;
-    for (int unsigned k = 0; k < ColTableDepth; k++) must_col[k] = col_q[k].valid && col_q[k].must;
-    must_rows = count_entries(must_ent);
-    must_cols = count_cols(must_col);
-  end
-
   // RESTART
   // A spare row whose failing columns are not all on spare columns in use is rejected for
   // good, because the column table that names them is forgotten. Slot failures on rows
@@ -374,15 +340,10 @@ module abr_analyzer_merge
   abr_spare_defect_t                     defect_kept;
 
   always_comb begin
+    // A column stored with a priority was already on a spare column in use, and the
+    // committed repair adds the columns of the solution.
     for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      col_served[k] = 1'b0;
-      for (int unsigned j = 0; j < MaxLocCols; j++) begin
-        if (spare_i.col_used[j] && (spare_i.col_addr[j] == col_q[k].pos)) col_served[k] = 1'b1;
-      end
-      for (int unsigned j = 0; j < ComCols; j++) begin
-        if (spare_i.com_used[j] && (spare_i.com_addr[j] == col_q[k].pos)) col_served[k] = 1'b1;
-      end
-      col_served[k] = col_served[k] && col_q[k].valid;
+      col_served[k] = col_q[k].valid && ((col_q[k].prio != PrioAny) || repaired_i[k]);
     end
     defect_kept          = defect_o;
     defect_kept.row_cols = '0;
@@ -393,56 +354,47 @@ module abr_analyzer_merge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ent_q         <= '0;
-      col_q         <= '0;
-      defect_q      <= '0;
-      early_q       <= 1'b0;
-      col_full_q    <= '0;
-      row_limit_q   <= 2'(EntryCols);
-      row_room_q    <= '1;
-      prev_ent_ok_q <= 1'b0;
-      prev_ent_q    <= '0;
-      prev_lo_ok_q  <= 1'b0;
-      prev_lo_q     <= '0;
-      prev_hi_ok_q  <= 1'b0;
-      prev_hi_q     <= '0;
-    end else if (clear_i) begin
-      ent_q         <= '0;
-      col_q         <= '0;
-      defect_q      <= '0;
-      early_q       <= 1'b0;
-      col_full_q    <= '0;
-      row_limit_q   <= 2'(EntryCols);
-      row_room_q    <= '1;
-      prev_ent_ok_q <= 1'b0;
-      prev_lo_ok_q  <= 1'b0;
-      prev_hi_ok_q  <= 1'b0;
-    end else if (restart_i) begin
-      ent_q         <= '0;
-      col_q         <= '0;
-      defect_q      <= defect_kept;
-      early_q       <= 1'b0;
-      col_full_q    <= '0;
-      row_limit_q   <= 2'(EntryCols);
-      row_room_q    <= '1;
-      prev_ent_ok_q <= 1'b0;
-      prev_lo_ok_q  <= 1'b0;
-      prev_hi_ok_q  <= 1'b0;
+      ent_valid_q <= '0;
+      col_valid_q <= '0;
+      must_rows_q <= '0;
+      must_cols_q <= '0;
+      defect_q    <= '0;
+      early_q     <= 1'b0;
+      row_limit_q <= 2'(EntryCols);
+      row_room_q  <= '1;
+    end else if (clear_i || restart_i) begin
+      ent_valid_q <= '0;
+      col_valid_q <= '0;
+      must_rows_q <= '0;
+      must_cols_q <= '0;
+      defect_q    <= clear_i ? '0 : defect_kept;
+      early_q     <= 1'b0;
+      row_limit_q <= 2'(EntryCols);
+      row_room_q  <= '1;
     end else begin
-      ent_q         <= ent_d;
-      col_q         <= col_d;
-      defect_q      <= defect_d;
-      early_q       <= early_d;
-      col_full_q    <= col_full_d;
-      row_limit_q   <= row_limit_d;
-      row_room_q    <= row_room_d;
-      prev_ent_ok_q <= prev_ent_ok_d;
-      prev_ent_q    <= prev_ent_d;
-      prev_lo_ok_q  <= prev_lo_ok_d;
-      prev_lo_q     <= prev_lo_d;
-      prev_hi_ok_q  <= prev_hi_ok_d;
-      prev_hi_q     <= prev_hi_d;
+      for (int unsigned e = 0; e < BitmapDepth; e++) ent_valid_q[e] <= ent_d[e].valid;
+      for (int unsigned k = 0; k < ColTableDepth; k++) col_valid_q[k] <= col_d[k].valid;
+      must_rows_q <= must_rows_d;
+      must_cols_q <= must_cols_d;
+      defect_q    <= defect_d;
+      early_q     <= early_d;
+      row_limit_q <= row_limit_d;
+      row_room_q  <= row_room_d;
     end
+  end
+
+  // Qualified by the valid bits
+  always_ff @(posedge clk_i) begin
+    ent_data_q <= ent_d;
+    col_data_q <= col_d;
+    col_full_q <= col_full_d;
+  end
+
+  always_comb begin
+    ent_q = ent_data_q;
+    col_q = col_data_q;
+    for (int unsigned e = 0; e < BitmapDepth; e++) ent_q[e].valid = ent_valid_q[e];
+    for (int unsigned k = 0; k < ColTableDepth; k++) col_q[k].valid = col_valid_q[k];
   end
 
   // OUTPUTS
@@ -453,7 +405,7 @@ module abr_analyzer_merge
     end
   end
 
-  assign busy_o    = s2_q.rec.valid;
+  assign busy_o    = rec.valid;
   assign early_o   = early_q;
   assign entries_o = ent_q;
   assign cols_o    = col_q;
@@ -489,7 +441,9 @@ module abr_analyzer_merge
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
       if (ent_q[e].valid && !ent_q[e].must && (ent_q[e].cols == '0)) entries_ok = 1'b0;
       if (ent_q[e].valid && ent_q[e].must && (ent_q[e].cols != '0)) entries_ok = 1'b0;
-      if (count_cols(ent_q[e].cols) > (ColIdW + 1)'(EntryCols)) entries_ok = 1'b0;
+      if (ent_q[e].valid && (count_cols(ent_q[e].cols) > (ColIdW + 1)'(EntryCols))) begin
+        entries_ok = 1'b0;
+      end
     end
   end
 

@@ -21,6 +21,7 @@ module abr_analyzer_search
     output logic                                             found_o,
     output abr_row_rep_t      [   MaxLocRows-1:0]            new_row_o,
     output abr_col_rep_t      [   MaxLocCols-1:0]            new_col_o,
+    output logic              [ColTableDepth-1:0]            sol_cols_o,
     // Group allocation
     input  logic                                             group_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the verdict fields are for the analyzer
@@ -223,11 +224,10 @@ module abr_analyzer_search
   logic cand_none, rows_a_ok, rows_b_ok;
   logic [MaxLocRows-1:0] use_a;
   abr_option_t opt_a, opt_b;
-  logic eval_ok_d, eval_ok_q, eval_valid_q;
-  logic [BitmapDepth-1:0] eval_rows_q;
-  logic [MaxLocRows-1:0] eval_use_d, eval_use_q;
-  logic [ColTableDepth-1:0] eval_cols_d, eval_cols_q;
-  logic [MaxLocCols-1:0] eval_avail_d, eval_avail_q;
+  logic                     eval_ok;
+  logic [   MaxLocRows-1:0] eval_use;
+  logic [ColTableDepth-1:0] eval_cols;
+  logic [   MaxLocCols-1:0] eval_avail;
 
   always_comb begin
     base_cols = col_must;
@@ -247,19 +247,19 @@ module abr_analyzer_search
                 ((cand_rows_q == 2'd1) ? (cand_high == '0) : (cand_high <= (EntryIdW + 1)'(1)));
     rows_b_ok = !cand_none && (cand_rows_q == 2'd1) && row_avail[1];
     if (grp_q) use_a = grp_use;
-    opt_a     = eval_option(base_cols, use_a);
-    opt_b     = eval_option(base_cols, 2'b10);
+    opt_a   = eval_option(base_cols, use_a);
+    opt_b   = eval_option(base_cols, 2'b10);
 
-    eval_ok_d = cand_valid_q && ((rows_a_ok && opt_a.ok) || (rows_b_ok && opt_b.ok));
-    if (grp_q) eval_ok_d = cand_valid_q && !score_q && grp_fit;
-    eval_use_d   = use_a;
-    eval_cols_d  = opt_a.cols;
-    eval_avail_d = opt_a.col_avail;
+    eval_ok = cand_valid_q && ((rows_a_ok && opt_a.ok) || (rows_b_ok && opt_b.ok));
+    if (grp_q) eval_ok = cand_valid_q && !score_q && grp_fit;
+    eval_use   = use_a;
+    eval_cols  = opt_a.cols;
+    eval_avail = opt_a.col_avail;
     if (!grp_q && rows_b_ok && opt_b.ok &&
         (!(rows_a_ok && opt_a.ok) || (opt_b.cols_used < opt_a.cols_used))) begin
-      eval_use_d   = 2'b10;
-      eval_cols_d  = opt_b.cols;
-      eval_avail_d = opt_b.col_avail;
+      eval_use   = 2'b10;
+      eval_cols  = opt_b.cols;
+      eval_avail = opt_b.col_avail;
     end
   end
 
@@ -318,17 +318,14 @@ module abr_analyzer_search
   end
 
   // Fewest common columns for each count of extra rows, kept over a scoring sweep
-  logic              score_ok_q;
-  logic [EntryIdW:0] score_x_q;
-  logic [  KeyW-1:0] score_key_q;
   logic [ExtraLevels-1:0][KeyW-1:0] best_d, best_q;
 
   always_comb begin
     best_d = best_q;
     if (state_q == StIdle && group_i && cmd_i.score) best_d = '1;
-    else if (score_q && score_ok_q) begin
+    else if (state_q == StSearch && score_q && cand_valid_q && grp_valid) begin
       for (int unsigned x = 0; x < ExtraLevels; x++) begin
-        if (score_x_q <= (EntryIdW + 1)'(x) && score_key_q < best_q[x]) best_d[x] = score_key_q;
+        if (grp_x <= (EntryIdW + 1)'(x) && grp_key < best_q[x]) best_d[x] = grp_key;
       end
     end
   end
@@ -355,8 +352,10 @@ module abr_analyzer_search
   logic [MaxLocCols-1:0] sol_avail_d, sol_avail_q;
 
   // Spare assignment, lower spares first unless priority demands the higher one
-  abr_row_rep_t [MaxLocRows-1:0] new_row_d, new_row_q;
-  abr_col_rep_t [MaxLocCols-1:0] new_col_d, new_col_q;
+  // The assignment is read from the solution and the stored tables, which stay unchanged
+  // until the next start, so it needs no register of its own.
+  abr_row_rep_t [MaxLocRows-1:0] new_row_d, new_row;
+  abr_col_rep_t [MaxLocCols-1:0] new_col_d, new_col;
   logic [LogRowW-1:0] row_lo, row_hi;
   logic [BitW-1:0] col_lo, col_hi;
   logic row_lo_high, col_lo_high;
@@ -495,7 +494,13 @@ module abr_analyzer_search
   abr_row_entry_t walk_ent;
   abr_col_entry_t walk_col;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic row_covered, col_required, col_covered, static_ok;
+  logic row_covered, col_required, col_covered, static_ok, twice;
+  logic [MaxLocRows-1:0] row_match;
+  logic [   GlbRows-1:0] ext_match;
+  logic [MaxLocCols-1:0] col_match;
+  logic [   ComCols-1:0] com_match;
+  localparam int unsigned MatchW = MaxLocRows + GlbRows;
+  logic [MatchW-1:0] walk_hits;
 
   logic [ColIdW-1:0] walk_col_id;
 
@@ -503,79 +508,66 @@ module abr_analyzer_search
     walk_col_id = ColIdW'(walk_q - WalkW'(BitmapDepth));
     walk_ent    = entries_i[walk_q[EntryIdW-1:0]];
     walk_col    = cols_i[walk_col_id];
+    for (int unsigned s = 0; s < MaxLocRows; s++) begin
+      row_match[s] = new_row[s].en && (new_row[s].row == walk_ent.row);
+    end
+    for (int unsigned g = 0; g < GlbRows; g++) begin
+      ext_match[g] = grp_q && grp_ext_q[g].en && (grp_ext_q[g].row == walk_ent.row);
+    end
+    for (int unsigned j = 0; j < MaxLocCols; j++) begin
+      col_match[j] = new_col[j].en && (new_col[j].bit_pos == walk_col.pos);
+    end
+    for (int unsigned c = 0; c < ComCols; c++) begin
+      com_match[c] = grp_q && grp_cols_q[c].en && (grp_cols_q[c].pos == walk_col.pos);
+    end
+
     row_covered = 1'b0;
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
-      if (new_row_q[s].en && (new_row_q[s].row == walk_ent.row) &&
-          (walk_ent.prio == PrioAny || (walk_ent.prio == PrioHigh && s >= 1))) begin
+      if (row_match[s] && (walk_ent.prio == PrioAny || (walk_ent.prio == PrioHigh && s >= 1))) begin
         row_covered = 1'b1;
       end
     end
-    if (grp_q) begin
-      if (excl_q[walk_q[EntryIdW-1:0]]) row_covered = 1'b1;
-      for (int unsigned g = 0; g < GlbRows; g++) begin
-        if (grp_ext_q[g].en && (grp_ext_q[g].row == walk_ent.row) && walk_ent.prio <= PrioGroup) begin
-          row_covered = 1'b1;
-        end
-      end
-    end
+    if (grp_q && excl_q[walk_q[EntryIdW-1:0]]) row_covered = 1'b1;
+    if (ext_match != '0 && walk_ent.prio <= PrioGroup) row_covered = 1'b1;
     col_required = walk_col.valid && (needed_q[walk_col_id] || walk_col.must);
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
-      if (new_row_q[s].en && defect_i.row_cols[s][walk_col_id]) col_required = 1'b1;
+      if (new_row[s].en && defect_i.row_cols[s][walk_col_id]) col_required = 1'b1;
     end
     col_covered = 1'b0;
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      if (new_col_q[j].en && (new_col_q[j].bit_pos == walk_col.pos) &&
-          (walk_col.prio == PrioAny || (walk_col.prio == PrioHigh && j >= 1))) begin
+      if (col_match[j] && (walk_col.prio == PrioAny || (walk_col.prio == PrioHigh && j >= 1))) begin
+        col_covered = 1'b1;
+      end
+    end
+    for (int unsigned c = 0; c < ComCols; c++) begin
+      if (com_match[c] &&
+          (walk_col.prio <= PrioGroup || (walk_col.prio == PrioTop && grp_cols_q[c].top))) begin
         col_covered = 1'b1;
       end
     end
 
-    if (grp_q) begin
-      for (int unsigned c = 0; c < ComCols; c++) begin
-        if (grp_cols_q[c].en && (grp_cols_q[c].pos == walk_col.pos) &&
-            (walk_col.prio <= PrioGroup || (walk_col.prio == PrioTop && grp_cols_q[c].top))) begin
-          col_covered = 1'b1;
-        end
-      end
+    // Spares taken must be free, sound and distinct. Every spare taken lands on a stored
+    // row or column, so two spares on one address show as two walk_hits in the walk.
+    if (walk_q < WalkW'(BitmapDepth)) begin
+      walk_hits = {row_match, ext_match};
+      twice     = walk_ent.valid;
+    end else begin
+      walk_hits = {col_match, com_match};
+      twice     = walk_col.valid;
     end
-
-    // Spares taken must be free, sound and distinct.
-    static_ok = 1'b1;
-    if (grp_ext_q[0].en && grp_ext_q[1].en && grp_ext_q[0].row == grp_ext_q[1].row)
-      static_ok = 1'b0;
-    if (grp_cols_q[0].en && grp_cols_q[1].en && grp_cols_q[0].pos == grp_cols_q[1].pos)
-      static_ok = 1'b0;
+    twice     = twice && ((walk_hits & (walk_hits - MatchW'(1))) != '0);
+    static_ok = !twice;
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
-      for (int unsigned g = 0; g < GlbRows; g++) begin
-        if (new_row_q[s].en && grp_ext_q[g].en && new_row_q[s].row == grp_ext_q[g].row) begin
-          static_ok = 1'b0;
-        end
-      end
-    end
-    for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      for (int unsigned c = 0; c < ComCols; c++) begin
-        if (new_col_q[j].en && grp_cols_q[c].en && new_col_q[j].bit_pos == grp_cols_q[c].pos) begin
-          static_ok = 1'b0;
-        end
-      end
-    end
-    for (int unsigned s = 0; s < MaxLocRows; s++) begin
-      if (new_row_q[s].en && !row_avail[s]) static_ok = 1'b0;
+      if (new_row[s].en && !row_avail[s]) static_ok = 1'b0;
       for (int unsigned j = 0; j < MaxLocCols; j++) begin
-        if (new_row_q[s].en && new_col_q[j].en && defect_i.row_slot[s][j]) static_ok = 1'b0;
+        if (new_row[s].en && new_col[j].en && defect_i.row_slot[s][j]) static_ok = 1'b0;
       end
     end
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      if (new_col_q[j].en && ((2'(j) >= loc_cols_i) || spare_i.col_used[j] ||
+      if (new_col[j].en && ((2'(j) >= loc_cols_i) || spare_i.col_used[j] ||
                               defect_i.col_bad[j])) begin
         static_ok = 1'b0;
       end
-    end
-    if (new_row_q[0].en && new_row_q[1].en && (new_row_q[0].row == new_row_q[1].row)) begin
-      static_ok = 1'b0;
-    end
-    if (new_col_q[0].en && new_col_q[1].en && (new_col_q[0].bit_pos == new_col_q[1].bit_pos)) begin
-      static_ok = 1'b0;
     end
 
     walk_last    = walk_q == WalkW'(BitmapDepth + ColTableDepth - 1);
@@ -617,14 +609,14 @@ module abr_analyzer_search
         end
       end
       StSearch: begin
-        if (eval_valid_q && eval_ok_q) begin
+        if (eval_ok) begin
           state_d     = StAssign;
           sol_found_d = 1'b1;
-          sol_rows_d  = eval_rows_q;
-          sol_use_d   = eval_use_q;
-          sol_cols_d  = eval_cols_q;
-          sol_avail_d = eval_avail_q;
-        end else if (enum_end && !cand_valid_q && !eval_valid_q) begin
+          sol_rows_d  = cand_q;
+          sol_use_d   = eval_use;
+          sol_cols_d  = eval_cols;
+          sol_avail_d = eval_avail;
+        end else if (enum_end && !cand_valid_q) begin
           state_d = StDone;
         end
       end
@@ -644,28 +636,17 @@ module abr_analyzer_search
       excl_q       <= '0;
       mask_q       <= '0;
       best_q       <= '1;
-      score_ok_q   <= 1'b0;
-      score_x_q    <= '0;
-      score_key_q  <= '0;
       extra_q      <= '0;
       first_q      <= '0;
       second_q     <= EntryIdW'(1);
       cand_valid_q <= 1'b0;
       cand_q       <= '0;
       cand_rows_q  <= '0;
-      eval_valid_q <= 1'b0;
-      eval_ok_q    <= 1'b0;
-      eval_rows_q  <= '0;
-      eval_use_q   <= '0;
-      eval_cols_q  <= '0;
-      eval_avail_q <= '0;
       sol_found_q  <= 1'b0;
       sol_rows_q   <= '0;
       sol_use_q    <= '0;
       sol_cols_q   <= '0;
       sol_avail_q  <= '0;
-      new_row_q    <= '0;
-      new_col_q    <= '0;
       grp_ext_q    <= '0;
       grp_cols_q   <= '0;
       walk_q       <= '0;
@@ -695,32 +676,17 @@ module abr_analyzer_search
         cand_q       <= cand_d;
         cand_rows_q  <= cand_rows_d;
         mask_q       <= mask_d;
-        score_ok_q   <= cand_valid_q && grp_valid;
-        score_x_q    <= grp_x;
-        score_key_q  <= grp_key;
-        eval_valid_q <= cand_valid_q;
-        eval_ok_q    <= eval_ok_d;
-        eval_rows_q  <= cand_q;
-        eval_use_q   <= eval_use_d;
-        eval_cols_q  <= eval_cols_d;
-        eval_avail_q <= eval_avail_d;
       end else begin
         extra_q      <= '0;
         first_q      <= '0;
         second_q     <= EntryIdW'(1);
         mask_q       <= '0;
         cand_valid_q <= 1'b0;
-        score_ok_q   <= 1'b0;
-        eval_valid_q <= 1'b0;
       end
       if (state_q == StIdle && (start_i || (group_i && (cmd_i.score || cmd_i.final_run)))) begin
-        new_row_q  <= '0;
-        new_col_q  <= '0;
         grp_ext_q  <= '0;
         grp_cols_q <= '0;
       end else if (state_q == StAssign) begin
-        new_row_q  <= new_row_d;
-        new_col_q  <= new_col_d;
         grp_ext_q  <= grp_ext;
         grp_cols_q <= grp_cols;
       end
@@ -730,8 +696,11 @@ module abr_analyzer_search
   assign busy_o      = state_q != StIdle;
   assign done_o      = state_q == StDone;
   assign found_o     = sol_found_q && !check_fail_q;
-  assign new_row_o   = new_row_q;
-  assign new_col_o   = new_col_q;
+  assign new_row     = sol_found_q ? new_row_d : '0;
+  assign new_col     = sol_found_q ? new_col_d : '0;
+  assign new_row_o   = new_row;
+  assign new_col_o   = new_col;
+  assign sol_cols_o  = sol_cols_q;
 
   assign probe_hit_o = probe_hit != '0;
   assign probe_top_o = (probe_hit & ent_top) != '0;
@@ -750,11 +719,11 @@ module abr_analyzer_search
   `ABR_ASSERT(SolutionCoversFailures, done_o && sol_found_q |-> !check_fail_q)
   `ABR_ASSERT(
       NoSpareRowTwice,
-      done_o && found_o |-> !(new_row_q[0].en && new_row_q[1].en && new_row_q[0].row == new_row_q[1].row))
+      done_o && found_o |-> !(new_row[0].en && new_row[1].en && new_row[0].row == new_row[1].row))
   `ABR_ASSERT(NoUsedSpareRowTaken,
-              done_o && found_o |-> (({new_row_q[1].en, new_row_q[0].en} & spare_i.row_used) == '0))
+              done_o && found_o |-> (({new_row[1].en, new_row[0].en} & spare_i.row_used) == '0))
   `ABR_ASSERT(NoUsedSpareColTaken,
-              done_o && found_o |-> (({new_col_q[1].en, new_col_q[0].en} & spare_i.col_used) == '0))
+              done_o && found_o |-> (({new_col[1].en, new_col[0].en} & spare_i.col_used) == '0))
   `ABR_ASSERT(CandidateHoldsMustRows, cand_valid_q |-> ((cand_q & must_eff) == must_eff))
   `ABR_ASSERT(StartOnlyWhenIdle, start_i |-> state_q == StIdle)
   `ABR_ASSERT(GroupStartOnlyWhenIdle,

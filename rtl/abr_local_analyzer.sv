@@ -202,6 +202,7 @@ module abr_local_analyzer
   end
 
   logic merge_busy, early;
+  logic              [ColTableDepth-1:0] repaired;
   abr_row_entry_t    [  BitmapDepth-1:0] entries;
   abr_col_entry_t    [ColTableDepth-1:0] col_table;
   abr_spare_defect_t                     defect;
@@ -262,6 +263,7 @@ module abr_local_analyzer
       .spare_i      (spare_q),
       .rec_i        (merge_rec),
       .slot_reject_i(glb_slot_bad),
+      .repaired_i   (repaired),
       .busy_o       (merge_busy),
       .early_o      (early),
       .entries_o    (entries),
@@ -273,10 +275,11 @@ module abr_local_analyzer
   logic search_start, search_abort, search_done, search_found;
   // Watched by an assertion only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          search_busy;
+  logic                             search_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  abr_row_rep_t [MaxLocRows-1:0] search_row;
-  abr_col_rep_t [MaxLocCols-1:0] search_col;
+  abr_row_rep_t [   MaxLocRows-1:0] search_row;
+  abr_col_rep_t [   MaxLocCols-1:0] search_col;
+  logic         [ColTableDepth-1:0] search_cols;
   logic fault_d, fault_q;
   logic probe_hit, probe_top, walk_ok, walk_top;
   logic           [    LogRowW-1:0]            walk_row;
@@ -300,6 +303,7 @@ module abr_local_analyzer
       .found_o    (search_found),
       .new_row_o  (search_row),
       .new_col_o  (search_col),
+      .sol_cols_o (search_cols),
       .group_i    (group_i && state_q == StGroup),
       .cmd_i      (alloc_cmd_i),
       .probe_hit_o(probe_hit),
@@ -443,6 +447,7 @@ module abr_local_analyzer
   assign fault_o    = fault_q;
   assign result_row = result_q ? search_row : '0;
   assign result_col = result_q ? search_col : '0;
+  assign repaired   = result_q ? search_cols : '0;
   assign new_row_o  = result_row;
   assign new_col_o  = result_col;
 
