@@ -143,10 +143,46 @@ module abr_local_analyzer
     end
   end
 
+  // Spare addresses are qualified by the in-use flags and have no reset or clear.
+  /* verilator lint_off UNUSEDSIGNAL */  // the in-use flags are kept apart
+  abr_spare_state_t                  spare_addr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [MaxLocRows-1:0] row_used_q;
+  logic             [MaxLocCols-1:0] col_used_q;
+  logic             [   GlbRows-1:0] glb_used_q;
+  logic [ComCols-1:0] com_used_q, com_any_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) spare_q <= '0;
-    else if (clear_i) spare_q <= '0;
-    else spare_q <= spare_d;
+    if (!rst_ni) begin
+      row_used_q <= '0;
+      col_used_q <= '0;
+      glb_used_q <= '0;
+      com_used_q <= '0;
+      com_any_q  <= '0;
+    end else if (clear_i) begin
+      row_used_q <= '0;
+      col_used_q <= '0;
+      glb_used_q <= '0;
+      com_used_q <= '0;
+      com_any_q  <= '0;
+    end else begin
+      row_used_q <= spare_d.row_used;
+      col_used_q <= spare_d.col_used;
+      glb_used_q <= spare_d.glb_used;
+      com_used_q <= spare_d.com_used;
+      com_any_q  <= spare_d.com_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) spare_addr_q <= spare_d;
+
+  always_comb begin
+    spare_q          = spare_addr_q;
+    spare_q.row_used = row_used_q;
+    spare_q.col_used = col_used_q;
+    spare_q.glb_used = glb_used_q;
+    spare_q.com_used = com_used_q;
+    spare_q.com_any  = com_any_q;
   end
 
   // RECORD DECODE
