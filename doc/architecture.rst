@@ -205,9 +205,10 @@ Analysis
 The local analyzer keeps a 1-D bitmap of ``BitmapDepth`` row entries and a
 table of distinct failing columns with their counts of failing rows. An entry
 holds its row, up to three column identifiers into the table, and a
-must-repair mark. Records merge in a pipeline that takes one record per cycle,
-and allocation, counts and marks still in flight are forwarded to the lookup
-stage, so a record always sees every earlier record.
+must-repair mark. Records merge in a pipeline that takes one record per cycle.
+A decoded record is registered, then looked up and merged in one cycle against
+the tables as the record ahead of it left them, so a record always sees every
+earlier record and nothing needs forwarding.
 
 * A row is must-repair when its distinct failing columns exceed the smaller of
   its three slots and the spare columns that could still serve it, and
@@ -322,12 +323,21 @@ Implementation notes
   registers the global rows and common columns it builds from them before it
   judges them, so no path runs from a bitmap entry to the lane or the bus in
   one cycle.
-* The analyzer looks a record up as it arrives and merges it in the next
-  cycle. Only the record one cycle ahead can be in flight, and its row,
-  entry and column identifiers are forwarded into the merge. The search tries
-  the must-repair rows alone, then one extra row, then pairs, one candidate a
+* A slot assigns its spares by walking the solution's entries and then its
+  columns, one a cycle, through the same entry and column multiplexers that
+  the check and the allocator's entry walk use, so no spare address is
+  selected across the whole table at once.
+* The analyzer registers a decoded record and looks it up and merges it in the
+  next cycle, so no lookup result is forwarded. The search tries the
+  must-repair rows alone, then one extra row, then pairs, one candidate a
   cycle (at most 37), and the check walks the 6 entries and 8 columns before
-  the result is given.
+  the result is given. The check finds two spares on one address as two
+  matches on the stored row or column it lands on.
+* At a restart, a column counts as served when it was stored with a priority
+  (a spare column in use already matched it) or is among the columns of the
+  committed solution, so no address comparison runs across the column table.
+* Entry and column fields, spare addresses and the registered record have no
+  reset or clear, since a valid or in-use bit qualifies each of them.
 * Report records reach an analyzer only from the memories of the current
   pass, so a later pass of the same group never overwrites the spare state
   that an earlier pass reported.

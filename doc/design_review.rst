@@ -60,8 +60,8 @@ exist yet.
        r+1, r+2 in consecutive cycles. Without forwarding two of them take
        the same entry and a record is lost.
      - serious
-     - Every record sees every earlier one. Allocation, column counts and
-       must-repair marks in flight are forwarded to the lookup stage.
+     - Every record sees every earlier one. A record is looked up and merged
+       in one cycle against the tables as the record ahead of it left them.
      - ``repair_review6_fast_row``, ``repair_review6_fast_col``; analyzer bench ``back_to_back``, ``bitline_fast_row``, ``bitline_fast_col``
    * - 7
      - A tag-group search over every row set overran 2,000 cycles sevenfold.

@@ -74,13 +74,11 @@ module abr_analyzer_search
   logic [ColTableDepth-1:0] col_must, col_any, col_high, col_none, col_other, col_top, col_dead;
   logic [BitmapDepth-1:0] excl_d, excl_q;  // entries on the global rows of the choice
   logic grp_q, score_q;
-  logic         [           1:0] grp_use;  // local spare rows of a group candidate
-  logic                          grp_fit;
-  abr_row_rep_t [MaxLocRows-1:0] grp_new_row;
-  abr_col_rep_t [MaxLocCols-1:0] grp_new_col;
-  logic         [MaxLocRows-1:0] row_avail;
-  logic         [           1:0] rows_avail;
-  logic         [    EntryIdW:0] must_count;
+  logic [           1:0] grp_use;  // local spare rows of a group candidate
+  logic                  grp_fit;
+  logic [MaxLocRows-1:0] row_avail;
+  logic [           1:0] rows_avail;
+  logic [    EntryIdW:0] must_count;
 
   always_comb begin
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
@@ -351,149 +349,94 @@ module abr_analyzer_search
   logic [ColTableDepth-1:0] sol_cols_d, sol_cols_q;
   logic [MaxLocCols-1:0] sol_avail_d, sol_avail_q;
 
-  // Spare assignment, lower spares first unless priority demands the higher one
-  // The assignment is read from the solution and the stored tables, which stay unchanged
-  // until the next start, so it needs no register of its own.
-  abr_row_rep_t [MaxLocRows-1:0] new_row_d, new_row;
-  abr_col_rep_t [MaxLocCols-1:0] new_col_d, new_col;
-  logic [LogRowW-1:0] row_lo, row_hi;
-  logic [BitW-1:0] col_lo, col_hi;
-  logic row_lo_high, col_lo_high;
-  logic [       1:0] sol_row_count;
-  logic [CountW-1:0] sol_col_count;
+  // WALK
+  // Walks every stored entry and then every column of the table, first to assign the
+  // spares and then to check the assignment.
+  localparam int unsigned WalkW = $clog2(BitmapDepth + ColTableDepth);
+  logic [WalkW-1:0] walk_d, walk_q;
+  logic walk_last, walk_rows;
+  /* verilator lint_off UNUSEDSIGNAL */  // slot marks and row counts play no part here
+  abr_row_entry_t                walk_ent;
+  abr_col_entry_t                walk_col;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [  ColIdW-1:0] walk_col_id;
+  logic           [EntryIdW-1:0] walk_entry;
 
   always_comb begin
-    row_lo      = '0;
-    row_hi      = '0;
-    col_lo      = '0;
-    col_hi      = '0;
-    row_lo_high = 1'b0;
-    col_lo_high = 1'b0;
-    for (int i = BitmapDepth - 1; i >= 0; i--) begin
-      if (sol_rows_q[i]) begin
-        row_lo      = entries_i[i].row;
-        row_lo_high = ent_high[i];
-      end
-    end
-    for (int i = 0; i < BitmapDepth; i++) if (sol_rows_q[i]) row_hi = entries_i[i].row;
-    for (int i = ColTableDepth - 1; i >= 0; i--) begin
-      if (sol_cols_q[i]) begin
-        col_lo      = cols_i[i].pos;
-        col_lo_high = col_high[i];
-      end
-    end
-    for (int i = 0; i < ColTableDepth; i++) if (sol_cols_q[i]) col_hi = cols_i[i].pos;
-    sol_row_count = 2'(count_entries(sol_rows_q));
-    sol_col_count = count_ones(sol_cols_q);
-
-    new_row_d     = '0;
-    if (sol_row_count == 2'd1) begin
-      new_row_d[sol_use_q[1]] = '{en: 1'b1, row: row_lo};
-    end else if (sol_row_count == 2'd2) begin
-      if (row_lo_high) begin
-        new_row_d[0] = '{en: 1'b1, row: row_hi};
-        new_row_d[1] = '{en: 1'b1, row: row_lo};
-      end else begin
-        new_row_d[0] = '{en: 1'b1, row: row_lo};
-        new_row_d[1] = '{en: 1'b1, row: row_hi};
-      end
-    end
-
-    if (grp_q) new_row_d = grp_new_row;
-
-    new_col_d = '0;
-    if (grp_q) new_col_d = grp_new_col;
-    else if (sol_col_count == CountW'(1)) begin
-      if (col_lo_high || !sol_avail_q[0]) begin
-        new_col_d[1] = '{en: 1'b1, bit_pos: col_lo};
-      end else begin
-        new_col_d[0] = '{en: 1'b1, bit_pos: col_lo};
-      end
-    end else if (sol_col_count == CountW'(2)) begin
-      if (col_lo_high) begin
-        new_col_d[0] = '{en: 1'b1, bit_pos: col_hi};
-        new_col_d[1] = '{en: 1'b1, bit_pos: col_lo};
-      end else begin
-        new_col_d[0] = '{en: 1'b1, bit_pos: col_lo};
-        new_col_d[1] = '{en: 1'b1, bit_pos: col_hi};
-      end
-    end
+    walk_rows   = walk_q < WalkW'(BitmapDepth);
+    walk_col_id = ColIdW'(walk_q - WalkW'(BitmapDepth));
+    // The allocator walks the entries while the slot is idle.
+    walk_entry  = (state_q == StIdle) ? cmd_i.walk_entry : walk_q[EntryIdW-1:0];
+    walk_ent    = entries_i[walk_entry];
+    walk_col    = cols_i[walk_col_id];
+    walk_last   = walk_q == WalkW'(BitmapDepth + ColTableDepth - 1);
   end
 
-  // GROUP SOLUTION
-  // Entries on local row 0 go to local row 1 first, then the others fill the local rows
-  // from spare 0, and the rest are extra rows. The local column takes the first column
-  // that any spare may serve, and the rest go to common columns.
-  abr_row_rep_t [GlbRows-1:0] grp_ext, grp_ext_q;
-  abr_group_col_t [ComCols-1:0] grp_cols, grp_cols_q;
+  // SPARE ASSIGNMENT
+  // The solution's entries and columns take spares in index order, lower spares first
+  // unless priority demands the higher one. In a group analysis an entry on local row 0
+  // takes local row 1 ahead of the others, the others fill the local rows from spare 0,
+  // and the rest are extra rows. The local column takes the first column that any spare
+  // may serve, and the rest go to common columns.
+  abr_row_rep_t [MaxLocRows-1:0] new_row_d, new_row_q;
+  abr_col_rep_t [MaxLocCols-1:0] new_col_d, new_col_q;
+  abr_row_rep_t [GlbRows-1:0] grp_ext_d, grp_ext_q;
+  abr_group_col_t [ComCols-1:0] grp_cols_d, grp_cols_q;
+  logic high_first, pick_row, pick_col, walk_high, walk_any, row_slot, col_slot;
 
   always_comb begin
-    logic [  BitmapDepth-1:0] placed;
-    logic [ColTableDepth-1:0] col_placed;
-    int unsigned ext_count, com_count;
-    grp_new_row = '0;
-    grp_new_col = '0;
-    grp_ext     = '0;
-    grp_cols    = '0;
-    placed      = '0;
-    col_placed  = '0;
-    ext_count   = 0;
-    com_count   = 0;
-    for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      if (sol_rows_q[e] && ent_high[e] && sol_use_q[1] && !grp_new_row[1].en) begin
-        grp_new_row[1] = '{en: 1'b1, row: entries_i[e].row};
-        placed[e]      = 1'b1;
+    new_row_d  = new_row_q;
+    new_col_d  = new_col_q;
+    grp_ext_d  = grp_ext_q;
+    grp_cols_d = grp_cols_q;
+    high_first = sol_use_q[1] && ((sol_rows_q & ent_high) != '0);
+    pick_row   = state_q == StAssign && walk_rows && sol_rows_q[walk_q[EntryIdW-1:0]];
+    pick_col   = state_q == StAssign && !walk_rows && sol_cols_q[walk_col_id];
+    walk_high  = walk_ent.prio == PrioHigh;
+    walk_any   = walk_ent.prio == PrioAny;
+
+    // A lone row takes the spare the candidate chose. Of two, the first takes row 1 when
+    // it may not use row 0, and the second takes the other row.
+    row_slot   = sol_use_q[1] && (!sol_use_q[0] || walk_high);
+    if (new_row_q[0].en || new_row_q[1].en) row_slot = new_row_q[0].en;
+    // With spare column 0 unusable at most one column is taken.
+    col_slot = (walk_col.prio == PrioHigh) || !sol_avail_q[0];
+    if (new_col_q[0].en || new_col_q[1].en) col_slot = new_col_q[0].en;
+
+    if (pick_row && !grp_q) begin
+      new_row_d[row_slot] = '{en: 1'b1, row: walk_ent.row};
+    end else if (pick_row) begin
+      if (walk_high && sol_use_q[1] && !new_row_q[1].en) begin
+        new_row_d[1] = '{en: 1'b1, row: walk_ent.row};
+      end else if (walk_any && sol_use_q[0] && !new_row_q[0].en) begin
+        new_row_d[0] = '{en: 1'b1, row: walk_ent.row};
+      end else if (walk_any && sol_use_q[1] && !high_first && !new_row_q[1].en) begin
+        new_row_d[1] = '{en: 1'b1, row: walk_ent.row};
+      end else if (!grp_ext_q[0].en) begin
+        grp_ext_d[0] = '{en: 1'b1, row: walk_ent.row};
+      end else if (!grp_ext_q[1].en) begin
+        grp_ext_d[1] = '{en: 1'b1, row: walk_ent.row};
       end
     end
-    for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      if (sol_rows_q[e] && !placed[e] && entries_i[e].prio == PrioAny) begin
-        if (sol_use_q[0] && !grp_new_row[0].en) begin
-          grp_new_row[0] = '{en: 1'b1, row: entries_i[e].row};
-          placed[e]      = 1'b1;
-        end else if (sol_use_q[1] && !grp_new_row[1].en) begin
-          grp_new_row[1] = '{en: 1'b1, row: entries_i[e].row};
-          placed[e]      = 1'b1;
-        end
+
+    if (pick_col && !grp_q) begin
+      new_col_d[col_slot] = '{en: 1'b1, bit_pos: walk_col.pos};
+    end else if (pick_col) begin
+      if (walk_col.prio == PrioAny && sol_avail_q[0] && !new_col_q[0].en) begin
+        new_col_d[0] = '{en: 1'b1, bit_pos: walk_col.pos};
+      end else if (!grp_cols_q[0].en) begin
+        grp_cols_d[0] = '{en: 1'b1, top: walk_col.prio == PrioTop, pos: walk_col.pos};
+      end else if (!grp_cols_q[1].en) begin
+        grp_cols_d[1] = '{en: 1'b1, top: walk_col.prio == PrioTop, pos: walk_col.pos};
       end
-    end
-    for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      if (sol_rows_q[e] && !placed[e] && ext_count < GlbRows) begin
-        grp_ext[ext_count] = '{en: 1'b1, row: entries_i[e].row};
-        ext_count++;
-      end
-    end
-    for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      if (sol_cols_q[k] && col_any[k] && sol_avail_q[0] && !grp_new_col[0].en) begin
-        grp_new_col[0] = '{en: 1'b1, bit_pos: cols_i[k].pos};
-        col_placed[k]  = 1'b1;
-      end
-    end
-    for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      if (sol_cols_q[k] && !col_placed[k] && com_count < ComCols) begin
-        grp_cols[com_count] = '{en: 1'b1, top: col_top[k], pos: cols_i[k].pos};
-        com_count++;
-      end
-    end
-    if (!grp_q) begin
-      grp_new_row = '0;
-      grp_new_col = '0;
-      grp_ext     = '0;
-      grp_cols    = '0;
     end
   end
 
   // CHECK
   // Walks every stored entry and then every column of the table against the assigned
   // addresses, independently of how the candidate was scored.
-  localparam int unsigned WalkW = $clog2(BitmapDepth + ColTableDepth);
-  logic [WalkW-1:0] walk_d, walk_q;
   logic [ColTableDepth-1:0] needed_d, needed_q;
   logic check_fail_d, check_fail_q;
-  logic           walk_last;
-  /* verilator lint_off UNUSEDSIGNAL */  // slot marks and row counts play no part in coverage
-  abr_row_entry_t walk_ent;
-  abr_col_entry_t walk_col;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic row_covered, col_required, col_covered, static_ok, twice;
   logic [MaxLocRows-1:0] row_match;
   logic [   GlbRows-1:0] ext_match;
@@ -502,20 +445,15 @@ module abr_analyzer_search
   localparam int unsigned MatchW = MaxLocRows + GlbRows;
   logic [MatchW-1:0] walk_hits;
 
-  logic [ColIdW-1:0] walk_col_id;
-
   always_comb begin
-    walk_col_id = ColIdW'(walk_q - WalkW'(BitmapDepth));
-    walk_ent    = entries_i[walk_q[EntryIdW-1:0]];
-    walk_col    = cols_i[walk_col_id];
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
-      row_match[s] = new_row[s].en && (new_row[s].row == walk_ent.row);
+      row_match[s] = new_row_q[s].en && (new_row_q[s].row == walk_ent.row);
     end
     for (int unsigned g = 0; g < GlbRows; g++) begin
       ext_match[g] = grp_q && grp_ext_q[g].en && (grp_ext_q[g].row == walk_ent.row);
     end
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      col_match[j] = new_col[j].en && (new_col[j].bit_pos == walk_col.pos);
+      col_match[j] = new_col_q[j].en && (new_col_q[j].bit_pos == walk_col.pos);
     end
     for (int unsigned c = 0; c < ComCols; c++) begin
       com_match[c] = grp_q && grp_cols_q[c].en && (grp_cols_q[c].pos == walk_col.pos);
@@ -531,7 +469,7 @@ module abr_analyzer_search
     if (ext_match != '0 && walk_ent.prio <= PrioGroup) row_covered = 1'b1;
     col_required = walk_col.valid && (needed_q[walk_col_id] || walk_col.must);
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
-      if (new_row[s].en && defect_i.row_cols[s][walk_col_id]) col_required = 1'b1;
+      if (new_row_q[s].en && defect_i.row_cols[s][walk_col_id]) col_required = 1'b1;
     end
     col_covered = 1'b0;
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
@@ -547,8 +485,8 @@ module abr_analyzer_search
     end
 
     // Spares taken must be free, sound and distinct. Every spare taken lands on a stored
-    // row or column, so two spares on one address show as two walk_hits in the walk.
-    if (walk_q < WalkW'(BitmapDepth)) begin
+    // row or column, so two spares on one address show as two hits in the walk.
+    if (walk_rows) begin
       walk_hits = {row_match, ext_match};
       twice     = walk_ent.valid;
     end else begin
@@ -558,29 +496,30 @@ module abr_analyzer_search
     twice     = twice && ((walk_hits & (walk_hits - MatchW'(1))) != '0);
     static_ok = !twice;
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
-      if (new_row[s].en && !row_avail[s]) static_ok = 1'b0;
+      if (new_row_q[s].en && !row_avail[s]) static_ok = 1'b0;
       for (int unsigned j = 0; j < MaxLocCols; j++) begin
-        if (new_row[s].en && new_col[j].en && defect_i.row_slot[s][j]) static_ok = 1'b0;
+        if (new_row_q[s].en && new_col_q[j].en && defect_i.row_slot[s][j]) static_ok = 1'b0;
       end
     end
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      if (new_col[j].en && ((2'(j) >= loc_cols_i) || spare_i.col_used[j] ||
+      if (new_col_q[j].en && ((2'(j) >= loc_cols_i) || spare_i.col_used[j] ||
                               defect_i.col_bad[j])) begin
         static_ok = 1'b0;
       end
     end
 
-    walk_last    = walk_q == WalkW'(BitmapDepth + ColTableDepth - 1);
     walk_d       = walk_q;
     needed_d     = needed_q;
     check_fail_d = check_fail_q;
-    if (state_q == StAssign) begin
-      walk_d       = '0;
+    if (state_q == StSearch) begin
+      walk_d = '0;
+    end else if (state_q == StAssign) begin
+      walk_d       = walk_last ? '0 : walk_q + WalkW'(1);
       needed_d     = '0;
       check_fail_d = 1'b0;
     end else if (state_q == StCheck) begin
       walk_d = walk_q + WalkW'(1);
-      if (walk_q < WalkW'(BitmapDepth)) begin
+      if (walk_rows) begin
         if (walk_ent.valid && !row_covered) begin
           needed_d = needed_q | walk_ent.cols;
           if (walk_ent.must) check_fail_d = 1'b1;
@@ -620,7 +559,7 @@ module abr_analyzer_search
           state_d = StDone;
         end
       end
-      StAssign: state_d = StCheck;
+      StAssign: if (walk_last) state_d = StCheck;
       StCheck:  if (walk_last) state_d = StDone;
       default:  state_d = StIdle;
     endcase
@@ -647,6 +586,8 @@ module abr_analyzer_search
       sol_use_q    <= '0;
       sol_cols_q   <= '0;
       sol_avail_q  <= '0;
+      new_row_q    <= '0;
+      new_col_q    <= '0;
       grp_ext_q    <= '0;
       grp_cols_q   <= '0;
       walk_q       <= '0;
@@ -684,11 +625,15 @@ module abr_analyzer_search
         cand_valid_q <= 1'b0;
       end
       if (state_q == StIdle && (start_i || (group_i && (cmd_i.score || cmd_i.final_run)))) begin
+        new_row_q  <= '0;
+        new_col_q  <= '0;
         grp_ext_q  <= '0;
         grp_cols_q <= '0;
-      end else if (state_q == StAssign) begin
-        grp_ext_q  <= grp_ext;
-        grp_cols_q <= grp_cols;
+      end else begin
+        new_row_q  <= new_row_d;
+        new_col_q  <= new_col_d;
+        grp_ext_q  <= grp_ext_d;
+        grp_cols_q <= grp_cols_d;
       end
     end
   end
@@ -696,17 +641,15 @@ module abr_analyzer_search
   assign busy_o      = state_q != StIdle;
   assign done_o      = state_q == StDone;
   assign found_o     = sol_found_q && !check_fail_q;
-  assign new_row     = sol_found_q ? new_row_d : '0;
-  assign new_col     = sol_found_q ? new_col_d : '0;
-  assign new_row_o   = new_row;
-  assign new_col_o   = new_col;
+  assign new_row_o   = new_row_q;
+  assign new_col_o   = new_col_q;
   assign sol_cols_o  = sol_cols_q;
 
   assign probe_hit_o = probe_hit != '0;
   assign probe_top_o = (probe_hit & ent_top) != '0;
-  assign walk_ok_o   = ent_row_ok[cmd_i.walk_entry];
-  assign walk_top_o  = ent_top[cmd_i.walk_entry];
-  assign walk_row_o  = entries_i[cmd_i.walk_entry].row;
+  assign walk_ok_o   = walk_ent.valid && walk_ent.prio <= PrioTop;
+  assign walk_top_o  = walk_ent.prio == PrioTop;
+  assign walk_row_o  = walk_ent.row;
   assign ext_row_o   = grp_ext_q;
   assign grp_col_o   = grp_cols_q;
   for (genvar x = 0; x < ExtraLevels; x++) begin : g_need
@@ -719,11 +662,11 @@ module abr_analyzer_search
   `ABR_ASSERT(SolutionCoversFailures, done_o && sol_found_q |-> !check_fail_q)
   `ABR_ASSERT(
       NoSpareRowTwice,
-      done_o && found_o |-> !(new_row[0].en && new_row[1].en && new_row[0].row == new_row[1].row))
+      done_o && found_o |-> !(new_row_q[0].en && new_row_q[1].en && new_row_q[0].row == new_row_q[1].row))
   `ABR_ASSERT(NoUsedSpareRowTaken,
-              done_o && found_o |-> (({new_row[1].en, new_row[0].en} & spare_i.row_used) == '0))
+              done_o && found_o |-> (({new_row_q[1].en, new_row_q[0].en} & spare_i.row_used) == '0))
   `ABR_ASSERT(NoUsedSpareColTaken,
-              done_o && found_o |-> (({new_col[1].en, new_col[0].en} & spare_i.col_used) == '0))
+              done_o && found_o |-> (({new_col_q[1].en, new_col_q[0].en} & spare_i.col_used) == '0))
   `ABR_ASSERT(CandidateHoldsMustRows, cand_valid_q |-> ((cand_q & must_eff) == must_eff))
   `ABR_ASSERT(StartOnlyWhenIdle, start_i |-> state_q == StIdle)
   `ABR_ASSERT(GroupStartOnlyWhenIdle,
