@@ -206,6 +206,8 @@ module abr_local_analyzer
 
   logic accept, failing, row_normal, row_spare, spare_idx, spare_free;
   logic lo_logical, hi_logical;
+  // Failing bits counted from the first slot, negative at a logical bit
+  logic [BitW:0] lo_off, hi_off;
   abr_merge_rec_t merge_rec;
 
   always_comb begin
@@ -215,8 +217,10 @@ module abr_local_analyzer
     spare_idx           = rec_i.row == rows + RowW'(1);
     row_spare           = rec_i.test && ((rec_i.row == rows) || spare_idx);
     spare_free          = !spare_q.row_used[spare_idx];
-    lo_logical          = rec_sum.lo < bits;
-    hi_logical          = rec_sum.hi < bits;
+    lo_off              = {1'b0, rec_sum.lo} - {1'b0, bits};
+    hi_off              = {1'b0, rec_sum.hi} - {1'b0, bits};
+    lo_logical          = lo_off[BitW];
+    hi_logical          = hi_off[BitW];
 
     merge_rec           = '0;
     merge_rec.valid     = accept && failing && (row_normal || (row_spare && spare_free));
@@ -233,7 +237,7 @@ module abr_local_analyzer
     merge_rec.hi_prio   = col_prio(rec_sum.hi);
     for (int unsigned j = 0; j < SlotW; j++) begin
       merge_rec.slot[j] = rec_i.test && !rec_sum.multi && (2'(j) < slots) &&
-                          ((rec_sum.lo == bits + BitW'(j)) || (rec_sum.hi == bits + BitW'(j)));
+                          ((lo_off == (BitW + 1)'(j)) || (hi_off == (BitW + 1)'(j)));
     end
   end
 
@@ -261,7 +265,7 @@ module abr_local_analyzer
     if (glb_read && lo_logical) glb_bad_d[glb_idx] = 1'b1;
     if (glb_read && !lo_logical) begin
       for (int unsigned j = 0; j < SlotW; j++) begin
-        glb_slot_bad[j] = (rec_sum.lo <= bits + BitW'(j)) && (rec_sum.hi >= bits + BitW'(j));
+        glb_slot_bad[j] = (lo_off <= (BitW + 1)'(j)) && !hi_logical && (hi_off >= (BitW + 1)'(j));
       end
     end
   end
