@@ -146,8 +146,86 @@ every instance summed:
      - 730.6
 
 Every unit but the register block is over its line. The collars and the
-local analyzers are two thirds of the area. The figures of the earlier
-attempts follow.
+local analyzers are two thirds of the area. The analyzer redesign that
+followed this run and the figures of the earlier attempts follow.
+
+Analyzer redesign
+~~~~~~~~~~~~~~~~~
+
+The local analyzer, merge and search included, was redesigned for area with
+the same function: one record per cycle with every record seeing every
+earlier one, the same verdicts and repairs on the analyzer bench, the same
+rates and the same 37 tag-group misses on the repair-rate bench, and the
+2,000-cycle analysis bound. The figures are from ``make synth`` on the whole
+design, before and after the redesign:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Before
+     - After
+   * - Local analyzer per instance, merge and search included (budget 190)
+     - 1,089.4 um2
+     - 812.7 um2
+   * - Eight local analyzers (budget 1,520)
+     - 8,715.0 um2
+     - 6,501.7 um2
+   * - Standard-cell area, macros excluded
+     - 26,405.3 um2
+     - 24,197.9 um2
+   * - Ratio to the served arrays at fakeram7_2048x39 density (target under 4%)
+     - 9.99%
+     - 9.15%, missed
+   * - Worst setup slack at WC, core clock 2,500 ps
+     - +139.6 ps
+     - +139.6 ps, no failing endpoint of 26,978
+
+Per instance the merge is now 389.2 um2 and the search 302.0 um2, and the
+analyzer holds 622 flip-flops (230.2 um2). The worst path stays in the group
+allocator. The analyzer's own worst path, from a bitmap entry through the
+candidate evaluation into the candidate register, has +639.5 ps. The other
+units are within 8 um2 of the figures above.
+
+The changes were:
+
+* The merge registers the decoded record and looks it up and merges it in
+  the next cycle, against the tables as the record ahead of it left them. The
+  registered lookup results, the identifiers of the record ahead and the
+  forwarding multiplexers are gone.
+* Entry and column fields, spare addresses and the registered record have no
+  reset or clear, since a valid or in-use bit qualifies each of them.
+* At a restart a column counts as served when it was stored with a priority
+  or is among the columns of the committed solution, which removes the
+  comparison of every column against the four spare columns.
+* The search takes its solution from the candidate register, without an
+  evaluation stage, and scores a candidate in the cycle it is evaluated.
+* Spares are assigned by walking the solution's entries and then its
+  columns, one a cycle, through the entry and column multiplexers that the
+  check already had, instead of selecting eight addresses across the whole
+  table at once. The allocator's entry walk uses the same multiplexers while
+  the slot is idle. Two spares on one address are found by the check walk as
+  two matches on the stored row or column.
+* A record's logical-bit and slot checks come from one subtraction per
+  failing bit instead of a comparator for each slot.
+
+The assignment walk adds 14 cycles to a search that finds a solution, and
+the evaluation stage that went saves one. The worst analysis is now 62 cycles for the local shapes and 190 cycles for a tag
+group (``make test``, ``rate_*``), against 2,000.
+
+Two formulations gave no gain when we synthesized the analyzer alone with
+Yosys, the flow's Liberty files and the same 2,500 ps mapping target, and
+were dropped: merging a record in the cycle it arrives, without the record
+register, which removes 43 flip-flops but lengthens the merge path so that
+mapping at 2,500 ps grows the logic by more; and counting must-repair lines
+as they are marked instead of counting the marks.
+
+The analyzer stays 4.3 times over its budget line. The bitmap and the
+column table hold 278 bits and the spare state 78 bits, about 130 um2 of
+flip-flops before any lookup, merge or search logic, so 190 um2 cannot be
+reached with 6 entries and 8 columns at one record per cycle. The next
+levers would be a smaller bitmap from the sizing sweep, or fewer analyzers
+per lane.
 
 Collar redesign
 ~~~~~~~~~~~~~~~
