@@ -210,8 +210,9 @@ The changes were:
   failing bit instead of a comparator for each slot.
 
 The assignment walk adds 14 cycles to a search that finds a solution, and
-the evaluation stage that went saves one. The worst analysis is now 62 cycles for the local shapes and 190 cycles for a tag
-group (``make test``, ``rate_*``), against 2,000.
+the evaluation stage that went saves one. The worst analysis is now 62
+cycles for the local shapes and 190 cycles for a tag group (``make test``,
+``rate_*``), against 2,000.
 
 Two formulations gave no gain when we synthesized the analyzer alone with
 Yosys, the flow's Liberty files and the same 2,500 ps mapping target, and
