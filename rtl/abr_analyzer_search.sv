@@ -21,6 +21,7 @@ module abr_analyzer_search
     output logic                                             found_o,
     output abr_row_rep_t      [   MaxLocRows-1:0]            new_row_o,
     output abr_col_rep_t      [   MaxLocCols-1:0]            new_col_o,
+    output logic              [ColTableDepth-1:0]            sol_cols_o,
     // Group allocation
     input  logic                                             group_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the verdict fields are for the analyzer
@@ -73,13 +74,11 @@ module abr_analyzer_search
   logic [ColTableDepth-1:0] col_must, col_any, col_high, col_none, col_other, col_top, col_dead;
   logic [BitmapDepth-1:0] excl_d, excl_q;  // entries on the global rows of the choice
   logic grp_q, score_q;
-  logic         [           1:0] grp_use;  // local spare rows of a group candidate
-  logic                          grp_fit;
-  abr_row_rep_t [MaxLocRows-1:0] grp_new_row;
-  abr_col_rep_t [MaxLocCols-1:0] grp_new_col;
-  logic         [MaxLocRows-1:0] row_avail;
-  logic         [           1:0] rows_avail;
-  logic         [    EntryIdW:0] must_count;
+  logic [           1:0] grp_use;  // local spare rows of a group candidate
+  logic                  grp_fit;
+  logic [MaxLocRows-1:0] row_avail;
+  logic [           1:0] rows_avail;
+  logic [    EntryIdW:0] must_count;
 
   always_comb begin
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
@@ -223,11 +222,10 @@ module abr_analyzer_search
   logic cand_none, rows_a_ok, rows_b_ok;
   logic [MaxLocRows-1:0] use_a;
   abr_option_t opt_a, opt_b;
-  logic eval_ok_d, eval_ok_q, eval_valid_q;
-  logic [BitmapDepth-1:0] eval_rows_q;
-  logic [MaxLocRows-1:0] eval_use_d, eval_use_q;
-  logic [ColTableDepth-1:0] eval_cols_d, eval_cols_q;
-  logic [MaxLocCols-1:0] eval_avail_d, eval_avail_q;
+  logic                     eval_ok;
+  logic [   MaxLocRows-1:0] eval_use;
+  logic [ColTableDepth-1:0] eval_cols;
+  logic [   MaxLocCols-1:0] eval_avail;
 
   always_comb begin
     base_cols = col_must;
@@ -247,19 +245,19 @@ module abr_analyzer_search
                 ((cand_rows_q == 2'd1) ? (cand_high == '0) : (cand_high <= (EntryIdW + 1)'(1)));
     rows_b_ok = !cand_none && (cand_rows_q == 2'd1) && row_avail[1];
     if (grp_q) use_a = grp_use;
-    opt_a     = eval_option(base_cols, use_a);
-    opt_b     = eval_option(base_cols, 2'b10);
+    opt_a   = eval_option(base_cols, use_a);
+    opt_b   = eval_option(base_cols, 2'b10);
 
-    eval_ok_d = cand_valid_q && ((rows_a_ok && opt_a.ok) || (rows_b_ok && opt_b.ok));
-    if (grp_q) eval_ok_d = cand_valid_q && !score_q && grp_fit;
-    eval_use_d   = use_a;
-    eval_cols_d  = opt_a.cols;
-    eval_avail_d = opt_a.col_avail;
+    eval_ok = cand_valid_q && ((rows_a_ok && opt_a.ok) || (rows_b_ok && opt_b.ok));
+    if (grp_q) eval_ok = cand_valid_q && !score_q && grp_fit;
+    eval_use   = use_a;
+    eval_cols  = opt_a.cols;
+    eval_avail = opt_a.col_avail;
     if (!grp_q && rows_b_ok && opt_b.ok &&
         (!(rows_a_ok && opt_a.ok) || (opt_b.cols_used < opt_a.cols_used))) begin
-      eval_use_d   = 2'b10;
-      eval_cols_d  = opt_b.cols;
-      eval_avail_d = opt_b.col_avail;
+      eval_use   = 2'b10;
+      eval_cols  = opt_b.cols;
+      eval_avail = opt_b.col_avail;
     end
   end
 
@@ -318,17 +316,14 @@ module abr_analyzer_search
   end
 
   // Fewest common columns for each count of extra rows, kept over a scoring sweep
-  logic              score_ok_q;
-  logic [EntryIdW:0] score_x_q;
-  logic [  KeyW-1:0] score_key_q;
   logic [ExtraLevels-1:0][KeyW-1:0] best_d, best_q;
 
   always_comb begin
     best_d = best_q;
     if (state_q == StIdle && group_i && cmd_i.score) best_d = '1;
-    else if (score_q && score_ok_q) begin
+    else if (state_q == StSearch && score_q && cand_valid_q && grp_valid) begin
       for (int unsigned x = 0; x < ExtraLevels; x++) begin
-        if (score_x_q <= (EntryIdW + 1)'(x) && score_key_q < best_q[x]) best_d[x] = score_key_q;
+        if (grp_x <= (EntryIdW + 1)'(x) && grp_key < best_q[x]) best_d[x] = grp_key;
       end
     end
   end
@@ -354,211 +349,152 @@ module abr_analyzer_search
   logic [ColTableDepth-1:0] sol_cols_d, sol_cols_q;
   logic [MaxLocCols-1:0] sol_avail_d, sol_avail_q;
 
-  // Spare assignment, lower spares first unless priority demands the higher one
-  abr_row_rep_t [MaxLocRows-1:0] new_row_d, new_row_q;
-  abr_col_rep_t [MaxLocCols-1:0] new_col_d, new_col_q;
-  logic [LogRowW-1:0] row_lo, row_hi;
-  logic [BitW-1:0] col_lo, col_hi;
-  logic row_lo_high, col_lo_high;
-  logic [       1:0] sol_row_count;
-  logic [CountW-1:0] sol_col_count;
+  // WALK
+  // Walks every stored entry and then every column of the table, first to assign the
+  // spares and then to check the assignment.
+  localparam int unsigned WalkW = $clog2(BitmapDepth + ColTableDepth);
+  logic [WalkW-1:0] walk_d, walk_q;
+  logic walk_last, walk_rows;
+  /* verilator lint_off UNUSEDSIGNAL */  // slot marks and row counts play no part here
+  abr_row_entry_t                walk_ent;
+  abr_col_entry_t                walk_col;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [  ColIdW-1:0] walk_col_id;
+  logic           [EntryIdW-1:0] walk_entry;
 
   always_comb begin
-    row_lo      = '0;
-    row_hi      = '0;
-    col_lo      = '0;
-    col_hi      = '0;
-    row_lo_high = 1'b0;
-    col_lo_high = 1'b0;
-    for (int i = BitmapDepth - 1; i >= 0; i--) begin
-      if (sol_rows_q[i]) begin
-        row_lo      = entries_i[i].row;
-        row_lo_high = ent_high[i];
-      end
-    end
-    for (int i = 0; i < BitmapDepth; i++) if (sol_rows_q[i]) row_hi = entries_i[i].row;
-    for (int i = ColTableDepth - 1; i >= 0; i--) begin
-      if (sol_cols_q[i]) begin
-        col_lo      = cols_i[i].pos;
-        col_lo_high = col_high[i];
-      end
-    end
-    for (int i = 0; i < ColTableDepth; i++) if (sol_cols_q[i]) col_hi = cols_i[i].pos;
-    sol_row_count = 2'(count_entries(sol_rows_q));
-    sol_col_count = count_ones(sol_cols_q);
-
-    new_row_d     = '0;
-    if (sol_row_count == 2'd1) begin
-      new_row_d[sol_use_q[1]] = '{en: 1'b1, row: row_lo};
-    end else if (sol_row_count == 2'd2) begin
-      if (row_lo_high) begin
-        new_row_d[0] = '{en: 1'b1, row: row_hi};
-        new_row_d[1] = '{en: 1'b1, row: row_lo};
-      end else begin
-        new_row_d[0] = '{en: 1'b1, row: row_lo};
-        new_row_d[1] = '{en: 1'b1, row: row_hi};
-      end
-    end
-
-    if (grp_q) new_row_d = grp_new_row;
-
-    new_col_d = '0;
-    if (grp_q) new_col_d = grp_new_col;
-    else if (sol_col_count == CountW'(1)) begin
-      if (col_lo_high || !sol_avail_q[0]) begin
-        new_col_d[1] = '{en: 1'b1, bit_pos: col_lo};
-      end else begin
-        new_col_d[0] = '{en: 1'b1, bit_pos: col_lo};
-      end
-    end else if (sol_col_count == CountW'(2)) begin
-      if (col_lo_high) begin
-        new_col_d[0] = '{en: 1'b1, bit_pos: col_hi};
-        new_col_d[1] = '{en: 1'b1, bit_pos: col_lo};
-      end else begin
-        new_col_d[0] = '{en: 1'b1, bit_pos: col_lo};
-        new_col_d[1] = '{en: 1'b1, bit_pos: col_hi};
-      end
-    end
+    walk_rows   = walk_q < WalkW'(BitmapDepth);
+    walk_col_id = ColIdW'(walk_q - WalkW'(BitmapDepth));
+    // The allocator walks the entries while the slot is idle.
+    walk_entry  = (state_q == StIdle) ? cmd_i.walk_entry : walk_q[EntryIdW-1:0];
+    walk_ent    = entries_i[walk_entry];
+    walk_col    = cols_i[walk_col_id];
+    walk_last   = walk_q == WalkW'(BitmapDepth + ColTableDepth - 1);
   end
 
-  // GROUP SOLUTION
-  // Entries on local row 0 go to local row 1 first, then the others fill the local rows
-  // from spare 0, and the rest are extra rows. The local column takes the first column
-  // that any spare may serve, and the rest go to common columns.
-  abr_row_rep_t [GlbRows-1:0] grp_ext, grp_ext_q;
-  abr_group_col_t [ComCols-1:0] grp_cols, grp_cols_q;
+  // SPARE ASSIGNMENT
+  // The solution's entries and columns take spares in index order, lower spares first
+  // unless priority demands the higher one. In a group analysis an entry on local row 0
+  // takes local row 1 ahead of the others, the others fill the local rows from spare 0,
+  // and the rest are extra rows. The local column takes the first column that any spare
+  // may serve, and the rest go to common columns.
+  abr_row_rep_t [MaxLocRows-1:0] new_row_d, new_row_q;
+  abr_col_rep_t [MaxLocCols-1:0] new_col_d, new_col_q;
+  abr_row_rep_t [GlbRows-1:0] grp_ext_d, grp_ext_q;
+  abr_group_col_t [ComCols-1:0] grp_cols_d, grp_cols_q;
+  logic high_first, pick_row, pick_col, walk_high, walk_any, row_slot, col_slot;
 
   always_comb begin
-    logic [  BitmapDepth-1:0] placed;
-    logic [ColTableDepth-1:0] col_placed;
-    int unsigned ext_count, com_count;
-    grp_new_row = '0;
-    grp_new_col = '0;
-    grp_ext     = '0;
-    grp_cols    = '0;
-    placed      = '0;
-    col_placed  = '0;
-    ext_count   = 0;
-    com_count   = 0;
-    for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      if (sol_rows_q[e] && ent_high[e] && sol_use_q[1] && !grp_new_row[1].en) begin
-        grp_new_row[1] = '{en: 1'b1, row: entries_i[e].row};
-        placed[e]      = 1'b1;
+    new_row_d  = new_row_q;
+    new_col_d  = new_col_q;
+    grp_ext_d  = grp_ext_q;
+    grp_cols_d = grp_cols_q;
+    high_first = sol_use_q[1] && ((sol_rows_q & ent_high) != '0);
+    pick_row   = state_q == StAssign && walk_rows && sol_rows_q[walk_q[EntryIdW-1:0]];
+    pick_col   = state_q == StAssign && !walk_rows && sol_cols_q[walk_col_id];
+    walk_high  = walk_ent.prio == PrioHigh;
+    walk_any   = walk_ent.prio == PrioAny;
+
+    // A lone row takes the spare the candidate chose. Of two, the first takes row 1 when
+    // it may not use row 0, and the second takes the other row.
+    row_slot   = sol_use_q[1] && (!sol_use_q[0] || walk_high);
+    if (new_row_q[0].en || new_row_q[1].en) row_slot = new_row_q[0].en;
+    // With spare column 0 unusable at most one column is taken.
+    col_slot = (walk_col.prio == PrioHigh) || !sol_avail_q[0];
+    if (new_col_q[0].en || new_col_q[1].en) col_slot = new_col_q[0].en;
+
+    if (pick_row && !grp_q) begin
+      new_row_d[row_slot] = '{en: 1'b1, row: walk_ent.row};
+    end else if (pick_row) begin
+      if (walk_high && sol_use_q[1] && !new_row_q[1].en) begin
+        new_row_d[1] = '{en: 1'b1, row: walk_ent.row};
+      end else if (walk_any && sol_use_q[0] && !new_row_q[0].en) begin
+        new_row_d[0] = '{en: 1'b1, row: walk_ent.row};
+      end else if (walk_any && sol_use_q[1] && !high_first && !new_row_q[1].en) begin
+        new_row_d[1] = '{en: 1'b1, row: walk_ent.row};
+      end else if (!grp_ext_q[0].en) begin
+        grp_ext_d[0] = '{en: 1'b1, row: walk_ent.row};
+      end else if (!grp_ext_q[1].en) begin
+        grp_ext_d[1] = '{en: 1'b1, row: walk_ent.row};
       end
     end
-    for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      if (sol_rows_q[e] && !placed[e] && entries_i[e].prio == PrioAny) begin
-        if (sol_use_q[0] && !grp_new_row[0].en) begin
-          grp_new_row[0] = '{en: 1'b1, row: entries_i[e].row};
-          placed[e]      = 1'b1;
-        end else if (sol_use_q[1] && !grp_new_row[1].en) begin
-          grp_new_row[1] = '{en: 1'b1, row: entries_i[e].row};
-          placed[e]      = 1'b1;
-        end
+
+    if (pick_col && !grp_q) begin
+      new_col_d[col_slot] = '{en: 1'b1, bit_pos: walk_col.pos};
+    end else if (pick_col) begin
+      if (walk_col.prio == PrioAny && sol_avail_q[0] && !new_col_q[0].en) begin
+        new_col_d[0] = '{en: 1'b1, bit_pos: walk_col.pos};
+      end else if (!grp_cols_q[0].en) begin
+        grp_cols_d[0] = '{en: 1'b1, top: walk_col.prio == PrioTop, pos: walk_col.pos};
+      end else if (!grp_cols_q[1].en) begin
+        grp_cols_d[1] = '{en: 1'b1, top: walk_col.prio == PrioTop, pos: walk_col.pos};
       end
-    end
-    for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      if (sol_rows_q[e] && !placed[e] && ext_count < GlbRows) begin
-        grp_ext[ext_count] = '{en: 1'b1, row: entries_i[e].row};
-        ext_count++;
-      end
-    end
-    for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      if (sol_cols_q[k] && col_any[k] && sol_avail_q[0] && !grp_new_col[0].en) begin
-        grp_new_col[0] = '{en: 1'b1, bit_pos: cols_i[k].pos};
-        col_placed[k]  = 1'b1;
-      end
-    end
-    for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      if (sol_cols_q[k] && !col_placed[k] && com_count < ComCols) begin
-        grp_cols[com_count] = '{en: 1'b1, top: col_top[k], pos: cols_i[k].pos};
-        com_count++;
-      end
-    end
-    if (!grp_q) begin
-      grp_new_row = '0;
-      grp_new_col = '0;
-      grp_ext     = '0;
-      grp_cols    = '0;
     end
   end
 
   // CHECK
   // Walks every stored entry and then every column of the table against the assigned
   // addresses, independently of how the candidate was scored.
-  localparam int unsigned WalkW = $clog2(BitmapDepth + ColTableDepth);
-  logic [WalkW-1:0] walk_d, walk_q;
   logic [ColTableDepth-1:0] needed_d, needed_q;
   logic check_fail_d, check_fail_q;
-  logic           walk_last;
-  /* verilator lint_off UNUSEDSIGNAL */  // slot marks and row counts play no part in coverage
-  abr_row_entry_t walk_ent;
-  abr_col_entry_t walk_col;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic row_covered, col_required, col_covered, static_ok;
-
-  logic [ColIdW-1:0] walk_col_id;
+  logic row_covered, col_required, col_covered, static_ok, twice;
+  logic [MaxLocRows-1:0] row_match;
+  logic [   GlbRows-1:0] ext_match;
+  logic [MaxLocCols-1:0] col_match;
+  logic [   ComCols-1:0] com_match;
+  localparam int unsigned MatchW = MaxLocRows + GlbRows;
+  logic [MatchW-1:0] walk_hits;
 
   always_comb begin
-    walk_col_id = ColIdW'(walk_q - WalkW'(BitmapDepth));
-    walk_ent    = entries_i[walk_q[EntryIdW-1:0]];
-    walk_col    = cols_i[walk_col_id];
+    for (int unsigned s = 0; s < MaxLocRows; s++) begin
+      row_match[s] = new_row_q[s].en && (new_row_q[s].row == walk_ent.row);
+    end
+    for (int unsigned g = 0; g < GlbRows; g++) begin
+      ext_match[g] = grp_q && grp_ext_q[g].en && (grp_ext_q[g].row == walk_ent.row);
+    end
+    for (int unsigned j = 0; j < MaxLocCols; j++) begin
+      col_match[j] = new_col_q[j].en && (new_col_q[j].bit_pos == walk_col.pos);
+    end
+    for (int unsigned c = 0; c < ComCols; c++) begin
+      com_match[c] = grp_q && grp_cols_q[c].en && (grp_cols_q[c].pos == walk_col.pos);
+    end
+
     row_covered = 1'b0;
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
-      if (new_row_q[s].en && (new_row_q[s].row == walk_ent.row) &&
-          (walk_ent.prio == PrioAny || (walk_ent.prio == PrioHigh && s >= 1))) begin
+      if (row_match[s] && (walk_ent.prio == PrioAny || (walk_ent.prio == PrioHigh && s >= 1))) begin
         row_covered = 1'b1;
       end
     end
-    if (grp_q) begin
-      if (excl_q[walk_q[EntryIdW-1:0]]) row_covered = 1'b1;
-      for (int unsigned g = 0; g < GlbRows; g++) begin
-        if (grp_ext_q[g].en && (grp_ext_q[g].row == walk_ent.row) && walk_ent.prio <= PrioGroup) begin
-          row_covered = 1'b1;
-        end
-      end
-    end
+    if (grp_q && excl_q[walk_q[EntryIdW-1:0]]) row_covered = 1'b1;
+    if (ext_match != '0 && walk_ent.prio <= PrioGroup) row_covered = 1'b1;
     col_required = walk_col.valid && (needed_q[walk_col_id] || walk_col.must);
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
       if (new_row_q[s].en && defect_i.row_cols[s][walk_col_id]) col_required = 1'b1;
     end
     col_covered = 1'b0;
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      if (new_col_q[j].en && (new_col_q[j].bit_pos == walk_col.pos) &&
-          (walk_col.prio == PrioAny || (walk_col.prio == PrioHigh && j >= 1))) begin
+      if (col_match[j] && (walk_col.prio == PrioAny || (walk_col.prio == PrioHigh && j >= 1))) begin
+        col_covered = 1'b1;
+      end
+    end
+    for (int unsigned c = 0; c < ComCols; c++) begin
+      if (com_match[c] &&
+          (walk_col.prio <= PrioGroup || (walk_col.prio == PrioTop && grp_cols_q[c].top))) begin
         col_covered = 1'b1;
       end
     end
 
-    if (grp_q) begin
-      for (int unsigned c = 0; c < ComCols; c++) begin
-        if (grp_cols_q[c].en && (grp_cols_q[c].pos == walk_col.pos) &&
-            (walk_col.prio <= PrioGroup || (walk_col.prio == PrioTop && grp_cols_q[c].top))) begin
-          col_covered = 1'b1;
-        end
-      end
+    // Spares taken must be free, sound and distinct. Every spare taken lands on a stored
+    // row or column, so two spares on one address show as two hits in the walk.
+    if (walk_rows) begin
+      walk_hits = {row_match, ext_match};
+      twice     = walk_ent.valid;
+    end else begin
+      walk_hits = {col_match, com_match};
+      twice     = walk_col.valid;
     end
-
-    // Spares taken must be free, sound and distinct.
-    static_ok = 1'b1;
-    if (grp_ext_q[0].en && grp_ext_q[1].en && grp_ext_q[0].row == grp_ext_q[1].row)
-      static_ok = 1'b0;
-    if (grp_cols_q[0].en && grp_cols_q[1].en && grp_cols_q[0].pos == grp_cols_q[1].pos)
-      static_ok = 1'b0;
-    for (int unsigned s = 0; s < MaxLocRows; s++) begin
-      for (int unsigned g = 0; g < GlbRows; g++) begin
-        if (new_row_q[s].en && grp_ext_q[g].en && new_row_q[s].row == grp_ext_q[g].row) begin
-          static_ok = 1'b0;
-        end
-      end
-    end
-    for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      for (int unsigned c = 0; c < ComCols; c++) begin
-        if (new_col_q[j].en && grp_cols_q[c].en && new_col_q[j].bit_pos == grp_cols_q[c].pos) begin
-          static_ok = 1'b0;
-        end
-      end
-    end
+    twice     = twice && ((walk_hits & (walk_hits - MatchW'(1))) != '0);
+    static_ok = !twice;
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
       if (new_row_q[s].en && !row_avail[s]) static_ok = 1'b0;
       for (int unsigned j = 0; j < MaxLocCols; j++) begin
@@ -571,24 +507,19 @@ module abr_analyzer_search
         static_ok = 1'b0;
       end
     end
-    if (new_row_q[0].en && new_row_q[1].en && (new_row_q[0].row == new_row_q[1].row)) begin
-      static_ok = 1'b0;
-    end
-    if (new_col_q[0].en && new_col_q[1].en && (new_col_q[0].bit_pos == new_col_q[1].bit_pos)) begin
-      static_ok = 1'b0;
-    end
 
-    walk_last    = walk_q == WalkW'(BitmapDepth + ColTableDepth - 1);
     walk_d       = walk_q;
     needed_d     = needed_q;
     check_fail_d = check_fail_q;
-    if (state_q == StAssign) begin
-      walk_d       = '0;
+    if (state_q == StSearch) begin
+      walk_d = '0;
+    end else if (state_q == StAssign) begin
+      walk_d       = walk_last ? '0 : walk_q + WalkW'(1);
       needed_d     = '0;
       check_fail_d = 1'b0;
     end else if (state_q == StCheck) begin
       walk_d = walk_q + WalkW'(1);
-      if (walk_q < WalkW'(BitmapDepth)) begin
+      if (walk_rows) begin
         if (walk_ent.valid && !row_covered) begin
           needed_d = needed_q | walk_ent.cols;
           if (walk_ent.must) check_fail_d = 1'b1;
@@ -617,18 +548,18 @@ module abr_analyzer_search
         end
       end
       StSearch: begin
-        if (eval_valid_q && eval_ok_q) begin
+        if (eval_ok) begin
           state_d     = StAssign;
           sol_found_d = 1'b1;
-          sol_rows_d  = eval_rows_q;
-          sol_use_d   = eval_use_q;
-          sol_cols_d  = eval_cols_q;
-          sol_avail_d = eval_avail_q;
-        end else if (enum_end && !cand_valid_q && !eval_valid_q) begin
+          sol_rows_d  = cand_q;
+          sol_use_d   = eval_use;
+          sol_cols_d  = eval_cols;
+          sol_avail_d = eval_avail;
+        end else if (enum_end && !cand_valid_q) begin
           state_d = StDone;
         end
       end
-      StAssign: state_d = StCheck;
+      StAssign: if (walk_last) state_d = StCheck;
       StCheck:  if (walk_last) state_d = StDone;
       default:  state_d = StIdle;
     endcase
@@ -644,21 +575,12 @@ module abr_analyzer_search
       excl_q       <= '0;
       mask_q       <= '0;
       best_q       <= '1;
-      score_ok_q   <= 1'b0;
-      score_x_q    <= '0;
-      score_key_q  <= '0;
       extra_q      <= '0;
       first_q      <= '0;
       second_q     <= EntryIdW'(1);
       cand_valid_q <= 1'b0;
       cand_q       <= '0;
       cand_rows_q  <= '0;
-      eval_valid_q <= 1'b0;
-      eval_ok_q    <= 1'b0;
-      eval_rows_q  <= '0;
-      eval_use_q   <= '0;
-      eval_cols_q  <= '0;
-      eval_avail_q <= '0;
       sol_found_q  <= 1'b0;
       sol_rows_q   <= '0;
       sol_use_q    <= '0;
@@ -695,34 +617,23 @@ module abr_analyzer_search
         cand_q       <= cand_d;
         cand_rows_q  <= cand_rows_d;
         mask_q       <= mask_d;
-        score_ok_q   <= cand_valid_q && grp_valid;
-        score_x_q    <= grp_x;
-        score_key_q  <= grp_key;
-        eval_valid_q <= cand_valid_q;
-        eval_ok_q    <= eval_ok_d;
-        eval_rows_q  <= cand_q;
-        eval_use_q   <= eval_use_d;
-        eval_cols_q  <= eval_cols_d;
-        eval_avail_q <= eval_avail_d;
       end else begin
         extra_q      <= '0;
         first_q      <= '0;
         second_q     <= EntryIdW'(1);
         mask_q       <= '0;
         cand_valid_q <= 1'b0;
-        score_ok_q   <= 1'b0;
-        eval_valid_q <= 1'b0;
       end
       if (state_q == StIdle && (start_i || (group_i && (cmd_i.score || cmd_i.final_run)))) begin
         new_row_q  <= '0;
         new_col_q  <= '0;
         grp_ext_q  <= '0;
         grp_cols_q <= '0;
-      end else if (state_q == StAssign) begin
+      end else begin
         new_row_q  <= new_row_d;
         new_col_q  <= new_col_d;
-        grp_ext_q  <= grp_ext;
-        grp_cols_q <= grp_cols;
+        grp_ext_q  <= grp_ext_d;
+        grp_cols_q <= grp_cols_d;
       end
     end
   end
@@ -732,12 +643,13 @@ module abr_analyzer_search
   assign found_o     = sol_found_q && !check_fail_q;
   assign new_row_o   = new_row_q;
   assign new_col_o   = new_col_q;
+  assign sol_cols_o  = sol_cols_q;
 
   assign probe_hit_o = probe_hit != '0;
   assign probe_top_o = (probe_hit & ent_top) != '0;
-  assign walk_ok_o   = ent_row_ok[cmd_i.walk_entry];
-  assign walk_top_o  = ent_top[cmd_i.walk_entry];
-  assign walk_row_o  = entries_i[cmd_i.walk_entry].row;
+  assign walk_ok_o   = walk_ent.valid && walk_ent.prio <= PrioTop;
+  assign walk_top_o  = walk_ent.prio == PrioTop;
+  assign walk_row_o  = walk_ent.row;
   assign ext_row_o   = grp_ext_q;
   assign grp_col_o   = grp_cols_q;
   for (genvar x = 0; x < ExtraLevels; x++) begin : g_need

@@ -143,10 +143,46 @@ module abr_local_analyzer
     end
   end
 
+  // Spare addresses are qualified by the in-use flags and have no reset or clear.
+  /* verilator lint_off UNUSEDSIGNAL */  // the in-use flags are kept apart
+  abr_spare_state_t                  spare_addr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [MaxLocRows-1:0] row_used_q;
+  logic             [MaxLocCols-1:0] col_used_q;
+  logic             [   GlbRows-1:0] glb_used_q;
+  logic [ComCols-1:0] com_used_q, com_any_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) spare_q <= '0;
-    else if (clear_i) spare_q <= '0;
-    else spare_q <= spare_d;
+    if (!rst_ni) begin
+      row_used_q <= '0;
+      col_used_q <= '0;
+      glb_used_q <= '0;
+      com_used_q <= '0;
+      com_any_q  <= '0;
+    end else if (clear_i) begin
+      row_used_q <= '0;
+      col_used_q <= '0;
+      glb_used_q <= '0;
+      com_used_q <= '0;
+      com_any_q  <= '0;
+    end else begin
+      row_used_q <= spare_d.row_used;
+      col_used_q <= spare_d.col_used;
+      glb_used_q <= spare_d.glb_used;
+      com_used_q <= spare_d.com_used;
+      com_any_q  <= spare_d.com_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) spare_addr_q <= spare_d;
+
+  always_comb begin
+    spare_q          = spare_addr_q;
+    spare_q.row_used = row_used_q;
+    spare_q.col_used = col_used_q;
+    spare_q.glb_used = glb_used_q;
+    spare_q.com_used = com_used_q;
+    spare_q.com_any  = com_any_q;
   end
 
   // RECORD DECODE
@@ -170,6 +206,8 @@ module abr_local_analyzer
 
   logic accept, failing, row_normal, row_spare, spare_idx, spare_free;
   logic lo_logical, hi_logical;
+  // Failing bits counted from the first slot, negative at a logical bit
+  logic [BitW:0] lo_off, hi_off;
   abr_merge_rec_t merge_rec;
 
   always_comb begin
@@ -179,8 +217,10 @@ module abr_local_analyzer
     spare_idx           = rec_i.row == rows + RowW'(1);
     row_spare           = rec_i.test && ((rec_i.row == rows) || spare_idx);
     spare_free          = !spare_q.row_used[spare_idx];
-    lo_logical          = rec_sum.lo < bits;
-    hi_logical          = rec_sum.hi < bits;
+    lo_off              = {1'b0, rec_sum.lo} - {1'b0, bits};
+    hi_off              = {1'b0, rec_sum.hi} - {1'b0, bits};
+    lo_logical          = lo_off[BitW];
+    hi_logical          = hi_off[BitW];
 
     merge_rec           = '0;
     merge_rec.valid     = accept && failing && (row_normal || (row_spare && spare_free));
@@ -197,11 +237,12 @@ module abr_local_analyzer
     merge_rec.hi_prio   = col_prio(rec_sum.hi);
     for (int unsigned j = 0; j < SlotW; j++) begin
       merge_rec.slot[j] = rec_i.test && !rec_sum.multi && (2'(j) < slots) &&
-                          ((rec_sum.lo == bits + BitW'(j)) || (rec_sum.hi == bits + BitW'(j)));
+                          ((lo_off == (BitW + 1)'(j)) || (hi_off == (BitW + 1)'(j)));
     end
   end
 
   logic merge_busy, early;
+  logic              [ColTableDepth-1:0] repaired;
   abr_row_entry_t    [  BitmapDepth-1:0] entries;
   abr_col_entry_t    [ColTableDepth-1:0] col_table;
   abr_spare_defect_t                     defect;
@@ -224,7 +265,7 @@ module abr_local_analyzer
     if (glb_read && lo_logical) glb_bad_d[glb_idx] = 1'b1;
     if (glb_read && !lo_logical) begin
       for (int unsigned j = 0; j < SlotW; j++) begin
-        glb_slot_bad[j] = (rec_sum.lo <= bits + BitW'(j)) && (rec_sum.hi >= bits + BitW'(j));
+        glb_slot_bad[j] = (lo_off <= (BitW + 1)'(j)) && !hi_logical && (hi_off >= (BitW + 1)'(j));
       end
     end
   end
@@ -262,6 +303,7 @@ module abr_local_analyzer
       .spare_i      (spare_q),
       .rec_i        (merge_rec),
       .slot_reject_i(glb_slot_bad),
+      .repaired_i   (repaired),
       .busy_o       (merge_busy),
       .early_o      (early),
       .entries_o    (entries),
@@ -273,10 +315,11 @@ module abr_local_analyzer
   logic search_start, search_abort, search_done, search_found;
   // Watched by an assertion only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          search_busy;
+  logic                             search_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  abr_row_rep_t [MaxLocRows-1:0] search_row;
-  abr_col_rep_t [MaxLocCols-1:0] search_col;
+  abr_row_rep_t [   MaxLocRows-1:0] search_row;
+  abr_col_rep_t [   MaxLocCols-1:0] search_col;
+  logic         [ColTableDepth-1:0] search_cols;
   logic fault_d, fault_q;
   logic probe_hit, probe_top, walk_ok, walk_top;
   logic           [    LogRowW-1:0]            walk_row;
@@ -300,6 +343,7 @@ module abr_local_analyzer
       .found_o    (search_found),
       .new_row_o  (search_row),
       .new_col_o  (search_col),
+      .sol_cols_o (search_cols),
       .group_i    (group_i && state_q == StGroup),
       .cmd_i      (alloc_cmd_i),
       .probe_hit_o(probe_hit),
@@ -443,6 +487,7 @@ module abr_local_analyzer
   assign fault_o    = fault_q;
   assign result_row = result_q ? search_row : '0;
   assign result_col = result_q ? search_col : '0;
+  assign repaired   = result_q ? search_cols : '0;
   assign new_row_o  = result_row;
   assign new_col_o  = result_col;
 
