@@ -252,26 +252,21 @@ a copy of the mutated file, which ``scripts/mutants.py prove`` writes under
 ``build/mutants/proof_<id>``. ``make mutant-proofs`` runs every such proof and
 fails when one does not finish, and ``make mutants`` runs the proof of a
 mutant that survives its tests and counts the mutant as passed only when the
-proof finishes. Both proofs use the ``sby`` strategy of eqy (k-induction at
+proof finishes. The proofs use the ``sby`` strategy of eqy (k-induction at
 depth 4 with yices on every partition).
 
-.. list-table::
-   :header-rows: 1
+Mutant 10 moves the fold loop of the merge one entry past the bitmap. The
+extra pass writes only past the packed entry array, which is dropped, and its
+condition reads past the array: X in four-state simulation, which an ``if``
+does not take, and 0 in Verilator. The proof reads it as 0 in the mutated
+copy. Taken as any value, as a synthesis tool may take an X, it can set a
+spare-column reject bit, so the mutant is equivalent in simulation, not in
+every netlist.
 
-   * - Mutant
-     - Why no test can see it
-   * - 10, the fold loop of the merge one entry past the bitmap
-     - The extra pass writes only past the packed entry array, which is
-       dropped, and its condition reads past the array: X in four-state
-       simulation, which an ``if`` does not take, and 0 in Verilator. The
-       proof reads it as 0 in the mutated copy. Taken as any value, as a
-       synthesis tool may take an X, it can set a spare-column reject bit, so
-       the mutant is equivalent in simulation, not in every netlist.
-   * - 11, the reset value of the search's evaluation flag
-     - The flag is read only together with its valid bit, which reset clears
-       and which is written in the same cycle as the flag. The proof leaves
-       both registers out of the matching, so one partition holds them and
-       the induction follows them over cycles.
+Rows 7 and 11 left the table when the analyzer redesign removed their lines
+(the restart compare of common-column addresses and the evaluation register
+of the search), and rows 40 and 41 were drawn for the analyzer in their place.
+``restart_spare_row_kept``, written against row 7, stays in the analyzer bench.
 
 Mutant 12 (the check's column accumulation ANDed instead of ORed) has no
 equivalence proof, because it is not equivalent at the analyzer's ports: a
@@ -285,7 +280,7 @@ check) shows that the accumulation never decides a verdict, so no test that
 keeps to the contract can kill the mutant. ``make mutant-proofs`` runs it as
 well. It is not a stage of CI, because it takes about 18 minutes.
 
-We checked the method on changes that are observable. With the flag of 11
-matched as a cut point, eqy finds its partition not equivalent, and with the
-flag written as 1 instead of its next value, it finds the six partitions
+The method was checked on observable changes while row 11 stood: with its
+flag matched as a cut point eqy found that partition not equivalent, and with
+the flag written as 1 instead of its next value it found the six partitions
 that read the flag not equivalent.
