@@ -139,6 +139,7 @@ def main():
     ap.add_argument("--jobs", type=int, default=2)
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--only", help="run only tests whose name contains this")
+    ap.add_argument("--bench", help="build and run only the benches whose name starts with this")
     opt = ap.parse_args()
     build_dir = ROOT / opt.build
     known = known_failures()
@@ -151,6 +152,8 @@ def main():
     # two jobs each. A bench none of whose tests is selected is not built.
     def wanted(bench):
         tests = list_tests(bench)
+        if opt.bench and not bench[0].startswith(opt.bench):
+            return False
         return not tests or not opt.only or any(opt.only in t for t, _ in tests)
     logdir = build_dir / "logs"
     logdir.mkdir(parents=True, exist_ok=True)

@@ -106,28 +106,31 @@ outside CI.
 | Repair rate, whole tag group with global rows and common columns | 98% of exhaustive | 99.63% (9,963 of 10,000); the 37 misses are early verdicts, no uncovered repair | `make test` (`rate_tag_group`) |
 | Repair rate, data buffer | 98% of exhaustive | 100.00% (8,284 of 8,284), no uncovered repair | `make test` (`rate_dbuf`) |
 | Repair rate, tracker | 98% of exhaustive | 100.00% (8,304 of 8,304), no uncovered repair | `make test` (`rate_trk`) |
-| Analysis after the last element | 2,000 cycles | worst 50 cycles (local shapes), 178 cycles (tag group) | `make test` (`rate_*`) |
+| Analysis after the last element | 2,000 cycles | worst 62 cycles (local shapes), 190 cycles (tag group) | `make test` (`rate_*`) |
 | Bitmap depth | smallest depth meeting 98% on every shape | 6 entries | `make sweep` |
 | Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
 | Power-up with a full store | 8,000 cycles | 5,480 cycles from reset release, 245 records in two insertions filling the store | `make test` (`fuse_powerup_full`) |
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
-| Repair chain shifts exactly its length | proof | proved by induction at depth 4 on a 64-bit chain | `make formal` |
+| Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
 | Core clock at the slow corner | 2,500 ps | worst setup slack +139.6 ps, no failing endpoint, before placement | `make synth` |
-| Standard-cell area | under 4% of served macro area | 9.99% (26,405 um2 of 264,385 um2) | `make synth` |
+| Standard-cell area | under 4% of served macro area | 9.15% (24,197.9 um2 of 264,385 um2) | `make synth` |
 
 ## Known issues
 
 Figures missed and weaknesses:
 
-- Area: 9.99% of the served macro area (26,405 um2 of standard cells)
-  against a target under 4% (`make synth`). The collar data paths were
-  redesigned once against the per-unit budgets (tag collar 288 to 273 um2,
-  data buffer 390 to 328 um2, tracker 261 to 233 um2), and the best figure of
-  all attempts, 8.44%, is from a design without the group allocator, the fuse
-  controller and the periphery. Every unit but the register block is over its
-  budget line; the local analyzers (1,089 um2 each against 190) grew with the
-  group sweeps, the allocator is 387 um2 per lane against 130, and the fuse
-  controller 269 um2 against 120. See `doc/synthesis.rst`.
+- Area: 9.15% of the served macro area (24,197.9 um2 of standard cells)
+  against a target under 4% (`make synth`), missed after two attempts. The
+  first redesigned the collar data paths (tag collar 288 to 273 um2, data
+  buffer 390 to 328 um2, tracker 261 to 233 um2), the second the local
+  analyzer (1,089.4 to 812.7 um2 each). The best figure of all attempts,
+  8.44%, is from a design without the group allocator, the fuse controller
+  and the periphery. Every unit but the register block is over its budget
+  line: tag collars 273 um2 against 130, data-buffer collars 328 against 215,
+  trackers 233 against 150, local analyzers 812.7 against 190 (their bitmap,
+  column table and spare state alone are 356 flops, about 130 um2), group
+  allocators 387 against 130, and the fuse controller 269 against 120.
+  See `doc/synthesis.rst`.
 - CI is over the half hour aimed at once every unit runs at the top level.
   CI_TIME_PLACEHOLDER
 - `MEM_STATUS.NEW_ROWS` and `NEW_COLS` are two bits wide and saturate at 3,
