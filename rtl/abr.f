@@ -11,6 +11,7 @@ rtl/abr_group_repair.sv
 rtl/abr_group_cmd.sv
 rtl/abr_repair_bus.sv
 rtl/abr_ucode_rom.sv
+rtl/abr_ucode_store.sv
 rtl/abr_march_engine.sv
 rtl/abr_fail_collect.sv
 rtl/abr_analyzer_merge.sv

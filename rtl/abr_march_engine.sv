@@ -11,10 +11,8 @@ module abr_march_engine
     input  abr_run_cfg_t                  cfg_i,
     input  logic                          stop_i,
     input  logic                          hold_i,
-    input  logic                          uc_we_i,
-    input  logic         [UcodeAddrW-1:0] uc_addr_i,
-    input  abr_elem_t                     uc_wdata_i,
-    output abr_elem_t                     uc_rdata_o,
+    output logic         [UcodeAddrW-1:0] fetch_addr_o,
+    input  abr_elem_t                     prog_elem_i,
     output abr_cmd_t                      cmd_o,
     output logic                          busy_o,
     output logic                          done_o,
@@ -59,7 +57,6 @@ module abr_march_engine
   // Element sequencing
   logic [UcodeAddrW-1:0] pc_d, pc_q;
   abr_elem_t cur_d, cur_q;
-  abr_elem_t next_q;  // element that follows cur_q
   abr_bg_e bg_d, bg_q;
   logic [ReportW-1:0] report_idx_d, report_idx_q;
   logic [RetentionW-1:0] pause_cnt_d, pause_cnt_q;
@@ -74,9 +71,6 @@ module abr_march_engine
   logic [RowW-1:0] outer_d, outer_q;
   logic outer_last_d, outer_last_q;
   logic [RowW-1:0] outer_mirror_d, outer_mirror_q;
-
-  // Programmable area
-  abr_elem_t [UcodeProgDepth-1:0] prog_elem_q;
 
   // CONFIGURATION HELPERS
   function automatic logic [OpW-1:0] last_op(input logic [2:0] num_ops);
@@ -124,18 +118,10 @@ module abr_march_engine
       .elem_o(rom_elem)
   );
 
+  // The programmable area is the store shared by every lane, which answers in the same cycle.
   // Selections 5 to 7 are refused by the register block and run the programmable area.
-  assign fetch_elem = algo_q[2] ? prog_elem_q[fetch_addr] : rom_elem;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prog_elem_q <= '0;
-    end else if (uc_we_i && state_q == EngIdle) begin
-      prog_elem_q[uc_addr_i] <= uc_wdata_i;
-    end
-  end
-
-  assign uc_rdata_o = prog_elem_q[uc_addr_i];
+  assign fetch_addr_o = fetch_addr;
+  assign fetch_elem   = algo_q[2] ? prog_elem_i : rom_elem;
 
   // BACKGROUND LIST
   logic [3:0] bg_above;
@@ -369,11 +355,11 @@ module abr_march_engine
               stopped_d = 1'b1;
             end else begin
               pc_d  = next_pc;
-              cur_d = next_q;
+              cur_d = fetch_elem;
               if (cur_final) begin
                 bg_d = lowest_bg(bg_above[2:0]);
               end
-              if (next_q.pause && pause_en_q) begin
+              if (fetch_elem.pause && pause_en_q) begin
                 state_d     = EngPause;
                 pause_cnt_d = retention_q;
               end
@@ -412,66 +398,46 @@ module abr_march_engine
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= EngIdle;
-      stop_q         <= 1'b0;
-      stopped_q      <= 1'b0;
-      done_q         <= 1'b0;
-      cmd_q          <= '0;
-      test_q         <= 1'b0;
-      shape_q        <= ShapeTag;
-      report_q       <= 1'b0;
-      algo_q         <= AlgoMarchCm;
-      fast_col_q     <= 1'b0;
-      complement_q   <= 1'b0;
-      bg_mask_q      <= 4'b0001;
-      retention_q    <= '0;
-      pause_en_q     <= 1'b0;
-      pc_q           <= '0;
-      cur_q          <= '0;
-      next_q         <= '0;
-      bg_q           <= BgSolid;
-      report_idx_q   <= '0;
-      pause_cnt_q    <= '0;
-      op_q           <= '0;
-      op_last_q      <= 1'b0;
-      half_q         <= 1'b0;
-      inner_q        <= '0;
-      inner_last_q   <= 1'b0;
-      inner_mirror_q <= '0;
-      outer_q        <= '0;
-      outer_last_q   <= 1'b0;
-      outer_mirror_q <= '0;
+      state_q   <= EngIdle;
+      stop_q    <= 1'b0;
+      stopped_q <= 1'b0;
+      done_q    <= 1'b0;
+      cmd_q     <= '0;
     end else begin
-      state_q        <= state_d;
-      stop_q         <= stop_d;
-      stopped_q      <= stopped_d;
-      done_q         <= done_d;
-      cmd_q          <= cmd_d;
-      test_q         <= test_d;
-      shape_q        <= shape_d;
-      report_q       <= report_d;
-      algo_q         <= algo_d;
-      fast_col_q     <= fast_col_d;
-      complement_q   <= complement_d;
-      bg_mask_q      <= bg_mask_d;
-      retention_q    <= retention_d;
-      pause_en_q     <= pause_en_d;
-      pc_q           <= pc_d;
-      cur_q          <= cur_d;
-      next_q         <= fetch_elem;
-      bg_q           <= bg_d;
-      report_idx_q   <= report_idx_d;
-      pause_cnt_q    <= pause_cnt_d;
-      op_q           <= op_d;
-      op_last_q      <= op_last_d;
-      half_q         <= half_d;
-      inner_q        <= inner_d;
-      inner_last_q   <= inner_last_d;
-      inner_mirror_q <= inner_mirror_d;
-      outer_q        <= outer_d;
-      outer_last_q   <= outer_last_d;
-      outer_mirror_q <= outer_mirror_d;
+      state_q   <= state_d;
+      stop_q    <= stop_d;
+      stopped_q <= stopped_d;
+      done_q    <= done_d;
+      cmd_q     <= cmd_d;
     end
+  end
+
+  // Run settings, element and counters are loaded at start and in the load cycle, and
+  // nothing reads them while the engine is idle, so they carry no reset.
+  always_ff @(posedge clk_i) begin
+    test_q         <= test_d;
+    shape_q        <= shape_d;
+    report_q       <= report_d;
+    algo_q         <= algo_d;
+    fast_col_q     <= fast_col_d;
+    complement_q   <= complement_d;
+    bg_mask_q      <= bg_mask_d;
+    retention_q    <= retention_d;
+    pause_en_q     <= pause_en_d;
+    pc_q           <= pc_d;
+    cur_q          <= cur_d;
+    bg_q           <= bg_d;
+    report_idx_q   <= report_idx_d;
+    pause_cnt_q    <= pause_cnt_d;
+    op_q           <= op_d;
+    op_last_q      <= op_last_d;
+    half_q         <= half_d;
+    inner_q        <= inner_d;
+    inner_last_q   <= inner_last_d;
+    inner_mirror_q <= inner_mirror_d;
+    outer_q        <= outer_d;
+    outer_last_q   <= outer_last_d;
+    outer_mirror_q <= outer_mirror_d;
   end
 
   assign cmd_o     = cmd_q;

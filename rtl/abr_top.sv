@@ -122,7 +122,7 @@ module abr_top
   logic                                                 uc_we;
   logic            [  UcodeAddrW-1:0]                   uc_addr;
   abr_elem_t                                            uc_wdata;
-  abr_elem_t       [    NumLanes-1:0]                   uc_rdata;
+  abr_elem_t                                            uc_rdata;
   logic                                                 repair_loaded;
   logic                                                 fuse_busy;
   logic            [            15:0]                   powerup_cycles;
@@ -189,6 +189,9 @@ module abr_top
   logic            [    NumLanes-1:0]                   lane_unrep;
   logic            [    NumLanes-1:0]                   lane_ana_valid;
   logic            [    NumLanes-1:0][            15:0] lane_ana_cycles;
+  logic            [    NumLanes-1:0]                   lane_eng_busy;
+  logic            [    NumLanes-1:0][  UcodeAddrW-1:0] lane_fetch_addr;
+  abr_elem_t       [    NumLanes-1:0]                   lane_prog_elem;
 
   // Self-test sequencer and dump
   logic                                                 sched_start;
@@ -253,7 +256,7 @@ module abr_top
       .uc_we_o          (uc_we),
       .uc_addr_o        (uc_addr),
       .uc_wdata_o       (uc_wdata),
-      .uc_rdata_i       (uc_rdata[0]),
+      .uc_rdata_i       (uc_rdata),
       .rep_req_o        (src_req[RegSource]),
       .rep_gnt_i        (src_gnt[RegSource]),
       .rep_rsp_valid_i  (src_rsp_valid[RegSource]),
@@ -462,7 +465,7 @@ module abr_top
   // Pins that no unit uses, the end of the repair chain, and the records of
   // the lanes that never run a dump
   logic unused;
-  assign unused = ^{pprot_i, chain[NumTargets], uc_rdata, lane_rec};
+  assign unused = ^{pprot_i, chain[NumTargets], lane_rec};
   /* verilator lint_on UNUSED */
 
   // FUSE CONTROLLER
@@ -562,6 +565,22 @@ module abr_top
       .lane_ana_cycles_i(lane_ana_cycles)
   );
 
+  // MICROCODE STORE
+  // One store of programmable elements serves every lane, since a run uses one algorithm.
+  abr_ucode_store #(
+      .NumPorts(NumLanes)
+  ) u_ucode_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .lock_i      (|lane_eng_busy),
+      .we_i        (uc_we),
+      .addr_i      (uc_addr),
+      .wdata_i     (uc_wdata),
+      .rdata_o     (uc_rdata),
+      .fetch_addr_i(lane_fetch_addr),
+      .fetch_elem_o(lane_prog_elem)
+  );
+
   // LANES
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     abr_shape_e                                                          shape;
@@ -645,23 +664,21 @@ module abr_top
     );
 
     abr_march_engine u_engine (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_n),
-        .start_i   (eng_start),
-        .shape_i   (shape),
-        .test_i    (eng_test),
-        .report_i  (eng_report),
-        .cfg_i     (run_cfg),
-        .stop_i    (eng_stop),
-        .hold_i    (dump_hold),
-        .uc_we_i   (uc_we),
-        .uc_addr_i (uc_addr),
-        .uc_wdata_i(uc_wdata),
-        .uc_rdata_o(uc_rdata[l]),
-        .cmd_o     (lane_cmd[l]),
-        .busy_o    (eng_busy),
-        .done_o    (eng_done),
-        .stopped_o (eng_stopped)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .start_i     (eng_start),
+        .shape_i     (shape),
+        .test_i      (eng_test),
+        .report_i    (eng_report),
+        .cfg_i       (run_cfg),
+        .stop_i      (eng_stop),
+        .hold_i      (dump_hold),
+        .fetch_addr_o(lane_fetch_addr[l]),
+        .prog_elem_i (lane_prog_elem[l]),
+        .cmd_o       (lane_cmd[l]),
+        .busy_o      (eng_busy),
+        .done_o      (eng_done),
+        .stopped_o   (eng_stopped)
     );
 
     abr_fail_collect u_fail_collect (
@@ -673,7 +690,8 @@ module abr_top
         .rec_o  (rec)
     );
 
-    assign lane_rec[l] = rec;
+    assign lane_rec[l]      = rec;
+    assign lane_eng_busy[l] = eng_busy;
 
     /* verilator lint_off UNUSED */
     // Status the lane controller does not need

@@ -56,6 +56,8 @@ module abr_engine_tb;
   logic         [UcodeAddrW-1:0] uc_addr;
   abr_elem_t                     uc_wdata;
   abr_elem_t                     uc_rdata;
+  logic         [UcodeAddrW-1:0] fetch_addr;
+  abr_elem_t                     prog_elem;
   abr_cmd_t                      cmd;
   logic                          busy;
   logic                          done;
@@ -64,23 +66,36 @@ module abr_engine_tb;
   always #5 clk = ~clk;
 
   abr_march_engine dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .start_i   (start),
-      .shape_i   (shape),
-      .test_i    (test),
-      .report_i  (report),
-      .cfg_i     (cfg),
-      .stop_i    (stop),
-      .hold_i    (hold),
-      .uc_we_i   (uc_we),
-      .uc_addr_i (uc_addr),
-      .uc_wdata_i(uc_wdata),
-      .uc_rdata_o(uc_rdata),
-      .cmd_o     (cmd),
-      .busy_o    (busy),
-      .done_o    (done),
-      .stopped_o (stopped)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .start_i     (start),
+      .shape_i     (shape),
+      .test_i      (test),
+      .report_i    (report),
+      .cfg_i       (cfg),
+      .stop_i      (stop),
+      .hold_i      (hold),
+      .fetch_addr_o(fetch_addr),
+      .prog_elem_i (prog_elem),
+      .cmd_o       (cmd),
+      .busy_o      (busy),
+      .done_o      (done),
+      .stopped_o   (stopped)
+  );
+
+  // The store is locked by the engine's busy, as the top level locks it by every lane's.
+  abr_ucode_store #(
+      .NumPorts(1)
+  ) u_store (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .lock_i      (busy),
+      .we_i        (uc_we),
+      .addr_i      (uc_addr),
+      .wdata_i     (uc_wdata),
+      .rdata_o     (uc_rdata),
+      .fetch_addr_i(fetch_addr),
+      .fetch_elem_o(prog_elem)
   );
 
   // BENCH STATE
