@@ -12,7 +12,9 @@ module abr_march_engine
     input  logic                          stop_i,
     input  logic                          hold_i,
     output logic         [UcodeAddrW-1:0] fetch_addr_o,
-    input  abr_elem_t                     prog_elem_i,
+    input  logic                          fetch_grant_i,
+    input  abr_elem_t                     fetch_elem_i,
+    input  abr_elem_t                     prog_first_i,
     output abr_cmd_t                      cmd_o,
     output logic                          busy_o,
     output logic                          done_o,
@@ -57,6 +59,7 @@ module abr_march_engine
   // Element sequencing
   logic [UcodeAddrW-1:0] pc_d, pc_q;
   abr_elem_t cur_d, cur_q;
+  abr_elem_t next_q;  // programmed element that follows cur_q
   abr_bg_e bg_d, bg_q;
   logic [ReportW-1:0] report_idx_d, report_idx_q;
   logic [RetentionW-1:0] pause_cnt_d, pause_cnt_q;
@@ -105,23 +108,41 @@ module abr_march_engine
   abr_elem_t                  rom_elem;
   abr_elem_t                  fetch_elem;
   logic      [UcodeAddrW-1:0] next_pc;
-  logic      [UcodeAddrW-1:0] fetch_addr;
+  logic      [UcodeAddrW-1:0] rom_addr;
   logic                       cur_final;
 
-  assign cur_final  = cur_q.last || (pc_q == LastProgElem);
-  assign next_pc    = cur_final ? '0 : pc_q + 1'b1;
-  assign fetch_addr = (state_q == EngLoad) ? '0 : next_pc;
+  assign cur_final = cur_q.last || (pc_q == LastProgElem);
+  assign next_pc   = cur_final ? '0 : pc_q + 1'b1;
+  assign rom_addr  = (state_q == EngLoad) ? '0 : next_pc;
 
   abr_ucode_rom u_rom (
       .algo_i(algo_q),
-      .addr_i(fetch_addr),
+      .addr_i(rom_addr),
       .elem_o(rom_elem)
   );
 
-  // The programmable area is the store shared by every lane, which answers in the same cycle.
-  // Selections 5 to 7 are refused by the register block and run the programmable area.
-  assign fetch_addr_o = fetch_addr;
-  assign fetch_elem   = algo_q[2] ? prog_elem_i : rom_elem;
+  // The shared store's fetch port comes round to this lane every few cycles, and next_q
+  // takes the programmed element at next_pc on every turn. An element lasts far longer
+  // than a round, so next_q is current by the end of the element. The first element comes
+  // straight from the store. Selections 5 to 7 are refused by the register block and run
+  // the programmable area.
+  assign fetch_addr_o = next_pc;
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_grant_i) begin
+      next_q <= fetch_elem_i;
+    end
+  end
+
+  always_comb begin
+    if (!algo_q[2]) begin
+      fetch_elem = rom_elem;
+    end else if (state_q == EngLoad) begin
+      fetch_elem = prog_first_i;
+    end else begin
+      fetch_elem = next_q;
+    end
+  end
 
   // BACKGROUND LIST
   logic [3:0] bg_above;
@@ -190,12 +211,14 @@ module abr_march_engine
   // ISSUE
   logic                cur_down;
   logic                elem_end;
+  logic                elem_start;
   abr_uop_t            cur_op;
   logic     [RowW-1:0] inner_addr;
   logic     [RowW-1:0] outer_addr;
 
   assign cur_down   = (cur_q.dir == DirDown);
   assign elem_end   = op_last_q && (half_q || !complement_q) && inner_last_q && outer_last_q;
+  assign elem_start = (state_q == EngLoad) || (state_q == EngOps && !hold_i && elem_end);
   assign cur_op     = elem_op(cur_q.ops, op_q);
   assign inner_addr = half_q ? inner_mirror_q : inner_q;
   assign outer_addr = half_q ? outer_mirror_q : outer_q;
@@ -377,7 +400,7 @@ module abr_march_engine
     endcase
 
     // Element start
-    if ((state_q == EngLoad) || (state_q == EngOps && !hold_i && elem_end)) begin
+    if (elem_start) begin
       op_d           = '0;
       op_last_d      = (last_op(cur_d.num_ops) == '0);
       half_d         = (cur_d.dir == DirDown) && !complement_q;
@@ -468,6 +491,20 @@ module abr_march_engine
   `ABR_ENGINE_ASSERT(MirrorOuter_A, state_q == EngOps |-> outer_q + outer_mirror_q == outer_max)
   `ABR_ENGINE_ASSERT(DonePulse_A, done_o |=> !done_o)
   `ABR_ENGINE_ASSERT(DoneIdle_A, done_o |-> !busy_o)
+  // The programmed element after the current one is fetched before the current one ends
+  logic next_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_fresh_q <= 1'b0;
+    end else if (elem_start) begin
+      next_fresh_q <= 1'b0;
+    end else if (fetch_grant_i) begin
+      next_fresh_q <= 1'b1;
+    end
+  end
+
+  `ABR_ENGINE_ASSERT(NextFetched_A, state_q == EngOps && elem_end && algo_q[2] |-> next_fresh_q)
   `ABR_ENGINE_ASSERT(OutputsKnown_A, !$isunknown({cmd_o, busy_o, done_o, stopped_o}))
 
   /* verilator lint_on SYNCASYNCNET */

@@ -191,7 +191,9 @@ module abr_top
   logic            [    NumLanes-1:0][            15:0] lane_ana_cycles;
   logic            [    NumLanes-1:0]                   lane_eng_busy;
   logic            [    NumLanes-1:0][  UcodeAddrW-1:0] lane_fetch_addr;
-  abr_elem_t       [    NumLanes-1:0]                   lane_prog_elem;
+  logic            [    NumLanes-1:0]                   lane_fetch_grant;
+  abr_elem_t                                            fetch_elem;
+  abr_elem_t                                            prog_first;
 
   // Self-test sequencer and dump
   logic                                                 sched_start;
@@ -570,15 +572,17 @@ module abr_top
   abr_ucode_store #(
       .NumPorts(NumLanes)
   ) u_ucode_store (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .lock_i      (|lane_eng_busy),
-      .we_i        (uc_we),
-      .addr_i      (uc_addr),
-      .wdata_i     (uc_wdata),
-      .rdata_o     (uc_rdata),
-      .fetch_addr_i(lane_fetch_addr),
-      .fetch_elem_o(lane_prog_elem)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .lock_i       (|lane_eng_busy),
+      .we_i         (uc_we),
+      .addr_i       (uc_addr),
+      .wdata_i      (uc_wdata),
+      .rdata_o      (uc_rdata),
+      .first_o      (prog_first),
+      .fetch_addr_i (lane_fetch_addr),
+      .fetch_grant_o(lane_fetch_grant),
+      .fetch_elem_o (fetch_elem)
   );
 
   // LANES
@@ -664,21 +668,23 @@ module abr_top
     );
 
     abr_march_engine u_engine (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_n),
-        .start_i     (eng_start),
-        .shape_i     (shape),
-        .test_i      (eng_test),
-        .report_i    (eng_report),
-        .cfg_i       (run_cfg),
-        .stop_i      (eng_stop),
-        .hold_i      (dump_hold),
-        .fetch_addr_o(lane_fetch_addr[l]),
-        .prog_elem_i (lane_prog_elem[l]),
-        .cmd_o       (lane_cmd[l]),
-        .busy_o      (eng_busy),
-        .done_o      (eng_done),
-        .stopped_o   (eng_stopped)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .start_i      (eng_start),
+        .shape_i      (shape),
+        .test_i       (eng_test),
+        .report_i     (eng_report),
+        .cfg_i        (run_cfg),
+        .stop_i       (eng_stop),
+        .hold_i       (dump_hold),
+        .fetch_addr_o (lane_fetch_addr[l]),
+        .fetch_grant_i(lane_fetch_grant[l]),
+        .fetch_elem_i (fetch_elem),
+        .prog_first_i (prog_first),
+        .cmd_o        (lane_cmd[l]),
+        .busy_o       (eng_busy),
+        .done_o       (eng_done),
+        .stopped_o    (eng_stopped)
     );
 
     abr_fail_collect u_fail_collect (

@@ -57,7 +57,10 @@ module abr_engine_tb;
   abr_elem_t                     uc_wdata;
   abr_elem_t                     uc_rdata;
   logic         [UcodeAddrW-1:0] fetch_addr;
-  abr_elem_t                     prog_elem;
+  logic         [UcodeAddrW-1:0] other_addr  [MaxLanes-1];  // lanes the bench does not model
+  logic         [  MaxLanes-1:0] fetch_grant;
+  abr_elem_t                     fetch_elem;
+  abr_elem_t                     prog_first;
   abr_cmd_t                      cmd;
   logic                          busy;
   logic                          done;
@@ -66,36 +69,49 @@ module abr_engine_tb;
   always #5 clk = ~clk;
 
   abr_march_engine dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .start_i     (start),
-      .shape_i     (shape),
-      .test_i      (test),
-      .report_i    (report),
-      .cfg_i       (cfg),
-      .stop_i      (stop),
-      .hold_i      (hold),
-      .fetch_addr_o(fetch_addr),
-      .prog_elem_i (prog_elem),
-      .cmd_o       (cmd),
-      .busy_o      (busy),
-      .done_o      (done),
-      .stopped_o   (stopped)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .start_i      (start),
+      .shape_i      (shape),
+      .test_i       (test),
+      .report_i     (report),
+      .cfg_i        (cfg),
+      .stop_i       (stop),
+      .hold_i       (hold),
+      .fetch_addr_o (fetch_addr),
+      .fetch_grant_i(fetch_grant[MaxLanes-1]),
+      .fetch_elem_i (fetch_elem),
+      .prog_first_i (prog_first),
+      .cmd_o        (cmd),
+      .busy_o       (busy),
+      .done_o       (done),
+      .stopped_o    (stopped)
   );
 
+  logic [MaxLanes-1:0][UcodeAddrW-1:0] port_addr;
+
+  always_comb begin
+    for (int i = 0; i < MaxLanes - 1; i++) port_addr[i] = other_addr[i];
+    port_addr[MaxLanes-1] = fetch_addr;
+  end
+
   // The store is locked by the engine's busy, as the top level locks it by every lane's.
+  // The engine sits on the last of the largest number of fetch ports, so its turn comes
+  // as rarely as in any build.
   abr_ucode_store #(
-      .NumPorts(1)
+      .NumPorts(MaxLanes)
   ) u_store (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .lock_i      (busy),
-      .we_i        (uc_we),
-      .addr_i      (uc_addr),
-      .wdata_i     (uc_wdata),
-      .rdata_o     (uc_rdata),
-      .fetch_addr_i(fetch_addr),
-      .fetch_elem_o(prog_elem)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .lock_i       (busy),
+      .we_i         (uc_we),
+      .addr_i       (uc_addr),
+      .wdata_i      (uc_wdata),
+      .rdata_o      (uc_rdata),
+      .first_o      (prog_first),
+      .fetch_addr_i (port_addr),
+      .fetch_grant_o(fetch_grant),
+      .fetch_elem_o (fetch_elem)
   );
 
   // BENCH STATE
@@ -264,6 +280,7 @@ module abr_engine_tb;
   endfunction
 
   task automatic scramble_inputs();
+    foreach (other_addr[i]) other_addr[i] = UcodeAddrW'($urandom);
     shape  = abr_shape_e'($urandom_range(0, 2));
     test   = 1'($urandom);
     report = 1'($urandom);
