@@ -15,6 +15,8 @@ Block diagram
                  APB4            TAP
                    |              |
              abr_apb_regs <-- abr_tap_bridge <-- abr_tap
+                   |     \
+                   |      abr_ucode_store --> every lane's engine
                    |
              abr_scheduler ---------------------------+
               |        |                              |
@@ -58,10 +60,14 @@ Units
      - ``abr_lane_ctrl``
      - 1 per lane
      - Runs one group through report, March, analysis, repair records, commit and retest
+   * - Microcode store
+     - ``abr_ucode_store``
+     - 1
+     - The 16 programmable elements, written from the register block and read by every lane's engine
    * - March engine
      - ``abr_march_engine``
      - 1 per lane
-     - Microcode store and address generator, one operation per cycle
+     - Built-in programs, element sequencer and address generator, one operation per cycle
    * - Group command register
      - ``abr_group_cmd``
      - 1
@@ -301,8 +307,20 @@ Implementation notes
 --------------------
 
 * The engine puts its first command out three cycles after the start pulse,
-  and a pause element adds exactly ``RETENTION`` idle cycles. The 16
-  programmable elements are held in each lane's engine.
+  and a pause element adds exactly ``RETENTION`` idle cycles.
+* A run uses one algorithm, so the 16 programmable elements sit in one store
+  for all lanes. The register block writes and reads it through a port of its
+  own. The lanes take one fetch port in turn, one lane per cycle, and each
+  engine keeps the element after its current one from its turns. An element
+  lasts at least 256 cycles (a tracker retest with one operation per
+  address), far longer than a round of four lanes, so that element is always
+  current by the end of the one before. The first element is wired to every
+  engine directly, so a start never waits for a turn. While any engine runs,
+  the store drops writes, which the register block refuses anyway.
+* The scheduler samples the run settings at start and holds them until every
+  lane is idle, so the engines read them live instead of keeping a copy each.
+  Only the lane's own settings (shape, pass, reports) are sampled by the
+  engine at its start.
 * The collar registers the command, drives the macro from it, and registers
   only the summary, so its latency is three cycles for every shape. Each spare
   column's bit position is predecoded into a byte select and a lane within the
@@ -421,10 +439,19 @@ These are the internal contracts between units. Types come from ``abr_pkg``.
 
 ``abr_march_engine``: ``start_i`` pulse with ``shape_i``, ``test_i`` (test
 pass or retest), ``report_i`` (issue eight report commands first) and the run
-settings ``cfg_i``; ``stop_i`` ends at the next element boundary; ``hold_i``
-holds between operations. Outputs ``cmd_o`` (registered, T0), ``busy_o`` and
-a ``done_o`` pulse in the cycle after the last command. Microcode store write
-port ``uc_we_i``, ``uc_addr_i``, ``uc_wdata_i`` and read data ``uc_rdata_o``.
+settings ``cfg_i``, which must stay unchanged while the engine is busy;
+``stop_i`` ends at the next element boundary; ``hold_i`` holds between
+operations. Outputs ``cmd_o`` (registered, T0), ``busy_o`` and a ``done_o``
+pulse in the cycle after the last command. Programmed elements come from the
+store: ``fetch_addr_o`` (the element after the current one), ``fetch_grant_i``
+(this cycle's ``fetch_elem_i`` answers it) and ``prog_first_i`` (element 0).
+
+``abr_ucode_store`` (parameter ``NumPorts``, the number of lanes): register
+port ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` (combinational, so a
+read in the cycle after a write sees the new element); ``lock_i`` (any engine
+busy) drops writes; ``first_o`` is element 0; the fetch port reads
+``fetch_addr_i`` of the lane whose ``fetch_grant_o`` bit is set, a different
+lane every cycle, onto ``fetch_elem_o``.
 
 ``abr_group_cmd``: takes every lane's command and a lane select and active
 flag per group, and registers one command per group (T1).

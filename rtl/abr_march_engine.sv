@@ -44,16 +44,9 @@ module abr_march_engine
   logic done_d, done_q;
   abr_cmd_t cmd_d, cmd_q;
 
-  // Run settings
+  // Lane settings
   logic test_d, test_q;
   logic report_d, report_q;
-  abr_algo_e algo_d, algo_q;
-  logic fast_col_d, fast_col_q;
-  logic complement_d, complement_q;
-  logic [3:0] bg_mask_d, bg_mask_q;
-  logic [RetentionW-1:0] retention_d, retention_q;
-  logic pause_en_d, pause_en_q;  // retention is not zero
-
   abr_shape_e shape_d, shape_q;
 
   // Element sequencing
@@ -68,12 +61,26 @@ module abr_march_engine
   logic [OpW-1:0] op_d, op_q;
   logic op_last_d, op_last_q;
   logic half_d, half_q;  // issue the complement address
-  logic [RowW-1:0] inner_d, inner_q;
+  logic [RowW-1:0] row_d, row_q;
+  logic [RowW-1:0] row_mirror_d, row_mirror_q;  // rows_max - row_q
+  logic [ColW-1:0] col_d, col_q;
   logic inner_last_d, inner_last_q;
-  logic [RowW-1:0] inner_mirror_d, inner_mirror_q;
-  logic [RowW-1:0] outer_d, outer_q;
   logic outer_last_d, outer_last_q;
-  logic [RowW-1:0] outer_mirror_d, outer_mirror_q;
+
+  // Run settings
+  // The scheduler samples the settings at start and holds them until every lane is idle,
+  // so the engines of all lanes read them live.
+  abr_algo_e       algo;
+  logic            fast_col;
+  logic            complement;
+  logic      [3:0] bg_mask;
+  logic            pause_en;  // retention is not zero
+
+  assign algo       = cfg_i.algo;
+  assign fast_col   = cfg_i.fast_col;
+  assign complement = cfg_i.complement;
+  assign bg_mask    = (cfg_i.bg_mask == '0) ? 4'b0001 : cfg_i.bg_mask;
+  assign pause_en   = (cfg_i.retention != '0);
 
   // CONFIGURATION HELPERS
   function automatic logic [OpW-1:0] last_op(input logic [2:0] num_ops);
@@ -116,7 +123,7 @@ module abr_march_engine
   assign rom_addr  = (state_q == EngLoad) ? '0 : next_pc;
 
   abr_ucode_rom u_rom (
-      .algo_i(algo_q),
+      .algo_i(algo),
       .addr_i(rom_addr),
       .elem_o(rom_elem)
   );
@@ -135,7 +142,7 @@ module abr_march_engine
   end
 
   always_comb begin
-    if (!algo_q[2]) begin
+    if (!algo[2]) begin
       fetch_elem = rom_elem;
     end else if (state_q == EngLoad) begin
       fetch_elem = prog_first_i;
@@ -148,13 +155,14 @@ module abr_march_engine
   logic [3:0] bg_above;
   logic       bg_last;
 
-  assign bg_above = bg_mask_q & (4'b1110 << bg_q);
+  assign bg_above = bg_mask & (4'b1110 << bg_q);
   assign bg_last  = (bg_above == '0);
 
   // RUN GEOMETRY
   // The inner counter is the row in fast-row order and the column select in fast-column
   // order, and the outer counter is the other one. Every limit is a constant selected by
-  // static run settings, so no subtractor sits behind the counters.
+  // static run settings, so no subtractor sits behind the counters. The row counter runs
+  // with its mirror image, and the column select's mirror is its complement.
   function automatic logic [5*RowW-1:0] row_limits(input int unsigned rows);
     return {
       RowW'(rows - 1), RowW'(rows - 2), RowW'(rows / 2), RowW'(rows / 2 - 1), RowW'(rows / 2 - 2)
@@ -166,8 +174,7 @@ module abr_march_engine
   logic [  RowW-1:0] half_rows;
   logic [  RowW-1:0] half_max;
   logic [  RowW-1:0] half_pen;
-  logic [  RowW-1:0] inner_max;
-  logic [  RowW-1:0] inner_pen;  // inner_max - 1
+  logic [  RowW-1:0] inner_pen;  // last inner value, minus one
   logic [  RowW-1:0] outer_max;
   logic [  RowW-1:0] outer_pen;  // outer_max - 1
   logic [  RowW-1:0] up_outer_pen;  // last outer value of an up element, minus one
@@ -185,19 +192,18 @@ module abr_march_engine
   end
 
   assign {rows_max, rows_pen, half_rows, half_max, half_pen} = limits;
-  assign inner_max = fast_col_q ? RowW'(ColMux - 1) : rows_max;
-  assign inner_pen = fast_col_q ? RowW'(ColMux - 2) : rows_pen;
-  assign outer_max = fast_col_q ? rows_max : RowW'(ColMux - 1);
-  assign outer_pen = fast_col_q ? rows_pen : RowW'(ColMux - 2);
+  assign inner_pen = fast_col ? RowW'(ColMux - 2) : rows_pen;
+  assign outer_max = fast_col ? rows_max : RowW'(ColMux - 1);
+  assign outer_pen = fast_col ? rows_pen : RowW'(ColMux - 2);
 
   // Complement order splits the words in halves. The up elements walk the lower half and
   // the down elements the upper half, each address followed by its mirror image.
   always_comb begin
-    if (!complement_q) begin
+    if (!complement) begin
       up_outer_pen      = outer_pen;
       down_outer_start  = '0;
       down_mirror_start = outer_max;
-    end else if (fast_col_q) begin
+    end else if (fast_col) begin
       up_outer_pen      = half_pen;
       down_outer_start  = half_rows;
       down_mirror_start = half_max;
@@ -213,48 +219,45 @@ module abr_march_engine
   logic                elem_end;
   logic                elem_start;
   abr_uop_t            cur_op;
-  logic     [RowW-1:0] inner_addr;
-  logic     [RowW-1:0] outer_addr;
+  logic     [RowW-1:0] inner;
+  logic     [RowW-1:0] outer;
+  logic     [RowW-1:0] row_addr;
+  logic     [ColW-1:0] col_addr;
 
   assign cur_down   = (cur_q.dir == DirDown);
-  assign elem_end   = op_last_q && (half_q || !complement_q) && inner_last_q && outer_last_q;
+  assign elem_end   = op_last_q && (half_q || !complement) && inner_last_q && outer_last_q;
   assign elem_start = (state_q == EngLoad) || (state_q == EngOps && !hold_i && elem_end);
   assign cur_op     = elem_op(cur_q.ops, op_q);
-  assign inner_addr = half_q ? inner_mirror_q : inner_q;
-  assign outer_addr = half_q ? outer_mirror_q : outer_q;
+  assign inner      = fast_col ? RowW'(col_q) : row_q;
+  assign outer      = fast_col ? row_q : RowW'(col_q);
+  assign row_addr   = half_q ? row_mirror_q : row_q;
+  assign col_addr   = half_q ? ColW'(ColMux - 1) - col_q : col_q;
 
   always_comb begin
-    state_d        = state_q;
-    stop_d         = stop_q;
-    stopped_d      = stopped_q;
-    done_d         = 1'b0;
-    cmd_d          = '0;
+    state_d      = state_q;
+    stop_d       = stop_q;
+    stopped_d    = stopped_q;
+    done_d       = 1'b0;
+    cmd_d        = '0;
 
-    test_d         = test_q;
-    report_d       = report_q;
-    algo_d         = algo_q;
-    fast_col_d     = fast_col_q;
-    complement_d   = complement_q;
-    bg_mask_d      = bg_mask_q;
-    retention_d    = retention_q;
-    pause_en_d     = pause_en_q;
-    shape_d        = shape_q;
+    test_d       = test_q;
+    report_d     = report_q;
+    shape_d      = shape_q;
 
-    pc_d           = pc_q;
-    cur_d          = cur_q;
-    bg_d           = bg_q;
-    report_idx_d   = report_idx_q;
-    pause_cnt_d    = pause_cnt_q;
+    pc_d         = pc_q;
+    cur_d        = cur_q;
+    bg_d         = bg_q;
+    report_idx_d = report_idx_q;
+    pause_cnt_d  = pause_cnt_q;
 
-    op_d           = op_q;
-    op_last_d      = op_last_q;
-    half_d         = half_q;
-    inner_d        = inner_q;
-    inner_last_d   = inner_last_q;
-    inner_mirror_d = inner_mirror_q;
-    outer_d        = outer_q;
-    outer_last_d   = outer_last_q;
-    outer_mirror_d = outer_mirror_q;
+    op_d         = op_q;
+    op_last_d    = op_last_q;
+    half_d       = half_q;
+    row_d        = row_q;
+    row_mirror_d = row_mirror_q;
+    col_d        = col_q;
+    inner_last_d = inner_last_q;
+    outer_last_d = outer_last_q;
 
     // A stop is kept until the next boundary, which is the end of an element or of the
     // reports, any pause cycle, or the load cycle before the first element.
@@ -265,19 +268,13 @@ module abr_march_engine
     unique case (state_q)
       EngIdle: begin
         if (start_i) begin
-          state_d      = EngLoad;
-          stop_d       = 1'b0;
-          stopped_d    = 1'b0;
-          test_d       = test_i;
-          report_d     = report_i;
-          algo_d       = cfg_i.algo;
-          fast_col_d   = cfg_i.fast_col;
-          complement_d = cfg_i.complement;
-          bg_mask_d    = (cfg_i.bg_mask == '0) ? 4'b0001 : cfg_i.bg_mask;
-          bg_d         = lowest_bg(bg_mask_d[2:0]);
-          retention_d  = cfg_i.retention;
-          pause_en_d   = (cfg_i.retention != '0);
-          shape_d      = shape_i;
+          state_d   = EngLoad;
+          stop_d    = 1'b0;
+          stopped_d = 1'b0;
+          test_d    = test_i;
+          report_d  = report_i;
+          bg_d      = lowest_bg(bg_mask[2:0]);
+          shape_d   = shape_i;
         end
       end
 
@@ -290,9 +287,9 @@ module abr_march_engine
         end else if (report_q) begin
           state_d      = EngReport;
           report_idx_d = '0;
-        end else if (fetch_elem.pause && pause_en_q) begin
+        end else if (fetch_elem.pause && pause_en) begin
           state_d     = EngPause;
-          pause_cnt_d = retention_q;
+          pause_cnt_d = cfg_i.retention;
         end else begin
           state_d = EngOps;
         end
@@ -309,9 +306,9 @@ module abr_march_engine
             if (stop_d) begin
               state_d   = EngFlush;
               stopped_d = 1'b1;
-            end else if (cur_q.pause && pause_en_q) begin
+            end else if (cur_q.pause && pause_en) begin
               state_d     = EngPause;
-              pause_cnt_d = retention_q;
+              pause_cnt_d = cfg_i.retention;
             end else begin
               state_d = EngOps;
             end
@@ -337,8 +334,8 @@ module abr_march_engine
           cmd_d.valid = 1'b1;
           cmd_d.op    = cur_op.write ? OpWrite : OpRead;
           cmd_d.test  = test_q;
-          cmd_d.row   = fast_col_q ? outer_addr : inner_addr;
-          cmd_d.col   = fast_col_q ? inner_addr[ColW-1:0] : outer_addr[ColW-1:0];
+          cmd_d.row   = row_addr;
+          cmd_d.col   = col_addr;
           cmd_d.pol   = cur_op.pol;
           cmd_d.bg    = cur_q.chk ? BgChecker : bg_q;
 
@@ -348,24 +345,33 @@ module abr_march_engine
           end else begin
             op_d      = '0;
             op_last_d = (last_op(cur_q.num_ops) == '0);
-            if (complement_q) begin
+            if (complement) begin
               half_d = !half_q;
             end
           end
 
           // Next address
-          if (op_last_q && (half_q || !complement_q) && !elem_end) begin
+          if (op_last_q && (half_q || !complement) && !elem_end) begin
             if (inner_last_q) begin
-              inner_d        = '0;
-              inner_last_d   = 1'b0;
-              inner_mirror_d = inner_max;
-              outer_d        = outer_q + 1'b1;
-              outer_last_d   = (outer_q == (cur_down ? outer_pen : up_outer_pen));
-              outer_mirror_d = outer_mirror_q - 1'b1;
+              inner_last_d = 1'b0;
+              outer_last_d = (outer == (cur_down ? outer_pen : up_outer_pen));
+              if (fast_col) begin
+                row_d        = row_q + 1'b1;
+                row_mirror_d = row_mirror_q - 1'b1;
+                col_d        = '0;
+              end else begin
+                row_d        = '0;
+                row_mirror_d = rows_max;
+                col_d        = col_q + 1'b1;
+              end
             end else begin
-              inner_d        = inner_q + 1'b1;
-              inner_last_d   = (inner_q == inner_pen);
-              inner_mirror_d = inner_mirror_q - 1'b1;
+              inner_last_d = (inner == inner_pen);
+              if (fast_col) begin
+                col_d = col_q + 1'b1;
+              end else begin
+                row_d        = row_q + 1'b1;
+                row_mirror_d = row_mirror_q - 1'b1;
+              end
             end
           end
 
@@ -382,9 +388,9 @@ module abr_march_engine
               if (cur_final) begin
                 bg_d = lowest_bg(bg_above[2:0]);
               end
-              if (fetch_elem.pause && pause_en_q) begin
+              if (fetch_elem.pause && pause_en) begin
                 state_d     = EngPause;
-                pause_cnt_d = retention_q;
+                pause_cnt_d = cfg_i.retention;
               end
             end
           end
@@ -401,19 +407,19 @@ module abr_march_engine
 
     // Element start
     if (elem_start) begin
-      op_d           = '0;
-      op_last_d      = (last_op(cur_d.num_ops) == '0);
-      half_d         = (cur_d.dir == DirDown) && !complement_q;
-      inner_d        = '0;
-      inner_last_d   = 1'b0;
-      inner_mirror_d = inner_max;
-      outer_last_d   = 1'b0;
-      if (cur_d.dir == DirDown) begin
-        outer_d        = down_outer_start;
-        outer_mirror_d = down_mirror_start;
-      end else begin
-        outer_d        = '0;
-        outer_mirror_d = outer_max;
+      op_d         = '0;
+      op_last_d    = (last_op(cur_d.num_ops) == '0);
+      half_d       = (cur_d.dir == DirDown) && !complement;
+      inner_last_d = 1'b0;
+      outer_last_d = 1'b0;
+      row_d        = '0;
+      row_mirror_d = rows_max;
+      col_d        = '0;
+      if (cur_d.dir == DirDown && fast_col) begin
+        row_d        = down_outer_start;
+        row_mirror_d = down_mirror_start;
+      end else if (cur_d.dir == DirDown) begin
+        col_d = down_outer_start[ColW-1:0];
       end
     end
   end
@@ -438,29 +444,22 @@ module abr_march_engine
   // Run settings, element and counters are loaded at start and in the load cycle, and
   // nothing reads them while the engine is idle, so they carry no reset.
   always_ff @(posedge clk_i) begin
-    test_q         <= test_d;
-    shape_q        <= shape_d;
-    report_q       <= report_d;
-    algo_q         <= algo_d;
-    fast_col_q     <= fast_col_d;
-    complement_q   <= complement_d;
-    bg_mask_q      <= bg_mask_d;
-    retention_q    <= retention_d;
-    pause_en_q     <= pause_en_d;
-    pc_q           <= pc_d;
-    cur_q          <= cur_d;
-    bg_q           <= bg_d;
-    report_idx_q   <= report_idx_d;
-    pause_cnt_q    <= pause_cnt_d;
-    op_q           <= op_d;
-    op_last_q      <= op_last_d;
-    half_q         <= half_d;
-    inner_q        <= inner_d;
-    inner_last_q   <= inner_last_d;
-    inner_mirror_q <= inner_mirror_d;
-    outer_q        <= outer_d;
-    outer_last_q   <= outer_last_d;
-    outer_mirror_q <= outer_mirror_d;
+    test_q       <= test_d;
+    shape_q      <= shape_d;
+    report_q     <= report_d;
+    pc_q         <= pc_d;
+    cur_q        <= cur_d;
+    bg_q         <= bg_d;
+    report_idx_q <= report_idx_d;
+    pause_cnt_q  <= pause_cnt_d;
+    op_q         <= op_d;
+    op_last_q    <= op_last_d;
+    half_q       <= half_d;
+    row_q        <= row_d;
+    row_mirror_q <= row_mirror_d;
+    col_q        <= col_d;
+    inner_last_q <= inner_last_d;
+    outer_last_q <= outer_last_d;
   end
 
   assign cmd_o     = cmd_q;
@@ -476,21 +475,18 @@ module abr_march_engine
 `ifndef SYNTHESIS
   // Assertions sample the asynchronous reset in disable iff, which is not a flop.
   /* verilator lint_off SYNCASYNCNET */
-  logic [RowW-1:0] row_max;
-  assign row_max = fast_col_q ? outer_max : inner_max;
-
   `ABR_ENGINE_ASSERT(IdleSilent_A, !busy_o |-> !cmd_o.valid)
   `ABR_ENGINE_ASSERT(HoldSilent_A, hold_i |=> !cmd_o.valid)
   `ABR_ENGINE_ASSERT(PauseSilent_A, state_q == EngPause |=> !cmd_o.valid)
   `ABR_ENGINE_ASSERT(NoBubble_A,
                      (state_q == EngOps || state_q == EngReport) && !hold_i |=> cmd_o.valid)
-  `ABR_ENGINE_ASSERT(RowInRange_A, cmd_o.valid && cmd_o.op != OpReport |-> cmd_o.row <= row_max)
+  `ABR_ENGINE_ASSERT(RowInRange_A, cmd_o.valid && cmd_o.op != OpReport |-> cmd_o.row <= rows_max)
   `ABR_ENGINE_ASSERT(ReportRow_A, cmd_o.valid && cmd_o.op == OpReport |-> cmd_o.row < RowW'(8))
   `ABR_ENGINE_ASSERT(OpKnown_A, cmd_o.valid |-> cmd_o.op != OpNone)
-  `ABR_ENGINE_ASSERT(MirrorInner_A, state_q == EngOps |-> inner_q + inner_mirror_q == inner_max)
-  `ABR_ENGINE_ASSERT(MirrorOuter_A, state_q == EngOps |-> outer_q + outer_mirror_q == outer_max)
+  `ABR_ENGINE_ASSERT(MirrorRow_A, state_q == EngOps |-> row_q + row_mirror_q == rows_max)
   `ABR_ENGINE_ASSERT(DonePulse_A, done_o |=> !done_o)
   `ABR_ENGINE_ASSERT(DoneIdle_A, done_o |-> !busy_o)
+
   // The programmed element after the current one is fetched before the current one ends
   logic next_fresh_q;
 
@@ -504,7 +500,10 @@ module abr_march_engine
     end
   end
 
-  `ABR_ENGINE_ASSERT(NextFetched_A, state_q == EngOps && elem_end && algo_q[2] |-> next_fresh_q)
+  `ABR_ENGINE_ASSERT(NextFetched_A, state_q == EngOps && elem_end && algo[2] |-> next_fresh_q)
+  `ABR_ENGINE_ASSERT(SettingsHeld_A, busy_o |-> $stable({cfg_i.algo, cfg_i.fast_col,
+                                                         cfg_i.complement, cfg_i.bg_mask,
+                                                         cfg_i.retention}))
   `ABR_ENGINE_ASSERT(OutputsKnown_A, !$isunknown({cmd_o, busy_o, done_o, stopped_o}))
 
   /* verilator lint_on SYNCASYNCNET */

@@ -279,12 +279,18 @@ module abr_engine_tb;
     return value;
   endfunction
 
+  // The run settings are held by the scheduler while any lane runs, so only the fields the
+  // engine ignores change during a run.
   task automatic scramble_inputs();
+    abr_run_cfg_t noise = random_cfg();
     foreach (other_addr[i]) other_addr[i] = UcodeAddrW'($urandom);
-    shape  = abr_shape_e'($urandom_range(0, 2));
-    test   = 1'($urandom);
-    report = 1'($urandom);
-    cfg    = random_cfg();
+    shape      = abr_shape_e'($urandom_range(0, 2));
+    test       = 1'($urandom);
+    report     = 1'($urandom);
+    cfg.mode   = noise.mode;
+    cfg.passes = noise.passes;
+    cfg.budget = noise.budget;
+    cfg.mem_en = noise.mem_en;
   endtask
 
   task automatic write_program(input abr_elem_t words[16]);
@@ -659,6 +665,7 @@ module abr_engine_tb;
     uc_we    = 1'b0;
     uc_addr  = '0;
     uc_wdata = '0;
+    cfg      = random_cfg();
     scramble_inputs();
     repeat (3) @(negedge clk);
     if (cmd !== '0 || busy !== 1'b0 || done !== 1'b0 || stopped !== 1'b0) begin
