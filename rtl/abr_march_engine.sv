@@ -14,7 +14,7 @@ module abr_march_engine
     output logic         [UcodeAddrW-1:0] fetch_addr_o,
     input  logic                          fetch_grant_i,
     input  abr_elem_t                     fetch_elem_i,
-    input  abr_elem_t                     prog_first_i,
+    input  abr_elem_t                     first_elem_i,
     output abr_cmd_t                      cmd_o,
     output logic                          busy_o,
     output logic                          done_o,
@@ -52,7 +52,7 @@ module abr_march_engine
   // Element sequencing
   logic [UcodeAddrW-1:0] pc_d, pc_q;
   abr_elem_t cur_d, cur_q;
-  abr_elem_t next_q;  // programmed element that follows cur_q
+  abr_elem_t next_q;  // element that follows cur_q
   abr_bg_e bg_d, bg_q;
   logic [ReportW-1:0] report_idx_d, report_idx_q;
   logic [RetentionW-1:0] pause_cnt_d, pause_cnt_q;
@@ -70,13 +70,11 @@ module abr_march_engine
   // Run settings
   // The scheduler samples the settings at start and holds them until every lane is idle,
   // so the engines of all lanes read them live.
-  abr_algo_e       algo;
-  logic            fast_col;
-  logic            complement;
-  logic      [3:0] bg_mask;
-  logic            pause_en;  // retention is not zero
+  logic       fast_col;
+  logic       complement;
+  logic [3:0] bg_mask;
+  logic       pause_en;  // retention is not zero
 
-  assign algo       = cfg_i.algo;
   assign fast_col   = cfg_i.fast_col;
   assign complement = cfg_i.complement;
   assign bg_mask    = (cfg_i.bg_mask == '0) ? 4'b0001 : cfg_i.bg_mask;
@@ -112,42 +110,22 @@ module abr_march_engine
   endfunction
 
   // MICROCODE FETCH
-  abr_elem_t                  rom_elem;
+  // The store's fetch port comes round to this lane every few cycles, and next_q takes
+  // the element at next_pc on every turn. An element lasts far longer than a round, so
+  // next_q is current by the end of the element. The first element comes straight from
+  // the store.
   abr_elem_t                  fetch_elem;
   logic      [UcodeAddrW-1:0] next_pc;
-  logic      [UcodeAddrW-1:0] rom_addr;
   logic                       cur_final;
 
-  assign cur_final = cur_q.last || (pc_q == LastProgElem);
-  assign next_pc   = cur_final ? '0 : pc_q + 1'b1;
-  assign rom_addr  = (state_q == EngLoad) ? '0 : next_pc;
-
-  abr_ucode_rom u_rom (
-      .algo_i(algo),
-      .addr_i(rom_addr),
-      .elem_o(rom_elem)
-  );
-
-  // The shared store's fetch port comes round to this lane every few cycles, and next_q
-  // takes the programmed element at next_pc on every turn. An element lasts far longer
-  // than a round, so next_q is current by the end of the element. The first element comes
-  // straight from the store. Selections 5 to 7 are refused by the register block and run
-  // the programmable area.
+  assign cur_final    = cur_q.last || (pc_q == LastProgElem);
+  assign next_pc      = cur_final ? '0 : pc_q + 1'b1;
   assign fetch_addr_o = next_pc;
+  assign fetch_elem   = (state_q == EngLoad) ? first_elem_i : next_q;
 
   always_ff @(posedge clk_i) begin
     if (fetch_grant_i) begin
       next_q <= fetch_elem_i;
-    end
-  end
-
-  always_comb begin
-    if (!algo[2]) begin
-      fetch_elem = rom_elem;
-    end else if (state_q == EngLoad) begin
-      fetch_elem = prog_first_i;
-    end else begin
-      fetch_elem = next_q;
     end
   end
 
@@ -467,9 +445,9 @@ module abr_march_engine
   assign done_o    = done_q;
   assign stopped_o = stopped_q;
 
-  // Mode, passes, budget and enables belong to the scheduler.
+  // Mode, passes, budget and enables belong to the scheduler, the algorithm to the store.
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.mode, cfg_i.passes, cfg_i.budget, cfg_i.mem_en};
+  assign unused_cfg = ^{cfg_i.mode, cfg_i.passes, cfg_i.budget, cfg_i.mem_en, cfg_i.algo};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -487,7 +465,7 @@ module abr_march_engine
   `ABR_ENGINE_ASSERT(DonePulse_A, done_o |=> !done_o)
   `ABR_ENGINE_ASSERT(DoneIdle_A, done_o |-> !busy_o)
 
-  // The programmed element after the current one is fetched before the current one ends
+  // The element after the current one is fetched before the current one ends
   logic next_fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -500,7 +478,7 @@ module abr_march_engine
     end
   end
 
-  `ABR_ENGINE_ASSERT(NextFetched_A, state_q == EngOps && elem_end && algo[2] |-> next_fresh_q)
+  `ABR_ENGINE_ASSERT(NextFetched_A, state_q == EngOps && elem_end |-> next_fresh_q)
   `ABR_ENGINE_ASSERT(SettingsHeld_A, busy_o |-> $stable({cfg_i.algo, cfg_i.fast_col,
                                                          cfg_i.complement, cfg_i.bg_mask,
                                                          cfg_i.retention}))

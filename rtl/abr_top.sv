@@ -193,7 +193,7 @@ module abr_top
   logic            [    NumLanes-1:0][  UcodeAddrW-1:0] lane_fetch_addr;
   logic            [    NumLanes-1:0]                   lane_fetch_grant;
   abr_elem_t                                            fetch_elem;
-  abr_elem_t                                            prog_first;
+  abr_elem_t                                            first_elem;
 
   // Self-test sequencer and dump
   logic                                                 sched_start;
@@ -574,12 +574,13 @@ module abr_top
   ) u_ucode_store (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
+      .algo_i       (run_cfg.algo),
       .lock_i       (|lane_eng_busy),
       .we_i         (uc_we),
       .addr_i       (uc_addr),
       .wdata_i      (uc_wdata),
       .rdata_o      (uc_rdata),
-      .first_o      (prog_first),
+      .first_o      (first_elem),
       .fetch_addr_i (lane_fetch_addr),
       .fetch_grant_o(lane_fetch_grant),
       .fetch_elem_o (fetch_elem)
@@ -680,7 +681,7 @@ module abr_top
         .fetch_addr_o (lane_fetch_addr[l]),
         .fetch_grant_i(lane_fetch_grant[l]),
         .fetch_elem_i (fetch_elem),
-        .prog_first_i (prog_first),
+        .first_elem_i (first_elem),
         .cmd_o        (lane_cmd[l]),
         .busy_o       (eng_busy),
         .done_o       (eng_done),

@@ -1,4 +1,4 @@
-// Programmable March elements, written from the register block and read by every lane's engine.
+// Microcode store of the built-in programs and the programmable elements, read by every lane.
 module abr_ucode_store
   import abr_pkg::*;
 #(
@@ -8,6 +8,7 @@ module abr_ucode_store
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
     input  logic                                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  abr_algo_e                                  algo_i,
     input  logic                                       lock_i,
     input  logic                                       we_i,
     input  logic      [UcodeAddrW-1:0]                 addr_i,
@@ -25,7 +26,7 @@ module abr_ucode_store
     else $error("%m: %s", `"name`");
 `endif
 
-  // STORE
+  // PROGRAMMABLE ELEMENTS
   abr_elem_t [UcodeProgDepth-1:0] elem_q;
   logic                           write;
 
@@ -40,19 +41,30 @@ module abr_ucode_store
     end
   end
 
-  // REGISTER PORT
-  assign rdata_o = elem_q[addr_i];
+  // READ PORT
+  // One multiplexer reads the elements for the register block and for every lane. The
+  // register block reads the element at its address from rdata_q, which follows every
+  // write. When the address changes, the port serves the register block in that cycle,
+  // so a read right after a UC_ADDR write already sees the element. Otherwise the lanes
+  // take the port in turn, one per cycle, and a cycle taken by the register block delays
+  // the turn without skipping it. An engine needs the element after its current one only
+  // at the end of the current one, at least 256 cycles after it starts, so a turn every
+  // few cycles is enough even when UC_ADDR changes every other cycle.
+  logic      [UcodeAddrW-1:0] addr_seen_q;
+  abr_elem_t                  rdata_q;
+  logic                       reg_turn;
+  logic      [     LaneW-1:0] turn_q;
+  logic      [UcodeAddrW-1:0] fetch_addr;
+  logic      [UcodeAddrW-1:0] port_addr;
+  abr_elem_t                  port_elem;
 
-  // FETCH PORT
-  // The lanes take the fetch port in turn, one per cycle. An engine needs the element
-  // after its current one only at the end of the current one, at least 256 cycles after
-  // it starts, so a turn every NumPorts cycles is enough. The first element of a program
-  // is wired out directly, so a start never waits for a turn.
-  logic [LaneW-1:0] turn_q;
+  assign reg_turn = (addr_i != addr_seen_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= '0;
+    end else if (reg_turn) begin
+      turn_q <= turn_q;
     end else if (turn_q == LaneW'(NumPorts - 1)) begin
       turn_q <= '0;
     end else begin
@@ -61,26 +73,61 @@ module abr_ucode_store
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_grant
-    assign fetch_grant_o[p] = (turn_q == LaneW'(p));
+    assign fetch_grant_o[p] = !reg_turn && (turn_q == LaneW'(p));
   end
-
-  logic [UcodeAddrW-1:0] fetch_addr;
 
   always_comb begin
     fetch_addr = fetch_addr_i[0];
     for (int unsigned p = 1; p < NumPorts; p++) begin
-      if (fetch_grant_o[p]) fetch_addr = fetch_addr_i[p];
+      if (turn_q == LaneW'(p)) fetch_addr = fetch_addr_i[p];
     end
   end
 
-  assign fetch_elem_o = elem_q[fetch_addr];
-  assign first_o      = elem_q[0];
+  assign port_addr = reg_turn ? addr_i : fetch_addr;
+  assign port_elem = elem_q[port_addr];
+
+  // Both reset to zero like UC_ADDR and the elements.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_seen_q <= '0;
+      rdata_q     <= '0;
+    end else begin
+      addr_seen_q <= addr_i;
+      if (write) begin
+        rdata_q <= wdata_i;
+      end else if (reg_turn) begin
+        rdata_q <= port_elem;
+      end
+    end
+  end
+
+  assign rdata_o = reg_turn ? port_elem : rdata_q;
+
+  // BUILT-IN PROGRAMS
+  // Selections 5 to 7 are refused by the register block and run the programmable area.
+  abr_elem_t rom_elem;
+  abr_elem_t rom_first;
+
+  abr_ucode_rom u_rom (
+      .algo_i(algo_i),
+      .addr_i(fetch_addr),
+      .elem_o(rom_elem)
+  );
+
+  abr_ucode_rom u_rom_first (
+      .algo_i(algo_i),
+      .addr_i('0),
+      .elem_o(rom_first)
+  );
+
+  assign fetch_elem_o = algo_i[2] ? port_elem : rom_elem;
+  assign first_o      = algo_i[2] ? elem_q[0] : rom_first;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   `ABR_ASSERT(HeldWhileLocked, lock_i |=> $stable(elem_q))
-  `ABR_ASSERT(WriteReadBack, write ##1 addr_i == $past(addr_i) |-> rdata_o == $past(wdata_i))
-  `ABR_ASSERT(OneGrant, $onehot(fetch_grant_o))
+  `ABR_ASSERT(ReadBack, rdata_o == elem_q[addr_i])
+  `ABR_ASSERT(AtMostOneGrant, $onehot0(fetch_grant_o))
   `ABR_ASSERT(TurnInRange, int'(turn_q) < int'(NumPorts))
 `endif
 

@@ -60,7 +60,7 @@ module abr_engine_tb;
   logic         [UcodeAddrW-1:0] other_addr  [MaxLanes-1];  // lanes the bench does not model
   logic         [  MaxLanes-1:0] fetch_grant;
   abr_elem_t                     fetch_elem;
-  abr_elem_t                     prog_first;
+  abr_elem_t                     first_elem;
   abr_cmd_t                      cmd;
   logic                          busy;
   logic                          done;
@@ -81,7 +81,7 @@ module abr_engine_tb;
       .fetch_addr_o (fetch_addr),
       .fetch_grant_i(fetch_grant[MaxLanes-1]),
       .fetch_elem_i (fetch_elem),
-      .prog_first_i (prog_first),
+      .first_elem_i (first_elem),
       .cmd_o        (cmd),
       .busy_o       (busy),
       .done_o       (done),
@@ -103,12 +103,13 @@ module abr_engine_tb;
   ) u_store (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .algo_i       (cfg.algo),
       .lock_i       (busy),
       .we_i         (uc_we),
       .addr_i       (uc_addr),
       .wdata_i      (uc_wdata),
       .rdata_o      (uc_rdata),
-      .first_o      (prog_first),
+      .first_o      (first_elem),
       .fetch_addr_i (port_addr),
       .fetch_grant_o(fetch_grant),
       .fetch_elem_o (fetch_elem)
@@ -284,6 +285,8 @@ module abr_engine_tb;
   task automatic scramble_inputs();
     abr_run_cfg_t noise = random_cfg();
     foreach (other_addr[i]) other_addr[i] = UcodeAddrW'($urandom);
+    // A new register address takes the store's port from the lanes for a cycle
+    if ($urandom_range(0, 2) == 0) uc_addr = UcodeAddrW'($urandom);
     shape      = abr_shape_e'($urandom_range(0, 2));
     test       = 1'($urandom);
     report     = 1'($urandom);
