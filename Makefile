@@ -19,7 +19,7 @@ OPTION_OFF := HasSelftest HasFuseProg HasDump
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
-        mutants mutant-draw sweep synth formal clean ci
+        mutants mutant-draw sweep synth synth-unit formal clean ci
 
 all: lint test elab
 
@@ -106,6 +106,19 @@ sweep:
 # SYNTHESIS (outside CI)
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
+
+# One unit on its own through the same flow, for example UNIT=abr_ucode_store
+UNIT      ?= abr_march_engine
+UNIT_WORK  = $(abspath $(BUILD))/synth-$(UNIT)
+UNIT_FLOW  = make -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/unit.mk UNIT=$(UNIT) \
+  WORK_HOME=$(UNIT_WORK) NUM_CORES=$${NUM_CORES:-2}
+
+synth-unit:
+	@mkdir -p $(UNIT_WORK)
+	cd $(UNIT_WORK) && rm -rf results reports logs objects && $(UNIT_FLOW) synth && \
+	  $(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=abr_sta
+	@grep "Chip area for" $(UNIT_WORK)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -n 1
+	@grep -E "^(worst|unit) " $(UNIT_WORK)/reports/asap7/$(UNIT)/base/abr_sta.rpt
 
 # Every stage runs; lint and elab count as one check each, test and mutants by
 # their own tallies. A stage whose tally is missing counts as failed.
