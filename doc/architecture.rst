@@ -63,11 +63,11 @@ Units
    * - Microcode store
      - ``abr_ucode_store``
      - 1
-     - The 16 programmable elements, written from the register block and read by every lane's engine
+     - Built-in programs and the 16 programmable elements, written from the register block and read by every lane's engine
    * - March engine
      - ``abr_march_engine``
      - 1 per lane
-     - Built-in programs, element sequencer and address generator, one operation per cycle
+     - Element sequencer and address generator, one operation per cycle
    * - Group command register
      - ``abr_group_cmd``
      - 1
@@ -308,15 +308,19 @@ Implementation notes
 
 * The engine puts its first command out three cycles after the start pulse,
   and a pause element adds exactly ``RETENTION`` idle cycles.
-* A run uses one algorithm, so the 16 programmable elements sit in one store
-  for all lanes. The register block writes and reads it through a port of its
-  own. The lanes take one fetch port in turn, one lane per cycle, and each
-  engine keeps the element after its current one from its turns. An element
-  lasts at least 256 cycles (a tracker retest with one operation per
+* A run uses one algorithm, so the built-in programs and the 16 programmable
+  elements sit in one store for all lanes, which answers from the program the
+  run selects. A 16-way read multiplexer costs more than the elements' flops,
+  so the store has one. The lanes take it in turn, one lane per cycle, and
+  each engine keeps the element after its current one from its turns. An
+  element lasts at least 256 cycles (a tracker retest with one operation per
   address), far longer than a round of four lanes, so that element is always
   current by the end of the one before. The first element is wired to every
-  engine directly, so a start never waits for a turn. While any engine runs,
-  the store drops writes, which the register block refuses anyway.
+  engine directly, so a start never waits for a turn. The register block
+  reads a copy of the element at ``UC_ADDR`` that follows every write, and
+  takes the multiplexer in the cycle ``UC_ADDR`` changes, which delays the
+  lane whose turn it was by one cycle. While any engine runs, the store drops
+  writes, which the register block refuses anyway.
 * The scheduler samples the run settings at start and holds them until every
   lane is idle, so the engines read them live instead of keeping a copy each.
   Only the lane's own settings (shape, pass, reports) are sampled by the
@@ -446,12 +450,13 @@ pulse in the cycle after the last command. Programmed elements come from the
 store: ``fetch_addr_o`` (the element after the current one), ``fetch_grant_i``
 (this cycle's ``fetch_elem_i`` answers it) and ``prog_first_i`` (element 0).
 
-``abr_ucode_store`` (parameter ``NumPorts``, the number of lanes): register
-port ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` (combinational, so a
-read in the cycle after a write sees the new element); ``lock_i`` (any engine
-busy) drops writes; ``first_o`` is element 0; the fetch port reads
-``fetch_addr_i`` of the lane whose ``fetch_grant_o`` bit is set, a different
-lane every cycle, onto ``fetch_elem_o``.
+``abr_ucode_store`` (parameter ``NumPorts``, the number of lanes): the run's
+``algo_i``, held while any engine runs; register port ``we_i``, ``addr_i``,
+``wdata_i`` and ``rdata_o`` (the element at ``addr_i`` in the same cycle, the
+new one in the cycle after a write); ``lock_i`` (any engine busy) drops
+writes; ``first_o`` is element 0 of the selected program; ``fetch_elem_o``
+answers ``fetch_addr_i`` of the lane whose ``fetch_grant_o`` bit is set, with
+at most one bit set per cycle.
 
 ``abr_group_cmd``: takes every lane's command and a lane select and active
 flag per group, and registers one command per group (T1).

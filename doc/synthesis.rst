@@ -374,6 +374,54 @@ The APB read path, from the access phase through the address decode to
 ``prdata_o`` in one cycle, has the least slack and is the one to watch after
 placement.
 
+Engine store
+~~~~~~~~~~~~
+
+The built-in programs and the programmable elements moved from every lane's
+engine into one store, ``abr_ucode_store``. We synthesized the engine and the
+store each on its own with::
+
+   make synth-unit UNIT=abr_march_engine BUILD=build
+   make synth-unit UNIT=abr_ucode_store BUILD=build
+
+``syn/unit.mk`` takes the settings of ``syn/config.mk`` with the unit as the
+top, and ``syn/unit.sdc`` gives every port of the unit 30% of the period on
+each side, as the chip's core ports have. The engine before the change, with
+its own copy of the elements, was run the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before (um2)
+     - After (um2)
+   * - March engine, each of two (the elements inside before)
+     - 448.7
+     - 124.1
+   * - Microcode store, one
+     - 
+     - 281.2
+   * - Engines and store for two lanes (budget 350)
+     - 897.4
+     - 529.4
+
+The worst path of the engine alone has +1,272.4 ps, from ``cfg_i`` into the
+pause counter (12 levels). The store's has +398.1 ps, from ``addr_i`` to
+``fetch_elem_o`` (14 levels). In the chip that path starts at the register
+block's ``UC_ADDR`` flop and ends at an engine's next-element register, so
+both port delays stand in for flops. Before, the worst path was +653.3 ps,
+from ``uc_addr_i`` to ``uc_rdata_o``.
+
+The pair is still 179 um2 over its line. Of the store's 281.2 um2, its 346
+flops take 131.2 um2 (every element resets, since ``UC_DATA`` reads zero
+after reset), and most of the rest is the write multiplexer of each bit, the
+one read multiplexer and their buffers. An engine keeps 131 flops, 48.1 um2.
+
+The flow maps a flop without reset to DFFHQx4 (0.3645 um2), not to DFFHQNx1
+(0.2916 um2), so leaving out a reset saves only 0.015 um2 a flop. This is why
+the store keeps the reset on its elements rather than a valid bit per
+element, which would cost more in read gating than it saves.
+
 What was not run
 ----------------
 

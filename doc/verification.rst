@@ -39,7 +39,9 @@ Benches
        search, and the failure-collection unit
    * - March engine
      - ``dv/tests/unit/engine/abr_engine_tb.sv``
-     - Command stream against a generator written from the specification
+     - Command stream against a generator written from the specification, with
+       the engine on the last of four fetch ports of the microcode store and
+       the register address changing at random to take its turns
    * - Collar
      - ``dv/tests/unit/collar/abr_collar_tb.sv``
      - Steering, compare, repair register with fused flags and marks, chain
