@@ -18,7 +18,8 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "waiver"]
 
 # Files of each unit and the bench whose listed tests must catch its mutants
 UNITS = {
-    "engine": (["rtl/abr_march_engine.sv", "rtl/abr_ucode_rom.sv"], "engine"),
+    "engine": (["rtl/abr_march_engine.sv", "rtl/abr_ucode_rom.sv", "rtl/abr_ucode_store.sv"],
+               "engine"),
     "analyzer": (["rtl/abr_local_analyzer.sv", "rtl/abr_analyzer_merge.sv",
                   "rtl/abr_analyzer_search.sv"], "analyzer"),
     "collect": (["rtl/abr_fail_collect.sv"], "analyzer"),
