@@ -412,6 +412,15 @@ block's ``UC_ADDR`` flop and ends at an engine's next-element register, so
 both port delays stand in for flops. Before, the worst path was +653.3 ps,
 from ``uc_addr_i`` to ``uc_rdata_o``.
 
+A full ``make synth BUILD=build`` with ``NUM_CORES=2`` on the same RTL gives
+249.2 um2 for the two engines and 280.4 um2 for the store, 529.6 um2 in all,
+and 25,883.3 um2 of standard cells for the chip (9.79% of the served arrays).
+In the chip the store's worst path has +823.4 ps, from ``psel_i`` into an
+element, and the engines' +1,731.6 ps, from the register block's ``UC_ADDR``
+through the store into an engine's next element. The chip's worst path is
+inside the group allocator, at -25.1 ps with three failing endpoints; the
+engines and the store do not touch it.
+
 The pair is still 179 um2 over its line. Of the store's 281.2 um2, its 346
 flops take 131.2 um2 (every element resets, since ``UC_DATA`` reads zero
 after reset), and most of the rest is the write multiplexer of each bit, the
