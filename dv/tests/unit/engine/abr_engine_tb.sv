@@ -56,6 +56,11 @@ module abr_engine_tb;
   logic         [UcodeAddrW-1:0] uc_addr;
   abr_elem_t                     uc_wdata;
   abr_elem_t                     uc_rdata;
+  logic         [UcodeAddrW-1:0] fetch_addr;
+  logic         [UcodeAddrW-1:0] other_addr  [MaxLanes-1];  // lanes the bench does not model
+  logic         [  MaxLanes-1:0] fetch_grant;
+  abr_elem_t                     fetch_elem;
+  abr_elem_t                     first_elem;
   abr_cmd_t                      cmd;
   logic                          busy;
   logic                          done;
@@ -64,23 +69,50 @@ module abr_engine_tb;
   always #5 clk = ~clk;
 
   abr_march_engine dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .start_i   (start),
-      .shape_i   (shape),
-      .test_i    (test),
-      .report_i  (report),
-      .cfg_i     (cfg),
-      .stop_i    (stop),
-      .hold_i    (hold),
-      .uc_we_i   (uc_we),
-      .uc_addr_i (uc_addr),
-      .uc_wdata_i(uc_wdata),
-      .uc_rdata_o(uc_rdata),
-      .cmd_o     (cmd),
-      .busy_o    (busy),
-      .done_o    (done),
-      .stopped_o (stopped)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .start_i      (start),
+      .shape_i      (shape),
+      .test_i       (test),
+      .report_i     (report),
+      .cfg_i        (cfg),
+      .stop_i       (stop),
+      .hold_i       (hold),
+      .fetch_addr_o (fetch_addr),
+      .fetch_grant_i(fetch_grant[MaxLanes-1]),
+      .fetch_elem_i (fetch_elem),
+      .first_elem_i (first_elem),
+      .cmd_o        (cmd),
+      .busy_o       (busy),
+      .done_o       (done),
+      .stopped_o    (stopped)
+  );
+
+  logic [MaxLanes-1:0][UcodeAddrW-1:0] port_addr;
+
+  always_comb begin
+    for (int i = 0; i < MaxLanes - 1; i++) port_addr[i] = other_addr[i];
+    port_addr[MaxLanes-1] = fetch_addr;
+  end
+
+  // The store is locked by the engine's busy, as the top level locks it by every lane's.
+  // The engine sits on the last of the largest number of fetch ports, so its turn comes
+  // as rarely as in any build.
+  abr_ucode_store #(
+      .NumPorts(MaxLanes)
+  ) u_store (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .algo_i       (cfg.algo),
+      .lock_i       (busy),
+      .we_i         (uc_we),
+      .addr_i       (uc_addr),
+      .wdata_i      (uc_wdata),
+      .rdata_o      (uc_rdata),
+      .first_o      (first_elem),
+      .fetch_addr_i (port_addr),
+      .fetch_grant_o(fetch_grant),
+      .fetch_elem_o (fetch_elem)
   );
 
   // BENCH STATE
@@ -248,11 +280,20 @@ module abr_engine_tb;
     return value;
   endfunction
 
+  // The run settings are held by the scheduler while any lane runs, so only the fields the
+  // engine ignores change during a run.
   task automatic scramble_inputs();
-    shape  = abr_shape_e'($urandom_range(0, 2));
-    test   = 1'($urandom);
-    report = 1'($urandom);
-    cfg    = random_cfg();
+    abr_run_cfg_t noise = random_cfg();
+    foreach (other_addr[i]) other_addr[i] = UcodeAddrW'($urandom);
+    // A new register address takes the store's port from the lanes for a cycle
+    if ($urandom_range(0, 2) == 0) uc_addr = UcodeAddrW'($urandom);
+    shape      = abr_shape_e'($urandom_range(0, 2));
+    test       = 1'($urandom);
+    report     = 1'($urandom);
+    cfg.mode   = noise.mode;
+    cfg.passes = noise.passes;
+    cfg.budget = noise.budget;
+    cfg.mem_en = noise.mem_en;
   endtask
 
   task automatic write_program(input abr_elem_t words[16]);
@@ -627,6 +668,7 @@ module abr_engine_tb;
     uc_we    = 1'b0;
     uc_addr  = '0;
     uc_wdata = '0;
+    cfg      = random_cfg();
     scramble_inputs();
     repeat (3) @(negedge clk);
     if (cmd !== '0 || busy !== 1'b0 || done !== 1'b0 || stopped !== 1'b0) begin
