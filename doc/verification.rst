@@ -269,6 +269,9 @@ Rows 7 and 11 left the table when the analyzer redesign removed their lines
 (the restart compare of common-column addresses and the evaluation register
 of the search), and rows 40 and 41 were drawn for the analyzer in their place.
 ``restart_spare_row_kept``, written against row 7, stays in the analyzer bench.
+Rows 2, 3 and 4 left the table when the March engine moved its run settings
+and element decode to continuous assignments beside the shared store, and
+rows 42 to 44 were drawn for the engine in their place.
 
 Mutant 12 (the check's column accumulation ANDed instead of ORed) has no
 equivalence proof, because it is not equivalent at the analyzer's ports: a
