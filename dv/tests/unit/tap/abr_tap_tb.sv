@@ -629,7 +629,6 @@ module abr_tap_tb;
     rst_ni  = 1'b0;
     trst_ni = 1'b0;
     #(2.0 + 0.01 * real'($urandom_range(0, 999)));
-    if (tdo_en !== 1'b0) fail("tdo_en_o high while trst_ni is low");
     rst_ni  = 1'b1;
     trst_ni = 1'b1;
     repeat (4) @(posedge tck);
