@@ -43,8 +43,9 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
   that adds no cycle to the functional path, at-speed compare straight off
   the macro output, a registered failing-bit summary at a fixed latency, and
   a soft-repair register on the repair bus.
-- Microcoded March engine per lane: March C-, March SS, checkerboard and
-  retention built in, 16 programmable elements, fast-row and fast-column
+- Microcoded March engine per lane, reading one microcode store shared by
+  every lane: March C-, March SS, checkerboard and retention built in, 16
+  programmable elements, fast-row and fast-column
   order, address complement, four data backgrounds, retention pause, hold and
   stop at an element boundary, one operation per cycle with no bubble.
 - Two lanes (1 to 4) shared by the 12 test groups under a power budget in
@@ -129,7 +130,9 @@ Figures missed and weaknesses:
   line: tag collars 273 um2 against 130, data-buffer collars 328 against 215,
   trackers 233 against 150, local analyzers 812.7 against 190 (their bitmap,
   column table and spare state alone are 356 flops, about 130 um2), group
-  allocators 387 against 130, and the fuse controller 269 against 120.
+  allocators 387 against 130, the March engines with their shared store
+  529.6 against 350 (the store's 320 reset flops, per-bit write multiplexers
+  and read multiplexer are 280 um2), and the fuse controller 269 against 120.
   See `doc/synthesis.rst`.
 - CI is over the half hour aimed at once every unit runs at the top level.
   CI_TIME_PLACEHOLDER
