@@ -19,7 +19,7 @@ OPTION_OFF := HasSelftest HasFuseProg HasDump
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
-        mutants mutant-draw sweep synth formal clean ci
+        coverage mutants mutant-draw sweep synth formal clean ci
 
 all: lint test elab
 
@@ -70,8 +70,16 @@ elab:
 	  && echo "elab: abr_top $(build) clean" || exit 1;)
 
 # TESTS
+# Every test build counts lines, branches and cover points, and every run
+# writes its own data file for the coverage target.
 test:
-	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS)
+	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --coverage
+
+# COVERAGE
+# Reads the data of the last make test. A missing data file, an empty merge, a
+# stale or reached exclusion and an unhit cover point fail the target.
+coverage:
+	$(PYTHON) scripts/coverage.py --build $(BUILD)
 
 # FORMAL
 # Every proof in dv/formal runs. A missing tool, a failed or undecided proof
@@ -107,15 +115,15 @@ sweep:
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
 
-# Every stage runs; lint and elab count as one check each, test and mutants by
-# their own tallies. A stage whose tally is missing counts as failed.
+# Every stage runs; lint and elab count as one check each, test, coverage and
+# mutants by their own tallies. A stage whose tally is missing counts as failed.
 ci:
 	@mkdir -p $(BUILD); pass=0; fail=0; \
 	for stage in lint elab; do \
 	  if $(MAKE) --no-print-directory $$stage; then pass=$$((pass + 1)); echo "PASS $$stage"; \
 	  else fail=$$((fail + 1)); echo "FAIL $$stage"; fi; \
 	done; \
-	for stage in test mutants; do \
+	for stage in test coverage mutants; do \
 	  $(MAKE) --no-print-directory $$stage 2>&1 | tee $(BUILD)/$$stage.out; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$$stage.out | tail -n 1); \
 	  if [ -z "$$line" ]; then fail=$$((fail + 1)); echo "FAIL $$stage: no tally"; continue; fi; \

@@ -94,6 +94,10 @@ Targets
    * - Core clock
      - 400 MHz at the ASAP7 slow corner
      - ``make synth``
+   * - Coverage
+     - at least 90% of the RTL's lines and of its branches, every cover point
+       of the test plan hit
+     - ``make coverage`` after ``make test``
 
 Test plan
 ---------
@@ -199,6 +203,90 @@ they are checked in every top-level test.
      - k-induction at depth 8 (not bounded), with cover traces of four
        failures in one cycle, four reports in one cycle and four failures in
        two cycles in a row
+
+Coverage
+--------
+
+Every test build of ``make test`` carries Verilator's line and branch counters
+(``--coverage-line``) and its cover-point counters (``--coverage-user``), and
+every test writes its own data file into ``build/coverage/data``.
+``make coverage`` merges the files of every listed test with
+``verilator_coverage``, writes the merged data as an lcov file and as annotated
+sources in ``build/coverage``, keeps the points of ``rtl/`` and compares the
+line and the branch figure each with the 90% target. It prints one line per
+cover point and ends with a tally in the form of ``make test``. A listed test
+without a data file, an RTL module in no data, an empty merge, a stale
+exclusion and an unhit cover point fail the target. A known failing test may
+lack its data file.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one line each with
+the file and line, a piece of the statement's text and the reason. An entry
+whose line no longer holds its text, that matches no point, or whose point a
+test reaches fails the target, so the list holds only points that no test can
+reach.
+
+The cover points are ``cover property`` statements in ``dv/tb/abr_cover.sv``,
+bound into the units of every top-level build. A point counts as hit when any
+instance of it is hit in any test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Cover points
+   * - March control
+     - ``cover_march_fast_col``, ``cover_march_complement`` (start with
+       either option), ``cover_march_program`` (operations from the
+       programmed area), ``cover_march_pause`` (a retention pause runs out),
+       ``cover_march_stop`` (stop taken at a boundary), ``cover_march_hold``,
+       ``cover_march_hold_pause`` (hold during operations and during a pause),
+       ``cover_collect_all_fail``, ``cover_collect_all_report`` (all four
+       slots of a lane give a record in one cycle)
+   * - Steering
+     - ``cover_collar_direct_spare_row`` (test access to an unused spare
+       row), ``cover_collar_fn_spare_row``, ``cover_collar_fn_spare_col``
+       (functional access steered to a spare row or column slot)
+   * - Repair flow
+     - ``cover_lane_early_verdict``, ``cover_lane_retest``,
+       ``cover_budget_1``, ``cover_budget_3``, ``cover_budget_4`` (a launch
+       under that budget), ``cover_budget_change`` (budget written during a
+       run)
+   * - Analysis
+     - ``cover_analysis_early``, ``cover_analysis_cap`` (search or drain cut
+       by the cycle cap), ``cover_analysis_group``,
+       ``cover_analysis_spare_row_defect``,
+       ``cover_analysis_spare_col_defect``,
+       ``cover_analysis_global_slot_fail`` (a slot failure on an unused
+       global row), ``cover_merge_back_to_back`` (records in consecutive
+       cycles on different rows), ``cover_merge_overflow``
+   * - Group allocation
+     - ``cover_group_global_row``, ``cover_group_common_col``,
+       ``cover_group_both_common_cols`` (a solution with them),
+       ``cover_group_cap``
+   * - Registers
+     - ``cover_regs_pslverr``, ``cover_regs_first_access`` (a setup phase in
+       the first cycle after reset), ``cover_regs_start_in_broadcast``,
+       ``cover_regs_start_unquiesced`` (start written while gated),
+       ``cover_regs_program_busy``, ``cover_regs_chain_refused``,
+       ``cover_regs_reset_traffic`` (core reset during an APB transfer)
+   * - TAP
+     - ``cover_tap_tms_reset``, ``cover_tap_bypass``, ``cover_tap_idcode``,
+       ``cover_tap_busy_capture``, ``cover_bridge_tms_reset_pending``,
+       ``cover_bridge_trst_pending``, ``cover_bridge_core_reset_pending``
+       (each reset with an access in flight),
+       ``cover_bridge_launch_core_down`` (an access while the core is in
+       reset)
+   * - Fuse store
+     - ``cover_fuse_header_retry``, ``cover_fuse_verify_fail``,
+       ``cover_fuse_full``, ``cover_fuse_reset_strobe`` (core reset during a
+       program strobe)
+   * - Repair chain
+     - ``cover_chain_readout_abandon``, ``cover_chain_load_abandon``,
+       ``cover_chain_rebroadcast``
+
+The cases of the test plan that compare results with the C model (records,
+store words, chain images, solver outcomes) are checked by the tests
+themselves and have no cover point.
 
 Mutants
 -------

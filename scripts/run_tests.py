@@ -6,6 +6,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import time
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -34,6 +35,7 @@ def benches(root=ROOT):
     distinct set of them in a list is a further build of that family.
     """
     binds = [str(p.relative_to(root)) for p in sorted(root.glob("dv/formal/*_sva.sv"))]
+    binds.append("dv/tb/abr_cover.sv")
     found = []
     for lst in sorted(root.glob("dv/tests/top/*.list")):
         family = lst.stem
@@ -77,33 +79,41 @@ def known_failures():
     return set(re.findall(r"^- `([A-Za-z0-9_]+)`", body, re.M))
 
 
-def build(bench, build_dir, jobs, root=ROOT):
+def build(bench, build_dir, jobs, root=ROOT, coverage=False):
     name, top, srcs, _, params, defines = bench
     out = build_dir / "tb" / name
     out.mkdir(parents=True, exist_ok=True)
+    cover = ["--coverage-line", "--coverage-user"] if coverage else []
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-j", str(jobs), "--top-module", top, "-Mdir", str(out),
+           "-Wno-style"] + cover + ["-j", str(jobs), "--top-module", top, "-Mdir", str(out),
            "-CFLAGS", "-O1", "+incdir+dv/tb", "+incdir+dv/tests/top",
            "+incdir+" + str(pathlib.Path(srcs[0]).parent), "-Idv/model",
            "-CFLAGS", "-I" + str(root / "dv/model")] + list(params) + defines
     cmd += rtl_sources(root) + ["dv/tb/abr_array_model.sv"] + srcs
     cmd += [str(p.relative_to(root)) for p in sorted(root.glob("dv/model/*.c"))]
     log = out / "build.log"
+    start = time.monotonic()
     with open(log, "w") as fh:
         rc = subprocess.run(cmd, cwd=root, stdout=fh, stderr=subprocess.STDOUT).returncode
+        fh.write(f"build time {time.monotonic() - start:.0f} s\n")
     return rc == 0, out / f"V{top}", log
 
 
-def run(binary, test, args, log, timeout, root=ROOT):
+def run(binary, test, args, log, timeout, root=ROOT, cover_file=None):
     seed = zlib.crc32(test.encode()) % 100000 + 1
     cmd = [str(binary), f"+TEST={test}", "+verilator+rand+reset+2",
            f"+verilator+seed+{seed}"] + args
+    # A stale data file must not stand in for a run that wrote none
+    if cover_file:
+        cover_file.unlink(missing_ok=True)
+        cmd.append(f"+verilator+coverage+file+{cover_file}")
+    start = time.monotonic()
     try:
         res = subprocess.run(cmd, cwd=root, capture_output=True, text=True, timeout=timeout)
         text, rc = res.stdout + res.stderr, res.returncode
     except subprocess.TimeoutExpired as exc:
         text, rc = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n", -1
-    log.write_text(text)
+    log.write_text(text + f"run time {time.monotonic() - start:.0f} s\n")
     ok = rc == 0 and test in PASS_RE.findall(text) and not FAIL_RE.search(text)
     return ok
 
@@ -114,6 +124,8 @@ def main():
     ap.add_argument("--jobs", type=int, default=2)
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--only", help="run only tests whose name contains this")
+    ap.add_argument("--coverage", action="store_true",
+                    help="build with line and cover-point counters, one data file per test")
     opt = ap.parse_args()
     build_dir = ROOT / opt.build
     known = known_failures()
@@ -129,7 +141,8 @@ def main():
         return not tests or not opt.only or any(opt.only in t for t, _ in tests)
     with cf.ThreadPoolExecutor(max_workers=opt.jobs) as pool:
         built = {b[0]: pool.submit(build, b, build_dir,
-                                   2 if b[0].startswith("top") else 1)
+                                   2 if b[0].startswith("top") else 1,
+                                   coverage=opt.coverage)
                  for b in all_benches if wanted(b)}
         for bench in all_benches:
             if bench[0] not in built:
@@ -147,6 +160,9 @@ def main():
                 continue
             logdir = build_dir / "logs"
             logdir.mkdir(parents=True, exist_ok=True)
+            cover_dir = build_dir / "coverage" / "data"
+            if opt.coverage:
+                cover_dir.mkdir(parents=True, exist_ok=True)
             for test, args in tests:
                 if test in results or any(test == t for t, _ in jobs):
                     print(f"FAIL {test}: listed twice")
@@ -154,8 +170,10 @@ def main():
                     continue
                 if opt.only and opt.only not in test:
                     continue
+                cover_file = cover_dir / f"{test}.dat" if opt.coverage else None
                 jobs.append((test, pool.submit(run, binary, test, args,
-                                               logdir / f"{test}.log", opt.timeout)))
+                                               logdir / f"{test}.log", opt.timeout,
+                                               cover_file=cover_file)))
         for test, fut in jobs:
             results[test] = fut.result()
 

@@ -1,0 +1,390 @@
+// Cover points of the test plan, bound into the units that show them.
+`define ABR_COVER(name, prop) \
+  name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
+// A reset in mid-operation is seen at the falling edge of the reset, against a
+// flag sampled without reset on the last clock edge before it.
+`define ABR_COVER_RESET(name, flag) \
+  always @(negedge rst_ni) name : cover (flag);
+
+// MARCH CONTROL
+module abr_engine_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start,
+    input logic fast_col,
+    input logic complement,
+    input logic program_ops,
+    input logic pause_end,
+    input logic stop_taken,
+    input logic hold_ops,
+    input logic hold_pause
+);
+  `ABR_COVER(cover_march_fast_col, start && fast_col)
+  `ABR_COVER(cover_march_complement, start && complement)
+  `ABR_COVER(cover_march_program, program_ops)
+  `ABR_COVER(cover_march_pause, pause_end)
+  `ABR_COVER(cover_march_stop, stop_taken)
+  `ABR_COVER(cover_march_hold, hold_ops)
+  `ABR_COVER(cover_march_hold_pause, hold_pause)
+endmodule
+
+bind abr_march_engine abr_engine_cover u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start      (start_i && state_q == EngIdle),
+    .fast_col   (cfg_i.fast_col),
+    .complement (cfg_i.complement),
+    .program_ops(state_q == EngOps && algo_q[2]),
+    .pause_end  (state_q == EngPause && state_d == EngOps),
+    .stop_taken (stopped_d && !stopped_q),
+    .hold_ops   (state_q == EngOps && hold_i),
+    .hold_pause (state_q == EngPause && hold_i)
+);
+
+module abr_collect_cover
+  import abr_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input abr_fail_rec_t [MemsPerGroup-1:0] rec
+);
+  logic [MemsPerGroup-1:0] fail;
+  logic [MemsPerGroup-1:0] report;
+
+  always_comb begin
+    for (int s = 0; s < MemsPerGroup; s++) begin
+      fail[s]   = rec[s].valid && !rec[s].report;
+      report[s] = rec[s].valid && rec[s].report;
+    end
+  end
+
+  `ABR_COVER(cover_collect_all_fail, &fail)
+  `ABR_COVER(cover_collect_all_report, &report)
+endmodule
+
+bind abr_fail_collect abr_collect_cover u_cover (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rec   (rec_o)
+);
+
+// STEERING
+module abr_collar_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic direct_spare,
+    input logic fn_spare_row,
+    input logic fn_spare_col
+);
+  `ABR_COVER(cover_collar_direct_spare_row, direct_spare)
+  `ABR_COVER(cover_collar_fn_spare_row, fn_spare_row)
+  `ABR_COVER(cover_collar_fn_spare_col, fn_spare_col)
+endmodule
+
+bind abr_collar abr_collar_cover u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .direct_spare(acc_q && test_mode_i && cmd_direct),
+    .fn_spare_row(!test_mode_i && fn_en_i && steered_row >= RowW'(Rows)),
+    .fn_spare_col(!test_mode_i && fn_en_i && |slot_serve)
+);
+
+// REPAIR FLOW
+module abr_lane_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic early,
+    input logic retest
+);
+  `ABR_COVER(cover_lane_early_verdict, early)
+  `ABR_COVER(cover_lane_retest, retest)
+endmodule
+
+bind abr_lane_ctrl abr_lane_cover u_cover (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .early (state_q == LcMarch && |(sel_q & early_unrep)),
+    .retest(state_q == LcRestart)
+);
+
+module abr_scheduler_cover
+  import abr_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            launch,
+    input logic            busy,
+    input logic [MemW-1:0] budget
+);
+  logic [MemW-1:0] budget_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) budget_q <= '0;
+    else budget_q <= budget;
+  end
+
+  `ABR_COVER(cover_budget_1, launch && budget == MemW'(1))
+  `ABR_COVER(cover_budget_3, launch && budget == MemW'(3))
+  `ABR_COVER(cover_budget_4, launch && budget == MemW'(4))
+  `ABR_COVER(cover_budget_change, busy && budget != budget_q)
+endmodule
+
+bind abr_scheduler abr_scheduler_cover u_cover (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .launch(launch),
+    .busy  (busy_q),
+    .budget(budget)
+);
+
+// ANALYSIS
+module abr_analyzer_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic early,
+    input logic capped,
+    input logic group,
+    input logic spare_row_bad,
+    input logic spare_col_bad,
+    input logic global_slot_fail
+);
+  `ABR_COVER(cover_analysis_early, early)
+  `ABR_COVER(cover_analysis_cap, capped)
+  `ABR_COVER(cover_analysis_group, group)
+  `ABR_COVER(cover_analysis_spare_row_defect, spare_row_bad)
+  `ABR_COVER(cover_analysis_spare_col_defect, spare_col_bad)
+  `ABR_COVER(cover_analysis_global_slot_fail, global_slot_fail)
+endmodule
+
+bind abr_local_analyzer abr_analyzer_cover u_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .early           (state_q == StDrain && early),
+    .capped          ((state_q == StDrain || state_q == StSearch) && capped),
+    .group           (state_q == StGroup),
+    .spare_row_bad   (|defect.row_bad),
+    .spare_col_bad   (|defect.col_bad),
+    .global_slot_fail(|glb_slot_bad)
+);
+
+module abr_merge_cover
+  import abr_pkg::*;
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               valid,
+    input logic [LogRowW-1:0] row,
+    input logic               overflow
+);
+  logic               valid_q;
+  logic [LogRowW-1:0] row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) valid_q <= 1'b0;
+    else valid_q <= valid;
+  end
+
+  always_ff @(posedge clk_i) row_q <= row;
+
+  `ABR_COVER(cover_merge_back_to_back, valid && valid_q && row != row_q)
+  `ABR_COVER(cover_merge_overflow, overflow)
+endmodule
+
+bind abr_analyzer_merge abr_merge_cover u_cover (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid   (rec_i.valid),
+    .row     (rec_i.row),
+    .overflow(overflow)
+);
+
+// GROUP ALLOCATION
+module abr_allocator_cover
+  import abr_pkg::*;
+(
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       done,
+    input logic                       ok,
+    input logic                       cap,
+    input abr_row_rep_t [GlbRows-1:0] glb_row,
+    input abr_com_rep_t [ComCols-1:0] com_col
+);
+  logic glb_any;
+  logic com_any;
+  logic com_all;
+
+  always_comb begin
+    glb_any = 1'b0;
+    com_any = 1'b0;
+    com_all = 1'b1;
+    for (int g = 0; g < GlbRows; g++) glb_any |= glb_row[g].en;
+    for (int c = 0; c < ComCols; c++) begin
+      com_any |= com_col[c].en;
+      com_all &= com_col[c].en;
+    end
+  end
+
+  `ABR_COVER(cover_group_global_row, done && ok && glb_any)
+  `ABR_COVER(cover_group_common_col, done && ok && com_any)
+  `ABR_COVER(cover_group_both_common_cols, done && ok && com_all)
+  `ABR_COVER(cover_group_cap, cap)
+endmodule
+
+bind abr_group_allocator abr_allocator_cover u_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .done   (done_o),
+    .ok     (ok_o),
+    .cap    (capped_d && !capped_q),
+    .glb_row(glb_row_o),
+    .com_col(com_col_o)
+);
+
+// REGISTERS
+module abr_regs_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic psel,
+    input logic pslverr,
+    input logic start_write,
+    input logic loaded,
+    input logic home_running,
+    input logic program_refused,
+    input logic chain_refused
+);
+  logic up_q;
+  logic select_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) up_q <= 1'b0;
+    else up_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i) select_q <= psel && rst_ni;
+
+  `ABR_COVER(cover_regs_pslverr, pslverr)
+  `ABR_COVER(cover_regs_first_access, psel && !up_q)
+  `ABR_COVER(cover_regs_start_in_broadcast, start_write && !loaded)
+  `ABR_COVER(cover_regs_start_unquiesced, start_write && loaded && home_running)
+  `ABR_COVER(cover_regs_program_busy, program_refused)
+  `ABR_COVER(cover_regs_chain_refused, chain_refused)
+  `ABR_COVER_RESET(cover_regs_reset_traffic, select_q)
+endmodule
+
+bind abr_apb_regs abr_regs_cover u_cover (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .psel(psel_i),
+    .pslverr(pslverr_o),
+    .start_write(acc_valid && acc_write && acc_addr == CmdAddr && acc_wdata[CmdStartLsb]),
+    .loaded(loaded_i),
+    .home_running(ready_i && !qack_i),
+    .program_refused(acc_valid && acc_write && acc_addr == FuseCtrlAddr &&
+                     acc_wdata[FuseCtrlProgramLsb] && !prog_open),
+    .chain_refused(acc_valid && acc_write && acc_addr == ChainCtrlAddr && acc_err)
+);
+
+// TAP
+module abr_tap_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic tms_reset,
+    input logic bypass_shift,
+    input logic idcode_shift,
+    input logic busy_capture
+);
+  `ABR_COVER(cover_tap_tms_reset, tms_reset)
+  `ABR_COVER(cover_tap_bypass, bypass_shift)
+  `ABR_COVER(cover_tap_idcode, idcode_shift)
+  `ABR_COVER(cover_tap_busy_capture, busy_capture)
+endmodule
+
+bind abr_tap abr_tap_cover u_cover (
+    .clk_i       (tck_i),
+    .rst_ni      (rst_ni),
+    .tms_reset   (state_q == TapSelectIrScan && tms_i),
+    .bypass_shift(state_q == TapShiftDr && sel_bypass),
+    .idcode_shift(state_q == TapShiftDr && sel_idcode),
+    .busy_capture(state_q == TapCaptureDr && sel_regacc && busy_i)
+);
+
+module abr_bridge_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic pending,
+    input logic tap_reset,
+    input logic core_up,
+    input logic launch
+);
+  logic pending_q;
+
+  always_ff @(posedge clk_i) pending_q <= pending && rst_ni;
+
+  `ABR_COVER(cover_bridge_tms_reset_pending, tap_reset && pending)
+  `ABR_COVER(cover_bridge_core_reset_pending, pending && !core_up)
+  `ABR_COVER(cover_bridge_launch_core_down, launch && !core_up)
+  `ABR_COVER_RESET(cover_bridge_trst_pending, pending_q)
+endmodule
+
+bind abr_tap_bridge abr_bridge_cover u_cover (
+    .clk_i    (tck_i),
+    .rst_ni   (tap_rst_ni),
+    .pending  (pending_q),
+    .tap_reset(tap_reset_i),
+    .core_up  (core_up_sync),
+    .launch   (launch_i)
+);
+
+// FUSE STORE
+module abr_fuse_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic retry,
+    input logic verify_fail,
+    input logic full,
+    input logic strobe
+);
+  logic strobe_q;
+
+  always_ff @(posedge clk_i) strobe_q <= strobe && rst_ni;
+
+  `ABR_COVER(cover_fuse_header_retry, retry)
+  `ABR_COVER(cover_fuse_verify_fail, verify_fail)
+  `ABR_COVER(cover_fuse_full, full)
+  `ABR_COVER_RESET(cover_fuse_reset_strobe, strobe_q)
+endmodule
+
+bind abr_fuse_ctrl abr_fuse_cover u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .retry      (retry_q),
+    .verify_fail(vfail_q),
+    .full       (full_q),
+    .strobe     (fuse_prog_o)
+);
+
+// REPAIR CHAIN
+module abr_chain_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic drain,
+    input logic clear,
+    input logic hand
+);
+  `ABR_COVER(cover_chain_readout_abandon, drain)
+  `ABR_COVER(cover_chain_load_abandon, clear)
+  `ABR_COVER(cover_chain_rebroadcast, hand)
+endmodule
+
+bind abr_repair_chain abr_chain_cover u_cover (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .drain (state_q == StDrain),
+    .clear (state_q == StClear),
+    .hand  (state_q == StHand)
+);
+
+`undef ABR_COVER
+`undef ABR_COVER_RESET

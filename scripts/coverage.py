@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Merge the coverage data of the last test run and check it against the targets."""
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+import run_tests
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TARGET = 90.0
+EXCLUSIONS = ROOT / "dv/coverage/exclusions.txt"
+COVER_FILE = ROOT / "dv/tb/abr_cover.sv"
+COVER_RE = re.compile(r"`ABR_COVER(?:_RESET)?\((\w+),")
+
+
+def listed_tests():
+    return [test for bench in run_tests.benches() for test, _ in run_tests.list_tests(bench)]
+
+
+def read_exclusions():
+    """Excluded points as {(file, line): reason}, and the errors of the list."""
+    excluded, errors = {}, []
+    for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [f.strip() for f in line.split("|")]
+        where = re.fullmatch(r"(rtl/\S+\.sv):(\d+)", fields[0])
+        if len(fields) != 3 or not where or not fields[1] or not fields[2]:
+            errors.append(f"exclusions line {number}: expected 'file:line | text | reason'")
+            continue
+        path, row = where.group(1), int(where.group(2))
+        source = (ROOT / path).read_text().splitlines() if (ROOT / path).exists() else []
+        # The text pins the exclusion to its statement, so an edit that moves the
+        # line makes the entry fail instead of excluding some other line.
+        if row > len(source) or fields[1] not in source[row - 1]:
+            errors.append(f"exclusions line {number}: {path}:{row} does not hold '{fields[1]}'")
+            continue
+        excluded[(path, row)] = fields[2]
+    return excluded, errors
+
+
+def read_info(info):
+    """Line and branch points of the RTL as {file: {"lines": {row: n}, "branches": [...]}}."""
+    files, current = {}, None
+    for line in info.read_text().splitlines():
+        if line.startswith("SF:"):
+            path = line[3:]
+            current = files.setdefault(path, {"lines": {}, "branches": []}) \
+                if path.startswith("rtl/") else None
+        elif current is None:
+            continue
+        elif line.startswith("DA:"):
+            row, count = line[3:].split(",")[:2]
+            current["lines"][int(row)] = current["lines"].get(int(row), 0) + int(count)
+        elif line.startswith("BRDA:"):
+            row, _, name, taken = line[5:].split(",")
+            current["branches"].append((int(row), name, 0 if taken == "-" else int(taken)))
+    return files
+
+
+def read_user_points(merged):
+    """Hit count of each cover point by name, summed over its instances."""
+    points = {}
+    for line in merged.read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        keys = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")[1:]
+                    if "\x02" in field)
+        if keys.get("page", "").startswith("v_user/"):
+            points[keys["o"]] = points.get(keys["o"], 0) + int(match.group(2))
+    return points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", default="build")
+    opt = ap.parse_args()
+    out = ROOT / opt.build / "coverage"
+    data_dir = out / "data"
+    known = run_tests.known_failures()
+    results = {}
+
+    # DATA FILES
+    tests = listed_tests()
+    missing = [t for t in tests if not (data_dir / f"{t}.dat").is_file()]
+    for test in missing:
+        note = "  (a known failing test)" if test in known else ""
+        print(f"{'NOTE' if test in known else 'FAIL'} coverage data: no file for {test}{note}")
+    results["data_files"] = not [t for t in missing if t not in known]
+    found = [data_dir / f"{t}.dat" for t in tests if t not in missing]
+    if not found:
+        print("FAIL coverage: no data file, run make test first")
+        print("0 passed, 1 failed")
+        return 1
+
+    merged = out / "merged.dat"
+    info = out / "merged.info"
+    for path in (merged, info):
+        path.unlink(missing_ok=True)
+    steps = [["verilator_coverage", "--write", str(merged)] + [str(f) for f in found],
+             ["verilator_coverage", "--write-info", str(info), str(merged)],
+             ["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1",
+              str(merged)]]
+    for cmd in steps:
+        res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+        if res.returncode != 0:
+            print(f"FAIL coverage: {cmd[0]} {cmd[1]} failed\n{res.stdout}{res.stderr}")
+            print("0 passed, 1 failed")
+            return 1
+
+    # LINES AND BRANCHES
+    excluded, errors = read_exclusions()
+    files = read_info(info)
+    if not files or not any(f["lines"] for f in files.values()):
+        errors.append(f"no RTL line in {info.relative_to(ROOT)}")
+    for path in run_tests.rtl_sources():
+        if re.search(r"^module ", (ROOT / path).read_text(), re.M) and path not in files:
+            errors.append(f"{path} is in no coverage data")
+    hit_excluded = []
+    used = set()
+    totals = [0, 0, 0, 0, 0]
+    rows = []
+    for path in sorted(files):
+        lines, branches = files[path]["lines"], files[path]["branches"]
+        dropped = 0
+        for row, count in list(lines.items()):
+            if (path, row) in excluded:
+                used.add((path, row))
+                dropped += 1
+                if count:
+                    hit_excluded.append(f"{path}:{row}")
+                del lines[row]
+        kept = []
+        for row, name, taken in branches:
+            if (path, row) in excluded:
+                used.add((path, row))
+                dropped += 1
+                if taken:
+                    hit_excluded.append(f"{path}:{row} ({name})")
+            else:
+                kept.append((row, name, taken))
+        line_hit = sum(1 for c in lines.values() if c)
+        branch_hit = sum(1 for _, _, t in kept if t)
+        rows.append((path, line_hit, len(lines), branch_hit, len(kept), dropped))
+        for k, v in enumerate((line_hit, len(lines), branch_hit, len(kept), dropped)):
+            totals[k] += v
+    for key in sorted(set(excluded) - used):
+        errors.append(f"exclusion {key[0]}:{key[1]} matches no coverage point")
+    for point in hit_excluded:
+        errors.append(f"excluded point {point} was reached, so it is not unreachable")
+
+    print(f"{'File':34} {'Lines':>16} {'Branches':>16} {'Excluded':>9}")
+    for path, lh, lt, bh, bt, dropped in rows + [("total",) + tuple(totals)]:
+        print(f"{path:34} {lh:5}/{lt:<5} {percent(lh, lt):5.1f}% "
+              f"{bh:5}/{bt:<5} {percent(bh, bt):5.1f}% {dropped:9}")
+    line_pct = percent(totals[0], totals[1])
+    branch_pct = percent(totals[2], totals[3])
+    for error in errors:
+        print(f"FAIL coverage: {error}")
+    results["exclusions"] = not errors
+    results["line_coverage"] = line_pct >= TARGET and totals[1] > 0
+    results["branch_coverage"] = branch_pct >= TARGET and totals[3] > 0
+    print(f"{'PASS' if results['line_coverage'] else 'FAIL'} line coverage "
+          f"{line_pct:.1f}% (target {TARGET:.0f}%)")
+    print(f"{'PASS' if results['branch_coverage'] else 'FAIL'} branch coverage "
+          f"{branch_pct:.1f}% (target {TARGET:.0f}%)")
+
+    # COVER POINTS
+    declared = COVER_RE.findall(COVER_FILE.read_text())
+    points = read_user_points(merged)
+    for name in declared:
+        count = points.get(name)
+        ok = bool(count)
+        if count is None:
+            text = "not in the coverage data"
+        else:
+            text = f"hit {count} times" if count else "never hit"
+        if not ok and name in known:
+            print(f"KNOWN-FAIL {name} {text}  (in the README known-issues list)")
+            continue
+        results[name] = ok
+        print(f"{'PASS' if ok else 'FAIL'} {name} {text}")
+    if not declared:
+        results["cover_points"] = False
+        print(f"FAIL coverage: no cover point in {COVER_FILE.relative_to(ROOT)}")
+
+    passed = sum(1 for ok in results.values() if ok)
+    failed = len(results) - passed
+    print(f"annotated sources: {(out / 'annotated').relative_to(ROOT)}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
