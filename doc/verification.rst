@@ -210,6 +210,11 @@ Coverage
 Every test build of ``make test`` carries Verilator's line and branch counters
 (``--coverage-line``) and its cover-point counters (``--coverage-user``), and
 every test writes its own data file into ``build/coverage/data``.
+``scripts/run_tests.py`` adds the counters with ``--coverage``, which
+``make test`` always passes; a local run without it builds faster. The
+counters are turned off in the testbench sources by
+``dv/coverage/abr_coverage.vlt``, because in the inlined test tasks of a
+top-level build they made the largest generated function five times larger.
 ``make coverage`` merges the files of every listed test with
 ``verilator_coverage``, writes the merged data as an lcov file and as annotated
 sources in ``build/coverage``, keeps the points of ``rtl/`` and compares the

@@ -83,7 +83,8 @@ def build(bench, build_dir, jobs, root=ROOT, coverage=False):
     name, top, srcs, _, params, defines = bench
     out = build_dir / "tb" / name
     out.mkdir(parents=True, exist_ok=True)
-    cover = ["--coverage-line", "--coverage-user"] if coverage else []
+    cover = ["--coverage-line", "--coverage-user", "dv/coverage/abr_coverage.vlt"] \
+        if coverage else []
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style"] + cover + ["-j", str(jobs), "--top-module", top, "-Mdir", str(out),
            "-CFLAGS", "-O1", "+incdir+dv/tb", "+incdir+dv/tests/top",
