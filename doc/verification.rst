@@ -214,7 +214,7 @@ every test writes its own data file into ``build/coverage/data``.
 ``make test`` always passes; a local run without it builds faster. The
 counters are turned off in the testbench sources by
 ``dv/coverage/abr_coverage.vlt``, because in the inlined test tasks of a
-top-level build they made the largest generated function five times larger.
+top-level build they made the largest generated C++ file 45% larger.
 ``make coverage`` merges the files of every listed test with
 ``verilator_coverage``, writes the merged data as an lcov file and as annotated
 sources in ``build/coverage``, keeps the points of ``rtl/`` and compares the
