@@ -20,25 +20,34 @@ def listed_tests():
 
 
 def read_exclusions():
-    """Excluded points as {(file, line): reason}, and the errors of the list."""
+    """Excluded points as {(file, line, branch or None): reason}, and the list's errors.
+
+    An entry names a line, which excludes the line and every branch on it, one
+    branch of a line (file:line:else), or a whole file (file:all).
+    """
     excluded, errors = {}, []
     for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
         fields = [f.strip() for f in line.split("|")]
-        where = re.fullmatch(r"(rtl/\S+\.sv):(\d+)", fields[0])
+        where = re.fullmatch(r"(rtl/\S+\.sv):(\d+|all)(?::(\w+))?", fields[0])
         if len(fields) != 3 or not where or not fields[1] or not fields[2]:
             errors.append(f"exclusions line {number}: expected 'file:line | text | reason'")
             continue
-        path, row = where.group(1), int(where.group(2))
+        path, row, branch = where.group(1), where.group(2), where.group(3)
         source = (ROOT / path).read_text().splitlines() if (ROOT / path).exists() else []
         # The text pins the exclusion to its statement, so an edit that moves the
         # line makes the entry fail instead of excluding some other line.
-        if row > len(source) or fields[1] not in source[row - 1]:
+        if row == "all":
+            held = any(fields[1] in text for text in source)
+        else:
+            row = int(row)
+            held = row <= len(source) and fields[1] in source[row - 1]
+        if not held:
             errors.append(f"exclusions line {number}: {path}:{row} does not hold '{fields[1]}'")
             continue
-        excluded[(path, row)] = fields[2]
+        excluded[(path, row, branch)] = fields[2]
     return excluded, errors
 
 
@@ -94,6 +103,8 @@ def main():
     for test in missing:
         note = "  (a known failing test)" if test in known else ""
         print(f"{'NOTE' if test in known else 'FAIL'} coverage data: no file for {test}{note}")
+    if missing:
+        print(f"{len(missing)} of {len(tests)} listed tests have no data file")
     results["data_files"] = not [t for t in missing if t not in known]
     found = [data_dir / f"{t}.dat" for t in tests if t not in missing]
     if not found:
@@ -121,27 +132,33 @@ def main():
     files = read_info(info)
     if not files or not any(f["lines"] for f in files.values()):
         errors.append(f"no RTL line in {info.relative_to(ROOT)}")
+    used = set()
     for path in run_tests.rtl_sources():
-        if re.search(r"^module ", (ROOT / path).read_text(), re.M) and path not in files:
+        if (path, "all", None) in excluded:
+            used.add((path, "all", None))
+        elif re.search(r"^module ", (ROOT / path).read_text(), re.M) and path not in files:
             errors.append(f"{path} is in no coverage data")
     hit_excluded = []
-    used = set()
     totals = [0, 0, 0, 0, 0]
     rows = []
     for path in sorted(files):
         lines, branches = files[path]["lines"], files[path]["branches"]
         dropped = 0
+        whole = (path, "all", None)
         for row, count in list(lines.items()):
-            if (path, row) in excluded:
-                used.add((path, row))
+            key = whole if whole in excluded else (path, row, None)
+            if key in excluded:
+                used.add(key)
                 dropped += 1
                 if count:
                     hit_excluded.append(f"{path}:{row}")
                 del lines[row]
         kept = []
         for row, name, taken in branches:
-            if (path, row) in excluded:
-                used.add((path, row))
+            key = next((k for k in (whole, (path, row, None), (path, row, name))
+                        if k in excluded), None)
+            if key:
+                used.add(key)
                 dropped += 1
                 if taken:
                     hit_excluded.append(f"{path}:{row} ({name})")
@@ -153,7 +170,7 @@ def main():
         for k, v in enumerate((line_hit, len(lines), branch_hit, len(kept), dropped)):
             totals[k] += v
     for key in sorted(set(excluded) - used):
-        errors.append(f"exclusion {key[0]}:{key[1]} matches no coverage point")
+        errors.append(f"exclusion {':'.join(str(k) for k in key if k)} matches no point")
     for point in hit_excluded:
         errors.append(f"excluded point {point} was reached, so it is not unreachable")
 

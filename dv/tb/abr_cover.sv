@@ -3,7 +3,9 @@
   name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
 // A reset in mid-operation is seen at the falling edge of the reset, against a
-// flag sampled without reset on the last clock edge before it.
+// flag sampled without reset on the last clock edge before it. The flag starts
+// at zero, so the first reset of a run from a random initial state is not seen
+// as one in mid-operation.
 `define ABR_COVER_RESET(name, flag) \
   always @(negedge rst_ni) name : cover (flag);
 
@@ -255,14 +257,14 @@ module abr_regs_cover (
     input logic chain_refused
 );
   logic up_q;
-  logic select_q;
+  logic select_q = 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) up_q <= 1'b0;
     else up_q <= 1'b1;
   end
 
-  always_ff @(posedge clk_i) select_q <= psel && rst_ni;
+  always @(posedge clk_i) select_q <= psel && rst_ni;
 
   `ABR_COVER(cover_regs_pslverr, pslverr)
   `ABR_COVER(cover_regs_first_access, psel && !up_q)
@@ -318,9 +320,9 @@ module abr_bridge_cover (
     input logic core_up,
     input logic launch
 );
-  logic pending_q;
+  logic pending_q = 1'b0;
 
-  always_ff @(posedge clk_i) pending_q <= pending && rst_ni;
+  always @(posedge clk_i) pending_q <= pending && rst_ni;
 
   `ABR_COVER(cover_bridge_tms_reset_pending, tap_reset && pending)
   `ABR_COVER(cover_bridge_core_reset_pending, pending && !core_up)
@@ -346,9 +348,9 @@ module abr_fuse_cover (
     input logic full,
     input logic strobe
 );
-  logic strobe_q;
+  logic strobe_q = 1'b0;
 
-  always_ff @(posedge clk_i) strobe_q <= strobe && rst_ni;
+  always @(posedge clk_i) strobe_q <= strobe && rst_ni;
 
   `ABR_COVER(cover_fuse_header_retry, retry)
   `ABR_COVER(cover_fuse_verify_fail, verify_fail)
