@@ -35,7 +35,9 @@ def benches(root=ROOT):
     distinct set of them in a list is a further build of that family.
     """
     binds = [str(p.relative_to(root)) for p in sorted(root.glob("dv/formal/*_sva.sv"))]
-    binds.append("dv/tb/abr_cover.sv")
+    # Cover points are bound into every bench, so unit tests count towards them too
+    cover = ["dv/tb/abr_cover.sv"]
+    binds += cover
     found = []
     for lst in sorted(root.glob("dv/tests/top/*.list")):
         family = lst.stem
@@ -55,7 +57,7 @@ def benches(root=ROOT):
         if len(tops) != 1:
             sys.exit(f"{folder.relative_to(root)}: expected one *_tb.sv, found {len(tops)}")
         found.append((folder.name, tops[0].stem,
-                      [str(tops[0].relative_to(root))], [folder / "tests.list"], (), []))
+                      [str(tops[0].relative_to(root))] + cover, [folder / "tests.list"], (), []))
     return found
 
 
