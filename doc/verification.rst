@@ -228,11 +228,18 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, one line each with
 the file and line, a piece of the statement's text and the reason. An entry
 whose line no longer holds its text, that matches no point, or whose point a
 test reaches fails the target, so the list holds only points that no test can
-reach.
+reach. Two more kinds of entry exist: ``file:line:else`` excludes one branch
+of a line, and ``file:all`` a whole file. The list holds one entry, the RAM
+wrapper, whose simulation build is only the array model's instance and
+continuous assignments, which carry no coverage point; its macro branch is
+built for synthesis only. Assertion macros need no entry, since Verilator
+counts no line inside an assertion, and the ``default`` arms of the state
+machines are reached before the first reset from a random initial state.
 
 The cover points are ``cover property`` statements in ``dv/tb/abr_cover.sv``,
-bound into the units of every top-level build. A point counts as hit when any
-instance of it is hit in any test.
+bound into the units of every bench. Reset cover points are immediate covers
+at the falling edge of the reset. A point counts as hit when any instance of
+it is hit in any test.
 
 .. list-table::
    :header-rows: 1
