@@ -229,12 +229,20 @@ the file and line, a piece of the statement's text and the reason. An entry
 whose line no longer holds its text, that matches no point, or whose point a
 test reaches fails the target, so the list holds only points that no test can
 reach. Two more kinds of entry exist: ``file:line:else`` excludes one branch
-of a line, and ``file:all`` a whole file. The list holds one entry, the RAM
-wrapper, whose simulation build is only the array model's instance and
-continuous assignments, which carry no coverage point; its macro branch is
-built for synthesis only. Assertion macros need no entry, since Verilator
-counts no line inside an assertion, and the ``default`` arms of the state
-machines are reached before the first reset from a random initial state.
+of a line, and ``file:all`` a whole file. The list holds three kinds of
+entry:
+
+- the RAM wrapper as a whole, whose simulation build is only the array
+  model's instance and continuous assignments, which carry no coverage
+  point, while its macro branch is built for synthesis only;
+- the ``default`` arm of the TAP state machine, since its sixteen states use
+  every code of the state register;
+- the constant functions of the collar and the top level, which are
+  evaluated at elaboration for parameters only.
+
+Assertion macros need no entry, since Verilator counts no line inside an
+assertion. The ``default`` arms of the other state machines are reached
+before the first reset from a random initial state, so they are counted.
 
 The cover points are ``cover property`` statements in ``dv/tb/abr_cover.sv``,
 bound into the units of every bench. Reset cover points are immediate covers
