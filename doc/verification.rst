@@ -211,7 +211,10 @@ Every test build of ``make test`` carries Verilator's line and branch counters
 (``--coverage-line``) and its cover-point counters (``--coverage-user``), and
 every test writes its own data file into ``build/coverage/data``.
 ``scripts/run_tests.py`` adds the counters with ``--coverage``, which
-``make test`` always passes; a local run without it builds faster. The
+``make test`` always passes; a local run without it builds faster. With the
+counters the ``top_regs`` build took 509 s of CPU time instead of 274 s and
+its nine tests 13.7 s instead of 9.2 s, and the engine unit bench 77 s
+instead of 64 s to build. The
 counters are turned off in the testbench sources by
 ``dv/coverage/abr_coverage.vlt``, because in the inlined test tasks of a
 top-level build they made the largest generated C++ file 45% larger.
@@ -307,6 +310,39 @@ it is hit in any test.
 The cases of the test plan that compare results with the C model (records,
 store words, chain images, solver outcomes) are checked by the tests
 themselves and have no cover point.
+
+The figures below were measured by ``make coverage`` after one run of every
+listed test with the counters on. Branch points are counted per build
+variant, so a line that a parameter unrolls or removes adds points of its
+own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+   * - Lines of ``rtl/``
+     - 98.3% (3,048 of 3,102)
+     - 90%
+   * - Branches of ``rtl/``
+     - 88.2% (13,830 of 15,688), missed
+     - 90%
+   * - Cover points hit
+     - 51 of 52
+     - all
+
+The stage took 3.6 s. The lines missed sit in the group allocator's choice
+walk of two-line vectors, the fuse controller's field-width functions, the
+analyzer search's static checks, two retest outcomes of the lane controller
+and the operation selects of the March engine's element decode. Most branch
+misses come from the build variants of the options family, each run by one
+test: the fuse controller (72.2%), the top level (53.3%), the register block
+(80.1%), the microcode ROM (82.9%), the group allocator (84.3%), the local
+analyzer (88.7%) and the March engine (89.7%) are under the target, every
+other file is above it. ``cover_bridge_tms_reset_pending`` is never hit: no test reaches
+Test-Logic-Reset while the bridge still holds an access, although the TAP
+tests give the five-TMS reset right after a launch to reach that case.
 
 Mutants
 -------
