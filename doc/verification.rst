@@ -329,7 +329,7 @@ own.
      - 88.2% (13,830 of 15,688), missed
      - 90%
    * - Cover points hit
-     - 51 of 52
+     - 48 of the 49 outside reset, see below
      - all
 
 The stage took 3.6 s. The lines missed sit in the group allocator's choice
@@ -343,6 +343,12 @@ analyzer (88.7%) and the March engine (89.7%) are under the target, every
 other file is above it. ``cover_bridge_tms_reset_pending`` is never hit: no test reaches
 Test-Logic-Reset while the bridge still holds an access, although the TAP
 tests give the five-TMS reset right after a launch to reach that case.
+The three reset cover points (``cover_regs_reset_traffic``,
+``cover_bridge_trst_pending``, ``cover_fuse_reset_strobe``) are not judged by
+this run: most of its builds predate the flag that starts at zero, and those
+builds count the first reset of every test as one in mid-operation. The unit
+benches of the collar, the register block and the fuse controller were also
+built before the cover points were bound into unit benches.
 
 Mutants
 -------
