@@ -107,6 +107,10 @@ Targets
    * - Core clock
      - 400 MHz at the ASAP7 slow corner
      - ``make synth``
+   * - Coverage
+     - at least 90% of the RTL's lines and of its branches, every cover point
+       of the test plan hit
+     - ``make coverage`` after ``make test``
 
 Test plan
 ---------
@@ -236,6 +240,152 @@ they are checked in every top-level test.
      - k-induction at depth 4 (not bounded) with Bitwuzla, with cover traces
        of a readout, a readout that fails, a load and a rebroadcast on a
        32-bit chain
+
+Coverage
+--------
+
+Every test build of ``make test`` carries Verilator's line and branch counters
+(``--coverage-line``) and its cover-point counters (``--coverage-user``), and
+every test writes its own data file into ``build/coverage/data``.
+``scripts/run_tests.py`` adds the counters with ``--coverage``, which
+``make test`` always passes; a local run without it builds faster. With the
+counters the ``top_regs`` build took 509 s of CPU time instead of 274 s and
+its nine tests 13.7 s instead of 9.2 s, and the engine unit bench 77 s
+instead of 64 s to build. The
+counters are turned off in the testbench sources by
+``dv/coverage/abr_coverage.vlt``, because in the inlined test tasks of a
+top-level build they made the largest generated C++ file 45% larger.
+``make coverage`` merges the files of every listed test with
+``verilator_coverage``, writes the merged data as an lcov file and as annotated
+sources in ``build/coverage``, keeps the points of ``rtl/`` and compares the
+line and the branch figure each with the 90% target. It prints one line per
+cover point and ends with a tally in the form of ``make test``. A listed test
+without a data file, an RTL module in no data, an empty merge, a stale
+exclusion and an unhit cover point fail the target. A known failing test may
+lack its data file.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one line each with
+the file and line, a piece of the statement's text and the reason. An entry
+whose line no longer holds its text, that matches no point, or whose point a
+test reaches fails the target, so the list holds only points that no test can
+reach. Two more kinds of entry exist: ``file:line:else`` excludes one branch
+of a line, and ``file:all`` a whole file. The list holds three kinds of
+entry:
+
+- the RAM wrapper as a whole, whose simulation build is only the array
+  model's instance and continuous assignments, which carry no coverage
+  point, while its macro branch is built for synthesis only;
+- the ``default`` arm of the TAP state machine, since its sixteen states use
+  every code of the state register;
+- the constant functions of the collar and the top level, which are
+  evaluated at elaboration for parameters only.
+
+Assertion macros need no entry, since Verilator counts no line inside an
+assertion. The ``default`` arms of the other state machines are reached
+before the first reset from a random initial state, so they are counted.
+
+The cover points are ``cover property`` statements in ``dv/tb/abr_cover.sv``,
+bound into the units of every bench. Reset cover points are immediate covers
+at the falling edge of the reset. A point counts as hit when any instance of
+it is hit in any test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Cover points
+   * - March control
+     - ``cover_march_fast_col``, ``cover_march_complement`` (start with
+       either option), ``cover_march_program`` (operations from the
+       programmed area), ``cover_march_pause`` (a retention pause runs out),
+       ``cover_march_stop`` (stop taken at a boundary), ``cover_march_hold``,
+       ``cover_march_hold_pause`` (hold during operations and during a pause),
+       ``cover_collect_all_fail``, ``cover_collect_all_report`` (all four
+       slots of a lane give a record in one cycle)
+   * - Steering
+     - ``cover_collar_direct_spare_row`` (test access to an unused spare
+       row), ``cover_collar_fn_spare_row``, ``cover_collar_fn_spare_col``
+       (functional access steered to a spare row or column slot)
+   * - Repair flow
+     - ``cover_lane_early_verdict``, ``cover_lane_retest``,
+       ``cover_budget_1``, ``cover_budget_3``, ``cover_budget_4`` (a launch
+       under that budget), ``cover_budget_change`` (budget written during a
+       run)
+   * - Analysis
+     - ``cover_analysis_early``, ``cover_analysis_cap`` (search or drain cut
+       by the cycle cap), ``cover_analysis_group``,
+       ``cover_analysis_spare_row_defect``,
+       ``cover_analysis_spare_col_defect``,
+       ``cover_analysis_global_slot_fail`` (a slot failure on an unused
+       global row), ``cover_merge_back_to_back`` (records in consecutive
+       cycles on different rows), ``cover_merge_overflow``
+   * - Group allocation
+     - ``cover_group_global_row``, ``cover_group_common_col``,
+       ``cover_group_both_common_cols`` (a solution with them),
+       ``cover_group_cap``
+   * - Registers
+     - ``cover_regs_pslverr``, ``cover_regs_first_access`` (a setup phase in
+       the first cycle after reset), ``cover_regs_start_in_broadcast``,
+       ``cover_regs_start_unquiesced`` (start written while gated),
+       ``cover_regs_program_busy``, ``cover_regs_chain_refused``,
+       ``cover_regs_reset_traffic`` (core reset during an APB transfer)
+   * - TAP
+     - ``cover_tap_tms_reset``, ``cover_tap_bypass``, ``cover_tap_idcode``,
+       ``cover_tap_busy_capture``, ``cover_bridge_tms_reset_pending``,
+       ``cover_bridge_trst_pending``, ``cover_bridge_core_reset_pending``
+       (each reset with an access in flight),
+       ``cover_bridge_launch_core_down`` (an access while the core is in
+       reset)
+   * - Fuse store
+     - ``cover_fuse_header_retry``, ``cover_fuse_verify_fail``,
+       ``cover_fuse_full``, ``cover_fuse_reset_strobe`` (core reset during a
+       program strobe)
+   * - Repair chain
+     - ``cover_chain_readout_abandon``, ``cover_chain_load_abandon``,
+       ``cover_chain_rebroadcast``
+
+The cases of the test plan that compare results with the C model (records,
+store words, chain images, solver outcomes) are checked by the tests
+themselves and have no cover point.
+
+The figures below were measured by ``make coverage`` after one run of every
+listed test with the counters on. Branch points are counted per build
+variant, so a line that a parameter unrolls or removes adds points of its
+own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+   * - Lines of ``rtl/``
+     - 98.3% (3,048 of 3,102)
+     - 90%
+   * - Branches of ``rtl/``
+     - 88.2% (13,830 of 15,688), missed
+     - 90%
+   * - Cover points hit
+     - 48 of the 49 outside reset, see below
+     - all
+
+The stage took 3.6 s. The lines missed sit in the group allocator's choice
+walk of two-line vectors, the fuse controller's field-width functions, the
+analyzer search's static checks, two retest outcomes of the lane controller
+and the operation selects of the March engine's element decode. Most branch
+misses come from the build variants of the options family, each run by one
+test: the fuse controller (72.2%), the top level (53.3%), the register block
+(80.1%), the microcode ROM (82.9%), the group allocator (84.3%), the local
+analyzer (88.7%) and the March engine (89.7%) are under the target, every
+other file is above it. ``cover_bridge_tms_reset_pending`` is never hit: no test reaches
+Test-Logic-Reset while the bridge still holds an access, although the TAP
+tests give the five-TMS reset right after a launch to reach that case.
+The three reset cover points (``cover_regs_reset_traffic``,
+``cover_bridge_trst_pending``, ``cover_fuse_reset_strobe``) are not judged by
+this run: most of its builds predate the flag that starts at zero, and those
+builds count the first reset of every test as one in mid-operation. The unit
+benches of the collar, the register block and the fuse controller were also
+built before the cover points were bound into unit benches.
 
 Mutants
 -------

@@ -35,6 +35,9 @@ def benches(root=ROOT):
     distinct set of them in a list is a further build of that family.
     """
     binds = [str(p.relative_to(root)) for p in sorted(root.glob("dv/formal/*_sva.sv"))]
+    # Cover points are bound into every bench, so unit tests count towards them too
+    cover = ["dv/tb/abr_cover.sv"]
+    binds += cover
     found = []
     for lst in sorted(root.glob("dv/tests/top/*.list")):
         family = lst.stem
@@ -54,7 +57,7 @@ def benches(root=ROOT):
         if len(tops) != 1:
             sys.exit(f"{folder.relative_to(root)}: expected one *_tb.sv, found {len(tops)}")
         found.append((folder.name, tops[0].stem,
-                      [str(tops[0].relative_to(root))], [folder / "tests.list"], (), []))
+                      [str(tops[0].relative_to(root))] + cover, [folder / "tests.list"], (), []))
     return found
 
 
@@ -85,12 +88,14 @@ def known_failures():
 PROCESS_FILE_BYTES = 4_000_000
 
 
-def build(bench, build_dir, jobs, root=ROOT):
+def build(bench, build_dir, jobs, root=ROOT, coverage=False):
     name, top, srcs, _, params, defines = bench
     out = build_dir / "tb" / name
     out.mkdir(parents=True, exist_ok=True)
+    cover = ["--coverage-line", "--coverage-user", "dv/coverage/abr_coverage.vlt"] \
+        if coverage else []
     cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
-           "-Wno-lint", "-Wno-style", "--top-module", top, "-Mdir", str(out),
+           "-Wno-lint", "-Wno-style"] + cover + ["--top-module", top, "-Mdir", str(out),
            "+incdir+dv/tb", "+incdir+dv/tests/top",
            "+incdir+" + str(pathlib.Path(srcs[0]).parent), "-Idv/model",
            "-CFLAGS", "-I" + str(root / "dv/model")] + list(params) + defines
@@ -119,10 +124,14 @@ def timed(func, *args, **kwargs):
     return func(*args, **kwargs), time.monotonic() - start
 
 
-def run(binary, test, args, log, timeout, root=ROOT):
+def run(binary, test, args, log, timeout, root=ROOT, cover_file=None):
     seed = zlib.crc32(test.encode()) % 100000 + 1
     cmd = [str(binary), f"+TEST={test}", "+verilator+rand+reset+2",
            f"+verilator+seed+{seed}"] + args
+    # A stale data file must not stand in for a run that wrote none
+    if cover_file:
+        cover_file.unlink(missing_ok=True)
+        cmd.append(f"+verilator+coverage+file+{cover_file}")
     try:
         res = subprocess.run(cmd, cwd=root, capture_output=True, text=True, timeout=timeout)
         text, rc = res.stdout + res.stderr, res.returncode
@@ -140,6 +149,8 @@ def main():
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--only", help="run only tests whose name contains this")
     ap.add_argument("--bench", help="build and run only the benches whose name starts with this")
+    ap.add_argument("--coverage", action="store_true",
+                    help="build with line and cover-point counters, one data file per test")
     opt = ap.parse_args()
     build_dir = ROOT / opt.build
     known = known_failures()
@@ -157,10 +168,14 @@ def main():
         return not tests or not opt.only or any(opt.only in t for t, _ in tests)
     logdir = build_dir / "logs"
     logdir.mkdir(parents=True, exist_ok=True)
+    cover_dir = build_dir / "coverage" / "data"
+    if opt.coverage:
+        cover_dir.mkdir(parents=True, exist_ok=True)
     seen = set()
     # Tests of a bench start as soon as its own build ends
     with cf.ThreadPoolExecutor(max_workers=opt.jobs) as pool:
-        built = {pool.submit(timed, build, b, build_dir, 2 if b[0].startswith("top") else 1): b
+        built = {pool.submit(timed, build, b, build_dir, 2 if b[0].startswith("top") else 1,
+                             coverage=opt.coverage): b
                  for b in all_benches if wanted(b)}
         for done in cf.as_completed(built):
             bench = built[done]
@@ -184,8 +199,10 @@ def main():
                 seen.add(test)
                 if opt.only and opt.only not in test:
                     continue
+                cover_file = cover_dir / f"{test}.dat" if opt.coverage else None
                 jobs.append((test, pool.submit(timed, run, binary, test, args,
-                                               logdir / f"{test}.log", opt.timeout)))
+                                               logdir / f"{test}.log", opt.timeout,
+                                               cover_file=cover_file)))
         for test, fut in jobs:
             results[test], times[test] = fut.result()
 
