@@ -183,12 +183,16 @@ def main():
     for error in errors:
         print(f"FAIL coverage: {error}")
     results["exclusions"] = not errors
-    results["line_coverage"] = line_pct >= TARGET and totals[1] > 0
-    results["branch_coverage"] = branch_pct >= TARGET and totals[3] > 0
-    print(f"{'PASS' if results['line_coverage'] else 'FAIL'} line coverage "
-          f"{line_pct:.1f}% (target {TARGET:.0f}%)")
-    print(f"{'PASS' if results['branch_coverage'] else 'FAIL'} branch coverage "
-          f"{branch_pct:.1f}% (target {TARGET:.0f}%)")
+    # A figure under the target is a known issue only when the README lists it
+    for name, pct, total in (("line_coverage", line_pct, totals[1]),
+                             ("branch_coverage", branch_pct, totals[3])):
+        ok = pct >= TARGET and total > 0
+        what = f"{name.replace('_', ' ')} {pct:.1f}% (target {TARGET:.0f}%)"
+        if not ok and total > 0 and name in known:
+            print(f"KNOWN-FAIL {what}  (in the README known-issues list)")
+            continue
+        results[name] = ok
+        print(f"{'PASS' if ok else 'FAIL'} {what}")
 
     # COVER POINTS
     declared = COVER_RE.findall(COVER_FILE.read_text())

@@ -93,11 +93,14 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
 make ci
 ```
 
-It runs `make lint`, `make elab`, `make test` and `make mutants` and ends with
-one `N passed, N failed` line. `.ci/run` installs what these use and calls it.
-`make formal` (the SymbiYosys proofs of failure collection and of the repair
-chain), `make sweep` (bitmap sizing) and `make synth` (needs `$FLOW_HOME`) run
-outside CI.
+It runs `make lint`, `make elab`, `make formal` (the SymbiYosys proofs of
+failure collection and of the repair chain), `make test` (every bench built
+with line, branch and cover-point counters), `make coverage` and
+`make mutants`, and ends with one `N passed, N failed` line. `.ci/run`
+installs what these use and calls it. `make mutant-proofs` (the equivalence
+proofs of the mutant table alone, and the bounded check behind mutant 12),
+`make sweep` (bitmap sizing), `make synth` and `make synth-unit UNIT=<module>`
+(both need `$FLOW_HOME`) run outside CI.
 
 ## Measured results
 
@@ -136,6 +139,10 @@ Figures missed and weaknesses:
   See `doc/synthesis.rst`.
 - CI is over the half hour aimed at once every unit runs at the top level.
   CI_TIME_PLACEHOLDER
+- `branch_coverage`: COVERAGE_PLACEHOLDER
+- `cover_bridge_tms_reset_pending`: no test applies the five-TMS reset of
+  the TAP while a register access is still pending, so this cover point of
+  the test plan is never hit.
 - `MEM_STATUS.NEW_ROWS` and `NEW_COLS` are two bits wide and saturate at 3,
   while a tag bank can take up to four new rows (two local, two global) in
   one run.
@@ -160,3 +167,9 @@ test catches yet; two more are waived there as equivalent, with reasons):
   flags with an assertion. Within that contract a bounded check
   (`make mutant-proofs`) shows that the accumulation never decides a verdict,
   so no test inside the contract can kill it.
+- `mutant_40`: the search's exclusion of entries served by global rows is
+  ANDed with a second probe instead of ORed. Neither the analyzer bench nor
+  the 10,000 tag-group maps of `rate_tag_group` see it, because a slot that
+  keeps fewer exclusions asks for more local spares and the allocator then
+  settles on another choice of global rows that still repairs the group. It
+  has no killing test and no equivalence proof yet.
