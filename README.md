@@ -169,7 +169,6 @@ test catches yet; two more are waived there as equivalent, with reasons):
   so no test inside the contract can kill it.
 - `mutant_40`: the search's exclusion of entries served by global rows is
   ANDed with a second probe instead of ORed. Neither the analyzer bench nor
-  the 10,000 tag-group maps of `rate_tag_group` see it, because a slot that
-  keeps fewer exclusions asks for more local spares and the allocator then
-  settles on another choice of global rows that still repairs the group. It
-  has no killing test and no equivalence proof yet.
+  the 10,000 tag-group maps of `rate_tag_group` see it. Whether some group
+  map repairs differently with it has not been worked out, and it has no
+  killing test and no equivalence proof yet.
