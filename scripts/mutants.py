@@ -251,7 +251,7 @@ def prove_one(row, build_root, jobs):
     log.write_text(text)
     if rc == 0 and "DONE (PASS" in text:
         return "proved equivalent"
-    return f"proof not finished, see {log.relative_to(ROOT)}"
+    return f"proof not finished, see {log}"
 
 
 def prove(build, jobs):

@@ -172,3 +172,9 @@ test catches yet; two more are waived there as equivalent, with reasons):
   the 10,000 tag-group maps of `rate_tag_group` see it. Whether some group
   map repairs differently with it has not been worked out, and it has no
   killing test and no equivalence proof yet.
+- `mutant_41`: the reset value of the search's group flag set to 1. The flag
+  is written at the start of every search, before the states that read it,
+  so the mutant is probably equivalent, but an eqy proof with the flag left
+  out of the matching did not finish (22 of 365 partitions not proved, since
+  the flag's meaning depends on the search state), and no other proof was
+  tried.
