@@ -37,7 +37,7 @@ bind abr_march_engine abr_engine_cover u_cover (
     .start      (start_i && state_q == EngIdle),
     .fast_col   (cfg_i.fast_col),
     .complement (cfg_i.complement),
-    .program_ops(state_q == EngOps && algo_q[2]),
+    .program_ops(state_q == EngOps && cfg_i.algo == AlgoProgram),
     .pause_end  (state_q == EngPause && state_d == EngOps),
     .stop_taken (stopped_d && !stopped_q),
     .hold_ops   (state_q == EngOps && hold_i),
