@@ -10,8 +10,8 @@ collars included, is standard cells. The run is::
    make synth BUILD=build
 
 It needs ``$FLOW_HOME`` to point at OpenROAD-flow-scripts. Our last run took
-77 minutes with ``NUM_CORES=2`` on a machine shared with other builds, most
-of it in ABC (an earlier run took 21 minutes on four cores). The flow works
+about 50 minutes with ``NUM_CORES=2`` on a machine shared with other builds,
+most of it in ABC (an earlier run took 21 minutes on four cores). The flow works
 in ``$(BUILD)/synth``, and the summary printed at the end is also written to
 ``synth_summary.txt`` there.
 
@@ -81,9 +81,9 @@ Results
 Integrated design
 ~~~~~~~~~~~~~~~~~
 
-The last ``make synth`` ran on the whole design as it now stands, with the
-group allocator, the fuse controller, the repair chain, the TAP, the
-self-test sequencer and the dump, on two cores of a shared machine.
+The last ``make synth`` ran on the whole design as it now stands, after the
+analyzer redesign and the shared microcode store, on two cores of a shared
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -91,18 +91,21 @@ self-test sequencer and the dump, on two cores of a shared machine.
    * - Quantity
      - Value
    * - Standard-cell area, macros excluded
-     - 26,405.3 um2
+     - 23,918.7 um2
    * - Ratio to the served arrays at fakeram7_2048x39 density (target under 4%)
-     - 9.99%, missed
+     - 9.05%, missed
    * - Ratio to the macros tiled (517,010.0 um2)
-     - 5.11%
+     - 4.63%
    * - Worst setup slack at WC, core clock 2,500 ps
-     - +139.6 ps, no failing endpoint of 27,554
+     - -8.5 ps, 1 failing endpoint of 26,584
 
-The worst path runs inside the group allocator (60 levels, +139.6 ps), then
-from the register block's input to ``prdata_o`` (+314.9 ps) and from the
-allocator into a slot's search (+676.7 ps). Against the budget lines, with
-every instance summed:
+The one failing path runs inside the group allocator, from a choice register
+through the assignment of the global rows (57 levels, -8.5 ps). The same
+allocator RTL met timing with +139.6 ps in the run before the analyzer and
+store changes, so the margin of this path depends on how ABC maps the rest
+of the netlist, and it needs a register stage in the assignment. The next
+paths run from ``psel_i`` to ``prdata_o`` (+351.0 ps) and inside a slot's
+search (+649.4 ps). Against the budget lines, with every instance summed:
 
 .. list-table::
    :header-rows: 1
@@ -112,42 +115,42 @@ every instance summed:
      - Area (um2)
    * - Tag collars, 32
      - 4,160
-     - 8,731.2
+     - 8,831.9
    * - Data-buffer collars, 8
      - 1,720
-     - 2,624.7
+     - 2,643.4
    * - Tracker collars, 8
      - 1,200
-     - 1,864.1
+     - 1,900.5
    * - Local analyzers, 8
      - 1,520
-     - 8,715.0
+     - 6,505.7
    * - Group allocators, 2
      - 260
-     - 774.1
-   * - March engines, 2
+     - 717.6
+   * - March engines, 2, and their shared microcode store
      - 350
-     - 901.6
+     - 532.9
    * - Scheduler, lane control and failure collection
      - 550
-     - 1,498.1
+     - 1,501.3
    * - Register block, TAP and bridge
      - 300
-     - 230.4 for the register block; the TAP and bridge are in the top-level glue
+     - 233.9 for the register block; the TAP and bridge are in the top-level glue
    * - Repair bus (group registers and chain control are in the glue)
      - 180
-     - 66.8
+     - 66.5
    * - Fuse controller
      - 120
-     - 268.6
+     - 266.9
    * - Top-level glue (group repair and command registers, chain control,
        TAP, bridge, self-test sequencer, dump, synchronizers)
-     - 
-     - 730.6
+     -
+     - 718.0
 
-Every unit but the register block is over its line. The collars and the
-local analyzers are two thirds of the area. The analyzer redesign that
-followed this run and the figures of the earlier attempts follow.
+Every unit but the register block is over its line. The collars are 56% of
+the area and the local analyzers 27%. The figures of the earlier attempts
+follow, each from its own run.
 
 Analyzer redesign
 ~~~~~~~~~~~~~~~~~

@@ -116,14 +116,14 @@ proofs of the mutant table alone, and the bounded check behind mutant 12),
 | Power-up with a full store | 8,000 cycles | 5,480 cycles from reset release, 245 records in two insertions filling the store | `make test` (`fuse_powerup_full`) |
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
-| Core clock at the slow corner | 2,500 ps | worst setup slack +139.6 ps, no failing endpoint, before placement | `make synth` |
-| Standard-cell area | under 4% of served macro area | 9.15% (24,197.9 um2 of 264,385 um2) | `make synth` |
+| Core clock at the slow corner | 2,500 ps | worst setup slack -8.5 ps, 1 failing endpoint of 26,584 (in the group allocator), before placement | `make synth` |
+| Standard-cell area | under 4% of served macro area | 9.05% (23,918.7 um2 of 264,385 um2) | `make synth` |
 
 ## Known issues
 
 Figures missed and weaknesses:
 
-- Area: 9.15% of the served macro area (24,197.9 um2 of standard cells)
+- Area: 9.05% of the served macro area (23,918.7 um2 of standard cells)
   against a target under 4% (`make synth`), missed after two attempts. The
   first redesigned the collar data paths (tag collar 288 to 273 um2, data
   buffer 390 to 328 um2, tracker 261 to 233 um2), the second the local
@@ -137,6 +137,12 @@ Figures missed and weaknesses:
   529.6 against 350 (the store's 320 reset flops, per-bit write multiplexers
   and read multiplexer are 280 um2), and the fuse controller 269 against 120.
   See `doc/synthesis.rst`.
+- Core clock: one endpoint fails at the slow corner by 8.5 ps (`make synth`,
+  before placement), a path of 57 levels inside the group allocator from a
+  choice register through the assignment of the global rows. The same
+  allocator met timing with +139.6 ps in the run before the analyzer and
+  store changes, which is the best figure. The assignment needs a register
+  stage, which is not built.
 - CI is over the half hour aimed at once every unit runs at the top level.
   CI_TIME_PLACEHOLDER
 - `branch_coverage`: COVERAGE_PLACEHOLDER
