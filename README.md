@@ -127,16 +127,17 @@ Figures missed and weaknesses:
   against a target under 4% (`make synth`), missed after two attempts. The
   first redesigned the collar data paths (tag collar 288 to 273 um2, data
   buffer 390 to 328 um2, tracker 261 to 233 um2), the second the local
-  analyzer (1,089.4 to 812.7 um2 each). The best figure of all attempts,
-  8.44%, is from a design without the group allocator, the fuse controller
-  and the periphery. Every unit but the register block is over its budget
-  line: tag collars 273 um2 against 130, data-buffer collars 328 against 215,
-  trackers 233 against 150, local analyzers 812.7 against 190 (their bitmap,
-  column table and spare state alone are 356 flops, about 130 um2), group
-  allocators 387 against 130, the March engines with their shared store
-  529.6 against 350 (the store's 320 reset flops, per-bit write multiplexers
-  and read multiplexer are 280 um2), and the fuse controller 269 against 120.
-  See `doc/synthesis.rst`.
+  analyzer (1,089 to 813 um2 each) and put the programmable March elements
+  in one store for both lanes (engines and store 902 to 533 um2). The best
+  figure of all attempts, 8.44%, is from a design without the group
+  allocator, the fuse controller and the periphery. Every unit but the
+  register block is over its budget line (per instance: tag collars 276 um2
+  against 130, data-buffer collars 330 against 215, trackers 238 against
+  150, local analyzers 813 against 190, group allocators 359 against 130;
+  in all: engines and store 533 against 350, fuse controller 267 against
+  120). The analyzer's bitmap, column table and spare state alone are 356
+  flops, about 130 um2, and the store's 320 reset flops with their write
+  and read multiplexers are 280 um2. See `doc/synthesis.rst`.
 - Core clock: one endpoint fails at the slow corner by 8.5 ps (`make synth`,
   before placement), a path of 57 levels inside the group allocator from a
   choice register through the assignment of the global rows. The same
