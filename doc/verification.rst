@@ -348,10 +348,10 @@ The cases of the test plan that compare results with the C model (records,
 store words, chain images, solver outcomes) are checked by the tests
 themselves and have no cover point.
 
-The figures below were measured by ``make coverage`` after one run of every
-listed test with the counters on. Branch points are counted per build
-variant, so a line that a parameter unrolls or removes adds points of its
-own.
+The figures below were measured by ``make coverage`` in a clean run of
+``.ci/run``, after ``make test`` had run every listed test with the counters
+on. Branch points are counted per build variant, so a line that a parameter
+unrolls or removes adds points of its own.
 
 .. list-table::
    :header-rows: 1
@@ -360,32 +360,23 @@ own.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 98.3% (3,048 of 3,102)
+     - 98.3% (2,972 of 3,024)
      - 90%
    * - Branches of ``rtl/``
-     - 88.2% (13,830 of 15,688), missed
+     - 88.3% (13,501 of 15,284), missed
      - 90%
    * - Cover points hit
-     - 48 of the 49 outside reset, see below
+     - 51 of 52
      - all
 
-The stage took 3.6 s. The lines missed sit in the group allocator's choice
-walk of two-line vectors, the fuse controller's field-width functions, the
-analyzer search's static checks, two retest outcomes of the lane controller
-and the operation selects of the March engine's element decode. Most branch
-misses come from the build variants of the options family, each run by one
-test: the fuse controller (72.2%), the top level (53.3%), the register block
-(80.1%), the microcode ROM (82.9%), the group allocator (84.3%), the local
-analyzer (88.7%) and the March engine (89.7%) are under the target, every
-other file is above it. ``cover_bridge_tms_reset_pending`` is never hit: no test reaches
+The stage takes a few seconds. Most branch misses come from the build
+variants of the options family, each run by one test. The top level (53.3%),
+the fuse controller (72.2%), the register block (81.0%), the group allocator
+(84.1%), the microcode store (87.3%), the March engine (88.1%) and the local
+analyzer (89.9%) are under the target, and every other file is above it.
+``cover_bridge_tms_reset_pending`` is never hit: no test reaches
 Test-Logic-Reset while the bridge still holds an access, although the TAP
 tests give the five-TMS reset right after a launch to reach that case.
-The three reset cover points (``cover_regs_reset_traffic``,
-``cover_bridge_trst_pending``, ``cover_fuse_reset_strobe``) are not judged by
-this run: most of its builds predate the flag that starts at zero, and those
-builds count the first reset of every test as one in mid-operation. The unit
-benches of the collar, the register block and the fuse controller were also
-built before the cover points were bound into unit benches.
 
 Mutants
 -------

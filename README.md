@@ -117,6 +117,8 @@ proofs of the mutant table alone, and the bounded check behind mutant 12),
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
 | Core clock at the slow corner | 2,500 ps | worst setup slack -8.5 ps, 1 failing endpoint of 26,584 (in the group allocator), before placement | `make synth` |
+| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 98.3% (2,972 of 3,024), branches 88.3% (13,501 of 15,284), 51 of 52 cover points hit | `make coverage` |
+| CI time | half an hour | 51 minutes, 272 passed, 0 failed | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 9.05% (23,918.7 um2 of 264,385 um2) | `make synth` |
 
 ## Known issues
@@ -144,9 +146,17 @@ Figures missed and weaknesses:
   allocator met timing with +139.6 ps in the run before the analyzer and
   store changes, which is the best figure. The assignment needs a register
   stage, which is not built.
-- CI is over the half hour aimed at once every unit runs at the top level.
-  CI_TIME_PLACEHOLDER
-- `branch_coverage`: COVERAGE_PLACEHOLDER
+- CI is over the half hour aimed at once every unit runs at the top level:
+  `bash .ci/run` on a clean clone with an empty HOME took 51 minutes on this
+  machine's eight cores (lint 6, elab 2, formal 1, test 37, coverage under
+  1, mutants 7). The test stage is mostly the eleven top-level family builds
+  with coverage counters, 13 to 21 minutes each with eight compiling at once.
+- `branch_coverage`: 88.3% of the RTL's branches (13,501 of 15,284) against
+  90% (`make coverage` after `make test`); lines are at 98.3%. The files
+  under 90% are `abr_top` (53.3%), `abr_fuse_ctrl` (72.2%), `abr_apb_regs`
+  (81.0%), `abr_group_allocator` (84.1%), `abr_ucode_store` (87.3%),
+  `abr_march_engine` (88.1%) and `abr_local_analyzer` (89.9%). No test was
+  written for the missing branches yet.
 - `cover_bridge_tms_reset_pending`: no test applies the five-TMS reset of
   the TAP while a register access is still pending, so this cover point of
   the test plan is never hit.
