@@ -178,6 +178,17 @@ def locate(lines, row):
     return found[0][1]
 
 
+def mutated_text(path, row):
+    """Text of path with the mutant's line replaced, or None when its line is gone."""
+    lines = path.read_text().splitlines()
+    number = locate(lines, row)
+    if number is None:
+        return None
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    return "\n".join(lines) + "\n"
+
+
 def run_one(row, build_root):
     copy = build_root / f"m{row['id']}"
     if copy.exists():
@@ -188,13 +199,10 @@ def run_one(row, build_root):
         (copy / name).parent.mkdir(parents=True, exist_ok=True)
         shutil.copy2(ROOT / name, copy / name)
     target = copy / row["file"]
-    lines = target.read_text().splitlines()
-    number = locate(lines, row)
-    if number is None:
+    text = mutated_text(target, row)
+    if text is None:
         return row, "line gone"
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
-    target.write_text("\n".join(lines) + "\n")
+    target.write_text(text)
     for bench in run_tests.benches(copy):
         listed = run_tests.list_tests(bench)
         if row["test"] == bench[0]:
@@ -232,15 +240,12 @@ def prove_one(row, build_root, jobs):
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT / "rtl", work / "rtl")
-    lines = (ROOT / row["file"]).read_text().splitlines()
-    number = locate(lines, row)
-    if number is None:
+    text = mutated_text(ROOT / row["file"], row)
+    if text is None:
         return "line gone"
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
     target = work / "mutant" / row["file"]
     target.parent.mkdir(parents=True, exist_ok=True)
-    target.write_text("\n".join(lines) + "\n")
+    target.write_text(text)
     log = work / "eqy.log"
     cmd = ["eqy", "-j", str(jobs), "-d", "eqy", str(proof)]
     try:
