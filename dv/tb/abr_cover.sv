@@ -3,11 +3,13 @@
   name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
 // A reset in mid-operation is seen at the falling edge of the reset, against a
-// flag sampled without reset on the last clock edge before it. The flag starts
-// at zero, so the first reset of a run from a random initial state is not seen
-// as one in mid-operation.
-`define ABR_COVER_RESET(name, flag) \
-  always @(negedge rst_ni) name : cover (flag);
+// flag of the signal sampled without reset on the last clock edge before it.
+// The flag starts at zero, so the first reset of a run from a random initial
+// state is not seen as one in mid-operation.
+`define ABR_COVER_RESET(name, signal) \
+  logic name``_q = 1'b0; \
+  always @(posedge clk_i) name``_q <= (signal) && rst_ni; \
+  always @(negedge rst_ni) name : cover (name``_q);
 
 // MARCH CONTROL
 module abr_engine_cover (
@@ -257,14 +259,11 @@ module abr_regs_cover (
     input logic chain_refused
 );
   logic up_q;
-  logic select_q = 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) up_q <= 1'b0;
     else up_q <= 1'b1;
   end
-
-  always @(posedge clk_i) select_q <= psel && rst_ni;
 
   `ABR_COVER(cover_regs_pslverr, pslverr)
   `ABR_COVER(cover_regs_first_access, psel && !up_q)
@@ -272,7 +271,7 @@ module abr_regs_cover (
   `ABR_COVER(cover_regs_start_unquiesced, start_write && loaded && home_running)
   `ABR_COVER(cover_regs_program_busy, program_refused)
   `ABR_COVER(cover_regs_chain_refused, chain_refused)
-  `ABR_COVER_RESET(cover_regs_reset_traffic, select_q)
+  `ABR_COVER_RESET(cover_regs_reset_traffic, psel)
 endmodule
 
 bind abr_apb_regs abr_regs_cover u_cover (
@@ -320,14 +319,10 @@ module abr_bridge_cover (
     input logic core_up,
     input logic launch
 );
-  logic pending_q = 1'b0;
-
-  always @(posedge clk_i) pending_q <= pending && rst_ni;
-
   `ABR_COVER(cover_bridge_tms_reset_pending, tap_reset && pending)
   `ABR_COVER(cover_bridge_core_reset_pending, pending && !core_up)
   `ABR_COVER(cover_bridge_launch_core_down, launch && !core_up)
-  `ABR_COVER_RESET(cover_bridge_trst_pending, pending_q)
+  `ABR_COVER_RESET(cover_bridge_trst_pending, pending)
 endmodule
 
 bind abr_tap_bridge abr_bridge_cover u_cover (
@@ -348,14 +343,10 @@ module abr_fuse_cover (
     input logic full,
     input logic strobe
 );
-  logic strobe_q = 1'b0;
-
-  always @(posedge clk_i) strobe_q <= strobe && rst_ni;
-
   `ABR_COVER(cover_fuse_header_retry, retry)
   `ABR_COVER(cover_fuse_verify_fail, verify_fail)
   `ABR_COVER(cover_fuse_full, full)
-  `ABR_COVER_RESET(cover_fuse_reset_strobe, strobe_q)
+  `ABR_COVER_RESET(cover_fuse_reset_strobe, strobe)
 endmodule
 
 bind abr_fuse_ctrl abr_fuse_cover u_cover (
