@@ -474,8 +474,9 @@ module abr_apb_regs
   assign bus_refusal = rep_rsp_valid_i & rec_busy_q & (rep_req_q.op == BusWrite) & rep_rsp_i.refuse;
 
   // Any FUSE_CTRL write with PROGRAM set, from APB or the TAP, accepted or not
-  assign prog_write = acc_valid & acc_write & acc_addr == FuseCtrlAddr &
-      acc_wdata[FuseCtrlProgramLsb];
+  assign prog_write = wr_to(
+      acc_valid & acc_write, acc_addr, FuseCtrlAddr
+  ) & acc_wdata[FuseCtrlProgramLsb];
 
   always_comb begin
     rep_req_d       = rep_req_q;
