@@ -122,14 +122,58 @@ int abr_alloc_local(const abr_fm_map_t *map, int block, int free_rows, int free_
 // every count of common columns it takes, and the counts are combined.
 int abr_alloc_group(const abr_fm_map_t *map, int glb_free, int com_free, int loc_rows,
                     int loc_cols, abr_alloc_group_t *sol) {
+  int slots[ABR_FM_MAX_BLOCKS];
+  int block;
+
+  if (com_free > ABR_ALLOC_MAX_COLS) com_free = ABR_ALLOC_MAX_COLS;
+  for (block = 0; block < ABR_FM_MAX_BLOCKS; block++) slots[block] = (1 << com_free) - 1;
+  return abr_alloc_group_slots(map, glb_free, slots, loc_rows, loc_cols, sol);
+}
+
+// SLOT MATCHING
+// Common columns per block fit the slots when every set of blocks asks for no
+// more columns than the slots that some block of the set may take (Hall).
+static int slots_fit(const int *share, const int *slots, int blocks) {
+  int subset, block;
+  for (subset = 1; subset < (1 << blocks); subset++) {
+    int asked = 0, reach = 0, count = 0;
+    for (block = 0; block < blocks; block++) {
+      if (!(subset & (1 << block))) continue;
+      asked += share[block];
+      reach |= slots[block] & ((1 << ABR_ALLOC_MAX_COLS) - 1);
+    }
+    for (; reach; reach &= reach - 1) count++;
+    if (asked > count) return 0;
+  }
+  return 1;
+}
+
+// One slot per common column, found by trying the slots in rising order
+static int slots_assign(const int *owner_block, int num, const int *slots, int taken,
+                        int *slot) {
+  int s;
+  if (num == 0) return 1;
+  for (s = 0; s < ABR_ALLOC_MAX_COLS; s++) {
+    if ((taken & (1 << s)) || !(slots[owner_block[0]] & (1 << s))) continue;
+    slot[0] = s;
+    if (slots_assign(owner_block + 1, num - 1, slots, taken | (1 << s), slot + 1)) return 1;
+  }
+  return 0;
+}
+
+int abr_alloc_group_slots(const abr_fm_map_t *map, int glb_free, const int *slots, int loc_rows,
+                          int loc_cols, abr_alloc_group_t *sol) {
   line_set_t lines;
   int pick[ABR_ALLOC_MAX_ROWS];
   int found = 0;
   int best_cost = 0;
+  int com_free = 0;
+  int reach = 0;
   int size, i;
 
   if (glb_free > ABR_ALLOC_MAX_ROWS) glb_free = ABR_ALLOC_MAX_ROWS;
-  if (com_free > ABR_ALLOC_MAX_COLS) com_free = ABR_ALLOC_MAX_COLS;
+  for (i = 0; i < map->blocks; i++) reach |= slots[i] & ((1 << ABR_ALLOC_MAX_COLS) - 1);
+  for (; reach; reach &= reach - 1) com_free++;
   lines.count = 0;
   for (i = 0; i < map->count; i++) set_add(&lines, map->cell[i].row);
 
@@ -160,7 +204,8 @@ int abr_alloc_group(const abr_fm_map_t *map, int glb_free, int com_free, int loc
           if (!best[block][share[block]].feasible) fits = 0;
           else cost += best[block][share[block]].cost;
         }
-        if (fits && used <= com_free && (!found || cost < best_cost)) {
+        if (fits && used <= com_free && slots_fit(share, slots, map->blocks) &&
+            (!found || cost < best_cost)) {
           found = 1;
           best_cost = cost;
           if (sol) {
@@ -182,6 +227,7 @@ int abr_alloc_group(const abr_fm_map_t *map, int glb_free, int com_free, int loc
               }
             }
             sol->com_cols = com;
+            slots_assign(sol->com_block, com, slots, 0, sol->com_slot);
           }
         }
 

@@ -27,6 +27,7 @@ typedef struct {
   int com_cols;
   int com_block[ABR_ALLOC_MAX_COLS];
   int com_bit[ABR_ALLOC_MAX_COLS];
+  int com_slot[ABR_ALLOC_MAX_COLS];
 } abr_alloc_group_t;
 
 // Exhaustive optimal allocation over local spares of one block. Returns 1 when
@@ -38,6 +39,12 @@ int abr_alloc_local(const abr_fm_map_t *map, int block, int free_rows, int free_
 // common columns. Returns 1 when the group is repairable.
 int abr_alloc_group(const abr_fm_map_t *map, int glb_free, int com_free, int loc_rows,
                     int loc_cols, abr_alloc_group_t *sol);
+
+// The same with the common-column slots each block may take, one mask bit per
+// slot (a slot used already or defective in a block is left out of its mask).
+// The solution names the slot of every common column.
+int abr_alloc_group_slots(const abr_fm_map_t *map, int glb_free, const int *slots, int loc_rows,
+                          int loc_cols, abr_alloc_group_t *sol);
 
 // Faulty cells of a block left uncovered by the given rows and columns
 int abr_alloc_uncovered(const abr_fm_map_t *map, int block, const int *rows, int num_rows,

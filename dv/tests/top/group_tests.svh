@@ -17,6 +17,29 @@ import "DPI-C" abr_dpi_group_solve = function int group_dpi_solve(
   input int loc_cols);
 import "DPI-C" abr_dpi_group_spares = function int group_dpi_spares();
 import "DPI-C" abr_dpi_group_glb_rows = function int group_dpi_glb_rows();
+import "DPI-C" abr_dpi_group_com_bad = function int group_dpi_com_bad(
+  input int block,
+  input int slot);
+import "DPI-C" abr_dpi_group_got_clear = function void group_dpi_got_clear();
+import "DPI-C" abr_dpi_group_got_glb = function void group_dpi_got_glb(input int row);
+import "DPI-C" abr_dpi_group_got_row = function void group_dpi_got_row(
+  input int block,
+  input int row);
+import "DPI-C" abr_dpi_group_got_col = function void group_dpi_got_col(
+  input int block,
+  input int bit_pos);
+import "DPI-C" abr_dpi_group_got_com = function void group_dpi_got_com(
+  input int slot,
+  input int block,
+  input int bit_pos);
+import "DPI-C" abr_dpi_group_check = function int group_dpi_check(
+  input int glb_free,
+  input int com_free,
+  input int loc_rows,
+  input int loc_cols);
+
+// Bit that common column 0 of block 0 serves before the run
+localparam int GroupHeldBit = 33;
 
 // GroupCap of the abr_top instance, 2000 unless the build overrides it
 localparam int unsigned GroupCapBuilt = GroupCap;
@@ -50,7 +73,10 @@ typedef enum {
   GroupUsedCommon,
   GroupWordLineCommonFree,
   GroupPartialNoGlobal,
-  GroupCycleCap
+  GroupCycleCap,
+  GroupBlock0FiveSingles,
+  GroupOneBlockNextCommon,
+  GroupCommonSlot0Bad
 } group_test_e;
 
 typedef struct {
@@ -73,8 +99,14 @@ typedef struct {
   int bit_pos;
 } group_cell_t;
 
+typedef struct {
+  int block;
+  int slot;
+} group_slot_t;
+
 group_run_t group_cfg;
 group_cell_t group_cells[$];  // logical failures the run must cover
+group_slot_t group_bad_slots[$];  // common-column slots defective in a block
 abr_rep_rec_t group_preload[$];  // spares enabled over REP_WR before the run
 int group_c_result;
 int group_c_spares;
@@ -121,14 +153,24 @@ function automatic void group_cell(input int block, input int row, input int bit
   group_cells.push_back('{block, row, bit_pos});
 endfunction
 
-// Exhaustive solution for the listed cells and the spares the run may use
-function automatic void group_solve();
+// Exhaustive solver over the listed cells with the given free group spares,
+// with or without the defective common-column slots
+function automatic int group_model_solve(input int glb_free, input int com_free,
+                                         input bit bad_slots);
   group_dpi_clear();
   foreach (group_cells[i])
   if (group_dpi_cell(group_cells[i].block, group_cells[i].row, group_cells[i].bit_pos) != 0)
     tb_error("C solver refused a cell");
-  group_c_result = group_dpi_solve(group_cfg.glb_free, group_cfg.com_free, group_cfg.loc_rows,
-                                   group_cfg.loc_cols);
+  if (bad_slots)
+    foreach (group_bad_slots[i])
+    if (group_dpi_com_bad(group_bad_slots[i].block, group_bad_slots[i].slot) != 0)
+      tb_error("C solver refused a defective slot");
+  return group_dpi_solve(glb_free, com_free, group_cfg.loc_rows, group_cfg.loc_cols);
+endfunction
+
+// Exhaustive solution for the listed cells and the spares the run may use
+function automatic void group_solve();
+  group_c_result = group_model_solve(group_cfg.glb_free, group_cfg.com_free, 1'b1);
   if (group_c_result < 0) tb_error($sformatf("%s: map too large for the C solver", group_cfg.what));
   group_c_spares = group_dpi_spares();
   group_c_glb    = group_dpi_glb_rows();
@@ -154,6 +196,7 @@ function automatic void group_new_run(input string what, input int group, input 
   group_cfg.loc_rows  = int'(TagLocRows);
   group_cfg.loc_cols  = int'(TagLocCols);
   group_cells.delete();
+  group_bad_slots.delete();
   group_preload.delete();
   repair_faulty      = '0;
   repair_check_cells = 1'b1;
@@ -268,6 +311,62 @@ function automatic void group_setup(input group_test_e test, input int run);
         foreach (rows[i]) for (int k = 0; k < 4; k++) group_cell(1, rows[i], 10 + 17 * k);
         repair_faulty[29] = 1'b1;
       end
+    end
+
+    // Block 0 of group 1 fails at five single cells on five rows and five
+    // bits, with the other blocks clean. Every spare kind is free.
+    GroupBlock0FiveSingles: begin
+      int rows[5] = '{20, 130, 245, 370, 490};
+      int bits[5] = '{3, 19, 42, 58, 77};
+      group_new_run("five single cells in block 0", 1, 4'hF);
+      foreach (rows[i]) group_stuck(4, rows[i], i % ColMux, bits[i], i % 2);
+    end
+
+    // Block 0 of group 3 holds common column 0 from a record write. Block 2
+    // runs alone with bit lines 9 and 61 five rows long, which its two local
+    // rows cannot take, so one goes to the local column and the other needs
+    // a common column. Only common column 1 is free.
+    GroupOneBlockNextCommon: begin
+      group_new_run("block 2 alone beside common column 0 of block 0", 3, 4'h4);
+      group_preload.push_back(repair_rec(RepComCol, 3, 0, 0, GroupHeldBit));
+      group_cfg.glb_free  = 0;
+      group_cfg.com_free  = 1;
+      group_cfg.live_data = 1'b1;
+      group_live_rows     = '{30, 44, 300};
+      for (int r = 0; r < 5; r++) begin
+        group_stuck(14, 30 + r, 0, 9, 1);
+        group_stuck(14, 40 + r, 1, 61, 0);
+      end
+      tb_check(group_model_solve(0, 0, 1'b1) == 0,
+               "C model repairs block 2 without a common column, so the map misses its case");
+    end
+
+    // The slot of common column 0 fails in blocks 2 and 3 of group 4, on
+    // rows with no other failure. Each block has a bit line five rows long
+    // and three single cells on three rows, so besides its local column and
+    // local rows it needs one common column or one extra row. Counting alone
+    // gives the two common columns, but only common column 1 is sound in
+    // either block, so one block at least takes a leftover global row.
+    GroupCommonSlot0Bad: begin
+      group_new_run("common slot 0 defective in blocks 2 and 3", 4, 4'hF);
+      for (int r = 0; r < 5; r++) begin
+        group_stuck(18, 30 + r, 0, 9, 1);
+        group_stuck(19, 50 + r, 0, 44, 1);
+      end
+      for (int r = 0; r < 3; r++) begin
+        group_stuck(18, 100 + 100 * r, r, 20 + r, 1);
+        group_stuck(19, 150 + 100 * r, r + 1, 25 + r, 0);
+      end
+      repair_stuck(18, 400, 0, int'(TagBits) + 1, 1);
+      repair_stuck(18, 460, 2, int'(TagBits) + 1, 0);
+      repair_stuck(19, 410, 1, int'(TagBits) + 1, 1);
+      repair_stuck(19, 470, 3, int'(TagBits) + 1, 0);
+      group_bad_slots.push_back('{2, 0});
+      group_bad_slots.push_back('{3, 0});
+      tb_check(group_model_solve(0, int'(TagComCols), 1'b0) == 1,
+               "C model needs more than the two common columns when slot 0 is sound");
+      tb_check(group_model_solve(0, int'(TagComCols), 1'b1) == 0,
+               "C model repairs without a global row although slot 0 is defective");
     end
 
     // Three word lines fail in blocks 0 to 2 at four bits each, so the
@@ -635,6 +734,41 @@ function automatic void group_check_model_records(input string what);
            ));
 endfunction
 
+// The spares the run enabled, against the C model's rules: within the free
+// spares, no slot twice, no defective slot, every listed cell covered
+function automatic void group_check_model_alloc(input string what);
+  int rc;
+  group_dpi_got_clear();
+  for (int s = 0; s < TagGlbRows; s++)
+  if (group_is_new(group_before.glb_row[s], group_after.glb_row[s]))
+    group_dpi_got_glb(group_after.glb_row[s].addr);
+  for (int s = 0; s < TagComCols; s++)
+  if (group_is_new(group_before.com_col[s], group_after.com_col[s]))
+    group_dpi_got_com(s, group_after.com_col[s].block, group_after.com_col[s].addr);
+  for (int b = 0; b < MemsPerGroup; b++) begin
+    for (int s = 0; s < TagLocRows; s++)
+    if (group_is_new(group_before.loc_row[b][s], group_after.loc_row[b][s]))
+      group_dpi_got_row(b, group_after.loc_row[b][s].addr);
+    if (group_is_new(group_before.loc_col[b], group_after.loc_col[b]))
+      group_dpi_got_col(b, group_after.loc_col[b].addr);
+  end
+  rc = group_dpi_check(group_cfg.glb_free, group_cfg.com_free, group_cfg.loc_rows,
+                       group_cfg.loc_cols);
+  tb_check(rc == 0, $sformatf(
+           "%s: C model refuses the assignment (%s), spares:%s",
+           what,
+           (rc > 0) ? $sformatf(
+               "%0d listed cells uncovered", rc
+           ) : (rc == -1) ? "more global rows than free" : (rc == -2) ?
+               "more local spares than free" : (rc == -3) ?
+               "common column in a slot that was not free" : (rc == -4) ? "common slot twice" :
+               (rc == -5) ? "common column in a slot defective in its block" : "bad block",
+           group_spares_text(
+               group_after
+           )
+           ));
+endfunction
+
 // Outcome of one run, test by test
 function automatic void group_check(input group_test_e test, input int run);
   string what;
@@ -788,6 +922,86 @@ function automatic void group_check(input group_test_e test, input int run);
       end
     end
 
+    GroupBlock0FiveSingles: begin
+      tb_check(group_c_result == 1, "C model does not repair five single cells in one block");
+      group_check_model_alloc(what);
+      tb_info($sformatf(
+              "%s: ANALYSIS_CYCLES %0d against the %0d of the specification",
+              what,
+              group_analysis,
+              AnalysisCap
+              ));
+      tb_check(group_info[0].state == StRepaired, $sformatf(
+               "%s: block 0 state %0d, expected repaired", what, group_info[0].state));
+      tb_check(group_analysis <= AnalysisCap, $sformatf(
+               "%s: ANALYSIS_CYCLES %0d over %0d", what, group_analysis, AnalysisCap));
+    end
+
+    GroupOneBlockNextCommon: begin
+      tb_check(group_c_result == 1, "C model does not repair block 2 with common column 1");
+      group_check_model_alloc(what);
+      tb_check(
+          group_after.com_col[1].en && group_after.com_col[1].block == 2 &&
+              group_after.com_col[1].addr inside {9, 61} && com == 1,
+          $sformatf(
+          "%s: expected common column 1 for block 2 on bit 9 or 61, enabled:%s",
+          what,
+          group_spares_text(
+              group_after
+          )
+          ));
+      tb_check(
+          group_after.com_col[0].en && group_after.com_col[0].block == 0 &&
+              group_after.com_col[0].addr == GroupHeldBit,
+          $sformatf(
+          "%s: common column 0 must stay with block 0 on bit %0d, enabled:%s",
+          what,
+          GroupHeldBit,
+          group_spares_text(
+              group_after
+          )
+          ));
+      tb_check(
+          glb == 0, $sformatf(
+          "%s: a run of one tag block enabled a global row:%s", what, group_spares_text(group_after)
+          ));
+      tb_check(group_info[2].state == StRepaired && group_info[2].new_cols == 2, $sformatf(
+               "%s: MEM_STATUS of memory 14 state %0d NEW_COLS %0d, expected repaired with 2",
+               what,
+               group_info[2].state,
+               group_info[2].new_cols
+               ));
+      for (int b = 0; b < MemsPerGroup; b++)
+      if (b != 2)
+        tb_check(group_info[b].state == StNotRun, $sformatf(
+                 "%s: block %0d outside the run in state %0d", what, b, group_info[b].state));
+    end
+
+    GroupCommonSlot0Bad: begin
+      tb_check(group_c_result == 1,
+               "C model does not repair the map with slot 0 defective in blocks 2 and 3");
+      group_check_model_alloc(what);
+      for (int b = 2; b < MemsPerGroup; b++)
+      tb_check(group_info[b].state == StRepaired, $sformatf(
+               "%s: block %0d state %0d, expected repaired", what, b, group_info[b].state));
+      tb_check(!(group_after.com_col[0].en && group_after.com_col[0].block inside {2, 3}),
+               $sformatf(
+               "%s: common column 0 given to block %0d, where its slot is defective, enabled:%s",
+               what,
+               group_after.com_col[0].block,
+               group_spares_text(
+                   group_after
+               )
+               ));
+      tb_check(glb >= 1, $sformatf(
+               "%s: no global row enabled, which the C model needs with slot 0 defective, enabled:%s",
+               what,
+               group_spares_text(
+                   group_after
+               )
+               ));
+    end
+
     default: ;
   endcase
 endfunction
@@ -823,6 +1037,17 @@ task automatic group_test(input group_test_e test);
       end
     end
 
+    // Spares in use before the run, enabled before any live data is written
+    // since a spare enabled later would read a slot that holds none
+    if (group_preload.size() != 0) begin
+      quiesce(1'b1);
+      foreach (group_preload[i]) begin
+        logic [31:0] status;
+        repair_write_record(group_preload[i], status);
+        if (status[1]) tb_error($sformatf("REP_WR record 0x%05h refused", group_preload[i]));
+      end
+    end
+
     // Live data in the blocks of the group outside the run
     if (group_cfg.live_data) begin
       quiesce(1'b0);
@@ -839,16 +1064,6 @@ task automatic group_test(input group_test_e test);
             group_live_data[b].push_back(word);
           end
         end
-      end
-    end
-
-    // Spares in use before the run
-    if (group_preload.size() != 0) begin
-      quiesce(1'b1);
-      foreach (group_preload[i]) begin
-        logic [31:0] status;
-        repair_write_record(group_preload[i], status);
-        if (status[1]) tb_error($sformatf("REP_WR record 0x%05h refused", group_preload[i]));
       end
     end
 
@@ -909,14 +1124,17 @@ task automatic group_dispatch(input string name, output bit found);
   group_test_e test;
   found = 1'b1;
   case (name)
-    "group_wordline_global":      test = GroupWordLineGlobal;
-    "group_same_cycle_all":       test = GroupSameCycleAll;
-    "group_used_global_refault":  test = GroupUsedGlobal;
-    "group_used_common_refault":  test = GroupUsedCommon;
-    "group_wordline_common_free": test = GroupWordLineCommonFree;
-    "group_partial_no_global":    test = GroupPartialNoGlobal;
-    "group_cycle_cap":            test = GroupCycleCap;
-    default:                      found = 1'b0;
+    "group_wordline_global":        test = GroupWordLineGlobal;
+    "group_same_cycle_all":         test = GroupSameCycleAll;
+    "group_used_global_refault":    test = GroupUsedGlobal;
+    "group_used_common_refault":    test = GroupUsedCommon;
+    "group_wordline_common_free":   test = GroupWordLineCommonFree;
+    "group_partial_no_global":      test = GroupPartialNoGlobal;
+    "group_cycle_cap":              test = GroupCycleCap;
+    "group_block0_five_singles":    test = GroupBlock0FiveSingles;
+    "group_one_block_next_common":  test = GroupOneBlockNextCommon;
+    "group_common_slot0_defective": test = GroupCommonSlot0Bad;
+    default:                        found = 1'b0;
   endcase
   if (found) group_test(test);
 endtask
