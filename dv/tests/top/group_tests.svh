@@ -780,6 +780,18 @@ function automatic void group_check(input group_test_e test, input int run);
   group_check_kept(what);
   if (group_cfg.records) group_check_model_records(what);
   if (group_c_result == 1 && test != GroupCycleCap) group_check_cover(what);
+  // Analysis time and assignment, printed in every run
+  if (test inside {GroupBlock0FiveSingles, GroupOneBlockNextCommon, GroupCommonSlot0Bad})
+    $display(
+        "[%0d] %s: ANALYSIS_CYCLES %0d against the %0d of the specification, enabled:%s",
+        cycle,
+        what,
+        group_analysis,
+        AnalysisCap,
+        group_spares_text(
+            group_after
+        )
+    );
 
   case (test)
     // One global row, the lowest, and nothing else
@@ -925,12 +937,6 @@ function automatic void group_check(input group_test_e test, input int run);
     GroupBlock0FiveSingles: begin
       tb_check(group_c_result == 1, "C model does not repair five single cells in one block");
       group_check_model_alloc(what);
-      tb_info($sformatf(
-              "%s: ANALYSIS_CYCLES %0d against the %0d of the specification",
-              what,
-              group_analysis,
-              AnalysisCap
-              ));
       tb_check(group_info[0].state == StRepaired, $sformatf(
                "%s: block 0 state %0d, expected repaired", what, group_info[0].state));
       tb_check(group_analysis <= AnalysisCap, $sformatf(
