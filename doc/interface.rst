@@ -518,7 +518,8 @@ analysis, after the record pipeline has drained.
 ``MEM_STATUS.NEW_ROWS`` counts the local rows and the global rows enabled by
 the run that serve the memory. A global row serves all four blocks of its
 group, so it counts in each of them. ``NEW_COLS`` counts the local column and
-the common columns enabled for that block. Both saturate at 3.
+the common columns enabled for that block. Both are three bits wide and hold the
+full count, which is at most four rows and three columns for a tag bank.
 
 Repair records
 --------------

@@ -98,10 +98,11 @@ module abr_lane_ctrl
     end
   endfunction
 
-  function automatic logic [1:0] sat_add(input logic [1:0] a, input logic [1:0] b);
-    logic [2:0] sum;
-    sum = 3'(a) + 3'(b);
-    return sum[2] ? 2'd3 : sum[1:0];
+  function automatic logic [NewSpareW-1:0] sat_add(input logic [NewSpareW-1:0] a,
+                                                   input logic [NewSpareW-1:0] b);
+    logic [NewSpareW:0] sum;
+    sum = (NewSpareW + 1)'(a) + (NewSpareW + 1)'(b);
+    return sum[NewSpareW] ? '1 : sum[NewSpareW-1:0];
   endfunction
 
   lane_state_e state_d, state_q;
@@ -328,10 +329,10 @@ module abr_lane_ctrl
           for (int g = 0; g < GlbRows; g++) pend_d[LocPend+g] = glb_row_i[g].en;
           for (int c = 0; c < ComCols; c++) pend_d[LocPend+GlbRows+c] = com_col_i[c].en;
           for (int s = 0; s < MemsPerGroup; s++) begin
-            if (run_q[s]) info_d[s].new_rows = sat_add(info_d[s].new_rows, glb_new);
+            if (run_q[s]) info_d[s].new_rows = sat_add(info_d[s].new_rows, NewSpareW'(glb_new));
             for (int c = 0; c < ComCols; c++) begin
               if (todo_d[s] && com_col_i[c].en && com_col_i[c].block == BlockW'(s)) begin
-                info_d[s].new_cols = sat_add(info_d[s].new_cols, 2'd1);
+                info_d[s].new_cols = sat_add(info_d[s].new_cols, NewSpareW'(1));
               end
             end
           end
@@ -340,11 +341,13 @@ module abr_lane_ctrl
           if (todo_d[s]) begin
             for (int r = 0; r < MaxLocRows; r++) begin
               pend_d[s*SparesPerMem+r] = an_new_row_i[s][r].en;
-              if (an_new_row_i[s][r].en) info_d[s].new_rows = sat_add(info_d[s].new_rows, 2'd1);
+              if (an_new_row_i[s][r].en)
+                info_d[s].new_rows = sat_add(info_d[s].new_rows, NewSpareW'(1));
             end
             for (int c = 0; c < MaxLocCols; c++) begin
               pend_d[s*SparesPerMem+MaxLocRows+c] = an_new_col_i[s][c].en;
-              if (an_new_col_i[s][c].en) info_d[s].new_cols = sat_add(info_d[s].new_cols, 2'd1);
+              if (an_new_col_i[s][c].en)
+                info_d[s].new_cols = sat_add(info_d[s].new_cols, NewSpareW'(1));
             end
           end
         end

@@ -68,6 +68,7 @@ package abr_pkg;
   localparam int unsigned MaxLocCols = 2;
   localparam int unsigned GlbRows = 2;
   localparam int unsigned ComCols = 2;
+  localparam int unsigned NewSpareW = 3;  // spares one run enables in one memory
 
   // PIPELINE LATENCIES
   // Cycles from the lane engine's registered command to the per-group command
@@ -281,11 +282,11 @@ package abr_pkg;
 
   // Per-memory status readout
   typedef struct packed {
-    abr_mem_status_e state;
-    logic            early;
-    logic [1:0]      passes;
-    logic [1:0]      new_rows;
-    logic [1:0]      new_cols;
+    abr_mem_status_e      state;
+    logic                 early;
+    logic [1:0]           passes;
+    logic [NewSpareW-1:0] new_rows;
+    logic [NewSpareW-1:0] new_cols;
   } abr_mem_info_t;
 
   // SHAPE FUNCTIONS

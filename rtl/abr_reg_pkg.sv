@@ -273,7 +273,7 @@ package abr_reg_pkg;
   // MEM_STATUS
   localparam logic [RegAddrW-1:0] MemStatusAddr = 12'h054;
   localparam logic [31:0] MemStatusReset = 32'h00000000;
-  localparam logic [31:0] MemStatusRdMask = 32'h00033317;
+  localparam logic [31:0] MemStatusRdMask = 32'h00077317;
   localparam logic [31:0] MemStatusWrMask = 32'h00000000;
   localparam logic [31:0] MemStatusClrMask = 32'h00000000;
   localparam int unsigned MemStatusStateLsb = 0;
@@ -286,11 +286,11 @@ package abr_reg_pkg;
   localparam int unsigned MemStatusPassesWidth = 2;
   localparam logic [31:0] MemStatusPassesMask = 32'h00000300;
   localparam int unsigned MemStatusNewRowsLsb = 12;
-  localparam int unsigned MemStatusNewRowsWidth = 2;
-  localparam logic [31:0] MemStatusNewRowsMask = 32'h00003000;
+  localparam int unsigned MemStatusNewRowsWidth = 3;
+  localparam logic [31:0] MemStatusNewRowsMask = 32'h00007000;
   localparam int unsigned MemStatusNewColsLsb = 16;
-  localparam int unsigned MemStatusNewColsWidth = 2;
-  localparam logic [31:0] MemStatusNewColsMask = 32'h00030000;
+  localparam int unsigned MemStatusNewColsWidth = 3;
+  localparam logic [31:0] MemStatusNewColsMask = 32'h00070000;
 
   // REP_WR
   localparam logic [RegAddrW-1:0] RepWrAddr = 12'h060;
@@ -669,7 +669,7 @@ package abr_reg_pkg;
       32'hffffffff,
       32'h0000ffff,
       32'h0000003f,
-      32'h00033317,
+      32'h00077317,
       32'h00000000,
       32'h000fffff,
       32'h01ff007f,

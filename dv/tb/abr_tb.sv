@@ -740,8 +740,8 @@ module abr_tb
     info.state    = abr_mem_status_e'(data[2:0]);
     info.early    = data[4];
     info.passes   = data[9:8];
-    info.new_rows = data[13:12];
-    info.new_cols = data[17:16];
+    info.new_rows = data[14:12];
+    info.new_cols = data[18:16];
   endtask
 
   task automatic run_setup(input abr_mode_e mode, input int unsigned passes,

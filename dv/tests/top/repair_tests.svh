@@ -280,9 +280,7 @@ task automatic repair_check_spares(input logic [NumMems-1:0] mems, input string 
     end
     mem_status(m, info);
 
-    // The counts are two bits wide and saturate
-    if (int'(info.new_rows) != ((rows.size() > 3) ? 3 : rows.size()) ||
-        int'(info.new_cols) != ((bits.size() > 3) ? 3 : bits.size()))
+    if (int'(info.new_rows) != rows.size() || int'(info.new_cols) != bits.size())
       tb_error($sformatf(
                "%s: memory %0d MEM_STATUS counts %0d rows %0d columns, enabled %0d and %0d",
                what,

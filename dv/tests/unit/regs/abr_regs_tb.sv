@@ -745,13 +745,13 @@ module abr_regs_tb;
         state: StRetestFail,
         early: 1'b1,
         passes: 2'd3,
-        new_rows: 2'd2,
-        new_cols: 2'd1
+        new_rows: 3'd4,
+        new_cols: 3'd6
     };
     expect_read(MemStatusAddr,
                 (32'd4 << MemStatusStateLsb) | (32'd1 << MemStatusEarlyLsb) |
-                (32'd3 << MemStatusPassesLsb) | (32'd2 << MemStatusNewRowsLsb) |
-                (32'd1 << MemStatusNewColsLsb),
+                (32'd3 << MemStatusPassesLsb) | (32'd4 << MemStatusNewRowsLsb) |
+                (32'd6 << MemStatusNewColsLsb),
                 "MEM_STATUS");
     powerup_cycles  = 16'hbeef;
     analysis_cycles = 16'h07d0;
