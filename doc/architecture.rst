@@ -421,8 +421,9 @@ TAP crossing
 The TAP bridge is the only path between ``tck_i`` and ``clk_i``. Update-DR
 copies the 45-bit request into a holding register on the TCK side and raises
 a request level, which a two-flop synchronizer brings into the core clock. The
-core side sends one request pulse to the register block on the rising edge it
-sees, keeps the read data and the error flag of the answer in a holding
+core side raises its request to the register block on the rising edge it
+sees and holds it, with the fields, until the register block answers. It
+keeps the read data and the error flag of the answer in a holding
 register, and raises an acknowledge level that goes back through a
 synchronizer. The TCK side then drops the request, and the core drops the
 acknowledge once it sees the request low. The request fields and the answer
@@ -505,8 +506,9 @@ selections and the run settings; drives the engine, the analyzers' clear,
 restart, analyze and commit, and the lane's repair-bus source, and reports
 the final state of each memory.
 
-The register block's TAP port takes a one-cycle request. Its answer comes in
-the same cycle, or in the next one when an APB access phase takes that cycle.
+The register block's TAP port takes a request that the bridge holds until it
+is answered, and keeps no copy of it. The answer comes in the same cycle, or
+in the next one when an APB access phase takes that cycle.
 
 ``abr_selftest``: ``loaded_i`` and the synchronized ``strap_i``, the register
 block's ``ist_start_i`` and ``stop_i``, the synchronized ``qack_i``; drives

@@ -169,15 +169,11 @@ module abr_apb_regs
   logic                          ist_start_q;
   logic                          dump_start_q;
   logic         [      MemW-1:0] dump_index_q;
-  logic                          tap_pend_q;  // TAP access deferred behind APB
-  logic                          tap_pend_we_q;
-  logic         [  RegAddrW-1:0] tap_pend_addr_q;
-  logic         [          31:0] tap_pend_wdata_q;
 
   // ACCESS SELECT
-  // A TAP request is a one-cycle pulse. It is served in its own cycle unless an
-  // APB access phase takes that cycle, and is then held and served in the next
-  // one, which can never be another APB access phase.
+  // The bridge holds a TAP request and its fields until they are answered. The
+  // request is served in its first cycle unless an APB access phase takes that
+  // cycle, and then in the next one, which can never be another access phase.
   logic                          apb_access;
   logic                          tap_take;
   logic                          acc_valid;
@@ -187,7 +183,7 @@ module abr_apb_regs
   logic                          acc_strobes;
 
   assign apb_access = psel_i & penable_i;
-  assign tap_take   = (tap_req_i | tap_pend_q) & ~apb_access;
+  assign tap_take   = tap_req_i & ~apb_access;
   assign acc_valid  = apb_access | tap_take;
 
   always_comb begin
@@ -196,11 +192,6 @@ module abr_apb_regs
       acc_addr    = paddr_i;
       acc_wdata   = pwdata_i;
       acc_strobes = &pstrb_i;
-    end else if (tap_pend_q) begin
-      acc_write   = tap_pend_we_q;
-      acc_addr    = tap_pend_addr_q;
-      acc_wdata   = tap_pend_wdata_q;
-      acc_strobes = 1'b1;
     end else begin
       acc_write   = tap_we_i;
       acc_addr    = tap_addr_i;
@@ -541,10 +532,6 @@ module abr_apb_regs
       ist_start_q <= 1'b0;
       dump_start_q <= 1'b0;
       dump_index_q <= DumpCtrlReset[DumpCtrlIndexLsb+:DumpCtrlIndexWidth];
-      tap_pend_q <= 1'b0;
-      tap_pend_we_q <= 1'b0;
-      tap_pend_addr_q <= '0;
-      tap_pend_wdata_q <= '0;
     end else begin
       start_q      <= start_d;
       stop_q       <= stop_d;
@@ -553,16 +540,6 @@ module abr_apb_regs
       loaded_q     <= loaded_i;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       rep_req_q    <= rep_req_d;
-
-      // Deferred TAP access
-      if (tap_req_i && apb_access) begin
-        tap_pend_q       <= 1'b1;
-        tap_pend_we_q    <= tap_we_i;
-        tap_pend_addr_q  <= tap_addr_i;
-        tap_pend_wdata_q <= tap_wdata_i;
-      end else if (tap_take) begin
-        tap_pend_q <= 1'b0;
-      end
 
       // Record in flight and its answer
       if (rep_send) begin
@@ -713,7 +690,8 @@ module abr_apb_regs
   `ABR_REGS_ASSERT(a_rep_request_held, rep_waiting |=> rep_req_o.valid && $stable(rep_req_o))
   `ABR_REGS_ASSERT(a_rep_grant_requested, rep_gnt_i |-> rep_req_o.valid)
   `ABR_REGS_ASSERT(a_rep_answer_expected, rep_rsp_valid_i |-> rec_busy_q && !rep_req_o.valid)
-  `ABR_REGS_ASSERT(a_tap_one_pending, tap_pend_q |-> !tap_req_i)
+  `ABR_REGS_ASSERT(a_tap_held_behind_apb, tap_req_i && apb_access |=> tap_req_i && $stable
+                                          ({tap_we_i, tap_addr_i, tap_wdata_i}))
   `ABR_REGS_ASSERT(a_start_stop_apart, !(start_o && stop_o))
   `ABR_REGS_ASSERT(a_one_start, $onehot0({start_o, ist_start_o, dump_start_o}))
   `ABR_REGS_ASSERT(a_program_clears_refused, fuse_program_o |=> !fuse_refused_q)

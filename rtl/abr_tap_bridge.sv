@@ -132,6 +132,7 @@ module abr_tap_bridge
   logic armed;
   logic seen_q;
   logic issue;
+  logic owed;
 
   // CDC: the request level into the core clock
   abr_sync2 u_sync_request (
@@ -150,6 +151,11 @@ module abr_tap_bridge
   );
 
   assign issue = request_sync && !seen_q;
+
+  // A request that met an APB access phase is seen but not yet acknowledged in
+  // the next cycle, and stays up for that cycle even if a TAP reset has already
+  // dropped request_sync, so the register block always serves it.
+  assign owed  = seen_q && !ack_q && !fault_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,7 +184,7 @@ module abr_tap_bridge
 
   // CDC: the request fields are held by the TCK side from the launch until
   // the answer, so they are stable whenever request_sync is high.
-  assign reg_req_o   = issue;
+  assign reg_req_o   = issue || owed;
   assign reg_we_o    = hold_q.write;
   assign reg_addr_o  = hold_q.addr;
   assign reg_wdata_o = hold_q.wdata;
@@ -194,7 +200,8 @@ module abr_tap_bridge
   `ABR_TCK_ASSERT(DoneIdle_A, done_q |-> !pending_q)
   `ABR_CORE_ASSERT(IssueArmed_A, issue |-> armed)
   `ABR_CORE_ASSERT(AnswerInTime_A, issue && !reg_done_i |=> reg_done_i)
-  `ABR_CORE_ASSERT(DoneRequested_A, reg_done_i |-> $past(issue) || issue)
+  `ABR_CORE_ASSERT(DoneRequested_A, reg_done_i |-> reg_req_o)
+  `ABR_CORE_ASSERT(OwedOnce_A, owed |-> $past(issue) && !$past(reg_done_i))
   `ABR_CORE_ASSERT(AckRequested_A, ack_q |-> $past(request_sync))
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -449,7 +449,7 @@ module abr_regs_tb;
     end
   endtask
 
-  // One TAP request pulse. Returns once tap_done has been seen.
+  // One TAP request, held with its fields until tap_done as the bridge holds it
   task automatic tap_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
                             output logic [31:0] rdata, output logic err);
     int waited = 0;
@@ -462,9 +462,7 @@ module abr_regs_tb;
     #3;
     while (tap_done !== 1'b1) begin
       @(posedge clk);
-      #1;
-      tap_req = 1'b0;
-      #3;
+      #4;
       waited++;
       if (waited > 1) fail("TAP access not done within one cycle of a clash");
     end
@@ -1159,16 +1157,16 @@ module abr_regs_tb;
     apb_err   = pslverr;
     @(posedge clk);
     #1;
-    psel     = 1'b0;
-    penable  = 1'b0;
-    tap_req  = 1'b0;
-    tap_addr = ~tap_address;
+    psel    = 1'b0;
+    penable = 1'b0;
     #3;
     if (tap_done !== 1'b1) fail("TAP access not done in the cycle after the clash");
     tap_result = tap_rdata;
     tap_error  = tap_err;
     @(posedge clk);
     #1;
+    tap_req  = 1'b0;
+    tap_addr = ~tap_address;
     #3;
     if (tap_done !== 1'b0) fail("TAP access done twice");
   endtask

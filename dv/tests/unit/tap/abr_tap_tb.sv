@@ -128,10 +128,11 @@ module abr_tap_tb;
   // access phase takes the cycle, as the register block does.
   bit             collisions = 1'b1;
   logic           apb_cycle = 1'b0;
-  logic           pend_q;
-  logic           pend_we_q;
-  logic    [11:0] pend_addr_q;
-  logic    [31:0] pend_wdata_q;
+  logic           met_q;  // request met an APB cycle
+  logic           took_q;
+  logic           held_we_q;
+  logic    [11:0] held_addr_q;
+  logic    [31:0] held_wdata_q;
   logic    [31:0] scratch_q;
   logic           take;
   logic           acc_we;
@@ -146,10 +147,12 @@ module abr_tap_tb;
     apb_cycle <= collisions && !apb_cycle && ($urandom_range(0, 2) == 0);
   end
 
-  assign take      = (reg_req || pend_q) && !apb_cycle;
-  assign acc_we    = pend_q ? pend_we_q : reg_we;
-  assign acc_addr  = pend_q ? pend_addr_q : reg_addr;
-  assign acc_wdata = pend_q ? pend_wdata_q : reg_wdata;
+  // The register block keeps no copy of a request, so the bridge must hold it
+  // and its fields over an APB cycle.
+  assign take      = reg_req && !apb_cycle;
+  assign acc_we    = reg_we;
+  assign acc_addr  = reg_addr;
+  assign acc_wdata = reg_wdata;
   assign reg_done  = take;
 
   always_comb begin
@@ -171,21 +174,23 @@ module abr_tap_tb;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_q       <= 1'b0;
-      pend_we_q    <= 1'b0;
-      pend_addr_q  <= '0;
-      pend_wdata_q <= '0;
+      met_q        <= 1'b0;
+      took_q       <= 1'b0;
+      held_we_q    <= 1'b0;
+      held_addr_q  <= '0;
+      held_wdata_q <= '0;
       scratch_q    <= '0;
     end else begin
-      if (reg_req && pend_q) fail("request while one is deferred");
-      if (reg_req && apb_cycle) begin
-        pend_q       <= 1'b1;
-        pend_we_q    <= reg_we;
-        pend_addr_q  <= reg_addr;
-        pend_wdata_q <= reg_wdata;
-      end else if (take) begin
-        pend_q <= 1'b0;
+      if (met_q && !reg_req) fail("request dropped after meeting an APB cycle");
+      if (met_q && {reg_we, reg_addr, reg_wdata} !== {held_we_q, held_addr_q, held_wdata_q}) begin
+        fail("request fields changed after meeting an APB cycle");
       end
+      if (took_q && reg_req) fail("request still up after its answer");
+      met_q        <= reg_req && apb_cycle;
+      took_q       <= take;
+      held_we_q    <= reg_we;
+      held_addr_q  <= reg_addr;
+      held_wdata_q <= reg_wdata;
       if (take && acc_we && !reg_err) scratch_q <= acc_wdata;
       if (take) begin
         executed        <= executed + 1;
@@ -198,7 +203,7 @@ module abr_tap_tb;
 
   // Every request field is stable while the request is served
   always @(posedge clk) begin
-    if (rst_n && take && !pend_q && $isunknown({reg_we, reg_addr, reg_wdata})) begin
+    if (rst_n && take && $isunknown({reg_we, reg_addr, reg_wdata})) begin
       fail("unknown request fields at the register port");
     end
   end

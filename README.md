@@ -160,12 +160,6 @@ Figures missed and weaknesses:
 - `cover_bridge_tms_reset_pending`: no test applies the five-TMS reset of
   the TAP while a register access is still pending, so this cover point of
   the test plan is never hit.
-- `MEM_STATUS.NEW_ROWS` and `NEW_COLS` are two bits wide and saturate at 3,
-  while a tag bank can take up to four new rows (two local, two global) in
-  one run.
-- The register block keeps its own copy of a TAP request deferred behind an
-  APB access, although the bridge already holds the request until it is
-  answered, which costs about 20 um2.
 - Mutant rows 17 and 31 (`dv/mutants/mutants.tsv`) name the same line of the
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
