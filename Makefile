@@ -37,13 +37,13 @@ lint-format:
 	done; [ $$bad -eq 0 ] && echo "format: every file formatted"
 
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL)
-	$(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL) $(MIN_PARAMS)
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module abr_top -f $(RTL_F) $(SIM_MODEL)
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module abr_top -f $(RTL_F) $(SIM_MODEL) $(MIN_PARAMS)
 	for option in $(OPTION_OFF); do \
-	  $(VERILATOR) --lint-only -Wall --top-module abr_top -f $(RTL_F) $(SIM_MODEL) \
+	  $(VERILATOR) --lint-only -Wall -Irtl --top-module abr_top -f $(RTL_F) $(SIM_MODEL) \
 	    -G$$option=0 || exit 1; \
 	done
-	$(VERILATOR) --lint-only -Wall --top-module abr_top -DABR_SYNTH -DSYNTHESIS -f $(RTL_F) $(MACRO_MDL)
+	$(VERILATOR) --lint-only -Wall -Irtl --top-module abr_top -DABR_SYNTH -DSYNTHESIS -f $(RTL_F) $(MACRO_MDL)
 
 lint-slang:
 	$(SLANG) -q --top abr_top $(RTL_SRC) $(SIM_MODEL)

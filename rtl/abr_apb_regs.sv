@@ -1,4 +1,6 @@
 // Register block behind the APB4 slave and the TAP access port.
+`include "abr_assert.svh"
+
 module abr_apb_regs
   import abr_pkg::*;
   import abr_reg_pkg::*;
@@ -103,14 +105,6 @@ module abr_apb_regs
   localparam bit DumpOn = HasDump;
 
   localparam int unsigned NumCauses = IrqEnableEnWidth;
-
-`ifndef SYNTHESIS
-  `define ABR_REGS_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
-    else $error("%m: assertion failed");
-`else
-  `define ABR_REGS_ASSERT(name, prop)
-`endif
 
   // TABLE AGAINST SHARED TYPES
   if (BudgetMemsWidth != MemW || MemSelIndexWidth != MemW || UcAddrAddrWidth != UcodeAddrW ||
@@ -674,29 +668,28 @@ module abr_apb_regs
   assign tap_err_o = acc_err;
 
   // ASSERTIONS
-`ifndef SYNTHESIS
+`ifndef ABR_SYNTH
   logic                   apb_setup;
   logic                   rep_waiting;
   logic [RegAddrW+32+4:0] apb_request;
+  logic [  RegAddrW+32:0] tap_request;
 
   assign apb_setup   = psel_i & ~penable_i;
   assign rep_waiting = rep_req_o.valid & ~rep_gnt_i;
   assign apb_request = {pwrite_i, pstrb_i, paddr_i, pwdata_i};
-
-  `ABR_REGS_ASSERT(a_apb_setup_then_access, apb_setup |=> apb_access)
-  `ABR_REGS_ASSERT(a_apb_request_stable, apb_setup |=> $stable(apb_request))
-  `ABR_REGS_ASSERT(a_apb_access_one_cycle, apb_access |=> !penable_i)
-  `ABR_REGS_ASSERT(a_apb_enable_selected, penable_i |-> psel_i)
-  `ABR_REGS_ASSERT(a_rep_request_held, rep_waiting |=> rep_req_o.valid && $stable(rep_req_o))
-  `ABR_REGS_ASSERT(a_rep_grant_requested, rep_gnt_i |-> rep_req_o.valid)
-  `ABR_REGS_ASSERT(a_rep_answer_expected, rep_rsp_valid_i |-> rec_busy_q && !rep_req_o.valid)
-  `ABR_REGS_ASSERT(a_tap_held_behind_apb, tap_req_i && apb_access |=> tap_req_i && $stable
-                                          ({tap_we_i, tap_addr_i, tap_wdata_i}))
-  `ABR_REGS_ASSERT(a_start_stop_apart, !(start_o && stop_o))
-  `ABR_REGS_ASSERT(a_one_start, $onehot0({start_o, ist_start_o, dump_start_o}))
-  `ABR_REGS_ASSERT(a_program_clears_refused, fuse_program_o |=> !fuse_refused_q)
+  assign tap_request = {tap_we_i, tap_addr_i, tap_wdata_i};
 `endif
 
-  `undef ABR_REGS_ASSERT
+  `ABR_ASSERT(ApbSetupThenAccess_A, apb_setup |=> apb_access)
+  `ABR_ASSERT(ApbRequestStable_A, apb_setup |=> $stable(apb_request))
+  `ABR_ASSERT(ApbAccessOneCycle_A, apb_access |=> !penable_i)
+  `ABR_ASSERT(ApbEnableSelected_A, penable_i |-> psel_i)
+  `ABR_ASSERT(RepRequestHeld_A, rep_waiting |=> rep_req_o.valid && $stable(rep_req_o))
+  `ABR_ASSERT(RepGrantRequested_A, rep_gnt_i |-> rep_req_o.valid)
+  `ABR_ASSERT(RepAnswerExpected_A, rep_rsp_valid_i |-> rec_busy_q && !rep_req_o.valid)
+  `ABR_ASSERT(TapHeldBehindApb_A, tap_req_i && apb_access |=> tap_req_i && $stable(tap_request))
+  `ABR_ASSERT(StartStopApart_A, !(start_o && stop_o))
+  `ABR_ASSERT(OneStart_A, $onehot0({start_o, ist_start_o, dump_start_o}))
+  `ABR_ASSERT(ProgramClearsRefused_A, fuse_program_o |=> !fuse_refused_q)
 
 endmodule

@@ -1,12 +1,5 @@
 // Memory collar: test multiplexer, steering, compare and soft-repair register of one SRAM.
-`ifndef ABR_ASSERT
-`ifdef ABR_SYNTH
-`define ABR_ASSERT(name, prop)
-`else
-`define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`endif
-`endif
+`include "abr_assert.svh"
 
 module abr_collar
   import abr_pkg::*;

@@ -1,4 +1,6 @@
 // Group-to-lane multiplexer that turns collar summaries into addressed failure records.
+`include "abr_assert.svh"
+
 module abr_fail_collect
   import abr_pkg::*;
 (
@@ -11,12 +13,6 @@ module abr_fail_collect
     input  abr_fail_sum_t [     NumMems-1:0] sum_i,
     output abr_fail_rec_t [MemsPerGroup-1:0] rec_o
 );
-
-`ifndef ABR_ASSERT
-  `define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
-    else $error("%m: %s", `"name`");
-`endif
 
   localparam int unsigned AlignDepth = RecLat - 1;  // engine command to collar summary
 
@@ -78,7 +74,7 @@ module abr_fail_collect
   // ASSERTIONS
   // The checker flops are kept for formal runs too, where the properties are written as
   // single clocked expressions because the proof front end takes no implication.
-`ifndef SYNTHESIS
+`ifndef ABR_SYNTH
   `define ABR_COLLECT_CHECKS
 `endif
 `ifdef FORMAL
@@ -102,16 +98,16 @@ module abr_fail_collect
     end
 
 `ifdef FORMAL
-    no_record_lost :
+    NoRecordLost_A :
     assert property (@(posedge clk_i) !owed_q || (rec_o[s].valid && rec_o[s].sum == sum_seen_q));
-    no_record_invented :
+    NoRecordInvented_A :
     assert property (@(posedge clk_i) !rec_o[s].valid || owed_q);
 `else
     // Exactly one record, one cycle later, for every failing summary of the group.
-    `ABR_ASSERT(NoRecordLost, owed_q |-> rec_o[s].valid && rec_o[s].sum == sum_seen_q)
-    `ABR_ASSERT(NoRecordInvented, rec_o[s].valid |-> owed_q)
-    `ABR_ASSERT(MemoryOfSlot, rec_o[s].valid |-> rec_o[s].mem[BlockW-1:0] == BlockW'(s))
-    `ABR_ASSERT(FailOnReadOnly,
+    `ABR_ASSERT(NoRecordLost_A, owed_q |-> rec_o[s].valid && rec_o[s].sum == sum_seen_q)
+    `ABR_ASSERT(NoRecordInvented_A, rec_o[s].valid |-> owed_q)
+    `ABR_ASSERT(MemoryOfSlot_A, rec_o[s].valid |-> rec_o[s].mem[BlockW-1:0] == BlockW'(s))
+    `ABR_ASSERT(FailOnReadOnly_A,
                 sum_slot.fail |-> cmd_aligned.valid &&
                 (cmd_aligned.op == OpRead || cmd_aligned.op == OpReport))
 `endif
@@ -121,12 +117,12 @@ module abr_fail_collect
   // Proofs start in reset, since no flop relies on its initial value.
   logic formal_first_q = 1'b1;
   always_ff @(posedge clk_i) formal_first_q <= 1'b0;
-  reset_first :
+  InitialReset :
   assume property (@(posedge clk_i) !formal_first_q || !rst_ni);
-  group_in_range :
+  LegalGroup :
   assume property (@(posedge clk_i) group_i < GroupW'(NumGroups));
 `else
-  `ABR_ASSERT(GroupInRange, group_i < GroupW'(NumGroups))
+  `ABR_ASSERT(GroupInRange_A, group_i < GroupW'(NumGroups))
 `endif
   `undef ABR_COLLECT_CHECKS
 `endif

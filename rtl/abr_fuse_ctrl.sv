@@ -1,12 +1,5 @@
 // Fuse controller: power-up walk and broadcast of the fuse store, append-only programming.
-`ifndef ABR_ASSERT
-`ifdef ABR_SYNTH
-`define ABR_ASSERT(name, prop)
-`else
-`define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`endif
-`endif
+`include "abr_assert.svh"
 
 module abr_fuse_ctrl
   import abr_pkg::*;

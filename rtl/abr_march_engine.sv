@@ -1,4 +1,6 @@
 // March engine of one test lane, one operation per cycle from microcode.
+`include "abr_assert.svh"
+
 module abr_march_engine
   import abr_pkg::*;
 (
@@ -20,9 +22,6 @@ module abr_march_engine
     output logic                          done_o,
     output logic                          stopped_o
 );
-
-  `define ABR_ENGINE_ASSERT(name, prop) \
-  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
   typedef enum logic [2:0] {
     EngIdle,
@@ -450,21 +449,23 @@ module abr_march_engine
   assign unused_cfg = ^{cfg_i.mode, cfg_i.passes, cfg_i.budget, cfg_i.mem_en, cfg_i.algo};
 
   // ASSERTIONS
-`ifndef SYNTHESIS
   // Assertions sample the asynchronous reset in disable iff, which is not a flop.
   /* verilator lint_off SYNCASYNCNET */
-  `ABR_ENGINE_ASSERT(IdleSilent_A, !busy_o |-> !cmd_o.valid)
-  `ABR_ENGINE_ASSERT(HoldSilent_A, hold_i |=> !cmd_o.valid)
-  `ABR_ENGINE_ASSERT(PauseSilent_A, state_q == EngPause |=> !cmd_o.valid)
-  `ABR_ENGINE_ASSERT(NoBubble_A,
-                     (state_q == EngOps || state_q == EngReport) && !hold_i |=> cmd_o.valid)
-  `ABR_ENGINE_ASSERT(RowInRange_A, cmd_o.valid && cmd_o.op != OpReport |-> cmd_o.row <= rows_max)
-  `ABR_ENGINE_ASSERT(ReportRow_A, cmd_o.valid && cmd_o.op == OpReport |-> cmd_o.row < RowW'(8))
-  `ABR_ENGINE_ASSERT(OpKnown_A, cmd_o.valid |-> cmd_o.op != OpNone)
-  `ABR_ENGINE_ASSERT(MirrorRow_A, state_q == EngOps |-> row_q + row_mirror_q == rows_max)
-  `ABR_ENGINE_ASSERT(DonePulse_A, done_o |=> !done_o)
-  `ABR_ENGINE_ASSERT(DoneIdle_A, done_o |-> !busy_o)
+  `ABR_ASSERT(IdleSilent_A, !busy_o |-> !cmd_o.valid)
+  `ABR_ASSERT(HoldSilent_A, hold_i |=> !cmd_o.valid)
+  `ABR_ASSERT(PauseSilent_A, state_q == EngPause |=> !cmd_o.valid)
+  `ABR_ASSERT(NoBubble_A, (state_q == EngOps || state_q == EngReport) && !hold_i |=> cmd_o.valid)
+  `ABR_ASSERT(RowInRange_A, cmd_o.valid && cmd_o.op != OpReport |-> cmd_o.row <= rows_max)
+  `ABR_ASSERT(ReportRow_A, cmd_o.valid && cmd_o.op == OpReport |-> cmd_o.row < RowW'(8))
+  `ABR_ASSERT(OpKnown_A, cmd_o.valid |-> cmd_o.op != OpNone)
+  `ABR_ASSERT(MirrorRow_A, state_q == EngOps |-> row_q + row_mirror_q == rows_max)
+  `ABR_ASSERT(DonePulse_A, done_o |=> !done_o)
+  `ABR_ASSERT(DoneIdle_A, done_o |-> !busy_o)
+  `ABR_ASSERT(SettingsHeld_A, busy_o |-> $stable({cfg_i.algo, cfg_i.fast_col, cfg_i.complement,
+                                                  cfg_i.bg_mask, cfg_i.retention}))
+  `ABR_ASSERT(OutputsKnown_A, !$isunknown({cmd_o, busy_o, done_o, stopped_o}))
 
+`ifndef ABR_SYNTH
   // The element after the current one is fetched before the current one ends
   logic next_fresh_q;
 
@@ -478,15 +479,8 @@ module abr_march_engine
     end
   end
 
-  `ABR_ENGINE_ASSERT(NextFetched_A, state_q == EngOps && elem_end |-> next_fresh_q)
-  `ABR_ENGINE_ASSERT(SettingsHeld_A, busy_o |-> $stable({cfg_i.algo, cfg_i.fast_col,
-                                                         cfg_i.complement, cfg_i.bg_mask,
-                                                         cfg_i.retention}))
-  `ABR_ENGINE_ASSERT(OutputsKnown_A, !$isunknown({cmd_o, busy_o, done_o, stopped_o}))
-
-  /* verilator lint_on SYNCASYNCNET */
+  `ABR_ASSERT(NextFetched_A, state_q == EngOps && elem_end |-> next_fresh_q)
 `endif
-
-  `undef ABR_ENGINE_ASSERT
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

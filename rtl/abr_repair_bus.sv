@@ -1,12 +1,5 @@
 // Round-robin arbiter and registered broadcast of repair records to every repair register.
-`ifndef ABR_ASSERT
-`ifdef ABR_SYNTH
-`define ABR_ASSERT(name, prop)
-`else
-`define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`endif
-`endif
+`include "abr_assert.svh"
 
 module abr_repair_bus
   import abr_pkg::*;

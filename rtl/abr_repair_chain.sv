@@ -1,12 +1,5 @@
 // Repair chain controller: recirculating readout and image load through CHAIN_DATA.
-`ifndef ABR_ASSERT
-`ifdef ABR_SYNTH
-`define ABR_ASSERT(name, prop)
-`else
-`define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`endif
-`endif
+`include "abr_assert.svh"
 
 module abr_repair_chain #(
     parameter int unsigned ChainBits     = 1920,

@@ -1,12 +1,5 @@
 // Run control: group launch under the power budget and per-memory status.
-`ifndef ABR_ASSERT
-`ifdef ABR_SYNTH
-`define ABR_ASSERT(name, prop)
-`else
-`define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`endif
-`endif
+`include "abr_assert.svh"
 
 module abr_scheduler
   import abr_pkg::*;

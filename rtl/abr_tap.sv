@@ -1,4 +1,6 @@
 // IEEE 1149.1 TAP controller with BYPASS, IDCODE and the register-access data register.
+`include "abr_assert.svh"
+
 module abr_tap
   import abr_tap_pkg::*;
 #(
@@ -23,9 +25,6 @@ module abr_tap
     input  logic                        error_i,
     input  logic         [TapDataW-1:0] rdata_i
 );
-
-  `define ABR_TAP_ASSERT(name, prop) \
-  name: assert property (@(posedge tck_i) disable iff (!rst_ni) (prop));
 
   // CONTROLLER
   // Kept in its 4-bit encoding, since a one-hot recoding costs twelve
@@ -156,16 +155,12 @@ module abr_tap
   assign req_o    = shift_q;
 
   // ASSERTIONS
-`ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
-  `ABR_TAP_ASSERT(LaunchIdle_A, launch_o |-> !busy_i)
-  `ABR_TAP_ASSERT(BusyNotDone_A, busy_i |-> !done_i && !error_i)
-  `ABR_TAP_ASSERT(ErrorDone_A, error_i |-> done_i)
-  `ABR_TAP_ASSERT(ResetIdle_A, reset_o |=> !busy_i && !done_i)
-  `ABR_TAP_ASSERT(StateKnown_A, !$isunknown({state_q, ir_q, tdo_en_q}))
+  `ABR_ASSERT_CLK(LaunchIdle_A, tck_i, rst_ni, launch_o |-> !busy_i)
+  `ABR_ASSERT_CLK(BusyNotDone_A, tck_i, rst_ni, busy_i |-> !done_i && !error_i)
+  `ABR_ASSERT_CLK(ErrorDone_A, tck_i, rst_ni, error_i |-> done_i)
+  `ABR_ASSERT_CLK(ResetIdle_A, tck_i, rst_ni, reset_o |=> !busy_i && !done_i)
+  `ABR_ASSERT_CLK(StateKnown_A, tck_i, rst_ni, !$isunknown({state_q, ir_q, tdo_en_q}))
   /* verilator lint_on SYNCASYNCNET */
-`endif
-
-  `undef ABR_TAP_ASSERT
 
 endmodule

@@ -1,4 +1,6 @@
 // Register-access bridge from the TCK domain into the core clock and back.
+`include "abr_assert.svh"
+
 module abr_tap_bridge
   import abr_tap_pkg::*;
 (
@@ -30,11 +32,6 @@ module abr_tap_bridge
     input  logic         [TapDataW-1:0] reg_rdata_i,
     input  logic                        reg_err_i
 );
-
-  `define ABR_TCK_ASSERT(name, prop) \
-  name: assert property (@(posedge tck_i) disable iff (!tap_rst_ni) (prop));
-  `define ABR_CORE_ASSERT(name, prop) \
-  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
   // TCK SIDE
   // A four-phase handshake. The request stays high until the core answers or
@@ -190,23 +187,18 @@ module abr_tap_bridge
   assign reg_wdata_o = hold_q.wdata;
 
   // ASSERTIONS
-`ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
-  `ABR_TCK_ASSERT(LaunchIdle_A, launch_i |-> !pending_q)
-  `ABR_TCK_ASSERT(RequestPending_A, request_q |-> pending_q)
-  `ABR_TCK_ASSERT(RequestHeld_A,
+  `ABR_ASSERT_CLK(LaunchIdle_A, tck_i, tap_rst_ni, launch_i |-> !pending_q)
+  `ABR_ASSERT_CLK(RequestPending_A, tck_i, tap_rst_ni, request_q |-> pending_q)
+  `ABR_ASSERT_CLK(RequestHeld_A, tck_i, tap_rst_ni,
                   request_q && !ack_sync && !tap_reset_i && core_up_sync |=> request_q && $stable
                   (hold_q))
-  `ABR_TCK_ASSERT(DoneIdle_A, done_q |-> !pending_q)
-  `ABR_CORE_ASSERT(IssueArmed_A, issue |-> armed)
-  `ABR_CORE_ASSERT(AnswerInTime_A, issue && !reg_done_i |=> reg_done_i)
-  `ABR_CORE_ASSERT(DoneRequested_A, reg_done_i |-> reg_req_o)
-  `ABR_CORE_ASSERT(OwedOnce_A, owed |-> $past(issue) && !$past(reg_done_i))
-  `ABR_CORE_ASSERT(AckRequested_A, ack_q |-> $past(request_sync))
+  `ABR_ASSERT_CLK(DoneIdle_A, tck_i, tap_rst_ni, done_q |-> !pending_q)
+  `ABR_ASSERT(IssueArmed_A, issue |-> armed)
+  `ABR_ASSERT(AnswerInTime_A, issue && !reg_done_i |=> reg_done_i)
+  `ABR_ASSERT(DoneRequested_A, reg_done_i |-> reg_req_o)
+  `ABR_ASSERT(OwedOnce_A, owed |-> $past(issue) && !$past(reg_done_i))
+  `ABR_ASSERT(AckRequested_A, ack_q |-> $past(request_sync))
   /* verilator lint_on SYNCASYNCNET */
-`endif
-
-  `undef ABR_TCK_ASSERT
-  `undef ABR_CORE_ASSERT
 
 endmodule

@@ -1,4 +1,6 @@
 // Memory self-test and repair subsystem for the 48 home-node SRAMs.
+`include "abr_assert.svh"
+
 module abr_top
   import abr_pkg::*;
 #(
@@ -889,5 +891,14 @@ module abr_top
         .chain_so_o (chain[Mem])
     );
   end
+
+  // ASSERTIONS
+  // The dump reads the records of lane 0 only. A dump starts with every lane
+  // idle and its one group goes to the lowest free lane, so no other lane runs.
+  /* verilator lint_off SYNCASYNCNET */
+  `ABR_ASSERT_CLK(DumpStartsIdle_A, clk_i, rst_n, dump_start |-> lane_busy == '0)
+  `ABR_ASSERT_CLK(DumpInLaneZero_A, clk_i, rst_n, dump_busy |-> (lane_busy >> 1) == '0)
+  `ABR_ASSERT_CLK(ReadyLoaded_A, clk_i, rst_n, ready_o |-> repair_loaded)
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -1,4 +1,6 @@
 // Microcode store of the built-in programs and the programmable elements, read by every lane.
+`include "abr_assert.svh"
+
 module abr_ucode_store
   import abr_pkg::*;
 #(
@@ -19,12 +21,6 @@ module abr_ucode_store
     output logic      [  NumPorts-1:0]                 fetch_grant_o,
     output abr_elem_t                                  fetch_elem_o
 );
-
-`ifndef ABR_ASSERT
-  `define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
-    else $error("%m: %s", `"name`");
-`endif
 
   // PROGRAMMABLE ELEMENTS
   abr_elem_t [UcodeProgDepth-1:0] elem_q;
@@ -124,11 +120,9 @@ module abr_ucode_store
   assign first_o      = algo_i[2] ? elem_q[0] : rom_first;
 
   // ASSERTIONS
-`ifndef SYNTHESIS
-  `ABR_ASSERT(HeldWhileLocked, lock_i |=> $stable(elem_q))
-  `ABR_ASSERT(ReadBack, rdata_o == elem_q[addr_i])
-  `ABR_ASSERT(AtMostOneGrant, $onehot0(fetch_grant_o))
-  `ABR_ASSERT(TurnInRange, int'(turn_q) < int'(NumPorts))
-`endif
+  `ABR_ASSERT(HeldWhileLocked_A, lock_i |=> $stable(elem_q))
+  `ABR_ASSERT(ReadBack_A, rdata_o == elem_q[addr_i])
+  `ABR_ASSERT(AtMostOneGrant_A, $onehot0(fetch_grant_o))
+  `ABR_ASSERT(TurnInRange_A, int'(turn_q) < int'(NumPorts))
 
 endmodule

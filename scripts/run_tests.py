@@ -96,7 +96,7 @@ def build(bench, build_dir, jobs, root=ROOT, coverage=False):
         if coverage else []
     cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
            "-Wno-lint", "-Wno-style"] + cover + ["--top-module", top, "-Mdir", str(out),
-           "+incdir+dv/tb", "+incdir+dv/tests/top",
+           "+incdir+rtl", "+incdir+dv/tb", "+incdir+dv/tests/top",
            "+incdir+" + str(pathlib.Path(srcs[0]).parent), "-Idv/model",
            "-CFLAGS", "-I" + str(root / "dv/model")] + list(params) + defines
     cmd += rtl_sources(root) + ["dv/tb/abr_array_model.sv"] + srcs

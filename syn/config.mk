@@ -8,6 +8,7 @@ ABR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export VERILOG_FILES   = $(addprefix $(ABR_ROOT)/,$(filter %.sv %.v,$(shell cat $(ABR_ROOT)/rtl/abr.f)))
 export VERILOG_DEFINES = -D ABR_SYNTH
+export VERILOG_INCLUDE_DIRS = $(ABR_ROOT)/rtl
 export SDC_FILE        = $(ABR_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS

@@ -12,10 +12,11 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS --top abr_fail_collect_props abr_pkg.sv abr_fail_collect.sv abr_fail_collect_props.sv
+read_slang -DSYNTHESIS -DABR_SYNTH --top abr_fail_collect_props abr_pkg.sv abr_fail_collect.sv abr_fail_collect_props.sv
 prep -top abr_fail_collect_props
 
 [files]
+rtl/abr_assert.svh
 rtl/abr_pkg.sv
 rtl/abr_fail_collect.sv
 dv/formal/abr_fail_collect_props.sv

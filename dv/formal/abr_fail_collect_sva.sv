@@ -1,4 +1,6 @@
 // Failure-collection properties of the proof, bound into every simulation.
+`include "abr_assert.svh"
+
 module abr_fail_collect_sva
   import abr_pkg::*;
 (
@@ -9,12 +11,6 @@ module abr_fail_collect_sva
     input abr_fail_sum_t [     NumMems-1:0] sum_i,
     input abr_fail_rec_t [MemsPerGroup-1:0] rec_o
 );
-
-`ifndef ABR_ASSERT
-  `define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
-    else $error("%m: %s", `"name`");
-`endif
 
 `ifndef SYNTHESIS
   localparam int unsigned SumStage = RecLat - 1;
@@ -62,12 +58,12 @@ module abr_fail_collect_sva
     assign owed = cmd_q[RecLat].valid &&
         (cmd_q[RecLat].op == OpReport || (cmd_q[RecLat].op == OpRead && sum_q[s].fail));
 
-    `ABR_ASSERT(SummaryWithCommand, sum_now[s].fail |-> summary_cmd)
+    `ABR_ASSERT(SummaryWithCommand_A, sum_now[s].fail |-> summary_cmd)
 
     // RECORDS
     // One record per owed record and none otherwise, so nothing is lost or duplicated
-    `ABR_ASSERT(RecordOnce, group_ok_q |-> rec_o[s].valid == owed)
-    `ABR_ASSERT(RecordFields,
+    `ABR_ASSERT(RecordOnce_A, group_ok_q |-> rec_o[s].valid == owed)
+    `ABR_ASSERT(RecordFields_A,
                 group_ok_q && owed |->
                 rec_o[s].report == (cmd_q[RecLat].op == OpReport) &&
                 rec_o[s].test == cmd_q[RecLat].test &&

@@ -18,5 +18,6 @@ cover: read_slang -DSYNTHESIS -DABR_SYNTH -G ChainBits=32 --top abr_repair_chain
 prep -top abr_repair_chain_props
 
 [files]
+rtl/abr_assert.svh
 rtl/abr_repair_chain.sv
 dv/formal/abr_repair_chain_props.sv

@@ -16,6 +16,7 @@ read_slang -DSYNTHESIS --top abr_analyzer_search abr_pkg.sv abr_analyzer_pkg.sv 
 prep -top abr_analyzer_search
 
 [files]
+rtl/abr_assert.svh
 rtl/abr_pkg.sv
 rtl/abr_analyzer_pkg.sv
 rtl/abr_analyzer_search.sv
