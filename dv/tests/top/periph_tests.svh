@@ -14,8 +14,9 @@ localparam int unsigned IstStopped = 5;
 localparam int unsigned IstFail = 6;
 
 // REGISTER-BLOCK PORT MONITOR
-// Requests at the register block's TAP port and APB access phases, by the
-// core cycle in which the register block takes them
+// Requests at the register block's TAP port, by the core cycle in which they
+// arrive, and APB access phases. The bridge holds a request until it is
+// answered, so a request is logged in its first cycle at the port.
 typedef struct {
   longint unsigned cycle;
   bit              write;
@@ -24,13 +25,15 @@ typedef struct {
   bit              loaded;
 } periph_access_t;
 
-periph_access_t periph_tap_log       [$];
-periph_access_t periph_apb_log       [$];
+periph_access_t periph_tap_log          [$];
+periph_access_t periph_apb_log          [$];
 bit             periph_log_on = 1'b0;
+bit             periph_tap_req_q = 1'b0;
 
 always @(posedge clk) begin
+  periph_tap_req_q <= dut.u_regs.tap_req_i === 1'b1;
   if (periph_log_on) begin
-    if (dut.u_regs.tap_req_i === 1'b1)
+    if (dut.u_regs.tap_req_i === 1'b1 && !periph_tap_req_q)
       periph_tap_log.push_back('{cycle, dut.u_regs.tap_we_i, dut.u_regs.tap_addr_i,
                                dut.u_regs.tap_wdata_i, repair_loaded === 1'b1});
     if (psel && penable && pready)
