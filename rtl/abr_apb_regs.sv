@@ -1,4 +1,6 @@
 // Register block behind the APB4 slave and the TAP access port.
+`include "abr_assert.svh"
+
 module abr_apb_regs
   import abr_pkg::*;
   import abr_reg_pkg::*;
@@ -104,14 +106,6 @@ module abr_apb_regs
 
   localparam int unsigned NumCauses = IrqEnableEnWidth;
 
-`ifndef SYNTHESIS
-  `define ABR_REGS_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
-    else $error("%m: assertion failed");
-`else
-  `define ABR_REGS_ASSERT(name, prop)
-`endif
-
   // TABLE AGAINST SHARED TYPES
   if (BudgetMemsWidth != MemW || MemSelIndexWidth != MemW || UcAddrAddrWidth != UcodeAddrW ||
       RetentionCyclesWidth != RetentionW || RepWrRecWidth != RepRecW ||
@@ -169,15 +163,11 @@ module abr_apb_regs
   logic                          ist_start_q;
   logic                          dump_start_q;
   logic         [      MemW-1:0] dump_index_q;
-  logic                          tap_pend_q;  // TAP access deferred behind APB
-  logic                          tap_pend_we_q;
-  logic         [  RegAddrW-1:0] tap_pend_addr_q;
-  logic         [          31:0] tap_pend_wdata_q;
 
   // ACCESS SELECT
-  // A TAP request is a one-cycle pulse. It is served in its own cycle unless an
-  // APB access phase takes that cycle, and is then held and served in the next
-  // one, which can never be another APB access phase.
+  // The bridge holds a TAP request and its fields until they are answered. The
+  // request is served in its first cycle unless an APB access phase takes that
+  // cycle, and then in the next one, which can never be another access phase.
   logic                          apb_access;
   logic                          tap_take;
   logic                          acc_valid;
@@ -187,7 +177,7 @@ module abr_apb_regs
   logic                          acc_strobes;
 
   assign apb_access = psel_i & penable_i;
-  assign tap_take   = (tap_req_i | tap_pend_q) & ~apb_access;
+  assign tap_take   = tap_req_i & ~apb_access;
   assign acc_valid  = apb_access | tap_take;
 
   always_comb begin
@@ -196,11 +186,6 @@ module abr_apb_regs
       acc_addr    = paddr_i;
       acc_wdata   = pwdata_i;
       acc_strobes = &pstrb_i;
-    end else if (tap_pend_q) begin
-      acc_write   = tap_pend_we_q;
-      acc_addr    = tap_pend_addr_q;
-      acc_wdata   = tap_pend_wdata_q;
-      acc_strobes = 1'b1;
     end else begin
       acc_write   = tap_we_i;
       acc_addr    = tap_addr_i;
@@ -541,10 +526,6 @@ module abr_apb_regs
       ist_start_q <= 1'b0;
       dump_start_q <= 1'b0;
       dump_index_q <= DumpCtrlReset[DumpCtrlIndexLsb+:DumpCtrlIndexWidth];
-      tap_pend_q <= 1'b0;
-      tap_pend_we_q <= 1'b0;
-      tap_pend_addr_q <= '0;
-      tap_pend_wdata_q <= '0;
     end else begin
       start_q      <= start_d;
       stop_q       <= stop_d;
@@ -553,16 +534,6 @@ module abr_apb_regs
       loaded_q     <= loaded_i;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       rep_req_q    <= rep_req_d;
-
-      // Deferred TAP access
-      if (tap_req_i && apb_access) begin
-        tap_pend_q       <= 1'b1;
-        tap_pend_we_q    <= tap_we_i;
-        tap_pend_addr_q  <= tap_addr_i;
-        tap_pend_wdata_q <= tap_wdata_i;
-      end else if (tap_take) begin
-        tap_pend_q <= 1'b0;
-      end
 
       // Record in flight and its answer
       if (rep_send) begin
@@ -697,28 +668,28 @@ module abr_apb_regs
   assign tap_err_o = acc_err;
 
   // ASSERTIONS
-`ifndef SYNTHESIS
+`ifndef ABR_SYNTH
   logic                   apb_setup;
   logic                   rep_waiting;
   logic [RegAddrW+32+4:0] apb_request;
+  logic [  RegAddrW+32:0] tap_request;
 
   assign apb_setup   = psel_i & ~penable_i;
   assign rep_waiting = rep_req_o.valid & ~rep_gnt_i;
   assign apb_request = {pwrite_i, pstrb_i, paddr_i, pwdata_i};
-
-  `ABR_REGS_ASSERT(a_apb_setup_then_access, apb_setup |=> apb_access)
-  `ABR_REGS_ASSERT(a_apb_request_stable, apb_setup |=> $stable(apb_request))
-  `ABR_REGS_ASSERT(a_apb_access_one_cycle, apb_access |=> !penable_i)
-  `ABR_REGS_ASSERT(a_apb_enable_selected, penable_i |-> psel_i)
-  `ABR_REGS_ASSERT(a_rep_request_held, rep_waiting |=> rep_req_o.valid && $stable(rep_req_o))
-  `ABR_REGS_ASSERT(a_rep_grant_requested, rep_gnt_i |-> rep_req_o.valid)
-  `ABR_REGS_ASSERT(a_rep_answer_expected, rep_rsp_valid_i |-> rec_busy_q && !rep_req_o.valid)
-  `ABR_REGS_ASSERT(a_tap_one_pending, tap_pend_q |-> !tap_req_i)
-  `ABR_REGS_ASSERT(a_start_stop_apart, !(start_o && stop_o))
-  `ABR_REGS_ASSERT(a_one_start, $onehot0({start_o, ist_start_o, dump_start_o}))
-  `ABR_REGS_ASSERT(a_program_clears_refused, fuse_program_o |=> !fuse_refused_q)
+  assign tap_request = {tap_we_i, tap_addr_i, tap_wdata_i};
 `endif
 
-  `undef ABR_REGS_ASSERT
+  `ABR_ASSERT(ApbSetupThenAccess_A, apb_setup |=> apb_access)
+  `ABR_ASSERT(ApbRequestStable_A, apb_setup |=> $stable(apb_request))
+  `ABR_ASSERT(ApbAccessOneCycle_A, apb_access |=> !penable_i)
+  `ABR_ASSERT(ApbEnableSelected_A, penable_i |-> psel_i)
+  `ABR_ASSERT(RepRequestHeld_A, rep_waiting |=> rep_req_o.valid && $stable(rep_req_o))
+  `ABR_ASSERT(RepGrantRequested_A, rep_gnt_i |-> rep_req_o.valid)
+  `ABR_ASSERT(RepAnswerExpected_A, rep_rsp_valid_i |-> rec_busy_q && !rep_req_o.valid)
+  `ABR_ASSERT(TapHeldBehindApb_A, tap_req_i && apb_access |=> tap_req_i && $stable(tap_request))
+  `ABR_ASSERT(StartStopApart_A, !(start_o && stop_o))
+  `ABR_ASSERT(OneStart_A, $onehot0({start_o, ist_start_o, dump_start_o}))
+  `ABR_ASSERT(ProgramClearsRefused_A, fuse_program_o |=> !fuse_refused_q)
 
 endmodule

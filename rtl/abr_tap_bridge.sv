@@ -1,4 +1,6 @@
 // Register-access bridge from the TCK domain into the core clock and back.
+`include "abr_assert.svh"
+
 module abr_tap_bridge
   import abr_tap_pkg::*;
 (
@@ -30,11 +32,6 @@ module abr_tap_bridge
     input  logic         [TapDataW-1:0] reg_rdata_i,
     input  logic                        reg_err_i
 );
-
-  `define ABR_TCK_ASSERT(name, prop) \
-  name: assert property (@(posedge tck_i) disable iff (!tap_rst_ni) (prop));
-  `define ABR_CORE_ASSERT(name, prop) \
-  name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
   // TCK SIDE
   // A four-phase handshake. The request stays high until the core answers or
@@ -132,6 +129,7 @@ module abr_tap_bridge
   logic armed;
   logic seen_q;
   logic issue;
+  logic owed;
 
   // CDC: the request level into the core clock
   abr_sync2 u_sync_request (
@@ -150,6 +148,11 @@ module abr_tap_bridge
   );
 
   assign issue = request_sync && !seen_q;
+
+  // A request that met an APB access phase is seen but not yet acknowledged in
+  // the next cycle, and stays up for that cycle even if a TAP reset has already
+  // dropped request_sync, so the register block always serves it.
+  assign owed  = seen_q && !ack_q && !fault_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,28 +181,24 @@ module abr_tap_bridge
 
   // CDC: the request fields are held by the TCK side from the launch until
   // the answer, so they are stable whenever request_sync is high.
-  assign reg_req_o   = issue;
+  assign reg_req_o   = issue || owed;
   assign reg_we_o    = hold_q.write;
   assign reg_addr_o  = hold_q.addr;
   assign reg_wdata_o = hold_q.wdata;
 
   // ASSERTIONS
-`ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
-  `ABR_TCK_ASSERT(LaunchIdle_A, launch_i |-> !pending_q)
-  `ABR_TCK_ASSERT(RequestPending_A, request_q |-> pending_q)
-  `ABR_TCK_ASSERT(RequestHeld_A,
+  `ABR_ASSERT_CLK(LaunchIdle_A, tck_i, tap_rst_ni, launch_i |-> !pending_q)
+  `ABR_ASSERT_CLK(RequestPending_A, tck_i, tap_rst_ni, request_q |-> pending_q)
+  `ABR_ASSERT_CLK(RequestHeld_A, tck_i, tap_rst_ni,
                   request_q && !ack_sync && !tap_reset_i && core_up_sync |=> request_q && $stable
                   (hold_q))
-  `ABR_TCK_ASSERT(DoneIdle_A, done_q |-> !pending_q)
-  `ABR_CORE_ASSERT(IssueArmed_A, issue |-> armed)
-  `ABR_CORE_ASSERT(AnswerInTime_A, issue && !reg_done_i |=> reg_done_i)
-  `ABR_CORE_ASSERT(DoneRequested_A, reg_done_i |-> $past(issue) || issue)
-  `ABR_CORE_ASSERT(AckRequested_A, ack_q |-> $past(request_sync))
+  `ABR_ASSERT_CLK(DoneIdle_A, tck_i, tap_rst_ni, done_q |-> !pending_q)
+  `ABR_ASSERT(IssueArmed_A, issue |-> armed)
+  `ABR_ASSERT(AnswerInTime_A, issue && !reg_done_i |=> reg_done_i)
+  `ABR_ASSERT(DoneRequested_A, reg_done_i |-> reg_req_o)
+  `ABR_ASSERT(OwedOnce_A, owed |-> $past(issue) && !$past(reg_done_i))
+  `ABR_ASSERT(AckRequested_A, ack_q |-> $past(request_sync))
   /* verilator lint_on SYNCASYNCNET */
-`endif
-
-  `undef ABR_TCK_ASSERT
-  `undef ABR_CORE_ASSERT
 
 endmodule
