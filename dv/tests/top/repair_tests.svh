@@ -398,8 +398,8 @@ task automatic repair_modes();
   end
 endtask
 
-// Review 1: stuck bit in row 7 and in unused spare row 0 of a data buffer
-task automatic repair_review1_spare_row();
+// Stuck bit in row 7 and in unused spare row 0 of a data buffer
+task automatic repair_defective_spare_row_retest();
   repair_clear_faults();
   repair_stuck(32, 7, 1, 50, 1);
   repair_stuck(32, DbufRows, 2, 90, 0);
@@ -847,22 +847,22 @@ task automatic repair_reset_traffic();
   wait_loaded();
 endtask
 
-// Review 4: tag row 37 fails at bits 3, 20 and 61 in three different words
-task automatic repair_review4_three_cols();
+// Tag row 37 fails at bits 3, 20 and 61 in three different words
+task automatic repair_tag_row_three_columns();
   repair_clear_faults();
   repair_stuck(13, 37, 0, 3, 1);
   repair_stuck(13, 37, 1, 20, 0);
   repair_stuck(13, 37, 2, 61, 1);
   wait_loaded();
   repair_run(repair_group_mask(3), ModeRepair, 8);
-  repair_expect_repaired(repair_group_mask(3), "review 4");
-  repair_check_records(repair_group_mask(3), "review 4");
-  repair_check_spares(repair_group_mask(3), "review 4");
-  repair_traffic(repair_group_mask(3), 1500, "review 4");
+  repair_expect_repaired(repair_group_mask(3), "three columns");
+  repair_check_records(repair_group_mask(3), "three columns");
+  repair_check_spares(repair_group_mask(3), "three columns");
+  repair_traffic(repair_group_mask(3), 1500, "three columns");
 endtask
 
-// Review 6: bad bit line read in fast-row and fast-column order
-task automatic repair_review6_bit_line(input bit fast_col);
+// Bad bit line read in fast-row and fast-column order
+task automatic repair_bitline_order(input bit fast_col);
   int unsigned run, longest;
   longint unsigned last_cycle;
   repair_clear_faults();
@@ -870,8 +870,8 @@ task automatic repair_review6_bit_line(input bit fast_col);
   repair_stuck(44, 50, 1, 3, 0);
   wait_loaded();
   repair_run(repair_group_mask(11), ModeRepair, 8, fast_col ? 32'h11 : 32'h10);
-  repair_expect_repaired(repair_group_mask(11), "review 6");
-  repair_check_records(repair_group_mask(11), "review 6");
+  repair_expect_repaired(repair_group_mask(11), "bit line 70");
+  repair_check_records(repair_group_mask(11), "bit line 70");
 
   // Records on consecutive rows in consecutive cycles
   longest    = 0;
@@ -886,12 +886,12 @@ task automatic repair_review6_bit_line(input bit fast_col);
   end
   if (!fast_col)
     tb_check(longest >= 3, $sformatf("longest run of back-to-back records %0d", longest));
-  repair_traffic(repair_group_mask(11), 1500, "review 6");
+  repair_traffic(repair_group_mask(11), 1500, "bit line 70");
 endtask
 
-// Review 9: start and record writes in the first cycles after reset are
+// Start and record writes in the first cycles after reset are
 // refused, no lane runs, and the start is accepted after the broadcast
-task automatic repair_review9_early_start();
+task automatic repair_start_before_broadcast();
   bit err, covered;
   int used;
   repair_clear_faults();
@@ -910,8 +910,8 @@ task automatic repair_review9_early_start();
   reg_expect(RegStatus, 32'h0, 32'h1, "STATUS.BUSY after a refused start");
   wait_loaded();
   repair_run(repair_group_mask(10), ModeRepair, 8);
-  repair_expect_repaired(repair_group_mask(10), "review 9");
-  repair_check_records(repair_group_mask(10), "review 9");
+  repair_expect_repaired(repair_group_mask(10), "start before broadcast");
+  repair_check_records(repair_group_mask(10), "start before broadcast");
   quiesce(1'b1);
   repair_covered(40, 30, 8, covered, used);
   tb_check(covered && used == 1, $sformatf(
@@ -919,9 +919,9 @@ task automatic repair_review9_early_start();
   quiesce(1'b0);
 endtask
 
-// Review 10: data-buffer spare column slot 144 stuck on both spare rows and
+// Data-buffer spare column slot 144 stuck on both spare rows and
 // normal rows, with a must-repair row that needs a spare row
-task automatic repair_review10_slot_rows();
+task automatic repair_stuck_slot_spare_rows();
   repair_clear_faults();
   repair_stuck(34, DbufRows, 0, DbufBits, 1);
   repair_stuck(34, DbufRows + 1, 0, DbufBits, 1);
@@ -931,14 +931,14 @@ task automatic repair_review10_slot_rows();
   repair_stuck(34, 50, 2, 30, 1);
   wait_loaded();
   repair_run(repair_group_mask(8), ModeRepair, 8);
-  repair_expect_repaired(repair_group_mask(8), "review 10");
-  repair_check_records(repair_group_mask(8), "review 10");
-  repair_check_spares(repair_group_mask(8), "review 10");
-  repair_traffic(repair_group_mask(8), 1500, "review 10");
+  repair_expect_repaired(repair_group_mask(8), "stuck slot 144");
+  repair_check_records(repair_group_mask(8), "stuck slot 144");
+  repair_check_spares(repair_group_mask(8), "stuck slot 144");
+  repair_traffic(repair_group_mask(8), 1500, "stuck slot 144");
 endtask
 
-// Review 11: word line 100 dead in all four blocks of tag group 1
-task automatic repair_review11_word_line();
+// Word line 100 dead in all four blocks of tag group 1
+task automatic repair_wordline_four_blocks();
   repair_clear_faults();
   for (int m = 4; m < 8; m++) begin
     int rc;
@@ -950,14 +950,15 @@ task automatic repair_review11_word_line();
   repair_check_cells = 1'b0;
   wait_loaded();
   repair_run(repair_group_mask(1), ModeRepair, 8);
-  repair_expect_repaired(repair_group_mask(1), "review 11");
-  repair_check_records(repair_group_mask(1), "review 11");
+  repair_expect_repaired(repair_group_mask(1), "word line 100");
+  repair_check_records(repair_group_mask(1), "word line 100");
   foreach (rec_log[i])
     if (!rec_log[i].rec.report && rec_log[i].rec.test && rec_log[i].rec.row != 100)
-      tb_error($sformatf(
-               "review 11: record on row %0d of memory %0d", rec_log[i].rec.row, rec_log[i].rec.mem
-               ));
-  repair_traffic(repair_group_mask(1), 1500, "review 11");
+      tb_error(
+          $sformatf(
+          "word line 100: record on row %0d of memory %0d", rec_log[i].rec.row, rec_log[i].rec.mem
+          ));
+  repair_traffic(repair_group_mask(1), 1500, "word line 100");
 endtask
 
 // Data buffer with bit line 7 stuck at 0 through the spare rows and row 20
@@ -992,29 +993,29 @@ endtask
 task automatic repair_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "repair_fn_traffic":          repair_fn_traffic();
-    "repair_fn_control":          repair_fn_control();
-    "repair_all_random":          repair_all_random();
-    "repair_all_random_order":    repair_all_random_order();
-    "repair_modes":               repair_modes();
-    "repair_review1_spare_row":   repair_review1_spare_row();
-    "repair_spare_col_defect":    repair_spare_col_defect();
-    "repair_early_verdict":       repair_early_verdict();
-    "repair_same_cycle":          repair_same_cycle();
-    "repair_budget_1":            repair_budget(1);
-    "repair_budget_3":            repair_budget(3);
-    "repair_budget_4":            repair_budget(4);
-    "repair_budget_change":       repair_budget_change();
-    "repair_refused":             repair_refused();
-    "repair_rep_wr_traffic":      repair_rep_wr_traffic();
-    "repair_reset_traffic":       repair_reset_traffic();
-    "repair_review4_three_cols":  repair_review4_three_cols();
-    "repair_review6_fast_row":    repair_review6_bit_line(1'b0);
-    "repair_review6_fast_col":    repair_review6_bit_line(1'b1);
-    "repair_review9_early_start": repair_review9_early_start();
-    "repair_review10_slot_rows":  repair_review10_slot_rows();
-    "repair_review11_word_line":  repair_review11_word_line();
-    "repair_bitline_spare_rows":  repair_bitline_spare_rows();
-    default:                      found = 1'b0;
+    "repair_fn_traffic":                 repair_fn_traffic();
+    "repair_fn_control":                 repair_fn_control();
+    "repair_all_random":                 repair_all_random();
+    "repair_all_random_order":           repair_all_random_order();
+    "repair_modes":                      repair_modes();
+    "repair_defective_spare_row_retest": repair_defective_spare_row_retest();
+    "repair_spare_col_defect":           repair_spare_col_defect();
+    "repair_early_verdict":              repair_early_verdict();
+    "repair_same_cycle":                 repair_same_cycle();
+    "repair_budget_1":                   repair_budget(1);
+    "repair_budget_3":                   repair_budget(3);
+    "repair_budget_4":                   repair_budget(4);
+    "repair_budget_change":              repair_budget_change();
+    "repair_refused":                    repair_refused();
+    "repair_rep_wr_traffic":             repair_rep_wr_traffic();
+    "repair_reset_traffic":              repair_reset_traffic();
+    "repair_tag_row_three_columns":      repair_tag_row_three_columns();
+    "repair_bitline_fast_row":           repair_bitline_order(1'b0);
+    "repair_bitline_fast_col":           repair_bitline_order(1'b1);
+    "repair_start_before_broadcast":     repair_start_before_broadcast();
+    "repair_stuck_slot_spare_rows":      repair_stuck_slot_spare_rows();
+    "repair_wordline_four_blocks":       repair_wordline_four_blocks();
+    "repair_bitline_spare_rows":         repair_bitline_spare_rows();
+    default:                             found = 1'b0;
   endcase
 endtask
