@@ -238,8 +238,30 @@ Chosen depth
 The smallest depth that meets the target is 4 for the tag bank with local
 spares, 5 for the data buffer and the tracker, and 6 for the tag group, so the
 sweep chooses D = 6. The local-only shapes alone would need 5. ``BitmapDepth``
-in ``abr_pkg`` is 8, which repairs every map that the exhaustive solver
-repairs in all four sets.
+in ``abr_pkg`` is 6.
 
-The group model is a model of the planned group allocation. The group
-allocator is not built yet, so no hardware result exists for tag groups.
+The repair-rate tests of ``make test`` drive the same maps into the analyzers
+built at this depth, the tag groups through the group allocator. The hardware
+repairs the counts of the model at D = 6 in all four sets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Test
+     - Repaired
+   * - Tag bank, local spares
+     - ``rate_tag_local``
+     - 5,637 of 5,637 (100.00%)
+   * - Data buffer
+     - ``rate_dbuf``
+     - 8,284 of 8,284 (100.00%)
+   * - Tracker
+     - ``rate_trk``
+     - 8,304 of 8,304 (100.00%)
+   * - Tag group
+     - ``rate_tag_group``
+     - 9,963 of 10,000 (99.63%)
+
+The 37 tag-group misses are early unrepairable verdicts, and no reported
+repair leaves a faulty cell uncovered.

@@ -4,11 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who worked concrete
 cases through it: operations meeting on the same state, full tables, errors
 and resets in mid-operation, and the budgets. A second review of the plan
-added cases 15 to 18. Each finding below has its failing case, its severity,
-the fix now in the design or the reason for none, and the test or run that
-covers it. A covering entry marked "not built" names a rule that is in the
-specification and a case that is in the test plan, for a unit that does not
-exist yet.
+added cases 15 to 18, and a review of the change to one search-and-check
+engine per lane added cases 19 to 23. Each finding below has its failing
+case, its severity, the fix now in the design or the reason for none, and the
+test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +24,7 @@ exist yet.
        that reads spare row 0 again fails every pass.
      - serious
      - A retest covers the logical rows and bits only.
-     - ``repair_review1_spare_row``, ``repair_spare_col_defect``
+     - ``repair_defective_spare_row_retest``, ``repair_spare_col_defect``
    * - 2
      - An in-system test of tag memory 8 alone enables a global row, which
        also steers memories 9 to 11 holding live data.
@@ -47,7 +46,7 @@ exist yet.
      - serious
      - Entries hold three column identifiers, and a row is must-repair past
        the smaller of its slots and the columns that could serve it.
-     - ``repair_review4_three_cols``; analyzer bench ``tag_three_words``, ``tag_three_words_rows``; every repair checked against the full map in ``rate_*``
+     - ``repair_tag_row_three_columns``; analyzer bench ``tag_three_words``, ``tag_three_words_rows``; every repair checked against the full map in ``rate_*``
    * - 5
      - The area estimate exceeded the budget, mostly from a registered read
        word per collar and four lanes of analyzers.
@@ -62,7 +61,7 @@ exist yet.
      - serious
      - Every record sees every earlier one. A record is looked up and merged
        in one cycle against the tables as the record ahead of it left them.
-     - ``repair_review6_fast_row``, ``repair_review6_fast_col``; analyzer bench ``back_to_back``, ``bitline_fast_row``, ``bitline_fast_col``
+     - ``repair_bitline_fast_row``, ``repair_bitline_fast_col``; analyzer bench ``back_to_back``, ``bitline_fast_row``, ``bitline_fast_col``
    * - 7
      - A tag-group search over every row set overran 2,000 cycles sevenfold.
      - serious
@@ -83,20 +82,20 @@ exist yet.
      - serious
      - Start, record writes and chain operations are refused until the
        broadcast is done.
-     - ``repair_review9_early_start``, ``regs_start_gate``; the TAP part waits for the TAP
+     - ``repair_start_before_broadcast``, ``regs_start_gate``, ``tap_start_during_broadcast``
    * - 10
      - A data-buffer spare column slot stuck on every row fails the direct
        reads of both spare rows at bit 144, which rejected both spare rows.
      - minor
      - A direct spare-row failure counts against the row only at logical bit
        positions.
-     - ``repair_review10_slot_rows``; analyzer bench ``spare_defects``
+     - ``repair_stuck_slot_spare_rows``; analyzer bench ``spare_defects``
    * - 11
      - A word-line defect failing bits 0 to 82 of a tag row rejected common
        column 1 although the row goes to a spare row.
      - minor
      - A slot failure on a must-repair row does not reject the column.
-     - ``repair_review11_word_line``, ``group_wordline_common_free``; analyzer bench ``slot_on_must_row``, ``tag_wordline_slots``, ``group_wordline_commons``
+     - ``repair_wordline_four_blocks``, ``group_wordline_common_free``; analyzer bench ``slot_on_must_row``, ``tag_wordline_slots``, ``group_wordline_commons``
    * - 12
      - Ready was tied both to the broadcast (8,000 cycles) and to the
        self-test (over 40,000 cycles).
@@ -150,3 +149,47 @@ exist yet.
        zeros, the fuses are broadcast again and the load is flagged failed,
        with the home node kept off the memories until then.
      - ``chain_load_abandon``, ``chain_load``
+   * - 19
+     - A tag group with every block in the run has five single-bit faults in
+       block 0, on five rows and five bits. With no global row chosen, two
+       global rows are left over, and the common-column needs for 0 and 1
+       extra rows take all 26 row sets of three or fewer. A cap of 2,000
+       cycles shared by four searches for each of 22 global choices leaves
+       about 22 cycles a search, so the search gives up on a map that the
+       exhaustive solver repairs.
+     - serious
+     - One deadline for the whole analysis of a group, counted from the last
+       element, and no cap per search.
+     - ``rate_tag_group`` (worst analysis cycles printed against 2,000, as
+       every ``rate_*`` test does for its shape), ``group_block0_five_singles``
+   * - 20
+     - An in-system test of tag block 2 alone needs a common column, while
+       an earlier insertion gave common column 0 to block 0. A lane that knew
+       only block 2's own spares would pick common column 0, the bus would
+       refuse it, and every pass would repeat it.
+     - serious
+     - A tag collar reports both common columns and the global rows, each
+       with the block it serves.
+     - ``group_one_block_next_common``
+   * - 21
+     - Common slot 0 is defective in blocks 2 and 3, and each block needs one
+       common column without an extra row. The counts alone fit two common
+       columns, but one of them would be slot 0 where it is defective.
+     - minor
+     - The allocator matches common columns to blocks by each block's sound
+       slots.
+     - ``group_common_slot0_defective``
+   * - 22
+     - The search engine with its slot multiplexer is at least 340 um2, over
+       a budget line of 300 um2.
+     - minor
+     - The line is 350 um2, paid for by lower lines for the tracker collar,
+       the group allocator and the fuse controller.
+     - ``make synth`` (per-unit table)
+   * - 23
+     - Software writes a repair record for a memory that a running lane is
+       analyzing, and the lane later picks the same spare and is refused.
+     - minor
+     - Record writes are refused while the access is not open, which
+       includes any run in flight.
+     - ``regs_pslverr``; register bench ``regs_errors``

@@ -596,8 +596,8 @@ write changes nothing, for:
   or a write setting both ``START`` and ``STOP``;
 * a ``REP_WR`` or ``REP_SEL`` write while the access is not open or a record is in flight;
 * a ``UC_DATA`` write while a run is busy;
-* a command to a unit that the build leaves out or that is not built yet
-  (``FUSE_CTRL``, ``DUMP_CTRL``, ``IST_CTRL``);
+* a write to the controls of a unit that the build leaves out (``FUSE_CTRL``,
+  ``DUMP_CTRL``, ``IST_CTRL``, see `Build options`_);
 * a ``DUMP_CTRL`` write while a run is busy, with ``START`` set while the
   access is not open, or with ``INDEX`` above 47;
 * an ``IST_CTRL.START`` under the conditions given in `In-system test`_;
