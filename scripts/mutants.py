@@ -203,7 +203,8 @@ def run_one(row, build_root):
     if text is None:
         return row, "line gone"
     target.write_text(text)
-    for bench in run_tests.benches(copy):
+    # A top-level test is built with its family alone, which compiles sooner
+    for bench in run_tests.family_benches(copy) + run_tests.benches(copy):
         listed = run_tests.list_tests(bench)
         if row["test"] == bench[0]:
             tests = listed

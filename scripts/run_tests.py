@@ -27,29 +27,56 @@ def split_line(line):
     return words[0], [w for w in words[1:] if not w.startswith("-G")], params
 
 
+def top_lists(root=ROOT):
+    """Each -G parameter set of the top-level lists with the families that use it."""
+    sets = {}
+    for lst in sorted(root.glob("dv/tests/top/*.list")):
+        for line in lst.read_text().splitlines():
+            entry = split_line(line)
+            if entry:
+                sets.setdefault(entry[2], [])
+                if lst not in sets[entry[2]]:
+                    sets[entry[2]].append(lst)
+    return sets
+
+
+def top_bench(root, params, lists):
+    """A top-level build for the families of lists under one -G parameter set.
+
+    A build of several families asks each from a process of its own. A build
+    of one family calls only that family's dispatch, which is smaller to
+    compile.
+    """
+    binds = [str(p.relative_to(root)) for p in sorted(root.glob("dv/formal/*_sva.sv"))]
+    binds += ["dv/tb/abr_cover.sv"]
+    words = ["top"] + ([lists[0].stem] if len(lists) == 1 and params else [])
+    name = "_".join(words + [p[2:].replace("=", "") for p in params])
+    defines = [f"+define+ABR_TB_FAMILY_DISPATCH={lists[0].stem}_dispatch"] \
+        if len(lists) == 1 else []
+    return (name, "abr_tb", ["dv/tb/abr_tb.sv"] + binds, lists, params, defines)
+
+
+def family_benches(root=ROOT):
+    """One build of each family alone, for a quick local run of that family."""
+    found = []
+    for params, lists in top_lists(root).items():
+        for lst in lists:
+            bench = top_bench(root, params, [lst])
+            name = "_".join(["top", lst.stem] + [p[2:].replace("=", "") for p in params])
+            found.append((name,) + bench[1:])
+    return found
+
+
 def benches(root=ROOT):
     """Each bench: (name, top module, sources, list files, -G parameters, defines).
 
-    Every top-level list is a test family with a build of its own, which calls
-    only that family's dispatch. A list line may carry -G parameters; each
-    distinct set of them in a list is a further build of that family.
+    The top-level families share one build of the default design (top), and
+    each distinct set of -G parameters on list lines is a further build of the
+    families that use it.
     """
-    binds = [str(p.relative_to(root)) for p in sorted(root.glob("dv/formal/*_sva.sv"))]
     # Cover points are bound into every bench, so unit tests count towards them too
     cover = ["dv/tb/abr_cover.sv"]
-    binds += cover
-    found = []
-    for lst in sorted(root.glob("dv/tests/top/*.list")):
-        family = lst.stem
-        variants = []
-        for line in lst.read_text().splitlines():
-            entry = split_line(line)
-            if entry and entry[2] not in variants:
-                variants.append(entry[2])
-        for params in variants:
-            name = "_".join(["top", family] + [p[2:].replace("=", "") for p in params])
-            found.append((name, "abr_tb", ["dv/tb/abr_tb.sv"] + binds, [lst], params,
-                          [f"+define+ABR_TB_FAMILY_DISPATCH={family}_dispatch"]))
+    found = [top_bench(root, params, lists) for params, lists in top_lists(root).items()]
     for folder in sorted(root.glob("dv/tests/*/*/tests.list")) + \
             sorted(root.glob("dv/tests/rate/tests.list")):
         folder = folder.parent
@@ -148,7 +175,8 @@ def main():
     ap.add_argument("--jobs", type=int, default=2)
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--only", help="run only tests whose name contains this")
-    ap.add_argument("--bench", help="build and run only the benches whose name starts with this")
+    ap.add_argument("--bench", help="build and run only the benches whose name starts with "
+                    "this; top_<family> names the family's build alone")
     ap.add_argument("--coverage", action="store_true",
                     help="build with line and cover-point counters, one data file per test")
     opt = ap.parse_args()
@@ -159,8 +187,12 @@ def main():
     times = {}
     jobs = []
     all_benches = benches()
-    # The top-level builds are the largest, so they come first and compile with
-    # two jobs each. A bench none of whose tests is selected is not built.
+    # A family named alone gets a build of its own, which compiles sooner
+    if opt.bench and opt.bench.startswith("top_"):
+        all_benches = family_benches()
+    # The top-level builds are the largest, so they come first. The build
+    # shared by several families compiles with every job, the others with two.
+    # A bench none of whose tests is selected is not built.
     def wanted(bench):
         tests = list_tests(bench)
         if opt.bench and not bench[0].startswith(opt.bench):
@@ -174,8 +206,11 @@ def main():
     seen = set()
     # Tests of a bench start as soon as its own build ends
     with cf.ThreadPoolExecutor(max_workers=opt.jobs) as pool:
-        built = {pool.submit(timed, build, b, build_dir, 2 if b[0].startswith("top") else 1,
-                             coverage=opt.coverage): b
+        def make_jobs(bench):
+            if bench[0].startswith("top"):
+                return 2 if bench[5] else max(2, opt.jobs)
+            return 1
+        built = {pool.submit(timed, build, b, build_dir, make_jobs(b), coverage=opt.coverage): b
                  for b in all_benches if wanted(b)}
         for done in cf.as_completed(built):
             bench = built[done]

@@ -816,6 +816,34 @@ module abr_tb
   `include "group_tests.svh"
   `include "periph_tests.svh"
 
+`ifndef ABR_TB_FAMILY_DISPATCH
+  // FAMILY PROCESSES
+  // Every task a test calls is inlined into the process that calls it, so each
+  // family is asked from a process of its own, in turn. Its code then lands in
+  // a generated file of its own, and the files compile in parallel.
+  localparam int unsigned NumFamilies = 7;
+  int unsigned family_turn = 0;
+  bit          family_found = 1'b0;
+
+  `define ABR_TB_FAMILY(Turn, Dispatch) \
+  initial begin \
+    bit found; \
+    wait (family_turn == Turn); \
+    Dispatch(test_name, found); \
+    family_found = found; \
+    family_turn  = found ? NumFamilies + 1 : Turn + 1; \
+  end
+
+  `ABR_TB_FAMILY(1, march_dispatch)
+  `ABR_TB_FAMILY(2, regs_dispatch)
+  `ABR_TB_FAMILY(3, fuse_dispatch)
+  `ABR_TB_FAMILY(4, repair_dispatch)
+  `ABR_TB_FAMILY(5, group_dispatch)
+  `ABR_TB_FAMILY(6, periph_dispatch)
+  `ABR_TB_FAMILY(7, options_dispatch)
+  `undef ABR_TB_FAMILY
+`endif
+
   // DISPATCH
   initial begin
     bit found;
@@ -836,19 +864,14 @@ module abr_tb
     tb_reset(8);
     trst_n = 1'b1;
 
-    // Every task is inlined into this process, so a build for one family
-    // calls only that family's dispatch to keep its compile short.
+    // A build for one family calls only that family's dispatch
     found  = 1'b0;
 `ifdef ABR_TB_FAMILY_DISPATCH
     `ABR_TB_FAMILY_DISPATCH(test_name, found);
 `else
-    march_dispatch(test_name, found);
-    if (!found) regs_dispatch(test_name, found);
-    if (!found) fuse_dispatch(test_name, found);
-    if (!found) repair_dispatch(test_name, found);
-    if (!found) group_dispatch(test_name, found);
-    if (!found) periph_dispatch(test_name, found);
-    if (!found) options_dispatch(test_name, found);
+    family_turn = 1;
+    wait (family_turn > NumFamilies);
+    found = family_found;
 `endif
     if (!found) tb_error($sformatf("no test family knows %s", test_name));
     tb_verdict();
