@@ -14,16 +14,25 @@ Every test is self-checking, runs on a fixed seed from a random initial state
 a run that hangs. ``make test`` builds every bench, runs every listed test and
 ends with the tally.
 
-Each list in ``dv/tests/top`` is a family of top-level tests with a build of
-its own, which calls only that family's dispatch task. Verilator inlines every
-task into the process that calls it, so a single build of all families made
-generated files of 15 to 18 MB that took about 20 minutes each to compile. A list line may carry ``-G``
-parameters, and each set of them is a further build of its family (the build
-options and the group cycle cap). The generated file that holds the test
-process is compiled without optimization and the rest at ``-O1``, which
-compiles a family in a few CPU minutes, while its tests run about as fast as
-with every file at ``-O1`` (``fuse_round_trip`` took 87.5 s against 84.2 s of
-CPU time on the same machine).
+Each list in ``dv/tests/top`` is a family of top-level tests. The families
+share one build of the default design (``top``), in which every family's
+dispatch task runs in a process of its own and is asked in turn for the test.
+Verilator inlines every task into the process that calls it, so each family
+becomes one large generated function, and with a process per family these
+land in separate files that compile in parallel. A list line may carry
+``-G`` parameters, and each set of them is a further build of the family that
+uses it (the build options and the group cycle cap), which calls only that
+family's dispatch. A run of ``scripts/run_tests.py`` with ``--only`` or
+``--bench top_<family>`` builds each family it reaches alone, which is
+quicker for a local run, and ``make mutants`` builds a top-level test the
+same way.
+
+Generated files over 4 MB hold test processes and are compiled without
+optimization, and so are the files of code that runs once (construction and
+the registration of the coverage points, which alone took GCC over ten
+minutes at ``-O1``). The rest is compiled at ``-O1``. The tests run about as
+fast as with every file at ``-O1`` (``fuse_round_trip`` took 87.5 s against
+84.2 s of CPU time on the same machine).
 
 Benches
 -------
@@ -115,8 +124,7 @@ Targets
 Test plan
 ---------
 
-Cover points are the cases each test must reach. A case for a unit that is
-not built yet stays in the plan with no test.
+Cover points are the cases each test must reach.
 
 .. list-table::
    :header-rows: 1

@@ -114,6 +114,12 @@ def known_failures():
 # that file includes the plain header.
 PROCESS_FILE_BYTES = 4_000_000
 
+# The slow files hold code that runs once (construction, initial values and
+# the registration of every coverage point), so they are compiled without
+# optimization. The registration is one function that GCC took over ten
+# minutes to optimize.
+OPT_SLOW = "-O0"
+
 
 def build(bench, build_dir, jobs, root=ROOT, coverage=False):
     name, top, srcs, _, params, defines = bench
@@ -141,7 +147,7 @@ def build(bench, build_dir, jobs, root=ROOT, coverage=False):
             fh.flush()
             rc = subprocess.run(["make", "-C", str(out), "-f", f"V{top}.mk", "-f",
                                  "process_files.mk", "-j", str(jobs), "OPT_FAST=-O1",
-                                 "OPT_SLOW=-O1", f"V{top}"],
+                                 f"OPT_SLOW={OPT_SLOW}", f"V{top}"],
                                 stdout=fh, stderr=subprocess.STDOUT).returncode
     return rc == 0, out / f"V{top}", log
 
@@ -187,9 +193,10 @@ def main():
     times = {}
     jobs = []
     all_benches = benches()
-    # A family named alone gets a build of its own, which compiles sooner
-    if opt.bench and opt.bench.startswith("top_"):
-        all_benches = family_benches()
+    # A family named alone, or a selection of tests, gets a build of each
+    # family it reaches, which compiles sooner than the shared build
+    if opt.only or (opt.bench and opt.bench.startswith("top_")):
+        all_benches = family_benches() + [b for b in all_benches if b[1] != "abr_tb"]
     # The top-level builds are the largest, so they come first. The build
     # shared by several families compiles with every job, the others with two.
     # A bench none of whose tests is selected is not built.
