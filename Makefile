@@ -137,14 +137,25 @@ synth-unit:
 
 # Every stage runs; lint, elab and formal count as one check each, test, coverage
 # and mutants by their own tallies. A stage whose tally is missing counts as failed.
+# Lint, elab and formal run one tool at a time, so they run at low priority
+# beside the test stage and fill the cores it leaves idle. Their output is
+# printed when they end.
 ci:
-	@mkdir -p $(BUILD); pass=0; fail=0; \
-	for stage in lint elab formal; do \
-	  if $(MAKE) --no-print-directory $$stage; then pass=$$((pass + 1)); echo "PASS $$stage"; \
-	  else fail=$$((fail + 1)); echo "FAIL $$stage"; fi; \
-	done; \
+	@mkdir -p $(BUILD); rm -f $(BUILD)/checks.out; pass=0; fail=0; \
+	( for stage in lint elab formal; do \
+	    if nice -n 10 $(MAKE) --no-print-directory $$stage > $(BUILD)/$$stage.out 2>&1; \
+	    then echo "PASS $$stage"; else echo "FAIL $$stage"; fi; \
+	  done > $(BUILD)/checks.out ) & checks=$$!; \
 	for stage in test coverage mutants; do \
 	  $(MAKE) --no-print-directory $$stage 2>&1 | tee $(BUILD)/$$stage.out; \
+	done; \
+	wait $$checks; \
+	for stage in lint elab formal; do cat $(BUILD)/$$stage.out; done; cat $(BUILD)/checks.out; \
+	for stage in lint elab formal; do \
+	  if grep -qx "PASS $$stage" $(BUILD)/checks.out; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); grep -qx "FAIL $$stage" $(BUILD)/checks.out || echo "FAIL $$stage: no result"; fi; \
+	done; \
+	for stage in test coverage mutants; do \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$$stage.out | tail -n 1); \
 	  if [ -z "$$line" ]; then fail=$$((fail + 1)); echo "FAIL $$stage: no tally"; continue; fi; \
 	  pass=$$((pass + $${line%% passed*})); \
