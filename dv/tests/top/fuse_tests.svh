@@ -1032,6 +1032,331 @@ task automatic fuse_prog_busy();
   fuse_powerup_check("program refused, power-up");
 endtask
 
+// STORE CORNERS
+// CRC-16/CCITT-FALSE over whole words, most significant byte first, written
+// from the store format for insertions whose header or trailer a test edits
+function automatic logic [15:0] fuse_crc16(input logic [31:0] words[$], input int count);
+  logic [15:0] crc;
+  crc = 16'hFFFF;
+  for (int w = 0; w < count; w++) begin
+    for (int b = 3; b >= 0; b--) begin
+      crc ^= {words[w][8*b+:8], 8'h00};
+      for (int k = 0; k < 8; k++) crc = crc[15] ? ((crc << 1) ^ 16'h1021) : (crc << 1);
+    end
+  end
+  return crc;
+endfunction
+
+// Insertion of the records in the given order by the C model's encoder. A
+// count of zero or more replaces N in the header, and the trailer is made
+// again with the signature and the unchecked byte given.
+function automatic void fuse_insertion(input abr_rep_rec_t recs[$], input int count,
+                                       input logic [7:0] signature, input logic [7:0] spare_byte,
+                                       output logic [31:0] words[$]);
+  int len;
+  fuse_dpi_enc_clear();
+  foreach (recs[i]) fuse_dpi_enc_add(int'(recs[i]));
+  len = fuse_dpi_enc_build();
+  words.delete();
+  for (int i = 0; i < len; i++) words.push_back(32'(fuse_dpi_enc_word(i)));
+  if (len < 3) return;
+  if (count >= 0) words[0][31:16] = {~8'(count), 8'(count)};
+  words[len-1] = {signature, spare_byte, fuse_crc16(words, len - 1)};
+endfunction
+
+// Insertion of L words with no record: header, zero payload, trailer
+function automatic void fuse_empty_insertion(input int len, output logic [31:0] words[$]);
+  words.delete();
+  words.push_back({8'hFF, 8'h00, ~8'(len), 8'(len)});
+  for (int i = 1; i < len - 1; i++) words.push_back(32'h0);
+  words.push_back({8'hA5, 8'h00, fuse_crc16(words, len - 1)});
+endfunction
+
+function automatic void fuse_poke_words(inout int pos, input logic [31:0] words[$]);
+  foreach (words[i]) fuse_dpi_poke(pos + i, int'(words[i]));
+  pos += words.size();
+endfunction
+
+// Words that are not good headers, insertions whose trailer does not check,
+// an insertion with no record, headers whose count is above or below the
+// records of the payload, and local records naming memories above 47, each
+// followed by records that must still decode. Every power-up is checked
+// against the C model's walk, then a program command appends after the store.
+task automatic fuse_walk_corners();
+  abr_rep_rec_t        recs   [$];
+  abr_rep_rec_t        set_c  [$];
+  logic         [31:0] words  [$];
+  logic         [31:0] status;
+  int                  pos;
+
+  for (int phase = 0; phase < 3; phase++) begin
+    string what;
+    what = $sformatf("walk corners, store %0d", phase);
+    fuse_dpi_reset();
+    tb_check(fuse_dpi_selftest() == 0, "fuse C model self-check");
+    pos = 1;  // word 0 blank
+
+    // Nonblank words that are not good headers: garbage, a length below 3,
+    // complements that do not check, and a header whose count complement fails
+    fuse_dpi_poke(pos++, int'(32'hDEAD_BEEF));
+    fuse_dpi_poke(pos++, int'({8'hFE, 8'h01, 8'hFD, 8'h02}));
+    fuse_dpi_poke(pos++, int'({8'hFE, 8'h01, 8'hFB, 8'h05}));
+    fuse_dpi_poke(pos++, int'({8'hFF, 8'h01, 8'hFA, 8'h05}));
+
+    // No record, trailer checks
+    fuse_empty_insertion(3 + phase, words);
+    fuse_poke_words(pos, words);
+
+    // N above the records of the payload
+    recs = '{
+        repair_rec(RepLocRow, 5, 0, 0, 100),
+        repair_rec(RepLocCol, 33, 1, 0, 140),
+        repair_rec(RepGlbRow, 3, 1, 0, 77)
+    };
+    fuse_insertion(recs, 9, 8'hA5, 8'h00, words);
+    fuse_poke_words(pos, words);
+
+    // Local records above memory 47, then records behind them
+    recs = '{
+        repair_rec(RepLocRow, 50, 1, 0, 3),
+        repair_rec(RepLocCol, 63, 0, 0, 101),
+        repair_rec(RepLocRow, 48, 0, 0, 63),
+        repair_rec(RepLocRow, 44, 0, 0, 9),
+        repair_rec(RepComCol, 2, 0, 1, 66),
+        repair_rec(RepLocCol, 38, 1, 0, 7)
+    };
+    fuse_insertion(recs, -1, 8'hA5, 8'h00, words);
+    fuse_poke_words(pos, words);
+
+    // N below the records of the payload
+    recs = '{
+        repair_rec(RepLocRow, 6, 1, 0, 200),
+        repair_rec(RepLocRow, 7, 0, 0, 201),
+        repair_rec(RepLocRow, 9, 0, 0, 202)
+    };
+    fuse_insertion(recs, 1, 8'hA5, 8'h00, words);
+    fuse_poke_words(pos, words);
+
+    // Good CRC under a wrong signature, then a wrong CRC
+    recs = '{repair_rec(RepLocRow, 8, 0, 0, 5), repair_rec(RepComCol, 5, 1, 3, 11)};
+    fuse_insertion(recs, -1, 8'hA4, 8'h00, words);
+    fuse_poke_words(pos, words);
+    fuse_insertion(recs, -1, 8'hA5, 8'h00, words);
+    words[words.size()-1][0] ^= 1'b1;
+    fuse_poke_words(pos, words);
+
+    // Unchecked trailer byte set
+    recs = '{repair_rec(RepLocCol, 41, 0, 0, 90), repair_rec(RepGlbRow, 7, 0, 0, 511)};
+    fuse_insertion(recs, -1, 8'hA5, 8'h5A, words);
+    fuse_poke_words(pos, words);
+
+    // A header that does not fit before word 128
+    fuse_dpi_poke(pos, int'({8'hFF, 8'h00, ~8'(FuseWords - pos + 1), 8'(FuseWords - pos + 1)}));
+    pos++;
+
+    // Store end: open (0), a last word that is not a header (1), or an
+    // insertion whose trailer fails ending at word 127 (2)
+    if (phase == 1) begin
+      fuse_dpi_poke(FuseWords - 1, 32'h0000_0100);
+    end else if (phase == 2) begin
+      recs = '{repair_rec(RepLocRow, 12, 1, 0, 12)};
+      fuse_insertion(recs, -1, 8'h5A, 8'h00, words);
+      pos = FuseWords - words.size();
+      fuse_poke_words(pos, words);
+    end
+
+    fuse_store_from_model();
+    fuse_powerup_check(what);
+
+    // Programming goes after the walk's append pointer, or finds the store full
+    quiesce(1'b1);
+    fuse_set_pulse(FuseTestPulse);
+    fuse_set_c(set_c);
+    fuse_soft_set(set_c);
+    fuse_program_check({what, ", program"});
+    tb_check(fuse_exp_full == (phase != 0), $sformatf("%s: C model full %0d", what, fuse_exp_full));
+    fuse_powerup_check({what, ", power-up after the program command"});
+  end
+endtask
+
+// A header bit that never blows with too few words left: the retry one word
+// on no longer fits, so the command ends with HEADER_RETRY and FULL
+task automatic fuse_retry_full();
+  abr_rep_rec_t        set_c  [$];
+  logic         [31:0] words  [$];
+  logic         [31:0] status;
+  int len, pos, bit_pos;
+
+  fuse_set_c(set_c);
+  len = fuse_encode(set_c);
+  for (int round = 0; round < 2; round++) begin
+    string what;
+    what = $sformatf("header retry into a full store, %0d words spare", round);
+    fuse_dpi_reset();
+    tb_check(fuse_dpi_selftest() == 0, "fuse C model self-check");
+
+    // Empty insertions up to len + round words before the end
+    pos = 0;
+    while (pos < FuseWords - len - round) begin
+      int rest, chunk;
+      rest  = FuseWords - len - round - pos;
+      chunk = rest > 100 ? 100 : rest;
+      if (rest - chunk != 0 && rest - chunk < 3) chunk = rest - 3;
+      if (chunk >= 3) begin
+        fuse_empty_insertion(chunk, words);
+        fuse_poke_words(pos, words);
+      end else begin
+        fuse_dpi_poke(pos, 32'h0000_0001);
+        pos++;
+      end
+    end
+    fuse_store_from_model();
+    fuse_powerup_check(what);
+    tb_check(fuse_dpi_append() == FuseWords - len - round, $sformatf(
+             "%s: C model append %0d", what, fuse_dpi_append()));
+
+    // Header bits that never blow at the append pointer and, in round 1, at
+    // the word after it too
+    quiesce(1'b1);
+    fuse_set_pulse(FuseTestPulse);
+    fuse_soft_set(set_c);
+    pos     = fuse_dpi_append();
+    bit_pos = 0;
+    begin
+      logic [31:0] header;
+      header = {~8'(set_c.size()), 8'(set_c.size()), ~8'(len), 8'(len)};
+      while (!header[bit_pos]) bit_pos++;
+      for (int w = 0; w <= round; w++) begin
+        fuse_weak[pos+w] = 32'h1 << bit_pos;
+        fuse_dpi_weak(pos + w, int'(32'h1 << bit_pos));
+      end
+    end
+    fuse_program_check(what);
+    tb_check(fuse_exp_full == 1 && fuse_exp_retry == round + 1, $sformatf(
+             "%s: C model full %0d after %0d header retries", what, fuse_exp_full, fuse_exp_retry));
+    reg_read(RegFuseStatus, status);
+    tb_check(status[FuseStFull] && status[FuseStHeaderRetry] && !status[FuseStVerifyFail],
+             $sformatf("%s: FUSE_STATUS 0x%08h", what, status));
+    fuse_check_spares({what, ", nothing marked"});
+    fuse_powerup_check({what, ", power-up"});
+  end
+endtask
+
+// A trailer bit that never blows: verify fails at the last word, nothing is
+// marked, the power-up skips the insertion by its length, and the next
+// command writes the records again behind it
+task automatic fuse_trailer_stuck();
+  abr_rep_rec_t set_a[$], set_b[$];
+  int start, len, bit_pos;
+  logic [31:0] trailer;
+  fuse_set_a(set_a);
+  fuse_set_b(set_b);
+  fuse_start("trailer stuck");
+  fuse_soft_set(set_a);
+  fuse_program_check("trailer stuck, first insertion");
+
+  fuse_soft_set(set_b);
+  len     = fuse_encode(set_b);
+  trailer = 32'(fuse_dpi_enc_word(len - 1));
+  start   = fuse_dpi_append();
+  bit_pos = 0;
+  while (!trailer[bit_pos]) bit_pos++;
+  fuse_weak[start+len-1] = 32'h1 << bit_pos;
+  fuse_dpi_weak(start + len - 1, int'(32'h1 << bit_pos));
+  fuse_program_check("trailer stuck, failing insertion");
+  tb_check(fuse_exp_verify == 1 && fuse_exp_start == start, "C model: verify failure expected");
+  fuse_check_spares("trailer stuck, nothing marked");
+
+  fuse_powerup_check("trailer stuck, power-up");
+  quiesce(1'b1);
+  fuse_set_pulse(FuseTestPulse);
+  fuse_soft_set(set_b);
+  fuse_program_check("trailer stuck, insertion again");
+  tb_check(fuse_exp_verify == 0 && fuse_exp_start == start + len, $sformatf(
+           "C model: second try at word %0d verify fail %0d", fuse_exp_start, fuse_exp_verify));
+  fuse_powerup_check("trailer stuck, final power-up");
+  tb_check(fuse_dpi_spare_enabled() == set_a.size() + set_b.size(), $sformatf(
+           "trailer stuck: %0d spares restored, expected %0d",
+           fuse_dpi_spare_enabled(),
+           set_a.size() + set_b.size()
+           ));
+endtask
+
+// Core reset at points of a program command where no strobe is cut: while the
+// spares are counted, between strobes, during the read-back and while the
+// spares are marked. The power-up restores what the store holds, as the C
+// model walks it, and a later command appends behind it.
+task automatic fuse_reset_phases();
+  abr_rep_rec_t set_a[$], set_b[$];
+  // Cycles after the command (points 0 to 2), after the end of the header
+  // strobe (3), after the last strobe (4 to 7)
+  int unsigned delays[8] = '{3, 150, 400, 1, 2, 30, 200, 900};
+  fuse_set_a(set_a);
+  fuse_set_b(set_b);
+  for (int point = 0; point < 8; point++) begin
+    string           what;
+    int              len;
+    int              base;
+    int              written;
+    longint unsigned waited;
+    what = $sformatf("reset in programming, point %0d", point);
+    fuse_start(what);
+    fuse_soft_set(set_a);
+    fuse_program_check({what, ", first insertion"});
+    fuse_soft_set(set_b);
+    len               = fuse_encode(set_b);
+    base              = fuse_pulses;
+    fuse_prog_allowed = 1'b1;
+    reg_write(RegFuseCtrl, 32'h1);
+    waited = 0;
+    if (point >= 3) begin
+      int target;
+      target = (point == 3) ? 1 : len;
+      while (fuse_pulses - base < target && waited < 100 * (fuse_pulse_cycles + 40)) begin
+        @(posedge clk);
+        waited++;
+      end
+      tb_check(fuse_pulses - base == target, $sformatf(
+               "%s: %0d strobes seen, %0d expected", what, fuse_pulses - base, target));
+    end
+    tb_idle(delays[point]);
+    // A strobe in progress is cut by the reset, which loses its insertion too
+    written = (fuse_pulse_len == 0) ? fuse_pulses - base : -1;
+    tb_reset(8);
+    fuse_prog_allowed = 1'b0;
+    wait_loaded();
+    fuse_model_from_store();
+    void'(fuse_dpi_walk());
+    fuse_broadcast_check({what, ", power-up"});
+    if (fuse_dpi_insertions() == 0) tb_error($sformatf("%s: first insertion lost", what));
+    for (int i = 0; i < fuse_dpi_insertions(); i++) begin
+      int ins_start, ins_len, trailer_ok, num_recs;
+      fuse_dpi_insertion(i, ins_start, ins_len, trailer_ok, num_recs);
+      if (i == 0)
+        tb_check(trailer_ok != 0 && num_recs == set_a.size(), $sformatf(
+                 "%s: first insertion lost (trailer %0d, %0d records)", what, trailer_ok, num_recs
+                 ));
+    end
+    tb_check(fuse_dpi_spare_enabled() == set_a.size() + (written == len ? set_b.size() : 0),
+             $sformatf(
+             "%s: %0d spares restored with %0d of %0d words written",
+             what,
+             fuse_dpi_spare_enabled(),
+             written,
+             len
+             ));
+
+    // The lost soft repairs are written again and appended
+    quiesce(1'b1);
+    fuse_set_pulse(FuseTestPulse);
+    fuse_soft_set(set_b);
+    fuse_program_check({what, ", insertion after the reset"});
+    fuse_powerup_check({what, ", final power-up"});
+    tb_check(fuse_dpi_spare_enabled() == set_a.size() + set_b.size(), $sformatf(
+             "%s: %0d spares after the final power-up", what, fuse_dpi_spare_enabled()));
+  end
+endtask
+
 // CHAIN HELPERS
 // From a chain command until CHAIN_STATUS.BUSY falls, ready_o and
 // repair_loaded_o must be low. The monitor notes the first cycle either is
@@ -1461,6 +1786,10 @@ task automatic fuse_dispatch(input string name, output bit found);
     "fuse_payload_stuck": fuse_payload_stuck();
     "fuse_store_full":    fuse_store_full();
     "fuse_prog_busy":     fuse_prog_busy();
+    "fuse_walk_corners":  fuse_walk_corners();
+    "fuse_retry_full":    fuse_retry_full();
+    "fuse_trailer_stuck": fuse_trailer_stuck();
+    "fuse_reset_phases":  fuse_reset_phases();
     "chain_readout":      chain_readout_test();
     "chain_load":         chain_load_test();
     "chain_load_abandon": chain_load_abandon();

@@ -932,6 +932,102 @@ task automatic periph_reset_trst_mid_write();
   reg_write(RegRetention, 32'h1000);
 endtask
 
+// Five TMS ones while a REGACC access is pending. The reset starts at the
+// edge that leaves Update-DR or after some Run-Test/Idle cycles, for a write
+// and for a read. The answer is never captured, the core side finishes the
+// access only if it has taken it, and it serves the next access normally.
+task automatic periph_reset_tms_mid_access();
+  logic        [TapMaxBits-1:0] captured;
+  tap_answer_t                  answer;
+  logic        [          31:0] data;
+  bit                           err;
+
+  wait_loaded();
+  tap_trst();
+  for (int point = 0; point < 8; point++) begin
+    logic [31:0] old_value, new_value;
+    int unsigned idle_cycles;
+    bit          write;
+    int          taken;
+    idle_cycles = point / 2;
+    write       = (point % 2) == 0;
+    old_value   = 32'h0500 + 32'(point);
+    new_value   = 32'h0A00 + 32'(point);
+    reg_write(RegRetention, old_value);
+    tap_select(TapIrRegacc);
+    tap_idle(2);
+    periph_log_start();
+    tap_dr_shift(TapRegaccLen, tap_request(write, RegRetention, new_value), captured);
+    answer = tap_answer(captured);
+    tb_check(!answer.busy, $sformatf("point %0d: REGACC busy before the launch", point));
+    if (idle_cycles != 0) tap_steps_tms(1'b0, idle_cycles);
+    tap_tms_reset();
+
+    // APB is served while the TAP sits in Test-Logic-Reset
+    apb_read(RegId, data, err);
+    tb_check(!err && data == PeriphIdValue, $sformatf(
+             "point %0d: APB read of ID with the TAP in reset: 0x%08h err %0d", point, data, err));
+
+    // IDCODE selected, then REGACC captures no access since the reset
+    tap_dr_scan(32, '0, captured);
+    tb_check(captured[31:0] === TapIdcode, $sformatf(
+             "point %0d: first scan after the TMS reset read 0x%08h", point, captured[31:0]));
+    tap_regacc_scan(tap_request(1'b0, RegRetention, 32'h0), answer);
+    tb_check(
+        !answer.done && !answer.busy && !answer.error && answer.rdata == '0, $sformatf(
+        "point %0d: first REGACC capture after the TMS reset: %s", point, tap_answer_text(answer)));
+    tap_collect(answer);
+    tb_idle(20);
+    periph_log_on = 1'b0;
+
+    // The abandoned access reached the register block at most once, and only
+    // then took effect
+    taken         = 0;
+    foreach (periph_tap_log[i])
+    if (periph_tap_log[i].addr == RegRetention && periph_tap_log[i].write) taken++;
+    reg_read(RegRetention, data);
+    tb_check(taken <= (write ? 1 : 0), $sformatf(
+             "point %0d: %0d TAP writes reached the register block", point, taken));
+    if (write) begin
+      tb_check(data == (taken != 0 ? new_value : old_value), $sformatf(
+               "point %0d: RETENTION 0x%06h with the write taken %0d times (old 0x%06h, new 0x%06h)",
+               point,
+               data,
+               taken,
+               old_value,
+               new_value
+               ));
+      // Two Run-Test/Idle cycles put Test-Logic-Reset past the third edge after
+      // Update-DR, by which the access has completed
+      if (idle_cycles >= 2)
+        tb_check(taken == 1 && data == new_value, $sformatf(
+                 "point %0d: write completed before the TMS reset did not stand", point));
+    end else begin
+      tb_check(data == old_value, $sformatf(
+               "point %0d: RETENTION 0x%06h after an abandoned read, expected 0x%06h",
+               point,
+               data,
+               old_value
+               ));
+    end
+
+    // The core side is idle again: the read launched by the first scan is answered
+    tb_check(answer.done && !answer.error && answer.rdata == data, $sformatf(
+             "point %0d: TAP read after the TMS reset %s, APB reads 0x%06h",
+             point,
+             tap_answer_text(
+                 answer
+             ),
+             data
+             ));
+    tap_write(RegRetention, old_value ^ 32'h0000_0F0F, err);
+    tb_check(!err, $sformatf("point %0d: TAP write after the TMS reset refused", point));
+    reg_expect(RegRetention, old_value ^ 32'h0000_0F0F, 32'hFFFF_FFFF, $sformatf(
+               "point %0d: TAP write after the TMS reset", point));
+  end
+  reg_write(RegRetention, 32'h1000);
+endtask
+
 // rst_ni during TAP accesses: error answers, and the register back at reset
 task automatic periph_reset_core_mid_tap();
   logic        [TapMaxBits-1:0] captured;
@@ -1723,6 +1819,7 @@ task automatic periph_dispatch(input string name, output bit found);
     "tap_repair_run": periph_tap_repair_run();
     "reset_trst_mid_write": periph_reset_trst_mid_write();
     "reset_core_mid_tap": periph_reset_core_mid_tap();
+    "reset_tms_mid_access": periph_reset_tms_mid_access();
     "reset_core_mid_apb": periph_reset_core_mid_apb();
     "apb_tap_same_cycle": periph_apb_tap_same_cycle();
     "tap_start_during_broadcast": periph_tap_start_during_broadcast();

@@ -624,6 +624,120 @@ task automatic regs_quiesce();
   fn_enable = 1'b0;
 endtask
 
+// Refusals of the commands that are not start: before the power-up broadcast,
+// while the fuse controller programs, during a chain readout and in a run, the
+// in-system start against a home node that still acknowledges, and the rules
+// of FUSE_STATUS.REFUSED. Every access is repeated with PPROT values, which
+// the register block ignores.
+task automatic regs_refusals();
+  logic        [31:0] data;
+  bit                 err;
+  tap_answer_t        answer;
+
+  // Before the power-up broadcast
+  tb_check(repair_loaded === 1'b0, "repair_loaded_o high right after reset");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START before the broadcast");
+  regs_expect_err(RegDumpCtrl, 32'h0201, 1'b1, "DUMP_CTRL.START before the broadcast");
+  regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD before the broadcast");
+  regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL before the broadcast");
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b1, "FUSE_CTRL.PROGRAM before the broadcast");
+  tb_check(repair_loaded === 1'b0, "test too late, the broadcast was already done");
+  reg_expect(RegFuseStatus, 32'h1 << 4, 32'h1 << 4, "FUSE_STATUS.REFUSED in the broadcast");
+  reg_expect(RegIstStatus, 32'h0, 32'hFFFF_FFFF, "IST_STATUS after a refused start");
+  reg_expect(RegDumpStatus, 32'h0, 32'hFFFF_FFFF, "DUMP_STATUS after a refused start");
+  wait_loaded();
+  reg_expect(RegChainStatus, 32'h0, 32'hFFFF_FFFF, "CHAIN_STATUS after a refused load");
+
+  // FUSE_STATUS.REFUSED follows only FUSE_CTRL writes with PROGRAM set
+  regs_expect_err(RegFuseCtrl, 32'h0, 1'b0, "FUSE_CTRL write with PROGRAM clear");
+  regs_expect_err(RegFuseCtrl + 12'h1, 32'h1, 1'b1, "unaligned FUSE_CTRL write");
+  regs_read_expect_err(RegFuseCtrl, 1'b0, "FUSE_CTRL read");
+  reg_expect(RegFuseStatus, 32'h1 << 4, 32'h1F, "FUSE_STATUS.REFUSED kept by other accesses");
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b0, "FUSE_CTRL.PROGRAM with nothing to program");
+  reg_expect(RegFuseStatus, 32'h0, 32'h1 << 4, "FUSE_STATUS.REFUSED after an accepted command");
+  do reg_read(RegFuseStatus, data); while (data[0]);
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b1, "FUSE_CTRL.PROGRAM with strobe 0xD", 4'hD);
+  reg_expect(RegFuseStatus, 32'h1 << 4, 32'h1F, "FUSE_STATUS.REFUSED after a cleared strobe");
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b0, "FUSE_CTRL.PROGRAM accepted again");
+  do reg_read(RegFuseStatus, data); while (data[0]);
+  tb_check(data[4:0] == 5'h0, $sformatf("FUSE_STATUS 0x%08h after an accepted command", data));
+
+  // In-system start while the home node still acknowledges with SWQ low
+  force quiesce_ack = 1'b1;
+  tb_idle(4);
+  reg_expect(RegStatus, 32'h1 << StatusQack, 32'h1 << StatusQack, "STATUS.QACK held");
+  regs_expect_err(RegIstCtrl, 32'h0, 1'b0, "IST_CTRL write with START clear");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START with QACK high and SWQ low");
+  tb_idle(4);
+  reg_expect(RegIstStatus, 32'h0, 32'h1, "IST_STATUS.BUSY after a refused start");
+  reg_expect(RegStatus, 32'h0, 32'h9, "STATUS.BUSY and QREQ after a refused start");
+  tb_check(quiesce_req === 1'b0, "quiesce_req_o after a refused in-system start");
+  release quiesce_ack;
+  tb_idle(4);
+
+  // While the fuse controller programs a spare enabled over REP_WR
+  quiesce(1'b1);
+  reg_write(RegRepWr, 32'(repair_rec(RepLocRow, 45, 1, 0, 33)));
+  do reg_read(RegRepStatus, data); while (data[0]);
+  tb_check(!data[1], "REP_WR of a free spare refused");
+  fuse_prog_allowed = 1'b1;
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b0, "FUSE_CTRL.PROGRAM with a spare to program");
+  reg_expect(RegFuseStatus, 32'h1, 32'h1, "FUSE_STATUS.BUSY while programming");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START while programming");
+  regs_expect_err(RegDumpCtrl, 32'h0101, 1'b1, "DUMP_CTRL.START while programming");
+  regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD while programming");
+  regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL while programming");
+  regs_expect_err(RegCmd, 32'h1, 1'b1, "CMD.START while programming");
+  tap_write(RegFuseCtrl, 32'h1, err);
+  tb_check(err, "FUSE_CTRL.PROGRAM over the TAP while programming accepted");
+  reg_expect(RegFuseStatus, 32'h11, 32'h11, "FUSE_STATUS after a TAP command refused");
+  reg_expect(RegStatus, 32'h0, 32'h1 | 32'h1 << StatusOpen,
+             "STATUS.BUSY and OPEN while programming");
+  do begin
+    tb_idle(200);
+    reg_read(RegFuseStatus, data);
+  end while (data[0]);
+  fuse_prog_allowed = 1'b0;
+  tb_check(data[4:1] == 4'h1 << 3, $sformatf("FUSE_STATUS 0x%08h after programming", data));
+
+  // During a chain readout
+  apb_write(RegChainCtrl, 32'h1, err);
+  tb_check(!err, "CHAIN_CTRL.READ refused with the access open");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START during a readout");
+  regs_expect_err(RegDumpCtrl, 32'h0101, 1'b1, "DUMP_CTRL.START during a readout");
+  regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ during a readout");
+  regs_expect_err(RegRepWr, 32'h0, 1'b1, "REP_WR during a readout");
+  regs_expect_err(RegChainData, 32'h0, 1'b1, "CHAIN_DATA write during a readout");
+  chain_drain("regs refusals");
+
+  // In a run: DUMP_CTRL refuses a new INDEX, with START clear too
+  reg_write(RegDumpCtrl, 32'h0500);
+  regs_short_run_setup(AlgoMarchCm);
+  reg_write(RegCmd, 32'h1);
+  reg_expect(RegStatus, 32'h1, 32'h1, "STATUS.BUSY in the run");
+  regs_refused(RegDumpCtrl, 32'h0700, "DUMP_CTRL.INDEX while busy");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START while busy");
+  regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD while busy");
+  regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL while busy");
+  run_wait(200_000);
+  reg_expect(RegDumpCtrl, 32'h0500, 32'hFFFF_FFFF, "DUMP_CTRL.INDEX after the run");
+  fn_forget(NumMems'(48'hF) << FirstTrkMem);
+
+  // PPROT is ignored
+  for (int prot = 0; prot < 8; prot++) begin
+    pprot = 3'(prot);
+    reg_write(RegRetention, 32'h0040_0000 + 32'(prot));
+    reg_expect(RegRetention, 32'h0040_0000 + 32'(prot), 32'hFFFF_FFFF, $sformatf(
+               "RETENTION written with PPROT %0d", prot));
+    regs_read_expect_err(12'h0C0, 1'b1, $sformatf("read outside the map with PPROT %0d", prot));
+    regs_refused(RegBudget, 32'd0, $sformatf("BUDGET 0 with PPROT %0d", prot));
+    regs_refused(RegId, 32'h0, $sformatf("ID write with PPROT %0d", prot));
+  end
+  pprot = '0;
+  reg_write(RegRetention, 32'h1000);
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic regs_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -637,6 +751,7 @@ task automatic regs_dispatch(input string name, output bit found);
     "regs_start_busy":    regs_start_busy();
     "regs_stop_idle":     regs_stop_idle();
     "regs_quiesce":       regs_quiesce();
+    "regs_refusals":      regs_refusals();
     default:              found = 1'b0;
   endcase
 endtask

@@ -123,8 +123,8 @@ module abr_fuse_tb;
     logic [8:0] addr;
   } spare_t;
 
-  spare_t       spares             [4] [NumMems][2];
-  abr_bus_req_t writes             [$];
+  spare_t       spares                                                [4] [NumMems][2];
+  abr_bus_req_t writes                                                [$];
   int           marks = 0;
   int           bus_wait = 0;
   logic         gnt_q = 1'b0;
@@ -132,6 +132,7 @@ module abr_fuse_tb;
   logic         rsp_valid_q = 1'b0;
   abr_bus_rsp_t rsp_q = '0;
   bit           bus_slow = 1'b0;
+  int           bus_wait_max = 3;  // longest grant wait of a slow bus
 
   function automatic bit spare_exists(input abr_rep_rec_t rec);
     if (rec.kind == RepLocRow) return rec.target < NumMems;
@@ -167,7 +168,7 @@ module abr_fuse_tb;
       if (bus_req.valid && !gnt_q) begin
         if (bus_wait == 0) begin
           gnt_q    <= 1'b1;
-          bus_wait <= bus_slow ? $urandom_range(0, 3) : 0;
+          bus_wait <= bus_slow ? $urandom_range(0, bus_wait_max) : 0;
         end else begin
           bus_wait <= bus_wait - 1;
         end
@@ -555,6 +556,278 @@ module abr_fuse_tb;
     end
   endtask
 
+  // SPEC WALK
+  // The power-up walk of the interface written again apart from the design:
+  // the records broadcast in order and the append pointer.
+  function automatic int target_width(input abr_rep_kind_e kind);
+    return (kind inside {RepLocRow, RepLocCol}) ? 6 : 3;
+  endfunction
+
+  function automatic int take_bits(ref bit stream[$], ref int pos, input int width, ref bit ok);
+    int value = 0;
+    for (int b = 0; b < width; b++) begin
+      if (pos >= stream.size()) begin
+        ok = 1'b0;
+        return 0;
+      end
+      value |= int'(stream[pos]) << b;
+      pos++;
+    end
+    return value;
+  endfunction
+
+  function automatic void spec_walk(output abr_rep_rec_t recs[$], output int append_ptr);
+    int w = 0;
+    recs.delete();
+    append_ptr = 0;
+    while (w < FuseWords) begin
+      logic [31:0] head = store[w];
+      int          len = int'(head[7:0]);
+      int          count = int'(head[23:16]);
+      bit          good;
+      good = head[15:8] == ~head[7:0] && head[31:24] == ~head[23:16] && len >= 3 &&
+          w + len <= FuseWords;
+      if (!good) begin
+        if (head != '0) append_ptr = w + 1;
+        w++;
+        continue;
+      end
+      append_ptr = w + len;
+      begin
+        logic [15:0] crc = 16'hFFFF;
+        logic [31:0] trailer = store[w+len-1];
+        for (int i = 0; i < len - 1; i++) crc = crc_word(crc, store[w+i]);
+        if (trailer[15:0] == crc && trailer[31:24] == 8'hA5) begin
+          bit stream  [$];
+          int pos = 0;
+          for (int i = 1; i < len - 1; i++)
+          for (int b = 0; b < 32; b++) stream.push_back(store[w+i][b]);
+          for (int n = 0; n < count; n++) begin
+            abr_rep_rec_t rec = '0;
+            bit           ok = 1'b1;
+            rec.kind   = abr_rep_kind_e'(take_bits(stream, pos, 2, ok));
+            rec.target = MemW'(take_bits(stream, pos, target_width(rec.kind), ok));
+            rec.spare  = 1'(take_bits(stream, pos, 1, ok));
+            if (rec.kind == RepComCol) rec.block = BlockW'(take_bits(stream, pos, 2, ok));
+            rec.addr = LogRowW'(take_bits(stream, pos, addr_width(rec), ok));
+            if (!ok) break;
+            recs.push_back(rec);
+          end
+        end
+      end
+      w += len;
+    end
+  endfunction
+
+  // Insertion with its header count replaced and its trailer made again with
+  // the signature and the unchecked byte given
+  function automatic void edit(ref logic [31:0] words[$], input int count,
+                               input logic [7:0] signature, input logic [7:0] spare_byte);
+    logic [15:0] crc = 16'hFFFF;
+    if (count >= 0) words[0][31:16] = {~8'(count), 8'(count)};
+    for (int i = 0; i < words.size() - 1; i++) crc = crc_word(crc, words[i]);
+    words[words.size()-1] = {signature, spare_byte, crc};
+  endfunction
+
+  task automatic expect_walk(input string what);
+    abr_rep_rec_t want        [$];
+    int           want_append;
+    spec_walk(want, want_append);
+    power_up();
+    expect_writes(want);
+    expect_status(want_append, 1'b0, 1'b0, 1'b0);
+    if (records !== 8'(want.size() > 255 ? 255 : want.size())) begin
+      fail($sformatf("%s: RECORDS %0d, expected %0d", what, records, want.size()));
+    end
+  endtask
+
+  // Headers that fail, insertions with no record, counts above and below the
+  // records of the payload, local records above memory 47, trailers that fail
+  // on the signature alone or end at word 127, and a walk ended by a word at 127
+  task automatic test_corners();
+    logic         [31:0] words[$];
+    abr_rep_rec_t        recs [$];
+    int                  at;
+    for (int layout = 0; layout < 4; layout++) begin
+      clear_store();
+      at          = 1;
+      store[at++] = {8'hFE, 8'h01, 8'hFD, 8'h02};  // length 2
+      store[at++] = {8'hFE, 8'h01, 8'hFB, 8'h05};  // length complement
+      store[at++] = {8'hFF, 8'h01, 8'hFA, 8'h05};  // count complement
+      recs.delete();
+      encode(recs, words);  // no record
+      place(at, words);
+      at += words.size();
+      recs = '{
+          make(RepLocRow, 5, 0, 0, 100),
+          make(RepLocCol, 33, 1, 0, 140),
+          make(RepGlbRow, 3, 1, 0, 77)
+      };
+      encode(recs, words);
+      edit(words, 4 + 3 * layout, 8'hA5, 8'h00);
+      place(at, words);
+      at += words.size();
+      recs = '{
+          make(RepLocRow, 50, 1, 0, 3),
+          make(RepLocCol, 63, 0, 0, 101),
+          make(RepLocRow, 48, 0, 0, 63),
+          make(RepLocRow, 44, 0, 0, 9),
+          make(RepComCol, 2, 0, 1, 66),
+          make(RepLocCol, 38, 1, 0, 7)
+      };
+      encode(recs, words);
+      place(at, words);
+      at += words.size();
+      recs = '{make(RepLocRow, 6, 1, 0, 200), make(RepLocRow, 7, 0, 0, 201)};
+      encode(recs, words);
+      edit(words, 1, 8'hA5, 8'h00);
+      place(at, words);
+      at += words.size();
+      recs = '{make(RepLocRow, 8, 0, 0, 5)};
+      encode(recs, words);
+      edit(words, -1, 8'hA4, 8'h00);  // CRC good, signature not
+      place(at, words);
+      at += words.size();
+      recs = '{make(RepLocCol, 41, 0, 0, 90)};
+      encode(recs, words);
+      edit(words, -1, 8'hA5, 8'h3C);  // unchecked byte set
+      place(at, words);
+      at += words.size();
+      store[at] = {8'hFF, 8'h00, ~8'(FuseWords - at + 1), 8'(FuseWords - at + 1)};  // too long
+      at++;
+      if (layout == 1) begin
+        store[FuseWords-1] = 32'h8000_0000;
+      end else if (layout == 2) begin
+        recs = '{make(RepLocRow, 12, 1, 0, 12)};
+        encode(recs, words);
+        words[words.size()-1] ^= 32'h0000_0001;  // CRC off by one bit
+        place(FuseWords - words.size(), words);
+      end else if (layout == 3) begin
+        recs = '{make(RepLocRow, 13, 1, 0, 13), make(RepGlbRow, 1, 0, 0, 1)};
+        encode(recs, words);
+        place(FuseWords - words.size(), words);
+      end
+      expect_walk($sformatf("layout %0d", layout));
+    end
+
+    // A rebroadcast walks the store again from word 0
+    rebroadcast = 1'b1;
+    @(posedge clk);
+    #1;
+    rebroadcast = 1'b0;
+    writes.delete();
+    foreach (spares[k, t, s]) spares[k][t][s] = '{1'b0, 1'b0, 2'b00, 9'h000};
+    begin
+      abr_rep_rec_t want        [$];
+      int           want_append;
+      int           waited = 0;
+      spec_walk(want, want_append);
+      @(posedge clk);
+      while (!loaded) begin
+        @(posedge clk);
+        if (++waited > 20000) fail("repair-loaded never rose after a rebroadcast");
+      end
+      repeat (4) @(posedge clk);
+      expect_writes(want);
+      expect_status(want_append, 1'b0, 1'b0, 1'b0);
+    end
+
+    // Records that end on a word boundary: no padding before the trailer
+    begin
+      int start;
+      clear_store();
+      power_up();
+      recs = '{
+          make(RepLocCol, 33, 0, 0, 1),
+          make(RepLocCol, 34, 1, 0, 143),
+          make(RepGlbRow, 1, 0, 0, 300),
+          make(RepComCol, 2, 1, 3, 44)
+      };
+      foreach (recs[i])
+      spares[recs[i].kind][recs[i].target][recs[i].spare] = '{
+          1'b1,
+          1'b0,
+          recs[i].block,
+          recs[i].addr
+      };
+      marks = 0;
+      run_program();
+      encode(recs, words);
+      if (words.size() != 4) fail($sformatf("%0d words for 64 record bits", words.size()));
+      foreach (words[i]) begin
+        if (store[i] !== words[i]) begin
+          fail($sformatf(
+               "boundary insertion word %0d is 0x%08x, expected 0x%08x", i, store[i], words[i]));
+        end
+      end
+      expect_status(words.size(), 1'b0, 1'b0, 1'b0);
+      if (marks != recs.size()) fail($sformatf("%0d marks for %0d records", marks, recs.size()));
+    end
+
+    // A bus that grants late holds the decode, and nothing is lost or reordered
+    bus_slow     = 1'b1;
+    bus_wait_max = 40;
+    expect_walk("slow bus");
+    bus_slow     = 1'b0;
+    bus_wait_max = 3;
+
+    // More than 255 records in one walk: RECORDS saturates
+    clear_store();
+    at = 0;
+    for (int part = 0; part < 2; part++) begin
+      recs.delete();
+      for (int i = 0; i < 150; i++) recs.push_back(make(RepGlbRow, i % 8, (i / 8) % 2, 0, i));
+      encode(recs, words);
+      place(at, words);
+      at += words.size();
+    end
+    expect_walk("300 records");
+  endtask
+
+  // Core reset at points of a program command, then a power-up: the store
+  // keeps every earlier insertion, and the walk goes past the broken one.
+  task automatic test_reset_program();
+    abr_rep_rec_t        recs  [ $];
+    logic         [31:0] words [ $];
+    int                  delays[10] = '{1, 40, 300, 1000, 1500, 1700, 1800, 1900, 2100, 2500};
+    for (int point = 0; point < 10; point++) begin
+      abr_rep_rec_t want        [$];
+      int           want_append;
+      clear_store();
+      recs = '{make(RepLocRow, 3, 0, 0, 30), make(RepComCol, 0, 1, 2, 9)};
+      encode(recs, words);
+      place(0, words);
+      power_up();
+      for (int i = 0; i < 12; i++) begin
+        abr_rep_rec_t rec = random_record();
+        if (!spares[rec.kind][rec.target][rec.spare].en)
+          spares[rec.kind][rec.target][rec.spare] = '{1'b1, 1'b0, rec.block, rec.addr};
+      end
+      @(posedge clk);
+      #1;
+      program_cmd = 1'b1;
+      @(posedge clk);
+      #1;
+      program_cmd = 1'b0;
+      // A strobe cut by the reset blows nothing in this macro model
+      repeat (delays[point]) @(posedge clk);
+      #1;
+      rst_n = 1'b0;
+      repeat (2) @(posedge clk);
+      for (int w = 0; w < words.size(); w++) begin
+        if (store[w] !== words[w]) fail($sformatf("point %0d: first insertion changed", point));
+      end
+      spec_walk(want, want_append);
+      power_up();
+      expect_writes(want);
+      if (append !== 8'(want_append))
+        fail($sformatf("point %0d: append %0d, expected %0d", point, append, want_append));
+      for (int i = 0; i < recs.size(); i++) begin
+        if (writes[i].rec !== recs[i]) fail($sformatf("point %0d: first insertion lost", point));
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     #1;
@@ -569,6 +842,8 @@ module abr_fuse_tb;
       "fuse_unit_powerup": test_powerup_full();
       "fuse_unit_round_trip": test_round_trip();
       "fuse_unit_errors": test_errors();
+      "fuse_unit_corners": test_corners();
+      "fuse_unit_reset_program": test_reset_program();
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);

@@ -536,6 +536,61 @@ module abr_tap_tb;
     end
   endtask
 
+  // Five TMS ones from the edge that leaves Update-DR, so the controller is in
+  // Test-Logic-Reset while the access may still be pending. The answer is lost,
+  // the core side serves the access at most once and then stays idle, and a
+  // write stands only when it was served.
+  task automatic test_tms_reset_pending();
+    answer_t        answer;
+    logic    [31:0] value;
+    logic    [31:0] previous;
+    int             start_count;
+    int             pending_seen;
+
+    check_completion = 1'b0;
+    previous         = '0;
+    pending_seen     = 0;
+    for (int i = 0; i < 48; i++) begin
+      bit write;
+      write = (i % 3) != 2;
+      ir_scan(CodeRegacc);
+      value       = $urandom;
+      start_count = executed;
+      regacc(write, AddrScratch, value, 0, answer);
+      if (answer.busy) fail("busy before the launch");
+      clock_tms(1'b1);  // Select-IR-Scan
+      clock_tms(1'b1);  // Test-Logic-Reset
+      if (busy === 1'b1) pending_seen++;
+      clock_tms(1'b1);
+      clock_tms(1'b1);
+      if (done !== 1'b0 || busy !== 1'b0 || error !== 1'b0)
+        fail("TAP side not cleared by the five-TMS reset");
+      clock_tms(1'b0);
+      at_select = 1'b0;
+      check_idle_core("after the five-TMS reset");
+      if (executed > start_count + 1) fail("access served twice");
+      if (executed == start_count + 1 && (last_exec_we !== write ||
+                                          (write && last_exec_wdata !== value))) begin
+        fail("core side served something other than the access");
+      end
+      if (executed == start_count + 1 && write) previous = value;
+
+      // IDCODE is selected, the answer is lost, and the scratch register shows
+      // whether the write was served
+      begin
+        logic [63:0] out;
+        scan(1'b0, 32, '0, out, 1);
+        if (out[31:0] !== SpecIdcode) fail($sformatf("IDCODE after the reset: %h", out[31:0]));
+      end
+      ir_scan(CodeRegacc);
+      regacc(1'b0, AddrScratch, '0, 2, answer);
+      expect_answer(answer, 1'b0, 1'b0, 1'b0, '0, "capture after the five-TMS reset");
+      regacc(1'b0, AddrId, '0, 2, answer);
+      expect_answer(answer, 1'b1, 1'b0, 1'b0, previous, "register after the five-TMS reset");
+    end
+    $display("REGACC still busy in Test-Logic-Reset in %0d of 48 accesses", pending_seen);
+  endtask
+
   // rst_ni in the middle of a write, held low over a whole access, and
   // released in the edges just before a launch
   task automatic test_core_reset();
@@ -639,6 +694,7 @@ module abr_tap_tb;
       "tap_unit_write_read": test_write_read();
       "tap_unit_trst_access": test_trst();
       "tap_unit_core_reset_access": test_core_reset();
+      "tap_unit_tms_reset_pending": test_tms_reset_pending();
       default: fail("unknown test");
     endcase
     repeat (4) @(posedge tck);
