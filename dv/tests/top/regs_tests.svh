@@ -738,20 +738,100 @@ task automatic regs_refusals();
   quiesce(1'b0);
 endtask
 
+// March C- written into the programmed area and run on tracker group 10 with
+// a stuck cell in memory 41, while UC_ADDR moves and UC_DATA is read over APB
+// and the TAP. Every read returns the element at UC_ADDR, writes of UC_DATA
+// are refused, and the run ends as the program says: memory 41 fails, the
+// others pass.
+task automatic regs_ucode_during_run();
+  logic [20:0] elements[6] = '{
+      21'h022002,
+      21'h00400C,
+      21'h004009,
+      21'h01400C,
+      21'h014009,
+      21'h122000
+  };
+  logic [NumMems-1:0] done, fail;
+  abr_mem_info_t        info;
+  logic          [31:0] data;
+  bit                   err;
+  int unsigned          reads;
+
+  wait_loaded();
+  for (int e = 0; e < UcodeProgDepth; e++) begin
+    reg_write(RegUcAddr, 32'(e));
+    reg_write(RegUcData, e < 6 ? 32'(elements[e]) : 32'(21'h0F_E000 | e));
+  end
+  if (tb_dpi_fault_stuck(41, 10, 2, 5, 0) != 0) tb_error("fault injection in memory 41 refused");
+  quiesce(1'b1);
+  run_setup(ModeTest, 1, 8, AlgoProgram, NumMems'(48'hF) << FirstTrkMem, 32'h30);
+  reg_write(RegIrqStatus, 32'hF);
+  reg_write(RegCmd, 32'h1);
+
+  reads = 0;
+  forever begin
+    logic        [31:0] status;
+    int unsigned        e;
+    e = reads % UcodeProgDepth;
+    reg_write(RegUcAddr, 32'(e));
+    reg_read(RegUcData, data);
+    tb_check(data == (e < 6 ? 32'(elements[e]) : 32'(21'h0F_E000 | e)), $sformatf(
+             "UC_DATA element %0d read 0x%06h during the run", e, data));
+    if (reads % 5 == 0) begin
+      apb_write(RegUcData, 32'h0, err);
+      tb_check(err, "UC_DATA write accepted during the run");
+    end
+    if (reads % 11 == 3) begin
+      tap_write(RegUcAddr, 32'((e + 3) % UcodeProgDepth), err);
+      tb_check(!err, "UC_ADDR write over the TAP refused");
+      tap_read(RegUcData, data, err);
+      tb_check(
+          !err && data == ((e + 3) % UcodeProgDepth < 6 ? 32'(elements[(e+3)%UcodeProgDepth]) :
+                                32'(21'h0F_E000 | ((e + 3) % UcodeProgDepth))),
+          $sformatf("UC_DATA over the TAP read 0x%06h during the run", data));
+    end
+    reads++;
+    reg_read(RegIrqStatus, status);
+    if (status[IrqDone] || reads > 20000) break;
+  end
+  tb_check(reads > 20, $sformatf("only %0d UC_DATA reads during the run", reads));
+  reg_write(RegIrqStatus, 32'h1);
+  run_summary(done, fail);
+  tb_check(done == NumMems'(48'hF) << FirstTrkMem, $sformatf("DONE 0x%012h after the run", done));
+  tb_check(fail == NumMems'(1) << 41, $sformatf("FAIL 0x%012h, memory 41 only expected", fail));
+  for (int m = FirstTrkMem; m < FirstTrkMem + 4; m++) begin
+    mem_status(m, info);
+    tb_check(info.state == (m == 41 ? StFail : StPass), $sformatf(
+             "memory %0d state %0d after the programmed run", m, info.state));
+  end
+
+  // The store kept every element
+  for (int e = 0; e < UcodeProgDepth; e++) begin
+    reg_write(RegUcAddr, 32'(e));
+    reg_expect(RegUcData, e < 6 ? 32'(elements[e]) : 32'(21'h0F_E000 | e), 32'hFFFF_FFFF, $sformatf(
+               "UC_DATA element %0d after the run", e));
+  end
+  tb_dpi_fault_clear(41);
+  fn_forget(NumMems'(48'hF) << FirstTrkMem);
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic regs_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "regs_reset_values":  regs_reset_values();
-    "regs_access":        regs_access();
-    "regs_pslverr":       regs_pslverr();
-    "regs_first_access":  regs_first_access();
-    "regs_reset_traffic": regs_reset_traffic();
-    "regs_start_gate":    regs_start_gate();
-    "regs_start_busy":    regs_start_busy();
-    "regs_stop_idle":     regs_stop_idle();
-    "regs_quiesce":       regs_quiesce();
-    "regs_refusals":      regs_refusals();
-    default:              found = 1'b0;
+    "regs_reset_values":     regs_reset_values();
+    "regs_access":           regs_access();
+    "regs_pslverr":          regs_pslverr();
+    "regs_first_access":     regs_first_access();
+    "regs_reset_traffic":    regs_reset_traffic();
+    "regs_start_gate":       regs_start_gate();
+    "regs_start_busy":       regs_start_busy();
+    "regs_stop_idle":        regs_stop_idle();
+    "regs_quiesce":          regs_quiesce();
+    "regs_refusals":         regs_refusals();
+    "regs_ucode_during_run": regs_ucode_during_run();
+    default:                 found = 1'b0;
   endcase
 endtask
