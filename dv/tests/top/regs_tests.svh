@@ -812,6 +812,25 @@ task automatic regs_ucode_during_run();
     reg_expect(RegUcData, e < 6 ? 32'(elements[e]) : 32'(21'h0F_E000 | e), 32'hFFFF_FFFF, $sformatf(
                "UC_DATA element %0d after the run", e));
   end
+
+  // The same program with a pause before its first element, in repair mode:
+  // the stuck cell is repaired and the retest passes
+  reg_write(RegUcAddr, 32'h0);
+  reg_write(RegUcData, 32'(elements[0]) | 32'h8_0000);
+  reg_write(RegRetention, 32'd50);
+  run_setup(ModeRepair, 1, 8, AlgoProgram, NumMems'(48'hF) << FirstTrkMem, 32'h30);
+  reg_write(RegCmd, 32'h1);
+  run_wait(500_000);
+  run_summary(done, fail);
+  tb_check(done == NumMems'(48'hF) << FirstTrkMem && fail == '0, $sformatf(
+           "DONE 0x%012h FAIL 0x%012h after the repair run", done, fail));
+  for (int m = FirstTrkMem; m < FirstTrkMem + 4; m++) begin
+    mem_status(m, info);
+    tb_check(info.state == (m == 41 ? StRepaired : StPass), $sformatf(
+             "memory %0d state %0d after the repair run with a paused first element", m, info.state
+             ));
+  end
+  reg_write(RegRetention, 32'h1000);
   tb_dpi_fault_clear(41);
   fn_forget(NumMems'(48'hF) << FirstTrkMem);
   quiesce(1'b0);
