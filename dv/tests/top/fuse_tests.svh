@@ -321,12 +321,11 @@ task automatic fuse_program_check(input string what);
       "%s: FUSE_STATUS.APPEND %0d, C model %0d", what, fuse_status_append(status), fuse_dpi_append()
       ));
 
-  // Strobes: each header try, then the payload and trailer in address order
-  if (fuse_exp_records != 0) begin
-    for (int a = 0; a < fuse_exp_retry; a++) expected_addr.push_back(fuse_exp_append_before + a);
-    if (!fuse_exp_full)
-      for (int i = 0; i < fuse_exp_len; i++) expected_addr.push_back(fuse_exp_start + i);
-  end
+  // Strobes: each header try, then the payload and trailer in address order.
+  // A command that ends full after header tries has written those headers only.
+  for (int a = 0; a < fuse_exp_retry; a++) expected_addr.push_back(fuse_exp_append_before + a);
+  if (fuse_exp_records != 0 && !fuse_exp_full)
+    for (int i = 0; i < fuse_exp_len; i++) expected_addr.push_back(fuse_exp_start + i);
   if (fuse_log_addr != expected_addr)
     tb_error($sformatf(
              "%s: %0d strobes at %p, C model expects %0d at %p",
