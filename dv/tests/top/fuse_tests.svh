@@ -1178,6 +1178,34 @@ task automatic fuse_walk_corners();
   end
 endtask
 
+// More than 255 records in one power-up, narrow global-row records that
+// repeat the 16 global spares: FUSE_STATUS.RECORDS saturates at 255, and the
+// broadcast still ends within the power-up target
+task automatic fuse_records_saturate();
+  abr_rep_rec_t        recs [$];
+  logic         [31:0] words[$];
+  int                  pos;
+  fuse_dpi_reset();
+  tb_check(fuse_dpi_selftest() == 0, "fuse C model self-check");
+  pos = 0;
+  for (int part = 0; part < 2; part++) begin
+    recs.delete();
+    for (int i = 0; i < (part == 0 ? 200 : 60); i++)
+    recs.push_back(repair_rec(
+                   RepGlbRow, (i + part) % NumTagGroups, (i / 8) % 2, 0, (37 * i + part) % TagRows
+                   ));
+    fuse_insertion(recs, -1, 8'hA5, 8'h00, words);
+    fuse_poke_words(pos, words);
+  end
+  tb_check(pos <= FuseWords, $sformatf("%0d words do not fit the store", pos));
+  fuse_store_from_model();
+  fuse_powerup_check("more than 255 records");
+  tb_check(fuse_dpi_walk() == 260, $sformatf(
+           "C model broadcasts %0d records, 260 expected", fuse_dpi_walk()));
+  reg_expect(RegFuseStatus, 32'hFF << FuseStRecordsLsb, 32'hFF << FuseStRecordsLsb,
+             "FUSE_STATUS.RECORDS after 260 records");
+endtask
+
 // A header bit that never blows with too few words left: the retry one word
 // on no longer fits, so the command ends with HEADER_RETRY and FULL
 task automatic fuse_retry_full();
@@ -1776,23 +1804,24 @@ endtask
 task automatic fuse_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "fuse_powerup_full":  fuse_powerup_full();
-    "fuse_round_trip":    fuse_round_trip();
-    "fuse_reset_header":  fuse_reset_case(0);
-    "fuse_reset_payload": fuse_reset_case(1);
-    "fuse_reset_trailer": fuse_reset_case(2);
-    "fuse_header_stuck":  fuse_header_stuck();
-    "fuse_payload_stuck": fuse_payload_stuck();
-    "fuse_store_full":    fuse_store_full();
-    "fuse_prog_busy":     fuse_prog_busy();
-    "fuse_walk_corners":  fuse_walk_corners();
-    "fuse_retry_full":    fuse_retry_full();
-    "fuse_trailer_stuck": fuse_trailer_stuck();
-    "fuse_reset_phases":  fuse_reset_phases();
-    "chain_readout":      chain_readout_test();
-    "chain_load":         chain_load_test();
-    "chain_load_abandon": chain_load_abandon();
-    "chain_refused_busy": chain_refused_busy();
-    default:              found = 1'b0;
+    "fuse_powerup_full":     fuse_powerup_full();
+    "fuse_round_trip":       fuse_round_trip();
+    "fuse_reset_header":     fuse_reset_case(0);
+    "fuse_reset_payload":    fuse_reset_case(1);
+    "fuse_reset_trailer":    fuse_reset_case(2);
+    "fuse_header_stuck":     fuse_header_stuck();
+    "fuse_payload_stuck":    fuse_payload_stuck();
+    "fuse_store_full":       fuse_store_full();
+    "fuse_prog_busy":        fuse_prog_busy();
+    "fuse_walk_corners":     fuse_walk_corners();
+    "fuse_retry_full":       fuse_retry_full();
+    "fuse_records_saturate": fuse_records_saturate();
+    "fuse_trailer_stuck":    fuse_trailer_stuck();
+    "fuse_reset_phases":     fuse_reset_phases();
+    "chain_readout":         chain_readout_test();
+    "chain_load":            chain_load_test();
+    "chain_load_abandon":    chain_load_abandon();
+    "chain_refused_busy":    chain_refused_busy();
+    default:                 found = 1'b0;
   endcase
 endtask
