@@ -624,19 +624,233 @@ task automatic regs_quiesce();
   fn_enable = 1'b0;
 endtask
 
+// Refusals of the commands that are not start: before the power-up broadcast,
+// while the fuse controller programs, during a chain readout and in a run, the
+// in-system start against a home node that still acknowledges, and the rules
+// of FUSE_STATUS.REFUSED. Every access is repeated with PPROT values, which
+// the register block ignores.
+task automatic regs_refusals();
+  logic        [31:0] data;
+  bit                 err;
+  tap_answer_t        answer;
+
+  // Before the power-up broadcast
+  tb_check(repair_loaded === 1'b0, "repair_loaded_o high right after reset");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START before the broadcast");
+  regs_expect_err(RegDumpCtrl, 32'h0201, 1'b1, "DUMP_CTRL.START before the broadcast");
+  regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD before the broadcast");
+  regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL before the broadcast");
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b1, "FUSE_CTRL.PROGRAM before the broadcast");
+  tb_check(repair_loaded === 1'b0, "test too late, the broadcast was already done");
+  reg_expect(RegFuseStatus, 32'h1 << 4, 32'h1 << 4, "FUSE_STATUS.REFUSED in the broadcast");
+  reg_expect(RegIstStatus, 32'h0, 32'hFFFF_FFFF, "IST_STATUS after a refused start");
+  reg_expect(RegDumpStatus, 32'h0, 32'hFFFF_FFFF, "DUMP_STATUS after a refused start");
+  wait_loaded();
+  reg_expect(RegChainStatus, 32'h0, 32'hFFFF_FFFF, "CHAIN_STATUS after a refused load");
+
+  // FUSE_STATUS.REFUSED follows only FUSE_CTRL writes with PROGRAM set
+  regs_expect_err(RegFuseCtrl, 32'h0, 1'b0, "FUSE_CTRL write with PROGRAM clear");
+  regs_expect_err(RegFuseCtrl + 12'h1, 32'h1, 1'b1, "unaligned FUSE_CTRL write");
+  regs_read_expect_err(RegFuseCtrl, 1'b0, "FUSE_CTRL read");
+  reg_expect(RegFuseStatus, 32'h1 << 4, 32'h1F, "FUSE_STATUS.REFUSED kept by other accesses");
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b0, "FUSE_CTRL.PROGRAM with nothing to program");
+  reg_expect(RegFuseStatus, 32'h0, 32'h1 << 4, "FUSE_STATUS.REFUSED after an accepted command");
+  do reg_read(RegFuseStatus, data); while (data[0]);
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b1, "FUSE_CTRL.PROGRAM with strobe 0xD", 4'hD);
+  reg_expect(RegFuseStatus, 32'h1 << 4, 32'h1F, "FUSE_STATUS.REFUSED after a cleared strobe");
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b0, "FUSE_CTRL.PROGRAM accepted again");
+  do reg_read(RegFuseStatus, data); while (data[0]);
+  tb_check(data[4:0] == 5'h0, $sformatf("FUSE_STATUS 0x%08h after an accepted command", data));
+
+  // In-system start while the home node still acknowledges with SWQ low
+  force quiesce_ack = 1'b1;
+  tb_idle(4);
+  reg_expect(RegStatus, 32'h1 << StatusQack, 32'h1 << StatusQack, "STATUS.QACK held");
+  regs_expect_err(RegIstCtrl, 32'h0, 1'b0, "IST_CTRL write with START clear");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START with QACK high and SWQ low");
+  tb_idle(4);
+  reg_expect(RegIstStatus, 32'h0, 32'h1, "IST_STATUS.BUSY after a refused start");
+  reg_expect(RegStatus, 32'h0, 32'h9, "STATUS.BUSY and QREQ after a refused start");
+  tb_check(quiesce_req === 1'b0, "quiesce_req_o after a refused in-system start");
+  release quiesce_ack;
+  tb_idle(4);
+
+  // While the fuse controller programs a spare enabled over REP_WR
+  quiesce(1'b1);
+  reg_write(RegRepWr, 32'(repair_rec(RepLocRow, 45, 1, 0, 33)));
+  do reg_read(RegRepStatus, data); while (data[0]);
+  tb_check(!data[1], "REP_WR of a free spare refused");
+  fuse_prog_allowed = 1'b1;
+  regs_expect_err(RegFuseCtrl, 32'h1, 1'b0, "FUSE_CTRL.PROGRAM with a spare to program");
+  reg_expect(RegFuseStatus, 32'h1, 32'h1, "FUSE_STATUS.BUSY while programming");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START while programming");
+  regs_expect_err(RegDumpCtrl, 32'h0101, 1'b1, "DUMP_CTRL.START while programming");
+  regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD while programming");
+  regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL while programming");
+  regs_expect_err(RegCmd, 32'h1, 1'b1, "CMD.START while programming");
+  tap_write(RegFuseCtrl, 32'h1, err);
+  tb_check(err, "FUSE_CTRL.PROGRAM over the TAP while programming accepted");
+  reg_expect(RegFuseStatus, 32'h11, 32'h11, "FUSE_STATUS after a TAP command refused");
+  reg_expect(RegStatus, 32'h0, 32'h1 | 32'h1 << StatusOpen,
+             "STATUS.BUSY and OPEN while programming");
+  do begin
+    tb_idle(200);
+    reg_read(RegFuseStatus, data);
+  end while (data[0]);
+  fuse_prog_allowed = 1'b0;
+  tb_check(data[4:1] == 4'h1 << 3, $sformatf("FUSE_STATUS 0x%08h after programming", data));
+
+  // During a chain readout
+  apb_write(RegChainCtrl, 32'h1, err);
+  tb_check(!err, "CHAIN_CTRL.READ refused with the access open");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START during a readout");
+  regs_expect_err(RegDumpCtrl, 32'h0101, 1'b1, "DUMP_CTRL.START during a readout");
+  regs_expect_err(RegChainCtrl, 32'h1, 1'b1, "CHAIN_CTRL.READ during a readout");
+  regs_expect_err(RegRepWr, 32'h0, 1'b1, "REP_WR during a readout");
+  regs_expect_err(RegChainData, 32'h0, 1'b1, "CHAIN_DATA write during a readout");
+  chain_drain("regs refusals");
+
+  // In a run: DUMP_CTRL refuses a new INDEX, with START clear too
+  reg_write(RegDumpCtrl, 32'h0500);
+  regs_short_run_setup(AlgoMarchCm);
+  reg_write(RegCmd, 32'h1);
+  reg_expect(RegStatus, 32'h1, 32'h1, "STATUS.BUSY in the run");
+  regs_refused(RegDumpCtrl, 32'h0700, "DUMP_CTRL.INDEX while busy");
+  regs_expect_err(RegIstCtrl, 32'h1, 1'b1, "IST_CTRL.START while busy");
+  regs_expect_err(RegChainCtrl, 32'h2, 1'b1, "CHAIN_CTRL.LOAD while busy");
+  regs_expect_err(RegRepSel, 32'h0, 1'b1, "REP_SEL while busy");
+  run_wait(200_000);
+  reg_expect(RegDumpCtrl, 32'h0500, 32'hFFFF_FFFF, "DUMP_CTRL.INDEX after the run");
+  fn_forget(NumMems'(48'hF) << FirstTrkMem);
+
+  // PPROT is ignored
+  for (int prot = 0; prot < 8; prot++) begin
+    pprot = 3'(prot);
+    reg_write(RegRetention, 32'h0040_0000 + 32'(prot));
+    reg_expect(RegRetention, 32'h0040_0000 + 32'(prot), 32'hFFFF_FFFF, $sformatf(
+               "RETENTION written with PPROT %0d", prot));
+    regs_read_expect_err(12'h0C0, 1'b1, $sformatf("read outside the map with PPROT %0d", prot));
+    regs_refused(RegBudget, 32'd0, $sformatf("BUDGET 0 with PPROT %0d", prot));
+    regs_refused(RegId, 32'h0, $sformatf("ID write with PPROT %0d", prot));
+  end
+  pprot = '0;
+  reg_write(RegRetention, 32'h1000);
+  quiesce(1'b0);
+endtask
+
+// March C- written into the programmed area and run on tracker group 10 with
+// a stuck cell in memory 41, while UC_ADDR moves and UC_DATA is read over APB
+// and the TAP. Every read returns the element at UC_ADDR, writes of UC_DATA
+// are refused, and the run ends as the program says: memory 41 fails, the
+// others pass.
+task automatic regs_ucode_during_run();
+  logic [20:0] elements[6] = '{
+      21'h022002,
+      21'h00400C,
+      21'h004009,
+      21'h01400C,
+      21'h014009,
+      21'h122000
+  };
+  logic [NumMems-1:0] done, fail;
+  abr_mem_info_t        info;
+  logic          [31:0] data;
+  bit                   err;
+  int unsigned          reads;
+
+  wait_loaded();
+  for (int e = 0; e < UcodeProgDepth; e++) begin
+    reg_write(RegUcAddr, 32'(e));
+    reg_write(RegUcData, e < 6 ? 32'(elements[e]) : 32'(21'h0F_E000 | e));
+  end
+  if (tb_dpi_fault_stuck(41, 10, 2, 5, 0) != 0) tb_error("fault injection in memory 41 refused");
+  quiesce(1'b1);
+  run_setup(ModeTest, 1, 8, AlgoProgram, NumMems'(48'hF) << FirstTrkMem, 32'h30);
+  reg_write(RegIrqStatus, 32'hF);
+  reg_write(RegCmd, 32'h1);
+
+  reads = 0;
+  forever begin
+    logic        [31:0] status;
+    int unsigned        e;
+    e = reads % UcodeProgDepth;
+    reg_write(RegUcAddr, 32'(e));
+    reg_read(RegUcData, data);
+    tb_check(data == (e < 6 ? 32'(elements[e]) : 32'(21'h0F_E000 | e)), $sformatf(
+             "UC_DATA element %0d read 0x%06h during the run", e, data));
+    if (reads % 5 == 0) begin
+      apb_write(RegUcData, 32'h0, err);
+      tb_check(err, "UC_DATA write accepted during the run");
+    end
+    if (reads % 11 == 3) begin
+      tap_write(RegUcAddr, 32'((e + 3) % UcodeProgDepth), err);
+      tb_check(!err, "UC_ADDR write over the TAP refused");
+      tap_read(RegUcData, data, err);
+      tb_check(
+          !err && data == ((e + 3) % UcodeProgDepth < 6 ? 32'(elements[(e+3)%UcodeProgDepth]) :
+                                32'(21'h0F_E000 | ((e + 3) % UcodeProgDepth))),
+          $sformatf("UC_DATA over the TAP read 0x%06h during the run", data));
+    end
+    reads++;
+    reg_read(RegIrqStatus, status);
+    if (status[IrqDone] || reads > 20000) break;
+  end
+  tb_check(reads > 20, $sformatf("only %0d UC_DATA reads during the run", reads));
+  reg_write(RegIrqStatus, 32'h1);
+  run_summary(done, fail);
+  tb_check(done == NumMems'(48'hF) << FirstTrkMem, $sformatf("DONE 0x%012h after the run", done));
+  tb_check(fail == NumMems'(1) << 41, $sformatf("FAIL 0x%012h, memory 41 only expected", fail));
+  for (int m = FirstTrkMem; m < FirstTrkMem + 4; m++) begin
+    mem_status(m, info);
+    tb_check(info.state == (m == 41 ? StFail : StPass), $sformatf(
+             "memory %0d state %0d after the programmed run", m, info.state));
+  end
+
+  // The store kept every element
+  for (int e = 0; e < UcodeProgDepth; e++) begin
+    reg_write(RegUcAddr, 32'(e));
+    reg_expect(RegUcData, e < 6 ? 32'(elements[e]) : 32'(21'h0F_E000 | e), 32'hFFFF_FFFF, $sformatf(
+               "UC_DATA element %0d after the run", e));
+  end
+
+  // The same program with a pause before its first element, in repair mode:
+  // the stuck cell is repaired and the retest passes
+  reg_write(RegUcAddr, 32'h0);
+  reg_write(RegUcData, 32'(elements[0]) | 32'h8_0000);
+  reg_write(RegRetention, 32'd50);
+  run_setup(ModeRepair, 1, 8, AlgoProgram, NumMems'(48'hF) << FirstTrkMem, 32'h30);
+  reg_write(RegCmd, 32'h1);
+  run_wait(500_000);
+  run_summary(done, fail);
+  tb_check(done == NumMems'(48'hF) << FirstTrkMem && fail == '0, $sformatf(
+           "DONE 0x%012h FAIL 0x%012h after the repair run", done, fail));
+  for (int m = FirstTrkMem; m < FirstTrkMem + 4; m++) begin
+    mem_status(m, info);
+    tb_check(info.state == (m == 41 ? StRepaired : StPass), $sformatf(
+             "memory %0d state %0d after the repair run with a paused first element", m, info.state
+             ));
+  end
+  reg_write(RegRetention, 32'h1000);
+  tb_dpi_fault_clear(41);
+  fn_forget(NumMems'(48'hF) << FirstTrkMem);
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic regs_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "regs_reset_values":  regs_reset_values();
-    "regs_access":        regs_access();
-    "regs_pslverr":       regs_pslverr();
-    "regs_first_access":  regs_first_access();
-    "regs_reset_traffic": regs_reset_traffic();
-    "regs_start_gate":    regs_start_gate();
-    "regs_start_busy":    regs_start_busy();
-    "regs_stop_idle":     regs_stop_idle();
-    "regs_quiesce":       regs_quiesce();
-    default:              found = 1'b0;
+    "regs_reset_values":     regs_reset_values();
+    "regs_access":           regs_access();
+    "regs_pslverr":          regs_pslverr();
+    "regs_first_access":     regs_first_access();
+    "regs_reset_traffic":    regs_reset_traffic();
+    "regs_start_gate":       regs_start_gate();
+    "regs_start_busy":       regs_start_busy();
+    "regs_stop_idle":        regs_stop_idle();
+    "regs_quiesce":          regs_quiesce();
+    "regs_refusals":         regs_refusals();
+    "regs_ucode_during_run": regs_ucode_during_run();
+    default:                 found = 1'b0;
   endcase
 endtask
