@@ -19,7 +19,8 @@ OPTION_OFF := HasSelftest HasFuseProg HasDump
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
-        coverage mutants mutant-proofs mutant-draw sweep synth synth-unit formal clean ci
+        coverage mutants mutant-proofs mutant-draw sweep synth synth-unit pnr pnr-unit pnr-report \
+        formal clean ci
 
 all: lint test elab
 
@@ -125,7 +126,7 @@ synth:
 # One unit on its own through the same flow, for example UNIT=abr_ucode_store
 UNIT      ?= abr_march_engine
 UNIT_WORK  = $(abspath $(BUILD))/synth-$(UNIT)
-UNIT_FLOW  = make -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/unit.mk UNIT=$(UNIT) \
+UNIT_FLOW  = make -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
   WORK_HOME=$(UNIT_WORK) NUM_CORES=$${NUM_CORES:-2}
 
 synth-unit:
@@ -134,6 +135,33 @@ synth-unit:
 	  $(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=abr_sta
 	@grep "Chip area for" $(UNIT_WORK)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -n 1
 	@grep -E "^(worst|unit) " $(UNIT_WORK)/reports/asap7/$(UNIT)/base/abr_sta.rpt
+
+# LAYOUT (outside CI)
+# The flow takes the design unit by unit (the units are listed in
+# syn/config.mk), each from synthesis to the final report, and
+# syn/pnr_sta.tcl then times the routed unit at both corners. make pnr runs
+# every unit in turn, make pnr-unit UNIT=tag_collar one of them, and
+# make pnr-report prints the table of what has run.
+PNR_UNITS := $(shell sed -n 's/^PNR_UNITS := //p' syn/config.mk)
+PNR_WORK   = $(abspath $(BUILD))/pnr
+PNR_FLOW   = make -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
+  WORK_HOME=$(PNR_WORK) NUM_CORES=$${NUM_CORES:-4}
+
+pnr:
+	@fail=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || fail=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report && [ $$fail -eq 0 ]
+
+pnr-unit:
+	@[ -n "$$FLOW_HOME" ] || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
+	@[ -n "$(filter $(UNIT),$(PNR_UNITS))" ] || { echo "FAIL pnr: UNIT must be one of $(PNR_UNITS)"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	cd $(PNR_WORK) && $(PNR_FLOW) clean_all && $(PNR_FLOW) finish && \
+	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=abr_pnr
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py --work $(PNR_WORK) --units "$(PNR_UNITS)"
 
 # Every stage runs; lint, elab and formal count as one check each, test, coverage
 # and mutants by their own tallies. A stage whose tally is missing counts as failed.

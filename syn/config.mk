@@ -1,19 +1,55 @@
-export PLATFORM    = asap7
-export DESIGN_NAME = abr_top
+export PLATFORM = asap7
 
-# SOURCES
 # Paths in the file list are relative to the repository root, which is found
 # from this file so that the flow can run from any build folder.
 ABR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export VERILOG_FILES   = $(addprefix $(ABR_ROOT)/,$(filter %.sv %.v,$(shell cat $(ABR_ROOT)/rtl/abr.f)))
-export VERILOG_DEFINES = -D ABR_SYNTH
-export SDC_FILE        = $(ABR_ROOT)/syn/constraint.sdc
+# UNITS
+# The chip is synthesized whole (make synth). Layout takes it unit by unit
+# (make pnr), and UNIT names the unit. make synth-unit sets UNIT to any module.
+UNIT ?=
+PNR_UNITS := tag_collar dbuf_collar trk_collar sched regs fuse lane
+
+unit_top.tag_collar    := abr_collar
+unit_params.tag_collar := Shape ShapeTag
+unit_top.dbuf_collar    := abr_collar
+unit_params.dbuf_collar := Shape ShapeDbuf
+unit_top.trk_collar    := abr_collar
+unit_params.trk_collar := Shape ShapeTrk
+unit_top.sched := abr_pnr_sched
+unit_top.regs  := abr_pnr_regs
+unit_top.fuse  := abr_pnr_fuse
+unit_top.lane  := abr_lane
+
+# A collar's fakeram7_2048x39 tiles are 166.6 um tall, so the collars get a
+# fixed core that holds them side by side. The other units size their core
+# from the cell area.
+unit_core.tag_collar  := 110 190
+unit_core.dbuf_collar := 130 190
+unit_core.trk_collar  := 110 190
+
+PNR_UNIT := $(unit_top.$(UNIT))
+export DESIGN_NAME = $(or $(PNR_UNIT),$(UNIT),abr_top)
+ifneq ($(UNIT),)
+  export DESIGN_NICKNAME = $(UNIT)
+endif
+export VERILOG_TOP_PARAMS = $(unit_params.$(UNIT))
+
+# SOURCES
+# The fakeram7 models are read as black boxes, since the flow takes the
+# macros from their Liberty files.
+RTL_FILES := $(addprefix $(ABR_ROOT)/,$(filter %.sv %.v,$(shell cat $(ABR_ROOT)/rtl/abr.f)))
+
+export VERILOG_FILES        = $(RTL_FILES) $(ABR_ROOT)/syn/fakeram7_models.v \
+  $(wildcard $(ABR_ROOT)/syn/$(DESIGN_NAME).sv)
+export VERILOG_INCLUDE_DIRS = $(ABR_ROOT)/rtl
+export VERILOG_DEFINES      = -D ABR_SYNTH
+export SDC_FILE             = $(ABR_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
-export SYNTH_HDL_FRONTEND    = slang
-export SYNTH_ARGS            = -noabc
-export SYNTH_HIERARCHICAL    = 1
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export SYNTH_HIERARCHICAL     = 1
 export ABC_CLOCK_PERIOD_IN_PS = 2500
 
 # No full-adder cell mapping
@@ -39,6 +75,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 40
+ifneq ($(unit_core.$(UNIT)),)
+  export DIE_AREA  = 0 0 $(unit_core.$(UNIT))
+  export CORE_AREA = 2 2 $(shell echo $(unit_core.$(UNIT)) | awk '{print $$1 - 2, $$2 - 2}')
+else
+  export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+# Hold is repaired with a small margin, in ps, so that the detailed route's
+# parasitics do not turn a just-met hold path at the fast corner negative.
+export HOLD_SLACK_MARGIN ?= 20

@@ -65,10 +65,15 @@ set tns 0.0
 set ends [find_timing_paths -path_delay max -sort_by_slack \
   -group_path_count 1000000 -endpoint_path_count 1]
 set endpoints [llength $ends]
+set worst_paths {}
 foreach path_end $ends {
   set slack [get_property $path_end slack]
   set endpoint [get_property $path_end endpoint]
   set unit [unit_of $endpoint]
+  if {[llength $worst_paths] < 5} {
+    lappend worst_paths [list $slack [path_levels $path_end] $unit \
+      [get_full_name [get_property $path_end startpoint]] [get_full_name $endpoint]]
+  }
   if {![info exists worst($unit)]} {
     set worst($unit) [list $slack [path_levels $path_end] \
       [get_full_name [get_property $path_end startpoint]] [get_full_name $endpoint] $endpoint]
@@ -98,6 +103,13 @@ foreach unit [lsort [array names worst]] {
   lassign $worst($unit) slack levels start end
   puts $out [format "unit %s slack %.1f failing %d tns %.1f levels %d start %s end %s" \
     $unit $slack $failing($unit) $unit_tns($unit) $levels $start $end]
+}
+
+# Five worst paths over the whole design, worst first
+foreach path $worst_paths {
+  lassign $path slack levels unit start end
+  puts $out [format "path slack %.1f levels %d unit %s start %s end %s" \
+    $slack $levels $unit $start $end]
 }
 close $out
 

@@ -17,6 +17,8 @@ LIB_AREA = re.compile(r"^\s*area\s*:\s*([0-9.]+)\s*;")
 CHIP_AREA = re.compile(r"^\s+Chip area for (top )?module '\\?(.+)': ([0-9.]+)$")
 UNIT_LINE = re.compile(
     r"^unit (\S+) slack (-?[0-9.]+) failing (\d+) tns (-?[0-9.]+) levels (\d+) start (\S+) end (\S+)$")
+PATH_LINE = re.compile(
+    r"^path slack (-?[0-9.]+) levels (\d+) unit (\S+) start (\S+) end (\S+)$")
 
 
 class ReportError(Exception):
@@ -153,7 +155,14 @@ def readable(name):
 def parse_timing(path):
     values = {}
     units = []
+    paths = []
     for line in read(path):
+        match = PATH_LINE.match(line)
+        if match:
+            paths.append({
+                "slack": float(match.group(1)), "levels": int(match.group(2)),
+                "unit": match.group(3), "start": match.group(4), "end": match.group(5)})
+            continue
         match = UNIT_LINE.match(line)
         if match:
             units.append({
@@ -173,11 +182,13 @@ def parse_timing(path):
             raise ReportError(f"{path}: no {key} line")
     if not units:
         raise ReportError(f"{path}: no worst path per unit")
+    if not paths:
+        raise ReportError(f"{path}: no worst paths")
     try:
         numbers = {key: float(values[key]) for key in ("period", "worst", "wns", "tns", "endpoints")}
     except ValueError as error:
         raise ReportError(f"{path}: {error}")
-    return values["corner"], numbers, units
+    return values["corner"], numbers, units, paths
 
 
 def main():
@@ -191,7 +202,7 @@ def main():
         modules, top, top_area = parse_stat(args.area)
         attach_macro_areas(modules, args.macro_libs)
         std, macros, macro_um2 = totals(modules, top, {})
-        corner, timing, units = parse_timing(args.timing)
+        corner, timing, units, paths = parse_timing(args.timing)
     except ReportError as error:
         print(f"synth_report: {error}", file=sys.stderr)
         return 1
@@ -246,6 +257,10 @@ def main():
     for unit in sorted(units, key=lambda item: item["slack"]):
         print(f"  {unit['unit']:<28} {unit['slack']:9.1f} {unit['failing']:6d} {unit['levels']:4d}  "
               f"{unit['start']} -> {unit['end']}")
+    print("Worst paths (slack ps, levels, endpoint unit)")
+    for path in paths:
+        print(f"  {path['slack']:9.1f} {path['levels']:4d}  {path['unit']:<28} "
+              f"{path['start']} -> {path['end']}")
     return 0
 
 

@@ -1,0 +1,236 @@
+// Layout unit of the register block, the TAP and its bridge, with both reset synchronizers.
+module abr_pnr_regs
+  import abr_pkg::*;
+#(
+    parameter int unsigned NumLanes = 2
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // APB4
+    input  logic                             psel_i,
+    input  logic                             penable_i,
+    input  logic                             pwrite_i,
+    input  logic            [          11:0] paddr_i,
+    input  logic            [          31:0] pwdata_i,
+    input  logic            [           3:0] pstrb_i,
+    // The core reset is also the ready of the APB slave
+    /* verilator lint_off SYNCASYNCNET */
+    output logic                             pready_o,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic            [          31:0] prdata_o,
+    output logic                             pslverr_o,
+    // TAP
+    input  logic                             tck_i,
+    input  logic                             trst_ni,
+    input  logic                             tms_i,
+    input  logic                             tdi_i,
+    output logic                             tdo_o,
+    output logic                             tdo_en_o,
+    // Run control and status
+    output logic                             start_o,
+    output logic                             stop_o,
+    output abr_run_cfg_t                     cfg_o,
+    output logic                             swq_o,
+    input  logic                             busy_i,
+    input  logic                             stopped_i,
+    input  logic                             run_done_i,
+    input  logic                             unrep_i,
+    input  logic            [   NumMems-1:0] done_i,
+    input  logic            [   NumMems-1:0] fail_i,
+    output logic            [      MemW-1:0] mem_sel_o,
+    input  abr_mem_info_t                    mem_info_i,
+    input  logic            [          15:0] analysis_cycles_i,
+    // Microcode store
+    output logic                             uc_we_o,
+    output logic            [UcodeAddrW-1:0] uc_addr_o,
+    output abr_elem_t                        uc_wdata_o,
+    input  abr_elem_t                        uc_rdata_i,
+    // Repair bus
+    output abr_bus_req_t                     rep_req_o,
+    input  logic                             rep_gnt_i,
+    input  logic                             rep_rsp_valid_i,
+    input  abr_bus_rsp_t                     rep_rsp_i,
+    // Home node, fuses, self-test and dump
+    input  logic                             loaded_i,
+    input  logic                             ready_i,
+    input  logic                             qreq_i,
+    input  logic                             qack_i,
+    input  logic            [          15:0] powerup_cycles_i,
+    input  logic                             chain_busy_i,
+    input  logic                             fuse_busy_i,
+    output logic                             ist_start_o,
+    input  abr_ist_status_t                  ist_status_i,
+    output logic                             dump_start_o,
+    output logic            [      MemW-1:0] dump_index_o,
+    output logic                             dump_pop_o,
+    input  abr_dump_rec_t                    dump_head_i,
+    input  logic            [DumpLevelW-1:0] dump_level_i,
+    input  logic                             dump_busy_i,
+    output logic                             fuse_program_o,
+    output logic            [          15:0] fuse_pulse_o,
+    input  logic                             fuse_full_i,
+    input  logic                             fuse_retry_i,
+    input  logic                             fuse_vfail_i,
+    input  logic            [           7:0] fuse_append_i,
+    input  logic            [           7:0] fuse_records_i,
+    // Repair chain
+    output logic                             chain_read_o,
+    output logic                             chain_load_o,
+    output logic                             chain_data_rd_o,
+    output logic                             chain_data_wr_o,
+    output logic            [          31:0] chain_wdata_o,
+    input  logic            [          31:0] chain_data_i,
+    input  logic                             chain_word_i,
+    input  logic                             chain_loading_i,
+    input  logic                             chain_failed_i,
+    output logic                             irq_o
+);
+
+  // RESETS
+  logic rst_n;
+  logic tap_rst_n;
+
+  abr_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  abr_reset_sync u_tap_reset_sync (
+      .clk_i (tck_i),
+      .rst_ni(trst_ni),
+      .rst_no(tap_rst_n)
+  );
+
+  // REGISTER BLOCK
+  logic        tap_req;
+  logic        tap_we;
+  logic [11:0] tap_addr;
+  logic [31:0] tap_wdata;
+  logic        tap_done;
+  logic [31:0] tap_rdata;
+  logic        tap_err;
+
+  abr_apb_regs #(
+      .NumLanes(NumLanes)
+  ) u_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pready_o         (pready_o),
+      .prdata_o         (prdata_o),
+      .pslverr_o        (pslverr_o),
+      .tap_req_i        (tap_req),
+      .tap_we_i         (tap_we),
+      .tap_addr_i       (tap_addr),
+      .tap_wdata_i      (tap_wdata),
+      .tap_done_o       (tap_done),
+      .tap_rdata_o      (tap_rdata),
+      .tap_err_o        (tap_err),
+      .start_o          (start_o),
+      .stop_o           (stop_o),
+      .cfg_o            (cfg_o),
+      .swq_o            (swq_o),
+      .busy_i           (busy_i),
+      .stopped_i        (stopped_i),
+      .run_done_i       (run_done_i),
+      .unrep_i          (unrep_i),
+      .done_i           (done_i),
+      .fail_i           (fail_i),
+      .mem_sel_o        (mem_sel_o),
+      .mem_info_i       (mem_info_i),
+      .analysis_cycles_i(analysis_cycles_i),
+      .uc_we_o          (uc_we_o),
+      .uc_addr_o        (uc_addr_o),
+      .uc_wdata_o       (uc_wdata_o),
+      .uc_rdata_i       (uc_rdata_i),
+      .rep_req_o        (rep_req_o),
+      .rep_gnt_i        (rep_gnt_i),
+      .rep_rsp_valid_i  (rep_rsp_valid_i),
+      .rep_rsp_i        (rep_rsp_i),
+      .loaded_i         (loaded_i),
+      .ready_i          (ready_i),
+      .qreq_i           (qreq_i),
+      .qack_i           (qack_i),
+      .powerup_cycles_i (powerup_cycles_i),
+      .chain_busy_i     (chain_busy_i),
+      .fuse_busy_i      (fuse_busy_i),
+      .ist_start_o      (ist_start_o),
+      .ist_status_i     (ist_status_i),
+      .dump_start_o     (dump_start_o),
+      .dump_index_o     (dump_index_o),
+      .dump_pop_o       (dump_pop_o),
+      .dump_head_i      (dump_head_i),
+      .dump_level_i     (dump_level_i),
+      .dump_busy_i      (dump_busy_i),
+      .fuse_program_o   (fuse_program_o),
+      .fuse_pulse_o     (fuse_pulse_o),
+      .fuse_full_i      (fuse_full_i),
+      .fuse_retry_i     (fuse_retry_i),
+      .fuse_vfail_i     (fuse_vfail_i),
+      .fuse_append_i    (fuse_append_i),
+      .fuse_records_i   (fuse_records_i),
+      .chain_read_o     (chain_read_o),
+      .chain_load_o     (chain_load_o),
+      .chain_data_rd_o  (chain_data_rd_o),
+      .chain_data_wr_o  (chain_data_wr_o),
+      .chain_wdata_o    (chain_wdata_o),
+      .chain_data_i     (chain_data_i),
+      .chain_word_i     (chain_word_i),
+      .chain_loading_i  (chain_loading_i),
+      .chain_failed_i   (chain_failed_i),
+      .irq_o            (irq_o)
+  );
+
+  // TAP
+  logic                             tap_reset;
+  logic                             tap_launch;
+  abr_tap_pkg::abr_tap_req_t        tap_request;
+  logic                             tap_busy;
+  logic                             tap_answer_done;
+  logic                             tap_answer_error;
+  logic                      [31:0] tap_answer_rdata;
+
+  abr_tap u_tap (
+      .tck_i   (tck_i),
+      .rst_ni  (tap_rst_n),
+      .tms_i   (tms_i),
+      .tdi_i   (tdi_i),
+      .tdo_o   (tdo_o),
+      .tdo_en_o(tdo_en_o),
+      .reset_o (tap_reset),
+      .launch_o(tap_launch),
+      .req_o   (tap_request),
+      .busy_i  (tap_busy),
+      .done_i  (tap_answer_done),
+      .error_i (tap_answer_error),
+      .rdata_i (tap_answer_rdata)
+  );
+
+  abr_tap_bridge u_tap_bridge (
+      .tck_i      (tck_i),
+      .tap_rst_ni (tap_rst_n),
+      .tap_reset_i(tap_reset),
+      .launch_i   (tap_launch),
+      .req_i      (tap_request),
+      .busy_o     (tap_busy),
+      .done_o     (tap_answer_done),
+      .error_o    (tap_answer_error),
+      .rdata_o    (tap_answer_rdata),
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .reg_req_o  (tap_req),
+      .reg_we_o   (tap_we),
+      .reg_addr_o (tap_addr),
+      .reg_wdata_o(tap_wdata),
+      .reg_done_i (tap_done),
+      .reg_rdata_i(tap_rdata),
+      .reg_err_i  (tap_err)
+  );
+
+endmodule

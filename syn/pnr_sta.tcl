@@ -1,0 +1,99 @@
+# SETUP
+# Run by the flow's run target after finish. The routed unit is timed with
+# the parasitics that the flow extracted, at each corner on its own.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  error "pnr_sta: no extracted parasitics in $spef"
+}
+read_spef $spef
+
+set report_file $::env(REPORTS_DIR)/abr_pnr.rpt
+set out [open $report_file w]
+puts $out "unit $::env(DESIGN_NICKNAME)"
+
+# ROUTING
+# A signal net with two or more pins needs wires. Power nets are left out.
+set block [ord::get_db_block]
+set needed 0
+set routed 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr needed
+  if {[$net getWire] != "NULL"} {
+    incr routed
+  }
+}
+puts $out "nets $needed routed $routed"
+
+# CELLS
+# Fill, tap and other cells with no logic are not counted.
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+set physical [find_physical_only_masters]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {$master in $physical} {
+    continue
+  }
+  set area [expr {[ord::dbu_to_microns [$master getWidth]] *
+    [ord::dbu_to_microns [$master getHeight]]}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
+puts $out [format "cells %d macros %d cell_area %.1f macro_area %.1f core_area %.1f" \
+  $cells $macros $cell_area $macro_area $core_area]
+
+# TIMING PER CORNER
+proc path_levels {path_end} {
+  set levels 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {![get_property $pin is_port] && [get_property $pin direction] == "output"} {
+      incr levels
+    }
+  }
+  return [expr {$levels > 0 ? $levels - 1 : 0}]
+}
+
+set paths_file $report_file.paths
+close [open $paths_file w]
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  foreach {check min_max} {setup max hold min} {
+    set worst [sta::worst_slack_scene $scene $min_max]
+    set tns [sta::total_negative_slack_scene_cmd $scene $min_max]
+    set ends [find_timing_paths -path_delay $min_max -scenes $corner \
+      -group_path_count 5 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      error "pnr_sta: no timed path for $check at $corner"
+    }
+    puts $out "corner $corner $check worst [sta::format_time $worst 1] tns [sta::format_time $tns 1]"
+    foreach path_end $ends {
+      puts $out [format "path %s %s slack %.1f levels %d start %s end %s" $corner $check \
+        [get_property $path_end slack] [path_levels $path_end] \
+        [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
+    report_checks -path_delay $min_max -scenes $corner -group_path_count 5 \
+      -endpoint_path_count 1 -fields {fanout} -digits 1 >> $paths_file
+  }
+}
+close $out
