@@ -25,7 +25,7 @@ unit_top.lane  := abr_lane
 # fixed core that holds them side by side. The other units size their core
 # from the cell area.
 unit_core.tag_collar  := 110 190
-unit_core.dbuf_collar := 130 190
+unit_core.dbuf_collar := 145 190
 unit_core.trk_collar  := 110 190
 
 PNR_UNIT := $(unit_top.$(UNIT))
@@ -81,8 +81,9 @@ ifneq ($(unit_core.$(UNIT)),)
 else
   export CORE_UTILIZATION = 40
 endif
-export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY       = 0.60
+export MACRO_PLACE_HALO    = 2 2
+export MACRO_PLACEMENT_TCL = $(ABR_ROOT)/syn/macro_place.tcl
 
 # TIMING REPAIR
 # Hold is repaired with a small margin, in ps, so that the detailed route's
