@@ -466,8 +466,8 @@ store each on its own with::
    make synth-unit UNIT=abr_march_engine BUILD=build
    make synth-unit UNIT=abr_ucode_store BUILD=build
 
-``syn/unit.mk`` takes the settings of ``syn/config.mk`` with the unit as the
-top, and ``syn/unit.sdc`` gives every port of the unit 30% of the period on
+``syn/config.mk`` takes the unit as the top when ``UNIT`` is set, and
+``syn/constraint.sdc`` gives every port of the unit 30% of the period on
 each side, as the chip's core ports have. The engine before the change, with
 its own copy of the elements, was run the same way.
 

@@ -43,7 +43,7 @@ set macro_area 0.0
 set physical [find_physical_only_masters]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {$master in $physical} {
+  if {[$master getName] in $physical} {
     continue
   }
   set area [expr {[ord::dbu_to_microns [$master getWidth]] *
@@ -80,8 +80,8 @@ foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
     set worst [sta::worst_slack_scene $scene $min_max]
     set tns [sta::total_negative_slack_scene_cmd $scene $min_max]
-    set ends [find_timing_paths -path_delay $min_max -scenes $corner \
-      -group_path_count 5 -endpoint_path_count 1 -sort_by_slack]
+    set ends [lrange [find_timing_paths -path_delay $min_max -scenes $corner \
+      -group_path_count 5 -endpoint_path_count 1 -sort_by_slack] 0 4]
     if {[llength $ends] == 0} {
       error "pnr_sta: no timed path for $check at $corner"
     }
