@@ -81,9 +81,9 @@ Results
 Integrated design
 ~~~~~~~~~~~~~~~~~
 
-The last ``make synth`` ran on the whole design as it now stands, after the
-analyzer redesign and the shared microcode store, on two cores of a shared
-machine.
+The last ``make synth`` ran on the whole design as it now stands on four
+cores of a shared machine, and took 1 h 12 min for synthesis and 3 min for
+timing. The netlist has 203,316 cells, 248 of them fakeram7 macros.
 
 .. list-table::
    :header-rows: 1
@@ -91,21 +91,81 @@ machine.
    * - Quantity
      - Value
    * - Standard-cell area, macros excluded
-     - 23,918.7 um2
+     - 23,862.4 um2
    * - Ratio to the served arrays at fakeram7_2048x39 density (target under 4%)
-     - 9.05%, missed
+     - 9.03%, missed
    * - Ratio to the macros tiled (517,010.0 um2)
-     - 4.63%
+     - 4.62%
    * - Worst setup slack at WC, core clock 2,500 ps
-     - -8.5 ps, 1 failing endpoint of 26,584
+     - +20.7 ps, no failing endpoint of 26,584
 
-The one failing path runs inside the group allocator, from a choice register
-through the assignment of the global rows (57 levels, -8.5 ps). The same
-allocator RTL met timing with +139.6 ps in the run before the analyzer and
-store changes, so the margin of this path depends on how ABC maps the rest
-of the netlist, and it needs a register stage in the assignment. The next
-paths run from ``psel_i`` to ``prdata_o`` (+351.0 ps) and inside a slot's
-search (+649.4 ps). Against the budget lines, with every instance summed:
+The five worst paths all end in the group allocator of lane 0 and start at
+the same choice register, through the assignment of the global rows
+(58 levels):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Start
+     - End
+   * - 20.7
+     - ``g_lane[0].u_allocator/choice_b_q[1]``
+     - ``g_lane[0].u_allocator/assign_ok_q``
+   * - 24.8
+     - ``g_lane[0].u_allocator/choice_b_q[1]``
+     - ``g_lane[0].u_allocator/glb_row_q[15]``
+   * - 33.1
+     - ``g_lane[0].u_allocator/choice_b_q[1]``
+     - ``g_lane[0].u_allocator/glb_row_q[8]``
+   * - 33.1
+     - ``g_lane[0].u_allocator/choice_b_q[1]``
+     - ``g_lane[0].u_allocator/glb_row_q[4]``
+   * - 33.2
+     - ``g_lane[0].u_allocator/choice_b_q[1]``
+     - ``g_lane[0].u_allocator/glb_row_q[1]``
+
+The same allocator RTL gave -8.5 ps and +139.6 ps in earlier runs, so the
+margin of this path depends on how ABC maps the rest of the netlist, and it
+needs a register stage in the assignment. The worst path of each of the next
+units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Levels
+     - Start
+     - End
+   * - Top level (APB read data)
+     - 364.1
+     - 15
+     - ``psel_i``
+     - ``prdata_o[13]``
+   * - Local analyzer
+     - 627.1
+     - 42
+     - ``u_search/cand_q[1]``
+     - ``u_search/extra_q[1]``
+   * - Fuse controller
+     - 791.9
+     - 25
+     - ``penable_i``
+     - ``u_fuse_ctrl/nrec_q[5]``
+   * - Microcode store
+     - 932.6
+     - 21
+     - ``psel_i``
+     - ``u_ucode_store/elem_q[245]``
+   * - Repair chain
+     - 942.6
+     - 21
+     - ``penable_i``
+     - ``u_repair_chain.state_q[0]``
+
+The script prints the five worst paths and the worst path of every unit.
+Against the budget lines, with every instance summed:
 
 .. list-table::
    :header-rows: 1
@@ -115,34 +175,34 @@ search (+649.4 ps). Against the budget lines, with every instance summed:
      - Area (um2)
    * - Tag collars, 32
      - 4,160
-     - 8,831.9
+     - 8,891.5
    * - Data-buffer collars, 8
      - 1,720
-     - 2,643.4
+     - 2,556.1
    * - Tracker collars, 8
      - 1,200
-     - 1,900.5
+     - 1,846.5
    * - Local analyzers, 8
      - 1,520
-     - 6,505.7
+     - 6,509.2
    * - Group allocators, 2
      - 260
-     - 717.6
+     - 744.0
    * - March engines, 2, and their shared microcode store
      - 350
-     - 532.9
+     - 533.6
    * - Scheduler, lane control and failure collection
      - 550
-     - 1,501.3
+     - 1,499.9
    * - Register block, TAP and bridge
      - 300
-     - 233.9 for the register block; the TAP and bridge are in the top-level glue
+     - 229.9 for the register block; the TAP and bridge are in the top-level glue
    * - Repair bus (group registers and chain control are in the glue)
      - 180
      - 66.5
    * - Fuse controller
      - 120
-     - 266.9
+     - 267.2
    * - Top-level glue (group repair and command registers, chain control,
        TAP, bridge, self-test sequencer, dump, synchronizers)
      -
@@ -516,10 +576,11 @@ element, which would cost more in read gating than it saves.
 What was not run
 ----------------
 
-* Placement and routing (``make pnr``). The figures above have no wires and
-  an idealized buffer tree, and the buffers that ``repair_design`` adds are
-  not in the area.
-* The fast (BC) corner, hold checks, and recovery and removal of the resets.
+* Placement and routing of the whole design. The figures above have no wires
+  and an idealized buffer tree, and the buffers that ``repair_design`` adds
+  are not in the area. Layout runs unit by unit (``doc/layout.rst``).
+* The fast (BC) corner, hold checks, and recovery and removal of the resets
+  on the whole design. Layout checks them per unit.
 * The reduced builds (one lane, options left out).
 * Gate-level simulation of the synthesized netlist.
 
