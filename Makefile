@@ -19,7 +19,7 @@ OPTION_OFF := HasSelftest HasFuseProg HasDump
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
-        coverage mutants mutant-proofs mutant-draw sweep synth synth-unit formal clean ci
+        coverage mutants mutant-proofs mutant-draw sweep synth synth-unit gate formal clean ci
 
 all: lint test elab
 
@@ -134,6 +134,48 @@ synth-unit:
 	  $(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=abr_sta
 	@grep "Chip area for" $(UNIT_WORK)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -n 1
 	@grep -E "^(worst|unit) " $(UNIT_WORK)/reports/asap7/$(UNIT)/base/abr_sta.rpt
+
+# GATE-LEVEL TEST (outside CI)
+# The synthesized netlist with the ASAP7 cell models and the macro models in
+# Icarus, from unknown state. It uses GATE_NETLIST, and runs make synth first
+# when that file is missing. The fuse image comes from the C model's encoder.
+# The cell models' ifnone paths draw a warning per cell, which is filtered.
+GATE_DIR      = $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/synth/results/asap7/abr_top/base/1_synth.v
+GATE_CYCLES  ?= 200000
+GATE_SECONDS ?= 3600
+ASAP7_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_SIM      = $(GATE_DIR)/abr_gate.vvp
+
+gate:
+	@command -v iverilog >/dev/null || { echo "FAIL gate: iverilog not found"; exit 1; }
+	@[ -n "$$FLOW_HOME" ] && ls $(ASAP7_CELLS)/*RVT*.v >/dev/null 2>&1 || \
+	  { echo "FAIL gate: no ASAP7 cell models, FLOW_HOME is not set"; exit 1; }
+	@[ -f "$(GATE_NETLIST)" ] || $(MAKE) --no-print-directory synth
+	@[ -f "$(GATE_NETLIST)" ] || { echo "FAIL gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	cc -std=c11 -O2 -Wall -Idv/model -o $(GATE_DIR)/abr_gate_fuse dv/gate/abr_gate_fuse.c \
+	  dv/model/abr_fuse.c
+	$(GATE_DIR)/abr_gate_fuse $(GATE_DIR)/fuse.hex $(GATE_DIR)/expect.hex
+	sed -n -e "s/^#define \(ABR_[A-Z0-9_]*\) 0x\([0-9A-F]*\)u$$/\`define \1 32'h\2/p" \
+	  -e "s/^#define \(ABR_[A-Z0-9_]*\) \([0-9]*\)u$$/\`define \1 \2/p" sw/abr_regs.h \
+	  > $(GATE_DIR)/abr_gate_regs.svh
+	$(PYTHON) dv/gate/gate_rams.py $(GATE_NETLIST) > $(GATE_DIR)/abr_gate_rams.svh
+	rm -f $(GATE_SIM)
+	iverilog -g2012 -o $(GATE_SIM) -s abr_gate_tb -I $(GATE_DIR) \
+	  -Pabr_gate_tb.FuseHex=\"$(GATE_DIR)/fuse.hex\" \
+	  -Pabr_gate_tb.ExpectHex=\"$(GATE_DIR)/expect.hex\" \
+	  -Pabr_gate_tb.MaxCycles=$(GATE_CYCLES) \
+	  dv/gate/abr_gate_tb.sv $(GATE_NETLIST) $(MACRO_MDL) $(ASAP7_CELLS)/*RVT*.v \
+	  $(ASAP7_CELLS)/empty.v > $(GATE_DIR)/compile.log 2>&1; rc=$$?; \
+	  grep -v "sorry: ifnone with an edge-sensitive path" $(GATE_DIR)/compile.log; exit $$rc
+	@set -o pipefail; timeout $(GATE_SECONDS) vvp -n $(GATE_SIM) | tee $(GATE_DIR)/gate.log; \
+	  rc=$$?; line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/gate.log | tail -n 1); \
+	  if [ $$rc -eq 124 ]; then echo "FAIL gate: time-out after $(GATE_SECONDS) s"; \
+	    echo "0 passed, 1 failed"; exit 1; fi; \
+	  if [ -z "$$line" ]; then echo "FAIL gate: no tally (exit $$rc)"; echo "0 passed, 1 failed"; \
+	    exit 1; fi; \
+	  [ $$rc -eq 0 ] && [ "$${line#*passed, }" = "0 failed" ]
 
 # Every stage runs; lint, elab and formal count as one check each, test, coverage
 # and mutants by their own tallies. A stage whose tally is missing counts as failed.

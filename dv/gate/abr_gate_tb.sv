@@ -1,0 +1,878 @@
+// Gate-level test of the synthesized abr_top from unknown state, in Icarus Verilog.
+`include "abr_gate_regs.svh"
+
+module abr_gate_tb #(
+    parameter FuseHex   = "fuse.hex",
+    parameter ExpectHex = "expect.hex",
+    parameter MaxCycles = 200000
+);
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int NumTag = 32;
+  localparam int NumDbuf = 8;
+  localparam int NumTrk = 8;
+  localparam int FirstDbuf = 32;
+  localparam int FirstTrk = 40;
+  localparam int TagBits = 80;
+  localparam int DbufBits = 144;
+  localparam int TrkBits = 96;
+  localparam int TagAddrW = 11;
+  localparam int DbufAddrW = 9;
+  localparam int TrkAddrW = 8;
+  localparam int FuseWords = 128;
+  localparam int PowerupLimit = 8000;
+  localparam int AnalysisLimit = 2000;
+  localparam int RunTimeout = 40000;
+  localparam int IdCode = 32'h0AB1_5001;
+
+  // Memory states of MEM_STATUS
+  localparam int StateNotRun = 0;
+  localparam int StatePass = 1;
+  localparam int StateRepaired = 2;
+
+  // Repair record kinds
+  localparam int KindLocRow = 0;
+  localparam int KindLocCol = 1;
+
+  // TEST MEMORIES
+  // Trackers 40 to 43 form test group 10. The fault goes into tracker 42.
+  localparam logic [31:0] GroupEn1 = 32'h0000_0F00;
+  localparam logic [31:0] FaultEn1 = 32'h0000_0400;
+  localparam int FaultMem = 42;
+  localparam int FaultRow = 21;
+  localparam int FaultCol = 2;
+  localparam int FaultBit = 50;
+  localparam int ProbeBit = 51;
+
+  // PORTS
+  // No port or bench variable that reaches the design has an initial value.
+  logic                         clk_i;
+  logic                         rst_ni;
+  logic                         psel_i;
+  logic                         penable_i;
+  logic                         pwrite_i;
+  logic [                 11:0] paddr_i;
+  logic [                 31:0] pwdata_i;
+  logic [                  3:0] pstrb_i;
+  logic [                  2:0] pprot_i;
+  wire                          pready_o;
+  wire  [                 31:0] prdata_o;
+  wire                          pslverr_o;
+  logic                         tck_i;
+  logic                         trst_ni;
+  logic                         tms_i;
+  logic                         tdi_i;
+  wire                          tdo_o;
+  wire                          tdo_en_o;
+  wire  [                  6:0] fuse_addr_o;
+  wire                          fuse_rd_o;
+  wire                          fuse_prog_o;
+  wire  [                 31:0] fuse_wdata_o;
+  logic [                 31:0] fuse_rdata_i;
+  wire                          quiesce_req_o;
+  logic                         quiesce_ack_i;
+  logic                         selftest_strap_i;
+  wire                          ready_o;
+  wire                          repair_loaded_o;
+  wire                          irq_o;
+  logic [           NumTag-1:0] tag_en_i;
+  logic [           NumTag-1:0] tag_we_i;
+  logic [  NumTag*TagAddrW-1:0] tag_addr_i;
+  logic [   NumTag*TagBits-1:0] tag_wdata_i;
+  wire  [   NumTag*TagBits-1:0] tag_rdata_o;
+  logic [          NumDbuf-1:0] dbuf_en_i;
+  logic [          NumDbuf-1:0] dbuf_we_i;
+  logic [NumDbuf*DbufAddrW-1:0] dbuf_addr_i;
+  logic [ NumDbuf*DbufBits-1:0] dbuf_wdata_i;
+  wire  [ NumDbuf*DbufBits-1:0] dbuf_rdata_o;
+  logic [           NumTrk-1:0] trk_en_i;
+  logic [           NumTrk-1:0] trk_we_i;
+  logic [  NumTrk*TrkAddrW-1:0] trk_addr_i;
+  logic [   NumTrk*TrkBits-1:0] trk_wdata_i;
+  wire  [   NumTrk*TrkBits-1:0] trk_rdata_o;
+
+  abr_top dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .pready_o        (pready_o),
+      .prdata_o        (prdata_o),
+      .pslverr_o       (pslverr_o),
+      .tck_i           (tck_i),
+      .trst_ni         (trst_ni),
+      .tms_i           (tms_i),
+      .tdi_i           (tdi_i),
+      .tdo_o           (tdo_o),
+      .tdo_en_o        (tdo_en_o),
+      .fuse_addr_o     (fuse_addr_o),
+      .fuse_rd_o       (fuse_rd_o),
+      .fuse_prog_o     (fuse_prog_o),
+      .fuse_wdata_o    (fuse_wdata_o),
+      .fuse_rdata_i    (fuse_rdata_i),
+      .quiesce_req_o   (quiesce_req_o),
+      .quiesce_ack_i   (quiesce_ack_i),
+      .selftest_strap_i(selftest_strap_i),
+      .ready_o         (ready_o),
+      .repair_loaded_o (repair_loaded_o),
+      .irq_o           (irq_o),
+      .tag_en_i        (tag_en_i),
+      .tag_we_i        (tag_we_i),
+      .tag_addr_i      (tag_addr_i),
+      .tag_wdata_i     (tag_wdata_i),
+      .tag_rdata_o     (tag_rdata_o),
+      .dbuf_en_i       (dbuf_en_i),
+      .dbuf_we_i       (dbuf_we_i),
+      .dbuf_addr_i     (dbuf_addr_i),
+      .dbuf_wdata_i    (dbuf_wdata_i),
+      .dbuf_rdata_o    (dbuf_rdata_o),
+      .trk_en_i        (trk_en_i),
+      .trk_we_i        (trk_we_i),
+      .trk_addr_i      (trk_addr_i),
+      .trk_wdata_i     (trk_wdata_i),
+      .trk_rdata_o     (trk_rdata_o)
+  );
+
+  // CHECK TALLY
+  int passed;
+  int failed;
+  int cycle;
+
+  task automatic check(input string name, input bit ok, input string detail);
+    if (ok) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s: %s", name, detail);
+    end
+    $fflush();
+  endtask
+
+  task automatic note(input string text);
+    $display("gate: %s", text);
+    $fflush();
+  endtask
+
+  task automatic finish_run;
+    note($sformatf("%0d cycles, %0t", cycle, $time));
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "gate: %0d checks failed", failed);
+    $finish;
+  endtask
+
+  // CLOCKS
+  // Every input, the clocks included, is unknown for the first nanoseconds.
+  // Inputs change 0.5 ns after a core clock edge, and outputs are read at the
+  // falling edge, so no read races an edge.
+
+  initial begin
+    #4;
+    clk_i = 1'b0;
+    forever #1.25 clk_i = ~clk_i;
+  end
+
+  initial begin
+    #3;
+    tck_i = 1'b0;
+    forever #10 tck_i = ~tck_i;
+  end
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle >= MaxCycles) begin
+      check("watchdog", 1'b0, $sformatf("no end after %0d cycles", MaxCycles));
+      finish_run();
+    end
+  end
+
+  // FUSE MACRO
+  // A read strobe answers the next cycle only, and every other cycle drives
+  // unknown data. A program strobe blows its bits when it falls.
+  logic [31:0] fuse_mem       [FuseWords];
+  int          fuse_reads;
+  int          fuse_strobes;
+  int          fuse_pulse;
+  logic [ 6:0] fuse_prog_addr;
+  logic [31:0] fuse_prog_data;
+
+  always @(posedge clk_i) begin
+    if (fuse_rd_o === 1'b1) begin
+      fuse_rdata_i <= fuse_mem[fuse_addr_o];
+      fuse_reads   <= fuse_reads + 1;
+    end else begin
+      fuse_rdata_i <= 'x;
+    end
+
+    if (fuse_prog_o === 1'b1) begin
+      if (fuse_pulse == 0) begin
+        fuse_prog_addr = fuse_addr_o;
+        fuse_prog_data = fuse_wdata_o;
+      end
+      fuse_pulse++;
+    end else if (fuse_pulse != 0) begin
+      fuse_mem[fuse_prog_addr] = fuse_mem[fuse_prog_addr] | fuse_prog_data;
+      fuse_strobes++;
+      fuse_pulse = 0;
+    end
+  end
+
+  // HOME NODE QUIESCE
+  // The acknowledge follows the request one cycle later.
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b0) quiesce_ack_i <= 1'b0;
+    else if (rst_ni === 1'b1) quiesce_ack_i <= quiesce_req_o;
+  end
+
+  // UNKNOWN OUTPUT MONITOR
+  // From the reset release on, every control output is known at every
+  // falling edge of the core clock, the TAP outputs included.
+  localparam int NumCtrl = 11;
+  string ctrl_name      [NumCtrl];
+  int    ctrl_unknown   [NumCtrl];
+  int    ctrl_first     [NumCtrl];
+  bit    monitor_on;
+  bit    ready_follows;
+  int    ready_mismatch;
+
+  initial begin
+    ctrl_name[0]  = "pready_o";
+    ctrl_name[1]  = "pslverr_o";
+    ctrl_name[2]  = "fuse_rd_o";
+    ctrl_name[3]  = "fuse_prog_o";
+    ctrl_name[4]  = "fuse_addr_o";
+    ctrl_name[5]  = "quiesce_req_o";
+    ctrl_name[6]  = "ready_o";
+    ctrl_name[7]  = "repair_loaded_o";
+    ctrl_name[8]  = "irq_o";
+    ctrl_name[9]  = "tdo_en_o";
+    ctrl_name[10] = "tdo_o";
+  end
+
+  function automatic bit unknown_ctrl(input int index);
+    case (index)
+      0: return $isunknown(pready_o);
+      1: return $isunknown(pslverr_o);
+      2: return $isunknown(fuse_rd_o);
+      3: return $isunknown(fuse_prog_o);
+      4: return $isunknown(fuse_addr_o);
+      5: return $isunknown(quiesce_req_o);
+      6: return $isunknown(ready_o);
+      7: return $isunknown(repair_loaded_o);
+      8: return $isunknown(irq_o);
+      9: return $isunknown(tdo_en_o);
+      default: return $isunknown(tdo_o);
+    endcase
+  endfunction
+
+  int fuse_data_unknown;
+
+  always @(negedge clk_i) begin
+    if (monitor_on) begin
+      for (int i = 0; i < NumCtrl; i++) begin
+        if (unknown_ctrl(i)) begin
+          if (ctrl_unknown[i] == 0) ctrl_first[i] = cycle;
+          ctrl_unknown[i]++;
+        end
+      end
+      if (fuse_prog_o === 1'b1 && $isunknown(fuse_wdata_o)) fuse_data_unknown++;
+      // The strap is low, so ready follows repair-loaded
+      if (ready_o !== repair_loaded_o) ready_mismatch++;
+      // Outside an access and in a cycle without an APB access the TAP output
+      // is low whenever its enable is low
+    end
+  end
+
+  // RAM HOOKS
+  // Every fakeram7 instance of the netlist gets a write probe and a stuck-bit
+  // hook, generated from the netlist into abr_gate_rams.svh with NumRams.
+  localparam int MaxHits = 16;
+  bit          probe_on;
+  int          probe_phase;
+  int          hit_count   [2];
+  int          hit_ram     [2] [MaxHits];
+  int          hit_addr    [2] [MaxHits];
+  logic [38:0] hit_data    [2] [MaxHits];
+  bit          fault_on;
+  int          fault_ram;
+  int          fault_addr;
+  int          fault_bit;
+
+  task automatic probe_hit(input int ram, input int addr, input logic [38:0] data);
+    if (probe_on && hit_count[probe_phase] < MaxHits) begin
+      hit_ram[probe_phase][hit_count[probe_phase]]  = ram;
+      hit_addr[probe_phase][hit_count[probe_phase]] = addr;
+      hit_data[probe_phase][hit_count[probe_phase]] = data;
+      hit_count[probe_phase]++;
+    end
+  endtask
+
+  `include "abr_gate_rams.svh"
+
+  // APB
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output logic err);
+    @(posedge clk_i);
+    #0.5;
+    psel_i    = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i  = write;
+    paddr_i   = addr;
+    pwdata_i  = write ? wdata : 'x;
+    pstrb_i   = write ? 4'hF : 'x;
+    @(posedge clk_i);
+    #0.5;
+    penable_i = 1'b1;
+    #1.8;
+    if (pready_o !== 1'b1)
+      check($sformatf("pready in the access phase at 0x%03h", addr), 1'b0, $sformatf(
+            "pready_o %b", pready_o));
+    rdata = prdata_o;
+    err   = pslverr_o;
+    if (!write && $isunknown(rdata))
+      check($sformatf("prdata known at 0x%03h", addr), 1'b0, $sformatf("prdata_o %h", rdata));
+    @(posedge clk_i);
+    #0.5;
+    psel_i    = 1'b0;
+    penable_i = 1'b0;
+    pwrite_i  = 'x;
+    paddr_i   = 'x;
+    pwdata_i  = 'x;
+    pstrb_i   = 'x;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input bit expect_err);
+    logic [31:0] rdata;
+    logic        err;
+    apb(1'b1, addr, data, rdata, err);
+    if (err !== expect_err)
+      check($sformatf("write 0x%08h to 0x%03h", data, addr), 1'b0, $sformatf(
+            "pslverr_o %b, expected %b", err, expect_err));
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    logic err;
+    apb(1'b0, addr, 'x, data, err);
+    if (err !== 1'b0)
+      check($sformatf("read of 0x%03h", addr), 1'b0, $sformatf("pslverr_o %b", err));
+  endtask
+
+  task automatic expect_reg(input string name, input logic [11:0] addr, input logic [31:0] value,
+                            input logic [31:0] mask);
+    logic [31:0] data;
+    apb_read(addr, data);
+    check(name, (data & mask) === (value & mask), $sformatf(
+          "0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", addr, data, value, mask));
+  endtask
+
+  task automatic mem_status(input int mem, output logic [31:0] status);
+    apb_write(`ABR_MEM_SEL_OFFSET, mem, 1'b0);
+    apb_read(`ABR_MEM_STATUS_OFFSET, status);
+  endtask
+
+  // Query one spare through REP_SEL, polling REP_STATUS until the answer
+  task automatic query(input logic [19:0] rec, output logic [31:0] status);
+    apb_write(`ABR_REP_SEL_OFFSET, rec, 1'b0);
+    for (int i = 0; i < 64; i++) begin
+      apb_read(`ABR_REP_STATUS_OFFSET, status);
+      if (status[`ABR_REP_STATUS_BUSY_SHIFT] === 1'b0) return;
+    end
+    check($sformatf("query 0x%05h answered", rec), 1'b0, "REP_STATUS.BUSY never fell");
+  endtask
+
+  // Run to its end: the interrupt on DONE rises, then STATUS.BUSY is low
+  task automatic run_and_wait(input string name);
+    logic [31:0] data;
+    int          start;
+    apb_write(`ABR_IRQ_STATUS_OFFSET, 32'hF, 1'b0);
+    apb_write(`ABR_IRQ_ENABLE_OFFSET, `ABR_IRQ_STATUS_DONE_MASK, 1'b0);
+    @(negedge clk_i);
+    check({name, " irq_o low before the start"}, irq_o === 1'b0, $sformatf("irq_o %b", irq_o));
+    apb_write(`ABR_CMD_OFFSET, `ABR_CMD_START_MASK, 1'b0);
+    start = cycle;
+    while (irq_o !== 1'b1 && cycle - start < RunTimeout) @(negedge clk_i);
+    check({name, " ends with the interrupt"}, irq_o === 1'b1, $sformatf(
+          "no interrupt %0d cycles after the start", RunTimeout));
+    note($sformatf("%s took %0d cycles", name, cycle - start));
+    expect_reg({name, " STATUS idle"}, `ABR_STATUS_OFFSET, 0,
+               `ABR_STATUS_BUSY_MASK | `ABR_STATUS_STOPPED_MASK);
+    expect_reg({name, " IRQ_STATUS.DONE"}, `ABR_IRQ_STATUS_OFFSET, `ABR_IRQ_STATUS_DONE_MASK,
+               `ABR_IRQ_STATUS_DONE_MASK | `ABR_IRQ_STATUS_UNREP_MASK);
+    apb_write(`ABR_IRQ_STATUS_OFFSET, `ABR_IRQ_STATUS_DONE_MASK, 1'b0);
+    @(negedge clk_i);
+    check({name, " irq_o falls on the clear"}, irq_o === 1'b0, $sformatf("irq_o %b", irq_o));
+  endtask
+
+  // Final state of one memory, and its new spares when asked for
+  task automatic expect_state(input string name, input int mem, input int state);
+    logic [31:0] status;
+    mem_status(mem, status);
+    check($sformatf("%s memory %0d state %0d", name, mem, state),
+          status[`ABR_MEM_STATUS_STATE_SHIFT+:3] === 3'(state), $sformatf(
+          "MEM_STATUS 0x%08h", status));
+  endtask
+
+  // TAP
+  // TMS and TDI change on the falling edge of TCK, TDO is read on the rising edge.
+  task automatic tap_step(input logic tms, input logic tdi, output logic tdo, output logic tdo_en);
+    @(negedge tck_i);
+    #0.1;
+    tms_i = tms;
+    tdi_i = tdi;
+    @(posedge tck_i);
+    tdo    = tdo_o;
+    tdo_en = tdo_en_o;
+  endtask
+
+  task automatic tap_idcode;
+    logic [31:0] id;
+    logic tdo, tdo_en;
+    bit en_ok;
+    en_ok = 1'b1;
+    // Test-Logic-Reset, Run-Test/Idle, Select-DR, Capture-DR, Shift-DR
+    tap_step(1'b1, 1'b0, tdo, tdo_en);
+    tap_step(1'b0, 1'b0, tdo, tdo_en);
+    tap_step(1'b1, 1'b0, tdo, tdo_en);
+    tap_step(1'b0, 1'b0, tdo, tdo_en);
+    tap_step(1'b0, 1'b0, tdo, tdo_en);
+    for (int i = 0; i < 32; i++) begin
+      tap_step(i == 31, 1'b0, tdo, tdo_en);
+      id[i] = tdo;
+      if (tdo_en !== 1'b1) en_ok = 1'b0;
+    end
+    // Update-DR, Run-Test/Idle
+    tap_step(1'b1, 1'b0, tdo, tdo_en);
+    tap_step(1'b0, 1'b0, tdo, tdo_en);
+    check("TAP IDCODE", id === IdCode, $sformatf("0x%08h, expected 0x%08h", id, IdCode));
+    check("TAP tdo_en_o high in Shift-DR", en_ok, "tdo_en_o low during a shift");
+    check("TAP tdo_en_o low in Run-Test/Idle", tdo_en === 1'b0, $sformatf("tdo_en_o %b", tdo_en));
+  endtask
+
+  // FUNCTIONAL PORTS
+  function automatic logic [DbufBits-1:0] pattern(input int mem, input int salt);
+    logic [DbufBits-1:0] value;
+    logic [        31:0] state;
+    state = 32'h9E37_79B9 * (mem + 1) + 32'h85EB_CA6B * (salt + 1);
+    for (int i = 0; i < DbufBits; i += 16) begin
+      state        = state * 32'd1664525 + 32'd1013904223;
+      value[i+:16] = state[31:16];
+    end
+    return value;
+  endfunction
+
+  // One word per memory: rows that fused spares serve where the image has them
+  function automatic int word_addr(input int mem);
+    int row;
+    if (mem < FirstDbuf) begin
+      row = mem == 5 ? 300 : mem == 9 ? 123 : (mem * 37 + 11) % 512;
+    end else if (mem < FirstTrk) begin
+      row = (mem * 13 + 3) % 128;
+    end else begin
+      row = mem == 41 ? 17 : (mem * 7 + 1) % 64;
+    end
+    return row * 4 + mem % 4;
+  endfunction
+
+  task automatic func_idle;
+    tag_en_i     = '0;
+    tag_we_i     = '0;
+    tag_addr_i   = 'x;
+    tag_wdata_i  = 'x;
+    dbuf_en_i    = '0;
+    dbuf_we_i    = '0;
+    dbuf_addr_i  = 'x;
+    dbuf_wdata_i = 'x;
+    trk_en_i     = '0;
+    trk_we_i     = '0;
+    trk_addr_i   = 'x;
+    trk_wdata_i  = 'x;
+  endtask
+
+  // One access to every memory at once
+  task automatic func_all(input bit write, input int salt);
+    @(posedge clk_i);
+    #0.5;
+    tag_en_i  = '1;
+    tag_we_i  = {NumTag{write}};
+    dbuf_en_i = '1;
+    dbuf_we_i = {NumDbuf{write}};
+    trk_en_i  = '1;
+    trk_we_i  = {NumTrk{write}};
+    for (int m = 0; m < NumTag; m++) begin
+      tag_addr_i[m*TagAddrW+:TagAddrW] = word_addr(m);
+      if (write) tag_wdata_i[m*TagBits+:TagBits] = pattern(m, salt);
+    end
+    for (int m = 0; m < NumDbuf; m++) begin
+      dbuf_addr_i[m*DbufAddrW+:DbufAddrW] = word_addr(FirstDbuf + m);
+      if (write) dbuf_wdata_i[m*DbufBits+:DbufBits] = pattern(FirstDbuf + m, salt);
+    end
+    for (int m = 0; m < NumTrk; m++) begin
+      trk_addr_i[m*TrkAddrW+:TrkAddrW] = word_addr(FirstTrk + m);
+      if (write) trk_wdata_i[m*TrkBits+:TrkBits] = pattern(FirstTrk + m, salt);
+    end
+    @(posedge clk_i);
+    #0.5;
+    func_idle();
+  endtask
+
+  // Write every memory, read it back the next cycle, and check the read data
+  // in the cycle after the read and once more a cycle later (it holds)
+  task automatic func_check(input string name, input int salt);
+    int    bad;
+    string first;
+    bad   = 0;
+    first = "";
+    func_all(1'b1, salt);
+    func_all(1'b0, salt);
+    for (int hold = 0; hold < 2; hold++) begin
+      @(negedge clk_i);
+      for (int m = 0; m < 48; m++) begin
+        logic [DbufBits-1:0] seen, want;
+        if (m < FirstDbuf) begin
+          seen = tag_rdata_o[m*TagBits+:TagBits];
+          want = TagBits'(pattern(m, salt));
+        end else if (m < FirstTrk) begin
+          seen = dbuf_rdata_o[(m-FirstDbuf)*DbufBits+:DbufBits];
+          want = pattern(m, salt);
+        end else begin
+          seen = trk_rdata_o[(m-FirstTrk)*TrkBits+:TrkBits];
+          want = TrkBits'(pattern(m, salt));
+        end
+        if (seen !== want) begin
+          if (bad == 0)
+            first = $sformatf(
+                "memory %0d word %0d reads %h, wrote %h", m, word_addr(m), seen, want
+            );
+          bad++;
+        end
+      end
+    end
+    check(name, bad == 0, $sformatf("%0d mismatches, first %s", bad, first));
+  endtask
+
+  // One tracker access, all other ports idle
+  task automatic trk_access(input int mem, input bit write, input int addr,
+                            input logic [TrkBits-1:0] data);
+    @(posedge clk_i);
+    #0.5;
+    trk_en_i[mem-FirstTrk]                        = 1'b1;
+    trk_we_i[mem-FirstTrk]                        = write;
+    trk_addr_i[(mem-FirstTrk)*TrkAddrW+:TrkAddrW] = addr;
+    trk_wdata_i[(mem-FirstTrk)*TrkBits+:TrkBits]  = write ? data : 'x;
+    @(posedge clk_i);
+    #0.5;
+    func_idle();
+  endtask
+
+  task automatic trk_read(input int mem, input int addr, output logic [TrkBits-1:0] data);
+    trk_access(mem, 1'b0, addr, 'x);
+    @(negedge clk_i);
+    data = trk_rdata_o[(mem-FirstTrk)*TrkBits+:TrkBits];
+  endtask
+
+  // FAULT PLACEMENT
+  // The macro cell of one logical bit is found through the functional port:
+  // the word is written with the bit alone set, then with its neighbour alone
+  // set, and the one macro bit that follows the first write only is the cell.
+  task automatic find_cell(output bit found);
+    int addr, count;
+    addr = FaultRow * 4 + FaultCol;
+    trk_access(FaultMem, 1'b1, addr, '0);
+    hit_count[0] = 0;
+    hit_count[1] = 0;
+    probe_on     = 1'b1;
+    probe_phase  = 0;
+    trk_access(FaultMem, 1'b1, addr, TrkBits'(1) << FaultBit);
+    probe_phase = 1;
+    trk_access(FaultMem, 1'b1, addr, TrkBits'(1) << ProbeBit);
+    @(posedge clk_i);
+    probe_on = 1'b0;
+    count    = 0;
+    for (int h = 0; h < hit_count[0]; h++) begin
+      for (int b = 0; b < 39; b++) begin
+        if (hit_data[0][h][b] === 1'b1) begin
+          bit also;
+          also = 1'b0;
+          for (int g = 0; g < hit_count[1]; g++)
+          if (hit_ram[1][g] == hit_ram[0][h] && hit_addr[1][g] == hit_addr[0][h] &&
+                hit_data[1][g][b] === 1'b1)
+            also = 1'b1;
+          if (!also) begin
+            fault_ram  = hit_ram[0][h];
+            fault_addr = hit_addr[0][h];
+            fault_bit  = b;
+            count++;
+          end
+        end
+      end
+    end
+    $display(
+        "gate: logical bit %0d of memory %0d word %0d is macro %0d word %0d bit %0d (%0d candidates, %0d macro writes)",
+        FaultBit, FaultMem, addr, fault_ram, fault_addr, fault_bit, count, hit_count[0]);
+    found = count == 1;
+  endtask
+
+  // TEST
+  logic [31:0] data;
+  logic [31:0] expect_words  [3+3*32];
+  int          release_cycle;
+  int          loaded_cycle;
+
+  initial begin
+    passed            = 0;
+    failed            = 0;
+    cycle             = 0;
+    fuse_reads        = 0;
+    fuse_strobes      = 0;
+    fuse_pulse        = 0;
+    monitor_on        = 1'b0;
+    probe_on          = 1'b0;
+    fault_on          = 1'b0;
+    ready_mismatch    = 0;
+    fuse_data_unknown = 0;
+    for (int i = 0; i < NumCtrl; i++) ctrl_unknown[i] = 0;
+    $readmemh(FuseHex, fuse_mem);
+    $readmemh(ExpectHex, expect_words);
+
+    // RESET FROM UNKNOWN STATE
+    #8;
+    rst_ni           = 1'b0;
+    trst_ni          = 1'b0;
+    tms_i            = 1'b1;
+    tdi_i            = 1'b0;
+    psel_i           = 1'b0;
+    penable_i        = 1'b0;
+    selftest_strap_i = 1'b0;
+    func_idle();
+    repeat (20) @(posedge clk_i);
+    @(negedge clk_i);
+    note($sformatf("%0d fakeram7 instances", NumRams));
+    begin
+      int unknown;
+      unknown = 0;
+      for (int i = 0; i < NumCtrl; i++)
+      if (unknown_ctrl(i)) begin
+        unknown++;
+        note($sformatf("%s unknown in reset", ctrl_name[i]));
+      end
+      check("control outputs known in reset", unknown == 0, $sformatf("%0d unknown", unknown));
+    end
+    check("pready_o low in reset", pready_o === 1'b0, $sformatf("pready_o %b", pready_o));
+    check("read data zero in reset",
+          tag_rdata_o === '0 && dbuf_rdata_o === '0 && trk_rdata_o === '0,
+          "a functional read-data port is not zero");
+    check("repair_loaded_o and ready_o low in reset", repair_loaded_o === 1'b0 && ready_o === 1'b0,
+          $sformatf("repair_loaded_o %b ready_o %b", repair_loaded_o, ready_o));
+
+    // RELEASE
+    @(posedge clk_i);
+    #0.7;
+    rst_ni        = 1'b1;
+    trst_ni       = 1'b1;
+    release_cycle = cycle;
+    monitor_on    = 1'b1;
+
+    // POWER-UP
+    while (repair_loaded_o !== 1'b1 && cycle - release_cycle < PowerupLimit) @(negedge clk_i);
+    loaded_cycle = cycle;
+    check("repair_loaded_o rises within 8,000 cycles", repair_loaded_o === 1'b1, $sformatf(
+          "low %0d cycles after the release", PowerupLimit));
+    check("ready_o rises with repair_loaded_o", ready_o === 1'b1, $sformatf("ready_o %b", ready_o));
+    note($sformatf(
+         "repair_loaded_o rose %0d cycles after the release, %0d fuse reads",
+         loaded_cycle - release_cycle,
+         fuse_reads
+         ));
+    begin
+      int unknown;
+      unknown = 0;
+      for (int m = 0; m < NumTag * TagBits; m++) if ($isunknown(tag_rdata_o[m])) unknown++;
+      note($sformatf("%0d tag read-data bits unknown before the first read (not specified)", unknown
+           ));
+    end
+
+    // REGISTERS AFTER POWER-UP
+    expect_reg("ID", `ABR_ID_OFFSET, `ABR_ID_RESET, '1);
+    expect_reg("FEATURE", `ABR_FEATURE_OFFSET,
+               `ABR_FEATURE_RESET | 2 | `ABR_FEATURE_SELFTEST_MASK | `ABR_FEATURE_FUSE_PROG_MASK |
+                   `ABR_FEATURE_DUMP_MASK,
+               '1);
+    expect_reg("STATUS loaded and ready", `ABR_STATUS_OFFSET,
+               `ABR_STATUS_LOADED_MASK | `ABR_STATUS_READY_MASK, '1);
+    expect_reg("CTRL reset", `ABR_CTRL_OFFSET, `ABR_CTRL_RESET, '1);
+    expect_reg("BUDGET reset", `ABR_BUDGET_OFFSET, `ABR_BUDGET_RESET, '1);
+    expect_reg("RUNOPT reset", `ABR_RUNOPT_OFFSET, `ABR_RUNOPT_RESET, '1);
+    expect_reg("RETENTION reset", `ABR_RETENTION_OFFSET, `ABR_RETENTION_RESET, '1);
+    expect_reg("MEM_EN0 reset", `ABR_MEM_EN0_OFFSET, `ABR_MEM_EN0_RESET, '1);
+    expect_reg("MEM_EN1 reset", `ABR_MEM_EN1_OFFSET, `ABR_MEM_EN1_RESET, '1);
+    expect_reg("DONE1 reset", `ABR_DONE1_OFFSET, 0, '1);
+    expect_reg("FAIL1 reset", `ABR_FAIL1_OFFSET, 0, '1);
+    expect_reg("FUSE_PULSE reset", `ABR_FUSE_PULSE_OFFSET, `ABR_FUSE_PULSE_RESET, '1);
+    expect_reg("CHAIN_STATUS reset", `ABR_CHAIN_STATUS_OFFSET, 0, '1);
+    expect_reg("DUMP_STATUS reset", `ABR_DUMP_STATUS_OFFSET, 0, '1);
+    expect_reg("IST_STATUS reset", `ABR_IST_STATUS_OFFSET, 0, '1);
+    expect_reg("IRQ_STATUS.LOADED after power-up", `ABR_IRQ_STATUS_OFFSET,
+               `ABR_IRQ_STATUS_LOADED_MASK, '1);
+    check("irq_o low with no cause enabled", irq_o === 1'b0, $sformatf("irq_o %b", irq_o));
+    expect_reg("FUSE_STATUS records and append pointer", `ABR_FUSE_STATUS_OFFSET,
+               (expect_words[0] << `ABR_FUSE_STATUS_RECORDS_SHIFT) |
+                   (expect_words[1] << `ABR_FUSE_STATUS_APPEND_SHIFT),
+               '1);
+    apb_read(`ABR_POWERUP_CYCLES_OFFSET, data);
+    check("POWERUP_CYCLES within 8,000", data > 0 && data <= PowerupLimit, $sformatf(
+          "POWERUP_CYCLES %0d", data));
+    note($sformatf("POWERUP_CYCLES %0d", data));
+
+    // TAP
+    tap_idcode();
+
+    // FUSED SPARES
+    // Queries need the access open, so software quiesce takes the memories.
+    apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT), 1'b0);
+    repeat (4) @(negedge clk_i);
+    check("quiesce_req_o follows CTRL.SWQ", quiesce_req_o === 1'b1, $sformatf(
+          "quiesce_req_o %b", quiesce_req_o));
+    expect_reg("STATUS open under quiesce", `ABR_STATUS_OFFSET,
+               `ABR_STATUS_OPEN_MASK | `ABR_STATUS_QREQ_MASK | `ABR_STATUS_QACK_MASK,
+               `ABR_STATUS_OPEN_MASK | `ABR_STATUS_QREQ_MASK | `ABR_STATUS_QACK_MASK);
+    for (int q = 0; q < expect_words[2]; q++) begin
+      logic [31:0] status;
+      query(expect_words[3+3*q][19:0], status);
+      check($sformatf("REP_SEL query 0x%05h", expect_words[3+3*q][19:0]),
+            (status & expect_words[5+3*q]) === (expect_words[4+3*q] & expect_words[5+3*q]),
+            $sformatf(
+            "REP_STATUS 0x%08h, expected 0x%08h under mask 0x%08h",
+            status,
+            expect_words[4+3*q],
+            expect_words[5+3*q]
+            ));
+    end
+
+    // FUNCTIONAL PORTS THROUGH THE FUSED STEERING
+    func_check("functional write and read of every memory", 1);
+
+    // MARCH C- ON TRACKERS 40 TO 43, TEST ONLY
+    apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT) | 0, 1'b0);
+    apb_write(`ABR_MEM_EN0_OFFSET, 0, 1'b0);
+    apb_write(`ABR_MEM_EN1_OFFSET, GroupEn1, 1'b0);
+    apb_write(`ABR_ALGO_OFFSET, 0, 1'b0);
+    run_and_wait("March C- test");
+    expect_reg("March C- test DONE0", `ABR_DONE0_OFFSET, 0, '1);
+    expect_reg("March C- test DONE1", `ABR_DONE1_OFFSET, GroupEn1, '1);
+    expect_reg("March C- test FAIL0", `ABR_FAIL0_OFFSET, 0, '1);
+    expect_reg("March C- test FAIL1", `ABR_FAIL1_OFFSET, 0, '1);
+    for (int m = 40; m < 44; m++) expect_state("March C- test", m, StatePass);
+    expect_state("March C- test", 39, StateNotRun);
+    expect_state("March C- test", 44, StateNotRun);
+
+    // STUCK BIT IN TRACKER 42
+    begin
+      bit                 found;
+      logic [TrkBits-1:0] seen;
+      find_cell(found);
+      check("macro cell of the fault bit found", found, "no single macro bit follows the bit");
+      if (found) begin
+        fault_on = 1'b1;
+        @(posedge clk_i);
+        trk_access(FaultMem, 1'b1, FaultRow * 4 + FaultCol, '0);
+        trk_read(FaultMem, FaultRow * 4 + FaultCol, seen);
+        check("stuck bit seen at the functional port", seen === TrkBits'(1) << FaultBit, $sformatf(
+              "read %h", seen));
+      end
+    end
+
+    // MARCH C- IN REPAIR MODE
+    apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT) | 2, 1'b0);
+    apb_write(`ABR_MEM_EN1_OFFSET, GroupEn1, 1'b0);
+    run_and_wait("March C- repair");
+    expect_reg("March C- repair DONE1", `ABR_DONE1_OFFSET, GroupEn1, '1);
+    expect_reg("March C- repair FAIL1", `ABR_FAIL1_OFFSET, 0, '1);
+    expect_state("March C- repair", 40, StatePass);
+    expect_state("March C- repair", 41, StatePass);
+    expect_state("March C- repair", 43, StatePass);
+    expect_state("March C- repair", FaultMem, StateRepaired);
+    begin
+      logic [31:0] status;
+      int rows, cols, covering;
+      mem_status(FaultMem, status);
+      rows = status[`ABR_MEM_STATUS_NEW_ROWS_SHIFT+:2];
+      cols = status[`ABR_MEM_STATUS_NEW_COLS_SHIFT+:2];
+      check("March C- repair one pass", status[`ABR_MEM_STATUS_PASSES_SHIFT+:2] === 2'd1, $sformatf(
+            "MEM_STATUS 0x%08h", status));
+      check("March C- repair new spares counted", rows + cols >= 1 && !status[4], $sformatf(
+            "MEM_STATUS 0x%08h", status));
+      apb_read(`ABR_ANALYSIS_CYCLES_OFFSET, data);
+      check("ANALYSIS_CYCLES within 2,000", data <= AnalysisLimit, $sformatf(
+            "ANALYSIS_CYCLES %0d", data));
+      note($sformatf("ANALYSIS_CYCLES %0d", data));
+      // The new spares, not fused, one of them serving the stuck cell
+      covering = 0;
+      for (int kind = KindLocRow; kind <= KindLocCol; kind++) begin
+        for (int spare = 0; spare < 2; spare++) begin
+          query({2'(kind), 6'(FaultMem), 1'(spare), 2'd0, 9'd0}, status);
+          if (status[`ABR_REP_STATUS_EN_SHIFT] === 1'b1) begin
+            note($sformatf(
+                 "memory %0d %s spare %0d serves %0d, fused %b",
+                 FaultMem,
+                 kind == KindLocRow ? "row" : "column",
+                 spare,
+                 status[`ABR_REP_STATUS_ADDR_SHIFT+:9],
+                 status[`ABR_REP_STATUS_FUSED_SHIFT]
+                 ));
+            if (status[`ABR_REP_STATUS_FUSED_SHIFT] !== 1'b0)
+              check("new spare not fused", 1'b0, $sformatf("REP_STATUS 0x%08h", status));
+            if (status[`ABR_REP_STATUS_ADDR_SHIFT+:9] == (kind == KindLocRow ? FaultRow : FaultBit))
+              covering++;
+          end
+        end
+      end
+      check("a new spare serves the stuck cell", covering >= 1,
+            "no enabled spare of the memory names its row or bit");
+    end
+    for (int q = 0; q < expect_words[2]; q++) begin
+      logic [31:0] status;
+      query(expect_words[3+3*q][19:0], status);
+      check($sformatf("REP_SEL query 0x%05h after the repair", expect_words[3+3*q][19:0]),
+            (status & expect_words[5+3*q]) === (expect_words[4+3*q] & expect_words[5+3*q]),
+            $sformatf(
+            "REP_STATUS 0x%08h, expected 0x%08h under mask 0x%08h",
+            status,
+            expect_words[4+3*q],
+            expect_words[5+3*q]
+            ));
+    end
+
+    // RETEST
+    begin
+      logic [TrkBits-1:0] seen;
+      trk_access(FaultMem, 1'b1, FaultRow * 4 + FaultCol, '0);
+      trk_read(FaultMem, FaultRow * 4 + FaultCol, seen);
+      check("stuck bit repaired at the functional port", seen === '0, $sformatf("read %h", seen));
+    end
+    apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT) | 0, 1'b0);
+    apb_write(`ABR_MEM_EN1_OFFSET, FaultEn1, 1'b0);
+    run_and_wait("March C- retest");
+    expect_reg("March C- retest DONE1", `ABR_DONE1_OFFSET, FaultEn1, '1);
+    expect_reg("March C- retest FAIL1", `ABR_FAIL1_OFFSET, 0, '1);
+    expect_state("March C- retest", FaultMem, StatePass);
+
+    // OUTPUTS OVER THE WHOLE TEST
+    apb_write(`ABR_CTRL_OFFSET, 1 << `ABR_CTRL_PASSES_SHIFT, 1'b0);
+    repeat (8) @(negedge clk_i);
+    monitor_on = 1'b0;
+    for (int i = 0; i < NumCtrl; i++)
+    check({ctrl_name[i], " known after the reset release"}, ctrl_unknown[i] == 0, $sformatf(
+          "unknown at %0d falling edges, first in cycle %0d", ctrl_unknown[i], ctrl_first[i]));
+    check("ready_o follows repair_loaded_o", ready_mismatch == 0, $sformatf(
+          "differs at %0d falling edges", ready_mismatch));
+    check("no fuse program strobe", fuse_strobes == 0 && fuse_pulse == 0, $sformatf(
+          "%0d strobes", fuse_strobes));
+    finish_run();
+  end
+
+endmodule
