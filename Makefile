@@ -141,7 +141,7 @@ synth-unit:
 # when that file is missing. The fuse image comes from the C model's encoder.
 # The cell models' ifnone paths draw a warning per cell, which is filtered.
 GATE_DIR      = $(BUILD)/gate
-GATE_NETLIST ?= $(BUILD)/synth/results/asap7/abr_top/base/1_synth.v
+GATE_NETLIST ?= $(BUILD)/synth/results/asap7/abr_top/base/1_2_yosys.v
 GATE_CYCLES  ?= 200000
 GATE_SECONDS ?= 3600
 ASAP7_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell

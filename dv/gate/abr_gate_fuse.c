@@ -37,6 +37,9 @@ static const abr_rep_t queries[] = {
 
 #define COUNT(a) ((int)(sizeof(a) / sizeof((a)[0])))
 
+/* Queries the bench has room for; the file is padded to that size */
+enum { MAX_QUERIES = 32 };
+
 /* REP_STATUS after a query: VALID, EN, BLOCK, FUSED and ADDR. FUSED reads
  * zero for a free spare, whose block and address carry no meaning. */
 static void expected_status(abr_spares_t *spares, const abr_rep_t *query, unsigned *value,
@@ -63,6 +66,7 @@ int main(int argc, char **argv) {
   FILE *out;
   int pos, len, i;
 
+  if (COUNT(queries) > MAX_QUERIES) return 1;
   if (argc != 3) {
     fprintf(stderr, "usage: %s FUSE_HEX EXPECT_HEX\n", argv[0]);
     return 2;
@@ -102,6 +106,7 @@ int main(int argc, char **argv) {
     expected_status(&spares, &queries[i], &value, &mask);
     fprintf(out, "%08x\n%08x\n%08x\n", abr_rep_pack(&queries[i]), value, mask);
   }
+  for (; i < MAX_QUERIES; i++) fprintf(out, "0\n0\n0\n");
   fclose(out);
   printf("fuse image: %d insertions, %d records, append %d\n", walk.num_ins, walk.num_recs,
          walk.append);

@@ -20,6 +20,7 @@ module abr_gate_tb #(
   localparam int DbufAddrW = 9;
   localparam int TrkAddrW = 8;
   localparam int FuseWords = 128;
+  localparam int MaxQueries = 32;  // room in the expectation file
   localparam int PowerupLimit = 8000;
   localparam int AnalysisLimit = 2000;
   localparam int RunTimeout = 40000;
@@ -619,7 +620,7 @@ module abr_gate_tb #(
 
   // TEST
   logic [31:0] data;
-  logic [31:0] expect_words  [3+3*32];
+  logic [31:0] expect_words  [3+3*MaxQueries];
   int          release_cycle;
   int          loaded_cycle;
 
