@@ -24,6 +24,7 @@ module abr_gate_tb #(
   localparam int PowerupLimit = 8000;
   localparam int AnalysisLimit = 2000;
   localparam int RunTimeout = 40000;
+  localparam int BusyReadDelay = 100;  // cycles from a start into the first element
   localparam int IdCode = 32'h0AB1_5001;
 
   // Memory states of MEM_STATUS
@@ -386,8 +387,10 @@ module abr_gate_tb #(
     check($sformatf("query 0x%05h answered", rec), 1'b0, "REP_STATUS.BUSY never fell");
   endtask
 
-  // Run to its end: the interrupt on DONE rises, then STATUS.BUSY is low
-  task automatic run_and_wait(input string name);
+  // Run to its end: the interrupt on DONE rises, then STATUS.BUSY is low. A
+  // tracker named by busy_mem is read through its functional port while its
+  // group is under test, which gives zero.
+  task automatic run_and_wait(input string name, input int busy_mem);
     logic [31:0] data;
     int          start;
     apb_write(`ABR_IRQ_STATUS_OFFSET, 32'hF, 1'b0);
@@ -396,6 +399,13 @@ module abr_gate_tb #(
     check({name, " irq_o low before the start"}, irq_o === 1'b0, $sformatf("irq_o %b", irq_o));
     apb_write(`ABR_CMD_OFFSET, `ABR_CMD_START_MASK, 1'b0);
     start = cycle;
+    if (busy_mem >= FirstTrk) begin
+      logic [TrkBits-1:0] seen;
+      repeat (BusyReadDelay) @(negedge clk_i);
+      trk_read(busy_mem, 0, seen);
+      check($sformatf("%s functional read of memory %0d under test is zero", name, busy_mem),
+            seen === '0, $sformatf("read %h", seen));
+    end
     while (irq_o !== 1'b1 && cycle - start < RunTimeout) @(negedge clk_i);
     check({name, " ends with the interrupt"}, irq_o === 1'b1, $sformatf(
           "no interrupt %0d cycles after the start", RunTimeout));
@@ -464,6 +474,13 @@ module abr_gate_tb #(
       value[i+:16] = state[31:16];
     end
     return value;
+  endfunction
+
+  function automatic int count_unknown(input logic [NumTag*TagBits-1:0] value);
+    int count;
+    count = 0;
+    for (int i = 0; i < NumTag * TagBits; i++) if ($isunknown(value[i])) count++;
+    return count;
   endfunction
 
   // One word per memory: rows that fused spares serve where the image has them
@@ -762,7 +779,7 @@ module abr_gate_tb #(
     apb_write(`ABR_MEM_EN0_OFFSET, 0, 1'b0);
     apb_write(`ABR_MEM_EN1_OFFSET, GroupEn1, 1'b0);
     apb_write(`ABR_ALGO_OFFSET, 0, 1'b0);
-    run_and_wait("March C- test");
+    run_and_wait("March C- test", 40);
     expect_reg("March C- test DONE0", `ABR_DONE0_OFFSET, 0, '1);
     expect_reg("March C- test DONE1", `ABR_DONE1_OFFSET, GroupEn1, '1);
     expect_reg("March C- test FAIL0", `ABR_FAIL0_OFFSET, 0, '1);
@@ -790,7 +807,7 @@ module abr_gate_tb #(
     // MARCH C- IN REPAIR MODE
     apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT) | 2, 1'b0);
     apb_write(`ABR_MEM_EN1_OFFSET, GroupEn1, 1'b0);
-    run_and_wait("March C- repair");
+    run_and_wait("March C- repair", 41);
     expect_reg("March C- repair DONE1", `ABR_DONE1_OFFSET, GroupEn1, '1);
     expect_reg("March C- repair FAIL1", `ABR_FAIL1_OFFSET, 0, '1);
     expect_state("March C- repair", 40, StatePass);
@@ -857,7 +874,7 @@ module abr_gate_tb #(
     end
     apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT) | 0, 1'b0);
     apb_write(`ABR_MEM_EN1_OFFSET, FaultEn1, 1'b0);
-    run_and_wait("March C- retest");
+    run_and_wait("March C- retest", -1);
     expect_reg("March C- retest DONE1", `ABR_DONE1_OFFSET, FaultEn1, '1);
     expect_reg("March C- retest FAIL1", `ABR_FAIL1_OFFSET, 0, '1);
     expect_state("March C- retest", FaultMem, StatePass);
