@@ -239,8 +239,8 @@ module abr_gate_tb #(
   int    ctrl_unknown   [NumCtrl];
   int    ctrl_first     [NumCtrl];
   bit    monitor_on;
-  bit    ready_follows;
   int    ready_mismatch;
+  int    tdo_mismatch;
 
   initial begin
     ctrl_name[0]  = "pready_o";
@@ -272,8 +272,6 @@ module abr_gate_tb #(
     endcase
   endfunction
 
-  int fuse_data_unknown;
-
   always @(negedge clk_i) begin
     if (monitor_on) begin
       for (int i = 0; i < NumCtrl; i++) begin
@@ -282,11 +280,9 @@ module abr_gate_tb #(
           ctrl_unknown[i]++;
         end
       end
-      if (fuse_prog_o === 1'b1 && $isunknown(fuse_wdata_o)) fuse_data_unknown++;
       // The strap is low, so ready follows repair-loaded
       if (ready_o !== repair_loaded_o) ready_mismatch++;
-      // Outside an access and in a cycle without an APB access the TAP output
-      // is low whenever its enable is low
+      if (tdo_en_o === 1'b0 && tdo_o !== 1'b0) tdo_mismatch++;
     end
   end
 
@@ -642,17 +638,17 @@ module abr_gate_tb #(
   int          loaded_cycle;
 
   initial begin
-    passed            = 0;
-    failed            = 0;
-    cycle             = 0;
-    fuse_reads        = 0;
-    fuse_strobes      = 0;
-    fuse_pulse        = 0;
-    monitor_on        = 1'b0;
-    probe_on          = 1'b0;
-    fault_on          = 1'b0;
-    ready_mismatch    = 0;
-    fuse_data_unknown = 0;
+    passed         = 0;
+    failed         = 0;
+    cycle          = 0;
+    fuse_reads     = 0;
+    fuse_strobes   = 0;
+    fuse_pulse     = 0;
+    monitor_on     = 1'b0;
+    probe_on       = 1'b0;
+    fault_on       = 1'b0;
+    ready_mismatch = 0;
+    tdo_mismatch   = 0;
     for (int i = 0; i < NumCtrl; i++) ctrl_unknown[i] = 0;
     $readmemh(FuseHex, fuse_mem);
     $readmemh(ExpectHex, expect_words);
@@ -816,13 +812,14 @@ module abr_gate_tb #(
     expect_state("March C- repair", FaultMem, StateRepaired);
     begin
       logic [31:0] status;
-      int rows, cols, covering;
+      int rows, cols, covering, fused;
       mem_status(FaultMem, status);
       rows = status[`ABR_MEM_STATUS_NEW_ROWS_SHIFT+:2];
       cols = status[`ABR_MEM_STATUS_NEW_COLS_SHIFT+:2];
       check("March C- repair one pass", status[`ABR_MEM_STATUS_PASSES_SHIFT+:2] === 2'd1, $sformatf(
             "MEM_STATUS 0x%08h", status));
-      check("March C- repair new spares counted", rows + cols >= 1 && !status[4], $sformatf(
+      check("March C- repair new spares counted",
+            rows + cols >= 1 && !status[`ABR_MEM_STATUS_EARLY_SHIFT], $sformatf(
             "MEM_STATUS 0x%08h", status));
       apb_read(`ABR_ANALYSIS_CYCLES_OFFSET, data);
       check("ANALYSIS_CYCLES within 2,000", data <= AnalysisLimit, $sformatf(
@@ -830,6 +827,7 @@ module abr_gate_tb #(
       note($sformatf("ANALYSIS_CYCLES %0d", data));
       // The new spares, not fused, one of them serving the stuck cell
       covering = 0;
+      fused    = 0;
       for (int kind = KindLocRow; kind <= KindLocCol; kind++) begin
         for (int spare = 0; spare < 2; spare++) begin
           query({2'(kind), 6'(FaultMem), 1'(spare), 2'd0, 9'd0}, status);
@@ -842,13 +840,13 @@ module abr_gate_tb #(
                  status[`ABR_REP_STATUS_ADDR_SHIFT+:9],
                  status[`ABR_REP_STATUS_FUSED_SHIFT]
                  ));
-            if (status[`ABR_REP_STATUS_FUSED_SHIFT] !== 1'b0)
-              check("new spare not fused", 1'b0, $sformatf("REP_STATUS 0x%08h", status));
+            if (status[`ABR_REP_STATUS_FUSED_SHIFT] !== 1'b0) fused++;
             if (status[`ABR_REP_STATUS_ADDR_SHIFT+:9] == (kind == KindLocRow ? FaultRow : FaultBit))
               covering++;
           end
         end
       end
+      check("new spares not fused", fused == 0, $sformatf("%0d fused", fused));
       check("a new spare serves the stuck cell", covering >= 1,
             "no enabled spare of the memory names its row or bit");
     end
@@ -888,6 +886,8 @@ module abr_gate_tb #(
           "unknown at %0d falling edges, first in cycle %0d", ctrl_unknown[i], ctrl_first[i]));
     check("ready_o follows repair_loaded_o", ready_mismatch == 0, $sformatf(
           "differs at %0d falling edges", ready_mismatch));
+    check("tdo_o low while tdo_en_o is low", tdo_mismatch == 0, $sformatf(
+          "high at %0d falling edges", tdo_mismatch));
     check("no fuse program strobe", fuse_strobes == 0 && fuse_pulse == 0, $sformatf(
           "%0d strobes", fuse_strobes));
     finish_run();
