@@ -1,3 +1,4 @@
++incdir+rtl
 rtl/abr_pkg.sv
 rtl/abr_reg_pkg.sv
 rtl/abr_analyzer_pkg.sv
@@ -19,6 +20,7 @@ rtl/abr_analyzer_search.sv
 rtl/abr_local_analyzer.sv
 rtl/abr_group_allocator.sv
 rtl/abr_lane_ctrl.sv
+rtl/abr_lane.sv
 rtl/abr_scheduler.sv
 rtl/abr_fuse_ctrl.sv
 rtl/abr_selftest.sv

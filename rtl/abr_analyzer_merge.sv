@@ -1,4 +1,6 @@
 // Merge pipeline of the local analyzer: 1-D bitmap, column table and spare defects.
+`include "abr_assert.svh"
+
 module abr_analyzer_merge
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
@@ -25,11 +27,6 @@ module abr_analyzer_merge
     output abr_spare_defect_t defect_o
 );
 
-`ifndef ABR_ASSERT
-  `define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
-    else $error("%m: %s", `"name`");
-`endif
 
   // HELPERS
   function automatic logic [BitmapDepth-1:0] first_entry(input logic [BitmapDepth-1:0] vec);
@@ -447,13 +444,13 @@ module abr_analyzer_merge
     end
   end
 
-  `ABR_ASSERT(NoTwoEntriesOneRow, unique_rows)
-  `ABR_ASSERT(NoTwoColumnsOnePos, unique_cols)
-  `ABR_ASSERT(ColumnCountsConsistent, counts_ok)
-  `ABR_ASSERT(EntriesWellFormed, entries_ok)
-  `ABR_ASSERT(OneHotEntryTarget, $onehot0(ent_target))
-  `ABR_ASSERT(OneHotColumnIds, $onehot0(lo_id) && $onehot0(hi_id))
-  `ABR_ASSERT(DistinctColumnsOfRecord, !(lo_ok && hi_ok && (lo_id == hi_id)))
+  `ABR_ASSERT(NoTwoEntriesOneRow_A, unique_rows)
+  `ABR_ASSERT(NoTwoColumnsOnePos_A, unique_cols)
+  `ABR_ASSERT(ColumnCountsConsistent_A, counts_ok)
+  `ABR_ASSERT(EntriesWellFormed_A, entries_ok)
+  `ABR_ASSERT(OneHotEntryTarget_A, $onehot0(ent_target))
+  `ABR_ASSERT(OneHotColumnIds_A, $onehot0(lo_id) && $onehot0(hi_id))
+  `ABR_ASSERT(DistinctColumnsOfRecord_A, !(lo_ok && hi_ok && (lo_id == hi_id)))
 `endif
 
 endmodule

@@ -1,4 +1,6 @@
 // Internal records and tables of the local-spare analyzer.
+`include "abr_assert.svh"
+
 package abr_analyzer_pkg;
   import abr_pkg::*;
 
@@ -6,7 +8,6 @@ package abr_analyzer_pkg;
   localparam int unsigned EntryIdW = $clog2(BitmapDepth);
   localparam int unsigned ColIdW = $clog2(ColTableDepth);
   localparam int unsigned RowCountW = 3;  // failing rows per column, saturating
-  localparam int unsigned CapW = $clog2(AnalysisCap + 1);
   localparam int unsigned SlotW = 3;  // spare column slots, physical bits past the logical ones
   localparam int unsigned NeedW = 2;  // common columns a block needs, 3 for none that fits
   localparam int unsigned ExtraLevels = GlbRows + 1;
@@ -96,6 +97,46 @@ package abr_analyzer_pkg;
 
   // Allocator to one analyzer slot
   typedef struct packed {
+    logic load;  // take the search result of this slot
+    logic done;  // analysis verdict
+    logic ok;
+  } abr_alloc_cmd_t;
+
+  // One analyzer slot to the allocator
+  typedef struct packed {
+    logic             ready;  // drained and waiting for the allocator
+    logic             early;
+    abr_group_spare_t spare;
+  } abr_alloc_rsp_t;
+
+  // SEARCH
+  // Row entry and column as the search reads them
+  typedef struct packed {
+    logic                     valid;
+    logic [LogRowW-1:0]       row;
+    logic [ColTableDepth-1:0] cols;
+    logic                     must;
+    abr_prio_e                prio;
+  } abr_view_entry_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [BitW-1:0] pos;
+    logic            must;
+    abr_prio_e       prio;
+  } abr_view_col_t;
+
+  // Bitmap, column table and spare state of one slot
+  typedef struct packed {
+    logic [MaxLocRows-1:0]             row_used;
+    logic [MaxLocCols-1:0]             col_used;
+    abr_spare_defect_t                 defect;
+    abr_view_entry_t [BitmapDepth-1:0] entries;
+    abr_view_col_t [ColTableDepth-1:0] cols;
+  } abr_slot_view_t;
+
+  // Allocator to the search
+  typedef struct packed {
     logic                probe_clear;  // no entry is covered by a global row
     logic                probe_load;   // entries on probe_row become covered by global rows
     logic                probe_add;
@@ -103,31 +144,24 @@ package abr_analyzer_pkg;
     logic [EntryIdW-1:0] walk_entry;
     logic                score;        // start a scoring sweep
     logic                final_run;    // start the final sweep
-    logic                cancel;       // stop the sweeps at the cycle cap
     logic [1:0]          extra;        // extra rows: most for scoring, granted for the final sweep
     logic [1:0]          com;          // common columns granted
     logic                com_top;      // common column 1 is among them
-    logic                done;         // allocation verdict
-    logic                ok;
-  } abr_alloc_cmd_t;
+  } abr_search_cmd_t;
 
-  // One analyzer slot to the allocator
+  // Search to the allocator
   typedef struct packed {
-    logic                              ready;      // drained and waiting for the allocator
-    logic                              early;
-    logic                              fault;
+    logic                              done;
+    logic                              found;
     logic                              probe_hit;
     logic                              probe_top;
     logic                              walk_ok;
     logic                              walk_top;
     logic [LogRowW-1:0]                walk_row;
-    logic                              done;
-    logic                              found;
     logic [ExtraLevels-1:0][NeedW-1:0] need;       // common columns needed per extra row count
     logic [ExtraLevels-1:0]            need_top;
     abr_row_rep_t [GlbRows-1:0]        ext_row;
     abr_group_col_t [ComCols-1:0]      grp_col;
-    abr_group_spare_t                  spare;
-  } abr_alloc_rsp_t;
+  } abr_search_rsp_t;
 
 endpackage

@@ -1,48 +1,29 @@
 // Sequential local-spare allocation over the stored bitmap, with a check of the result.
+`include "abr_assert.svh"
+
 module abr_analyzer_search
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
 (
-    input  logic                                             clk_i,
+    input  logic                                clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
-    input  logic                                             rst_ni,
+    input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                             start_i,
-    input  logic                                             abort_i,
-    input  logic              [              1:0]            loc_cols_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the in-use flags limit the search
-    input  abr_spare_state_t                                 spare_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  abr_spare_defect_t                                defect_i,
-    input  abr_row_entry_t    [  BitmapDepth-1:0]            entries_i,
-    input  abr_col_entry_t    [ColTableDepth-1:0]            cols_i,
-    output logic                                             busy_o,
-    output logic                                             done_o,
-    output logic                                             found_o,
-    output abr_row_rep_t      [   MaxLocRows-1:0]            new_row_o,
-    output abr_col_rep_t      [   MaxLocCols-1:0]            new_col_o,
-    output logic              [ColTableDepth-1:0]            sol_cols_o,
+    input  logic                                start_i,
+    input  logic                                abort_i,
+    input  logic            [              1:0] loc_cols_i,
+    // Slot multiplexer
+    input  logic            [       BlockW-1:0] slot_i,
+    input  abr_slot_view_t  [ MemsPerGroup-1:0] view_i,
+    output logic                                busy_o,
+    output abr_row_rep_t    [   MaxLocRows-1:0] new_row_o,
+    output abr_col_rep_t    [   MaxLocCols-1:0] new_col_o,
+    output logic            [ColTableDepth-1:0] sol_cols_o,
     // Group allocation
-    input  logic                                             group_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // the verdict fields are for the analyzer
-    input  abr_alloc_cmd_t                                   cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                             probe_hit_o,
-    output logic                                             probe_top_o,
-    output logic                                             walk_ok_o,
-    output logic                                             walk_top_o,
-    output logic              [      LogRowW-1:0]            walk_row_o,
-    output logic              [  ExtraLevels-1:0][NeedW-1:0] need_o,
-    output logic              [  ExtraLevels-1:0]            need_top_o,
-    output abr_row_rep_t      [      GlbRows-1:0]            ext_row_o,
-    output abr_group_col_t    [      ComCols-1:0]            grp_col_o
+    input  logic                                group_i,
+    input  abr_search_cmd_t                     cmd_i,
+    output abr_search_rsp_t                     rsp_o
 );
-
-`ifndef ABR_ASSERT
-  `define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
-    else $error("%m: %s", `"name`");
-`endif
 
   localparam int unsigned CountW = ColIdW + 1;
 
@@ -68,6 +49,25 @@ module abr_analyzer_search
 
   abr_search_state_e state_d, state_q;
 
+  // SLOT MULTIPLEXER
+  // The allocator holds the slot for a whole search, and a slot takes no record while
+  // it is read.
+  abr_slot_view_t                        view;
+  logic              [   MaxLocRows-1:0] row_used;
+  logic              [   MaxLocCols-1:0] col_used;
+  abr_spare_defect_t                     defect;
+  abr_view_entry_t   [  BitmapDepth-1:0] entries;
+  abr_view_col_t     [ColTableDepth-1:0] columns;
+
+  always_comb begin
+    view     = view_i[slot_i];
+    row_used = view.row_used;
+    col_used = view.col_used;
+    defect   = view.defect;
+    entries  = view.entries;
+    columns  = view.cols;
+  end
+
   // FIXED INPUTS OF THE SEARCH
   logic [BitmapDepth-1:0] ent_valid, ent_must, ent_free_row, ent_high, ent_none;
   logic [BitmapDepth-1:0] ent_group, ent_top, ent_row_ok, ent_elig, must_eff;
@@ -82,30 +82,30 @@ module abr_analyzer_search
 
   always_comb begin
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      ent_valid[e] = entries_i[e].valid;
-      ent_must[e] = entries_i[e].valid && entries_i[e].must;
-      ent_high[e] = entries_i[e].prio == PrioHigh;
-      ent_none[e] = entries_i[e].prio >= PrioGroup;
-      ent_group[e] = entries_i[e].prio == PrioGroup;
-      ent_top[e] = entries_i[e].prio == PrioTop;
-      ent_row_ok[e] = entries_i[e].valid && entries_i[e].prio <= PrioTop;
-      ent_free_row[e] = entries_i[e].valid && !entries_i[e].must && !ent_none[e];
-      ent_elig[e]     = entries_i[e].valid && !entries_i[e].must && !excl_q[e] &&
-                        entries_i[e].prio <= PrioGroup;
+      ent_valid[e] = entries[e].valid;
+      ent_must[e] = entries[e].valid && entries[e].must;
+      ent_high[e] = entries[e].prio == PrioHigh;
+      ent_none[e] = entries[e].prio >= PrioGroup;
+      ent_group[e] = entries[e].prio == PrioGroup;
+      ent_top[e] = entries[e].prio == PrioTop;
+      ent_row_ok[e] = entries[e].valid && entries[e].prio <= PrioTop;
+      ent_free_row[e] = entries[e].valid && !entries[e].must && !ent_none[e];
+      ent_elig[e]     = entries[e].valid && !entries[e].must && !excl_q[e] &&
+                        entries[e].prio <= PrioGroup;
     end
     must_eff = ent_must & ~excl_q;
     for (int unsigned k = 0; k < ColTableDepth; k++) begin
-      col_must[k]  = cols_i[k].valid && cols_i[k].must;
-      col_any[k]   = cols_i[k].prio == PrioAny;
-      col_high[k]  = cols_i[k].prio == PrioHigh;
-      col_none[k]  = cols_i[k].prio >= PrioGroup;
-      col_other[k] = cols_i[k].prio == PrioHigh || cols_i[k].prio == PrioGroup;
-      col_top[k]   = cols_i[k].prio == PrioTop;
-      col_dead[k]  = cols_i[k].prio == PrioNone;
+      col_must[k]  = columns[k].valid && columns[k].must;
+      col_any[k]   = columns[k].prio == PrioAny;
+      col_high[k]  = columns[k].prio == PrioHigh;
+      col_none[k]  = columns[k].prio >= PrioGroup;
+      col_other[k] = columns[k].prio == PrioHigh || columns[k].prio == PrioGroup;
+      col_top[k]   = columns[k].prio == PrioTop;
+      col_dead[k]  = columns[k].prio == PrioNone;
     end
     rows_avail = '0;
     for (int unsigned i = 0; i < MaxLocRows; i++) begin
-      row_avail[i] = !spare_i.row_used[i] && !defect_i.row_bad[i];
+      row_avail[i] = !row_used[i] && !defect.row_bad[i];
       rows_avail += 2'(row_avail[i]);
     end
     must_count = count_entries(ent_must);
@@ -121,6 +121,7 @@ module abr_analyzer_search
   logic [BitmapDepth-1:0] cand_d, cand_q;
   logic [1:0] cand_rows_d, cand_rows_q;
   logic [BitmapDepth:0] mask_d, mask_q;  // group sweep over every set of eligible entries
+  logic [BitmapDepth:0] mask_next;
 
   always_comb begin
     mask_d       = mask_q;
@@ -140,6 +141,8 @@ module abr_analyzer_search
                     (second_q == EntryIdW'(BitmapDepth - 1));
       end
     endcase
+    // The next set of eligible entries in ascending order, with the carry past the last
+    mask_next = {1'b0, mask_q[BitmapDepth-1:0] | ~ent_elig} + (BitmapDepth + 1)'(1);
     enum_end = ((EntryIdW + 1)'(must_count) + (EntryIdW + 1)'(extra_q)) >
                (EntryIdW + 1)'(rows_avail);
     if (grp_q) enum_end = mask_q[BitmapDepth];
@@ -147,7 +150,7 @@ module abr_analyzer_search
     if (state_q == StSearch && grp_q && !enum_end) begin
       cand_valid_d = (mask_q[BitmapDepth-1:0] & ~ent_elig) == '0;
       cand_d       = must_eff | mask_q[BitmapDepth-1:0];
-      mask_d       = mask_q + (BitmapDepth + 1)'(1);
+      mask_d       = {mask_next[BitmapDepth], mask_next[BitmapDepth-1:0] & ent_elig};
     end else if (state_q == StSearch && !enum_end) begin
       cand_valid_d = 1'b1;
       if (extra_q >= 2'd1) begin
@@ -194,16 +197,16 @@ module abr_analyzer_search
     abr_option_t result;
     cols = base;
     for (int unsigned i = 0; i < MaxLocRows; i++) begin
-      if (use_rows[i]) cols |= defect_i.row_cols[i];
+      if (use_rows[i]) cols |= defect.row_cols[i];
     end
     for (int unsigned i = 0; i < MaxLocRows; i++) begin
-      rejected[i] = !use_rows[i] && !spare_i.row_used[i] &&
-                    (defect_i.row_bad[i] || ((defect_i.row_cols[i] & ~cols) != '0));
+      rejected[i] = !use_rows[i] && !row_used[i] &&
+                    (defect.row_bad[i] || ((defect.row_cols[i] & ~cols) != '0));
     end
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      result.col_avail[j] = (2'(j) < loc_cols_i) && !spare_i.col_used[j] && !defect_i.col_bad[j];
+      result.col_avail[j] = (2'(j) < loc_cols_i) && !col_used[j] && !defect.col_bad[j];
       for (int unsigned i = 0; i < MaxLocRows; i++) begin
-        if (defect_i.row_slot[i][j] && !rejected[i]) result.col_avail[j] = 1'b0;
+        if (defect.row_slot[i][j] && !rejected[i]) result.col_avail[j] = 1'b0;
       end
     end
     n_any = count_ones(cols & col_any);
@@ -230,7 +233,7 @@ module abr_analyzer_search
   always_comb begin
     base_cols = col_must;
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      if (ent_valid[e] && !cand_q[e] && !excl_q[e]) base_cols |= entries_i[e].cols;
+      if (ent_valid[e] && !cand_q[e] && !excl_q[e]) base_cols |= entries[e].cols;
     end
     cand_high = count_entries(cand_q & ent_high);
     cand_none = (cand_q & ent_none) != '0;
@@ -333,7 +336,7 @@ module abr_analyzer_search
 
   always_comb begin
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
-      probe_hit[e] = ent_row_ok[e] && (entries_i[e].row == cmd_i.probe_row);
+      probe_hit[e] = ent_row_ok[e] && (entries[e].row == cmd_i.probe_row);
     end
     excl_d = excl_q;
     if (!group_i) excl_d = '0;
@@ -355,20 +358,18 @@ module abr_analyzer_search
   localparam int unsigned WalkW = $clog2(BitmapDepth + ColTableDepth);
   logic [WalkW-1:0] walk_d, walk_q;
   logic walk_last, walk_rows;
-  /* verilator lint_off UNUSEDSIGNAL */  // slot marks and row counts play no part here
-  abr_row_entry_t                walk_ent;
-  abr_col_entry_t                walk_col;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic           [  ColIdW-1:0] walk_col_id;
-  logic           [EntryIdW-1:0] walk_entry;
+  abr_view_entry_t                walk_ent;
+  abr_view_col_t                  walk_col;
+  logic            [  ColIdW-1:0] walk_col_id;
+  logic            [EntryIdW-1:0] walk_entry;
 
   always_comb begin
     walk_rows   = walk_q < WalkW'(BitmapDepth);
     walk_col_id = ColIdW'(walk_q - WalkW'(BitmapDepth));
     // The allocator walks the entries while the slot is idle.
     walk_entry  = (state_q == StIdle) ? cmd_i.walk_entry : walk_q[EntryIdW-1:0];
-    walk_ent    = entries_i[walk_entry];
-    walk_col    = cols_i[walk_col_id];
+    walk_ent    = entries[walk_entry];
+    walk_col    = columns[walk_col_id];
     walk_last   = walk_q == WalkW'(BitmapDepth + ColTableDepth - 1);
   end
 
@@ -469,7 +470,7 @@ module abr_analyzer_search
     if (ext_match != '0 && walk_ent.prio <= PrioGroup) row_covered = 1'b1;
     col_required = walk_col.valid && (needed_q[walk_col_id] || walk_col.must);
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
-      if (new_row_q[s].en && defect_i.row_cols[s][walk_col_id]) col_required = 1'b1;
+      if (new_row_q[s].en && defect.row_cols[s][walk_col_id]) col_required = 1'b1;
     end
     col_covered = 1'b0;
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
@@ -498,12 +499,11 @@ module abr_analyzer_search
     for (int unsigned s = 0; s < MaxLocRows; s++) begin
       if (new_row_q[s].en && !row_avail[s]) static_ok = 1'b0;
       for (int unsigned j = 0; j < MaxLocCols; j++) begin
-        if (new_row_q[s].en && new_col_q[j].en && defect_i.row_slot[s][j]) static_ok = 1'b0;
+        if (new_row_q[s].en && new_col_q[j].en && defect.row_slot[s][j]) static_ok = 1'b0;
       end
     end
     for (int unsigned j = 0; j < MaxLocCols; j++) begin
-      if (new_col_q[j].en && ((2'(j) >= loc_cols_i) || spare_i.col_used[j] ||
-                              defect_i.col_bad[j])) begin
+      if (new_col_q[j].en && ((2'(j) >= loc_cols_i) || col_used[j] || defect.col_bad[j])) begin
         static_ok = 1'b0;
       end
     end
@@ -638,41 +638,48 @@ module abr_analyzer_search
     end
   end
 
-  assign busy_o      = state_q != StIdle;
-  assign done_o      = state_q == StDone;
-  assign found_o     = sol_found_q && !check_fail_q;
-  assign new_row_o   = new_row_q;
-  assign new_col_o   = new_col_q;
-  assign sol_cols_o  = sol_cols_q;
+  assign busy_o     = state_q != StIdle;
+  assign new_row_o  = new_row_q;
+  assign new_col_o  = new_col_q;
+  assign sol_cols_o = sol_cols_q;
 
-  assign probe_hit_o = probe_hit != '0;
-  assign probe_top_o = (probe_hit & ent_top) != '0;
-  assign walk_ok_o   = walk_ent.valid && walk_ent.prio <= PrioTop;
-  assign walk_top_o  = walk_ent.prio == PrioTop;
-  assign walk_row_o  = walk_ent.row;
-  assign ext_row_o   = grp_ext_q;
-  assign grp_col_o   = grp_cols_q;
-  for (genvar x = 0; x < ExtraLevels; x++) begin : g_need
-    assign need_o[x]     = best_q[x][KeyW-1:1];
-    assign need_top_o[x] = best_q[x][0];
+  always_comb begin
+    rsp_o           = '0;
+    rsp_o.done      = state_q == StDone;
+    rsp_o.found     = sol_found_q && !check_fail_q;
+    rsp_o.probe_hit = probe_hit != '0;
+    rsp_o.probe_top = (probe_hit & ent_top) != '0;
+    rsp_o.walk_ok   = walk_ent.valid && walk_ent.prio <= PrioTop;
+    rsp_o.walk_top  = walk_ent.prio == PrioTop;
+    rsp_o.walk_row  = walk_ent.row;
+    rsp_o.ext_row   = grp_ext_q;
+    rsp_o.grp_col   = grp_cols_q;
+    for (int unsigned x = 0; x < ExtraLevels; x++) begin
+      rsp_o.need[x]     = best_q[x][KeyW-1:1];
+      rsp_o.need_top[x] = best_q[x][0];
+    end
   end
 
   // ASSERTIONS
-`ifndef SYNTHESIS
-  `ABR_ASSERT(SolutionCoversFailures, done_o && sol_found_q |-> !check_fail_q)
+  `ABR_ASSERT(SolutionCoversFailures_A, rsp_o.done && sol_found_q |-> !check_fail_q)
   `ABR_ASSERT(
-      NoSpareRowTwice,
-      done_o && found_o |-> !(new_row_q[0].en && new_row_q[1].en && new_row_q[0].row == new_row_q[1].row))
-  `ABR_ASSERT(NoUsedSpareRowTaken,
-              done_o && found_o |-> (({new_row_q[1].en, new_row_q[0].en} & spare_i.row_used) == '0))
-  `ABR_ASSERT(NoUsedSpareColTaken,
-              done_o && found_o |-> (({new_col_q[1].en, new_col_q[0].en} & spare_i.col_used) == '0))
-  `ABR_ASSERT(CandidateHoldsMustRows, cand_valid_q |-> ((cand_q & must_eff) == must_eff))
-  `ABR_ASSERT(StartOnlyWhenIdle, start_i |-> state_q == StIdle)
-  `ABR_ASSERT(GroupStartOnlyWhenIdle,
+      NoSpareRowTwice_A,
+      rsp_o.done && rsp_o.found |-> !(new_row_q[0].en && new_row_q[1].en && new_row_q[0].row == new_row_q[1].row))
+  `ABR_ASSERT(NoUsedSpareRowTaken_A,
+              rsp_o.done && rsp_o.found |-> (({new_row_q[1].en, new_row_q[0].en} & row_used) == '0))
+  `ABR_ASSERT(NoUsedSpareColTaken_A,
+              rsp_o.done && rsp_o.found |-> (({new_col_q[1].en, new_col_q[0].en} & col_used) == '0))
+  `ABR_ASSERT(CandidateHoldsMustRows_A, cand_valid_q |-> ((cand_q & must_eff) == must_eff))
+  `ABR_ASSERT(GroupSetsEligible_A,
+              state_q == StSearch && grp_q |-> (mask_q[BitmapDepth-1:0] & ~ent_elig) == '0)
+  `ABR_ASSERT(StartOnlyWhenIdle_A, start_i |-> state_q == StIdle)
+  `ABR_ASSERT(GroupStartOnlyWhenIdle_A,
               group_i && (cmd_i.score || cmd_i.final_run) |-> state_q == StIdle)
-  `ABR_ASSERT(NoProbeWhileSearching,
+  `ABR_ASSERT(NoProbeWhileSearching_A,
               cmd_i.probe_clear || cmd_i.probe_load || cmd_i.probe_add |-> state_q == StIdle)
-`endif
+  `ABR_ASSERT(SlotHeldInSearch_A, state_q != StIdle && !abort_i |=> $stable(slot_i)
+                                  || state_q == StIdle)
+  `ABR_ASSERT(BitmapHeldInSearch_A, state_q != StIdle && !abort_i |=> $stable(view)
+                                    || state_q == StIdle)
 
 endmodule

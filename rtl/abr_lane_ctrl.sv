@@ -1,12 +1,5 @@
 // Lane sequencing of one group: test, analysis, soft repair and retest.
-`ifndef ABR_ASSERT
-`ifdef ABR_SYNTH
-`define ABR_ASSERT(name, prop)
-`else
-`define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`endif
-`endif
+`include "abr_assert.svh"
 
 module abr_lane_ctrl
   import abr_pkg::*;
@@ -48,7 +41,7 @@ module abr_lane_ctrl
     input  logic          [MemsPerGroup-1:0]                 an_fault_i,
     input  abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row_i,
     input  abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col_i,
-    // Group allocator of a tag group
+    // Lane allocator, which also runs the local searches
     output logic                                             group_o,
     output logic                                             whole_o,
     output logic                                             alloc_start_o,
@@ -278,7 +271,7 @@ module abr_lane_ctrl
         state_d     = LcWait;
       end
 
-      // The analysis is bounded by its cycle cap, so a stop waits for it.
+      // The analysis is bounded by its deadline, so a stop waits for it.
       LcWait: begin
         done_seen_d = done_seen_q | an_done_i;
         if (ana_cnt_q != '1) ana_cnt_d = ana_cnt_q + 1'b1;
@@ -447,7 +440,7 @@ module abr_lane_ctrl
 
   assign group_o       = is_tag;
   assign whole_o       = run_q == '1;
-  assign alloc_start_o = state_q == LcAnalyze && is_tag;
+  assign alloc_start_o = state_q == LcAnalyze;
 
   /* verilator lint_off UNUSED */
   // Query fields of the bus answer, which only the register block uses, and

@@ -1,47 +1,42 @@
 // Local-spare redundancy analyzer of one memory slot of a lane.
+`include "abr_assert.svh"
+
 module abr_local_analyzer
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
-#(
-    parameter int unsigned CapCycles = AnalysisCap
-) (
-    input  logic                            clk_i,
+(
+    input  logic                               clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
-    input  logic                            rst_ni,
+    input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                            clear_i,
-    input  abr_shape_e                      shape_i,
-    input  logic                            restart_i,
+    input  logic                               clear_i,
+    input  abr_shape_e                         shape_i,
+    input  logic                               restart_i,
     /* verilator lint_off UNUSEDSIGNAL */  // spares cover all four words, so col is not needed
-    input  abr_fail_rec_t                   rec_i,
+    input  abr_fail_rec_t                      rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            analyze_i,
-    output logic                            busy_o,
-    output logic                            done_o,
-    output logic                            unrep_o,
-    output logic                            early_o,
-    output logic                            fault_o,
-    output abr_row_rep_t   [MaxLocRows-1:0] new_row_o,
-    output abr_col_rep_t   [MaxLocCols-1:0] new_col_o,
-    input  logic                            commit_i,
-    // Group allocation of a tag group
-    input  logic           [    BlockW-1:0] block_i,
-    input  logic                            group_i,      // the allocator decides this analysis
-    input  logic                            whole_i,      // all four blocks are in the analysis
-    input  abr_alloc_cmd_t                  alloc_cmd_i,
-    output abr_alloc_rsp_t                  alloc_rsp_o,
-    input  abr_row_rep_t   [   GlbRows-1:0] grp_row_i,    // group spares to mark used at commit
-    input  abr_com_rep_t   [   ComCols-1:0] grp_col_i
+    input  logic                               analyze_i,
+    output logic                               busy_o,
+    output logic                               done_o,
+    output logic                               unrep_o,
+    output logic                               early_o,
+    output logic                               fault_o,
+    output abr_row_rep_t   [   MaxLocRows-1:0] new_row_o,
+    output abr_col_rep_t   [   MaxLocCols-1:0] new_col_o,
+    input  logic                               commit_i,
+    // Lane allocator and search
+    input  logic           [       BlockW-1:0] block_i,
+    input  logic                               group_i,      // tag group, group spares counted
+    input  logic                               whole_i,      // all four blocks are in the analysis
+    input  abr_alloc_cmd_t                     alloc_cmd_i,
+    output abr_alloc_rsp_t                     alloc_rsp_o,
+    output abr_slot_view_t                     view_o,
+    input  abr_row_rep_t   [   MaxLocRows-1:0] sol_row_i,    // result of the lane search
+    input  abr_col_rep_t   [   MaxLocCols-1:0] sol_col_i,
+    input  logic           [ColTableDepth-1:0] sol_cols_i,
+    input  abr_row_rep_t   [      GlbRows-1:0] grp_row_i,    // group spares to mark used at commit
+    input  abr_com_rep_t   [      ComCols-1:0] grp_col_i
 );
-
-`ifndef ABR_ASSERT
-  `define ABR_ASSERT(name, prop) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
-    else $error("%m: %s", `"name`");
-`endif
-
-  // The cap is checked three cycles ahead so that done_o lands inside it.
-  localparam int unsigned CapLast = (CapCycles > 3) ? CapCycles - 3 : 0;
 
   // SHAPE
   abr_shape_e            shape_q;
@@ -63,11 +58,10 @@ module abr_local_analyzer
   assign slots    = is_tag ? 2'(1 + ComCols) : loc_cols;
 
   // CONTROL STATES
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     StCollect,
     StDrain,
-    StSearch,
-    StGroup,
+    StReady,
     StFinish
   } abr_analyzer_state_e;
 
@@ -311,68 +305,35 @@ module abr_local_analyzer
       .defect_o     (defect)
   );
 
-  // ALLOCATION SEARCH
-  logic search_start, search_abort, search_done, search_found;
-  // Watched by an assertion only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                             search_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-  abr_row_rep_t [   MaxLocRows-1:0] search_row;
-  abr_col_rep_t [   MaxLocCols-1:0] search_col;
-  logic         [ColTableDepth-1:0] search_cols;
-  logic fault_d, fault_q;
-  logic probe_hit, probe_top, walk_ok, walk_top;
-  logic           [    LogRowW-1:0]            walk_row;
-  logic           [ExtraLevels-1:0][NeedW-1:0] need;
-  logic           [ExtraLevels-1:0]            need_top;
-  abr_row_rep_t   [    GlbRows-1:0]            ext_row;
-  abr_group_col_t [    ComCols-1:0]            grp_col;
-
-  abr_analyzer_search u_search (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (search_start),
-      .abort_i    (search_abort),
-      .loc_cols_i (loc_cols),
-      .spare_i    (spare_q),
-      .defect_i   (defect),
-      .entries_i  (entries),
-      .cols_i     (col_table),
-      .busy_o     (search_busy),
-      .done_o     (search_done),
-      .found_o    (search_found),
-      .new_row_o  (search_row),
-      .new_col_o  (search_col),
-      .sol_cols_o (search_cols),
-      .group_i    (group_i && state_q == StGroup),
-      .cmd_i      (alloc_cmd_i),
-      .probe_hit_o(probe_hit),
-      .probe_top_o(probe_top),
-      .walk_ok_o  (walk_ok),
-      .walk_top_o (walk_top),
-      .walk_row_o (walk_row),
-      .need_o     (need),
-      .need_top_o (need_top),
-      .ext_row_o  (ext_row),
-      .grp_col_o  (grp_col)
-  );
+  // SEARCH VIEW
+  always_comb begin
+    view_o          = '0;
+    view_o.row_used = spare_q.row_used;
+    view_o.col_used = spare_q.col_used;
+    view_o.defect   = defect;
+    for (int unsigned e = 0; e < BitmapDepth; e++) begin
+      view_o.entries[e] = '{
+          valid: entries[e].valid,
+          row: entries[e].row,
+          cols: entries[e].cols,
+          must: entries[e].must,
+          prio: entries[e].prio
+      };
+    end
+    for (int unsigned k = 0; k < ColTableDepth; k++) begin
+      view_o.cols[k] = '{
+          valid: col_table[k].valid,
+          pos: col_table[k].pos,
+          must: col_table[k].must,
+          prio: col_table[k].prio
+      };
+    end
+  end
 
   always_comb begin
     alloc_rsp_o                = '0;
-    alloc_rsp_o.ready          = state_q == StGroup;
+    alloc_rsp_o.ready          = state_q == StReady;
     alloc_rsp_o.early          = early;
-    alloc_rsp_o.fault          = fault_q;
-    alloc_rsp_o.probe_hit      = probe_hit;
-    alloc_rsp_o.probe_top      = probe_top;
-    alloc_rsp_o.walk_ok        = walk_ok;
-    alloc_rsp_o.walk_top       = walk_top;
-    alloc_rsp_o.walk_row       = walk_row;
-    alloc_rsp_o.done           = search_done;
-    alloc_rsp_o.found          = search_found;
-    alloc_rsp_o.need           = need;
-    alloc_rsp_o.need_top       = need_top;
-    alloc_rsp_o.ext_row        = ext_row;
-    alloc_rsp_o.grp_col        = grp_col;
     alloc_rsp_o.spare.glb_used = spare_q.glb_used;
     alloc_rsp_o.spare.glb_bad  = glb_bad_q;
     alloc_rsp_o.spare.com_used = spare_q.com_any;
@@ -382,77 +343,60 @@ module abr_local_analyzer
     end
   end
 
+  // RESULT
+  // The lane search leaves its result with the slot it searched. It is qualified by the
+  // verdict and needs no reset.
+  abr_row_rep_t [   MaxLocRows-1:0] sol_row_q;
+  abr_col_rep_t [   MaxLocCols-1:0] sol_col_q;
+  logic         [ColTableDepth-1:0] sol_cols_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_cmd_i.load && state_q == StReady) begin
+      sol_row_q  <= sol_row_i;
+      sol_col_q  <= sol_col_i;
+      sol_cols_q <= sol_cols_i;
+    end
+  end
+
   // CONTROL
-  logic [CapW-1:0] cycles_d, cycles_q;
-  logic capped;
+  logic fault_d, fault_q;
   logic done_d, done_q, unrep_d, unrep_q;
   logic result_d, result_q;  // the search result is the repair to report
 
-  assign capped = cycles_q >= CapW'(CapLast);
-
   always_comb begin
-    state_d      = state_q;
-    cycles_d     = cycles_q;
-    done_d       = 1'b0;
-    unrep_d      = unrep_q;
-    result_d     = result_q;
-    search_start = 1'b0;
-    search_abort = 1'b0;
-
-    if (state_q != StCollect) cycles_d = cycles_q + CapW'(1);
+    state_d  = state_q;
+    done_d   = 1'b0;
+    unrep_d  = unrep_q;
+    result_d = result_q;
 
     case (state_q)
       StCollect: begin
         if (analyze_i) begin
           state_d  = StDrain;
-          cycles_d = '0;
           unrep_d  = 1'b0;
           result_d = 1'b0;
         end
       end
-      StDrain: begin
-        if (early || capped) begin
-          state_d = StFinish;
-          unrep_d = 1'b1;
-        end else if (!merge_busy && group_i) begin
-          state_d = StGroup;
-        end else if (!merge_busy) begin
-          state_d      = StSearch;
-          search_start = 1'b1;
-        end
-      end
-      // The allocator owns the cycle cap of a group analysis.
-      StGroup: begin
-        search_abort = alloc_cmd_i.cancel;
-        if (alloc_cmd_i.done) begin
-          state_d  = StFinish;
-          unrep_d  = !alloc_cmd_i.ok && fault_q;
-          result_d = alloc_cmd_i.ok;
-        end
-      end
-      StSearch: begin
-        if (search_done) begin
-          state_d  = StFinish;
-          unrep_d  = !search_found;
-          result_d = search_found;
-        end else if (capped) begin
-          state_d      = StFinish;
-          unrep_d      = 1'b1;
-          search_abort = 1'b1;
-        end
-      end
+      StDrain: if (!merge_busy) state_d = StReady;
+      StReady: ;
       default: begin
         state_d = StCollect;
         done_d  = 1'b1;
       end
     endcase
 
+    // The allocator ends every analysis, also at its deadline while a slot drains.
+    if (alloc_cmd_i.done && (state_q == StDrain || state_q == StReady)) begin
+      state_d  = StFinish;
+      unrep_d  = !alloc_cmd_i.ok && fault_q;
+      result_d = alloc_cmd_i.ok;
+    end
+
     if (clear_i || restart_i) begin
-      state_d      = StCollect;
-      done_d       = 1'b0;
-      unrep_d      = 1'b0;
-      result_d     = 1'b0;
-      search_abort = state_q == StSearch || state_q == StGroup;
+      state_d  = StCollect;
+      done_d   = 1'b0;
+      unrep_d  = 1'b0;
+      result_d = 1'b0;
     end
   end
 
@@ -464,14 +408,12 @@ module abr_local_analyzer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q  <= StCollect;
-      cycles_q <= '0;
       done_q   <= 1'b0;
       unrep_q  <= 1'b0;
       fault_q  <= 1'b0;
       result_q <= 1'b0;
     end else begin
       state_q  <= state_d;
-      cycles_q <= cycles_d;
       done_q   <= done_d;
       unrep_q  <= unrep_d;
       fault_q  <= fault_d;
@@ -485,25 +427,21 @@ module abr_local_analyzer
   assign unrep_o    = unrep_q || early;
   assign early_o    = early;
   assign fault_o    = fault_q;
-  assign result_row = result_q ? search_row : '0;
-  assign result_col = result_q ? search_col : '0;
-  assign repaired   = result_q ? search_cols : '0;
+  assign result_row = result_q ? sol_row_q : '0;
+  assign result_col = result_q ? sol_col_q : '0;
+  assign repaired   = result_q ? sol_cols_q : '0;
   assign new_row_o  = result_row;
   assign new_col_o  = result_col;
 
   // ASSERTIONS
-`ifndef SYNTHESIS
   `ABR_ASSERT(
-      NoRecordWhileAnalyzing,
+      NoRecordWhileAnalyzing_A,
       rec_i.valid && !rec_i.report && rec_sum.fail |-> state_q == StCollect || clear_i || restart_i)
-  `ABR_ASSERT(AnalysisWithinCap, done_o && !group_i |-> cycles_q < CapW'(CapCycles))
-  `ABR_ASSERT(DoneOnlyAfterAnalysis, done_o |-> $past(state_q == StFinish))
-  `ABR_ASSERT(NoRepairWithVerdict, unrep_q |-> (result_row == '0 && result_col == '0))
-  `ABR_ASSERT(SearchOnlyInSearch, search_busy |-> state_q inside {StSearch, StGroup} || $past
-                                  (search_abort))
+  `ABR_ASSERT(DoneOnlyAfterAnalysis_A, done_o |-> $past(state_q == StFinish))
+  `ABR_ASSERT(NoRepairWithVerdict_A, unrep_q |-> (result_row == '0 && result_col == '0))
+  `ABR_ASSERT(LoadOnlyWhenReady_A, alloc_cmd_i.load |-> state_q == StReady || clear_i || restart_i)
   `ABR_ASSERT(
-      NoSpareTakenTwice,
+      NoSpareTakenTwice_A,
       done_o && !unrep_o |-> (({result_row[1].en, result_row[0].en} & spare_q.row_used) == '0) && (({result_col[1].en, result_col[0].en} & spare_q.col_used) == '0))
-`endif
 
 endmodule

@@ -588,48 +588,16 @@ module abr_top
 
   // LANES
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
-    abr_shape_e                                                          shape;
-    logic                                                                group;
-    logic                                                                whole;
-    logic                                                                alloc_start;
-    abr_analyzer_pkg::abr_alloc_cmd_t [MemsPerGroup-1:0]                 alloc_cmd;
-    abr_analyzer_pkg::abr_alloc_rsp_t [MemsPerGroup-1:0]                 alloc_rsp;
-    abr_row_rep_t                     [     GlbRows-1:0]                 alloc_glb_row;
-    abr_com_rep_t                     [     ComCols-1:0]                 alloc_com_col;
-    logic                                                                alloc_busy;
-    logic                                                                alloc_done;
-    logic                                                                alloc_ok;
-    logic                                                                alloc_capped;
-    logic                                                                eng_start;
-    logic                                                                eng_test;
-    logic                                                                eng_report;
-    logic                                                                eng_stop;
-    logic                                                                eng_busy;
-    logic                                                                eng_done;
-    logic                                                                eng_stopped;
-    abr_fail_rec_t                    [MemsPerGroup-1:0]                 rec;
-    logic                             [MemsPerGroup-1:0]                 an_clear;
-    logic                             [MemsPerGroup-1:0]                 an_restart;
-    logic                             [MemsPerGroup-1:0]                 an_analyze;
-    logic                             [MemsPerGroup-1:0]                 an_commit;
-    logic                             [MemsPerGroup-1:0]                 an_busy;
-    logic                             [MemsPerGroup-1:0]                 an_done;
-    logic                             [MemsPerGroup-1:0]                 an_unrep;
-    logic                             [MemsPerGroup-1:0]                 an_early;
-    logic                             [MemsPerGroup-1:0]                 an_fault;
-    abr_row_rep_t                     [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row;
-    abr_col_rep_t                     [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col;
-
-    assign shape = group_shape(lane_group[l]);
-
-    abr_lane_ctrl u_lane_ctrl (
+    abr_lane #(
+        .CapCycles(GroupCap)
+    ) u_lane (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
+        .group_i        (lane_group[l]),
         .launch_i       (lane_launch[l]),
         .en_i           (launch_en),
         .size_i         (launch_size),
-        .mode_i         (run_cfg.mode),
-        .passes_i       (run_cfg.passes),
+        .cfg_i          (run_cfg),
         .stop_i         (lane_stop),
         .busy_o         (lane_busy[l]),
         .finish_o       (lane_finish[l]),
@@ -640,124 +608,19 @@ module abr_top
         .unrep_o        (lane_unrep[l]),
         .ana_valid_o    (lane_ana_valid[l]),
         .ana_cycles_o   (lane_ana_cycles[l]),
-        .mem_base_i     (MemW'({lane_group[l], 2'b00})),
-        .eng_start_o    (eng_start),
-        .eng_test_o     (eng_test),
-        .eng_report_o   (eng_report),
-        .eng_stop_o     (eng_stop),
-        .eng_busy_i     (eng_busy),
-        .eng_done_i     (eng_done),
-        .an_clear_o     (an_clear),
-        .an_restart_o   (an_restart),
-        .an_analyze_o   (an_analyze),
-        .an_commit_o    (an_commit),
-        .an_done_i      (an_done),
-        .an_unrep_i     (an_unrep),
-        .an_early_i     (an_early),
-        .an_fault_i     (an_fault),
-        .an_new_row_i   (an_new_row),
-        .an_new_col_i   (an_new_col),
-        .group_o        (group),
-        .whole_o        (whole),
-        .alloc_start_o  (alloc_start),
-        .glb_row_i      (alloc_glb_row),
-        .com_col_i      (alloc_com_col),
+        .hold_i         (dump_hold),
+        .fetch_addr_o   (lane_fetch_addr[l]),
+        .fetch_grant_i  (lane_fetch_grant[l]),
+        .fetch_elem_i   (fetch_elem),
+        .first_elem_i   (first_elem),
+        .cmd_o          (lane_cmd[l]),
+        .sum_i          (mem_sum),
+        .rec_o          (lane_rec[l]),
+        .eng_busy_o     (lane_eng_busy[l]),
         .bus_req_o      (src_req[l]),
         .bus_gnt_i      (src_gnt[l]),
         .bus_rsp_valid_i(src_rsp_valid[l]),
         .bus_rsp_i      (bus_rsp)
-    );
-
-    abr_march_engine u_engine (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .start_i      (eng_start),
-        .shape_i      (shape),
-        .test_i       (eng_test),
-        .report_i     (eng_report),
-        .cfg_i        (run_cfg),
-        .stop_i       (eng_stop),
-        .hold_i       (dump_hold),
-        .fetch_addr_o (lane_fetch_addr[l]),
-        .fetch_grant_i(lane_fetch_grant[l]),
-        .fetch_elem_i (fetch_elem),
-        .first_elem_i (first_elem),
-        .cmd_o        (lane_cmd[l]),
-        .busy_o       (eng_busy),
-        .done_o       (eng_done),
-        .stopped_o    (eng_stopped)
-    );
-
-    abr_fail_collect u_fail_collect (
-        .clk_i  (clk_i),
-        .rst_ni (rst_n),
-        .group_i(lane_group[l]),
-        .cmd_i  (lane_cmd[l]),
-        .sum_i  (mem_sum),
-        .rec_o  (rec)
-    );
-
-    assign lane_rec[l]      = rec;
-    assign lane_eng_busy[l] = eng_busy;
-
-    /* verilator lint_off UNUSED */
-    // Status the lane controller does not need
-    logic unused_lane;
-    assign unused_lane = ^{eng_stopped, an_busy, alloc_busy, alloc_done, alloc_ok, alloc_capped};
-    /* verilator lint_on UNUSED */
-
-    for (genvar s = 0; s < MemsPerGroup; s++) begin : g_slot
-      abr_fail_rec_t slot_rec;
-
-      // Report records of a memory outside the current pass carry no spare
-      // state, so they are kept from the analyzer to avoid clearing the state
-      // that the memory reported in its own pass.
-      always_comb begin
-        slot_rec       = rec[s];
-        slot_rec.valid = rec[s].valid && (!rec[s].report || lane_sel[l][s]);
-      end
-
-      abr_local_analyzer u_analyzer (
-          .clk_i      (clk_i),
-          .rst_ni     (rst_n),
-          .clear_i    (an_clear[s]),
-          .shape_i    (shape),
-          .restart_i  (an_restart[s]),
-          .rec_i      (slot_rec),
-          .analyze_i  (an_analyze[s]),
-          .busy_o     (an_busy[s]),
-          .done_o     (an_done[s]),
-          .unrep_o    (an_unrep[s]),
-          .early_o    (an_early[s]),
-          .fault_o    (an_fault[s]),
-          .new_row_o  (an_new_row[s]),
-          .new_col_o  (an_new_col[s]),
-          .commit_i   (an_commit[s]),
-          .block_i    (BlockW'(s)),
-          .group_i    (group),
-          .whole_i    (whole),
-          .alloc_cmd_i(alloc_cmd[s]),
-          .alloc_rsp_o(alloc_rsp[s]),
-          .grp_row_i  (alloc_glb_row),
-          .grp_col_i  (alloc_com_col)
-      );
-    end
-
-    abr_group_allocator #(
-        .CapCycles(GroupCap)
-    ) u_allocator (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_n),
-        .start_i  (alloc_start),
-        .run_i    (an_analyze),
-        .rsp_i    (alloc_rsp),
-        .cmd_o    (alloc_cmd),
-        .busy_o   (alloc_busy),
-        .done_o   (alloc_done),
-        .ok_o     (alloc_ok),
-        .capped_o (alloc_capped),
-        .glb_row_o(alloc_glb_row),
-        .com_col_o(alloc_com_col)
     );
   end
 

@@ -147,14 +147,12 @@ module abr_analyzer_cover (
     input logic clk_i,
     input logic rst_ni,
     input logic early,
-    input logic capped,
     input logic group,
     input logic spare_row_bad,
     input logic spare_col_bad,
     input logic global_slot_fail
 );
   `ABR_COVER(cover_analysis_early, early)
-  `ABR_COVER(cover_analysis_cap, capped)
   `ABR_COVER(cover_analysis_group, group)
   `ABR_COVER(cover_analysis_spare_row_defect, spare_row_bad)
   `ABR_COVER(cover_analysis_spare_col_defect, spare_col_bad)
@@ -165,8 +163,7 @@ bind abr_local_analyzer abr_analyzer_cover u_cover (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .early           (state_q == StDrain && early),
-    .capped          ((state_q == StDrain || state_q == StSearch) && capped),
-    .group           (state_q == StGroup),
+    .group           (state_q == StReady && group_i),
     .spare_row_bad   (|defect.row_bad),
     .spare_col_bad   (|defect.col_bad),
     .global_slot_fail(|glb_slot_bad)
@@ -212,6 +209,7 @@ module abr_allocator_cover
     input logic                       done,
     input logic                       ok,
     input logic                       cap,
+    input logic                       group,
     input abr_row_rep_t [GlbRows-1:0] glb_row,
     input abr_com_rep_t [ComCols-1:0] com_col
 );
@@ -233,7 +231,8 @@ module abr_allocator_cover
   `ABR_COVER(cover_group_global_row, done && ok && glb_any)
   `ABR_COVER(cover_group_common_col, done && ok && com_any)
   `ABR_COVER(cover_group_both_common_cols, done && ok && com_all)
-  `ABR_COVER(cover_group_cap, cap)
+  `ABR_COVER(cover_group_cap, cap && group)
+  `ABR_COVER(cover_analysis_cap, cap && !group)
 endmodule
 
 bind abr_group_allocator abr_allocator_cover u_cover (
@@ -242,6 +241,7 @@ bind abr_group_allocator abr_allocator_cover u_cover (
     .done   (done_o),
     .ok     (ok_o),
     .cap    (capped_d && !capped_q),
+    .group  (group_q),
     .glb_row(glb_row_o),
     .com_col(com_col_o)
 );

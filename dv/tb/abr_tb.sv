@@ -527,7 +527,7 @@ module abr_tb
     always @(posedge clk) begin
       for (int s = 0; s < MemsPerGroup; s++) begin
         abr_fail_rec_t rec;
-        rec = dut.g_lane[l].u_fail_collect.rec_o[s];
+        rec = dut.g_lane[l].u_lane.u_fail_collect.rec_o[s];
         if (rec.valid) begin
           tb_rec_t entry;
           entry.cycle = cycle;
