@@ -66,32 +66,45 @@ module abr_rate_tb
   localparam int unsigned MaxDescribed = 8;
 
   // DUT
-  // Slot 0 alone serves the local-spare tests. A tag group uses all four slots and the
-  // group allocator, as a lane does.
-  logic                                              clk;
-  logic                                              rst_n;
-  logic                                              clear;
-  abr_shape_e                                        shape;
-  logic                                              restart;
-  logic                                              group_mode;
-  abr_fail_rec_t  [MemsPerGroup-1:0]                 slot_rec;
-  logic                                              analyze;
-  logic           [MemsPerGroup-1:0]                 slot_busy;
-  logic           [MemsPerGroup-1:0]                 slot_done;
-  logic           [MemsPerGroup-1:0]                 slot_unrep;
-  logic           [MemsPerGroup-1:0]                 slot_early;
-  logic           [MemsPerGroup-1:0]                 slot_fault;
-  abr_row_rep_t   [MemsPerGroup-1:0][MaxLocRows-1:0] slot_row;
-  abr_col_rep_t   [MemsPerGroup-1:0][MaxLocCols-1:0] slot_col;
-  logic                                              commit;
-  abr_alloc_cmd_t [MemsPerGroup-1:0]                 alloc_cmd;
-  abr_alloc_rsp_t [MemsPerGroup-1:0]                 alloc_rsp;
-  logic                                              alloc_busy;
-  logic                                              alloc_done;
-  logic                                              alloc_ok;
-  logic                                              alloc_capped;
-  abr_row_rep_t   [     GlbRows-1:0]                 glb_row;
-  abr_com_rep_t   [     ComCols-1:0]                 com_col;
+  // The four bitmap slots, the search and the allocator of a lane. Slot 0 alone serves
+  // the local-spare tests, and a tag group uses all four slots.
+  logic                                                clk;
+  logic                                                rst_n;
+  logic                                                clear;
+  abr_shape_e                                          shape;
+  logic                                                restart;
+  logic                                                group_mode;
+  abr_fail_rec_t   [ MemsPerGroup-1:0]                 slot_rec;
+  logic                                                analyze;
+  logic            [ MemsPerGroup-1:0]                 slot_run;
+  logic            [ MemsPerGroup-1:0]                 slot_busy;
+  logic            [ MemsPerGroup-1:0]                 slot_done;
+  logic            [ MemsPerGroup-1:0]                 slot_unrep;
+  logic            [ MemsPerGroup-1:0]                 slot_early;
+  logic            [ MemsPerGroup-1:0]                 slot_fault;
+  abr_row_rep_t    [ MemsPerGroup-1:0][MaxLocRows-1:0] slot_row;
+  abr_col_rep_t    [ MemsPerGroup-1:0][MaxLocCols-1:0] slot_col;
+  logic                                                commit;
+  abr_alloc_cmd_t  [ MemsPerGroup-1:0]                 alloc_cmd;
+  abr_alloc_rsp_t  [ MemsPerGroup-1:0]                 alloc_rsp;
+  abr_slot_view_t  [ MemsPerGroup-1:0]                 view;
+  logic            [       BlockW-1:0]                 search_slot;
+  logic                                                search_start;
+  logic                                                search_abort;
+  logic                                                search_busy;
+  abr_search_cmd_t                                     search_cmd;
+  abr_search_rsp_t                                     search_rsp;
+  abr_row_rep_t    [   MaxLocRows-1:0]                 sol_row;
+  abr_col_rep_t    [   MaxLocCols-1:0]                 sol_col;
+  logic            [ColTableDepth-1:0]                 sol_cols;
+  logic                                                alloc_busy;
+  logic                                                alloc_done;
+  logic                                                alloc_ok;
+  logic                                                alloc_capped;
+  abr_row_rep_t    [      GlbRows-1:0]                 glb_row;
+  abr_com_rep_t    [      ComCols-1:0]                 com_col;
+
+  assign slot_run = group_mode ? '1 : 4'b0001;
 
   for (genvar s = 0; s < MemsPerGroup; s++) begin : g_slot
     abr_local_analyzer u_analyzer (
@@ -101,7 +114,7 @@ module abr_rate_tb
         .shape_i    (shape),
         .restart_i  (restart),
         .rec_i      (slot_rec[s]),
-        .analyze_i  (analyze && (group_mode || s == 0)),
+        .analyze_i  (analyze && slot_run[s]),
         .busy_o     (slot_busy[s]),
         .done_o     (slot_done[s]),
         .unrep_o    (slot_unrep[s]),
@@ -115,24 +128,52 @@ module abr_rate_tb
         .whole_i    (group_mode),
         .alloc_cmd_i(alloc_cmd[s]),
         .alloc_rsp_o(alloc_rsp[s]),
+        .view_o     (view[s]),
+        .sol_row_i  (sol_row),
+        .sol_col_i  (sol_col),
+        .sol_cols_i (sol_cols),
         .grp_row_i  (glb_row),
         .grp_col_i  (com_col)
     );
   end
 
+  abr_analyzer_search u_search (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .start_i   (search_start),
+      .abort_i   (search_abort),
+      .loc_cols_i(shape_loc_cols(shape)),
+      .slot_i    (search_slot),
+      .view_i    (view),
+      .busy_o    (search_busy),
+      .new_row_o (sol_row),
+      .new_col_o (sol_col),
+      .sol_cols_o(sol_cols),
+      .group_i   (group_mode),
+      .cmd_i     (search_cmd),
+      .rsp_o     (search_rsp)
+  );
+
   abr_group_allocator u_allocator (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .start_i  (analyze && group_mode),
-      .run_i    ('1),
-      .rsp_i    (alloc_rsp),
-      .cmd_o    (alloc_cmd),
-      .busy_o   (alloc_busy),
-      .done_o   (alloc_done),
-      .ok_o     (alloc_ok),
-      .capped_o (alloc_capped),
-      .glb_row_o(glb_row),
-      .com_col_o(com_col)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .clear_i       (clear),
+      .start_i       (analyze),
+      .group_i       (group_mode),
+      .run_i         (slot_run),
+      .rsp_i         (alloc_rsp),
+      .cmd_o         (alloc_cmd),
+      .slot_o        (search_slot),
+      .search_start_o(search_start),
+      .search_abort_o(search_abort),
+      .search_cmd_o  (search_cmd),
+      .search_i      (search_rsp),
+      .busy_o        (alloc_busy),
+      .done_o        (alloc_done),
+      .ok_o          (alloc_ok),
+      .capped_o      (alloc_capped),
+      .glb_row_o     (glb_row),
+      .com_col_o     (com_col)
   );
 
   abr_fail_rec_t [MemsPerGroup-1:0] group_rec;
@@ -224,7 +265,7 @@ module abr_rate_tb
     abr_fail_sum_t summary;
     int seed, cells, exhaustive;
     int row_en, col_en, uncovered;
-    logic got_unrep, got_early, got_fault;
+    logic got_unrep, got_early, got_fault, got_capped;
     abr_row_rep_t [MaxLocRows-1:0] got_row;
     abr_col_rep_t [MaxLocCols-1:0] got_col;
 
@@ -285,11 +326,12 @@ module abr_rate_tb
       awaiting_done = 1'b0;
       return;
     end
-    got_unrep = unrep;
-    got_early = early;
-    got_fault = fault;
-    got_row   = new_row;
-    got_col   = new_col;
+    got_unrep  = unrep;
+    got_early  = early;
+    got_fault  = fault;
+    got_capped = alloc_capped;
+    got_row    = new_row;
+    got_col    = new_col;
     @(negedge clk);
     awaiting_done = 1'b0;
     if (unrep != got_unrep || new_row != got_row || new_col != got_col)
@@ -372,6 +414,7 @@ module abr_rate_tb
     end else if (exhaustive != 0) begin
       missed_maps++;
       if (got_early) $display("miss seed %0d cells %0d early", seed, cells);
+      else if (got_capped) $display("miss seed %0d cells %0d deadline", seed, cells);
       else $display("miss seed %0d cells %0d", seed, cells);
       if (described < MaxDescribed) begin
         abr_rate_describe();
@@ -556,7 +599,7 @@ module abr_rate_tb
       missed_maps++;
       note = "";
       if (got_early != '0) note = {note, " early"};
-      if (got_capped) note = {note, " cycle cap"};
+      if (got_capped) note = {note, " deadline"};
       $display("miss seed %0d cells %0d%s", seed, cells, note);
       if (described < MaxDescribed) begin
         abr_rate_group_describe();

@@ -17,82 +17,36 @@ module abr_analyzer_tb
   always #1 clk = ~clk;
 
   // ANALYZERS
-  logic                           clear;
-  abr_shape_e                     shape;
-  logic                           restart;
-  abr_fail_rec_t                  rec;
-  logic                           analyze;
-  logic                           commit;
-  logic                           busy;
-  logic                           done;
-  logic                           unrep;
-  logic                           early;
-  logic                           fault;
-  abr_row_rep_t  [MaxLocRows-1:0] new_row;
-  abr_col_rep_t  [MaxLocCols-1:0] new_col;
-  logic                           capped_busy;
-  logic                           capped_done;
-  logic                           capped_unrep;
-  logic                           capped_early;
-  logic                           capped_fault;
-  abr_row_rep_t  [MaxLocRows-1:0] capped_row;
-  abr_col_rep_t  [MaxLocCols-1:0] capped_col;
+  // Four lanes' analysis as a lane wires it, four bitmap slots, the search and the
+  // allocator: local spares with the default deadline and with one too short for any
+  // search, and a tag group with the same two deadlines. The local lanes run slot 0.
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned LocalLane = 0;
+  localparam int unsigned CappedLane = 1;
+  localparam int unsigned GroupLane = 2;
 
-  abr_local_analyzer u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .clear_i    (clear),
-      .shape_i    (shape),
-      .restart_i  (restart),
-      .rec_i      (rec),
-      .analyze_i  (analyze),
-      .busy_o     (busy),
-      .done_o     (done),
-      .unrep_o    (unrep),
-      .early_o    (early),
-      .fault_o    (fault),
-      .new_row_o  (new_row),
-      .new_col_o  (new_col),
-      .commit_i   (commit),
-      .block_i    ('0),
-      .group_i    (1'b0),
-      .whole_i    (1'b0),
-      .alloc_cmd_i('0),
-      .alloc_rsp_o(),
-      .grp_row_i  ('0),
-      .grp_col_i  ('0)
-  );
-
-  abr_local_analyzer #(
-      .CapCycles(ShortCap)
-  ) u_capped (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .clear_i    (clear),
-      .shape_i    (shape),
-      .restart_i  (restart),
-      .rec_i      (rec),
-      .analyze_i  (analyze),
-      .busy_o     (capped_busy),
-      .done_o     (capped_done),
-      .unrep_o    (capped_unrep),
-      .early_o    (capped_early),
-      .fault_o    (capped_fault),
-      .new_row_o  (capped_row),
-      .new_col_o  (capped_col),
-      .commit_i   (commit),
-      .block_i    ('0),
-      .group_i    (1'b0),
-      .whole_i    (1'b0),
-      .alloc_cmd_i('0),
-      .alloc_rsp_o(),
-      .grp_row_i  ('0),
-      .grp_col_i  ('0)
-  );
+  logic                                                               clear;
+  abr_shape_e                                                         shape;
+  logic                                                               restart;
+  abr_fail_rec_t                                                      rec;
+  logic                                                               analyze;
+  logic                                                               commit;
+  logic                                                               busy;
+  logic                                                               done;
+  logic                                                               unrep;
+  logic                                                               early;
+  logic                                                               fault;
+  abr_row_rep_t  [  MaxLocRows-1:0]                                   new_row;
+  abr_col_rep_t  [  MaxLocCols-1:0]                                   new_col;
+  logic                                                               capped_busy;
+  logic                                                               capped_done;
+  logic                                                               capped_unrep;
+  logic                                                               capped_early;
+  logic                                                               capped_fault;
+  abr_row_rep_t  [  MaxLocRows-1:0]                                   capped_row;
+  abr_col_rep_t  [  MaxLocCols-1:0]                                   capped_col;
 
   // TAG GROUP
-  // Four analyzer slots and the group allocator as a lane wires them, twice: with the
-  // default cycle cap and with a cap too short for any allocation.
   logic                                                               grp_whole;
   logic          [MemsPerGroup-1:0]                                   grp_run;
   abr_fail_rec_t [MemsPerGroup-1:0]                                   grp_rec;
@@ -109,57 +63,164 @@ module abr_analyzer_tb
   logic          [             1:0]                                   grp_capped;
   logic          [             1:0]                                   grp_alloc_done;
 
-  for (genvar h = 0; h < 2; h++) begin : g_harness
-    abr_alloc_cmd_t [MemsPerGroup-1:0] alloc_cmd;
-    abr_alloc_rsp_t [MemsPerGroup-1:0] alloc_rsp;
-    logic                              alloc_busy;
+  for (genvar h = 0; h < Lanes; h++) begin : g_harness
+    localparam bit IsGroup = h >= GroupLane;
+    localparam int unsigned Deadline = (h == CappedLane) ? ShortCap :
+        (h == GroupLane + 1) ? GroupShortCap : AnalysisCap;
+
+    logic                                                lane_clear;
+    abr_shape_e                                          lane_shape;
+    logic                                                lane_restart;
+    logic                                                lane_commit;
+    logic            [ MemsPerGroup-1:0]                 lane_run;
+    logic                                                lane_whole;
+    logic                                                lane_analyze;
+    abr_fail_rec_t   [ MemsPerGroup-1:0]                 lane_rec;
+    logic            [ MemsPerGroup-1:0]                 slot_busy;
+    logic            [ MemsPerGroup-1:0]                 slot_done;
+    logic            [ MemsPerGroup-1:0]                 slot_unrep;
+    logic            [ MemsPerGroup-1:0]                 slot_early;
+    logic            [ MemsPerGroup-1:0]                 slot_fault;
+    abr_row_rep_t    [ MemsPerGroup-1:0][MaxLocRows-1:0] slot_row;
+    abr_col_rep_t    [ MemsPerGroup-1:0][MaxLocCols-1:0] slot_col;
+    abr_alloc_cmd_t  [ MemsPerGroup-1:0]                 alloc_cmd;
+    abr_alloc_rsp_t  [ MemsPerGroup-1:0]                 alloc_rsp;
+    abr_slot_view_t  [ MemsPerGroup-1:0]                 view;
+    logic            [       BlockW-1:0]                 search_slot;
+    logic                                                search_start;
+    logic                                                search_abort;
+    logic                                                search_busy;
+    abr_search_cmd_t                                     search_cmd;
+    abr_search_rsp_t                                     search_rsp;
+    abr_row_rep_t    [   MaxLocRows-1:0]                 sol_row;
+    abr_col_rep_t    [   MaxLocCols-1:0]                 sol_col;
+    logic            [ColTableDepth-1:0]                 sol_cols;
+    logic                                                alloc_busy;
+    logic                                                alloc_done;
+    logic                                                alloc_ok;
+    logic                                                alloc_capped;
+    abr_row_rep_t    [      GlbRows-1:0]                 glb_row;
+    abr_com_rep_t    [      ComCols-1:0]                 com_col;
+
+    if (IsGroup) begin : g_group_drive
+      assign lane_shape                  = ShapeTag;
+      assign lane_run                    = grp_run;
+      assign lane_whole                  = grp_whole;
+      assign lane_analyze                = grp_analyze;
+      assign lane_rec                    = grp_rec;
+      assign grp_done[h-GroupLane]       = slot_done;
+      assign grp_unrep[h-GroupLane]      = slot_unrep;
+      assign grp_early[h-GroupLane]      = slot_early;
+      assign grp_fault[h-GroupLane]      = slot_fault;
+      assign grp_row[h-GroupLane]        = slot_row;
+      assign grp_col[h-GroupLane]        = slot_col;
+      assign grp_glb[h-GroupLane]        = glb_row;
+      assign grp_com[h-GroupLane]        = com_col;
+      assign grp_ok[h-GroupLane]         = alloc_ok;
+      assign grp_capped[h-GroupLane]     = alloc_capped;
+      assign grp_alloc_done[h-GroupLane] = alloc_done;
+    end else begin : g_local_drive
+      assign lane_shape   = shape;
+      assign lane_run     = 4'b0001;
+      assign lane_whole   = 1'b0;
+      assign lane_analyze = analyze;
+      always_comb begin
+        lane_rec    = '0;
+        lane_rec[0] = rec;
+      end
+    end
+
+    assign lane_clear   = clear;
+    assign lane_restart = restart;
+    assign lane_commit  = commit;
 
     for (genvar b = 0; b < MemsPerGroup; b++) begin : g_block
-      logic slot_busy;
-
       abr_local_analyzer u_slot (
           .clk_i      (clk),
           .rst_ni     (rst_n),
-          .clear_i    (clear),
-          .shape_i    (ShapeTag),
-          .restart_i  (restart),
-          .rec_i      (grp_rec[b]),
-          .analyze_i  (grp_analyze && grp_run[b]),
-          .busy_o     (slot_busy),
-          .done_o     (grp_done[h][b]),
-          .unrep_o    (grp_unrep[h][b]),
-          .early_o    (grp_early[h][b]),
-          .fault_o    (grp_fault[h][b]),
-          .new_row_o  (grp_row[h][b]),
-          .new_col_o  (grp_col[h][b]),
-          .commit_i   (commit),
+          .clear_i    (lane_clear),
+          .shape_i    (lane_shape),
+          .restart_i  (lane_restart),
+          .rec_i      (lane_rec[b]),
+          .analyze_i  (lane_analyze && lane_run[b]),
+          .busy_o     (slot_busy[b]),
+          .done_o     (slot_done[b]),
+          .unrep_o    (slot_unrep[b]),
+          .early_o    (slot_early[b]),
+          .fault_o    (slot_fault[b]),
+          .new_row_o  (slot_row[b]),
+          .new_col_o  (slot_col[b]),
+          .commit_i   (lane_commit),
           .block_i    (BlockW'(b)),
-          .group_i    (1'b1),
-          .whole_i    (grp_whole),
+          .group_i    (IsGroup),
+          .whole_i    (lane_whole),
           .alloc_cmd_i(alloc_cmd[b]),
           .alloc_rsp_o(alloc_rsp[b]),
-          .grp_row_i  (grp_glb[h]),
-          .grp_col_i  (grp_com[h])
+          .view_o     (view[b]),
+          .sol_row_i  (sol_row),
+          .sol_col_i  (sol_col),
+          .sol_cols_i (sol_cols),
+          .grp_row_i  (glb_row),
+          .grp_col_i  (com_col)
       );
     end
 
+    abr_analyzer_search u_search (
+        .clk_i     (clk),
+        .rst_ni    (rst_n),
+        .start_i   (search_start),
+        .abort_i   (search_abort),
+        .loc_cols_i(shape_loc_cols(lane_shape)),
+        .slot_i    (search_slot),
+        .view_i    (view),
+        .busy_o    (search_busy),
+        .new_row_o (sol_row),
+        .new_col_o (sol_col),
+        .sol_cols_o(sol_cols),
+        .group_i   (IsGroup),
+        .cmd_i     (search_cmd),
+        .rsp_o     (search_rsp)
+    );
+
     abr_group_allocator #(
-        .CapCycles(h == 0 ? AnalysisCap : GroupShortCap)
+        .CapCycles(Deadline)
     ) u_allocator (
-        .clk_i    (clk),
-        .rst_ni   (rst_n),
-        .start_i  (grp_analyze),
-        .run_i    (grp_run),
-        .rsp_i    (alloc_rsp),
-        .cmd_o    (alloc_cmd),
-        .busy_o   (alloc_busy),
-        .done_o   (grp_alloc_done[h]),
-        .ok_o     (grp_ok[h]),
-        .capped_o (grp_capped[h]),
-        .glb_row_o(grp_glb[h]),
-        .com_col_o(grp_com[h])
+        .clk_i         (clk),
+        .rst_ni        (rst_n),
+        .clear_i       (lane_clear),
+        .start_i       (lane_analyze),
+        .group_i       (IsGroup),
+        .run_i         (lane_run),
+        .rsp_i         (alloc_rsp),
+        .cmd_o         (alloc_cmd),
+        .slot_o        (search_slot),
+        .search_start_o(search_start),
+        .search_abort_o(search_abort),
+        .search_cmd_o  (search_cmd),
+        .search_i      (search_rsp),
+        .busy_o        (alloc_busy),
+        .done_o        (alloc_done),
+        .ok_o          (alloc_ok),
+        .capped_o      (alloc_capped),
+        .glb_row_o     (glb_row),
+        .com_col_o     (com_col)
     );
   end
+
+  assign busy         = g_harness[LocalLane].slot_busy[0];
+  assign done         = g_harness[LocalLane].slot_done[0];
+  assign unrep        = g_harness[LocalLane].slot_unrep[0];
+  assign early        = g_harness[LocalLane].slot_early[0];
+  assign fault        = g_harness[LocalLane].slot_fault[0];
+  assign new_row      = g_harness[LocalLane].slot_row[0];
+  assign new_col      = g_harness[LocalLane].slot_col[0];
+  assign capped_busy  = g_harness[CappedLane].slot_busy[0];
+  assign capped_done  = g_harness[CappedLane].slot_done[0];
+  assign capped_unrep = g_harness[CappedLane].slot_unrep[0];
+  assign capped_early = g_harness[CappedLane].slot_early[0];
+  assign capped_fault = g_harness[CappedLane].slot_fault[0];
+  assign capped_row   = g_harness[CappedLane].slot_row[0];
+  assign capped_col   = g_harness[CappedLane].slot_col[0];
 
   // FAILURE COLLECTION
   logic          [      GroupW-1:0] group;
