@@ -67,13 +67,14 @@ module abr_group_allocator
   logic group_q, final_q;
   logic ok_d, ok_q, capped_d, capped_q;
 
-  // Slot the search serves: the lowest block left in this round
-  logic [BlockW-1:0] cur;
+  // Slot the search serves: the lowest block left in this round, registered so that the
+  // slot multiplexer is driven from a flop
+  logic [BlockW-1:0] cur, cur_d;
 
   always_comb begin
-    cur = '0;
+    cur_d = '0;
     for (int b = MemsPerGroup - 1; b >= 0; b--) begin
-      if (left_q[b]) cur = BlockW'(b);
+      if (left_d[b]) cur_d = BlockW'(b);
     end
   end
 
@@ -334,7 +335,7 @@ module abr_group_allocator
       AlSearchWait: begin
         if (search_done) begin
           left_d[cur] = 1'b0;
-          if (final_q && (!search_i.found || !assign_ok)) state_d = AlJudge;
+          if (final_q && !search_i.found) state_d = AlJudge;
           else if (left_d != '0) state_d = AlLoad;
           else state_d = final_q ? AlJudge : AlCombine;
         end
@@ -379,6 +380,7 @@ module abr_group_allocator
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= AlIdle;
+      cur             <= '0;
       cycles_q        <= '0;
       run_q           <= '0;
       group_q         <= 1'b0;
@@ -405,6 +407,7 @@ module abr_group_allocator
       sel_com_block_q <= '0;
     end else begin
       state_q  <= state_d;
+      cur      <= cur_d;
       left_q   <= left_d;
       found_q  <= found_d;
       ok_q     <= ok_d;
