@@ -1483,8 +1483,19 @@ module abr_analyzer_tb
     if (grp_got_col[0][2][0].en) error("local column taken for a bit on common column 0");
   endtask
 
-  // A fault-free group passes under both caps, and a failing one is refused under the
-  // short cap.
+  // Five single-bit faults of block 0 on five rows and five bits need two local rows, the
+  // local column and both common columns, or global rows as extra rows. Scoring every
+  // global choice visits many row sets of block 0, which the one deadline allows.
+  task automatic test_group_review19();
+    grp_clear();
+    for (int i = 0; i < 5; i++) grp_add(0, 10 + 10 * i, i % 4, 3 + 10 * i);
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+  endtask
+
+  // A fault-free group passes under both deadlines, and a failing one is refused under
+  // the short deadline.
   task automatic test_group_cap();
     grp_clear();
     grp_send();
@@ -1625,6 +1636,7 @@ module abr_analyzer_tb
       "group_used_global":      test_group_used_global();
       "group_used_common":      test_group_used_common();
       "group_cap":              test_group_cap();
+      "group_review19":         test_group_review19();
       "early_other_kind":       test_early_other_kind();
       "restart_spare_row_kept": test_restart_spare_row_kept();
       default: begin
