@@ -9,23 +9,24 @@ module abr_search_check_props
     input logic                                  rst_ni,
     input logic                                  start_i,
     input logic                                  group_i,
-    input abr_alloc_cmd_t                        cmd_i,
+    input abr_search_cmd_t                       cmd_i,
     input logic              [              1:0] loc_cols_i,
-    input abr_spare_state_t                      spare_i,
+    input logic              [       BlockW-1:0] slot_i,
+    input logic              [   MaxLocRows-1:0] row_used,
+    input logic              [   MaxLocCols-1:0] col_used,
     input abr_spare_defect_t                     defect_i,
-    input abr_row_entry_t    [  BitmapDepth-1:0] entries_i,
-    input abr_col_entry_t    [ColTableDepth-1:0] cols_i,
+    input abr_view_entry_t   [  BitmapDepth-1:0] entries_i,
+    input abr_view_col_t     [ColTableDepth-1:0] cols_i,
     input logic              [              2:0] state_q,
     input logic                                  grp_q,
     input logic                                  cand_valid_q,
-    input logic                                  eval_valid_q,
     input logic              [              1:0] extra_q,
     input logic              [     EntryIdW-1:0] first_q,
     input logic              [     EntryIdW-1:0] second_q,
     input logic              [    BitmapDepth:0] mask_q,
     input logic              [        WalkW-1:0] walk_q,
     input logic              [       ColIdW-1:0] walk_col_id,
-    input abr_col_entry_t                        walk_col,
+    input abr_view_col_t                         walk_col,
     input logic              [ColTableDepth-1:0] needed_q,
     input logic                                  col_covered
 );
@@ -34,13 +35,16 @@ module abr_search_check_props
   localparam logic [2:0] StCheck = 3'd3;
 
   // BITMAP
-  // Held for the whole search, as the analyzer takes no record while it searches
+  // The slot and its bitmap are held for the whole search, as the allocator keeps the
+  // slot and the slot takes no record while it is searched
   typedef struct packed {
-    logic [1:0]                         loc_cols;
-    abr_spare_state_t                   spare;
-    abr_spare_defect_t                  defect;
-    abr_row_entry_t [BitmapDepth-1:0]   entries;
-    abr_col_entry_t [ColTableDepth-1:0] cols;
+    logic [1:0]                        loc_cols;
+    logic [BlockW-1:0]                 slot;
+    logic [MaxLocRows-1:0]             row_used;
+    logic [MaxLocCols-1:0]             col_used;
+    abr_spare_defect_t                 defect;
+    abr_view_entry_t [BitmapDepth-1:0] entries;
+    abr_view_col_t [ColTableDepth-1:0] cols;
   } abr_search_bitmap_t;
 
   abr_search_bitmap_t bitmap, bitmap_q;
@@ -48,7 +52,9 @@ module abr_search_check_props
 
   assign bitmap = '{
           loc_cols: loc_cols_i,
-          spare: spare_i,
+          slot: slot_i,
+          row_used: row_used,
+          col_used: col_used,
           defect: defect_i,
           entries: entries_i,
           cols: cols_i
@@ -118,7 +124,7 @@ module abr_search_check_props
 
   StartInSearch :
   assume property (@(posedge clk_i)
-      !first_cycle_q || (state_q == StSearch && !cand_valid_q && !eval_valid_q && enum_ok));
+      !first_cycle_q || (state_q == StSearch && !cand_valid_q && enum_ok));
   NoReset :
   assume property (@(posedge clk_i) rst_ni);
   HeldBitmap :
@@ -153,14 +159,15 @@ bind abr_analyzer_search abr_search_check_props u_check_props (
     .group_i     (group_i),
     .cmd_i       (cmd_i),
     .loc_cols_i  (loc_cols_i),
-    .spare_i     (spare_i),
-    .defect_i    (defect_i),
-    .entries_i   (entries_i),
-    .cols_i      (cols_i),
+    .slot_i      (slot_i),
+    .row_used    (row_used),
+    .col_used    (col_used),
+    .defect_i    (defect),
+    .entries_i   (entries),
+    .cols_i      (columns),
     .state_q     (state_q),
     .grp_q       (grp_q),
     .cand_valid_q(cand_valid_q),
-    .eval_valid_q(eval_valid_q),
     .extra_q     (extra_q),
     .first_q     (first_q),
     .second_q    (second_q),
