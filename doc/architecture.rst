@@ -22,10 +22,13 @@ Block diagram
               |        |                              |
          lane 0 ... lane N-1                          |
          +---------------------------+                |
-         | abr_march_engine          |                |
-         | abr_fail_collect          |                |
-         | abr_local_analyzer x4     |                |
-         | abr_group_allocator       |                |
+         | abr_lane                  |                |
+         |  abr_lane_ctrl            |                |
+         |  abr_march_engine         |                |
+         |  abr_fail_collect         |                |
+         |  abr_local_analyzer x4    |                |
+         |  abr_analyzer_search      |                |
+         |  abr_group_allocator      |                |
          +---------------------------+                |
               |  commands     ^ summaries             |
          abr_group_cmd (12)   |                 abr_repair_bus <-- abr_fuse_ctrl
@@ -56,6 +59,10 @@ Units
      - ``abr_scheduler``
      - 1
      - Launches groups on lanes under the power budget and runs each group through test, analysis, repair and retest
+   * - Lane
+     - ``abr_lane``
+     - 1 per lane
+     - Wrapper of one lane's control, engine, failure collection, slots, search and allocator, placed as one unit
    * - Lane control
      - ``abr_lane_ctrl``
      - 1 per lane
@@ -84,14 +91,18 @@ Units
      - ``abr_fail_collect``
      - 1 per lane
      - Group-to-lane multiplexer and address alignment, one record per memory per cycle
-   * - Local analyzer
+   * - Local analyzer, bitmap side
      - ``abr_local_analyzer``
      - 4 per lane
-     - 1-D bitmap, must-repair, spare defects, early verdict, local allocation search
+     - 1-D bitmap, must-repair, spare defects, early verdict, the slot's result
+   * - Search and check
+     - ``abr_analyzer_search``
+     - 1 per lane
+     - Local allocation search and solution check over one slot at a time, through a slot multiplexer
    * - Group allocator
      - ``abr_group_allocator``
      - 1 per lane
-     - Global rows and common columns of a tag group, sequencing of the four slot searches
+     - Runs the searches of the four slots in turn under the analysis deadline, global rows and common columns of a tag group
    * - Repair bus
      - ``abr_repair_bus``
      - 1
@@ -247,56 +258,70 @@ The final allocation searches the stored entries one candidate per cycle. A
 candidate is a set of at most the free spare rows. The remaining entries'
 one-hot column identifiers are ORed and counted, saturating past the free
 spare columns, so one candidate takes one cycle. The solution is checked
-against every stored failure before it is sent. A search that reaches its
-cycle cap reports unrepairable.
+against every stored failure before it is sent.
+
+A lane has one search engine for its four slots. It reads the whole bitmap,
+column table and spare state of one slot through a slot multiplexer, so it
+keeps one candidate per cycle. The allocator starts the search of a slot only
+after the slot has drained its merge pipeline, and a slot takes no record
+during the analysis, so the bitmap does not change while it is read. This holds
+in the first pass and in the repair passes alike. A local-only group runs the
+searches of its slots in turn, and each slot keeps the result of its own search
+until the commit. One deadline bounds the whole analysis of a group, counted
+from the last March element, with no cap per search. An analysis that reaches
+it reports unrepairable for every failing memory of the group.
 
 Group allocation
 ~~~~~~~~~~~~~~~~
 
-A tag group is allocated as a whole by ``abr_group_allocator``, which drives
-the searches of the four analyzer slots. The slots work on their own bitmaps,
-and the allocator only moves word-line addresses and small counts.
+A tag group is allocated as a whole by ``abr_group_allocator``, which runs the
+lane search on the four analyzer slots in turn. It keeps each block's scores,
+and the search leaves each block's extra rows and common columns with the
+allocator as its final sweep ends.
 
 1. It waits until every slot of the analysis has drained its merge pipeline.
    If a slot has the early verdict, the group fails at once.
 2. If global rows are available, it walks the 24 entries of the four slots,
-   one a cycle, and probes the other slots with each entry's row. A word line
-   that fails in two or more blocks, or that global row 0 already serves, goes
-   into a list of four lines.
+   one a cycle, and probes the later slots, one a cycle, with each valid
+   entry's row. A line met first in its lowest block is counted in every
+   block. A word line that fails in two or more blocks, or that global row 0
+   already serves, goes into a list of four lines.
 3. For each global choice (each pair of listed lines, each line, then none,
-   within the free global rows) the slots mark the entries on the chosen lines as covered and
-   run a scoring sweep. The sweep visits every set of eligible entries, one a
-   cycle (64 cycles), splits the set into local rows and extra rows, and
-   records, for 0, 1 and 2 extra rows, the fewest common columns the rest of
-   the block needs and whether one of them must be common column 1.
+   within the free global rows) each block in turn has the entries on the
+   chosen lines marked as covered and runs a scoring sweep. The sweep visits
+   every set of the block's eligible entries, one a cycle, splits the set
+   into local rows and extra rows, and records, for 0, 1 and 2 extra rows, the
+   fewest common columns the rest of the block needs and whether one of them
+   must be common column 1.
 4. The allocator tries the 15 ways of handing at most the left-over global
    rows to the blocks as extra rows, one a cycle, and matches the blocks'
    common-column needs to the free common columns that are sound in each
    block.
-5. On a fit, every slot runs a final sweep with its granted extra rows and
-   common columns, takes the first set that fits, assigns its spares and
-   checks them against every stored entry and column (the local check, with
-   the chosen global rows, extra rows and common columns added). If a slot
-   finds nothing, the allocator goes on with the next way, then the next
-   choice.
-6. Global rows go to the chosen lines and the extra rows (a line on global row
-   0 to global row 1, the others lowest free spare first, and two blocks asking
-   for the same word line share one). Common column c goes to the block the
-   match named.
+5. On a fit, the global rows first go to the chosen lines (a line on global
+   row 0 to global row 1, the others lowest free spare first). Then each
+   block in turn runs a final sweep with its granted extra rows and common
+   columns, takes the first set that fits, assigns its spares and checks them
+   against every stored entry and column (the local check, with the chosen
+   global rows, extra rows and common columns added). Its extra rows then
+   take global rows the same way, two blocks asking for the same word line
+   sharing one, and common column c goes to the block the match named. If a
+   block finds nothing or its spares do not fit, the allocator goes on with
+   the next way, then the next choice.
 
 An entry that local row 1 or global row 0 serves is never a candidate for a
 local row, and an entry on global row 1 is never a candidate for any row, so
 re-repairs always rise in priority. The same holds for columns on the local
 column and on common column 0.
 
-At the default sizes the allocation takes at most 26 walk cycles, 11 choices
-of about 86 cycles (sweep and 15 ways) and one final sweep of about 84
-cycles, about 1,100 cycles in all. Only a final sweep that fails after a
-fitting way adds to this, and the cap bounds it. The cap (``GroupCap``, 2,000 by
-default) is taken 13 cycles early so that the verdict, counted from the last
-element, lands inside it, and a cap hit fails the group. In practice the
-empty global choice fits on most maps, so the allocation usually ends after
-one scoring sweep and one final sweep.
+A sweep visits only the sets of the block's eligible entries, in the order of
+a sweep over every set, so a block with k eligible entries sweeps in 2^k
+cycles, and a block without failures in one. The walk takes at most 84
+cycles. The deadline (``GroupCap``, 2,000 by default, for every analysis) is
+taken 13 cycles early so that the verdict, counted from the last element,
+lands inside it. On the 10,000 maps of the tag-group repair-rate test the
+worst analysis takes 318 cycles, because the empty global choice fits on most
+maps and the allocation usually ends after one round of scoring sweeps and
+one of final sweeps.
 
 A global row or common column whose spare cells fail is not given. An unused
 global row read directly in the test pass that fails at a logical bit is bad
@@ -490,15 +515,27 @@ collar summary ``sum_i``, and four records ``rec_o`` at T5.
 one per cycle, ``analyze_i`` pulse, ``done_o`` pulse, ``unrep_o``,
 ``early_o``, ``fault_o`` (failures seen since the last restart), the new
 spares ``new_row_o`` and ``new_col_o``, and ``commit_i`` to mark them used.
-In a tag group ``group_i`` hands the search to the allocator, ``whole_i``
-says that all four blocks are in the analysis, ``alloc_cmd_i`` and
-``alloc_rsp_o`` carry the probe, walk, sweeps and verdict, and ``grp_row_i``
-and ``grp_col_i`` are the group spares that ``commit_i`` marks used.
+``group_i`` counts the group spares of a tag group, ``whole_i`` says that all
+four blocks are in the analysis, ``view_o`` is what the lane search reads,
+``alloc_cmd_i`` takes the search result (``sol_row_i``, ``sol_col_i``,
+``sol_cols_i``) and the verdict, ``alloc_rsp_o`` reports the drained slot,
+the early verdict and the group spares seen from the block, and
+``grp_row_i`` and ``grp_col_i`` are the group spares that ``commit_i`` marks
+used.
 
-``abr_group_allocator`` (parameter ``CapCycles``): ``start_i`` with the blocks
-of the analysis ``run_i``, the slot interfaces ``cmd_o`` and ``rsp_i``, and
-``done_o`` with ``ok_o`` and ``capped_o``. While ``ok_o`` holds, ``glb_row_o``
-and ``com_col_o`` are the new global rows and common columns.
+``abr_analyzer_search``: ``slot_i`` selects one of the four ``view_i``,
+``start_i`` runs a local search, ``cmd_i`` the probes, the entry walk and the
+scoring and final sweeps of a tag group, ``abort_i`` stops it. ``rsp_o``
+carries the end of a search, its verdict and what the allocator reads, and
+``new_row_o``, ``new_col_o`` and ``sol_cols_o`` the solution.
+
+``abr_group_allocator`` (parameter ``CapCycles``, the deadline): ``start_i``
+with the blocks of the analysis ``run_i`` and ``group_i`` for a tag group,
+``clear_i`` to abandon it, the slot interfaces ``cmd_o`` and ``rsp_i``, the
+search interface (``slot_o``, ``search_start_o``, ``search_abort_o``,
+``search_cmd_o``, ``search_i``), and ``done_o`` with ``ok_o`` and
+``capped_o``. While ``ok_o`` holds, ``glb_row_o`` and ``com_col_o`` are the
+new global rows and common columns.
 
 ``abr_lane_ctrl``: started by the scheduler with the group, its pass
 selections and the run settings; drives the engine, the analyzers' clear,

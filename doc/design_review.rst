@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who worked concrete
 cases through it: operations meeting on the same state, full tables, errors
 and resets in mid-operation, and the budgets. A second review of the plan
-added cases 15 to 18. Each finding below has its failing case, its severity,
+added cases 15 to 18, and a review of one search engine per lane cases 19 to
+23. Each finding below has its failing case, its severity,
 the fix now in the design or the reason for none, and the test or run that
 covers it. A covering entry marked "not built" names a rule that is in the
 specification and a case that is in the test plan, for a unit that does not
@@ -150,3 +151,42 @@ exist yet.
        zeros, the fuses are broadcast again and the load is flagged failed,
        with the home node kept off the memories until then.
      - ``chain_load_abandon``, ``chain_load``
+   * - 19
+     - Tag group with block 0 failing at five single bits on five rows. Each
+       global choice needs the common columns of 0 and 1 extra rows of block
+       0, over all 26 row sets of three or fewer. A per-search cap of 2,000
+       cycles shared by 4 searches for each of 22 choices is about 22 cycles,
+       so the search gives up on a map the exhaustive solver repairs.
+     - serious
+     - One deadline for the whole analysis of a group, counted from the last
+       element, with no cap per search.
+     - ``rate_tag_group`` (worst analysis printed against 2,000 for every shape by ``rate_*``); analyzer bench ``group_review19``, ``cap``, ``group_cap``; ``group_cycle_cap``
+   * - 20
+     - In-system test of tag block 2 alone, common column 0 already given to
+       block 0. A lane that learns only block 2's spares picks common column
+       0, is refused and repeats it every pass.
+     - serious
+     - A tag collar reports both common columns and the global rows with the
+       block each serves.
+     - analyzer bench ``restart_spare_row_kept`` (common column of another block), ``group_used_common``; the one-block top-level run is not built
+   * - 21
+     - Common slot 0 defective in blocks 2 and 3, each needing one common
+       column. The counts fit two columns but need slot 0 where it is
+       defective.
+     - minor
+     - Slots are matched to blocks with each block's sound slots.
+     - ``rate_tag_group`` (every reported repair checked against the full map)
+   * - 22
+     - The search engine with its slot multiplexer is at least 340 um2, over
+       a 300 um2 line.
+     - minor
+     - Line set to 350 um2, offset by the tracker collar, group allocator and
+       fuse controller lines.
+     - ``make synth`` per-unit table, ``make synth-unit UNIT=abr_analyzer_search``
+   * - 23
+     - Software writes a repair record for a memory that a running lane is
+       analyzing, and the lane later picks the same spare and is refused.
+     - minor
+     - Record writes are refused while the access is not open, which includes
+       a run in flight.
+     - ``regs_start_gate``

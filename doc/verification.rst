@@ -150,7 +150,7 @@ not built yet stays in the plan with no test.
    * - Analysis
      - back-to-back records on different rows, bit-line faults in both
        orders, three failing words on one tag word line, bitmap overflow,
-       spare defects, retest analysis, cycle cap
+       spare defects, retest analysis, analysis deadline
      - analyzer bench, ``rate_*``
    * - Analysis
      - a failing spare row kept through a restart only when a spare column
@@ -198,7 +198,7 @@ not built yet stays in the plan with no test.
        row, common columns, slot failures on a global word line with both
        common columns needed, re-repair of a used global row and common
        column, four blocks failing in every cycle of an element with records
-       equal to the C prediction, cycle cap, early verdict with must-repair
+       equal to the C prediction, analysis deadline, early verdict with must-repair
        lines of the other kind; outcomes from the exhaustive group solver
      - ``group_*`` (top level), analyzer bench ``group_*``,
        ``early_other_kind``, ``rate_tag_group``
@@ -312,8 +312,8 @@ it is hit in any test.
        under that budget), ``cover_budget_change`` (budget written during a
        run)
    * - Analysis
-     - ``cover_analysis_early``, ``cover_analysis_cap`` (search or drain cut
-       by the cycle cap), ``cover_analysis_group``,
+     - ``cover_analysis_early``, ``cover_analysis_cap`` (a local-only
+       analysis cut by the deadline), ``cover_analysis_group``,
        ``cover_analysis_spare_row_defect``,
        ``cover_analysis_spare_col_defect``,
        ``cover_analysis_global_slot_fail`` (a slot failure on an unused
@@ -322,7 +322,7 @@ it is hit in any test.
    * - Group allocation
      - ``cover_group_global_row``, ``cover_group_common_col``,
        ``cover_group_both_common_cols`` (a solution with them),
-       ``cover_group_cap``
+       ``cover_group_cap`` (a tag-group analysis cut by the deadline)
    * - Registers
      - ``cover_regs_pslverr``, ``cover_regs_first_access`` (a setup phase in
        the first cycle after reset), ``cover_regs_start_in_broadcast``,
