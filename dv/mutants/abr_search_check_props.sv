@@ -28,7 +28,8 @@ module abr_search_check_props
     input logic              [       ColIdW-1:0] walk_col_id,
     input abr_view_col_t                         walk_col,
     input logic              [ColTableDepth-1:0] needed_q,
-    input logic                                  col_covered
+    input logic                                  col_covered,
+    input logic                                  assigned       // any spare taken by the solution
 );
 
   localparam logic [2:0] StSearch = 3'd1;
@@ -103,8 +104,9 @@ module abr_search_check_props
   end
 
   // SEARCH IN PROGRESS
-  // The proof starts in the search with nothing evaluated yet and the candidate counters
-  // anywhere they can be, so the first candidate it evaluates may be any candidate.
+  // The proof starts in the search with nothing evaluated or assigned yet and the
+  // candidate counters anywhere they can be, so the first candidate it evaluates may be
+  // any candidate.
   logic enum_ok;
 
   always_comb begin
@@ -124,7 +126,7 @@ module abr_search_check_props
 
   StartInSearch :
   assume property (@(posedge clk_i)
-      !first_cycle_q || (state_q == StSearch && !cand_valid_q && enum_ok));
+      !first_cycle_q || (state_q == StSearch && !cand_valid_q && !assigned && enum_ok));
   NoReset :
   assume property (@(posedge clk_i) rst_ni);
   HeldBitmap :
@@ -176,5 +178,6 @@ bind abr_analyzer_search abr_search_check_props u_check_props (
     .walk_col_id (walk_col_id),
     .walk_col    (walk_col),
     .needed_q    (needed_q),
-    .col_covered (col_covered)
+    .col_covered (col_covered),
+    .assigned    ((new_row_q != '0) || (new_col_q != '0) || (grp_ext_q != '0) || (grp_cols_q != '0))
 );
