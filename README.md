@@ -15,11 +15,13 @@ analysis and soft repair with retest, in SystemVerilog for ASAP7 at 400 MHz.
      |          |                              |
   lane 0 ... lane N-1                          |
   +------------------------+                   |
-  | abr_lane_ctrl          |                   |
-  | abr_march_engine       |             abr_repair_bus <-- abr_fuse_ctrl
-  | abr_fail_collect       |                   |
-  | abr_local_analyzer x 4 |                   |
-  | abr_group_allocator    |                   |
+  | abr_lane               |                   |
+  |  abr_lane_ctrl         |                   |
+  |  abr_march_engine      |             abr_repair_bus <-- abr_fuse_ctrl
+  |  abr_fail_collect      |                   |
+  |  abr_local_analyzer x 4|                   |
+  |  abr_analyzer_search   |                   |
+  |  abr_group_allocator   |                   |
   +------------------------+                   |
      | commands     ^ failure summaries        |
   abr_group_cmd     |                          v
@@ -53,13 +55,15 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
 - Failure collection at one record per memory per cycle with no stall.
 - Local-spare analyzer per memory slot: 1-D bitmap of 6 entries with three
   column identifiers each, column table with failing-row counts, must-repair
-  rows and columns, spare-row and spare-slot defect rules, early unrepairable
-  verdict, sequential allocation search with a cycle cap, and a check of the
-  solution against every stored failure before it is sent.
-- Group allocator per lane: global rows and common columns of a tag group
-  over the four analyzer slots, one candidate per cycle under a cycle cap,
-  global rows only when all four blocks are in the run, re-repairs of used
-  group spares only by a spare of higher priority.
+  rows and columns, spare-row and spare-slot defect rules and early
+  unrepairable verdict.
+- One search engine per lane, shared by its four slots through a slot
+  multiplexer: sequential allocation search at one candidate per cycle and a
+  check of the solution against every stored failure before it is sent.
+- Group allocator per lane: runs the searches of the four slots in turn, and
+  allocates global rows and common columns of a tag group, global rows only
+  when all four blocks are in the run, re-repairs of used group spares only
+  by a spare of higher priority. One deadline bounds the whole analysis.
 - Test only, test and analyze, and test, repair and retest modes with 1 to 3
   repair passes, per-memory status, done and fail summaries and an interrupt.
 - Repair bus with round-robin arbitration that refuses a record for an
@@ -110,7 +114,7 @@ proofs of the mutant table alone, and the bounded check behind mutant 12),
 | Repair rate, whole tag group with global rows and common columns | 98% of exhaustive | 99.63% (9,963 of 10,000); the 37 misses are early verdicts, no uncovered repair | `make test` (`rate_tag_group`) |
 | Repair rate, data buffer | 98% of exhaustive | 100.00% (8,284 of 8,284), no uncovered repair | `make test` (`rate_dbuf`) |
 | Repair rate, tracker | 98% of exhaustive | 100.00% (8,304 of 8,304), no uncovered repair | `make test` (`rate_trk`) |
-| Analysis after the last element | 2,000 cycles | worst 62 cycles (local shapes), 190 cycles (tag group) | `make test` (`rate_*`) |
+| Analysis after the last element | 2,000 cycles | worst 65 cycles (local shapes, one slot), 318 cycles (tag group) | `make test` (`rate_*`) |
 | Bitmap depth | smallest depth meeting 98% on every shape | 6 entries | `make sweep` |
 | Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
 | Power-up with a full store | 8,000 cycles | 5,480 cycles from reset release, 245 records in two insertions filling the store | `make test` (`fuse_powerup_full`) |
