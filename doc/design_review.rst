@@ -161,7 +161,8 @@ test or run that covers it.
      - One deadline for the whole analysis of a group, counted from the last
        element, and no cap per search.
      - ``rate_tag_group`` (worst analysis cycles printed against 2,000, as
-       every ``rate_*`` test does for its shape), ``group_block0_five_singles``
+       every ``rate_*`` test does for its shape), ``group_block0_five_singles``,
+       analyzer bench ``group_five_singles_deadline``
    * - 20
      - An in-system test of tag block 2 alone needs a common column, while
        an earlier insertion gave common column 0 to block 0. A lane that knew
