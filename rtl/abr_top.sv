@@ -760,7 +760,7 @@ module abr_top
   // idle and its one group goes to the lowest free lane, so no other lane runs.
   /* verilator lint_off SYNCASYNCNET */
   `ABR_ASSERT_CLK(DumpStartsIdle_A, clk_i, rst_n, dump_start |-> lane_busy == '0)
-  `ABR_ASSERT_CLK(DumpInLaneZero_A, clk_i, rst_n, dump_busy |-> (lane_busy >> 1) == '0)
+  `ABR_ASSERT_CLK(DumpInLaneZero_A, clk_i, rst_n, dump_busy |-> (lane_busy & ~NumLanes'(1)) == '0)
   `ABR_ASSERT_CLK(ReadyLoaded_A, clk_i, rst_n, ready_o |-> repair_loaded)
   /* verilator lint_on SYNCASYNCNET */
 
