@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Merge the coverage data of the last test run and check it against the targets."""
 import argparse
+import os
 import pathlib
 import re
 import subprocess
@@ -131,7 +132,7 @@ def main():
     excluded, errors = read_exclusions()
     files = read_info(info)
     if not files or not any(f["lines"] for f in files.values()):
-        errors.append(f"no RTL line in {info.relative_to(ROOT)}")
+        errors.append(f"no RTL line in {os.path.relpath(info, ROOT)}")
     used = set()
     for path in run_tests.rtl_sources():
         if (path, "all", None) in excluded:
@@ -215,7 +216,7 @@ def main():
 
     passed = sum(1 for ok in results.values() if ok)
     failed = len(results) - passed
-    print(f"annotated sources: {(out / 'annotated').relative_to(ROOT)}")
+    print(f"annotated sources: {os.path.relpath(out / 'annotated', ROOT)}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
