@@ -32,7 +32,10 @@ optimization, and so are the files of code that runs once (construction and
 the registration of the coverage points, which alone took GCC over ten
 minutes at ``-O1``). The rest is compiled at ``-O1``. The tests run about as
 fast as with every file at ``-O1`` (``fuse_round_trip`` took 87.5 s against
-84.2 s of CPU time on the same machine).
+84.2 s of CPU time on the same machine). With the coverage counters the
+shared build took 11 minutes of CPU time (101 s in Verilator and 562 s in
+GCC, the largest file 65 s), each build of a parameter set about 6 minutes,
+and the whole of ``make test`` 90 minutes.
 
 Benches
 -------
