@@ -762,7 +762,7 @@ task automatic periph_apb_tap_same_cycle();
   reg_write(RegRetention, 32'h1000);
 endtask
 
-// Review 9 over both ports: starts in the first cycles after reset are
+// Starts over both ports in the first cycles after reset are
 // refused until the broadcast is done, then accepted
 task automatic periph_tap_start_during_broadcast();
   logic        [TapMaxBits-1:0] captured;
