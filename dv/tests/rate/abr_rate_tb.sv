@@ -64,16 +64,20 @@ module abr_rate_tb
   localparam int unsigned TargetPermille = 980;
   localparam int unsigned DoneTimeout = 4 * AnalysisCap;
   localparam int unsigned MaxDescribed = 8;
+  localparam int unsigned MaxRecs = 5 * 48;  // read elements times cells, as the C model
+  localparam int unsigned TargetCycles = 2000;  // the specification's analysis limit
 
   // DUT
   // The four bitmap slots, the search and the allocator of a lane. Slot 0 alone serves
-  // the local-spare tests, and a tag group uses all four slots.
+  // the local-spare tests, and a tag group or a four-map local group uses all four slots.
   logic                                                clk;
   logic                                                rst_n;
   logic                                                clear;
   abr_shape_e                                          shape;
   logic                                                restart;
   logic                                                group_mode;
+  logic                                                quad_mode;
+  logic                                                all_slots;
   abr_fail_rec_t   [ MemsPerGroup-1:0]                 slot_rec;
   logic                                                analyze;
   logic            [ MemsPerGroup-1:0]                 slot_run;
@@ -104,7 +108,8 @@ module abr_rate_tb
   abr_row_rep_t    [      GlbRows-1:0]                 glb_row;
   abr_com_rep_t    [      ComCols-1:0]                 com_col;
 
-  assign slot_run = group_mode ? '1 : 4'b0001;
+  assign all_slots = group_mode || quad_mode;
+  assign slot_run  = all_slots ? '1 : 4'b0001;
 
   for (genvar s = 0; s < MemsPerGroup; s++) begin : g_slot
     abr_local_analyzer u_analyzer (
@@ -190,14 +195,14 @@ module abr_rate_tb
 
   always_comb begin
     slot_rec = '0;
-    if (!group_mode) slot_rec[0] = rec;
+    if (!all_slots) slot_rec[0] = rec;
     else slot_rec = group_rec;
   end
   assign busy    = slot_busy[0];
-  assign done    = group_mode ? (slot_done != '0) : slot_done[0];
-  assign unrep   = group_mode ? (slot_unrep != '0) : slot_unrep[0];
-  assign early   = group_mode ? (slot_early != '0) : slot_early[0];
-  assign fault   = group_mode ? (slot_fault != '0) : slot_fault[0];
+  assign done    = all_slots ? (slot_done != '0) : slot_done[0];
+  assign unrep   = all_slots ? (slot_unrep != '0) : slot_unrep[0];
+  assign early   = all_slots ? (slot_early != '0) : slot_early[0];
+  assign fault   = all_slots ? (slot_fault != '0) : slot_fault[0];
   assign new_row = slot_row[0];
   assign new_col = slot_col[0];
 
@@ -229,6 +234,8 @@ module abr_rate_tb
   int    described;
   int    worst_cycles;
   int    worst_seed;
+  int    worst_index;
+  string worst_seeds;
   int    total_cycles;
   string first_error;
 
@@ -264,7 +271,6 @@ module abr_rate_tb
     int            cycles;
     abr_fail_sum_t summary;
     int seed, cells, exhaustive;
-    int row_en, col_en, uncovered;
     logic got_unrep, got_early, got_fault, got_capped;
     abr_row_rep_t [MaxLocRows-1:0] got_row;
     abr_col_rep_t [MaxLocCols-1:0] got_col;
@@ -354,6 +360,19 @@ module abr_rate_tb
     end
 
     // Result checks
+    check_map(seed, cells, exhaustive, num_recs, got_unrep, got_early, got_fault, got_capped,
+              got_row, got_col, "");
+  endtask
+
+  // RESULT OF ONE MAP
+  // The map in the C model is the one the result belongs to.
+  task automatic check_map(input int seed, input int cells, input int exhaustive,
+                           input int num_recs, input logic got_unrep, input logic got_early,
+                           input logic got_fault, input logic got_capped,
+                           input abr_row_rep_t [MaxLocRows-1:0] got_row,
+                           input abr_col_rep_t [MaxLocCols-1:0] got_col, input string where);
+    int row_en, col_en, uncovered;
+
     if (!got_fault)
       error($sformatf("seed %0d: fault_o low after %0d failure records", seed, num_recs));
     if (got_early) early_maps++;
@@ -413,9 +432,9 @@ module abr_rate_tb
       end
     end else if (exhaustive != 0) begin
       missed_maps++;
-      if (got_early) $display("miss seed %0d cells %0d early", seed, cells);
-      else if (got_capped) $display("miss seed %0d cells %0d deadline", seed, cells);
-      else $display("miss seed %0d cells %0d", seed, cells);
+      if (got_early) $display("miss seed %0d cells %0d%s early", seed, cells, where);
+      else if (got_capped) $display("miss seed %0d cells %0d%s deadline", seed, cells, where);
+      else $display("miss seed %0d cells %0d%s", seed, cells, where);
       if (described < MaxDescribed) begin
         abr_rate_describe();
         described++;
@@ -423,6 +442,155 @@ module abr_rate_tb
     end
   endtask
 
+
+  // ONE LOCAL-ONLY GROUP
+  // Four consecutive maps of the shape, one per slot, analyzed as one group as a
+  // lane does. Each slot's result is checked against its own map.
+  abr_fail_rec_t quad_rec[MemsPerGroup][MaxRecs];
+
+  task automatic run_quad(input int index);
+    int num_recs  [MemsPerGroup];
+    int seed      [MemsPerGroup];
+    int cells     [MemsPerGroup];
+    int exhaustive[MemsPerGroup];
+    int done_at   [MemsPerGroup];
+    int most, cycles;
+    int row, col, lo, hi, multi;
+    logic [MemsPerGroup-1:0] seen, got_unrep, got_early, got_fault;
+    logic                                             got_capped;
+    abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] got_row;
+    abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] got_col;
+    abr_fail_sum_t                                    summary;
+
+    // Records of the four maps from the C model
+    most = 0;
+    for (int s = 0; s < MemsPerGroup; s++) begin
+      num_recs[s]   = abr_rate_load(shape_code, index + s);
+      seed[s]       = abr_rate_seed();
+      cells[s]      = abr_rate_cells();
+      exhaustive[s] = abr_rate_repairable();
+      if (num_recs[s] < 0 || num_recs[s] > int'(MaxRecs)) begin
+        error($sformatf("seed %0d: %0d records from the C model", seed[s], num_recs[s]));
+        return;
+      end
+      if (num_recs[s] > most) most = num_recs[s];
+      for (int k = 0; k < num_recs[s]; k++) begin
+        abr_rate_record(k, row, col, lo, hi, multi);
+        quad_rec[s][k]       = '0;
+        quad_rec[s][k].valid = 1'b1;
+        quad_rec[s][k].test  = 1'b1;
+        quad_rec[s][k].mem   = mem_base() + MemW'(s);
+        quad_rec[s][k].row   = RowW'(row);
+        quad_rec[s][k].col   = ColW'(col);
+        summary.fail         = 1'b1;
+        summary.multi        = multi[0];
+        summary.hi           = BitW'(hi);
+        summary.lo           = BitW'(lo);
+        quad_rec[s][k].sum   = summary;
+      end
+    end
+
+    // Clear and spare-state reports, every spare unused
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      for (int s = 0; s < MemsPerGroup; s++) begin
+        group_rec[s]     = report_rec(k);
+        group_rec[s].mem = mem_base() + MemW'(s);
+      end
+      @(negedge clk);
+    end
+    if (fault) error($sformatf("seed %0d: fault_o set before any failure record", seed[0]));
+    if (early) error($sformatf("seed %0d: early_o set before any failure record", seed[0]));
+
+    // Every map's records in its own slot, all slots in step
+    for (int k = 0; k < most; k++) begin
+      for (int s = 0; s < MemsPerGroup; s++) begin
+        group_rec[s] = (k < num_recs[s]) ? quad_rec[s][k] : '0;
+      end
+      @(negedge clk);
+    end
+    group_rec     = '0;
+
+    // Analysis until every slot is done, each result taken as its slot finishes
+    analyze       = 1'b1;
+    awaiting_done = 1'b1;
+    @(negedge clk);
+    analyze = 1'b0;
+    cycles  = 1;
+    seen    = '0;
+    while (1) begin
+      for (int s = 0; s < MemsPerGroup; s++) begin
+        if (slot_done[s] && !seen[s]) begin
+          seen[s]      = 1'b1;
+          done_at[s]   = cycles;
+          got_unrep[s] = slot_unrep[s];
+          got_early[s] = slot_early[s];
+          got_fault[s] = slot_fault[s];
+          got_row[s]   = slot_row[s];
+          got_col[s]   = slot_col[s];
+        end
+      end
+      if (seen == '1 || cycles >= DoneTimeout) break;
+      @(negedge clk);
+      cycles++;
+    end
+    if (seen != '1) begin
+      error($sformatf(
+            "seeds %0d %0d %0d %0d: slots %b done within %0d cycles",
+            seed[0],
+            seed[1],
+            seed[2],
+            seed[3],
+            seen,
+            DoneTimeout
+            ));
+      awaiting_done = 1'b0;
+      return;
+    end
+    got_capped = alloc_capped;
+
+    // Every slot keeps its result until the commit
+    @(negedge clk);
+    awaiting_done = 1'b0;
+    for (int s = 0; s < MemsPerGroup; s++) begin
+      if (slot_unrep[s] != got_unrep[s] || slot_row[s] != got_row[s] || slot_col[s] != got_col[s])
+        error($sformatf("seed %0d: slot %0d result changed after its done_o", seed[s], s));
+    end
+
+    if (trace)
+      $display(
+          "group seeds %0d %0d %0d %0d unrep %b early %b capped %0d done %0d %0d %0d %0d",
+          seed[0],
+          seed[1],
+          seed[2],
+          seed[3],
+          got_unrep,
+          got_early,
+          got_capped,
+          done_at[0],
+          done_at[1],
+          done_at[2],
+          done_at[3]
+      );
+    total_cycles += cycles;
+    if (cycles > worst_cycles) begin
+      worst_cycles = cycles;
+      worst_seed   = seed[0];
+      worst_index  = index;
+      worst_seeds  = $sformatf("%0d %0d %0d %0d", seed[0], seed[1], seed[2], seed[3]);
+    end
+
+    // Each slot against its own map, reloaded in the C model
+    for (int s = 0; s < MemsPerGroup; s++) begin
+      void'(abr_rate_load(shape_code, index + s));
+      if (abr_rate_seed() != seed[s])
+        error($sformatf("seed %0d: reload gave another map", seed[s]));
+      check_map(seed[s], cells[s], exhaustive[s], num_recs[s], got_unrep[s], got_early[s],
+                got_fault[s], got_capped, got_row[s], got_col[s], $sformatf(" slot %0d", s));
+    end
+  endtask
 
   // ONE TAG-GROUP MAP
   task automatic run_group_map(input int index);
@@ -619,6 +787,7 @@ module abr_rate_tb
     rec             = '0;
     group_rec       = '0;
     group_mode      = 1'b0;
+    quad_mode       = 1'b0;
     shape           = ShapeTag;
     rst_n           = 1'b0;
     awaiting_done   = 1'b0;
@@ -632,6 +801,8 @@ module abr_rate_tb
     worst_cycles    = 0;
     maps_run        = 0;
     worst_seed      = 0;
+    worst_index     = 0;
+    worst_seeds     = "";
     total_cycles    = 0;
     first_error     = "";
 
@@ -649,6 +820,18 @@ module abr_rate_tb
       end
       "rate_dbuf":      shape_code = 1;
       "rate_trk":       shape_code = 2;
+      "rate_tag_local_group4": begin
+        shape_code = 0;
+        quad_mode  = 1'b1;
+      end
+      "rate_dbuf_group4": begin
+        shape_code = 1;
+        quad_mode  = 1'b1;
+      end
+      "rate_trk_group4": begin
+        shape_code = 2;
+        quad_mode  = 1'b1;
+      end
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);
@@ -660,11 +843,19 @@ module abr_rate_tb
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    for (int index = first_map; index < first_map + num_maps; index++) begin
-      if (group_mode) run_group_map(index);
-      else run_map(index);
-      maps_run++;
-      if (errors > 50) break;
+    if (quad_mode && num_maps % MemsPerGroup != 0) begin
+      $display("TEST FAILED %s: %0d maps do not make groups of four", test_name, num_maps);
+      $fatal(1);
+    end
+    while (maps_run < num_maps && errors <= 50) begin
+      if (quad_mode) begin
+        run_quad(first_map + maps_run);
+        maps_run += MemsPerGroup;
+      end else begin
+        if (group_mode) run_group_map(first_map + maps_run);
+        else run_map(first_map + maps_run);
+        maps_run++;
+      end
     end
 
     // Summary
@@ -677,10 +868,18 @@ module abr_rate_tb
         early_maps);
     // A lane drains the record pipeline for RecLat + 1 cycles after the last element and
     // starts the analysis in the next cycle.
-    $display(
-        "%s: worst analysis %0d cycles after the last element (seed %0d) against %0d, mean %0d",
-        test_name, worst_cycles + int'(RecLat) + 2, worst_seed, AnalysisCap,
-        (maps_run != 0) ? total_cycles / maps_run + int'(RecLat) + 2 : 0);
+    if (quad_mode) begin
+      $display("%s: %0d groups of four, worst %0d cycles after the last element against %0d",
+               test_name, maps_run / MemsPerGroup, worst_cycles + int'(RecLat) + 2, TargetCycles);
+      $display("%s: worst group maps %0d to %0d (seeds %s), mean %0d", test_name, worst_index,
+               worst_index + MemsPerGroup - 1, worst_seeds,
+               (maps_run != 0) ? MemsPerGroup * total_cycles / maps_run + int'(RecLat) + 2 : 0);
+    end else begin
+      $display(
+          "%s: worst analysis %0d cycles after the last element (seed %0d) against %0d, mean %0d",
+          test_name, worst_cycles + int'(RecLat) + 2, worst_seed, TargetCycles,
+          (maps_run != 0) ? total_cycles / maps_run + int'(RecLat) + 2 : 0);
+    end
 
     if (stray_done != 0) error($sformatf("done_o pulsed %0d times without analyze_i", stray_done));
     if (1000 * repaired_maps < TargetPermille * repairable_maps)
@@ -688,8 +887,12 @@ module abr_rate_tb
           $sformatf(
           "repair rate %0d.%0d%% below 98%% of the exhaustive repairs", permille / 10, permille % 10
           ));
-    if (worst_cycles + int'(RecLat) + 2 > int'(AnalysisCap))
-      error($sformatf("analysis took %0d cycles, over %0d", worst_cycles, AnalysisCap));
+    if (worst_cycles + int'(RecLat) + 2 > int'(TargetCycles))
+      error($sformatf(
+            "analysis took %0d cycles after the last element, over %0d",
+            worst_cycles + int'(RecLat) + 2,
+            TargetCycles
+            ));
 
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
