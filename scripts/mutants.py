@@ -289,11 +289,13 @@ def run(build, jobs, ids=None):
     known = run_tests.known_failures()
     passed = failed = listed = 0
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-        for row, verdict in pool.map(lambda r: run_one(r, build_root), rows):
+        for (row, verdict), seconds in pool.map(
+                lambda r: run_tests.timed(run_one, r, build_root), rows):
             # A mutant that survives its tests passes on a finished equivalence proof.
             proved = False
             if verdict == "survived" and proof_file(row):
-                proof = prove_one(row, build_root, 2)
+                proof, proof_seconds = run_tests.timed(prove_one, row, build_root, 2)
+                seconds += proof_seconds
                 proved = proof == "proved equivalent"
                 verdict = f"survived, {proof}"
                 if proved:
@@ -301,7 +303,7 @@ def run(build, jobs, ids=None):
             waived = verdict == "survived" and row.get("waiver")
             ok = verdict.startswith("killed") or bool(waived) or proved
             name = f"mutant_{row['id']}"
-            where = f"{row['unit']} {row['file']}:{row['line']} {verdict}"
+            where = f"{row['unit']} {row['file']}:{row['line']} {verdict} ({seconds:.0f} s)"
             if ok:
                 passed += 1
                 note = f" (waived: {row['waiver']})" if waived else ""
