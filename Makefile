@@ -101,12 +101,13 @@ formal:
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS)
 
-# Equivalence proofs of mutants that no input sequence can observe, and the
-# bounded check behind the surviving search mutant
+# Equivalence proofs of mutants that no input sequence can observe, the bounded
+# check behind the surviving search mutant and the merge's slot-reject proof
 mutant-proofs:
 	$(PYTHON) scripts/mutants.py prove --build $(BUILD) --jobs 2
 	@mkdir -p $(BUILD)/mutants
 	sby -f --prefix $(BUILD)/mutants/abr_search_check dv/mutants/abr_search_check.sby
+	sby -f --prefix $(BUILD)/mutants/abr_merge_slot_check dv/mutants/abr_merge_slot_check.sby
 
 mutant-draw:
 	$(PYTHON) scripts/mutants.py draw --count $(COUNT) --units "$(UNITS)"

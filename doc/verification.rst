@@ -386,8 +386,16 @@ the repository and runs the test named in the row. These are deliberate test
 bugs, drawn by ``scripts/mutants.py`` with ``shuf`` over the lines of the
 units whose own tests pass, each with a fault from a fixed operator list. A
 mutant counts as killed only when its test fails in simulation (a check, an
-assertion or the cycle watchdog). A build error or a wall-clock time-out is
-not a kill.
+assertion or the cycle watchdog). A row whose test names a formal check in
+``dv/mutants`` is killed only when the check proves on the clean RTL and fails
+with a counterexample on the copy. A build error, a wall-clock time-out or an
+unfinished proof is not a kill.
+
+A row finds its line by the recorded number, or by its text when the file has
+changed. Text that now stands on several lines of the file (a loop header, a
+reset branch) must be at its recorded number, or the row fails until the
+number is brought up to date, because the nearest equal line need not be the
+one drawn.
 
 A mutant that no input sequence can observe is proved equivalent instead.
 Its proof is ``dv/mutants/mutant_<id>.eqy``: eqy compares the clean RTL with
@@ -399,12 +407,18 @@ proof finishes. The proofs use the ``sby`` strategy of eqy (k-induction at
 depth 4 with yices on every partition).
 
 Mutant 10 moves the fold loop of the merge one entry past the bitmap. The
-extra pass writes only past the packed entry array, which is dropped, and its
-condition reads past the array: X in four-state simulation, which an ``if``
-does not take, and 0 in Verilator. The proof reads it as 0 in the mutated
-copy. Taken as any value, as a synthesis tool may take an X, it can set a
-spare-column reject bit, so the mutant is equivalent in simulation, not in
-every netlist.
+extra pass writes only past the packed entry array, which is dropped, but its
+condition and the slot bits it adds to the column rejects are read past the
+array. Verilator folds these reads to 0 when it compiles the model, whatever
+its ``--x-assign`` setting, and four-state simulation reads X, which an ``if``
+does not take. So no simulation can show the mutant, while a netlist may take
+the X as any value and reject a spare column that never failed. Its test is
+the formal check ``dv/mutants/abr_merge_slot_check.sby``: with every input of
+the merge free, a spare column slot is rejected only after a record or the
+slot-reject input has reported a failure at it since the last clear. The check
+is proved on the clean merge by k-induction at depth 6. On the mutant, with
+the X taken as any value, it fails four cycles after reset, where one record
+without a failing bit rejects slot 0. ``make mutant-proofs`` runs it as well.
 
 Rows 7 and 11 left the table when the analyzer redesign removed their lines
 (the restart compare of common-column addresses and the evaluation register

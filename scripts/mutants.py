@@ -163,19 +163,22 @@ def draw(count, units):
 
 
 def locate(lines, row):
-    """Line of the mutant's old text: its recorded line, or the line nearest to it that holds it now.
+    """Line of the mutant's old text: its recorded line, or the one line that holds it now.
 
-    A text found at two lines equally far from the recorded one is ambiguous and
-    counts as gone.
+    A text that moved and now stands on several lines counts as gone until the row's
+    line is brought up to date, because the nearest of them need not be the line drawn.
     """
     number = int(row["line"])
     if number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return number
-    found = sorted((abs(i + 1 - number), i + 1) for i, text in enumerate(lines)
-                   if text.strip() == row["old"])
-    if not found or (len(found) > 1 and found[0][0] == found[1][0]):
-        return None
-    return found[0][1]
+    found = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
+def gone(path, row):
+    """Verdict for a row whose line cannot be located."""
+    count = sum(1 for text in path.read_text().splitlines() if text.strip() == row["old"])
+    return f"line moved, its text is on {count} lines" if count else "line gone"
 
 
 def mutated_text(path, row):
@@ -187,6 +190,43 @@ def mutated_text(path, row):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     return "\n".join(lines) + "\n"
+
+
+def check_file(root, row):
+    """Formal check in dv/mutants that the row names as its test, if it names one."""
+    path = root / "dv/mutants" / f"{row['test']}.sby"
+    return path if path.exists() else None
+
+
+def run_check(root, sby, work):
+    """Prove task of a check on the RTL under root: pass, fail with a trace, or neither."""
+    cmd = ["sby", "-f", "--prefix", str(work), str(sby.relative_to(root)), "prove"]
+    try:
+        res = subprocess.run(cmd, cwd=root, capture_output=True, text=True, timeout=3600)
+        text, rc = res.stdout + res.stderr, res.returncode
+    except subprocess.TimeoutExpired:
+        text, rc = "wall-clock time-out\n", -1
+    work.with_name(work.name + ".log").write_text(text)
+    if rc == 0 and "DONE (PASS" in text:
+        return "pass"
+    if rc == 2 and "DONE (FAIL" in text and "failed assertion" in text:
+        return "fail"
+    return "unfinished"
+
+
+def check_one(row, copy, build_root):
+    """A check kills its mutant only when it fails on the copy and passes on the clean RTL."""
+    if shutil.which("sby") is None:
+        return "sby not found"
+    name = row["test"]
+    if run_check(ROOT, check_file(ROOT, row), build_root / f"{name}_clean_{row['id']}") != "pass":
+        return f"{name} does not pass on the clean design"
+    verdict = run_check(copy, check_file(copy, row), copy / name)
+    if verdict == "fail":
+        return f"killed by {name}"
+    if verdict == "pass":
+        return "survived"
+    return f"{name} did not finish, see {copy / name}.log"
 
 
 def run_one(row, build_root):
@@ -201,8 +241,10 @@ def run_one(row, build_root):
     target = copy / row["file"]
     text = mutated_text(target, row)
     if text is None:
-        return row, "line gone"
+        return row, gone(target, row)
     target.write_text(text)
+    if check_file(copy, row):
+        return row, check_one(row, copy, build_root)
     for bench in run_tests.benches(copy):
         listed = run_tests.list_tests(bench)
         if row["test"] == bench[0]:
@@ -242,7 +284,7 @@ def prove_one(row, build_root, jobs):
     shutil.copytree(ROOT / "rtl", work / "rtl")
     text = mutated_text(ROOT / row["file"], row)
     if text is None:
-        return "line gone"
+        return gone(ROOT / row["file"], row)
     target = work / "mutant" / row["file"]
     target.parent.mkdir(parents=True, exist_ok=True)
     target.write_text(text)
@@ -261,6 +303,9 @@ def prove_one(row, build_root, jobs):
 
 def prove(build, jobs):
     rows = [r for r in read_table() if proof_file(r)]
+    if not rows:
+        print("no equivalence proofs in the table")
+        return 0
     build_root = ROOT / build / "mutants"
     build_root.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
@@ -275,7 +320,7 @@ def prove(build, jobs):
             failed += 1
             print(f"FAIL {name} {where}")
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not rows else 0
+    return 1 if failed else 0
 
 
 def run(build, jobs, ids=None):

@@ -98,7 +98,8 @@ failure collection and of the repair chain), `make test` (every bench built
 with line, branch and cover-point counters), `make coverage` and
 `make mutants`, and ends with one `N passed, N failed` line. `.ci/run`
 installs what these use and calls it. `make mutant-proofs` (the equivalence
-proofs of the mutant table alone, and the bounded check behind mutant 12),
+proofs of the mutant table alone, the bounded check behind mutant 12 and the
+slot-reject proof that kills mutant 10),
 `make sweep` (bitmap sizing), `make synth` and `make synth-unit UNIT=<module>`
 (both need `$FLOW_HOME`) run outside CI.
 
@@ -170,10 +171,6 @@ Figures missed and weaknesses:
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
   line numbers. Draws now find earlier rows by their text.
-- Mutant 10 is proved equivalent with the out-of-range read of its extra loop
-  pass taken as 0, as simulation takes it. A synthesis tool may take that X
-  as any value, and then the mutant can set a spare-column reject bit, so it
-  is equivalent in simulation only.
 
 Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv` that no
 test catches yet; two more are waived there as equivalent, with reasons):
