@@ -850,8 +850,10 @@ module abr_gate_tb #(
       check("a new spare serves the stuck cell", covering >= 1,
             "no enabled spare of the memory names its row or bit");
     end
+    // Every other spare is as the fuses left it
     for (int q = 0; q < expect_words[2]; q++) begin
       logic [31:0] status;
+      if (expect_words[3+3*q][17:12] == FaultMem) continue;
       query(expect_words[3+3*q][19:0], status);
       check($sformatf("REP_SEL query 0x%05h after the repair", expect_words[3+3*q][19:0]),
             (status & expect_words[5+3*q]) === (expect_words[4+3*q] & expect_words[5+3*q]),
