@@ -702,13 +702,19 @@ module abr_gate_tb #(
          loaded_cycle - release_cycle,
          fuse_reads
          ));
-    begin
-      int unknown;
-      unknown = 0;
-      for (int m = 0; m < NumTag * TagBits; m++) if ($isunknown(tag_rdata_o[m])) unknown++;
-      note($sformatf("%0d tag read-data bits unknown before the first read (not specified)", unknown
-           ));
-    end
+    // Read data before the first read after a reset is not specified
+    note($sformatf(
+         "read-data bits unknown before the first read: tag %0d, dbuf %0d, trk %0d",
+         count_unknown(
+             tag_rdata_o
+         ),
+         count_unknown(
+             dbuf_rdata_o
+         ),
+         count_unknown(
+             trk_rdata_o
+         )
+         ));
 
     // REGISTERS AFTER POWER-UP
     expect_reg("ID", `ABR_ID_OFFSET, `ABR_ID_RESET, '1);
