@@ -702,13 +702,19 @@ module abr_gate_tb #(
          loaded_cycle - release_cycle,
          fuse_reads
          ));
-    begin
-      int unknown;
-      unknown = 0;
-      for (int m = 0; m < NumTag * TagBits; m++) if ($isunknown(tag_rdata_o[m])) unknown++;
-      note($sformatf("%0d tag read-data bits unknown before the first read (not specified)", unknown
-           ));
-    end
+    // Read data before the first read after a reset is not specified
+    note($sformatf(
+         "read-data bits unknown before the first read: tag %0d, dbuf %0d, trk %0d",
+         count_unknown(
+             tag_rdata_o
+         ),
+         count_unknown(
+             dbuf_rdata_o
+         ),
+         count_unknown(
+             trk_rdata_o
+         )
+         ));
 
     // REGISTERS AFTER POWER-UP
     expect_reg("ID", `ABR_ID_OFFSET, `ABR_ID_RESET, '1);
@@ -850,8 +856,10 @@ module abr_gate_tb #(
       check("a new spare serves the stuck cell", covering >= 1,
             "no enabled spare of the memory names its row or bit");
     end
+    // Every other spare is as the fuses left it
     for (int q = 0; q < expect_words[2]; q++) begin
       logic [31:0] status;
+      if (expect_words[3+3*q][17:12] == FaultMem) continue;
       query(expect_words[3+3*q][19:0], status);
       check($sformatf("REP_SEL query 0x%05h after the repair", expect_words[3+3*q][19:0]),
             (status & expect_words[5+3*q]) === (expect_words[4+3*q] & expect_words[5+3*q]),
