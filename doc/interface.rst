@@ -827,7 +827,9 @@ value: the register block, the scheduler and lanes, the soft-repair registers
 and the fuse controller, which reads and broadcasts the fuses again after the
 release. Array contents are kept. While the core is in reset ``pready_o`` is
 low, functional accesses are dropped and read data is zero. The first access
-after the synchronized release is served normally.
+after the synchronized release is served normally. Read data is undefined from
+the release until the first read of that memory, because the port then shows
+the macro's output register, which no read has loaded yet.
 
 A TAP reset is ``trst_ni`` low or the controller in Test-Logic-Reset, which
 five rising edges of ``tck_i`` with ``tms_i`` high reach from any state.
