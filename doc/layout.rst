@@ -93,3 +93,65 @@ parasitics of the detailed route. The clock is not relaxed for any unit.
 
 Results
 -------
+``make pnr-report`` prints, per unit and corner, the routed nets against the
+nets that need wires, the router's DRC count, the worst and total negative
+slack of setup and hold, the logic cells (fill and tap cells left out), the
+macros and the core utilization, macros included. A unit meets the
+criteria when every net is routed, the router reports no violation, and no
+setup or hold slack is negative at either corner. The parasitics are those
+that the flow extracts after the detailed route. ``--paths`` adds the five
+worst paths of each check and corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Routed nets
+     - DRC
+     - Setup WNS / TNS (ps)
+     - Hold WNS / TNS (ps)
+     - Cells
+     - Utilization
+     - Verdict
+   * - ``tag_collar``
+     - WC
+     - 3,869 of 3,869
+     - 0
+     - +245.4 / 0
+     - +80.6 / 0
+     - 3,522 and 6 macros
+     - 54.8%
+     - met
+   * - ``tag_collar``
+     - BC
+     - 3,869 of 3,869
+     - 0
+     - +654.4 / 0
+     - +36.7 / 0
+     - 3,522 and 6 macros
+     - 54.8%
+     - met
+
+The tag collar's worst setup path at WC runs from the inputs to
+``fn_rdata_o`` through the read steering (9 levels, +245.4 ps), with both
+port delays at 750 ps. Its worst hold path at BC runs from ``com_col_i`` to
+a spare-row macro's ``wd_in`` (+36.7 ps). Hold repair after the clock tree
+added 811 buffers, most on paths from inputs with their 40 ps minimum delay
+to registers and to macro pins with a 50 ps hold time.
+
+The tag collar ran in 1 h 37 min with ``NUM_CORES=4`` on a machine shared
+with other builds (load average above 30 on eight cores), 1 h 23 min of it in
+the detailed route, which used about one core. The router ended its first
+pass with 1,541 violations and its last with none.
+
+What was not run
+----------------
+
+* The data-buffer and tracker collars, the scheduler, the register block and
+  the fuse unit had not finished layout when these notes were written, so
+  they have no figures here.
+* The lane, whose RTL is not yet in the repository.
+* The whole design in one layout, which is far past the specification's
+  40,000 cells.
+* Gate-level simulation of the routed units.
