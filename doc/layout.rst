@@ -60,7 +60,7 @@ Units
      - fuse controller, repair bus, repair chain control, self-test
        sequencer with its strap synchronizer, and bitmap dump
      - none
-     - 40% utilization
+     - 20% utilization, for its 1,444 pins
    * - ``lane``
      - ``abr_lane``
      - one lane
@@ -132,6 +132,24 @@ worst paths of each check and corner.
      - 3,522 and 6 macros
      - 54.8%
      - met
+   * - ``regs``
+     - WC
+     - 3,475 of 3,475
+     - 0
+     - +109.4 / 0
+     - +22.9 / 0
+     - 3,162
+     - 47.6%
+     - met
+   * - ``regs``
+     - BC
+     - 3,475 of 3,475
+     - 0
+     - +589.8 / 0
+     - +24.6 / 0
+     - 3,162
+     - 47.6%
+     - met
 
 The tag collar's worst setup path at WC runs from the inputs to
 ``fn_rdata_o`` through the read steering (9 levels, +245.4 ps), with both
@@ -139,6 +157,10 @@ port delays at 750 ps. Its worst hold path at BC runs from ``com_col_i`` to
 a spare-row macro's ``wd_in`` (+36.7 ps). Hold repair after the clock tree
 added 811 buffers, most on paths from inputs with their 40 ps minimum delay
 to registers and to macro pins with a 50 ps hold time.
+
+The register unit's worst setup path is the APB read, from ``psel_i``
+through the address decode to ``prdata_o`` (11 levels, +109.4 ps at WC). It
+ran in 24 min.
 
 The tag collar ran in 1 h 37 min with ``NUM_CORES=4`` on a machine shared
 with other builds (load average above 30 on eight cores), 1 h 23 min of it in
@@ -148,8 +170,9 @@ pass with 1,541 violations and its last with none.
 What was not run
 ----------------
 
-* The data-buffer and tracker collars, the scheduler, the register block and
-  the fuse unit had not finished layout when these notes were written, so
+* The data-buffer and tracker collars and the scheduler had not finished
+  layout, and the fuse unit had stopped at pin placement with a core too
+  small for its pins before its utilization was lowered, when these notes were written, so
   they have no figures here.
 * The lane, whose RTL is not yet in the repository.
 * The whole design in one layout, which is far past the specification's

@@ -28,6 +28,10 @@ unit_core.tag_collar  := 110 190
 unit_core.dbuf_collar := 145 190
 unit_core.trk_collar  := 110 190
 
+# The fuse unit brings the responses of all 56 repair registers out, so its
+# 1,444 pins need a larger core than its cells do.
+unit_util.fuse := 20
+
 PNR_UNIT := $(unit_top.$(UNIT))
 export DESIGN_NAME = $(or $(PNR_UNIT),$(UNIT),abr_top)
 ifneq ($(UNIT),)
@@ -79,7 +83,7 @@ ifneq ($(unit_core.$(UNIT)),)
   export DIE_AREA  = 0 0 $(unit_core.$(UNIT))
   export CORE_AREA = 2 2 $(shell echo $(unit_core.$(UNIT)) | awk '{print $$1 - 2, $$2 - 2}')
 else
-  export CORE_UTILIZATION = 40
+  export CORE_UTILIZATION = $(or $(unit_util.$(UNIT)),40)
 endif
 export PLACE_DENSITY       = 0.60
 export MACRO_PLACE_HALO    = 2 2
