@@ -171,9 +171,9 @@ What was not run
 ----------------
 
 * The data-buffer and tracker collars and the scheduler had not finished
-  layout, and the fuse unit had stopped at pin placement with a core too
-  small for its pins before its utilization was lowered, when these notes were written, so
-  they have no figures here.
+  layout when these notes were written, so they have no figures here. The
+  fuse unit's first run stopped at pin placement, because its core at 40%
+  utilization was too small for its pins. The run at 20% had not finished.
 * The lane, whose RTL is not yet in the repository.
 * The whole design in one layout, which is far past the specification's
   40,000 cells.
