@@ -1082,11 +1082,11 @@ endfunction
 // followed by records that must still decode. Every power-up is checked
 // against the C model's walk, then a program command appends after the store.
 task automatic fuse_walk_corners();
-  abr_rep_rec_t        recs   [$];
-  abr_rep_rec_t        set_c  [$];
-  logic         [31:0] words  [$];
-  logic         [31:0] status;
+  abr_rep_rec_t        recs     [$];
+  abr_rep_rec_t        set_c    [$];
+  logic         [31:0] words    [$];
   int                  pos;
+  int                  pos_last;
 
   for (int phase = 0; phase < 3; phase++) begin
     string what;
@@ -1141,7 +1141,8 @@ task automatic fuse_walk_corners();
     fuse_insertion(recs, -1, 8'hA4, 8'h00, words);
     fuse_poke_words(pos, words);
     fuse_insertion(recs, -1, 8'hA5, 8'h00, words);
-    words[words.size()-1][0] ^= 1'b1;
+    pos_last        = words.size() - 1;
+    words[pos_last] = words[pos_last] ^ 32'h1;
     fuse_poke_words(pos, words);
 
     // Unchecked trailer byte set
