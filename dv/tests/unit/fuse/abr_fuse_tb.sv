@@ -776,12 +776,14 @@ module abr_fuse_tb;
     at = 0;
     for (int part = 0; part < 2; part++) begin
       recs.delete();
-      for (int i = 0; i < 150; i++) recs.push_back(make(RepGlbRow, i % 8, (i / 8) % 2, 0, i));
+      for (int i = 0; i < (part == 0 ? 200 : 60); i++)
+      recs.push_back(make(RepGlbRow, i % 8, (i / 8) % 2, 0, i));
       encode(recs, words);
       place(at, words);
       at += words.size();
     end
-    expect_walk("300 records");
+    if (at > FuseWords) fail($sformatf("%0d words do not fit the store", at));
+    expect_walk("260 records");
   endtask
 
   // Core reset at points of a program command, then a power-up: the store
