@@ -109,49 +109,56 @@ module abr_fuse_ctrl
     return kind == RepLocRow || kind == RepLocCol;
   endfunction
 
+  // Case items assign a result instead of returning, so coverage counts each item
   function automatic logic [FieldCountW-1:0] addr_width(input abr_rep_kind_e kind,
                                                         input logic [MemW-1:0] target);
-    abr_shape_e shape;
+    abr_shape_e                   shape;
+    logic       [FieldCountW-1:0] width;
     shape = mem_shape(target);
     unique case (kind)
       RepLocRow: begin
         unique case (shape)
-          ShapeTag:  return FieldCountW'($clog2(TagRows));
-          ShapeDbuf: return FieldCountW'($clog2(DbufRows));
-          default:   return FieldCountW'($clog2(TrkRows));
+          ShapeTag:  width = FieldCountW'($clog2(TagRows));
+          ShapeDbuf: width = FieldCountW'($clog2(DbufRows));
+          default:   width = FieldCountW'($clog2(TrkRows));
         endcase
       end
       RepLocCol: begin
         unique case (shape)
-          ShapeTag:  return FieldCountW'($clog2(TagBits));
-          ShapeDbuf: return FieldCountW'($clog2(DbufBits));
-          default:   return FieldCountW'($clog2(TrkBits));
+          ShapeTag:  width = FieldCountW'($clog2(TagBits));
+          ShapeDbuf: width = FieldCountW'($clog2(DbufBits));
+          default:   width = FieldCountW'($clog2(TrkBits));
         endcase
       end
-      RepGlbRow: return FieldCountW'($clog2(TagRows));
-      default:   return FieldCountW'($clog2(TagBits));
+      RepGlbRow: width = FieldCountW'($clog2(TagRows));
+      default:   width = FieldCountW'($clog2(TagBits));
     endcase
+    return width;
   endfunction
 
   function automatic logic [FieldCountW-1:0] field_width(
       input field_e field, input abr_rep_kind_e kind, input logic [MemW-1:0] target);
+    logic [FieldCountW-1:0] width;
     unique case (field)
-      FieldKind:   return FieldCountW'(2);
-      FieldTarget: return is_local(kind) ? FieldCountW'(MemW) : FieldCountW'(GroupIdW);
-      FieldSpare:  return FieldCountW'(1);
-      FieldBlock:  return FieldCountW'(BlockW);
-      default:     return addr_width(kind, target);
+      FieldKind:   width = FieldCountW'(2);
+      FieldTarget: width = is_local(kind) ? FieldCountW'(MemW) : FieldCountW'(GroupIdW);
+      FieldSpare:  width = FieldCountW'(1);
+      FieldBlock:  width = FieldCountW'(BlockW);
+      default:     width = addr_width(kind, target);
     endcase
+    return width;
   endfunction
 
   function automatic logic [RecIndexW-1:0] field_lsb(input field_e field);
+    logic [RecIndexW-1:0] lsb;
     unique case (field)
-      FieldKind:   return RecIndexW'(KindLsb);
-      FieldTarget: return RecIndexW'(TargetLsb);
-      FieldSpare:  return RecIndexW'(SpareLsb);
-      FieldBlock:  return RecIndexW'(BlockLsb);
-      default:     return RecIndexW'(AddrLsb);
+      FieldKind:   lsb = RecIndexW'(KindLsb);
+      FieldTarget: lsb = RecIndexW'(TargetLsb);
+      FieldSpare:  lsb = RecIndexW'(SpareLsb);
+      FieldBlock:  lsb = RecIndexW'(BlockLsb);
+      default:     lsb = RecIndexW'(AddrLsb);
     endcase
+    return lsb;
   endfunction
 
   function automatic logic [WordW-1:0] header_word(input logic [CountW-1:0] length,

@@ -102,10 +102,12 @@ module abr_march_engine
 
   // An empty list is never passed, so the column stripe needs no test of its own bit.
   function automatic abr_bg_e lowest_bg(input logic [2:0] mask);
-    if (mask[0]) return BgSolid;
-    if (mask[1]) return BgChecker;
-    if (mask[2]) return BgRowStr;
-    return BgColStr;
+    abr_bg_e bg;
+    if (mask[0]) bg = BgSolid;
+    else if (mask[1]) bg = BgChecker;
+    else if (mask[2]) bg = BgRowStr;
+    else bg = BgColStr;
+    return bg;
   endfunction
 
   // MICROCODE FETCH
