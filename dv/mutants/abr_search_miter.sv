@@ -3,15 +3,15 @@ module abr_search_miter
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                start_i,
-    input logic                                abort_i,
-    input logic            [              1:0] loc_cols_i,
-    input logic            [       BlockW-1:0] slot_i,
-    input abr_slot_view_t  [ MemsPerGroup-1:0] view_i,
-    input logic                                group_i,
-    input abr_search_cmd_t                     cmd_i
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               start_i,
+    input logic                               abort_i,
+    input logic            [             1:0] loc_cols_i,
+    input logic            [      BlockW-1:0] slot_i,
+    input abr_slot_view_t  [MemsPerGroup-1:0] view_i,
+    input logic                               group_i,
+    input abr_search_cmd_t                    cmd_i
 );
 
   localparam int unsigned Idle = 0;
@@ -78,7 +78,7 @@ module abr_search_miter
     gold_rsp_seen   = gold_rsp;
     mutant_rsp_seen = mutant_rsp;
     if (u_gold.state_q != Idle) begin
-      {gold_rsp_seen.walk_ok, gold_rsp_seen.walk_top, gold_rsp_seen.walk_row} = '0;
+      {gold_rsp_seen.walk_ok, gold_rsp_seen.walk_top, gold_rsp_seen.walk_row}       = '0;
       {mutant_rsp_seen.walk_ok, mutant_rsp_seen.walk_top, mutant_rsp_seen.walk_row} = '0;
     end
     assert (gold_busy == mutant_busy);
@@ -129,7 +129,9 @@ module abr_search_miter
 
 endmodule
 
+// verilog_format: off
 config abr_search_miter_cfg;
   design work.abr_search_miter;
   instance abr_search_miter.u_mutant use mutant.abr_analyzer_search;
 endconfig
+// verilog_format: on

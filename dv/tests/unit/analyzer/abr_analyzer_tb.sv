@@ -1370,6 +1370,34 @@ module abr_analyzer_tb
     if (grp_got_row[0][0] != '0 || grp_got_row[0][2] != '0) error("local row taken for line 90");
   endtask
 
+  // Word lines 300 and 301 fail in every block, and every block has two bad word lines of
+  // its own. Four full lines per block leave one repair: both global rows on the shared
+  // lines and the local rows on the block's own lines.
+  task automatic test_group_two_global_lines();
+    grp_clear();
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      grp_add_line(b, 300);
+      grp_add_line(b, 301);
+      grp_add_line(b, 310 + b);
+      grp_add_line(b, 320 + b);
+    end
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    if (!grp_got_glb[0][0].en || !grp_got_glb[0][1].en ||
+        (int'(grp_got_glb[0][0].row) + int'(grp_got_glb[0][1].row) != 601) ||
+        grp_got_glb[0][0].row == grp_got_glb[0][1].row)
+      error($sformatf(
+            "global rows en %0b %0b on %0d %0d, expected lines 300 and 301",
+            grp_got_glb[0][0].en,
+            grp_got_glb[0][1].en,
+            grp_got_glb[0][0].row,
+            grp_got_glb[0][1].row
+            ));
+    grp_expect_com(0, 1'b0);
+    grp_expect_com(1, 1'b0);
+  endtask
+
   // The same map with block 3 out of the run: no global row, so three bad lines in a
   // block are unrepairable, and the early verdict says so before the analysis.
   task automatic test_group_partial();
@@ -1630,6 +1658,7 @@ module abr_analyzer_tb
       "random":                      test_random();
       "random_spares":               test_random_spares();
       "group_global_row":            test_group_global_row();
+      "group_two_global_lines":      test_group_two_global_lines();
       "group_partial":               test_group_partial();
       "group_common":                test_group_common();
       "group_wordline_commons":      test_group_wordline_commons();
