@@ -63,6 +63,8 @@ module abr_analyzer_tb
   logic          [             1:0]                                   grp_capped;
   logic          [             1:0]                                   grp_alloc_done;
 
+  logic          [       Lanes-1:0]                                   search_busy_all;
+
   for (genvar h = 0; h < Lanes; h++) begin : g_harness
     localparam bit IsGroup = h >= GroupLane;
     localparam int unsigned Deadline = (h == CappedLane) ? ShortCap :
@@ -164,6 +166,8 @@ module abr_analyzer_tb
           .grp_col_i  (com_col)
       );
     end
+
+    assign search_busy_all[h] = search_busy;
 
     abr_analyzer_search u_search (
         .clk_i     (clk),
@@ -401,9 +405,16 @@ module abr_analyzer_tb
   logic capped_seen, capped_got_unrep;
   int capped_cycles;
 
+  // No search runs while no analysis does
+  function automatic void expect_search_idle();
+    if (search_busy_all != '0)
+      error($sformatf("search busy %b before the analysis", search_busy_all));
+  endfunction
+
   task automatic run_analysis();
     int cycles;
     tick(2);
+    expect_search_idle();
     analyze = 1'b1;
     tick();
     analyze     = 1'b0;
@@ -1232,6 +1243,7 @@ module abr_analyzer_tb
     grp_run   = run;
     grp_whole = run == '1;
     tick(2);
+    expect_search_idle();
     grp_analyze = 1'b1;
     tick();
     grp_analyze = 1'b0;
