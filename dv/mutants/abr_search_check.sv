@@ -2,8 +2,19 @@
 module abr_search_check
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
-(
-    input logic clk_i
+#(
+    parameter bit FromReset = 1'b0  // prove the start of the check from reset instead
+) (
+    input logic                clk_i,
+    input logic                start_i,
+    input logic                abort_i,
+    input logic                score_i,
+    input logic                final_i,
+    input logic                probe_clear_i,
+    input logic                probe_load_i,
+    input logic                probe_add_i,
+    input logic [ LogRowW-1:0] probe_row_i,
+    input logic [EntryIdW-1:0] walk_entry_i
 );
 
   localparam int unsigned Search = 1;
@@ -28,10 +39,9 @@ module abr_search_check
     grant    <= grant;
   end
 
-  // Walk index of the allocator, read only while the search is idle
-  logic [EntryIdW-1:0] walk_entry;
+  logic first_q = 1'b1;
 
-  assign walk_entry = '0;
+  always_ff @(posedge clk_i) first_q <= 1'b0;
 
   abr_search_cmd_t                     cmd;
   abr_search_rsp_t                     rsp;
@@ -41,18 +51,24 @@ module abr_search_check
   logic                                busy;
 
   always_comb begin
-    cmd            = '0;
-    cmd.extra      = grant.extra;
-    cmd.com        = grant.com;
-    cmd.com_top    = grant.com_top;
-    cmd.walk_entry = walk_entry;
+    cmd             = '0;
+    cmd.extra       = grant.extra;
+    cmd.com         = grant.com;
+    cmd.com_top     = grant.com_top;
+    cmd.walk_entry  = walk_entry_i;
+    cmd.score       = score_i;
+    cmd.final_run   = final_i;
+    cmd.probe_clear = probe_clear_i;
+    cmd.probe_load  = probe_load_i;
+    cmd.probe_add   = probe_add_i;
+    cmd.probe_row   = probe_row_i;
   end
 
   abr_analyzer_search u_search (
       .clk_i     (clk_i),
-      .rst_ni    (1'b1),
-      .start_i   (1'b0),
-      .abort_i   (1'b0),
+      .rst_ni    (!(FromReset && first_q)),
+      .start_i   (start_i),
+      .abort_i   (abort_i),
       .loc_cols_i(loc_cols),
       .slot_i    (slot),
       .view_i    (view),
@@ -123,7 +139,7 @@ module abr_search_check
     if (group) begin
       extra_rows = cand & ~u_search.must_eff;
       cand_ok = ((u_search.must_eff & ~cand) == '0) && ((extra_rows & ~u_search.ent_elig) == '0) &&
-          ((u_search.excl_q & ~u_search.ent_row_ok) == '0) && !u_search.score_q;
+          ((u_search.excl_q & ~u_search.ent_row_ok) == '0);
     end else begin
       extra_rows = cand & ~u_search.ent_must;
       cand_ok = ((u_search.ent_must & ~cand) == '0) &&
@@ -133,24 +149,54 @@ module abr_search_check
     end
   end
 
-  logic first_q = 1'b1;
+  // ENVIRONMENT
+  // The allocator starts a local search, or scores, finishes and probes in a group lane,
+  // only while the search is idle, and walks only stored entries.
+  logic idle;
 
-  always_ff @(posedge clk_i) first_q <= 1'b0;
+  assign idle = u_search.state_q == 3'd0;
 
   always_comb begin
     assume (bitmap_ok);
     assume ((grant.extra <= 2'(GlbRows)) && (grant.com <= 2'(ComCols)) &&
             (!grant.com_top || grant.com != '0));
-    if (first_q) begin
-      assume (u_search.state_q == Search);
-      assume (u_search.grp_q == group);
-      assume (u_search.cand_valid_q);
-      assume (cand_ok);
-      assume (u_search.eval_ok);
-      assume (u_search.new_row_q == '0);
-      assume (u_search.new_col_q == '0);
-      assume (u_search.grp_ext_q == '0);
-      assume (u_search.grp_cols_q == '0);
+    assume (!start_i || (idle && !group));
+    assume (!(score_i || final_i || probe_clear_i || probe_load_i || probe_add_i) || (idle && group));
+    assume (walk_entry_i < EntryIdW'(BitmapDepth));
+  end
+
+  // START OF THE CHECK
+  // Either proved from reset or taken as the first state of the check.
+  logic start_ok;
+
+  assign start_ok = (u_search.state_q != Search) || ((u_search.grp_q == group) &&
+      (!u_search.cand_valid_q || cand_ok) && (u_search.new_row_q == '0) &&
+      (u_search.new_col_q == '0) && (u_search.grp_ext_q == '0) && (u_search.grp_cols_q == '0));
+
+  if (FromReset) begin : g_start
+    // Helpers: enumeration counters on stored entries, pairs in ascending order
+    always_comb begin
+      if (!first_q) begin
+        assert (start_ok);
+        assert (group || u_search.excl_q == '0);
+        assert ((u_search.excl_q & ~u_search.ent_row_ok) == '0);
+        assert (u_search.first_q < EntryIdW'(BitmapDepth));
+        assert (u_search.second_q < EntryIdW'(BitmapDepth));
+        assert (u_search.extra_q != 2'd2 || u_search.first_q < u_search.second_q);
+        cover (u_search.state_q == Search && u_search.cand_valid_q && u_search.eval_ok && group);
+        cover (u_search.state_q == Search && u_search.cand_valid_q && u_search.eval_ok && !group);
+      end
+    end
+  end else begin : g_check
+    always_comb begin
+      assume (!start_i && !abort_i && !score_i && !final_i);
+      assume (!probe_clear_i && !probe_load_i && !probe_add_i);
+      if (first_q) begin
+        assume (u_search.state_q == Search);
+        assume (u_search.cand_valid_q);
+        assume (start_ok);
+        assume (u_search.eval_ok);
+      end
     end
   end
 
@@ -163,9 +209,9 @@ module abr_search_check
       u_search.walk_col.valid && u_search.needed_q[u_search.walk_col_id];
 
   always_comb begin
-    if (!first_q) assert (!needed_here || u_search.col_covered);
-    if (!first_q) cover (needed_here && group);
-    if (!first_q) cover (needed_here && !group);
+    if (!FromReset && !first_q) assert (!needed_here || u_search.col_covered);
+    if (!FromReset && !first_q) cover (needed_here && group);
+    if (!FromReset && !first_q) cover (needed_here && !group);
   end
 
 endmodule
