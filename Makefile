@@ -103,11 +103,23 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS)
 
 # Equivalence proofs of mutants that no input sequence can observe, and the
-# bounded check behind the surviving search mutant
+# search check behind mutant 12. A SymbiYosys proof of a mutant reads the clean
+# RTL from rtl/ and the mutated file from mutant/rtl/ of its own folder.
+MUTANT_SBY = 41
+
 mutant-proofs:
 	$(PYTHON) scripts/mutants.py prove --build $(BUILD) --jobs 2
 	@mkdir -p $(BUILD)/mutants
 	sby -f --prefix $(BUILD)/mutants/abr_search_check dv/mutants/abr_search_check.sby
+	@for id in $(MUTANT_SBY); do \
+	  work=$(BUILD)/mutants/sby_$$id; rm -rf $$work; mkdir -p $$work/dv; \
+	  cp -r rtl $$work/ && cp -r dv/mutants $$work/dv/ && \
+	  $(PYTHON) -c "import pathlib, sys; sys.path.insert(0, 'scripts'); import mutants; \
+	    row = [r for r in mutants.read_table() if r['id'] == '$$id'][0]; \
+	    out = pathlib.Path('$$work', 'mutant', row['file']); out.parent.mkdir(parents=True); \
+	    out.write_text(mutants.mutated_text(mutants.ROOT / row['file'], row))" && \
+	  (cd $$work && sby -f dv/mutants/mutant_$$id.sby) || exit 1; \
+	done
 
 mutant-draw:
 	$(PYTHON) scripts/mutants.py draw --count $(COUNT) --units "$(UNITS)"
