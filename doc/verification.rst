@@ -422,17 +422,38 @@ Rows 2, 3 and 4 left the table when the March engine moved its run settings
 and element decode to continuous assignments beside the shared store, and
 rows 42 to 44 were drawn for the engine in their place.
 
-Mutant 12 (the check's column accumulation ANDed instead of ORed) has no
-equivalence proof, because it is not equivalent at the analyzer's ports: a
-final sweep granted three extra rows picks a candidate that the two global
-rows cannot serve, and only the accumulation rejects it. The allocator never
-grants more than the free global rows, and the clean search flags that case
-with its ``SolutionCoversFailures`` assertion. Within that contract the
-bounded check in ``dv/mutants/abr_search_check.sby`` (20 cycles from any
-state of a search that has not yet formed a candidate, which covers every
-check) shows that the accumulation never decides a verdict, so no test that
-keeps to the contract can kill the mutant. ``make mutant-proofs`` runs it as
-well. It is not a stage of CI, because it takes about 18 minutes.
+Mutant 12 (the check's column accumulation ANDed instead of ORed) can only
+show when the search accepts a candidate that its assignment then leaves
+uncovered, which the check exists to catch and which never happens within
+the allocator's contract (a grant of at most the free global rows). The
+proof ``dv/mutants/abr_search_check.sby`` starts the search at any candidate
+it accepts, on a held bitmap with the properties the merge keeps, and runs
+31 cycles with ``abc bmc3``, which covers the whole assignment and check.
+Every column the accumulation marks is then on a spare column when the check
+reaches it, so the accumulation never decides a verdict. A second task proves
+by k-induction from reset that the accepted candidates it starts from are the
+only ones the enumeration forms, and cover tasks reach a marked column in a
+local and a group search. The four tasks take about 22 s.
+
+Mutant 41 (the reset value of the group flag) has a SymbiYosys miter,
+``dv/mutants/mutant_41.sby``. It instantiates the clean search and, through a
+configuration and the library map ``dv/mutants/mutant.map``, the mutated copy
+under ``mutant/rtl``. Both leave reset together, and every register of the
+two copies is asserted equal except the group flag while the search is idle,
+since every search start writes the flag. The walk outputs, which read past
+the bitmap while the search runs, are compared while idle, the only time the
+allocator reads them. The miter holds by k-induction at depth 1 in 14 s.
+``make mutant-proofs`` builds the copy and runs it. Mutant 40 is killed by
+``group_two_global_lines``: two word lines failing in every block, with two
+more bad lines per block, need both global rows on one choice.
+
+Rows 45 to 47 were drawn for the analyzer after the search moved into the
+lane. Row 45 (the search's busy output inverted) is killed by a check in
+every analysis of the analyzer bench that no search runs before it starts,
+row 46 by ``back_to_back``, and row 47 (the merge's column loop one pass past
+the table, whose extra pass only writes past the table) is proved equivalent
+by ``dv/mutants/mutant_47.eqy`` with the ``sat`` strategy at depth 2, in
+about 90 s.
 
 The method was checked on observable changes while row 11 stood: with its
 flag matched as a cut point eqy found that partition not equivalent, and with

@@ -174,22 +174,18 @@ Figures missed and weaknesses:
   is equivalent in simulation only.
 
 Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv` that no
-test catches yet; two more are waived there as equivalent, with reasons):
+test catches yet; two more are waived there as equivalent, with reasons).
+Both rows below are proved equivalent by `make mutant-proofs`, but the
+runner of `make mutants` takes only eqy proofs, so it still counts them as
+survivors. Row 40 is now killed by `group_two_global_lines`.
 
-- `mutant_12`: the check's column accumulation ANDed instead of ORed. It is
-  observable only when the allocator grants a slot more extra rows than the
-  free global rows, which the allocator never does and the clean search
-  flags with an assertion. Within that contract a bounded check
-  (`make mutant-proofs`) shows that the accumulation never decides a verdict,
-  so no test inside the contract can kill it.
-- `mutant_40`: the search's exclusion of entries served by global rows is
-  ANDed with a second probe instead of ORed. Neither the analyzer bench nor
-  the 10,000 tag-group maps of `rate_tag_group` see it. Whether some group
-  map repairs differently with it has not been worked out, and it has no
-  killing test and no equivalence proof yet.
-- `mutant_41`: the reset value of the search's group flag set to 1. The flag
-  is written at the start of every search, before the states that read it,
-  so the mutant is probably equivalent, but an eqy proof with the flag left
-  out of the matching did not finish (22 of 365 partitions not proved, since
-  the flag's meaning depends on the search state), and no other proof was
-  tried.
+- `mutant_12`: the check's column accumulation ANDed instead of ORed.
+  `dv/mutants/abr_search_check.sby` shows that every column the accumulation
+  marks is on a spare column when the check reaches it, so it never decides
+  a verdict. A run of 31 cycles from any accepted candidate covers the whole
+  assignment and check, and k-induction from reset shows those candidates
+  are the only ones (22 s).
+- `mutant_41`: the reset value of the search's group flag set to 1.
+  `dv/mutants/mutant_41.sby` proves a miter of the clean and the mutated
+  search by k-induction, with every register matched except the group flag
+  while the search is idle (14 s).
