@@ -269,35 +269,45 @@ def run_one(row, build_root):
 
 
 def proof_file(row):
-    """Equivalence proof of a mutant that no input sequence can observe, if it has one."""
-    path = ROOT / "dv/mutants" / f"mutant_{row['id']}.eqy"
-    return path if path.exists() else None
+    """Proof that a mutant no input sequence can observe changes nothing, if it has one: an
+    eqy miter of the clean and mutated RTL, or a SymbiYosys proof that reads them."""
+    for suffix in ("eqy", "sby"):
+        path = ROOT / "dv/mutants" / f"mutant_{row['id']}.{suffix}"
+        if path.exists():
+            return path
+    return None
 
 
 def prove_one(row, build_root, jobs):
-    """Run the mutant's proof: the clean RTL in rtl/ against the mutated file in mutant/."""
+    """Run the mutant's proof beside the clean RTL in rtl/ and the mutated file in mutant/."""
     proof = proof_file(row)
-    if shutil.which("eqy") is None:
-        return "eqy not found"
+    tool = "eqy" if proof.suffix == ".eqy" else "sby"
+    if shutil.which(tool) is None:
+        return f"{tool} not found"
     work = build_root / f"proof_{row['id']}"
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT / "rtl", work / "rtl")
+    shutil.copytree(ROOT / "dv/mutants", work / "dv/mutants")
     text = mutated_text(ROOT / row["file"], row)
     if text is None:
         return gone(ROOT / row["file"], row)
     target = work / "mutant" / row["file"]
     target.parent.mkdir(parents=True, exist_ok=True)
     target.write_text(text)
-    log = work / "eqy.log"
-    cmd = ["eqy", "-j", str(jobs), "-d", "eqy", str(proof)]
+    log = work / f"{tool}.log"
+    if tool == "eqy":
+        cmd = ["eqy", "-j", str(jobs), "-d", "eqy", str(proof)]
+    else:
+        cmd = ["sby", "-f", "--prefix", "sby", str(proof.relative_to(ROOT))]
     try:
         res = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=3600)
         text, rc = res.stdout + res.stderr, res.returncode
     except subprocess.TimeoutExpired:
         text, rc = "wall-clock time-out\n", -1
     log.write_text(text)
-    if rc == 0 and "DONE (PASS" in text:
+    # Every task of a SymbiYosys proof must pass
+    if rc == 0 and "DONE (PASS" in text and not re.search(r"DONE \((FAIL|UNKNOWN|ERROR)", text):
         return "proved equivalent"
     return f"proof not finished, see {log}"
 

@@ -63,6 +63,8 @@ module abr_analyzer_tb
   logic          [             1:0]                                   grp_capped;
   logic          [             1:0]                                   grp_alloc_done;
 
+  logic          [       Lanes-1:0]                                   search_busy_all;
+
   for (genvar h = 0; h < Lanes; h++) begin : g_harness
     localparam bit IsGroup = h >= GroupLane;
     localparam int unsigned Deadline = (h == CappedLane) ? ShortCap :
@@ -164,6 +166,8 @@ module abr_analyzer_tb
           .grp_col_i  (com_col)
       );
     end
+
+    assign search_busy_all[h] = search_busy;
 
     abr_analyzer_search u_search (
         .clk_i     (clk),
@@ -401,9 +405,16 @@ module abr_analyzer_tb
   logic capped_seen, capped_got_unrep;
   int capped_cycles;
 
+  // No search runs while no analysis does
+  function automatic void expect_search_idle();
+    if (search_busy_all != '0)
+      error($sformatf("search busy %b before the analysis", search_busy_all));
+  endfunction
+
   task automatic run_analysis();
     int cycles;
     tick(2);
+    expect_search_idle();
     analyze = 1'b1;
     tick();
     analyze     = 1'b0;
@@ -1232,6 +1243,7 @@ module abr_analyzer_tb
     grp_run   = run;
     grp_whole = run == '1;
     tick(2);
+    expect_search_idle();
     grp_analyze = 1'b1;
     tick();
     grp_analyze = 1'b0;
@@ -1368,6 +1380,34 @@ module abr_analyzer_tb
     grp_expect_glb(0, 1'b1, 90);
     grp_expect_glb(1, 1'b0);
     if (grp_got_row[0][0] != '0 || grp_got_row[0][2] != '0) error("local row taken for line 90");
+  endtask
+
+  // Word lines 300 and 301 fail in every block, and every block has two bad word lines of
+  // its own. Four full lines per block leave one repair: both global rows on the shared
+  // lines and the local rows on the block's own lines.
+  task automatic test_group_two_global_lines();
+    grp_clear();
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      grp_add_line(b, 300);
+      grp_add_line(b, 301);
+      grp_add_line(b, 310 + b);
+      grp_add_line(b, 320 + b);
+    end
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    if (!grp_got_glb[0][0].en || !grp_got_glb[0][1].en ||
+        (int'(grp_got_glb[0][0].row) + int'(grp_got_glb[0][1].row) != 601) ||
+        grp_got_glb[0][0].row == grp_got_glb[0][1].row)
+      error($sformatf(
+            "global rows en %0b %0b on %0d %0d, expected lines 300 and 301",
+            grp_got_glb[0][0].en,
+            grp_got_glb[0][1].en,
+            grp_got_glb[0][0].row,
+            grp_got_glb[0][1].row
+            ));
+    grp_expect_com(0, 1'b0);
+    grp_expect_com(1, 1'b0);
   endtask
 
   // The same map with block 3 out of the run: no global row, so three bad lines in a
@@ -1630,6 +1670,7 @@ module abr_analyzer_tb
       "random":                      test_random();
       "random_spares":               test_random_spares();
       "group_global_row":            test_group_global_row();
+      "group_two_global_lines":      test_group_two_global_lines();
       "group_partial":               test_group_partial();
       "group_common":                test_group_common();
       "group_wordline_commons":      test_group_wordline_commons();
