@@ -78,12 +78,155 @@ The exceptions are:
 Results
 -------
 
-Integrated design
-~~~~~~~~~~~~~~~~~
+Shared search engine
+~~~~~~~~~~~~~~~~~~~~
 
-The last ``make synth`` ran on the whole design as it now stands on four
-cores of a shared machine, and took 1 h 12 min for synthesis and 3 min for
-timing. The netlist has 203,316 cells, 248 of them fakeram7 macros.
+The last ``make synth`` ran on the design with one search engine per lane
+(the lane module, four bitmap slots and one search and check behind a slot
+multiplexer, the allocator with its register stage in the global-row
+assignment) on four cores of a shared machine, in about 45 minutes. Two later
+changes are not in it. The fuse controller's and the engine's helper
+functions assign a result instead of returning from each case item, which
+maps to the same logic. The lane has a further register stage between the
+allocator's command and the search, which is described in the README and
+was timed with ``make synth-unit UNIT=abr_lane`` only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Before
+     - After
+   * - Standard-cell area, macros excluded
+     - 23,862.4 um2
+     - 22,555.3 um2
+   * - Ratio to the served arrays at fakeram7_2048x39 density (target under 4%)
+     - 9.03%
+     - 8.53%, missed
+   * - Ratio to the macros tiled (517,010.0 um2)
+     - 4.62%
+     - 4.36%
+   * - Worst setup slack at WC, core clock 2,500 ps
+     - +20.7 ps, no failing endpoint of 26,584
+     - +1.2 ps, no failing endpoint of 26,100
+
+The before column is the run described under Before the shared search
+engine below. Against the budget lines, every instance summed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Budget (um2)
+     - Before (um2)
+     - After (um2)
+     - After, per instance (um2)
+   * - Tag collars, 32
+     - 4,160
+     - 8,891.5
+     - 8,976.2
+     - 280.5
+   * - Data-buffer collars, 8
+     - 1,640
+     - 2,556.1
+     - 2,596.8
+     - 324.6
+   * - Tracker collars, 8
+     - 1,120
+     - 1,846.5
+     - 1,871.2
+     - 233.9
+   * - Local analyzers, bitmap side, 8
+     - 1,120
+     - 6,509.2 with their searches
+     - 4,235.1
+     - 529.4
+   * - Search and check with its slot multiplexer, 2
+     - 700
+     - in the analyzers
+     - 944.0
+     - 472.0
+   * - Group allocators, 2
+     - 240
+     - 744.0
+     - 499.1
+     - 249.6
+   * - March engines, 2, and the microcode store
+     - 350
+     - 533.6
+     - 524.2
+     -
+   * - Scheduler, lane control and failure collection
+     - 550
+     - 1,499.9
+     - 1,646.8
+     -
+   * - Register block (the TAP and bridge are in the top-level glue)
+     - 300
+     - 229.9
+     - 201.8
+     -
+   * - Repair bus (group registers and chain control are in the glue)
+     - 180
+     - 66.5
+     - 77.7
+     -
+   * - Fuse controller
+     - 110
+     - 267.2
+     - 265.7
+     -
+   * - Top-level glue (group repair and command registers, chain control,
+       TAP, bridge, self-test sequencer, dump, synchronizers)
+     - 100 for the self-test sequencer and dump
+     - 718.0
+     - 716.5
+     -
+
+The shared engine takes 1,330 um2 off the eight analyzers with their
+searches, and the two allocators, register stage included, are 245 um2
+smaller. The scheduler, which keeps the per-memory status, grows by 114 um2
+and now holds spare counts two bits wider for each memory. The merge side of a
+bitmap slot is 394 um2 of its 529 um2, so a slot stays near four times its
+line, and the collars are 59% of the area. The ratio misses the target after
+three attempts.
+
+The worst paths of this run start at the allocator's state and end in the
+search's solution registers through the slot multiplexer (59 and 60 levels):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Start
+     - End
+   * - 1.2
+     - ``g_lane[1].u_lane.u_allocator/state_q[4]``
+     - ``g_lane[1].u_lane.u_search/sol_use_q[0]``
+   * - 11.2
+     - ``g_lane[1].u_lane.u_allocator/state_q[4]``
+     - ``g_lane[1].u_lane.u_search/sol_rows_q[1]``
+   * - 12.2
+     - ``g_lane[1].u_lane.u_allocator/state_q[4]``
+     - ``g_lane[1].u_lane.u_search/sol_cols_o[6]``
+   * - 12.2
+     - ``g_lane[1].u_lane.u_allocator/state_q[4]``
+     - ``g_lane[1].u_lane.u_search/sol_cols_o[7]``
+   * - 12.4
+     - ``g_lane[1].u_lane.u_allocator/state_q[4]``
+     - ``g_lane[1].u_lane.u_search/sol_cols_o[4]``
+
+The next units' worst paths are the APB read data at the top level
+(+409.3 ps, 14 levels), the fuse controller (+824.8 ps), the microcode store
+(+963.1 ps) and the repair chain (+969.3 ps). The former allocator path of
+58 levels, from a choice register through the global-row assignment, is gone.
+
+Before the shared search engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This ``make synth`` ran on the design before the shared search engine, on
+four cores of a shared machine, and took 1 h 12 min for synthesis and 3 min
+for timing. The netlist has 203,316 cells, 248 of them fakeram7 macros.
 
 .. list-table::
    :header-rows: 1
