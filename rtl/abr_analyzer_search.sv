@@ -220,10 +220,22 @@ module abr_analyzer_search
     return result;
   endfunction
 
+  // The candidate's base columns and spare rows are registered, and the options are
+  // evaluated a cycle later while the next candidate is prepared.
   logic [ColTableDepth-1:0] base_cols;
   logic [       EntryIdW:0] cand_high;
   logic cand_none, rows_a_ok, rows_b_ok;
   logic [MaxLocRows-1:0] use_a;
+  logic [    EntryIdW:0] grp_x;
+  logic                  grp_shape;
+
+  // Evaluation stage
+  logic ev_valid_q, ev_a_ok_q, ev_b_ok_q, ev_shape_q;
+  logic [  BitmapDepth-1:0] ev_cand_q;
+  logic [ColTableDepth-1:0] ev_base_q;
+  logic [   MaxLocRows-1:0] ev_use_q;
+  logic [       EntryIdW:0] ev_x_q;
+
   abr_option_t opt_a, opt_b;
   logic                     eval_ok;
   logic [   MaxLocRows-1:0] eval_use;
@@ -248,16 +260,19 @@ module abr_analyzer_search
                 ((cand_rows_q == 2'd1) ? (cand_high == '0) : (cand_high <= (EntryIdW + 1)'(1)));
     rows_b_ok = !cand_none && (cand_rows_q == 2'd1) && row_avail[1];
     if (grp_q) use_a = grp_use;
-    opt_a   = eval_option(base_cols, use_a);
-    opt_b   = eval_option(base_cols, 2'b10);
+  end
 
-    eval_ok = cand_valid_q && ((rows_a_ok && opt_a.ok) || (rows_b_ok && opt_b.ok));
-    if (grp_q) eval_ok = cand_valid_q && !score_q && grp_fit;
-    eval_use   = use_a;
+  always_comb begin
+    opt_a   = eval_option(ev_base_q, ev_use_q);
+    opt_b   = eval_option(ev_base_q, 2'b10);
+
+    eval_ok = ev_valid_q && ((ev_a_ok_q && opt_a.ok) || (ev_b_ok_q && opt_b.ok));
+    if (grp_q) eval_ok = ev_valid_q && !score_q && grp_fit;
+    eval_use   = ev_use_q;
     eval_cols  = opt_a.cols;
     eval_avail = opt_a.col_avail;
-    if (!grp_q && rows_b_ok && opt_b.ok &&
-        (!(rows_a_ok && opt_a.ok) || (opt_b.cols_used < opt_a.cols_used))) begin
+    if (!grp_q && ev_b_ok_q && opt_b.ok &&
+        (!(ev_a_ok_q && opt_a.ok) || (opt_b.cols_used < opt_a.cols_used))) begin
       eval_use   = 2'b10;
       eval_cols  = opt_b.cols;
       eval_avail = opt_b.col_avail;
@@ -271,7 +286,7 @@ module abr_analyzer_search
   // columns; a column on common column 0 needs common column 1.
   localparam int unsigned KeyW = NeedW + 1;
 
-  logic [EntryIdW:0] grp_rows, grp_group, grp_high, grp_loc, grp_loc_any, grp_local, grp_x;
+  logic [EntryIdW:0] grp_rows, grp_group, grp_high, grp_loc, grp_loc_any, grp_local;
   logic [CountW-1:0] grp_any, grp_other, grp_top_cols, grp_need_raw;
   logic [NeedW-1:0] grp_need;
   logic grp_top, grp_valid;
@@ -302,7 +317,10 @@ module abr_analyzer_search
     else if (grp_local == (EntryIdW + 1)'(1)) begin
       grp_use = (row_avail[0] && grp_loc_any != '0) ? 2'b01 : 2'b10;
     end else grp_use = 2'b00;
+    grp_shape = (cand_q & (ent_top | (ent_none & ~ent_group))) == '0;
+  end
 
+  always_comb begin
     grp_any = count_ones(opt_a.cols & col_any);
     grp_other = count_ones(opt_a.cols & col_other);
     grp_top_cols = count_ones(opt_a.cols & col_top);
@@ -311,9 +329,9 @@ module abr_analyzer_search
                     grp_any - CountW'(opt_a.col_avail[0]) : '0);
     grp_need = (grp_need_raw > CountW'(2)) ? NeedW'(3) : NeedW'(grp_need_raw);
     grp_top = grp_top_cols != '0;
-    grp_valid    = ((cand_q & (ent_top | (ent_none & ~ent_group))) == '0) &&
-                   ((opt_a.cols & col_dead) == '0) && (grp_top_cols <= CountW'(1)) &&
-                   (grp_x <= (EntryIdW + 1)'(cmd_i.extra)) && (grp_need != NeedW'(3));
+    grp_valid    = ev_shape_q && ((opt_a.cols & col_dead) == '0) &&
+                   (grp_top_cols <= CountW'(1)) && (ev_x_q <= (EntryIdW + 1)'(cmd_i.extra)) &&
+                   (grp_need != NeedW'(3));
     grp_fit = grp_valid && (grp_need <= cmd_i.com) && (!grp_top || cmd_i.com_top);
     grp_key = {grp_need, grp_top};
   end
@@ -324,9 +342,9 @@ module abr_analyzer_search
   always_comb begin
     best_d = best_q;
     if (state_q == StIdle && group_i && cmd_i.score) best_d = '1;
-    else if (state_q == StSearch && score_q && cand_valid_q && grp_valid) begin
+    else if (state_q == StSearch && score_q && ev_valid_q && grp_valid) begin
       for (int unsigned x = 0; x < ExtraLevels; x++) begin
-        if (grp_x <= (EntryIdW + 1)'(x) && grp_key < best_q[x]) best_d[x] = grp_key;
+        if (ev_x_q <= (EntryIdW + 1)'(x) && grp_key < best_q[x]) best_d[x] = grp_key;
       end
     end
   end
@@ -551,11 +569,11 @@ module abr_analyzer_search
         if (eval_ok) begin
           state_d     = StAssign;
           sol_found_d = 1'b1;
-          sol_rows_d  = cand_q;
+          sol_rows_d  = ev_cand_q;
           sol_use_d   = eval_use;
           sol_cols_d  = eval_cols;
           sol_avail_d = eval_avail;
-        end else if (enum_end && !cand_valid_q) begin
+        end else if (enum_end && !cand_valid_q && !ev_valid_q) begin
           state_d = StDone;
         end
       end
@@ -581,6 +599,14 @@ module abr_analyzer_search
       cand_valid_q <= 1'b0;
       cand_q       <= '0;
       cand_rows_q  <= '0;
+      ev_valid_q   <= 1'b0;
+      ev_cand_q    <= '0;
+      ev_base_q    <= '0;
+      ev_use_q     <= '0;
+      ev_a_ok_q    <= 1'b0;
+      ev_b_ok_q    <= 1'b0;
+      ev_shape_q   <= 1'b0;
+      ev_x_q       <= '0;
       sol_found_q  <= 1'b0;
       sol_rows_q   <= '0;
       sol_use_q    <= '0;
@@ -617,12 +643,21 @@ module abr_analyzer_search
         cand_q       <= cand_d;
         cand_rows_q  <= cand_rows_d;
         mask_q       <= mask_d;
+        ev_valid_q   <= cand_valid_q;
+        ev_cand_q    <= cand_q;
+        ev_base_q    <= base_cols;
+        ev_use_q     <= use_a;
+        ev_a_ok_q    <= rows_a_ok;
+        ev_b_ok_q    <= rows_b_ok;
+        ev_shape_q   <= grp_shape;
+        ev_x_q       <= grp_x;
       end else begin
         extra_q      <= '0;
         first_q      <= '0;
         second_q     <= EntryIdW'(1);
         mask_q       <= '0;
         cand_valid_q <= 1'b0;
+        ev_valid_q   <= 1'b0;
       end
       if (state_q == StIdle && (start_i || (group_i && (cmd_i.score || cmd_i.final_run)))) begin
         new_row_q  <= '0;
@@ -670,6 +705,7 @@ module abr_analyzer_search
   `ABR_ASSERT(NoUsedSpareColTaken_A,
               rsp_o.done && rsp_o.found |-> (({new_col_q[1].en, new_col_q[0].en} & col_used) == '0))
   `ABR_ASSERT(CandidateHoldsMustRows_A, cand_valid_q |-> ((cand_q & must_eff) == must_eff))
+  `ABR_ASSERT(EvaluatedHoldsMustRows_A, ev_valid_q |-> ((ev_cand_q & must_eff) == must_eff))
   `ABR_ASSERT(GroupSetsEligible_A,
               state_q == StSearch && grp_q |-> (mask_q[BitmapDepth-1:0] & ~ent_elig) == '0)
   `ABR_ASSERT(StartOnlyWhenIdle_A, start_i |-> state_q == StIdle)

@@ -183,18 +183,28 @@ module abr_search_check
         assert (u_search.first_q < EntryIdW'(BitmapDepth));
         assert (u_search.second_q < EntryIdW'(BitmapDepth));
         assert (u_search.extra_q != 2'd2 || u_search.first_q < u_search.second_q);
-        cover (u_search.state_q == Search && u_search.cand_valid_q && u_search.eval_ok && group);
-        cover (u_search.state_q == Search && u_search.cand_valid_q && u_search.eval_ok && !group);
+        cover (u_search.state_q == Search && u_search.ev_valid_q && u_search.eval_ok && group);
+        cover (u_search.state_q == Search && u_search.ev_valid_q && u_search.eval_ok && !group);
       end
     end
   end else begin : g_check
     always_comb begin
       assume (!start_i && !abort_i && !score_i && !final_i);
       assume (!probe_clear_i && !probe_load_i && !probe_add_i);
+      // The evaluation stage holds what the candidate register gives for its candidate,
+      // so the candidate register is taken to hold the same one.
       if (first_q) begin
         assume (u_search.state_q == Search);
         assume (u_search.cand_valid_q);
         assume (start_ok);
+        assume (u_search.ev_valid_q);
+        assume (u_search.ev_cand_q == u_search.cand_q);
+        assume (u_search.ev_base_q == u_search.base_cols);
+        assume (u_search.ev_use_q == u_search.use_a);
+        assume (u_search.ev_a_ok_q == u_search.rows_a_ok);
+        assume (u_search.ev_b_ok_q == u_search.rows_b_ok);
+        assume (u_search.ev_shape_q == u_search.grp_shape);
+        assume (u_search.ev_x_q == u_search.grp_x);
         assume (u_search.eval_ok);
       end
     end

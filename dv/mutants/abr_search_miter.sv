@@ -104,6 +104,14 @@ module abr_search_miter
     assert (u_gold.cand_valid_q == u_mutant.cand_valid_q);
     assert (u_gold.cand_q == u_mutant.cand_q);
     assert (u_gold.cand_rows_q == u_mutant.cand_rows_q);
+    assert (u_gold.ev_valid_q == u_mutant.ev_valid_q);
+    assert (u_gold.ev_cand_q == u_mutant.ev_cand_q);
+    assert (u_gold.ev_base_q == u_mutant.ev_base_q);
+    assert (u_gold.ev_use_q == u_mutant.ev_use_q);
+    assert (u_gold.ev_a_ok_q == u_mutant.ev_a_ok_q);
+    assert (u_gold.ev_b_ok_q == u_mutant.ev_b_ok_q);
+    assert (u_gold.ev_shape_q == u_mutant.ev_shape_q);
+    assert (u_gold.ev_x_q == u_mutant.ev_x_q);
     assert (u_gold.sol_found_q == u_mutant.sol_found_q);
     assert (u_gold.sol_rows_q == u_mutant.sol_rows_q);
     assert (u_gold.sol_use_q == u_mutant.sol_use_q);
