@@ -257,8 +257,10 @@ also fires on a must-repair line that only a spare already in use could serve.
 The final allocation searches the stored entries one candidate per cycle. A
 candidate is a set of at most the free spare rows. The remaining entries'
 one-hot column identifiers are ORed and counted, saturating past the free
-spare columns, so one candidate takes one cycle. The solution is checked
-against every stored failure before it is sent.
+spare columns, so one candidate takes one cycle. The candidate's base columns
+and spare rows are registered and evaluated in the next cycle, which adds one
+cycle to each search. The solution is checked against every stored failure
+before it is sent.
 
 A lane has one search engine for its four slots. It reads the whole bitmap,
 column table and spare state of one slot through a slot multiplexer, so it
@@ -319,7 +321,7 @@ cycles, and a block without failures in one. The walk takes at most 84
 cycles. The deadline (``GroupCap``, 2,000 by default, for every analysis) is
 taken 13 cycles early so that the verdict, counted from the last element,
 lands inside it. On the 10,000 maps of the tag-group repair-rate test the
-worst analysis takes 318 cycles, because the empty global choice fits on most
+worst analysis takes 326 cycles, because the empty global choice fits on most
 maps and the allocation usually ends after one round of scoring sweeps and
 one of final sweeps.
 

@@ -573,6 +573,37 @@ The flow maps a flop without reset to DFFHQx4 (0.3645 um2), not to DFFHQNx1
 the store keeps the reset on its elements rather than a valid bit per
 element, which would cost more in read gating than it saves.
 
+Search evaluation stage
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In a full run the lane's worst path had +1.2 ps at 59 levels, from the
+allocator's state through the slot multiplexer, the group scoring of a
+candidate and the command's grant into the search's solution registers. The
+search now registers the candidate with its base columns, spare rows, extra
+rows and shape check, and evaluates them in the next cycle. Candidates and
+solutions are the same, and each search takes one cycle more. The lane
+synthesized alone (``make synth-unit UNIT=abr_lane``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Search path
+     - Slack (ps)
+     - Levels
+     - Lane area (um2)
+   * - Before
+     - 244.2
+     - 55
+     - 3,324.0
+   * - With the stage
+     - 827.7
+     - 40
+     - 3,370.1
+
+The lane's worst path is now in the merge, at +812.7 ps and 41 levels. The
+worst analysis grows from 65 to 66 cycles for the local shapes and from 318 to
+326 for a tag group (``rate_*``).
+
 What was not run
 ----------------
 

@@ -115,7 +115,7 @@ slot-reject proof that kills mutant 10),
 | Repair rate, whole tag group with global rows and common columns | 98% of exhaustive | 99.63% (9,963 of 10,000); the 37 misses are early verdicts, no uncovered repair | `make test` (`rate_tag_group`) |
 | Repair rate, data buffer | 98% of exhaustive | 100.00% (8,284 of 8,284), no uncovered repair | `make test` (`rate_dbuf`) |
 | Repair rate, tracker | 98% of exhaustive | 100.00% (8,304 of 8,304), no uncovered repair | `make test` (`rate_trk`) |
-| Analysis after the last element | 2,000 cycles | worst 65 cycles (local shapes, one slot), 318 cycles (tag group) | `make test` (`rate_*`) |
+| Analysis after the last element | 2,000 cycles | worst 66 cycles (local shapes, one slot), 326 cycles (tag group) | `make test` (`rate_*`) |
 | Bitmap depth | smallest depth meeting 98% on every shape | 6 entries | `make sweep` |
 | Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
 | Power-up with a full store | 8,000 cycles | 5,480 cycles from reset release, 245 records in two insertions filling the store | `make test` (`fuse_powerup_full`) |
