@@ -15,7 +15,8 @@ FAIL_RE = re.compile(r"^TEST FAILED (\S+)", re.M)
 
 
 def rtl_sources(root=ROOT):
-    return [l.strip() for l in (root / "rtl/abr.f").read_text().split() if l.strip()]
+    """Source files of the file list, without its options (the include folder)."""
+    return [w for w in (root / "rtl/abr.f").read_text().split() if not w.startswith("+")]
 
 
 def split_line(line):

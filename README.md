@@ -130,59 +130,47 @@ slot-reject proof that kills mutant 10),
 
 Figures missed and weaknesses:
 
-- Area: 9.05% of the served macro area (23,918.7 um2 of standard cells)
-  against a target under 4% (`make synth`), missed after two attempts. The
-  first redesigned the collar data paths (tag collar 288 to 273 um2, data
-  buffer 390 to 328 um2, tracker 261 to 233 um2), the second the local
-  analyzer (1,089 to 813 um2 each) and put the programmable March elements
-  in one store for both lanes (engines and store 902 to 533 um2). The best
-  figure of all attempts, 8.44%, is from a design without the group
-  allocator, the fuse controller and the periphery. Every unit but the
-  register block is over its budget line (per instance: tag collars 276 um2
-  against 130, data-buffer collars 330 against 215, trackers 238 against
-  150, local analyzers 813 against 190, group allocators 359 against 130;
-  in all: engines and store 533 against 350, fuse controller 267 against
-  120). The analyzer's bitmap, column table and spare state alone are 356
-  flops, about 130 um2, and the store's 320 reset flops with their write
-  and read multiplexers are 280 um2. See `doc/synthesis.rst`.
-- Core clock: one endpoint fails at the slow corner by 8.5 ps (`make synth`,
-  before placement), a path of 57 levels inside the group allocator from a
-  choice register through the assignment of the global rows. The same
-  allocator met timing with +139.6 ps in the run before the analyzer and
-  store changes, which is the best figure. The assignment needs a register
-  stage, which is not built.
-- CI is over the half hour aimed at once every unit runs at the top level:
-  `bash .ci/run` on a clean clone with an empty HOME took 51 minutes on this
-  machine's eight cores (lint 6, elab 2, formal 1, test 37, coverage under
-  1, mutants 7). The test stage is mostly the eleven top-level family builds
-  with coverage counters, 13 to 21 minutes each with eight compiling at once.
-- `branch_coverage`: 88.3% of the RTL's branches (13,501 of 15,284) against
-  90% (`make coverage` after `make test`); lines are at 98.3%. The files
-  under 90% are `abr_top` (53.3%), `abr_fuse_ctrl` (72.2%), `abr_apb_regs`
-  (81.0%), `abr_group_allocator` (84.1%), `abr_ucode_store` (87.3%),
-  `abr_march_engine` (88.1%) and `abr_local_analyzer` (89.9%). No test was
-  written for the missing branches yet.
-- `cover_bridge_tms_reset_pending`: no test applies the five-TMS reset of
-  the TAP while a register access is still pending, so this cover point of
-  the test plan is never hit.
+- Area: 8.53% of the served macro area (22,555.3 um2 of standard cells)
+  against a target under 4% (`make synth`), missed after three attempts.
+  The first redesigned the collar data paths, the second the local analyzer
+  and the microcode store, the third shared one search engine among the
+  four bitmap slots of a lane (9.03% before it). Every unit but the register
+  block is over its budget line. Per instance: tag collars 281 um2 against
+  130, data-buffer collars 325 against 205, trackers 234 against 140, bitmap
+  slots 529 against 140 (394 of it the merge), search engines 472 against
+  350, group allocators 250 against 120. See `doc/synthesis.rst`.
+- Core clock: the last full `make synth` met 2,500 ps at the slow corner
+  with +1.2 ps, on a lane path of 59 levels from the allocator's state
+  through the slot multiplexer into the search's solution registers. The
+  register stage added after that run brings the path to 40 levels and the
+  lane to +812.7 ps in `make synth-unit UNIT=abr_lane`, but the full design
+  was not synthesized again, so the chip figure with the stage is not
+  measured.
+- CI is over the half hour aimed at: see the results table.
+- `branch_coverage`: 87.8% of the RTL's branches (13,941 of 15,886) against
+  90% (`make coverage` after `make test`); lines are at 99.1%. The files
+  under 90% are `abr_top` (41.7%), `abr_fuse_ctrl` (78.1%),
+  `abr_group_allocator` (79.9%), `abr_apb_regs` (82.2%), `abr_ucode_store`
+  (87.3%), `abr_march_engine` (88.6%) and `abr_lane_ctrl` (89.6%). New
+  tests reach the fuse controller's error and retry paths, register
+  refusals and the TAP reset with a pending access. In the runs of the fuse
+  family's own builds the fuse controller reaches 99.9% of 728 branch
+  points, but the merge of every build holds 1,176 points for it, and the
+  cause of the extra points was not worked out. The allocator's new
+  sequencing has no test aimed at its fallbacks yet.
 - Mutant rows 17 and 31 (`dv/mutants/mutants.tsv`) name the same line of the
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
   line numbers. Draws now find earlier rows by their text.
+- Layout (`make pnr`): the tag collar and the register unit meet every
+  criterion at both corners. The other units had not finished when this
+  release was made (see `doc/layout.rst`), so they have no figures.
+- Gate-level (`make gate`): the test runs power-up, a March and a repair on
+  the trackers only. Fuse programming, the chain, the dump, self-test and
+  in-system test are not run on the netlist.
 
-Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv` that no
-test catches yet; two more are waived there as equivalent, with reasons).
-Both rows below are proved equivalent by `make mutant-proofs`, but the
-runner of `make mutants` takes only eqy proofs, so it still counts them as
-survivors. Row 40 is now killed by `group_two_global_lines`.
-
-- `mutant_12`: the check's column accumulation ANDed instead of ORed.
-  `dv/mutants/mutant_12.sby` shows that every column the accumulation
-  marks is on a spare column when the check reaches it, so it never decides
-  a verdict. A run of 31 cycles from any accepted candidate covers the whole
-  assignment and check, and k-induction from reset shows those candidates
-  are the only ones (22 s).
-- `mutant_41`: the reset value of the search's group flag set to 1.
-  `dv/mutants/mutant_41.sby` proves a miter of the clean and the mutated
-  search by k-induction, with every register matched except the group flag
-  while the search is idle (14 s).
+Every mutant of the table is killed by its test or proved equivalent, apart
+from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
+the formal check `abr_merge_slot_check`, rows 12 and 41 are proved by their
+SymbiYosys proofs and row 47 by its eqy proof (`make mutants` runs them for a
+row that survives its tests, `make mutant-proofs` runs them alone).
