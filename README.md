@@ -101,11 +101,23 @@ It runs `make lint`, `make elab`, `make formal` (the SymbiYosys proofs of
 failure collection and of the repair chain), `make test` (every bench built
 with line, branch and cover-point counters), `make coverage` and
 `make mutants`, and ends with one `N passed, N failed` line. `.ci/run`
-installs what these use and calls it. `make mutant-proofs` (the equivalence
-proofs of the mutant table alone, the bounded check behind mutant 12 and the
-slot-reject proof that kills mutant 10),
-`make sweep` (bitmap sizing), `make synth` and `make synth-unit UNIT=<module>`
-(both need `$FLOW_HOME`) run outside CI.
+installs what these use and calls it. `make mutant-proofs` (the proofs of
+the mutant table alone and the slot-reject check that kills mutant 10),
+`make sweep` (bitmap sizing), `make synth`, `make synth-unit UNIT=<module>`,
+`make pnr` (layout unit by unit, `doc/layout.rst`) and `make gate` (the
+synthesized netlist in Icarus, which takes about 20 minutes) run outside CI.
+The last four need `$FLOW_HOME`.
+
+## Layout
+
+The whole design is far past the specification's 40,000 cells for one layout
+run and holds 248 fakeram7 macros, so `make pnr` takes it unit by unit at
+full size, each unit from `syn/config.mk` and `syn/constraint.sdc`, the same
+files as `make synth`: one collar of each shape with its macros, the
+scheduler with the microcode store, the register block with the TAP and
+bridge, the fuse controller with the repair bus, chain, self-test and dump,
+and one lane. No unit needs a reduced size. The results are in
+`doc/layout.rst`.
 
 ## Measured results
 
@@ -115,16 +127,18 @@ slot-reject proof that kills mutant 10),
 | Repair rate, whole tag group with global rows and common columns | 98% of exhaustive | 99.63% (9,963 of 10,000); the 37 misses are early verdicts, no uncovered repair | `make test` (`rate_tag_group`) |
 | Repair rate, data buffer | 98% of exhaustive | 100.00% (8,284 of 8,284), no uncovered repair | `make test` (`rate_dbuf`) |
 | Repair rate, tracker | 98% of exhaustive | 100.00% (8,304 of 8,304), no uncovered repair | `make test` (`rate_trk`) |
-| Analysis after the last element | 2,000 cycles | worst 66 cycles (local shapes, one slot), 326 cycles (tag group) | `make test` (`rate_*`) |
+| Analysis after the last element, one search engine per lane | 2,000 cycles | worst 326 cycles (tag group), 168 (tag banks), 184 (data buffers) and 181 (trackers) for a group of four local-only memories analyzed together; 66 for one local-only memory alone | `make test` (`rate_*`, `rate_*_group4`) |
 | Bitmap depth | smallest depth meeting 98% on every shape | 6 entries | `make sweep` |
 | Retest after repair | zero failures on all 48 memories | zero, with functional data checked | `make test` (`repair_all_random`, `repair_all_random_order`) |
 | Power-up with a full store | 8,000 cycles | 5,480 cycles from reset release, 245 records in two insertions filling the store | `make test` (`fuse_powerup_full`) |
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
-| Core clock at the slow corner | 2,500 ps | worst setup slack -8.5 ps, 1 failing endpoint of 26,584 (in the group allocator), before placement | `make synth` |
+| Core clock at the slow corner | 2,500 ps | worst setup slack +1.2 ps, no failing endpoint of 26,100, before placement and before the lane's last register stage; the lane with that stage +812.7 ps alone | `make synth`, `make synth-unit UNIT=abr_lane` |
+| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by the tag collar and the register unit; the other units not finished (see Known issues) | `make pnr` |
+| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 118 checks passed on the netlist of the design before the shared search engine: outputs known, power-up from a fuse image, March C- and a repair with retest on the trackers (Icarus, about 20 minutes); not run on the final netlist | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 98.3% (2,972 of 3,024), branches 88.3% (13,501 of 15,284), 51 of 52 cover points hit | `make coverage` |
 | CI time | half an hour | 51 minutes, 272 passed, 0 failed | `bash .ci/run` |
-| Standard-cell area | under 4% of served macro area | 9.05% (23,918.7 um2 of 264,385 um2) | `make synth` |
+| Standard-cell area | under 4% of served macro area | 8.53% (22,555.3 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
 
 ## Known issues
 
