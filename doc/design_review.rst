@@ -66,7 +66,7 @@ test or run that covers it.
      - A tag-group search over every row set overran 2,000 cycles sevenfold.
      - serious
      - Extra rows per block limited to the global rows left over, one
-       candidate per cycle, cycle cap.
+       candidate per cycle, one deadline for the whole analysis.
      - ``rate_tag_group`` (worst analysis cycles printed against 2,000 for every shape by ``rate_*``), ``group_cycle_cap``; analyzer bench ``group_cap``
    * - 8
      - A reset while a header is programmed leaves a word that fails its

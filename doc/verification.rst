@@ -21,7 +21,7 @@ Verilator inlines every task into the process that calls it, so each family
 becomes one large generated function, and with a process per family these
 land in separate files that compile in parallel. A list line may carry
 ``-G`` parameters, and each set of them is a further build of the family that
-uses it (the build options and the group cycle cap), which calls only that
+uses it (the build options and the short analysis deadline), which calls only that
 family's dispatch. A run of ``scripts/run_tests.py`` with ``--only`` or
 ``--bench top_<family>`` builds each family it reaches alone, which is
 quicker for a local run, and ``make mutants`` builds a top-level test the
