@@ -136,7 +136,7 @@ and one lane. No unit needs a reduced size. The results are in
 | Core clock at the slow corner | 2,500 ps | worst setup slack +1.2 ps, no failing endpoint of 26,100, before placement and before the lane's last register stage; the lane with that stage +812.7 ps alone | `make synth`, `make synth-unit UNIT=abr_lane` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by the tag collar and the register unit; the other units not finished (see Known issues) | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 118 checks passed on the netlist of the design before the shared search engine: outputs known, power-up from a fuse image, March C- and a repair with retest on the trackers (Icarus, about 20 minutes); not run on the final netlist | `make gate` |
-| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 98.3% (2,972 of 3,024), branches 88.3% (13,501 of 15,284), 51 of 52 cover points hit | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.1% (3,071 of 3,099), branches 87.9% (14,031 of 15,966), 52 of 52 cover points hit | `make coverage` |
 | CI time | half an hour | 51 minutes, 272 passed, 0 failed | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 8.53% (22,555.3 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
 
@@ -161,10 +161,10 @@ Figures missed and weaknesses:
   was not synthesized again, so the chip figure with the stage is not
   measured.
 - CI is over the half hour aimed at: see the results table.
-- `branch_coverage`: 87.8% of the RTL's branches (13,941 of 15,886) against
+- `branch_coverage`: 87.9% of the RTL's branches (14,031 of 15,966) against
   90% (`make coverage` after `make test`); lines are at 99.1%. The files
   under 90% are `abr_top` (41.7%), `abr_fuse_ctrl` (78.1%),
-  `abr_group_allocator` (79.9%), `abr_apb_regs` (82.2%), `abr_ucode_store`
+  `abr_group_allocator` (80.1%), `abr_apb_regs` (82.2%), `abr_ucode_store`
   (87.3%), `abr_march_engine` (88.6%) and `abr_lane_ctrl` (89.6%). New
   tests reach the fuse controller's error and retry paths, register
   refusals and the TAP reset with a pending access. In the runs of the fuse
