@@ -137,7 +137,7 @@ and one lane. No unit needs a reduced size. The results are in
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by the tag collar and the register unit; the other units not finished (see Known issues) | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 118 checks passed on the netlist of the design before the shared search engine: outputs known, power-up from a fuse image, March C- and a repair with retest on the trackers (Icarus, about 20 minutes); not run on the final netlist | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.1% (3,071 of 3,099), branches 87.9% (14,031 of 15,966), 52 of 52 cover points hit | `make coverage` |
-| CI time | half an hour | 51 minutes, 272 passed, 0 failed | `bash .ci/run` |
+| CI time | half an hour | 39 minutes, 298 passed, 0 failed, on eight cores with two layout runs beside it (51 minutes before the shared top-level build) | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 8.53% (22,555.3 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
 
 ## Known issues
@@ -160,7 +160,10 @@ Figures missed and weaknesses:
   lane to +812.7 ps in `make synth-unit UNIT=abr_lane`, but the full design
   was not synthesized again, so the chip figure with the stage is not
   measured.
-- CI is over the half hour aimed at: see the results table.
+- CI time: `bash .ci/run` on a clean clone with an empty HOME took 39
+  minutes on this machine's eight cores, over the half hour aimed at. Two
+  layout runs (six threads) were going beside it, so the figure on an idle
+  machine was not measured.
 - `branch_coverage`: 87.9% of the RTL's branches (14,031 of 15,966) against
   90% (`make coverage` after `make test`); lines are at 99.1%. The files
   under 90% are `abr_top` (41.7%), `abr_fuse_ctrl` (78.1%),
