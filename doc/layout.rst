@@ -170,11 +170,17 @@ pass with 1,541 violations and its last with none.
 What was not run
 ----------------
 
-* The data-buffer and tracker collars and the scheduler had not finished
-  layout when these notes were written, so they have no figures here. The
-  fuse unit's first run stopped at pin placement, because its core at 40%
-  utilization was too small for its pins. The run at 20% had not finished.
-* The lane, whose RTL is not yet in the repository.
+* The lane (about 25,000 cells, under the specification's limit, so at full
+  size) and the scheduler unit were in detailed routing when this release
+  was made, on the design before the search's evaluation stage. They have no
+  figures yet.
+* The data-buffer and tracker collars have not run to the end. The fuse
+  unit's first run stopped at pin placement, because its core at 40%
+  utilization was too small for its 1,444 pins, and the run at 20% has not
+  been made.
+* The register unit ran on the register block before its second copy of a
+  deferred TAP request was removed. The block is smaller since, and its
+  layout was not repeated.
 * The whole design in one layout, which is far past the specification's
   40,000 cells.
 * Gate-level simulation of the routed units.
