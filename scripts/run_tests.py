@@ -50,7 +50,7 @@ def top_bench(root, params, lists):
     """
     binds = [str(p.relative_to(root)) for p in sorted(root.glob("dv/formal/*_sva.sv"))]
     binds += ["dv/tb/abr_cover.sv"]
-    words = ["top"] + ([lists[0].stem] if len(lists) == 1 and params else [])
+    words = ["top"] + ([lists[0].stem] if len(lists) == 1 else [])
     name = "_".join(words + [p[2:].replace("=", "") for p in params])
     defines = [f"+define+ABR_TB_FAMILY_DISPATCH={lists[0].stem}_dispatch"] \
         if len(lists) == 1 else []
@@ -61,10 +61,7 @@ def family_benches(root=ROOT):
     """One build of each family alone, for a quick local run of that family."""
     found = []
     for params, lists in top_lists(root).items():
-        for lst in lists:
-            bench = top_bench(root, params, [lst])
-            name = "_".join(["top", lst.stem] + [p[2:].replace("=", "") for p in params])
-            found.append((name,) + bench[1:])
+        found += [top_bench(root, params, [lst]) for lst in lists]
     return found
 
 
