@@ -267,10 +267,23 @@ counters are turned off in the testbench sources by
 ``dv/coverage/abr_coverage.vlt``, because in the inlined test tasks of a
 top-level build they made the largest generated C++ file 45% larger.
 ``make coverage`` merges the files of every listed test with
-``verilator_coverage``, writes the merged data as an lcov file and as annotated
-sources in ``build/coverage``, keeps the points of ``rtl/`` and compares the
-line and the branch figure each with the 90% target. It prints one line per
-cover point and ends with a tally in the form of ``make test``. A listed test
+``verilator_coverage`` and then keeps one point per source location (file,
+line, column, type and comment), with the counts of all its copies added.
+Every instance of a module and every build variant of it holds its own copy
+of each point, and a parameter or a build option gives the module a name of
+its own, so without this step the same branch was counted once for each
+bench and option build that holds the module, and the copies in the option
+builds, each run by one test, stayed unhit. Code that only one variant
+elaborates (a generate branch) has source locations of its own, so its points
+stay counted. A point is hit when any test of any build hits it. The merged
+points are written as ``build/coverage/source.dat``, as an lcov file and as
+annotated sources. A line counts as hit when any point on it is hit. The
+branch points are the arms of every decision: the taken and the not-taken
+outcome of each ``if``, both outcomes of each conditional operator and each
+case item, one point each. Only the points of ``rtl/`` count, and the line
+and the branch figure are each compared with the 90% target. The script
+prints one line per cover point and ends with a tally in the form of
+``make test``. A listed test
 without a data file, an RTL module in no data, an empty merge, a stale
 exclusion and an unhit cover point fail the target. A known failing test may
 lack its data file.
@@ -361,8 +374,7 @@ themselves and have no cover point.
 
 The figures below were measured by ``make coverage`` in a clean run of
 ``.ci/run``, after ``make test`` had run every listed test with the counters
-on. Branch points are counted per build variant, so a line that a parameter
-unrolls or removes adds points of its own.
+on.
 
 .. list-table::
    :header-rows: 1

@@ -53,22 +53,50 @@ def read_exclusions():
 
 
 def read_info(info):
-    """Line and branch points of the RTL as {file: {"lines": {row: n}, "branches": [...]}}."""
+    """Lines of the RTL as {file: {"lines": {row: n}, "branches": []}}."""
     files, current = {}, None
     for line in info.read_text().splitlines():
         if line.startswith("SF:"):
             path = line[3:]
             current = files.setdefault(path, {"lines": {}, "branches": []}) \
                 if path.startswith("rtl/") else None
-        elif current is None:
-            continue
-        elif line.startswith("DA:"):
+        elif current is not None and line.startswith("DA:"):
             row, count = line[3:].split(",")[:2]
             current["lines"][int(row)] = current["lines"].get(int(row), 0) + int(count)
-        elif line.startswith("BRDA:"):
-            row, _, name, taken = line[5:].split(",")
-            current["branches"].append((int(row), name, 0 if taken == "-" else int(taken)))
     return files
+
+
+def is_branch(kind, name):
+    """One arm of a decision: either outcome of an if or a conditional, or a case item."""
+    return kind == "branch" or (kind == "line" and name == "case")
+
+
+def merge_copies(merged, unified):
+    """Write the merged data with one point per source location, and return its points.
+
+    Every instance of a module and every build variant of it (a parameter or
+    a build option gives the module a name of its own) holds its own copy of
+    each point. A point is kept once per file, line, column, type and
+    comment, with the counts of all its copies added, so it is hit when any
+    build hits it. The points come back as {(file, line, column, type,
+    comment): count}.
+    """
+    points, texts = {}, {}
+    for line in merged.read_text(errors="surrogateescape").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = [field.split("\x02", 1) for field in match.group(1).split("\x01")[1:]]
+        keys = dict(field for field in fields if len(field) == 2)
+        where = tuple(keys.get(k, "") for k in ("f", "l", "n", "t", "o"))
+        points[where] = points.get(where, 0) + int(match.group(2))
+        if where not in texts:
+            kept = [[name, re.sub(r"__\w+$", "", value) if name == "page" else value]
+                    for name, value in fields if name != "h"]
+            texts[where] = "".join(f"\x01{name}\x02{value}" for name, value in kept)
+    body = "".join(f"C '{texts[where]}' {count}\n" for where, count in points.items())
+    unified.write_text("# SystemC::Coverage-3\n" + body, errors="surrogateescape")
+    return points
 
 
 def read_user_points(merged):
@@ -114,23 +142,29 @@ def main():
         return 1
 
     merged = out / "merged.dat"
+    unified = out / "source.dat"
     info = out / "merged.info"
-    for path in (merged, info):
+    for path in (merged, unified, info):
         path.unlink(missing_ok=True)
     steps = [["verilator_coverage", "--write", str(merged)] + [str(f) for f in found],
-             ["verilator_coverage", "--write-info", str(info), str(merged)],
+             ["verilator_coverage", "--write-info", str(info), str(unified)],
              ["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1",
-              str(merged)]]
-    for cmd in steps:
+              str(unified)]]
+    for number, cmd in enumerate(steps):
         res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
         if res.returncode != 0:
             print(f"FAIL coverage: {cmd[0]} {cmd[1]} failed\n{res.stdout}{res.stderr}")
             print("0 passed, 1 failed")
             return 1
+        if number == 0:
+            points = merge_copies(merged, unified)
 
     # LINES AND BRANCHES
     excluded, errors = read_exclusions()
     files = read_info(info)
+    for (path, row, _, kind, name), count in points.items():
+        if path in files and is_branch(kind, name):
+            files[path]["branches"].append((int(row), name, count))
     if not files or not any(f["lines"] for f in files.values()):
         errors.append(f"no RTL line in {os.path.relpath(info, ROOT)}")
     used = set()
