@@ -678,6 +678,102 @@ module abr_tap_tb;
     end
   endtask
 
+  // Scans that leave Shift for Pause and come back. A pause follows the shift
+  // edge of every bit index set in pause_after, and pause_at_end adds one
+  // between the last bit and Update, so Exit2 is left both ways. TDI toggles
+  // while paused and must not reach the register.
+  task automatic paused_scan(input bit ir, input int bits, input logic [63:0] data_in,
+                             input logic [63:0] pause_after, input bit pause_at_end,
+                             output logic [63:0] data_out);
+    logic out_bit;
+    logic en;
+    data_out = '0;
+    if (!at_select) clock_tms(1'b1);
+    if (ir) clock_tms(1'b1);
+    clock_tms(1'b0);
+    clock_tap(1'b0, 1'b0, out_bit, en);
+    for (int i = 0; i < bits; i++) begin
+      bit last;
+      bit leave;
+      last  = i == bits - 1;
+      leave = last || pause_after[i];
+      clock_tap(leave, data_in[i], out_bit, en);
+      if (en !== 1'b1) fail($sformatf("tdo_en_o low at shift bit %0d", i));
+      data_out[i] = out_bit;
+      if (leave && (!last || pause_at_end)) begin
+        int cycles;
+        cycles = 1 + (i % 4);
+        clock_tap(1'b0, $urandom_range(0, 1), out_bit, en);
+        if (en !== 1'b0) fail($sformatf("tdo_en_o high in Exit1 after bit %0d", i));
+        repeat (cycles) begin
+          clock_tap(1'b0, $urandom_range(0, 1), out_bit, en);
+          if (en !== 1'b0) fail($sformatf("tdo_en_o high in Pause after bit %0d", i));
+        end
+        clock_tap(1'b1, $urandom_range(0, 1), out_bit, en);
+        if (en !== 1'b0) fail($sformatf("tdo_en_o high in Pause after bit %0d", i));
+        // Exit2 goes back to Shift, or to Update after the last bit
+        clock_tap(last, $urandom_range(0, 1), out_bit, en);
+        if (en !== 1'b0) fail($sformatf("tdo_en_o high in Exit2 after bit %0d", i));
+      end else if (last) begin
+        clock_tap(1'b1, 1'b0, out_bit, en);
+        if (en !== 1'b0) fail("tdo_en_o high in Exit1");
+      end
+    end
+    clock_tms(1'b0);
+    at_select = 1'b0;
+    if (!ir) launch_time = $realtime;
+  endtask
+
+  task automatic test_pause();
+    answer_t        answer;
+    logic    [63:0] in;
+    logic    [63:0] out;
+    logic    [31:0] value;
+    int             start_count;
+
+    // BYPASS, then IDCODE through an instruction scan paused in its middle
+    ir_scan(CodeBypass);
+    paused_scan(1'b1, 4, 64'(CodeIdcode), 64'b0010, 1'b0, out);
+    if (out[3:0] !== SpecIrCapture) fail($sformatf("paused Capture-IR gave %b", out[3:0]));
+    in = {$urandom, $urandom};
+    paused_scan(1'b0, 40, in, 64'h0000_0000_8010_0080, 1'b1, out);
+    if (out[31:0] !== SpecIdcode) fail($sformatf("paused IDCODE scan gave %h", out[31:0]));
+    if (out[39:32] !== in[7:0]) fail("paused IDCODE scan lost or added a bit");
+
+    // Pauses after every instruction bit and before Update-IR
+    paused_scan(1'b1, 4, 64'(CodeBypass), 64'b0111, 1'b1, out);
+    if (out[3:0] !== SpecIrCapture) fail($sformatf("paused Capture-IR gave %b", out[3:0]));
+    in = {$urandom, $urandom};
+    paused_scan(1'b0, 16, in, 64'b0001_0000_0001, 1'b0, out);
+    if (out[0] !== 1'b0) fail("BYPASS after a paused instruction scan did not capture 0");
+    if (out[15:1] !== in[14:0]) fail("paused BYPASS scan is not one bit long");
+
+    // A REGACC write paused in its data and before Update-DR launches once, at
+    // Update-DR, with the bits shifted around the pauses
+    ir_scan(CodeRegacc);
+    for (int i = 0; i < 8; i++) begin
+      value       = $urandom;
+      start_count = executed;
+      paused_scan(1'b0, RegaccBits, 64'({value, AddrScratch, 1'b1}), 64'(1) << (3 + 5 * i), 1'b1,
+                  out);
+      if (executed != start_count) fail("access served before its scan ended");
+      repeat (2) clock_tms(1'b0);
+      if (executed != start_count + 1) fail("paused write not served exactly once");
+      regacc(1'b0, AddrConst, '0, 2, answer);
+      expect_answer(answer, 1'b1, 1'b0, 1'b0, '0, "answer of the paused write");
+      paused_scan(1'b0, RegaccBits, 64'({32'h0, AddrId, 1'b0}), 64'(1) << (12 + 4 * i), 1'b0, out);
+      if (out[2:0] !== 3'b001 || out[44:13] !== ConstValue) begin
+        fail($sformatf("paused capture of the read of a constant: %h", out[44:0]));
+      end
+      repeat (2) clock_tms(1'b0);
+      regacc(1'b0, AddrId, '0, 2, answer);
+      expect_answer(answer, 1'b1, 1'b0, 1'b0, IdValue, "read of ID launched by a paused scan");
+      regacc(1'b0, AddrScratch, '0, 2, answer);
+      regacc(1'b0, AddrId, '0, 2, answer);
+      expect_answer(answer, 1'b1, 1'b0, 1'b0, value, "register written by a paused scan");
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -700,6 +796,7 @@ module abr_tap_tb;
       "tap_unit_trst_access": test_trst();
       "tap_unit_core_reset_access": test_core_reset();
       "tap_unit_tms_reset_pending": test_tms_reset_pending();
+      "tap_unit_pause": test_pause();
       default: fail("unknown test");
     endcase
     repeat (4) @(posedge tck);
