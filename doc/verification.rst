@@ -184,7 +184,8 @@ Cover points are the cases each test must reach.
        the request dropped, polling, ``tdo_o`` timing, ``trst_ni`` and the
        five-TMS reset in mid-access, ``rst_ni`` pulses in mid-access, an
        access while ``rst_ni`` is low, launches on the edges after ``rst_ni``
-       rises
+       rises, instruction and data scans paused in Pause-IR and Pause-DR and
+       resumed through Exit2 to Shift and to Update
      - ``tap_*``
    * - Fuse store
      - round trip across three insertions with lane repairs and a new fault
