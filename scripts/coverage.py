@@ -81,7 +81,7 @@ def merge_copies(merged, unified):
     build hits it. The points come back as {(file, line, column, type,
     comment): count}.
     """
-    points, texts = {}, {}
+    points, fields_of, spans = {}, {}, {}
     for line in merged.read_text(errors="surrogateescape").splitlines():
         match = re.match(r"C '(.*)' (\d+)$", line)
         if not match:
@@ -90,11 +90,23 @@ def merge_copies(merged, unified):
         keys = dict(field for field in fields if len(field) == 2)
         where = tuple(keys.get(k, "") for k in ("f", "l", "n", "t", "o"))
         points[where] = points.get(where, 0) + int(match.group(2))
-        if where not in texts:
-            kept = [[name, re.sub(r"__\w+$", "", value) if name == "page" else value]
-                    for name, value in fields if name != "h"]
-            texts[where] = "".join(f"\x01{name}\x02{value}" for name, value in kept)
-    body = "".join(f"C '{texts[where]}' {count}\n" for where, count in points.items())
+        # The lines a statement covers are kept from every copy
+        span = spans.setdefault(where, set())
+        for part in filter(None, keys.get("S", "").split(",")):
+            first, _, last = part.partition("-")
+            span.update(range(int(first), int(last or first) + 1))
+        fields_of.setdefault(where, [field for field in fields
+                                     if len(field) == 2 and field[0] != "h"])
+    body = ""
+    for where, count in points.items():
+        text = ""
+        for name, value in fields_of[where]:
+            if name == "page":
+                value = re.sub(r"__\w+$", "", value)
+            elif name == "S":
+                value = ",".join(str(row) for row in sorted(spans[where]))
+            text += f"\x01{name}\x02{value}"
+        body += f"C '{text}' {count}\n"
     unified.write_text("# SystemC::Coverage-3\n" + body, errors="surrogateescape")
     return points
 
