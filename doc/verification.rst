@@ -196,8 +196,10 @@ Cover points are the cases each test must reach.
        full store; every store word and strobe against the C model's
        encoding, the enable and ``REP_STATUS.FUSED`` of every spare against
        the C model's spare state, a programmed spare read as fused and a
-       spare enabled over ``REP_WR`` as not fused
-     - ``fuse_*``
+       spare enabled over ``REP_WR`` as not fused, the same power-up walk of
+       a full store and of a store with skipped words in the builds without
+       fuse programming, where a program command blows nothing
+     - ``fuse_*``, ``opt_no_fuseprog_powerup``, ``opt_minimal_powerup``
    * - Repair chain
      - readout equal to the C model's image and leaving the state unchanged,
        readout word left unread, load steering functional data, load

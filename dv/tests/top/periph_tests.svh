@@ -1812,6 +1812,67 @@ task automatic periph_opt_smoke();
   pe_ready_follows = 1'b0;
 endtask
 
+// The power-up read and broadcast of a build without fuse programming, which
+// the specification leaves unchanged: a full store of the largest record mix,
+// then a store whose walk skips a word that is no header, a header whose
+// complement fails and an insertion whose trailer fails. Every result comes
+// from the C model's walk. A program command is refused, blows nothing and
+// leaves the store, the append pointer and the record count as they were.
+task automatic opt_fuse_powerup();
+  abr_rep_rec_t        recs   [$];
+  logic         [31:0] words  [$];
+  logic         [31:0] prior;
+  logic         [31:0] status;
+  bit                  err;
+  int                  built;
+  int                  pos;
+
+  if (HasFuseProg) tb_fatal($sformatf("%s runs on a build without fuse programming", test_name));
+
+  // Full store
+  fuse_dpi_reset();
+  tb_check(fuse_dpi_selftest() == 0, "fuse C model self-check");
+  built = fuse_dpi_build_full(3);
+  tb_check(built > 0, "C model could not build the full store");
+  fuse_store_from_model();
+  fuse_powerup_check("full store without fuse programming");
+  tb_check(fuse_dpi_walk() == built, $sformatf(
+           "full store: C model walk broadcasts %0d of %0d records", fuse_dpi_walk(), built));
+
+  // Refused program command
+  reg_read(RegFuseStatus, prior);
+  apb_write(RegFuseCtrl, 32'h1, err);
+  tb_check(err, "FUSE_CTRL.PROGRAM accepted in a build without fuse programming");
+  tb_idle(200);
+  tb_check(fuse_pulses == 0 && fuse_prog !== 1'b1,
+           "fuse strobe in a build without fuse programming");
+  fuse_compare_store("store after a refused program command");
+  reg_read(RegFuseStatus, status);
+  tb_check(status == (prior | 32'h1 << FuseStRefused), $sformatf(
+           "FUSE_STATUS 0x%08h after a refused program command, 0x%08h first", status, prior));
+
+  // Store with skipped words
+  fuse_dpi_reset();
+  pos = 1;  // word 0 blank
+  fuse_dpi_poke(pos++, int'(32'hDEAD_BEEF));
+  fuse_dpi_poke(pos++, int'({8'hFF, 8'h01, 8'hFA, 8'h05}));
+  recs = '{repair_rec(RepLocRow, 8, 0, 0, 5), repair_rec(RepComCol, 5, 1, 3, 11)};
+  fuse_insertion(recs, -1, 8'hA5, 8'h00, words);
+  words[words.size()-1] = words[words.size()-1] ^ 32'h1;
+  fuse_poke_words(pos, words);
+  fuse_set_a(recs);
+  fuse_insertion(recs, -1, 8'hA5, 8'h00, words);
+  fuse_poke_words(pos, words);
+  fuse_set_b(recs);
+  fuse_insertion(recs, -1, 8'hA5, 8'h00, words);
+  fuse_poke_words(pos, words);
+  fuse_store_from_model();
+  fuse_powerup_check("skipped words without fuse programming");
+  tb_check(fuse_dpi_walk() == 13, $sformatf(
+           "skipped words: C model walk broadcasts %0d records, 13 expected", fuse_dpi_walk()));
+  tb_check(fuse_pulses == 0, $sformatf("%0d fuse strobes without fuse programming", fuse_pulses));
+endtask
+
 // DISPATCH
 task automatic periph_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -1840,6 +1901,7 @@ task automatic options_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
     "opt_no_selftest", "opt_no_fuseprog", "opt_no_dump", "opt_minimal": periph_opt_smoke();
+    "opt_no_fuseprog_powerup", "opt_minimal_powerup": opt_fuse_powerup();
     default: found = 1'b0;
   endcase
 endtask
