@@ -403,7 +403,7 @@ items of its functions ``last_op`` and ``elem_op``, whose counters stay at
 zero although both functions run in every March. Counted per copy as before,
 the data of the clean run alone gave 87.9% of 15,966 points, since every
 bench and build variant added copies of the same points, and the option
-builds, run by one test each, left their copies mostly unhit.
+builds, then run by one test each, left their copies mostly unhit.
 
 Mutants
 -------
