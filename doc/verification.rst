@@ -276,7 +276,7 @@ Every instance of a module and every build variant of it holds its own copy
 of each point, and a parameter or a build option gives the module a name of
 its own, so without this step the same branch was counted once for each
 bench and option build that holds the module, and the copies in the option
-builds, each run by one test, stayed unhit. Code that only one variant
+builds, each run by one or two tests, stayed mostly unhit. Code that only one variant
 elaborates (a generate branch) has source locations of its own, so its points
 stay counted. A point is hit when any test of any build hits it. The merged
 points are written as ``build/coverage/source.dat``, as an lcov file and as
