@@ -184,7 +184,8 @@ Cover points are the cases each test must reach.
        the request dropped, polling, ``tdo_o`` timing, ``trst_ni`` and the
        five-TMS reset in mid-access, ``rst_ni`` pulses in mid-access, an
        access while ``rst_ni`` is low, launches on the edges after ``rst_ni``
-       rises
+       rises, instruction and data scans paused in Pause-IR and Pause-DR and
+       resumed through Exit2 to Shift and to Update
      - ``tap_*``
    * - Fuse store
      - round trip across three insertions with lane repairs and a new fault
@@ -195,8 +196,10 @@ Cover points are the cases each test must reach.
        full store; every store word and strobe against the C model's
        encoding, the enable and ``REP_STATUS.FUSED`` of every spare against
        the C model's spare state, a programmed spare read as fused and a
-       spare enabled over ``REP_WR`` as not fused
-     - ``fuse_*``
+       spare enabled over ``REP_WR`` as not fused, the same power-up walk of
+       a full store and of a store with skipped words in the builds without
+       fuse programming, where a program command blows nothing
+     - ``fuse_*``, ``opt_no_fuseprog_powerup``, ``opt_minimal_powerup``
    * - Repair chain
      - readout equal to the C model's image and leaving the state unchanged,
        readout word left unread, load steering functional data, load
@@ -267,10 +270,23 @@ counters are turned off in the testbench sources by
 ``dv/coverage/abr_coverage.vlt``, because in the inlined test tasks of a
 top-level build they made the largest generated C++ file 45% larger.
 ``make coverage`` merges the files of every listed test with
-``verilator_coverage``, writes the merged data as an lcov file and as annotated
-sources in ``build/coverage``, keeps the points of ``rtl/`` and compares the
-line and the branch figure each with the 90% target. It prints one line per
-cover point and ends with a tally in the form of ``make test``. A listed test
+``verilator_coverage`` and then keeps one point per source location (file,
+line, column, type and comment), with the counts of all its copies added.
+Every instance of a module and every build variant of it holds its own copy
+of each point, and a parameter or a build option gives the module a name of
+its own, so without this step the same branch was counted once for each
+bench and option build that holds the module, and the copies in the option
+builds, each run by one or two tests, stayed mostly unhit. Code that only one variant
+elaborates (a generate branch) has source locations of its own, so its points
+stay counted. A point is hit when any test of any build hits it. The merged
+points are written as ``build/coverage/source.dat``, as an lcov file and as
+annotated sources. A line counts as hit when any point on it is hit. The
+branch points are the arms of every decision: the taken and the not-taken
+outcome of each ``if``, both outcomes of each conditional operator and each
+case item, one point each. Only the points of ``rtl/`` count, and the line
+and the branch figure are each compared with the 90% target. The script
+prints one line per cover point and ends with a tally in the form of
+``make test``. A listed test
 without a data file, an RTL module in no data, an empty merge, a stale
 exclusion and an unhit cover point fail the target. A known failing test may
 lack its data file.
@@ -359,10 +375,10 @@ The cases of the test plan that compare results with the C model (records,
 store words, chain images, solver outcomes) are checked by the tests
 themselves and have no cover point.
 
-The figures below were measured by ``make coverage`` in a clean run of
-``.ci/run``, after ``make test`` had run every listed test with the counters
-on. Branch points are counted per build variant, so a line that a parameter
-unrolls or removes adds points of its own.
+The figures below were measured by ``make coverage`` on the data files of a
+clean run of ``.ci/run``, in which ``make test`` had run every listed test
+with the counters on, and the file of ``tap_unit_pause``, which was added
+after that run.
 
 .. list-table::
    :header-rows: 1
@@ -371,23 +387,23 @@ unrolls or removes adds points of its own.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 98.3% (2,972 of 3,024)
+     - 99.1% (3,071 of 3,099)
      - 90%
    * - Branches of ``rtl/``
-     - 88.3% (13,501 of 15,284), missed
+     - 97.6% (1,162 of 1,190)
      - 90%
    * - Cover points hit
-     - 51 of 52
+     - 52 of 52
      - all
 
-The stage takes a few seconds. Most branch misses come from the build
-variants of the options family, each run by one test. The top level (53.3%),
-the fuse controller (72.2%), the register block (81.0%), the group allocator
-(84.1%), the microcode store (87.3%), the March engine (88.1%) and the local
-analyzer (89.9%) are under the target, and every other file is above it.
-``cover_bridge_tms_reset_pending`` is never hit: no test reaches
-Test-Logic-Reset while the bridge still holds an access, although the TAP
-tests give the five-TMS reset right after a launch to reach that case.
+The stage takes a few seconds. The lowest files are the March engine (90.1%
+of its branches) and the group allocator (92.7%), and every other file is
+above 95%. The nine branch points that the March engine misses are the case
+items of its functions ``last_op`` and ``elem_op``, whose counters stay at
+zero although both functions run in every March. Counted per copy as before,
+the data of the clean run alone gave 87.9% of 15,966 points, since every
+bench and build variant added copies of the same points, and the option
+builds, then run by one test each, left their copies mostly unhit.
 
 Mutants
 -------
