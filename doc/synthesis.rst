@@ -10,8 +10,9 @@ collars included, is standard cells. The run is::
    make synth BUILD=build
 
 It needs ``$FLOW_HOME`` to point at OpenROAD-flow-scripts. Our last run took
-about 50 minutes with ``NUM_CORES=2`` on a machine shared with other builds,
-most of it in ABC (an earlier run took 21 minutes on four cores). The flow works
+about 60 minutes with ``NUM_CORES=1`` on a machine shared with layout runs and
+other builds, most of it in ABC (an earlier run took 21 minutes on four
+cores). The flow works
 in ``$(BUILD)/synth``, and the summary printed at the end is also written to
 ``synth_summary.txt`` there.
 
@@ -78,10 +79,190 @@ The exceptions are:
 Results
 -------
 
+Evaluation stage
+~~~~~~~~~~~~~~~~
+
+The last ``make synth`` ran on the design as it stands: one search engine per
+lane with the register stage of its candidate evaluation, and the
+allocator's staged global-row assignment. It met the core clock at the slow
+corner with 409.3 ps to spare, so no path is within 100 ps of the period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Standard-cell area, macros excluded
+     - 22,373.4 um2
+   * - Ratio to the served arrays at fakeram7_2048x39 density (target under 4%)
+     - 8.46%, missed
+   * - Ratio to the macros tiled (517,010.0 um2)
+     - 4.33%
+   * - Worst setup slack at WC, core clock 2,500 ps
+     - +409.3 ps, no failing endpoint of 26,148
+
+The five worst paths are the APB read data at the top level, from
+``psel_i`` to ``prdata_o``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Levels
+     - Start
+     - End
+   * - 409.3
+     - 14
+     - ``psel_i``
+     - ``prdata_o[15]``
+   * - 420.5
+     - 14
+     - ``psel_i``
+     - ``prdata_o[31]``
+   * - 428.3
+     - 14
+     - ``psel_i``
+     - ``prdata_o[23]``
+   * - 428.3
+     - 14
+     - ``psel_i``
+     - ``prdata_o[22]``
+   * - 433.1
+     - 13
+     - ``psel_i``
+     - ``prdata_o[10]``
+
+The worst path of each unit, by the unit of its endpoint:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Levels
+     - Start
+     - End
+   * - Top level (APB read data)
+     - 409.3
+     - 14
+     - ``psel_i``
+     - ``prdata_o[15]``
+   * - Lane
+     - 774.6
+     - 41
+     - ``g_lane[0].u_lane.u_allocator/state_q[2]``
+     - ``g_lane[0].u_lane.u_search/ev_x_q[0]``
+   * - Fuse controller
+     - 818.5
+     - 26
+     - ``penable_i``
+     - ``u_fuse_ctrl/nrec_q[4]``
+   * - Microcode store
+     - 965.4
+     - 22
+     - ``psel_i``
+     - ``u_ucode_store/elem_q[246]``
+   * - Repair chain
+     - 983.4
+     - 22
+     - ``psel_i``
+     - ``u_repair_chain.position_q[9]``
+   * - TAP bridge
+     - 1,049.4
+     - 17
+     - ``psel_i``
+     - ``u_tap_bridge.answer_rdata_q[15]``
+   * - Register block
+     - 1,110.1
+     - 16
+     - ``penable_i``
+     - ``u_regs/mem_en_q[38]``
+   * - Tag collar
+     - 1,177.9
+     - 12
+     - ``tag_addr_i[112]``
+     - a fakeram7 ``addr_in`` pin
+   * - Data-buffer collar
+     - 1,242.2
+     - 30
+     - a soft-repair register bit
+     - ``sum_o[1]``
+   * - Scheduler
+     - 1,511.8
+     - 23
+     - lane control's ``ana_cycles_o[11]``
+     - ``u_scheduler/analysis_cycles_o[11]``
+
+The lane's path of 59 levels in the run below is now 41 levels: the
+allocator's state reaches the evaluation stage's registers, and the search's
+solution registers are a cycle further on. Against the budget lines, every
+instance summed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Budget (um2)
+     - Area (um2)
+     - Per instance (um2)
+   * - Tag collars, 32
+     - 4,160
+     - 8,772.2
+     - 274.1
+   * - Data-buffer collars, 8
+     - 1,640
+     - 2,636.8
+     - 329.6
+   * - Tracker collars, 8
+     - 1,120
+     - 1,860.9
+     - 232.6
+   * - Local analyzers, bitmap side, 8
+     - 1,120
+     - 4,224.4
+     - 528.1
+   * - Search and check with its slot multiplexer, 2
+     - 700
+     - 923.7
+     - 461.9
+   * - Group allocators, 2
+     - 240
+     - 497.7
+     - 248.9
+   * - March engines, 2, and the microcode store
+     - 350
+     - 527.8
+     -
+   * - Scheduler, lane control and failure collection
+     - 550
+     - 1,639.0
+     -
+   * - Register block (the TAP and bridge are in the top-level glue)
+     - 300
+     - 201.8
+     -
+   * - Repair bus (group registers and chain control are in the glue)
+     - 180
+     - 77.7
+     -
+   * - Fuse controller
+     - 110
+     - 270.3
+     -
+   * - Top-level glue (group repair and command registers, chain control,
+       TAP, bridge, self-test sequencer, dump, synchronizers)
+     - 100 for the self-test sequencer and dump
+     - 740.9
+     -
+
+A search with its evaluation stage is 461.9 um2, against 472.0 um2 in the
+run below, where it had no such stage. The collars are 59% of the area, and
+the ratio misses the target after three attempts.
+
 Shared search engine
 ~~~~~~~~~~~~~~~~~~~~
 
-The last ``make synth`` ran on the design with one search engine per lane
+This ``make synth`` ran on the design with one search engine per lane
 (the lane module, four bitmap slots and one search and check behind a slot
 multiplexer, the allocator with its register stage in the global-row
 assignment) on four cores of a shared machine, in about 45 minutes. Two later
