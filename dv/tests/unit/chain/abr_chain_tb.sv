@@ -221,6 +221,47 @@ module abr_chain_tb;
     end
   endtask
 
+  // A reader that stops before the last word leaves the whole image shifted
+  // round, so the time-out offers no further word and moves nothing
+  task automatic test_abandon_last();
+    logic [ChainBits-1:0] image = random_image();
+    int                   waited = 0;
+    chain = image;
+    command(read_cmd);
+    for (int w = 0; w < Words - 1; w++) begin
+      wait_word();
+      if (data !== image_word(image, w)) fail($sformatf("readout word %0d", w));
+      data_rd = 1'b1;
+      @(posedge clk);
+      #1;
+      data_rd = 1'b0;
+    end
+    wait_word();
+    if (data !== image_word(image, Words - 1)) fail("last readout word");
+    if (shifts != ChainBits) fail($sformatf("%0d shifts when the last word waits", shifts));
+    while (busy) begin
+      @(posedge clk);
+      #1;
+      if (word && waited > Timeout + 2) fail("last word still offered after the time-out");
+      if (++waited > Timeout + 100) fail("readout did not end after the time-out");
+    end
+    if (waited < Timeout - 2)
+      fail($sformatf("readout ended %0d cycles after the last word", waited));
+    if (!failed) fail("FAILED clear after an abandoned readout");
+    if (word) fail("word offered after the readout ended");
+    if (chain !== image || shifts != ChainBits) fail("abandoned readout changed the image");
+    if (rebroadcasts != 0) fail("abandoned readout asked for a broadcast");
+    // A read now returns zero and moves nothing
+    data_rd = 1'b1;
+    @(posedge clk);
+    #1;
+    data_rd = 1'b0;
+    repeat (40) @(posedge clk);
+    #1;
+    if (busy || shifts != ChainBits || chain !== image)
+      fail("a read after the readout moved the chain");
+  endtask
+
   // SEQUENCE
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -236,6 +277,7 @@ module abr_chain_tb;
       "chain_unit_readout": test_readout();
       "chain_unit_load": test_load();
       "chain_unit_abandon": test_abandon();
+      "chain_unit_abandon_last": test_abandon_last();
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);

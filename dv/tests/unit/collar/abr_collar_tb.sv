@@ -922,6 +922,38 @@ module abr_collar_tb;
     drain();
   endtask
 
+  // Marks on the global rows and common columns of the group register: free,
+  // enabled, written fused and marked twice, with the flags in queries and on
+  // the chain.
+  task automatic test_group_fused();
+    bit want[$];
+    bit care[$];
+    bit got [$];
+    measure_chain();
+    bus_send(BusMark, RepGlbRow, TagGroup, 0, 0, 0);
+    bus_send(BusMark, RepComCol, TagGroup, 1, 2, 0);
+    bus_send(BusWrite, RepGlbRow, TagGroup, 0, 0, 33);
+    bus_send(BusWrite, RepGlbRow, TagGroup, 1, 0, 500, 1'b1);
+    bus_send(BusWrite, RepComCol, TagGroup, 0, 3, 71);
+    bus_send(BusWrite, RepComCol, TagGroup, 1, 1, 2, 1'b1);
+    bus_send(BusMark, RepGlbRow, TagGroup, 0, 0, 0);
+    bus_send(BusMark, RepGlbRow, TagGroup, 0, 0, 0);
+    bus_send(BusMark, RepGlbRow, TagGroup, 1, 0, 0);
+    bus_send(BusMark, RepComCol, TagGroup, 1, 0, 0);
+    bus_send(BusMark, RepComCol, TagGroup, 0, 0, 0);
+    bus_send(BusMark, RepComCol, TagGroup, 0, 0, 0);
+    // a marked spare keeps its address against a second write
+    bus_send(BusWrite, RepGlbRow, TagGroup, 0, 0, 34);
+    bus_send(BusWrite, RepComCol, TagGroup, 0, 1, 70, 1'b1);
+    for (int s = 0; s < 2; s++) begin
+      bus_send(BusQuery, RepGlbRow, TagGroup, s, 0, 0);
+      bus_send(BusQuery, RepComCol, TagGroup, s, 0, 0);
+    end
+    image(want, care);
+    chain_readout(got);
+    check_image(got, want, care, "chain readout with fused group spares");
+  endtask
+
   // Four sources send random records through the arbiter while the lock comes
   // and goes. Every record must be broadcast once, in order per source, the
   // cycle after its grant, and answered to its own source a cycle later.
@@ -1050,6 +1082,7 @@ module abr_collar_tb;
       "collar_chain": test_chain();
       "collar_fused": test_fused();
       "collar_bus": test_bus();
+      "collar_group_fused": test_group_fused();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);

@@ -330,10 +330,15 @@ module abr_engine_tb;
     return word;
   endfunction
 
-  // Fixed programs: 0 mixes every element option, 1 has no last element and odd counts.
+  // Fixed programs: 0 mixes every element option, 1 has no last element and odd counts,
+  // 2 opens with a paused element.
   function automatic void fixed_program(input int index, output abr_elem_t words[16]);
     for (int i = 0; i < 16; i++) words[i] = abr_elem_t'($urandom);
-    if (index == 0) begin
+    if (index == 2) begin
+      words[0] = elem_word(0, 1, 0, 0, 2, "w1,w0");
+      words[1] = elem_word(0, 1, 1, 1, 5, "r0,r0,w1,r1,r1");
+      words[2] = elem_word(1, 0, 0, 3, 0, "r1");
+    end else if (index == 0) begin
       words[0] = elem_word(0, 0, 0, 2, 1, "w1");
       words[1] = elem_word(0, 0, 1, 0, 3, "r1,w0,r0");
       words[2] = elem_word(0, 1, 0, 1, 2, "r0,w1");
