@@ -553,6 +553,23 @@ module abr_tb
     end
   end
 
+  // ENGINE ACTIVITY
+  // Starts and ends of the March engines of every lane, so a test can place a
+  // stop or a new fault in a chosen phase of a run.
+  int unsigned eng_starts = 0;
+  int unsigned eng_ends = 0;
+
+  for (genvar l = 0; l < TbLanes; l++) begin : g_eng_mon
+    bit busy_q = 1'b0;
+    always @(posedge clk) begin
+      bit busy_now;
+      busy_now = dut.g_lane[l].u_lane.u_engine.busy_o === 1'b1;
+      if (busy_now && !busy_q) eng_starts++;
+      if (!busy_now && busy_q) eng_ends++;
+      busy_q <= busy_now;
+    end
+  end
+
   // COLLAR ACTIVITY
   // A memory is active in a cycle when its collar receives a command while
   // selected. The count of active memories is checked against active_limit.

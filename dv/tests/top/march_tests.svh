@@ -1039,6 +1039,114 @@ function automatic void march_setup(input march_test_e test, input int run, inpu
   endcase
 endfunction
 
+// STOP AT THE OPENING REPORTS
+// A stop is sent a few cycles after the engine of the tracker group starts,
+// one more cycle in each run, so that it lands in the load cycle, in the
+// report commands and at last in the first element, which then completes. The reports always complete, the
+// March ends at an element boundary, and the group is left not run.
+task automatic march_stop_reports();
+  localparam int unsigned Group = 10;
+  logic        [NumMems-1:0] mems;
+  march_cfg_t                cfg;
+  longint                    accesses_at[MemsPerGroup];
+  longint                    last_done;
+  longint                    bounds     [           $];
+  longint                    words;
+  int unsigned               starts;
+  int                        waited;
+  int                        in_reports;
+
+  march_reset_spares();
+  march_clear_all();
+  march_program.delete();
+  abr_dpi_mem_fill(-1, 2, 32'h5A);
+  wait_loaded();
+  mems       = march_group_mask(Group);
+  cfg        = march_default_cfg(AlgoMarchCm);
+  cfg.budget = 8;
+
+  // March C- words written or read up to the end of each element but the last
+  words      = longint'(march_phys_rows(Group * MemsPerGroup) * ColMux);
+  bounds     = '{0, words, 3 * words, 5 * words, 7 * words, 9 * words};
+  last_done  = 0;
+  in_reports = 0;
+
+  // The sweep ends with the first stop that lets element 0 run
+  for (int delay = 0; delay < 40 && last_done == 0; delay++) begin
+    string what;
+    int    reports[MemsPerGroup];
+    what = $sformatf("stop %0d cycles after the engine start", delay);
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      accesses_at[b] = abr_dpi_access_count(Group * MemsPerGroup + b);
+      reports[b]     = 0;
+    end
+    starts = eng_starts;
+    march_start(cfg, mems);
+    waited = 0;
+    while (eng_starts == starts && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (eng_starts == starts) tb_fatal($sformatf("%s: no engine started", what));
+    repeat (delay) @(posedge clk);
+    reg_write(RegCmd, 32'h2);
+    run_wait();
+
+    foreach (rec_log[i]) begin
+      abr_fail_rec_t rec;
+      int            b;
+      rec = rec_log[i].rec;
+      b   = int'(rec.mem) - Group * MemsPerGroup;
+      if (b < 0 || b >= MemsPerGroup) begin
+        tb_error($sformatf("%s: record of memory %0d", what, rec.mem));
+        continue;
+      end
+      if (!rec.report) begin
+        tb_error($sformatf("%s: failure record of fault-free memory %0d", what, rec.mem));
+        continue;
+      end
+      if (int'(rec.row) != reports[b] % 8 || rec.sum !== march_report_sum(
+              int'(rec.mem), reports[b] % 8
+          ))
+        tb_error($sformatf(
+                 "%s: memory %0d report %0d is row %0d sum %05h",
+                 what,
+                 rec.mem,
+                 reports[b],
+                 rec.row,
+                 rec.sum
+                 ));
+      reports[b]++;
+    end
+
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      longint done;
+      done = abr_dpi_access_count(Group * MemsPerGroup + b) - accesses_at[b];
+      if (reports[b] != 0 && reports[b] != 8)
+        tb_error($sformatf("%s: memory %0d gave %0d of its 8 reports", what, b, reports[b]));
+      if (done > 0 && reports[b] != 8)
+        tb_error($sformatf("%s: memory %0d accessed without its reports", what, b));
+      if (!(done inside {bounds}))
+        tb_error($sformatf(
+                 "%s: memory %0d stopped after %0d accesses, not at an element end", what, b, done
+                 ));
+      if (b == 0 && done < last_done)
+        tb_error($sformatf(
+                 "%s: %0d accesses, fewer than the %0d of an earlier stop", what, done, last_done));
+      if (b == 0) begin
+        last_done = done;
+        if (reports[b] == 8 && done == 0) in_reports++;
+      end
+    end
+    march_status(what, mems, 1'b1);
+  end
+  tb_info($sformatf(
+          "%0d stops ended the run after the reports and before the first element", in_reports));
+  tb_check(
+      last_done == words, $sformatf(
+      "a stop 40 cycles into the run ended it after %0d accesses, not after element 0", last_done));
+endtask
+
 // DISPATCH
 // Every task with timing is called from one place, because Verilator inlines
 // tasks into the dispatching process and each call site adds to its size.
@@ -1140,6 +1248,10 @@ task automatic march_dispatch(input string name, output bit found);
     "march_steering": begin
       test = MarchSteering;
       seed = 32'h91;
+    end
+    "march_stop_reports": begin
+      march_stop_reports();
+      return;
     end
     default: found = 1'b0;
   endcase

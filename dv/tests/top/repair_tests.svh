@@ -987,6 +987,157 @@ task automatic repair_bitline_spare_rows();
   repair_traffic(repair_group_mask(9), 1500, "bit line 7");
 endtask
 
+// A fault that appears during the first retest needs a second repair pass.
+// With two passes allowed the memory ends repaired after both.
+task automatic repair_second_pass();
+  localparam int unsigned Group = 10;
+  localparam int unsigned Mem = 41;
+  logic [NumMems-1:0] mems, done, fail;
+  abr_mem_info_t info;
+  int unsigned   starts;
+  int            waited;
+  int            used;
+  int            new_fails;
+  bit            covered;
+  bit            err;
+
+  mems = repair_group_mask(Group);
+  repair_clear_faults();
+  repair_stuck(Mem, 12, 1, 30, 1);
+  wait_loaded();
+  quiesce(1'b1);
+  run_setup(ModeRepair, 2, 8, AlgoMarchCm, mems);
+  reg_write(RegIrqStatus, 32'hF);
+  rec_log.delete();
+  starts = eng_starts;
+  run_start(err);
+  if (err) tb_fatal("CMD.START refused with the access open");
+
+  // The second engine start of the run is the first retest
+  waited = 0;
+  while (eng_starts < starts + 2 && waited < 500000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (eng_starts < starts + 2) tb_fatal("no retest started");
+  repair_stuck(Mem, 50, 2, 77, 0);
+  run_wait();
+  fn_forget(mems);
+
+  run_summary(done, fail);
+  tb_check(done == mems && fail == '0, $sformatf(
+           "second pass: DONE 0x%012h FAIL 0x%012h", done, fail));
+  mem_status(Mem, info);
+  tb_check(info.state == StRepaired && info.passes == 2, $sformatf(
+           "second pass: memory %0d state %0d after %0d passes, expected repaired after 2",
+           Mem,
+           info.state,
+           info.passes
+           ));
+  for (int m = Group * MemsPerGroup; m < (Group + 1) * MemsPerGroup; m++) begin
+    if (m == Mem) continue;
+    mem_status(m, info);
+    tb_check(info.state == StPass, $sformatf("second pass: memory %0d state %0d", m, info.state));
+  end
+
+  // Retest failures name only the new cell
+  new_fails = 0;
+  foreach (rec_log[i]) begin
+    abr_fail_rec_t rec;
+    abr_fail_sum_t summary;
+    rec     = rec_log[i].rec;
+    summary = rec.sum;
+    if (rec.report || rec.test) continue;
+    if (rec.mem == MemW'(Mem) && rec.row == RowW'(50) && rec.col == ColW'(2) && summary.lo == 77 &&
+        summary.hi == 77)
+      new_fails++;
+    else
+      tb_error($sformatf(
+               "second pass: retest record mem %0d row %0d col %0d lo %0d",
+               rec.mem,
+               rec.row,
+               rec.col,
+               summary.lo
+               ));
+  end
+  tb_check(new_fails > 0, "second pass: the new fault gave no retest record");
+
+  quiesce(1'b1);
+  repair_covered(Mem, 12, 30, covered, used);
+  tb_check(covered, "second pass: row 12 bit 30 not served by a spare");
+  repair_covered(Mem, 50, 77, covered, used);
+  tb_check(covered && used == 2, $sformatf(
+           "second pass: row 50 bit 77 served %0d, %0d spares enabled", covered, used));
+  repair_traffic(mems, 1500, "second pass");
+endtask
+
+// A stop after the last March element of a repair run, while the records
+// drain or the analysis runs, ends the run with the group not run and no
+// spare enabled. The analysis time of the same fault in the other tracker
+// group places the second stop in mid-analysis.
+task automatic repair_stop_in_analysis();
+  logic [NumMems-1:0] mems, done, fail;
+  logic          [31:0] data;
+  abr_mem_info_t        info;
+  int unsigned          ends;
+  int unsigned          ana_cycles;
+  int                   offsets    [2];
+  int                   waited;
+  int                   used;
+  bit                   covered;
+  bit                   err;
+
+  repair_clear_faults();
+  repair_stuck(45, 20, 3, 11, 1);
+  repair_stuck(41, 20, 3, 11, 1);
+  wait_loaded();
+  repair_run(repair_group_mask(11), ModeRepair, 8);
+  reg_read(RegAnalysisCycles, data);
+  ana_cycles = data;
+  mem_status(45, info);
+  tb_check(info.state == StRepaired, $sformatf("reference run: memory 45 state %0d", info.state));
+  if (ana_cycles < 16)
+    tb_fatal($sformatf("an analysis of %0d cycles leaves no room for a stop", ana_cycles));
+  offsets = '{0, int'(RecLat + ana_cycles / 2)};
+
+  mems    = repair_group_mask(10);
+  foreach (offsets[k]) begin
+    string what;
+    what = $sformatf("stop %0d cycles after the March", offsets[k]);
+    quiesce(1'b1);
+    run_setup(ModeRepair, 1, 8, AlgoMarchCm, mems);
+    reg_write(RegIrqStatus, 32'hF);
+    rec_log.delete();
+    ends = eng_ends;
+    run_start(err);
+    if (err) tb_fatal("CMD.START refused with the access open");
+    waited = 0;
+    while (eng_ends == ends && waited < 500000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (eng_ends == ends) tb_fatal($sformatf("%s: the March did not end", what));
+    repeat (offsets[k]) @(posedge clk);
+    reg_write(RegCmd, 32'h2);
+    run_wait();
+    fn_forget(mems);
+
+    run_summary(done, fail);
+    tb_check(done == '0 && fail == '0, $sformatf("%s: DONE 0x%012h FAIL 0x%012h", what, done, fail
+             ));
+    for (int m = 40; m < 44; m++) begin
+      mem_status(m, info);
+      tb_check(info.state == StNotRun, $sformatf("%s: memory %0d state %0d", what, m, info.state));
+    end
+    reg_read(RegStatus, data);
+    tb_check(data[StatusStopped], $sformatf("%s: STATUS.STOPPED clear", what));
+    reg_expect(RegIrqStatus, 32'h0, 32'h6, $sformatf("%s: IRQ_STATUS.REFUSED and UNREP", what));
+    quiesce(1'b1);
+    repair_covered(41, 20, 11, covered, used);
+    tb_check(used == 0, $sformatf("%s: %0d spares of memory 41 enabled", what, used));
+  end
+endtask
+
 // DISPATCH
 task automatic repair_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -1014,6 +1165,8 @@ task automatic repair_dispatch(input string name, output bit found);
     "repair_stuck_slot_spare_rows":      repair_stuck_slot_spare_rows();
     "repair_wordline_four_blocks":       repair_wordline_four_blocks();
     "repair_bitline_spare_rows":         repair_bitline_spare_rows();
+    "repair_second_pass":                repair_second_pass();
+    "repair_stop_in_analysis":           repair_stop_in_analysis();
     default:                             found = 1'b0;
   endcase
 endtask
