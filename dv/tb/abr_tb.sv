@@ -832,6 +832,7 @@ module abr_tb
   `include "repair_tests.svh"
   `include "group_tests.svh"
   `include "periph_tests.svh"
+  `include "minimal_tests.svh"
 
 `ifndef ABR_TB_FAMILY_DISPATCH
   // FAMILY PROCESSES

@@ -1839,7 +1839,7 @@ endtask
 task automatic options_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "opt_no_selftest", "opt_no_fuseprog", "opt_no_dump", "opt_minimal": periph_opt_smoke();
+    "opt_no_selftest", "opt_no_fuseprog", "opt_no_dump": periph_opt_smoke();
     default: found = 1'b0;
   endcase
 endtask
