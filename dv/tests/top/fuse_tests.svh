@@ -1607,6 +1607,36 @@ task automatic chain_readout_test();
              "readout after the time-out word %0d 0x%08h, first 0x%08h", i, chain_seen[i], first[i]
              ));
   reg_expect(RegChainStatus, 32'h0, 32'h2, "CHAIN_STATUS.FAILED cleared by the next command");
+
+  // Only the last word left unread: the image has gone round, so the time-out
+  // ends the readout at once with FAILED set
+  begin
+    bit err, ok;
+    apb_write(RegChainCtrl, 32'h1, err);
+    tb_check(!err, "readout with its last word unread refused");
+    for (int i = 0; i < ChainWords && !err; i++) begin
+      chain_wait_word("readout with its last word unread", ok);
+      if (!ok) break;
+      if (i < ChainWords - 1) reg_read(RegChainData, chain_seen[i]);
+    end
+    tb_idle(ChainTimeout - 100);
+    reg_expect(RegChainStatus, 32'h5, 32'h5, "CHAIN_STATUS while the last word waits");
+    chain_wait_idle("readout with its last word unread", 500);
+    reg_read(RegChainStatus, status);
+    tb_check(!status[ChainStBusy] && status[ChainStFailed] && !status[ChainStWord], $sformatf(
+             "CHAIN_STATUS 0x%08h after the last word timed out", status));
+    reg_read(RegChainData, status);
+    tb_check(status == '0, $sformatf("CHAIN_DATA 0x%08h after the readout ended", status));
+  end
+  fuse_check_spares("after the last word timed out");
+  chain_readout("readout after the last word timed out");
+  for (int i = 0; i < ChainWords; i++)
+    tb_check(chain_seen[i] == first[i], $sformatf(
+             "readout after the last word timed out, word %0d 0x%08h, first 0x%08h",
+             i,
+             chain_seen[i],
+             first[i]
+             ));
 endtask
 
 // A known image loaded steers the home node's data
