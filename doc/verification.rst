@@ -22,8 +22,11 @@ becomes one large generated function, and with a process per family these
 land in separate files that compile in parallel. A list line may carry
 ``-G`` parameters, and each set of them is a further build of the family that
 uses it (the build options and the short analysis deadline), which calls only that
-family's dispatch. A run of ``scripts/run_tests.py`` with ``--only`` or
-``--bench top_<family>`` builds each family it reaches alone, which is
+family's dispatch. The single-lane build without the optional units is the
+``minimal`` family, which runs a selection of the March, register, repair and
+group tests on that build under names of its own (``minimal_*``). A run of
+``scripts/run_tests.py`` with ``--only`` or ``--bench top_<family>`` builds
+each family it reaches alone, which is
 quicker for a local run, and ``make mutants`` builds a top-level test the
 same way.
 
@@ -67,8 +70,8 @@ Benches
        the register address changing at random to take its turns
    * - Collar
      - ``dv/tests/unit/collar/abr_collar_tb.sv``
-     - Steering, compare, repair register with fused flags and marks, chain
-       shifting and the repair bus
+     - Steering, compare, repair and group registers with fused flags and
+       marks, chain shifting and the repair bus
    * - Register block
      - ``dv/tests/unit/regs/abr_regs_tb.sv``
      - Every register, every error case, TAP port ordering
@@ -145,9 +148,11 @@ Cover points are the cases each test must reach.
        ``march_all_mems``
    * - March control
      - programmed algorithm, retention pause length, stop at an element
-       boundary, hold, all four memories of a group failing in one cycle
+       boundary, stop during the reports that open a group, a paused first
+       element after the reports, hold, all four memories of a group failing
+       in one cycle
      - ``march_program``, ``march_retention_pause``, ``march_stop``,
-       ``march_same_cycle``, ``engine_*``
+       ``march_stop_reports``, ``march_same_cycle``, ``engine_*``
    * - Steering
      - rows on spare rows and bits on spare columns seen at their logical
        address, functional data kept through repairs
@@ -156,7 +161,8 @@ Cover points are the cases each test must reach.
    * - Repair flow
      - zero failures on retest after repair on all 48 memories, defective
        spare row and spare column slot, early verdict, budgets 1, 3, 4 and a
-       change in mid-run
+       change in mid-run, a fault that appears in the retest and takes a
+       second repair pass, a stop while the records drain and in mid-analysis
      - ``repair_*``
    * - Analysis
      - back-to-back records on different rows, bit-line faults in both
@@ -199,7 +205,8 @@ Cover points are the cases each test must reach.
      - ``fuse_*``
    * - Repair chain
      - readout equal to the C model's image and leaving the state unchanged,
-       readout word left unread, load steering functional data, load
+       readout word left unread (an early one and the last), load steering
+       functional data, load
        abandoned after 20 words, chain request refused while busy or while
        the home node runs unquiesced
      - ``chain_*``
