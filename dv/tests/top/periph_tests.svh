@@ -1900,8 +1900,8 @@ endtask
 task automatic options_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "opt_no_selftest", "opt_no_fuseprog", "opt_no_dump", "opt_minimal": periph_opt_smoke();
-    "opt_no_fuseprog_powerup", "opt_minimal_powerup": opt_fuse_powerup();
+    "opt_no_selftest", "opt_no_fuseprog", "opt_no_dump": periph_opt_smoke();
+    "opt_no_fuseprog_powerup": opt_fuse_powerup();
     default: found = 1'b0;
   endcase
 endtask
