@@ -46,7 +46,8 @@ module abr_analyzer_tb
   abr_row_rep_t  [  MaxLocRows-1:0]                                   capped_row;
   abr_col_rep_t  [  MaxLocCols-1:0]                                   capped_col;
 
-  // TAG GROUP
+  // GROUP LANES
+  abr_shape_e                                                         grp_shape;
   logic                                                               grp_whole;
   logic          [MemsPerGroup-1:0]                                   grp_run;
   abr_fail_rec_t [MemsPerGroup-1:0]                                   grp_rec;
@@ -72,6 +73,7 @@ module abr_analyzer_tb
 
     logic                                                lane_clear;
     abr_shape_e                                          lane_shape;
+    logic                                                lane_group;
     logic                                                lane_restart;
     logic                                                lane_commit;
     logic            [ MemsPerGroup-1:0]                 lane_run;
@@ -105,7 +107,7 @@ module abr_analyzer_tb
     abr_com_rep_t    [      ComCols-1:0]                 com_col;
 
     if (IsGroup) begin : g_group_drive
-      assign lane_shape                  = ShapeTag;
+      assign lane_shape                  = grp_shape;
       assign lane_run                    = grp_run;
       assign lane_whole                  = grp_whole;
       assign lane_analyze                = grp_analyze;
@@ -132,6 +134,8 @@ module abr_analyzer_tb
       end
     end
 
+    // A tag group has group spares, other shapes run their four slots locally
+    assign lane_group   = IsGroup && lane_shape == ShapeTag;
     assign lane_clear   = clear;
     assign lane_restart = restart;
     assign lane_commit  = commit;
@@ -154,7 +158,7 @@ module abr_analyzer_tb
           .new_col_o  (slot_col[b]),
           .commit_i   (lane_commit),
           .block_i    (BlockW'(b)),
-          .group_i    (IsGroup),
+          .group_i    (lane_group),
           .whole_i    (lane_whole),
           .alloc_cmd_i(alloc_cmd[b]),
           .alloc_rsp_o(alloc_rsp[b]),
@@ -181,7 +185,7 @@ module abr_analyzer_tb
         .new_row_o (sol_row),
         .new_col_o (sol_col),
         .sol_cols_o(sol_cols),
-        .group_i   (IsGroup),
+        .group_i   (lane_group),
         .cmd_i     (search_cmd),
         .rsp_o     (search_rsp)
     );
@@ -193,7 +197,7 @@ module abr_analyzer_tb
         .rst_ni        (rst_n),
         .clear_i       (lane_clear),
         .start_i       (lane_analyze),
-        .group_i       (IsGroup),
+        .group_i       (lane_group),
         .run_i         (lane_run),
         .rsp_i         (alloc_rsp),
         .cmd_o         (alloc_cmd),
@@ -1149,6 +1153,15 @@ module abr_analyzer_tb
   logic [1:0] grp_got_ok, grp_got_capped;
   int grp_cycles;
 
+  // Spares the C solver may use, defective common slots and the record kind
+  int grp_glb_free;
+  int grp_com_free;
+  int grp_loc_rows;
+  int grp_loc_cols;
+  int grp_bad_block[$];
+  int grp_bad_slot [$];
+  bit grp_test_rec;
+
   task automatic grp_report(input int sel, input bit en, input int addr, input int block);
     abr_fail_sum_t summary;
     summary         = '0;
@@ -1171,16 +1184,24 @@ module abr_analyzer_tb
 
   // Clear with every spare unused except one used global row or common column
   task automatic grp_clear(input int used_sel = -1, input int used_addr = 0,
-                           input int used_block = 0);
-    shape = ShapeTag;
-    clear = 1'b1;
+                           input int used_block = 0, input abr_shape_e s = ShapeTag);
+    shape     = ShapeTag;
+    grp_shape = s;
+    clear     = 1'b1;
     tick();
     clear = 1'b0;
     for (int k = 0; k < 8; k++)
       grp_report(k, k == used_sel, (k == used_sel) ? used_addr : 0,
                  (k == used_sel) ? used_block : 0);
-    grp_run   = '1;
-    grp_whole = 1'b1;
+    grp_run      = '1;
+    grp_whole    = 1'b1;
+    grp_test_rec = 1'b1;
+    grp_glb_free = int'(GlbRows);
+    grp_com_free = int'(ComCols);
+    grp_loc_rows = int'(MaxLocRows);
+    grp_loc_cols = int'(shape_loc_cols(s));
+    grp_bad_block.delete();
+    grp_bad_slot.delete();
     grp_word.delete();
     grp_cell_block.delete();
     grp_cell_row.delete();
@@ -1192,7 +1213,7 @@ module abr_analyzer_tb
     key = (block * 1024 + row) * 4 + col;
     if (!grp_word.exists(key)) grp_word[key] = '0;
     grp_word[key][bit_pos] = 1'b1;
-    if (row < TagRows && bit_pos < TagBits) begin
+    if (row < rows_of(grp_shape) && bit_pos < bits_of(grp_shape)) begin
       grp_cell_block.push_back(block);
       grp_cell_row.push_back(row);
       grp_cell_bit.push_back(bit_pos);
@@ -1201,7 +1222,7 @@ module abr_analyzer_tb
 
   // A word line failing at every bit of a block, spare slots included
   task automatic grp_add_line(input int block, input int row);
-    for (int b = 0; b < TagPhysBits; b++) grp_add(block, row, 0, b);
+    for (int b = 0; b < int'(shape_phys_bits(grp_shape)); b++) grp_add(block, row, 0, b);
   endtask
 
   // Every failing word as a record to its own slot, in ascending address order
@@ -1228,7 +1249,7 @@ module abr_analyzer_tb
       summary.hi           = BitW'(hi);
       grp_rec              = '0;
       grp_rec[block].valid = 1'b1;
-      grp_rec[block].test  = 1'b1;
+      grp_rec[block].test  = grp_test_rec;
       grp_rec[block].mem   = MemW'(block);
       grp_rec[block].row   = RowW'((key / 4) % 1024);
       grp_rec[block].col   = ColW'(key % 4);
@@ -1246,11 +1267,17 @@ module abr_analyzer_tb
     expect_search_idle();
     grp_analyze = 1'b1;
     tick();
-    grp_analyze = 1'b0;
-    grp_cycles  = 1;
-    seen        = '0;
+    grp_analyze   = 1'b0;
+    grp_cycles    = 1;
+    seen          = '0;
+    grp_got_unrep = '0;
+    grp_got_early = '0;
+    grp_got_row   = '0;
+    grp_got_col   = '0;
     while ((seen[0] & run) != run || (seen[1] & run) != run) begin
       for (int h = 0; h < 2; h++) begin
+        if ((grp_done[h] & ~run) != '0)
+          error($sformatf("slots %b outside the run %b reported done", grp_done[h], run));
         for (int b = 0; b < MemsPerGroup; b++) begin
           if (grp_done[h][b] && !seen[h][b]) begin
             seen[h][b]          = 1'b1;
@@ -1625,6 +1652,683 @@ module abr_analyzer_tb
     end
   endtask
 
+  // C MODEL
+  // The exhaustive group solver of the C reference model judges the tag-group maps and
+  // checks every repair against the listed cells and the free spares.
+  import "DPI-C" abr_dpi_group_clear = function void grp_dpi_clear();
+  import "DPI-C" abr_dpi_group_cell = function int grp_dpi_cell(
+    input int block,
+    input int row,
+    input int bit_pos);
+  import "DPI-C" abr_dpi_group_com_bad = function int grp_dpi_com_bad(
+    input int block,
+    input int slot);
+  import "DPI-C" abr_dpi_group_solve = function int grp_dpi_solve(
+    input int glb_free,
+    input int com_free,
+    input int loc_rows,
+    input int loc_cols);
+  import "DPI-C" abr_dpi_group_got_clear = function void grp_dpi_got_clear();
+  import "DPI-C" abr_dpi_group_got_glb = function void grp_dpi_got_glb(input int row);
+  import "DPI-C" abr_dpi_group_got_row = function void grp_dpi_got_row(
+    input int block,
+    input int row);
+  import "DPI-C" abr_dpi_group_got_col = function void grp_dpi_got_col(
+    input int block,
+    input int bit_pos);
+  import "DPI-C" abr_dpi_group_got_com = function void grp_dpi_got_com(
+    input int slot,
+    input int block,
+    input int bit_pos);
+  import "DPI-C" abr_dpi_group_check = function int grp_dpi_check(
+    input int glb_free,
+    input int com_free,
+    input int loc_rows,
+    input int loc_cols);
+
+  // Clear with spares in use at addresses no map reaches: global row 0, common column 0
+  // serving one block, and local row 0 and the local column of every block
+  task automatic grp_clear_used(input bit glb0, input bit com0, input int com_block, input bit row0,
+                                input bit col0);
+    grp_clear();
+    if (glb0) grp_report(int'(RptGlbRow0), 1'b1, 500, 0);
+    if (com0) grp_report(int'(RptComCol0), 1'b1, 79, com_block);
+    if (row0) grp_report(int'(RptLocRow0), 1'b1, 501, 0);
+    if (col0) grp_report(int'(RptLocCol0), 1'b1, 78, 0);
+    grp_glb_free = glb0 ? 1 : 2;
+    grp_com_free = com0 ? 1 : 2;
+    grp_loc_rows = row0 ? 1 : 2;
+    grp_loc_cols = col0 ? 0 : 1;
+  endtask
+
+  // Common slot c of a block fails on a row with no other failure
+  task automatic grp_add_bad_slot(input int block, input int row, input int slot);
+    grp_add(block, row, 0, TagBits + 1 + slot);
+    grp_bad_block.push_back(block);
+    grp_bad_slot.push_back(slot);
+  endtask
+
+  // A bit line of a block: one bit failing on consecutive rows
+  task automatic grp_add_bitline(input int block, input int bit_pos, input int first_row,
+                                 input int rows);
+    for (int r = 0; r < rows; r++) grp_add(block, first_row + r, r % 4, bit_pos);
+  endtask
+
+  // A word line failing at four bits of one word, so the row must take a row spare
+  task automatic grp_add_row4(input int block, input int row, input int first_bit);
+    for (int k = 0; k < 4; k++) grp_add(block, row, 0, (first_bit + 19 * k) % TagBits);
+  endtask
+
+  function automatic logic [MemsPerGroup-1:0] grp_faulty();
+    grp_faulty = '0;
+    foreach (grp_word[key]) grp_faulty[key/4096] = 1'b1;
+  endfunction
+
+  // The C model's answer for the blocks in the run: 1 repairable, 0 not, -1 too large
+  function automatic int grp_model();
+    grp_dpi_clear();
+    foreach (grp_cell_row[i]) begin
+      if (!grp_run[grp_cell_block[i]]) continue;
+      if (grp_dpi_cell(grp_cell_block[i], grp_cell_row[i], grp_cell_bit[i]) != 0)
+        error("C solver refused a cell");
+    end
+    foreach (grp_bad_block[i]) begin
+      if (grp_dpi_com_bad(grp_bad_block[i], grp_bad_slot[i]) != 0)
+        error("C solver refused a defective slot");
+    end
+    return grp_dpi_solve(
+        (grp_run == '1) ? grp_glb_free : 0, grp_com_free, grp_loc_rows, grp_loc_cols
+    );
+  endfunction
+
+  // The short-deadline lane refuses every failing block once its deadline is reached, and
+  // short of it gives the answer of the default lane
+  function automatic void grp_expect_short(input string what);
+    if (grp_got_capped[1]) begin
+      if (grp_got_ok[1]) error($sformatf("%s: allocation at the short deadline", what));
+      if ((grp_got_unrep[1] & grp_run) != (grp_faulty() & grp_run))
+        error($sformatf(
+              "%s: unrep_o %b at the short deadline, failing blocks %b",
+              what,
+              grp_got_unrep[1] & grp_run,
+              grp_faulty() & grp_run
+              ));
+    end else if (grp_got_ok[1] != grp_got_ok[0] ||
+                 (grp_got_unrep[1] & grp_run) != (grp_got_unrep[0] & grp_run)) begin
+      error($sformatf("%s: the short-deadline lane differs short of its deadline", what));
+    end
+    if (!grp_got_ok[1] && (grp_got_glb[1] != '0 || grp_got_com[1] != '0))
+      error($sformatf("%s: group spares of the short-deadline lane without an allocation", what));
+  endfunction
+
+  // The default-deadline lane against the C model: a repair covers every listed cell with
+  // free and sound spares, a map the model rejects is never repaired, and a refused group
+  // marks each failing block. With want at 0 or 1 the model and the design must both give
+  // it. Returns the model's answer.
+  function automatic int grp_expect_model(input string what, input int want = -1);
+    int model, rule, glb;
+    logic [MemsPerGroup-1:0] faulty;
+    faulty = grp_faulty() & grp_run;
+    glb    = (grp_run == '1) ? grp_glb_free : 0;
+    model  = grp_model();
+    if (model < 0) begin
+      error($sformatf("%s: map too large for the C solver", what));
+      return model;
+    end
+    if (want >= 0 && model != want)
+      error($sformatf(
+            "%s: C model %0s the map, so it misses its case", what, model ? "repairs" : "rejects"));
+    if (want >= 0 && grp_got_ok[0] != want[0])
+      error($sformatf(
+            "%s: allocation ok %0b unrep %b early %b, C model %0s",
+            what,
+            grp_got_ok[0],
+            grp_got_unrep[0] & grp_run,
+            grp_got_early[0] & grp_run,
+            model ? "repairs" : "rejects"
+            ));
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      if (!grp_run[b] && (grp_done[0][b] || grp_unrep[0][b] || grp_row[0][b] != '0 ||
+                          grp_col[0][b] != '0))
+        error($sformatf("%s: block %0d outside the run reports a result", what, b));
+    end
+    if (grp_got_ok[0]) begin
+      grp_dpi_got_clear();
+      for (int g = 0; g < GlbRows; g++) begin
+        if (grp_got_glb[0][g].en) grp_dpi_got_glb(int'(grp_got_glb[0][g].row));
+      end
+      for (int b = 0; b < MemsPerGroup; b++) begin
+        for (int r = 0; r < MaxLocRows; r++) begin
+          if (grp_got_row[0][b][r].en) grp_dpi_got_row(b, int'(grp_got_row[0][b][r].row));
+        end
+        for (int j = 0; j < MaxLocCols; j++) begin
+          if (grp_got_col[0][b][j].en) grp_dpi_got_col(b, int'(grp_got_col[0][b][j].bit_pos));
+        end
+      end
+      for (int c = 0; c < ComCols; c++) begin
+        if (grp_got_com[0][c].en)
+          grp_dpi_got_com(c, int'(grp_got_com[0][c].block), int'(grp_got_com[0][c].bit_pos));
+      end
+      rule = grp_dpi_check(glb, grp_com_free, grp_loc_rows, grp_loc_cols);
+      if (rule != 0) begin
+        error($sformatf("%s: C model check of the repair gives %0d", what, rule));
+        $display("free: global %0d common %0d local rows %0d columns %0d run %b", glb,
+                 grp_com_free, grp_loc_rows, grp_loc_cols, grp_run);
+        $display("global %p common %p", grp_got_glb[0], grp_got_com[0]);
+        for (int b = 0; b < MemsPerGroup; b++)
+        $display("block %0d rows %p cols %p", b, grp_got_row[0][b], grp_got_col[0][b]);
+        foreach (grp_cell_row[i])
+        $display("cell %0d %0d %0d", grp_cell_block[i], grp_cell_row[i], grp_cell_bit[i]);
+      end
+      if (model == 0) error($sformatf("%s: repair of a map the C model rejects", what));
+      if ((grp_got_unrep[0] & grp_run) != '0)
+        error($sformatf("%s: unrep_o %b with the allocation ok", what, grp_got_unrep[0] & grp_run));
+    end else begin
+      if ((grp_got_unrep[0] & grp_run) != faulty)
+        error($sformatf(
+              "%s: unrep_o %b, failing blocks %b", what, grp_got_unrep[0] & grp_run, faulty));
+      if (grp_got_glb[0] != '0 || grp_got_com[0] != '0)
+        error($sformatf("%s: group spares reported without an allocation", what));
+    end
+    grp_expect_short(what);
+    return model;
+  endfunction
+
+  // RANDOM TAG GROUPS AGAINST THE C MODEL
+  // Single cells, words with four bad bits, word lines shared by blocks, bit lines and
+  // defective common slots, with spares already in use and partial runs. A word never has
+  // exactly three bad bits and a bit line comes before the other rows of its block, so
+  // neither the failing-bit summary nor the bitmap depth loses a map, and the rate of the
+  // specification applies.
+  task automatic test_group_random();
+    int maps, repairable, repaired, lines_seen;
+    if (!$value$plusargs("MAPS=%d", maps)) maps = 200;
+    repairable = 0;
+    repaired   = 0;
+    lines_seen = 0;
+    for (int m = 0; m < maps; m++) begin
+      int shared[3], own[MemsPerGroup][3], bits[6], features, model;
+      logic [MemsPerGroup-1:0] run;
+      bit glb0, com0, row0, col0, shared_used;
+      glb0 = $urandom_range(0, 5) == 0;
+      com0 = $urandom_range(0, 5) == 0;
+      row0 = $urandom_range(0, 7) == 0;
+      col0 = $urandom_range(0, 7) == 0;
+      grp_clear_used(glb0, com0, $urandom_range(0, 3), row0, col0);
+      run       = ($urandom_range(0, 4) == 0) ? 4'($urandom_range(1, 14)) : 4'hF;
+      grp_run   = run;
+      grp_whole = run == '1;
+      foreach (shared[i]) shared[i] = $urandom_range(100, 479);
+      foreach (own[b, i]) own[b][i] = $urandom_range(100, 479);
+      foreach (bits[i]) bits[i] = $urandom_range(0, 77);
+      features    = $urandom_range(2, 9);
+      shared_used = 1'b0;
+      for (int f = 0; f < features; f++) begin
+        int kind, b, row, col;
+        do b = $urandom_range(0, 3); while (!run[b]);
+        kind = $urandom_range(0, 11);
+        row = ($urandom_range(0, 2) == 0) ? shared[$urandom_range(0, 2)] :
+            own[b][$urandom_range(0, 2)];
+        col = $urandom_range(0, 3);
+        case (kind)
+          0, 1, 2, 3: grp_add(b, row, col, bits[$urandom_range(0, 5)]);
+          4, 5, 6: begin
+            int first, count, width;
+            first = $urandom_range(0, 3);
+            count = $urandom_range(2, 4);
+            width = $urandom_range(0, 1);
+            row   = shared[$urandom_range(0, 2)];
+            for (int k = 0; k < count; k++) begin
+              int blk;
+              blk = (first + k) % 4;
+              if (!run[blk]) continue;
+              if (width != 0) grp_add_row4(blk, row, bits[0]);
+              else grp_add(blk, row, col, bits[$urandom_range(0, 5)]);
+            end
+            shared_used = 1'b1;
+          end
+          7: grp_add_row4(b, row, bits[$urandom_range(0, 5)]);
+          8, 9: grp_add_bitline(b, bits[$urandom_range(0, 5)], 10 * f, 5);
+          10: grp_add_bad_slot(b, 90 + f, $urandom_range(0, 1));
+          default: begin
+            grp_add(b, row, col, bits[$urandom_range(0, 5)]);
+            grp_add(b, row, col, bits[$urandom_range(0, 5)]);
+          end
+        endcase
+      end
+      grp_fix_three_bits();
+      // A block with more rows than the bitmap holds is drawn again
+      if (grp_rows_over()) begin
+        m--;
+        continue;
+      end
+      if (shared_used) lines_seen++;
+      grp_send();
+      grp_analysis(run);
+      model = grp_expect_model($sformatf("map %0d", m));
+      if (model == 1) begin
+        repairable++;
+        if (grp_got_ok[0]) repaired++;
+        else begin
+          $display("map %0d run %b: C model repairs, the design refuses (unrep %b early %b)", m,
+                   run, grp_got_unrep[0] & run, grp_got_early[0] & run);
+        end
+      end
+      if (errors > 10) break;
+    end
+    $display("group_random: %0d maps, %0d with shared lines, %0d repairable, %0d repaired", maps,
+             lines_seen, repairable, repaired);
+    if (repairable < maps / 4)
+      error($sformatf(
+            "only %0d of %0d maps repairable, the maps miss their purpose", repairable, maps));
+    if (repaired * 100 < repairable * 98)
+      error($sformatf("%0d of %0d repairable maps repaired, under 98%%", repaired, repairable));
+  endtask
+
+  // A block of the map with more failing rows outside its bit lines than bitmap entries
+  function automatic bit grp_rows_over();
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      int rows[$];
+      foreach (grp_cell_row[i]) begin
+        if (grp_cell_block[i] == b && grp_cell_row[i] >= 100 && !(grp_cell_row[i] inside {rows}))
+          rows.push_back(grp_cell_row[i]);
+      end
+      if (rows.size() > BitmapDepth) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A word with exactly three bad logical bits gets a fourth
+  task automatic grp_fix_three_bits();
+    foreach (grp_word[key]) begin
+      int count, block, row;
+      count = 0;
+      for (int b = 0; b < TagBits; b++) count += int'(grp_word[key][b]);
+      if (count != 3) continue;
+      block = key / 4096;
+      row   = (key / 4) % 1024;
+      for (int b = 0; b < TagBits; b++) begin
+        if (!grp_word[key][b]) begin
+          grp_add(block, row, key % 4, b);
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Partial runs small enough that the short-deadline lane reaches the common-column
+  // choice too: block 2 alone beside common column 0 of block 0 takes common column 1,
+  // blocks 1 and 2 with a common column each share them when slot 0 is defective in one
+  // of them and not when it is defective in both, and block 1 alone takes both.
+  task automatic test_group_partial_commons();
+    for (int c = 0; c < 4; c++) begin
+      logic [MemsPerGroup-1:0] run;
+      if (c == 0) grp_clear_used(1'b0, 1'b1, 0, 1'b0, 1'b0);
+      else grp_clear();
+      case (c)
+        0: run = 4'b0100;
+        1, 2: run = 4'b0110;
+        default: run = 4'b0010;
+      endcase
+      grp_run   = run;
+      grp_whole = run == '1;
+      for (int b = 0; b < MemsPerGroup; b++) begin
+        if (!run[b]) continue;
+        grp_add_bitline(b, 9 + b, 10, 3);
+        grp_add_bitline(b, 61 + b, 20, 3);
+        if (c == 3) grp_add_bitline(b, 30, 30, 3);
+      end
+      if (c >= 1 && c <= 2) grp_add_bad_slot(1, 300, 0);
+      if (c == 2) grp_add_bad_slot(2, 310, 0);
+      grp_send();
+      grp_analysis(run);
+      void'(grp_expect_model($sformatf("partial run %b, case %0d", run, c), (c == 2) ? 0 : 1));
+      case (c)
+        0: begin
+          grp_expect_com(0, 1'b0);
+          if (!grp_got_com[0][1].en || grp_got_com[0][1].block != 2)
+            error("common column 1 not with block 2");
+        end
+        1: begin
+          if (!(grp_got_com[0][0].en && grp_got_com[0][0].block == 2 && grp_got_com[0][1].en &&
+                grp_got_com[0][1].block == 1))
+            error("common column 0 not with block 2 and common column 1 not with block 1");
+        end
+        3: begin
+          if (!(grp_got_com[0][0].en && grp_got_com[0][0].block == 1 && grp_got_com[0][1].en &&
+                grp_got_com[0][1].block == 1))
+            error("both common columns expected for block 1");
+        end
+        default: ;
+      endcase
+      if (grp_got_glb[0] != '0) error("global row taken in a partial run");
+    end
+  endtask
+
+  // LOCAL GROUPS ON THE GROUP LANES
+  // Exhaustive local answer for one block: two spare rows and the shape's spare columns
+  function automatic bit grp_local_repairable(input int block);
+    int rows[$];
+    foreach (grp_cell_row[i]) begin
+      if (grp_cell_block[i] == block && !(grp_cell_row[i] inside {rows}))
+        rows.push_back(grp_cell_row[i]);
+    end
+    for (int a = -1; a < rows.size(); a++) begin
+      for (int b = a; b < rows.size(); b++) begin
+        int bits[$];
+        if (b == a && a >= 0) continue;
+        foreach (grp_cell_row[i]) begin
+          if (grp_cell_block[i] != block) continue;
+          if ((a >= 0 && grp_cell_row[i] == rows[a]) || (b >= 0 && grp_cell_row[i] == rows[b]))
+            continue;
+          if (!(grp_cell_bit[i] inside {bits})) bits.push_back(grp_cell_bit[i]);
+        end
+        if (bits.size() <= grp_loc_cols) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Each cell of the block lies on a local spare of lane h
+  function automatic bit grp_local_covered(input int h, input int block);
+    foreach (grp_cell_row[i]) begin
+      bit covered;
+      if (grp_cell_block[i] != block) continue;
+      covered = 1'b0;
+      for (int r = 0; r < MaxLocRows; r++) begin
+        if (grp_got_row[h][block][r].en && int'(grp_got_row[h][block][r].row) == grp_cell_row[i])
+          covered = 1'b1;
+      end
+      for (int j = 0; j < grp_loc_cols; j++) begin
+        if (grp_got_col[h][block][j].en &&
+            int'(grp_got_col[h][block][j].bit_pos) == grp_cell_bit[i])
+          covered = 1'b1;
+      end
+      if (!covered) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Data-buffer and tracker groups on the group lanes run the local search of each slot in
+  // turn: clean, overflowing (early verdict), small random and five single cells on five
+  // rows and bits, with slots left out of the run. The short deadline ends the analysis in
+  // the middle of a search, and then every failing slot is unrepairable.
+  task automatic test_group_local_slots();
+    int rounds, capped_rounds;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 24;
+    capped_rounds = 0;
+    for (int n = 0; n < rounds; n++) begin
+      abr_shape_e s;
+      logic [MemsPerGroup-1:0] run, early_want;
+      int kind[MemsPerGroup];
+      s = (n % 2 == 0) ? ShapeDbuf : ShapeTrk;
+      grp_clear(-1, 0, 0, s);
+      run = (n < 4) ? 4'hF : 4'($urandom_range(1, 15));
+      if (n == 2) run = 4'b1011;
+      grp_run    = run;
+      grp_whole  = run == '1;
+      early_want = '0;
+      for (int b = 0; b < MemsPerGroup; b++) begin
+        kind[b] = (n < 4) ? (b + n) % 4 : $urandom_range(0, 3);
+        // Every slot of one round overflows, so the analysis ends without a search
+        if (n == 3) kind[b] = 1;
+        if (!run[b]) continue;
+        case (kind[b])
+          0: ;
+          1: begin
+            for (int r = 0; r <= BitmapDepth; r++) grp_add(b, 10 + 7 * r, r % 4, 3 + 11 * r);
+            early_want[b] = 1'b1;
+          end
+          2: begin
+            int row_pool[5], bit_pool[5];
+            foreach (row_pool[i]) row_pool[i] = $urandom_range(0, rows_of(s) - 1);
+            foreach (bit_pool[i]) bit_pool[i] = $urandom_range(0, bits_of(s) - 1);
+            for (int c = $urandom_range(1, 6); c > 0; c--)
+            grp_add(b, row_pool[$urandom_range(0, 4)], $urandom_range(0, 3),
+                    bit_pool[$urandom_range(0, 4)]);
+          end
+          default: for (int r = 0; r < 5; r++) grp_add(b, 20 + 9 * r, r % 4, 5 + 13 * r);
+        endcase
+      end
+      grp_send();
+      grp_analysis(run);
+      if (grp_got_ok != '0 || grp_got_glb != '0 || grp_got_com != '0)
+        error($sformatf("round %0d: group spares for a %0s group", n, s.name()));
+      for (int b = 0; b < MemsPerGroup; b++) begin
+        bit faulty, want_unrep;
+        if (!run[b]) continue;
+        faulty     = grp_faulty() [b];
+        want_unrep = early_want[b] || !grp_local_repairable(b);
+        if (grp_got_unrep[0][b] !== want_unrep || grp_got_early[0][b] !== early_want[b])
+          error($sformatf(
+                "round %0d slot %0d kind %0d: unrep %0b early %0b, expected %0b %0b",
+                n,
+                b,
+                kind[b],
+                grp_got_unrep[0][b],
+                grp_got_early[0][b],
+                want_unrep,
+                early_want[b]
+                ));
+        if (!grp_got_unrep[0][b] && !grp_local_covered(0, b))
+          error($sformatf("round %0d slot %0d: a cell left uncovered", n, b));
+        if (grp_got_unrep[0][b] && (grp_got_row[0][b] != '0 || grp_got_col[0][b] != '0))
+          error($sformatf("round %0d slot %0d: spares reported with a verdict", n, b));
+        for (int j = grp_loc_cols; j < MaxLocCols; j++) begin
+          if (grp_got_col[0][b][j].en)
+            error($sformatf("round %0d slot %0d: absent spare column %0d", n, b, j));
+        end
+
+        // The short deadline
+        if (grp_got_capped[1]) begin
+          if (grp_got_unrep[1][b] !== faulty || grp_got_row[1][b] != '0 || grp_got_col[1][b] != '0)
+            error($sformatf(
+                  "round %0d slot %0d: unrep %0b after the short deadline, failing %0b",
+                  n,
+                  b,
+                  grp_got_unrep[1][b],
+                  faulty
+                  ));
+        end else if (grp_got_unrep[1][b] !== grp_got_unrep[0][b] ||
+                     grp_got_row[1][b] != grp_got_row[0][b] ||
+                     grp_got_col[1][b] != grp_got_col[0][b]) begin
+          error($sformatf("round %0d slot %0d: lanes differ below the short deadline", n, b));
+        end
+      end
+      if (grp_got_capped[1]) capped_rounds++;
+      if (grp_got_capped[0]) error($sformatf("round %0d: default deadline reached", n));
+      if (errors > 10) break;
+    end
+    if (capped_rounds == 0) error("the short deadline was never reached");
+  endtask
+
+  // DIRECTED GROUP CASES AGAINST THE C MODEL
+  // A block with three bad word lines of its own takes a global row as an extra row, a
+  // block with four takes both, and two blocks with three each take one each.
+  task automatic test_group_extra_rows();
+    grp_clear();
+    for (int k = 0; k < 3; k++) grp_add_row4(1, 100 + 50 * k, 7 + k);
+    grp_send();
+    grp_analysis('1);
+    void'(grp_expect_model("three lines in block 1", 1));
+    if (grp_got_glb[0][0].en == grp_got_glb[0][1].en)
+      error("one global row expected for three lines of block 1");
+
+    grp_clear();
+    for (int k = 0; k < 4; k++) grp_add_row4(2, 60 + 70 * k, 3 + k);
+    grp_send();
+    grp_analysis('1);
+    void'(grp_expect_model("four lines in block 2", 1));
+    if (!grp_got_glb[0][0].en || !grp_got_glb[0][1].en)
+      error("both global rows expected for four lines of block 2");
+
+    grp_clear();
+    for (int k = 0; k < 3; k++) begin
+      grp_add_row4(0, 20 + 40 * k, 11 + k);
+      grp_add_row4(3, 30 + 40 * k, 15 + k);
+    end
+    grp_send();
+    grp_analysis('1);
+    void'(grp_expect_model("three lines in blocks 0 and 3", 1));
+
+    // Six single cells of block 3 fill its bitmap, so the line walk probes its last entry
+    grp_clear();
+    for (int k = 0; k < BitmapDepth; k++) grp_add(3, 100 + 20 * k, k % 4, 3 + 7 * k);
+    grp_send();
+    grp_analysis('1);
+    void'(grp_expect_model("six single cells in block 3", 1));
+
+    // A fifth line is one too many
+    grp_clear();
+    for (int k = 0; k < 5; k++) grp_add_row4(2, 60 + 70 * k, 3 + k);
+    grp_send();
+    grp_analysis('1);
+    void'(grp_expect_model("five lines in block 2", 0));
+    if (grp_got_early[0] != 4'b0100) error("no early verdict for five must-repair rows");
+  endtask
+
+  // Blocks 1 and 2 each need a common column besides the local one. With slot 0
+  // defective in block 1, block 2 takes common column 0 and block 1 common column 1. With
+  // slot 0 defective in both only one common column serves them.
+  task automatic test_group_common_slots();
+    for (int c = 0; c < 3; c++) begin
+      grp_clear();
+      for (int b = 1; b <= 2; b++) begin
+        grp_add_bitline(b, 6 + b, 10, 5);
+        grp_add_bitline(b, 40 + b, 20, 5);
+      end
+      if (c >= 1) grp_add_bad_slot(1, 300, 0);
+      if (c == 2) grp_add_bad_slot(2, 310, 0);
+      grp_send();
+      grp_analysis('1);
+      void'(grp_expect_model($sformatf("common slots, case %0d", c), (c == 2) ? 0 : 1));
+      if (c == 1 && !(grp_got_com[0][0].en && grp_got_com[0][0].block == 2 &&
+                      grp_got_com[0][1].en && grp_got_com[0][1].block == 1))
+        error("common column 0 not with block 2 and common column 1 not with block 1");
+      if (c == 2 && grp_got_early[0] != '0) error("early verdict although each block fits alone");
+    end
+  endtask
+
+  // Every local column is in use. Word lines 100, 200 and 300 fail in blocks 0 and 1, and
+  // blocks 0, 1 and 2 each have a bit line five rows long, so they need three common
+  // columns. Every pair, single line and the empty choice is tried before the verdict.
+  // Then only blocks 0 and 1 have one, and the group fits.
+  task automatic test_group_no_fit();
+    for (int c = 0; c < 2; c++) begin
+      grp_clear_used(1'b0, 1'b0, 0, 1'b0, 1'b1);
+      for (int b = 0; b <= 2; b++) begin
+        if (c == 1 && b == 2) continue;
+        grp_add_bitline(b, 3 + b, 10, 5);
+      end
+      for (int b = 0; b <= 1; b++) begin
+        for (int k = 1; k <= 3; k++) grp_add_row4(b, 100 * k, 40 + k);
+      end
+      grp_send();
+      grp_analysis('1);
+      void'(grp_expect_model($sformatf("three lines, %0d blocks need a common column", 3 - c), c));
+      if (grp_got_early[0] != '0) error("early verdict on a map the search must decide");
+    end
+  endtask
+
+  // Lines 100 and 200 fail in blocks 0 and 1, line 300 in blocks 2 and 3, which have two
+  // bad lines of their own. The first pair of lines leaves line 300 to local rows that
+  // blocks 2 and 3 do not have, so a later choice must take line 300.
+  task automatic test_group_choice_later();
+    grp_clear();
+    for (int b = 0; b <= 1; b++) begin
+      grp_add_row4(b, 100, 5);
+      grp_add_row4(b, 200, 6);
+    end
+    for (int b = 2; b <= 3; b++) begin
+      grp_add_row4(b, 300, 7);
+      grp_add_row4(b, 40 + b, 8);
+      grp_add_row4(b, 50 + b, 9);
+    end
+    grp_send();
+    grp_analysis('1);
+    void'(grp_expect_model("line 300 on a global row", 1));
+    if (!((grp_got_glb[0][0].en && grp_got_glb[0][0].row == 300) ||
+          (grp_got_glb[0][1].en && grp_got_glb[0][1].row == 300)))
+      error("line 300 not on a global row");
+  endtask
+
+  // Back-to-back analyses with commits: word line 77 of every block takes global row 0,
+  // and bit lines 5 and 9 of block 2 the local column and common column 0. In the retest line 77 fails again in block 1, which only global row
+  // 1 may take, and the bit on common column 0 fails again, which only common column 1
+  // may take. Then line 77 fails in block 3 on global row 1, and nothing may take it.
+  task automatic test_group_retest_reuse();
+    int held;
+    grp_clear();
+    for (int b = 0; b < MemsPerGroup; b++) grp_add_line(b, 77);
+    grp_add_bitline(2, 5, 10, 5);
+    grp_add_bitline(2, 9, 20, 5);
+    grp_send();
+    grp_analysis('1);
+    void'(grp_expect_model("first pass", 1));
+    grp_expect_glb(0, 1'b1, 77);
+    grp_expect_glb(1, 1'b0);
+    grp_expect_com(1, 1'b0);
+    held = int'(grp_got_com[0][0].bit_pos);
+    if (!grp_got_com[0][0].en || grp_got_com[0][0].block != 2 || !(held inside {5, 9}))
+      error("common column 0 not on bit 5 or 9 of block 2");
+    do_commit();
+
+    do_restart();
+    grp_word.delete();
+    grp_cell_block.delete();
+    grp_cell_row.delete();
+    grp_cell_bit.delete();
+    grp_test_rec = 1'b0;
+    grp_add_row4(1, 77, 20);
+    for (int r = 0; r < 5; r++) grp_add(2, 300 + 10 * r, r % 4, held);
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b1, '0, '0);
+    grp_expect_glb(0, 1'b0);
+    grp_expect_glb(1, 1'b1, 77);
+    grp_expect_com(0, 1'b0);
+    grp_expect_com(1, 1'b1, 2, held);
+    if (grp_got_row[0][1] != '0 || grp_got_col[0][2] != '0)
+      error("local spare taken for a re-repair");
+    do_commit();
+
+    do_restart();
+    grp_word.delete();
+    grp_cell_block.delete();
+    grp_cell_row.delete();
+    grp_cell_bit.delete();
+    grp_add_row4(3, 77, 30);
+    grp_send();
+    grp_analysis('1);
+    grp_expect(1'b0, 4'b1000, 4'b1000);
+  endtask
+
+  // A direct read of unused global row 0 in block 2 fails at a logical bit, so the group
+  // has global row 1 alone for line 77. A failure there at the slot of common column 0
+  // only keeps global row 0 and takes common column 0 from block 2.
+  task automatic test_group_bad_global_row();
+    for (int c = 0; c < 2; c++) begin
+      grp_clear();
+      for (int b = 0; b < MemsPerGroup; b++) grp_add_line(b, 77);
+      if (c == 0) begin
+        grp_add(2, TagRows + 2, 1, 10);
+        grp_glb_free = 1;
+      end else begin
+        grp_add(2, TagRows + 2, 1, TagBits + 1);
+        grp_bad_block.push_back(2);
+        grp_bad_slot.push_back(0);
+        grp_add_bitline(2, 5, 10, 5);
+        grp_add_bitline(2, 9, 20, 5);
+      end
+      grp_send();
+      grp_analysis('1);
+      void'(grp_expect_model($sformatf("global row 0 read fails, case %0d", c), 1));
+      grp_expect_glb(0, c == 1, 77);
+      grp_expect_glb(1, c == 0, 77);
+      if (c == 1) grp_expect_com(0, 1'b0);
+    end
+  endtask
+
   // MAIN
   initial begin
     clear        = 1'b0;
@@ -1634,6 +2338,7 @@ module abr_analyzer_tb
     shape        = ShapeTag;
     rec          = '0;
     grp_rec      = '0;
+    grp_shape    = ShapeTag;
     grp_run      = '0;
     grp_whole    = 1'b0;
     grp_analyze  = 1'b0;
@@ -1680,6 +2385,15 @@ module abr_analyzer_tb
       "group_five_singles_deadline": test_group_five_singles_deadline();
       "early_other_kind":            test_early_other_kind();
       "restart_spare_row_kept":      test_restart_spare_row_kept();
+      "group_random":                test_group_random();
+      "group_local_slots":           test_group_local_slots();
+      "group_extra_rows":            test_group_extra_rows();
+      "group_common_slots":          test_group_common_slots();
+      "group_no_fit":                test_group_no_fit();
+      "group_choice_later":          test_group_choice_later();
+      "group_retest_reuse":          test_group_retest_reuse();
+      "group_bad_global_row":        test_group_bad_global_row();
+      "group_partial_commons":       test_group_partial_commons();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);
