@@ -213,6 +213,23 @@ Cover points are the cases each test must reach.
        lines of the other kind; outcomes from the exhaustive group solver
      - ``group_*`` (top level), analyzer bench ``group_*``,
        ``early_other_kind``, ``rate_tag_group``
+   * - Group allocation
+     - random tag groups with shared word lines, bit lines, defective common
+       slots, spares in use and partial runs, each repair checked by the C
+       group solver; leftover global rows as extra rows of one or two blocks;
+       common columns swapped for a defective slot and refused when both
+       blocks lose slot 0; every line choice tried before a verdict and a
+       later choice taken when the first fails; a direct read of a global row
+       failing at a logical bit and at a slot only; back-to-back analyses
+       with commits and re-repair by the next global row and common column;
+       data-buffer and tracker groups searched slot by slot with slots left
+       out and the deadline reached in a search; a one-block run under the
+       cap; tag groups on a one-lane build
+     - analyzer bench ``group_random``, ``group_extra_rows``,
+       ``group_common_slots``, ``group_partial_commons``, ``group_no_fit``,
+       ``group_choice_later``, ``group_bad_global_row``,
+       ``group_retest_reuse``, ``group_local_slots``; top level
+       ``group_cap_one_block``, ``group_one_lane_*``
 
 Formal
 ------

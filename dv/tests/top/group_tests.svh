@@ -76,7 +76,8 @@ typedef enum {
   GroupCycleCap,
   GroupBlock0FiveSingles,
   GroupOneBlockNextCommon,
-  GroupCommonSlot0Bad
+  GroupCommonSlot0Bad,
+  GroupCapOneBlock
 } group_test_e;
 
 typedef struct {
@@ -326,7 +327,8 @@ function automatic void group_setup(input group_test_e test, input int run);
     // runs alone with bit lines 9 and 61 five rows long, which its two local
     // rows cannot take, so one goes to the local column and the other needs
     // a common column. Only common column 1 is free.
-    GroupOneBlockNextCommon: begin
+    // The same run under the cycle cap, which it reaches
+    GroupOneBlockNextCommon, GroupCapOneBlock: begin
       group_new_run("block 2 alone beside common column 0 of block 0", 3, 4'h4);
       group_preload.push_back(repair_rec(RepComCol, 3, 0, 0, GroupHeldBit));
       group_cfg.glb_free  = 0;
@@ -779,7 +781,8 @@ function automatic void group_check(input group_test_e test, input int run);
   repair_check_records(group_cfg.mems, what);
   group_check_kept(what);
   if (group_cfg.records) group_check_model_records(what);
-  if (group_c_result == 1 && test != GroupCycleCap) group_check_cover(what);
+  if (group_c_result == 1 && !(test inside {GroupCycleCap, GroupCapOneBlock}))
+    group_check_cover(what);
   // Analysis time and assignment, printed in every run
   if (test inside {GroupBlock0FiveSingles, GroupOneBlockNextCommon, GroupCommonSlot0Bad})
     $display(
@@ -934,6 +937,38 @@ function automatic void group_check(input group_test_e test, input int run);
       end
     end
 
+    // One failing block takes more than the cap as well: unrepairable without EARLY,
+    // nothing enabled, and common column 0 of block 0 kept
+    GroupCapOneBlock: begin
+      tb_check(GroupCapBuilt <= GroupCapShort, $sformatf(
+               "%s: runs on a build with GroupCap at %0d or less, this one has %0d",
+               what,
+               GroupCapShort,
+               GroupCapBuilt
+               ));
+      tb_check(group_c_result == 1, "C model does not repair block 2 with common column 1");
+      tb_check(group_info[2].state == StUnrepair && !group_info[2].early, $sformatf(
+               "%s: memory 14 state %0d EARLY %0b ANALYSIS_CYCLES %0d with GroupCap %0d, expected unrepairable without EARLY",
+               what,
+               group_info[2].state,
+               group_info[2].early,
+               group_analysis,
+               GroupCapBuilt
+               ));
+      group_check_nothing(what);
+      tb_check(
+          group_after.com_col[0].en && group_after.com_col[0].block == 0 &&
+              group_after.com_col[0].addr == GroupHeldBit,
+          $sformatf(
+          "%s: common column 0 must stay with block 0 on bit %0d, enabled:%s",
+          what,
+          GroupHeldBit,
+          group_spares_text(
+              group_after
+          )
+          ));
+    end
+
     GroupBlock0FiveSingles: begin
       tb_check(group_c_result == 1, "C model does not repair five single cells in one block");
       group_check_model_alloc(what);
@@ -1025,7 +1060,7 @@ task automatic group_test(input group_test_e test);
   wait_loaded();
   for (int run = 0; run < group_runs(test); run++) begin
     group_setup(test, run);
-    if (test == GroupCycleCap) group_cap_want();
+    if (test inside {GroupCycleCap, GroupCapOneBlock}) group_cap_want();
     tb_info($sformatf(
             "%s: %0d cells listed, C model %0d with %0d spares",
             group_cfg.what,
@@ -1130,17 +1165,24 @@ task automatic group_dispatch(input string name, output bit found);
   group_test_e test;
   found = 1'b1;
   case (name)
-    "group_wordline_global":        test = GroupWordLineGlobal;
-    "group_same_cycle_all":         test = GroupSameCycleAll;
-    "group_used_global_refault":    test = GroupUsedGlobal;
-    "group_used_common_refault":    test = GroupUsedCommon;
-    "group_wordline_common_free":   test = GroupWordLineCommonFree;
-    "group_partial_no_global":      test = GroupPartialNoGlobal;
-    "group_cycle_cap":              test = GroupCycleCap;
-    "group_block0_five_singles":    test = GroupBlock0FiveSingles;
-    "group_one_block_next_common":  test = GroupOneBlockNextCommon;
-    "group_common_slot0_defective": test = GroupCommonSlot0Bad;
-    default:                        found = 1'b0;
+    "group_wordline_global":           test = GroupWordLineGlobal;
+    "group_same_cycle_all":            test = GroupSameCycleAll;
+    "group_used_global_refault":       test = GroupUsedGlobal;
+    "group_used_common_refault":       test = GroupUsedCommon;
+    "group_wordline_common_free":      test = GroupWordLineCommonFree;
+    "group_partial_no_global":         test = GroupPartialNoGlobal;
+    "group_cycle_cap":                 test = GroupCycleCap;
+    "group_block0_five_singles":       test = GroupBlock0FiveSingles;
+    "group_one_block_next_common":     test = GroupOneBlockNextCommon;
+    "group_common_slot0_defective":    test = GroupCommonSlot0Bad;
+    "group_cap_one_block":             test = GroupCapOneBlock;
+    // Maps of the default build on a build whose one lane serves every group
+    "group_one_lane_slot0_defective":  test = GroupCommonSlot0Bad;
+    "group_one_lane_wordline_commons": test = GroupWordLineCommonFree;
+    "group_one_lane_used_global":      test = GroupUsedGlobal;
+    default:                           found = 1'b0;
   endcase
+  if (found && name.substr(0, 13) == "group_one_lane" && NumLanes != 1)
+    tb_error($sformatf("%s runs on a one-lane build, this one has %0d lanes", name, NumLanes));
   if (found) group_test(test);
 endtask
