@@ -508,11 +508,13 @@ The allocation takes one candidate per cycle. At the default sizes it needs at
 most about 1,100 cycles whenever the first way that fits the scoring also
 passes its final sweep, which holds for every map of ``rate_tag_group``, so no
 known fault map reaches the cap of 2,000 with ``GroupCap`` at its default. A testbench checks the cap by
-overriding ``GroupCap``: every allocation of a tag group with at least one
-failing block takes more than 64 cycles, so with ``GroupCap`` at 64 or less
-every such group without an early verdict ends with its failing blocks
-unrepairable and ``EARLY`` clear, nothing of the group is enabled, and a group
-without failures still passes. The cap is counted from the start of the
+overriding ``GroupCap`` with 64. The whole-group map of ``group_cycle_cap``
+takes longer than that, so its failing blocks end unrepairable with
+``EARLY`` clear, nothing of the group is enabled, and a group without
+failures still passes. A run of fewer blocks takes no global row and can end
+sooner (one block with two bit lines took 50 cycles), and then repairs as
+usual. ``group_cap_one_block`` checks such a run against whichever side of
+the cap its allocation ends on. The cap is counted from the start of the
 analysis, after the record pipeline has drained.
 
 ``MEM_STATUS.NEW_ROWS`` counts the local rows and the global rows enabled by

@@ -327,7 +327,7 @@ function automatic void group_setup(input group_test_e test, input int run);
     // runs alone with bit lines 9 and 61 five rows long, which its two local
     // rows cannot take, so one goes to the local column and the other needs
     // a common column. Only common column 1 is free.
-    // The same run under the cycle cap, which it reaches
+    // The same run under a cycle cap of 64
     GroupOneBlockNextCommon, GroupCapOneBlock: begin
       group_new_run("block 2 alone beside common column 0 of block 0", 3, 4'h4);
       group_preload.push_back(repair_rec(RepComCol, 3, 0, 0, GroupHeldBit));
@@ -937,8 +937,9 @@ function automatic void group_check(input group_test_e test, input int run);
       end
     end
 
-    // One failing block takes more than the cap as well: unrepairable without EARLY,
-    // nothing enabled, and common column 0 of block 0 kept
+    // One failing block under GroupCap 64: unrepairable without EARLY and nothing
+    // enabled if its allocation reaches the cap, else the C model's repair;
+    // common column 0 of block 0 kept either way
     GroupCapOneBlock: begin
       tb_check(GroupCapBuilt <= GroupCapShort, $sformatf(
                "%s: runs on a build with GroupCap at %0d or less, this one has %0d",
@@ -947,15 +948,34 @@ function automatic void group_check(input group_test_e test, input int run);
                GroupCapBuilt
                ));
       tb_check(group_c_result == 1, "C model does not repair block 2 with common column 1");
-      tb_check(group_info[2].state == StUnrepair && !group_info[2].early, $sformatf(
-               "%s: memory 14 state %0d EARLY %0b ANALYSIS_CYCLES %0d with GroupCap %0d, expected unrepairable without EARLY",
-               what,
-               group_info[2].state,
-               group_info[2].early,
-               group_analysis,
-               GroupCapBuilt
-               ));
-      group_check_nothing(what);
+      if (group_analysis >= GroupCapBuilt) begin
+        tb_check(group_info[2].state == StUnrepair && !group_info[2].early, $sformatf(
+                 "%s: memory 14 state %0d EARLY %0b ANALYSIS_CYCLES %0d with GroupCap %0d, expected unrepairable without EARLY",
+                 what,
+                 group_info[2].state,
+                 group_info[2].early,
+                 group_analysis,
+                 GroupCapBuilt
+                 ));
+        group_check_nothing(what);
+      end else begin
+        // Under the cap: the C model's repair, common column 1 to block 2
+        group_check_model_alloc(what);
+        group_check_cover(what);
+        tb_check(
+            group_info[2].state == StRepaired && group_after.com_col[1].en &&
+                group_after.com_col[1].block == 2 && group_after.com_col[1].addr inside {9, 61},
+            $sformatf(
+            "%s: memory 14 state %0d ANALYSIS_CYCLES %0d under GroupCap %0d, expected repaired with common column 1 on bit 9 or 61, enabled:%s",
+            what,
+            group_info[2].state,
+            group_analysis,
+            GroupCapBuilt,
+            group_spares_text(
+                group_after
+            )
+            ));
+      end
       tb_check(
           group_after.com_col[0].en && group_after.com_col[0].block == 0 &&
               group_after.com_col[0].addr == GroupHeldBit,
@@ -1060,7 +1080,7 @@ task automatic group_test(input group_test_e test);
   wait_loaded();
   for (int run = 0; run < group_runs(test); run++) begin
     group_setup(test, run);
-    if (test inside {GroupCycleCap, GroupCapOneBlock}) group_cap_want();
+    if (test == GroupCycleCap) group_cap_want();
     tb_info($sformatf(
             "%s: %0d cells listed, C model %0d with %0d spares",
             group_cfg.what,
@@ -1120,6 +1140,8 @@ task automatic group_test(input group_test_e test);
       reg_read(RegAnalysisCycles, data);
       group_analysis = int'(data[15:0]);
     end
+    // A partial run reaches the cap or not by its own length
+    if (test == GroupCapOneBlock && group_analysis >= GroupCapBuilt) group_cap_want();
     group_read_state(group_cfg.group, group_after);
     group_check(test, run);
 
