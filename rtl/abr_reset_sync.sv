@@ -1,7 +1,13 @@
 // Reset synchronizer: asynchronous assertion, release on the second clock edge.
+`include "abr_assert.svh"
+
 module abr_reset_sync (
     input  logic clk_i,
+    // The assertions sample the reset, which Verilator counts as a synchronous
+    // use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
     input  logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     output logic rst_no
 );
 
@@ -19,5 +25,11 @@ module abr_reset_sync (
   end
 
   assign rst_no = sync_q[1];
+
+  // ASSERTIONS
+  // The checked signal is the reset itself, so the checks are never disabled.
+  `ABR_ASSERT_CLK(AssertAtOnce_A, clk_i, 1'b1, !rst_ni |-> !rst_no)
+  `ABR_ASSERT_CLK(ReleaseOnSecondEdge_A, clk_i, 1'b1, $rose(rst_no) |-> $past(rst_ni) && $past
+                                                      (rst_ni, 2))
 
 endmodule

@@ -1,9 +1,15 @@
 // Two-flop synchronizer for a level that is stable over several destination cycles.
+`include "abr_assert.svh"
+
 module abr_sync2 #(
     parameter logic ResetValue = 1'b0
 ) (
     input  logic clk_i,
+    // The assertions sample the reset in disable iff, which Verilator counts as a
+    // synchronous use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
     input  logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic d_i,
     output logic q_o
 );
@@ -19,5 +25,11 @@ module abr_sync2 #(
   end
 
   assign q_o = sync_q[1];
+
+  // ASSERTIONS
+  // The output shows the input of two edges before, once two edges have
+  // passed since the reset.
+  `ABR_ASSERT(ResetValueHeld_A, !$past(rst_ni) |-> q_o == ResetValue)
+  `ABR_ASSERT(TwoStages_A, $past(rst_ni) && $past(rst_ni, 2) |-> q_o == $past(d_i, 2))
 
 endmodule
