@@ -571,4 +571,70 @@ module abr_collar
                 loc_col_en[c] && loc_col_fused[c] && !chain_en_i |=> loc_col_fused[c])
   end
 
+  // Repair register and bus answer
+  `ABR_ASSERT(RepairFromBusOrChain_A, !bus_update && !chain_en_i |=> $stable(rep_q))
+  `ABR_ASSERT(AbsentSpareRefused_A, bus_hit && bus_absent |-> rsp_o.refuse)
+  `ABR_ASSERT(EnabledSpareWriteRefused_A,
+              bus_hit && bus_i.op == BusWrite && spare_en |-> rsp_o.refuse)
+  `ABR_ASSERT(
+      OutOfRangeWriteRefused_A,
+      bus_hit && bus_i.op == BusWrite && {1'b0, bus_i.rec.addr} >= (LogRowW + 1)'(bus_row ? Rows : Bits) |-> rsp_o.refuse)
+  `ABR_ASSERT(FreeSpareMarkRefused_A, bus_hit && bus_i.op == BusMark && !spare_en |-> rsp_o.refuse)
+
+  for (genvar i = 0; i < LocRows; i++) begin : g_row_write_check
+    `ABR_ASSERT(RowWriteEnables_A,
+                bus_update && bus_row && bus_i.op == BusWrite && bus_i.rec.spare == 1'(i) |=>
+                loc_row_en[i] && loc_row_fused[i] == $past(
+                    bus_i.fused
+                ) && loc_row_addr[i] == $past(
+                    bus_i.rec.addr[RowAW-1:0]
+                ))
+    `ABR_ASSERT(RowMarkFuses_A,
+                bus_update && bus_row && bus_i.op == BusMark && bus_i.rec.spare == 1'(i) |=>
+                loc_row_en[i] && loc_row_fused[i])
+  end
+
+  for (genvar c = 0; c < LocCols; c++) begin : g_col_write_check
+    `ABR_ASSERT(ColWriteEnables_A,
+                bus_update && bus_col && bus_i.op == BusWrite && bus_i.rec.spare == 1'(c) |=>
+                loc_col_en[c] && loc_col_fused[c] == $past(
+                    bus_i.fused
+                ) && loc_col_addr[c] == $past(
+                    bus_i.rec.addr[BitAW-1:0]
+                ))
+    `ABR_ASSERT(ColMarkFuses_A,
+                bus_update && bus_col && bus_i.op == BusMark && bus_i.rec.spare == 1'(c) |=>
+                loc_col_en[c] && loc_col_fused[c])
+  end
+
+  // Macro port
+  // The RAM wrapper has no reset of its own, so its port is checked here.
+  `ABR_ASSERT(RamRowInRange_A, ram_en |-> ram_row < RowW'(PhysRows))
+  `ABR_ASSERT(TestModeReadsZero_A, test_mode_i |-> fn_rdata_o == '0)
+  `ABR_ASSERT(SummaryAtCollarLat_A,
+              sum_o.fail |-> $past
+              (cmd_i.valid && sel_i && (cmd_i.op == OpRead || cmd_i.op == OpReport), CollarLat))
+
+  for (genvar i = 0; i < SpareRows; i++) begin : g_drop_check
+    `ABR_ASSERT(UsedSpareRowDropped_A,
+                test_mode_i && acc_q && row_q == RowW'(Rows + i) && row_en[i] |-> !ram_en)
+  end
+
+  // Compare tree
+  // The tree is combinational, so its summary is checked against the failing
+  // bits it was given here, where there is a clock.
+`ifndef ABR_SYNTH
+  logic [PhysBits-1:0] cmp_fail;
+
+  assign cmp_fail = {slot_fail, word_rdata ^ exp_word(stg_arg_q[1:0])};
+`endif
+
+  `ABR_ASSERT(CompareAnyBit_A, cmp_sum.fail == (cmp_fail != '0))
+  `ABR_ASSERT(CompareQuiet_A, !cmp_sum.fail |-> cmp_sum == '0)
+  `ABR_ASSERT(
+      CompareLowest_A,
+      cmp_sum.fail |-> ((cmp_fail >> cmp_sum.lo) << cmp_sum.lo) == cmp_fail && ((cmp_fail >> cmp_sum.lo) & PhysBits'(1)) != '0)
+  `ABR_ASSERT(CompareHighest_A, cmp_sum.fail |-> (cmp_fail >> cmp_sum.hi) == PhysBits'(1))
+  `ABR_ASSERT(CompareMulti_A, cmp_sum.multi == ($countones(cmp_fail) > 2))
+
 endmodule

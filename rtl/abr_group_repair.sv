@@ -183,4 +183,33 @@ module abr_group_repair
     `ABR_ASSERT(ColFusedKept_A, col_en[c] && col_fused[c] && !chain_en_i |=> col_fused[c])
   end
 
+  // Bus answer and register updates
+  `ABR_ASSERT(RepairFromBusOrChain_A, !bus_write && !bus_mark && !chain_en_i |=> $stable(rep_q))
+  `ABR_ASSERT(EnabledSpareWriteRefused_A,
+              bus_hit && bus_i.op == BusWrite && bus_spare_en |-> rsp_o.refuse)
+  `ABR_ASSERT(FreeSpareMarkRefused_A,
+              bus_hit && bus_i.op == BusMark && !bus_spare_en |-> rsp_o.refuse)
+
+  for (genvar j = 0; j < GlbRows; j++) begin : g_row_write_check
+    `ABR_ASSERT(RowWriteEnables_A,
+                bus_write && bus_row && bus_i.rec.spare == 1'(j) |=>
+                row_en[j] && row_fused[j] == $past(
+                    bus_i.fused
+                ) && row_addr[j] == $past(
+                    bus_i.rec.addr[RowAW-1:0]
+                ))
+  end
+
+  for (genvar c = 0; c < ComCols; c++) begin : g_col_write_check
+    `ABR_ASSERT(ColWriteEnables_A,
+                bus_write && bus_col && bus_i.rec.spare == 1'(c) |=>
+                col_en[c] && col_fused[c] == $past(
+                    bus_i.fused
+                ) && col_block[c] == $past(
+                    bus_i.rec.block
+                ) && col_addr[c] == $past(
+                    bus_i.rec.addr[BitAW-1:0]
+                ))
+  end
+
 endmodule
