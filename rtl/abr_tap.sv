@@ -163,4 +163,32 @@ module abr_tap
   `ABR_ASSERT_CLK(StateKnown_A, tck_i, rst_ni, !$isunknown({state_q, ir_q, tdo_en_q}))
   /* verilator lint_on SYNCASYNCNET */
 
+  // Controller
+  // Five rising edges with tms_i high reach Test-Logic-Reset from any state.
+`ifndef ABR_SYNTH
+  logic [2:0] tms_high_q;  // edges with tms_i high in a row, saturating at five
+
+  always_ff @(posedge tck_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tms_high_q <= '0;
+    end else if (!tms_i) begin
+      tms_high_q <= '0;
+    end else if (tms_high_q != 3'd5) begin
+      tms_high_q <= tms_high_q + 1'b1;
+    end
+  end
+`endif
+
+  /* verilator lint_off SYNCASYNCNET */
+  `ABR_ASSERT_CLK(FiveTmsReset_A, tck_i, rst_ni,
+                  tms_high_q == 3'd5 |-> state_q == TapTestLogicReset)
+  `ABR_ASSERT_CLK(ResetSelectsIdcode_A, tck_i, rst_ni,
+                  state_q == TapTestLogicReset |=> ir_q == IrIdcode)
+  `ABR_ASSERT_CLK(CaptureIrLoads_A, tck_i, rst_ni,
+                  state_q == TapCaptureIr |=> shift_q[IrW-1:0] == IrCapture)
+  `ABR_ASSERT_CLK(LaunchFromUpdateDr_A, tck_i, rst_ni,
+                  launch_o |-> state_q == TapUpdateDr && ir_q == IrRegacc)
+  `ABR_ASSERT_CLK(TdoLowWhenDisabled_A, tck_i, rst_ni, !tdo_en_o |-> !tdo_o)
+  /* verilator lint_on SYNCASYNCNET */
+
 endmodule

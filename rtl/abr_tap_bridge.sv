@@ -201,4 +201,18 @@ module abr_tap_bridge
   `ABR_ASSERT(AckRequested_A, ack_q |-> $past(request_sync))
   /* verilator lint_on SYNCASYNCNET */
 
+  // Four-phase handshake
+  // A new request waits for the last answer to fall, the core holds its
+  // answer while the request stays up and drops it once the request falls,
+  // and the request fields hold while the core sees the request.
+  /* verilator lint_off SYNCASYNCNET */
+  `ABR_ASSERT_CLK(RequestAfterAnswerFell_A, tck_i, tap_rst_ni, $rose(request_q) |-> !$past(ack_sync
+                                                                                              ))
+  `ABR_ASSERT(AnswerHeldWhileRequested_A, ack_q && request_sync |=> ack_q)
+  `ABR_ASSERT(AnswerFallsAfterRequest_A, ack_q && !request_sync |=> !ack_q)
+  `ABR_ASSERT(NoAccessWhileAnswered_A, ack_q |-> !reg_req_o)
+  `ABR_ASSERT(FieldsHeldWhileRequested_A, request_sync |=> !request_sync || $stable
+                                          ({reg_we_o, reg_addr_o, reg_wdata_o}))
+  /* verilator lint_on SYNCASYNCNET */
+
 endmodule
