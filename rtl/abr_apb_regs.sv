@@ -692,4 +692,32 @@ module abr_apb_regs
   `ABR_ASSERT(OneStart_A, $onehot0({start_o, ist_start_o, dump_start_o}))
   `ABR_ASSERT(ProgramClearsRefused_A, fuse_program_o |=> !fuse_refused_q)
 
+  // Refusals and acceptance
+  // A refused access changes no setting, and every accepted command meets
+  // the conditions of its register.
+`ifndef ABR_SYNTH
+  logic [$bits(abr_run_cfg_t)+UcodeAddrW+MemW+RepRecW+NumCauses+16+MemW-1:0] settings;
+
+  assign settings = {
+    cfg_o, uc_addr_q, mem_sel_q, rep_sel_q, irq_enable_q, fuse_pulse_q, dump_index_q
+  };
+`endif
+
+  `ABR_ASSERT(RefusedChangesNothing_A, acc_valid && acc_err |=> $stable({settings, swq_q}))
+  `ABR_ASSERT(OneRecordInFlight_A, rep_send |-> !rec_busy_q && !rep_req_q.valid)
+  `ABR_ASSERT(
+      StartWhenOpen_A,
+      start_d || dump_start_d |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i && (!ready_i || qack_i))
+  `ABR_ASSERT(RecordWhenOpen_A, rep_send |-> loaded_i && !run_busy && (!ready_i || qack_i))
+  `ABR_ASSERT(
+      ChainWhenOpen_A,
+      chain_read_o || chain_load_o |-> loaded_i && !run_busy && !rec_busy_q && !fuse_busy_i && !chain_busy_i && (!ready_i || qack_i) && !(chain_read_o && chain_load_o))
+  `ABR_ASSERT(
+      ProgramWhenIdle_A,
+      fuse_program_o |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i)
+  `ABR_ASSERT(
+      IstStartWhenIdle_A,
+      ist_start_d |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i && (!qack_i || swq_q))
+  `ABR_ASSERT(ChainWordWhenWaiting_A, chain_data_wr_o |-> chain_word_i && chain_loading_i)
+
 endmodule
