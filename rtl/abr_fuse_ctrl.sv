@@ -659,4 +659,41 @@ module abr_fuse_ctrl
       AnswerExpected_A,
       bus_rsp_valid_i && pass_q inside {PassCount, PassWrite, PassVerify, PassMark} |-> state_q == StAnswer)
 
+  // Fuse macro strobes
+  // A read strobe lasts one cycle, a program strobe exactly the pulse count
+  // loaded as it rises, and every program strobe lands past the one before,
+  // since the store is append-only.
+`ifndef ABR_SYNTH
+  logic [         15:0] prog_len_q;  // cycles of the program strobe so far
+  logic [         15:0] prog_want_q;  // pulse count as the strobe rose
+  logic                 prog_seen_q;
+  logic [FuseAddrW-1:0] prog_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_len_q  <= '0;
+      prog_seen_q <= 1'b0;
+      prog_last_q <= '0;
+    end else begin
+      prog_len_q <= fuse_prog_o ? prog_len_q + 1'b1 : '0;
+      // A new walk may find the last strobed word blank and append there again
+      if (fuse_prog_o) begin
+        prog_seen_q <= 1'b1;
+        prog_last_q <= fuse_addr_o;
+      end else if (rebroadcast_i) begin
+        prog_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!fuse_prog_o) prog_want_q <= pulse_cycles_i;
+  end
+`endif
+
+  `ABR_ASSERT(ReadStrobeOneCycle_A, fuse_rd_o |=> !fuse_rd_o)
+  `ABR_ASSERT(ProgramPulseLength_A, $fell(fuse_prog_o) |-> prog_len_q == prog_want_q)
+  `ABR_ASSERT(ProgramAppendOnly_A, $rose(fuse_prog_o) && prog_seen_q |-> fuse_addr_o > prog_last_q)
+  `ABR_ASSERT(LoadedStays_A, loaded_o && !rebroadcast_i |=> loaded_o)
+
 endmodule

@@ -196,4 +196,9 @@ module abr_repair_chain #(
   `ABR_ASSERT(ZeroFill_A, state_q == StClear |-> !chain_si_o)
 `endif
 
+  // Bus lock and data handshake
+  `ABR_ASSERT(ShiftOnIdleBus_A, chain_en_o |-> bus_idle_i)
+  `ABR_ASSERT(LoadWordWhenWaiting_A, data_wr_i |-> word_o && load_q)
+  `ABR_ASSERT(RebroadcastPulse_A, rebroadcast_o |=> !rebroadcast_o && !busy_o)
+
 endmodule
