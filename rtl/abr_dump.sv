@@ -114,4 +114,7 @@ module abr_dump
       SameAddress_A,
       busy_q |-> rec_i[slot_i].row == rec_i[0].row && rec_i[slot_i].col == rec_i[0].col && rec_i[slot_i].test == rec_i[0].test)
 
+  // A start empties the FIFO and raises busy in the next cycle
+  `ABR_ASSERT(StartEmpties_A, start_i |=> level_q == '0 && busy_q)
+
 endmodule

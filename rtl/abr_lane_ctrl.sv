@@ -465,4 +465,9 @@ module abr_lane_ctrl
   `ABR_ASSERT(StartIdleEngine_A, eng_start_o |-> !eng_busy_i)
   `ABR_ASSERT(AnalyzerDoneExpected_A, an_done_i != '0 |-> state_q == LcWait)
 
+  // Repair records and retest
+  `ABR_ASSERT(RetestAfterAnswers_A, state_q == LcCommit |-> pend_q == '0 && out_q == '0)
+  `ABR_ASSERT(TwoAnswersOutstanding_A, out_q <= OutW'(2))
+  `ABR_ASSERT(SelectOnlyInMarch_A, sel_q != '0 |-> state_q == LcMarch)
+
 endmodule

@@ -485,4 +485,13 @@ module abr_march_engine
 `endif
   /* verilator lint_on SYNCASYNCNET */
 
+  // Start and retest range
+  /* verilator lint_off SYNCASYNCNET */
+  `ABR_ASSERT(StartTaken_A, start_i && !busy_o |=> busy_o)
+  `ABR_ASSERT(ReportsFirst_A, cmd_o.valid && cmd_o.op == OpReport |-> $past(state_q == EngReport))
+  `ABR_ASSERT(RetestLogicalRows_A,
+              cmd_o.valid && cmd_o.op != OpReport && !cmd_o.test |-> cmd_o.row < shape_rows(shape_q
+              ))
+  /* verilator lint_on SYNCASYNCNET */
+
 endmodule

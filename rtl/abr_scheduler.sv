@@ -331,4 +331,14 @@ module abr_scheduler
     `ABR_ASSERT(WriteWhileOwned_A, lane_wr_i[a] != '0 |-> lane_busy_i[a])
   end
 
+  // Launch, selection and summaries
+  `ABR_ASSERT(StopBeatsLaunch_A, stop_i |-> !launch)
+  `ABR_ASSERT(LaunchSizeInEnables_A,
+              launch_q != '0 |-> launch_size_o != '0 && int'(launch_size_o) <= $countones
+              (launch_en_o))
+  `ABR_ASSERT(SelectedInTestMode_A, (sel_o & ~test_mode_o) == '0)
+  `ABR_ASSERT(TestModeWhileBusy_A, test_mode_o != '0 |-> busy_q)
+  `ABR_ASSERT(DoneOnlyEnabled_A, (done_o & ~cfg_q.mem_en) == '0)
+  `ABR_ASSERT(RunDonePulse_A, run_done_o |=> !run_done_o)
+
 endmodule

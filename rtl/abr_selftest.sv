@@ -157,4 +157,11 @@ module abr_selftest
   `ABR_ASSERT(NoRunWhileWaiting_A, state_q == SeqQuiesce |-> !run_done_i)
   `ABR_ASSERT(SelftestOnce_A, state_q != SeqPowerup |=> state_q != SeqPowerup)
 
+  // Quiesce handshake and starts
+  `ABR_ASSERT(RequestAfterStart_A, ist_start_i |=> qreq_o)
+  `ABR_ASSERT(RunNeedsAcknowledge_A, start_o && !selftest_o |-> qreq_o && qack_i)
+  `ABR_ASSERT(StopBeatsAcknowledge_A, state_q == SeqQuiesce && stop_i |-> !start_o)
+  `ABR_ASSERT(RequestFallsAtRunEnd_A, state_q == SeqRun && run_done_i |=> !qreq_o)
+  `ABR_ASSERT(SelftestAfterBroadcast_A, start_o && selftest_o |-> loaded_i && strap_i)
+
 endmodule

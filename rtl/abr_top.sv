@@ -764,4 +764,11 @@ module abr_top
   `ABR_ASSERT_CLK(ReadyLoaded_A, clk_i, rst_n, ready_o |-> repair_loaded)
   /* verilator lint_on SYNCASYNCNET */
 
+  // Start sources and chain operations
+  /* verilator lint_off SYNCASYNCNET */
+  `ABR_ASSERT_CLK(StartsApart_A, clk_i, rst_n, $onehot0({reg_start, seq_start, dump_start}))
+  `ABR_ASSERT_CLK(ChainAlone_A, clk_i, rst_n,
+                  chain_busy |-> lane_busy == '0 && !run_busy && !fuse_busy)
+  /* verilator lint_on SYNCASYNCNET */
+
 endmodule

@@ -125,4 +125,11 @@ module abr_ucode_store
   `ABR_ASSERT(AtMostOneGrant_A, $onehot0(fetch_grant_o))
   `ABR_ASSERT(TurnInRange_A, int'(turn_q) < int'(NumPorts))
 
+  // Built-in programs
+  // The program table is combinational, so its elements are checked here.
+  `ABR_ASSERT(
+      BuiltInOpsInRange_A,
+      rom_elem.num_ops inside {[3'd1 : 3'(MaxElemOps)]} && rom_first.num_ops inside {[3'd1 : 3'(MaxElemOps)]})
+  `ABR_ASSERT(BuiltInFirstNotLast_A, !algo_i[2] |-> !rom_first.last)
+
 endmodule
