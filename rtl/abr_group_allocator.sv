@@ -677,4 +677,9 @@ module abr_group_allocator
               search_start_o || search_cmd_o.score || search_cmd_o.final_run |-> run_q[slot_o])
   `ABR_ASSERT(LocalOnlyWithoutGroupSpares_A, done_o && !group_q |-> !ok_q)
 
+  // A slot is searched only once its merge has drained
+  `ABR_ASSERT(
+      SearchDrainedSlot_A,
+      search_start_o || search_cmd_o.score || search_cmd_o.final_run |-> rsp_i[slot_o].ready)
+
 endmodule

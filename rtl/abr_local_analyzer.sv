@@ -444,4 +444,9 @@ module abr_local_analyzer
       NoSpareTakenTwice_A,
       done_o && !unrep_o |-> (({result_row[1].en, result_row[0].en} & spare_q.row_used) == '0) && (({result_col[1].en, result_col[0].en} & spare_q.col_used) == '0))
 
+  // Analysis handshake
+  `ABR_ASSERT(DonePulse_A, done_o |=> !done_o)
+  `ABR_ASSERT(AnalyzeWhileCollecting_A,
+              analyze_i && !clear_i && !restart_i |-> state_q == StCollect)
+
 endmodule
