@@ -28,8 +28,9 @@ module abr_reset_sync (
 
   // ASSERTIONS
   // The checked signal is the reset itself, so the checks are never disabled.
+  // A release can meet a clock edge, so only the edge before the output rises
+  // is sure to have seen the input high.
   `ABR_ASSERT_CLK(AssertAtOnce_A, clk_i, 1'b1, !rst_ni |-> !rst_no)
-  `ABR_ASSERT_CLK(ReleaseOnSecondEdge_A, clk_i, 1'b1, $rose(rst_no) |-> $past(rst_ni) && $past
-                                                      (rst_ni, 2))
+  `ABR_ASSERT_CLK(ReleaseAfterInput_A, clk_i, 1'b1, $rose(rst_no) |-> $past(rst_ni))
 
 endmodule

@@ -27,9 +27,10 @@ module abr_sync2 #(
   assign q_o = sync_q[1];
 
   // ASSERTIONS
-  // The output shows the input of two edges before, once two edges have
-  // passed since the reset.
+  // The input is asynchronous, so an edge that meets a change may take either
+  // value. An input held over two edges reaches the output by the second.
   `ABR_ASSERT(ResetValueHeld_A, !$past(rst_ni) |-> q_o == ResetValue)
-  `ABR_ASSERT(TwoStages_A, $past(rst_ni) && $past(rst_ni, 2) |-> q_o == $past(d_i, 2))
+  `ABR_ASSERT(HeldInputPasses_A, $past(rst_ni) && $past(rst_ni, 2) && $past(d_i) == $past(d_i, 2)
+                                 |-> q_o == $past(d_i))
 
 endmodule
