@@ -140,20 +140,8 @@ module abr_repair_bus
   end
 `endif
 
-  // Targets and answers
-  // Every record names one spare of one register, and a granted record is
-  // answered to its source two cycles after the grant.
-`ifndef ABR_SYNTH
-  logic [NumTargets-1:0] rsp_hit;
-
-  for (genvar t = 0; t < NumTargets; t++) begin : g_hit
-    assign rsp_hit[t] = rsp_i[t].hit;
-  end
-`endif
-
-  `ABR_ASSERT(OneTargetHit_A, $onehot0(rsp_hit))
-  `ABR_ASSERT(HitOnlyOnBroadcast_A, rsp_hit != '0 |-> bus_q.valid)
-
+  // Answers
+  // A granted record is answered to its source two cycles after the grant.
   for (genvar s = 0; s < NumSources; s++) begin : g_answer_check
     `ABR_ASSERT(AnswerAfterGrant_A, gnt_o[s] |-> ##2 rsp_valid_o[s])
     `ABR_ASSERT(AnswerOnlyToGrantee_A, rsp_valid_o[s] |-> $past(gnt_o[s], 2))

@@ -764,6 +764,22 @@ module abr_top
   `ABR_ASSERT_CLK(ReadyLoaded_A, clk_i, rst_n, ready_o |-> repair_loaded)
   /* verilator lint_on SYNCASYNCNET */
 
+  // Repair-bus targets
+  // Every record names one spare of one register, and registers answer only
+  // the broadcast.
+`ifndef ABR_SYNTH
+  logic [NumTargets-1:0] tgt_hit;
+
+  for (genvar t = 0; t < NumTargets; t++) begin : g_hit
+    assign tgt_hit[t] = tgt_rsp[t].hit;
+  end
+`endif
+
+  /* verilator lint_off SYNCASYNCNET */
+  `ABR_ASSERT_CLK(OneTargetHit_A, clk_i, rst_n, $onehot0(tgt_hit))
+  `ABR_ASSERT_CLK(HitOnlyOnBroadcast_A, clk_i, rst_n, tgt_hit != '0 |-> bus.valid)
+  /* verilator lint_on SYNCASYNCNET */
+
   // Start sources and chain operations
   /* verilator lint_off SYNCASYNCNET */
   `ABR_ASSERT_CLK(StartsApart_A, clk_i, rst_n, $onehot0({reg_start, seq_start, dump_start}))
