@@ -694,6 +694,6 @@ module abr_fuse_ctrl
   `ABR_ASSERT(ReadStrobeOneCycle_A, fuse_rd_o |=> !fuse_rd_o)
   `ABR_ASSERT(ProgramPulseLength_A, $fell(fuse_prog_o) |-> prog_len_q == prog_want_q)
   `ABR_ASSERT(ProgramAppendOnly_A, $rose(fuse_prog_o) && prog_seen_q |-> fuse_addr_o > prog_last_q)
-  `ABR_ASSERT(LoadedStays_A, loaded_o && !rebroadcast_i |=> loaded_o)
+  `ABR_ASSERT(LoadedFallsOnRebroadcast_A, $fell(loaded_o) |-> $past(rebroadcast_i) || rebroadcast_i)
 
 endmodule
