@@ -140,4 +140,11 @@ module abr_repair_bus
   end
 `endif
 
+  // Answers
+  // A granted record is answered to its source two cycles after the grant.
+  for (genvar s = 0; s < NumSources; s++) begin : g_answer_check
+    `ABR_ASSERT(AnswerAfterGrant_A, gnt_o[s] |-> ##2 rsp_valid_o[s])
+    `ABR_ASSERT(AnswerOnlyToGrantee_A, rsp_valid_o[s] |-> $past(gnt_o[s], 2))
+  end
+
 endmodule
