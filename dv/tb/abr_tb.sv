@@ -815,13 +815,14 @@ module abr_tb
   `include "repair_tests.svh"
   `include "group_tests.svh"
   `include "periph_tests.svh"
+  `include "spec_tests.svh"
 
 `ifndef ABR_TB_FAMILY_DISPATCH
   // FAMILY PROCESSES
   // Every task a test calls is inlined into the process that calls it, so each
   // family is asked from a process of its own, in turn. Its code then lands in
   // a generated file of its own, and the files compile in parallel.
-  localparam int unsigned NumFamilies = 7;
+  localparam int unsigned NumFamilies = 8;
   int unsigned family_turn = 0;
   bit          family_found = 1'b0;
 
@@ -841,6 +842,7 @@ module abr_tb
   `ABR_TB_FAMILY(5, group_dispatch)
   `ABR_TB_FAMILY(6, periph_dispatch)
   `ABR_TB_FAMILY(7, options_dispatch)
+  `ABR_TB_FAMILY(8, spec_dispatch)
   `undef ABR_TB_FAMILY
 `endif
 
