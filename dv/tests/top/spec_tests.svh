@@ -861,19 +861,599 @@ task automatic spec_rep_status_edges();
   quiesce(1'b0);
 endtask
 
+// Stop during a retention pause ends the run at once and starts no further
+// element. Stop during the last element lets the group end normally, and
+// the next group is not launched.
+task automatic spec_stop_pause_last();
+  logic [NumMems-1:0] g10, g11;
+  longint unsigned base40, base44, frozen, stop_cycle;
+  logic       [31:0] data;
+  bit                err;
+  march_cfg_t        cfg;
+  int                predicted;
+  g10 = repair_group_mask(10);
+  g11 = repair_group_mask(11);
+  repair_clear_faults();
+  wait_loaded();
+
+  // Stop in the pause after element 0 of the retention program
+  base44 = abr_dpi_access_count(44);
+  reg_write(RegRetention, 32'd20000);
+  spec_start(g10 | g11, ModeTest, 1, 4, AlgoRetention);
+  spec_wait_pass_end(40, TrkRows * ColMux, "retention element 0");
+  frozen = abr_dpi_access_count(40);
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "CMD.STOP refused in a pause");
+  stop_cycle = apb_rsp_cycle;
+  forever begin
+    reg_read(RegStatus, data);
+    if (!data[StatusBusy] || cycle > stop_cycle + 5000) break;
+  end
+  tb_check(!data[StatusBusy] && cycle < stop_cycle + 300, $sformatf(
+           "run still busy %0d cycles after a stop in a 20,000-cycle pause", cycle - stop_cycle));
+  tb_check(
+      abr_dpi_access_count(40) == frozen, $sformatf(
+      "memory 40 accessed %0d times after a stop in the pause", abr_dpi_access_count(40) - frozen));
+  tb_check(abr_dpi_access_count(44) == base44, "group 11 tested after a stop in a pause");
+  reg_expect(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS.DONE after a stop in a pause");
+  reg_expect(RegStatus, 32'h80, 32'h81, "STATUS.STOPPED after a stop in a pause");
+  spec_expect_summary('0, '0, "stop in a pause");
+  for (int m = 40; m < 48; m++) spec_expect_state(m, StNotRun, 0, "stop in a pause");
+  reg_write(RegRetention, 32'h1000);
+  fn_forget(g10 | g11);
+
+  // Stop in the last element of March C-
+  repair_stuck(41, 60, 3, 5, 1);
+  march_reset_spares();
+  march_program.delete();
+  cfg       = march_default_cfg(AlgoMarchCm);
+  predicted = march_predict(41, cfg, 1'b1);
+  base40    = abr_dpi_access_count(40);
+  base44    = abr_dpi_access_count(44);
+  spec_start(g10 | g11, ModeTest, 1, 4, AlgoMarchCm);
+  while (abr_dpi_access_count(40) - base40 < 9 * (TrkRows + 2) * ColMux + 40) @(posedge clk);
+  tb_check(abr_dpi_access_count(40) - base40 < (TrkRows + 2) * ColMux * 10,
+           "March C- of group 10 over before the stop");
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "CMD.STOP refused in the last element");
+  spec_wait_done(200_000);
+  fn_forget(g10 | g11);
+  tb_check(abr_dpi_access_count(40) - base40 == (TrkRows + 2) * ColMux * 10, $sformatf(
+           "memory 40 accessed %0d times, the whole March C- is %0d",
+           abr_dpi_access_count(
+               40
+           ) - base40,
+           (TrkRows + 2) * ColMux * 10
+           ));
+  tb_check(abr_dpi_access_count(44) == base44, "group 11 launched after a stop");
+  begin
+    int got;
+    got = 0;
+    foreach (rec_log[i]) if (!rec_log[i].rec.report && rec_log[i].rec.mem == 41) got++;
+    tb_check(
+        got == predicted, $sformatf(
+        "%0d records of memory 41 after a stop in the last element, %0d predicted", got, predicted
+        ));
+  end
+  // The specification lets the program end normally but does not say whether
+  // a group whose March ended under a stop is done or not run, so either is
+  // taken as long as DONE, FAIL and MEM_STATUS agree
+  begin
+    logic [NumMems-1:0] done, fail;
+    abr_mem_info_t info41;
+    run_summary(done, fail);
+    mem_status(41, info41);
+    if (done == g10)
+      tb_check(fail == NumMems'(1) << 41 && info41.state == StFail, $sformatf(
+               "stop in the last element: group 10 done, FAIL 0x%012h, memory 41 state %0d",
+               fail,
+               info41.state
+               ));
+    else
+      tb_check(done == '0 && fail == '0 && info41.state == StNotRun, $sformatf(
+               "stop in the last element: DONE 0x%012h FAIL 0x%012h, memory 41 state %0d",
+               done,
+               fail,
+               info41.state
+               ));
+    tb_info($sformatf("stop in the last element: DONE 0x%012h", done));
+  end
+  for (int m = 44; m < 48; m++) spec_expect_state(m, StNotRun, 0, "stop in the last element");
+  quiesce(1'b0);
+endtask
+
+// Run settings written during a run change only the next run; BUDGET aside
+task automatic spec_settings_sampled();
+  logic [NumMems-1:0] g10, g11;
+  longint unsigned base41, base44;
+  bit covered, err;
+  int used;
+  g10 = repair_group_mask(10);
+  g11 = repair_group_mask(11);
+  repair_clear_faults();
+  repair_stuck(41, 12, 1, 30, 1);
+  repair_stuck(45, 20, 2, 9, 1);
+  wait_loaded();
+  base41 = abr_dpi_access_count(41);
+  base44 = abr_dpi_access_count(44);
+  spec_start(g10, ModeTest, 1, 8, AlgoMarchCm);
+  tb_idle(200);
+  reg_write(RegCtrl, 32'h112);
+  reg_write(RegMemEn0, 32'hFFFF_FFFF);
+  reg_write(RegMemEn1, 32'hFFFF);
+  reg_write(RegAlgo, 32'(AlgoMarchSs));
+  reg_write(RegRunopt, 32'h33);
+  spec_wait_done(200_000);
+  fn_forget(g10);
+  spec_expect_summary(g10, NumMems'(1) << 41, "run with settings changed in mid-run");
+  spec_expect_state(41, StFail, 0, "run with settings changed in mid-run");
+  tb_check(abr_dpi_access_count(41) - base41 == (TrkRows + 2) * ColMux * 10, $sformatf(
+           "memory 41 accessed %0d times, one March C- pass is %0d",
+           abr_dpi_access_count(
+               41
+           ) - base41,
+           (TrkRows + 2) * ColMux * 10
+           ));
+  tb_check(abr_dpi_access_count(44) == base44, "memory 44 tested by a run that did not enable it");
+  repair_covered(41, 12, 30, covered, used);
+  tb_check(used == 0, $sformatf("%0d spares of memory 41 enabled by a test-only run", used));
+
+  // The next run takes them: repair mode, March SS over two backgrounds
+  reg_write(RegMemEn0, 32'h0);
+  reg_write(RegMemEn1, 32'(g11[47:32]));
+  reg_write(RegIrqStatus, 32'hF);
+  base44 = abr_dpi_access_count(44);
+  run_start(err);
+  tb_check(!err, "second start refused");
+  spec_wait_done(500_000);
+  fn_forget(g11);
+  spec_expect_summary(g11, '0, "run with the new settings");
+  spec_expect_state(45, StRepaired, 1, "run with the new settings");
+  tb_check(abr_dpi_access_count(44
+           ) - base44 inside {(TrkRows + 2) * ColMux * 22 * 2,
+                              (TrkRows + 2) * ColMux * 22 * 2 + TrkRows * ColMux * 22 * 2},
+           $sformatf(
+           "memory 44 accessed %0d times, March SS over two backgrounds expected",
+           abr_dpi_access_count(
+               44
+           ) - base44
+           ));
+  quiesce(1'b0);
+endtask
+
+
+// Functional port of a memory under test reads zero, a memory outside the
+// run serves normally, and read data holds until the next read
+task automatic spec_fn_during_run();
+  logic [MaxLogBits-1:0] seen, first, second;
+  logic [NumMems-1:0] g10;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+  tb_dpi_mem_fill(41, 1, 5);
+  first  = fn_random_word(44);
+  second = ~first & mem_mask(44);
+  spec_start(g10, ModeTest, 1, 8, AlgoMarchCm);
+  tb_idle(300);
+  for (int n = 0; n < 8; n++) begin
+    fn_access(41, 1'b0, 4 * n + 1, '0, seen);
+    tb_check(seen == '0, $sformatf(
+             "functional read of memory 41 under test returned 0x%0h, zero expected", seen));
+  end
+  fn_access(44, 1'b1, 37, first, seen);
+  fn_access(44, 1'b0, 37, '0, seen);
+  tb_check(seen == first, $sformatf(
+           "memory 44 outside the run read 0x%0h, written 0x%0h", seen, first));
+  spec_wait_done(200_000);
+  fn_forget(g10);
+  spec_expect_summary(g10, '0, "functional run");
+
+  // Read data holds across a write and idle cycles
+  quiesce(1'b0);
+  fn_access(44, 1'b0, 37, '0, seen);
+  tb_check(seen == first, $sformatf("memory 44 read 0x%0h after the run, 0x%0h written", seen, first
+           ));
+  fn_access(44, 1'b1, 37, second, seen);
+  tb_check(seen == first, $sformatf(
+           "read data 0x%0h after a write, the last read gave 0x%0h", seen, first));
+  tb_idle(5);
+  tb_check(fn_rdata(44) == first, "read data changed without a read");
+  fn_access(44, 1'b0, 37, '0, seen);
+  tb_check(seen == second, $sformatf("memory 44 read 0x%0h, 0x%0h written", seen, second));
+endtask
+
+// Fuse store with exactly three words left: a one-record insertion fits
+// exactly (start + L = 128), APPEND reaches 128, the next command finds the
+// store full, and power-up decodes the last insertion
+task automatic spec_fuse_exact_fit();
+  abr_rep_rec_t        fill   [$];
+  logic         [31:0] status;
+  int pos, len;
+  fuse_dpi_reset();
+  tb_check(fuse_dpi_selftest() == 0, "fuse C model self-check");
+  pos = 0;
+  for (int part = 0; part < 2; part++) begin
+    int target_len;
+    target_len = (part == 0) ? 100 : FuseWords - 3 - 100;
+    fill.delete();
+    forever begin
+      fill.push_back(repair_rec(
+                     RepGlbRow,
+                     fill.size() % NumTagGroups,
+                     (fill.size() / 8) % 2,
+                     0,
+                     (fill.size() * 7) % TagRows
+                     ));
+      len = fuse_encode(fill);
+      if (len > target_len || fill.size() > 255) begin
+        void'(fill.pop_back());
+        len = fuse_encode(fill);
+        break;
+      end
+    end
+    for (int i = 0; i < len; i++) fuse_dpi_poke(pos + i, fuse_dpi_enc_word(i));
+    pos += len;
+  end
+  fuse_store_from_model();
+  fuse_powerup_check("store with three words left");
+  tb_check(fuse_dpi_append() == FuseWords - 3, $sformatf(
+           "C model append %0d, 125 expected", fuse_dpi_append()));
+  quiesce(1'b1);
+  fuse_set_pulse(FuseTestPulse);
+
+  fuse_soft(repair_rec(RepLocRow, 40, 0, 0, 5));
+  fuse_program_check("insertion of exactly three words");
+  reg_read(RegFuseStatus, status);
+  tb_check(!status[FuseStFull] && !status[FuseStVerifyFail] && fuse_status_append(status) == 128,
+           $sformatf("FUSE_STATUS 0x%08h after an insertion that fits exactly", status));
+  tb_check(fuse_log_addr.size() == 0, "strobes left in the log after the marked check");
+
+  fuse_soft(repair_rec(RepLocRow, 41, 0, 0, 6));
+  fuse_program_check("insertion into a full store");
+  reg_read(RegFuseStatus, status);
+  tb_check(status[FuseStFull] && fuse_status_append(status) == 128, $sformatf(
+           "FUSE_STATUS 0x%08h after a command into a store with no word left", status));
+  tb_check(fuse_log_addr.size() == 0, $sformatf(
+           "%0d strobes into a store with no word left", fuse_log_addr.size()));
+
+  fuse_powerup_check("power-up of a store filled to word 127");
+  reg_read(RegFuseStatus, status);
+  tb_check(fuse_status_append(status) == 128, $sformatf(
+           "FUSE_STATUS.APPEND %0d after the power-up of a full store", fuse_status_append(status)
+           ));
+  quiesce(1'b1);
+  begin
+    logic [31:0] rep;
+    repair_query(repair_rec(RepLocRow, 40, 0, 0, 0), rep);
+    tb_check(rep[6:2] == 5'b1_0011 && rep[24:16] == 5, $sformatf(
+             "local row 0 of memory 40 from word 125 not fused at row 5, REP_STATUS 0x%08h", rep));
+    repair_query(repair_rec(RepLocRow, 41, 0, 0, 0), rep);
+    tb_check(rep[3:2] == 2'b01, $sformatf(
+             "local row 0 of memory 41 enabled after a power-up, REP_STATUS 0x%08h", rep));
+  end
+  quiesce(1'b0);
+endtask
+
+// Four lanes: four groups at once under a budget of 16, three under 12,
+// with repairs on every data-buffer and tracker group at once
+task automatic spec_lanes_four();
+  logic [NumMems-1:0] mems;
+  mems = repair_group_mask(8) | repair_group_mask(9) | repair_group_mask(10) |
+      repair_group_mask(11);
+  reg_expect(RegFeature, 32'h000C_3074, 32'hFFFF_FFFF, "FEATURE of the four-lane build");
+  void'($urandom(31));
+  repair_clear_faults();
+  for (int m = FirstDbufMem; m < NumMems; m++) repair_random_faults(m);
+  tb_check((repair_faulty & repair_group_mask(8)) != 0 && (repair_faulty & repair_group_mask(11
+           )) != 0, "faults missing from a group");
+  wait_loaded();
+  active_limit = 16;
+  spec_start(mems, ModeRepair, 1, 16, AlgoMarchCm);
+  spec_wait_done(1_000_000);
+  active_limit = 0;
+  fn_forget(mems);
+  tb_check(active_max == 16, $sformatf("budget 16: at most %0d memories active", active_max));
+  repair_expect_repaired(mems, "four lanes");
+  repair_check_records(mems, "four lanes");
+  repair_check_spares(mems, "four lanes");
+  repair_traffic(mems, 1500, "four lanes");
+
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  active_limit = 12;
+  spec_start(mems, ModeTest, 1, 12, AlgoProgram);
+  spec_wait_done(200_000);
+  active_limit = 0;
+  fn_forget(mems);
+  tb_check(active_max == 12, $sformatf("budget 12: at most %0d memories active", active_max));
+  spec_expect_summary(mems, '0, "four lanes, budget 12");
+  quiesce(1'b0);
+endtask
+
+// Every command that a busy run refuses, with the cause named in what
+task automatic spec_refuse_all(input string what);
+  logic [31:0] data;
+  bit          err;
+  reg_read(RegStatus, data);
+  tb_check(data[StatusBusy] && !data[StatusOpen], $sformatf(
+           "%s: STATUS 0x%02h, BUSY without OPEN expected", what, data[7:0]));
+  apb_write(RegCmd, 32'h1, err);
+  tb_check(err, {what, ": CMD.START accepted"});
+  apb_write(RegDumpCtrl, (32'd40 << 8) | 32'h1, err);
+  tb_check(err, {what, ": DUMP_CTRL.START accepted"});
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(err, {what, ": IST_CTRL.START accepted"});
+  apb_write(RegChainCtrl, 32'h1, err);
+  tb_check(err, {what, ": CHAIN_CTRL.READ accepted"});
+  apb_write(RegRepWr, 32'(repair_rec(RepLocRow, 40, 0, 0, 3)), err);
+  tb_check(err, {what, ": REP_WR accepted"});
+  apb_write(RegRepSel, 32'(repair_rec(RepLocRow, 40, 0, 0, 0)), err);
+  tb_check(err, {what, ": REP_SEL accepted"});
+  apb_write(RegUcData, 32'h0, err);
+  tb_check(err, {what, ": UC_DATA write accepted"});
+  apb_write(RegFuseCtrl, 32'h1, err);
+  tb_check(err, {what, ": FUSE_CTRL.PROGRAM accepted"});
+  reg_expect(RegFuseStatus, 32'h10, 32'h11, {what, ": FUSE_STATUS.REFUSED without BUSY"});
+  reg_expect(RegChainStatus, 32'h0, 32'h1, {what, ": CHAIN_STATUS.BUSY"});
+endtask
+
+// Commands refused during a dump, an in-system test waiting for the
+// acknowledge and an in-system test running, and nothing programmed
+task automatic spec_busy_kinds();
+  logic [       31:0] data;
+  logic [NumMems-1:0] g10;
+  bit                 err;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+  quiesce(1'b1);
+  reg_write(RegUcAddr, 32'h2);
+  reg_write(RegUcData, 32'h00_4009);
+  reg_write(RegAlgo, 32'(AlgoMarchCm));
+  reg_write(RegRunopt, 32'h10);
+
+  // Dump
+  apb_write(RegDumpCtrl, (32'd46 << 8) | 32'h1, err);
+  tb_check(!err, "DUMP_CTRL.START refused");
+  tb_idle(20);
+  reg_expect(RegDumpStatus, 32'h100, 32'h100, "DUMP_STATUS.BUSY");
+  spec_refuse_all("dump");
+  for (int n = 0; n < 400; n++) begin
+    tb_idle(50);
+    reg_read(RegDumpStatus, data);
+    if (!data[8]) break;
+  end
+  tb_check(!data[8], "dump did not end");
+
+  // In-system test waiting for the acknowledge
+  quiesce(1'b0);
+  hn_ack_enable = 1'b0;
+  reg_write(RegMemEn0, 32'h0);
+  reg_write(RegMemEn1, 32'(g10[47:32]));
+  reg_write(RegIrqStatus, 32'hF);
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(!err, "IST_CTRL.START refused");
+  tb_idle(20);
+  reg_expect(RegIstStatus, 32'h1, 32'h1, "IST_STATUS.BUSY while waiting");
+  spec_refuse_all("in-system test waiting");
+  apb_write(RegCmd, 32'h2, err);
+  periph_ist_wait(20_000, data);
+  tb_check(data[6:0] == 7'h20, $sformatf("IST_STATUS 0x%02h after a stop while waiting", data[6:0]
+           ));
+  hn_ack_enable = 1'b1;
+  tb_idle(20);
+
+  // In-system test running
+  active_seen = '0;
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(!err, "second IST_CTRL.START refused");
+  for (int n = 0; n < 200 && active_seen == '0; n++) tb_idle(10);
+  tb_check(active_seen != '0, "in-system test never started its run");
+  spec_refuse_all("in-system test running");
+  periph_ist_wait(200_000, data);
+  fn_forget(g10);
+  tb_check(data[6:0] == 7'h08, $sformatf("IST_STATUS 0x%02h after the test", data[6:0]));
+  tb_check(fuse_pulses == 0, $sformatf("%0d fuse words programmed", fuse_pulses));
+  reg_write(RegUcAddr, 32'h2);
+  reg_expect(RegUcData, 32'h00_4009, 32'hFFFF_FFFF, "UC_DATA after refused writes");
+endtask
+
+// FUSE_CTRL.PROGRAM needs no quiesce: with the home node released and
+// running, the command is taken, programs and marks the spare, and the home
+// node's data stays correct
+task automatic spec_fuse_prog_unquiesced();
+  logic [31:0] data;
+  fuse_dpi_reset();
+  fuse_dpi_spare_clear();
+  repair_clear_faults();
+  wait_loaded();
+  quiesce(1'b1);
+  fuse_soft(repair_rec(RepLocRow, 45, 1, 0, 33));
+  fuse_soft(repair_rec(RepComCol, 2, 0, 1, 70));
+  quiesce(1'b0);
+  reg_read(RegStatus, data);
+  tb_check(data[StatusReady] && !data[StatusOpen] && !data[StatusQack], $sformatf(
+           "STATUS 0x%02h, home node released without quiesce expected", data[7:0]));
+  fuse_set_pulse(FuseTestPulse);
+  fn_clear_stats();
+  fn_rate   = 60;
+  fn_enable = 1'b1;
+  fuse_program_check("program with the home node running");
+  fn_enable = 1'b0;
+  tb_idle(4);
+  tb_check(fn_min_checked('1) > 0, "no functional read checked while programming");
+  fuse_check_spares("program with the home node running");
+  fuse_powerup_check("power-up after programming with the home node running");
+endtask
+
+// POWERUP_CYCLES counts the broadcast after a reset only: a readout and an
+// abandoned load, which broadcasts the store again, leave it unchanged
+task automatic spec_powerup_cycles_chain();
+  logic [31:0] cycles_reset, cycles_later, status;
+  logic            [31:0] image [ChainWords];
+  longint unsigned        start;
+  wait_loaded();
+  reg_read(RegPowerupCycles, cycles_reset);
+  tb_check(cycles_reset[15:0] != 0, "POWERUP_CYCLES zero after the power-up");
+  quiesce(1'b1);
+  chain_readout("readout");
+  reg_expect(RegPowerupCycles, cycles_reset, 32'hFFFF_FFFF, "POWERUP_CYCLES after a readout");
+  for (int i = 0; i < ChainWords; i++) image[i] = '0;
+  chain_load_words(image, 5, "abandoned load");
+  start = cycle;
+  forever begin
+    tb_idle(200);
+    reg_read(RegChainStatus, status);
+    if (!status[ChainStBusy] || cycle - start > 20_000) break;
+  end
+  tb_check(status[2:0] == 3'b010, $sformatf("CHAIN_STATUS 0x%08h after an abandoned load", status));
+  wait_loaded();
+  reg_read(RegPowerupCycles, cycles_later);
+  tb_check(cycles_later == cycles_reset, $sformatf(
+           "POWERUP_CYCLES %0d after the broadcast of an abandoned load, %0d after the reset",
+           cycles_later,
+           cycles_reset
+           ));
+  reg_expect(RegStatus, 32'h2, 32'h3, "STATUS.LOADED after the broadcast again");
+  quiesce(1'b0);
+endtask
+
+// Tag group 5 with two repair passes. The test pass fills both local rows
+// of block 0, and after it a row with four bad bits appears in block 0. The
+// second pass analyzes block 0 alone, so no global row may be given and the
+// block ends unrepairable, while the whole group's first pass used local rows.
+task automatic spec_tag_pass2_no_global();
+  logic          [NumMems-1:0] mems;
+  logic          [       31:0] status;
+  abr_mem_info_t               info;
+  int                          local_rows[$];
+  mems = repair_group_mask(5);
+  repair_clear_faults();
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  for (int k = 0; k < 4; k++) begin
+    repair_stuck(20, 10, 1, 3 + 17 * k, 1);
+    repair_stuck(20, 11, 2, 5 + 19 * k, 1);
+  end
+  spec_start(mems, ModeRepair, 2, 8, AlgoProgram);
+  spec_wait_pass_end(20, 4000, "tag test pass");
+  for (int k = 0; k < 4; k++) repair_stuck(20, 300, 1, 7 + 20 * k, 1);
+  spec_wait_done(500_000);
+  fn_forget(mems);
+
+  quiesce(1'b1);
+  for (int spare = 0; spare < 2; spare++) begin
+    repair_query(repair_rec(RepLocRow, 20, spare, 0, 0), status);
+    if (status[3:2] == 2'b11) local_rows.push_back(int'(status[24:16]));
+    repair_query(repair_rec(RepGlbRow, 5, spare, 0, 0), status);
+    tb_check(status[3:2] == 2'b01, $sformatf(
+             "global row %0d of group 5 enabled by a pass that analyzed block 0 alone, REP_STATUS 0x%08h",
+             spare,
+             status
+             ));
+  end
+  tb_check(local_rows.size() == 2 && 10 inside {local_rows} && 11 inside {local_rows}, $sformatf(
+           "local rows of memory 20 serve %p, rows 10 and 11 expected", local_rows));
+  mem_status(20, info);
+  tb_check(info.state inside {StUnrepair, StRetestFail}, $sformatf(
+           "memory 20 state %0d after a retest failure no local spare can take", info.state));
+  for (int m = 21; m < 24; m++) spec_expect_state(m, StPass, 0, "blocks 1 to 3");
+  spec_expect_summary(mems, NumMems'(1) << 20, "tag group with a second pass");
+  quiesce(1'b0);
+endtask
+
+// Dump records of a data buffer and a tag bank: wide bit positions, spare
+// rows, spare column slots and multi-bit words, against the prediction
+task automatic spec_dump_wide();
+  march_cfg_t        cfg;
+  logic       [31:0] data;
+  bit                err;
+  int                mems [2] = '{33, 7};
+  wait_loaded();
+  march_clear_all();
+  march_reset_spares();
+  repair_clear_faults();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  cfg           = march_default_cfg(AlgoProgram);
+  cfg.retention = 0;
+  repair_stuck(33, DbufRows + 1, 2, DbufBits + 1, 1);
+  repair_stuck(33, 7, 0, 140, 1);
+  repair_stuck(33, 7, 0, 141, 1);
+  repair_stuck(33, 7, 0, 143, 1);
+  repair_stuck(33, 100, 3, 0, 1);
+  repair_stuck(7, TagRows + 3, 1, TagBits + 2, 1);
+  repair_stuck(7, TagRows + 2, 3, 79, 1);
+  repair_stuck(7, 511, 0, 80, 1);
+  repair_stuck(7, 300, 2, 1, 1);
+  repair_stuck(7, 300, 2, 78, 1);
+  quiesce(1'b1);
+  reg_write(RegAlgo, 32'(AlgoProgram));
+  reg_write(RegRunopt, 32'h10);
+  foreach (mems[k]) begin
+    int unsigned            expected;
+    logic            [31:0] words    [$];
+    longint unsigned        limit;
+    expected = march_predict(mems[k], cfg, 1'b1);
+    tb_check(expected >= 4, $sformatf("only %0d records predicted for memory %0d", expected, mems[k]
+             ));
+    apb_write(RegDumpCtrl, (32'(mems[k]) << 8) | 32'h1, err);
+    tb_check(!err, $sformatf("DUMP_CTRL.START of memory %0d refused", mems[k]));
+    limit = cycle + 400_000;
+    while (cycle < limit) begin
+      tb_idle(20);
+      reg_read(RegDumpData, data);
+      if (data[31]) words.push_back(data);
+      reg_read(RegDumpStatus, data);
+      if (!data[8] && data[7:0] == 0) break;
+    end
+    tb_check(words.size() == expected, $sformatf(
+             "memory %0d: %0d dump records, %0d predicted", mems[k], words.size(), expected));
+    foreach (words[i]) begin
+      march_rec_t        want;
+      logic       [31:0] exp_word;
+      if (i >= int'(expected)) break;
+      want = march_pred[mems[k]][i];
+      exp_word = {
+        1'b1,
+        1'b0,
+        1'(want.test),
+        1'(want.multi),
+        2'(want.col),
+        10'(want.row),
+        8'(want.hi),
+        8'(want.lo)
+      };
+      tb_check(words[i] === exp_word, $sformatf(
+               "memory %0d dump record %0d 0x%08h, predicted 0x%08h", mems[k], i, words[i], exp_word
+               ));
+    end
+    spec_expect_state(mems[k], StFail, 0, $sformatf("dump of memory %0d", mems[k]));
+  end
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic spec_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "spec_retest_passes":     spec_retest_passes();
-    "spec_budget_tag_global": spec_budget_tag_global();
-    "spec_second_run_status": spec_second_run_status();
-    "spec_run_no_memories":   spec_run_no_memories();
-    "spec_budget_partial":    spec_budget_partial();
-    "spec_selftest_stop":     spec_selftest_stop();
-    "spec_dump_edges":        spec_dump_edges();
-    "spec_ist_resets":        spec_ist_resets();
-    "spec_rep_status_edges":  spec_rep_status_edges();
-    default:                  found = 1'b0;
+    "spec_retest_passes":        spec_retest_passes();
+    "spec_budget_tag_global":    spec_budget_tag_global();
+    "spec_second_run_status":    spec_second_run_status();
+    "spec_run_no_memories":      spec_run_no_memories();
+    "spec_budget_partial":       spec_budget_partial();
+    "spec_selftest_stop":        spec_selftest_stop();
+    "spec_dump_edges":           spec_dump_edges();
+    "spec_ist_resets":           spec_ist_resets();
+    "spec_rep_status_edges":     spec_rep_status_edges();
+    "spec_stop_pause_last":      spec_stop_pause_last();
+    "spec_settings_sampled":     spec_settings_sampled();
+    "spec_fn_during_run":        spec_fn_during_run();
+    "spec_fuse_exact_fit":       spec_fuse_exact_fit();
+    "spec_lanes_four":           spec_lanes_four();
+    "spec_busy_kinds":           spec_busy_kinds();
+    "spec_fuse_prog_unquiesced": spec_fuse_prog_unquiesced();
+    "spec_powerup_cycles_chain": spec_powerup_cycles_chain();
+    "spec_tag_pass2_no_global":  spec_tag_pass2_no_global();
+    "spec_dump_wide":            spec_dump_wide();
+    default:                     found = 1'b0;
   endcase
 endtask
