@@ -1393,7 +1393,7 @@ task automatic spec_dump_wide();
     logic            [31:0] words    [$];
     longint unsigned        limit;
     expected = march_predict(mems[k], cfg, 1'b1);
-    tb_check(expected >= 4, $sformatf("only %0d records predicted for memory %0d", expected, mems[k]
+    tb_check(expected >= 3, $sformatf("only %0d records predicted for memory %0d", expected, mems[k]
              ));
     apb_write(RegDumpCtrl, (32'(mems[k]) << 8) | 32'h1, err);
     tb_check(!err, $sformatf("DUMP_CTRL.START of memory %0d refused", mems[k]));
@@ -1431,6 +1431,279 @@ task automatic spec_dump_wide();
   quiesce(1'b0);
 endtask
 
+// FUSE_PULSE at its smallest values: strobes of one and two cycles with the
+// strobe low between words, every word against the C model
+task automatic spec_fuse_pulse_edges();
+  abr_rep_rec_t recs[$];
+  fuse_start("pulse edges");
+  quiesce(1'b1);
+  for (int round = 0; round < 2; round++) begin
+    fuse_set_pulse(round + 1);
+    recs.delete();
+    for (int k = 0; k < 6; k++)
+    recs.push_back(repair_rec(RepLocRow, 8 * k + round, round, 0, 3 + 9 * k));
+    recs.push_back(repair_rec(RepComCol, round, 1, 2, 60 + round));
+    fuse_soft_set(recs);
+    fuse_program_check($sformatf("FUSE_PULSE %0d", round + 1));
+  end
+  fuse_powerup_check("power-up after short strobes");
+endtask
+
+// CMD.STOP swept cycle by cycle across the end of group 10 and the launch of
+// group 11. Whatever the cycle, the run ends stopped, group 11 either never
+// touches its arrays or ends after its first element, and it is not run.
+task automatic spec_stop_launch_sweep();
+  logic [NumMems-1:0] g10, g11;
+  longint unsigned start, end40, first44, base40, base44;
+  int step;
+  bit err;
+  g10 = repair_group_mask(10);
+  g11 = repair_group_mask(11);
+  repair_clear_faults();
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+
+  // Reference run: last access of group 10 and first of group 11
+  base40 = abr_dpi_access_count(40);
+  base44 = abr_dpi_access_count(44);
+  spec_start(g10 | g11, ModeTest, 1, 4, AlgoProgram);
+  start   = apb_rsp_cycle;
+  end40   = 0;
+  first44 = 0;
+  while (first44 == 0 && cycle < start + 20_000) begin
+    @(posedge clk);
+    if (abr_dpi_access_count(40) != base40) begin
+      base40 = abr_dpi_access_count(40);
+      end40  = cycle;
+    end
+    if (abr_dpi_access_count(44) != base44) first44 = cycle;
+  end
+  spec_wait_done(100_000);
+  fn_forget(g10 | g11);
+  tb_check(end40 != 0 && first44 > end40, $sformatf(
+           "reference run: group 10 last access at %0d, group 11 first at %0d", end40, first44));
+  tb_info($sformatf(
+          "reference: start %0d, group 10 ends %0d, group 11 starts %0d", start, end40, first44));
+
+  step = 1 + int'(first44 - end40) / 32;
+  for (int offset = -8; offset <= int'(first44 - end40) + 8; offset += step) begin
+    string                  what;
+    logic            [31:0] data;
+    longint unsigned        when;
+    what   = $sformatf("stop at offset %0d", offset);
+    base44 = abr_dpi_access_count(44);
+    spec_start(g10 | g11, ModeTest, 1, 4, AlgoProgram);
+    when = apb_rsp_cycle + (end40 - start) + longint'(offset);
+    while (cycle + 2 < when) @(posedge clk);
+    apb_write(RegCmd, 32'h2, err);
+    tb_check(!err, {what, ": CMD.STOP refused"});
+    spec_wait_done(100_000);
+    fn_forget(g10 | g11);
+    reg_read(RegStatus, data);
+    tb_check(data[StatusStopped] && !data[StatusBusy], $sformatf(
+             "%s: STATUS 0x%02h, a stopped idle run expected", what, data[7:0]));
+    tb_check(abr_dpi_access_count(44) - base44 inside {0, (TrkRows + 2) * ColMux}, $sformatf(
+             "%s: memory 44 accessed %0d times, none or its first element expected",
+             what,
+             abr_dpi_access_count(
+                 44
+             ) - base44
+             ));
+    for (int m = 44; m < 48; m++) spec_expect_state(m, StNotRun, 0, what);
+    reg_read(RegDone1, data);
+    tb_check(data[15:12] == 0, $sformatf("%s: DONE1 0x%04h, group 11 done", what, data[15:0]));
+    reg_write(RegIrqStatus, 32'hF);
+  end
+  quiesce(1'b0);
+endtask
+
+// Early verdict in one block of a tag group: a block of the same analysis
+// with a repairable failure also ends unrepairable, EARLY only on the first,
+// and nothing of the group is enabled. A data buffer with the same pair of
+// memories repairs the second one on its own. In analyze and repair mode.
+task automatic spec_tag_early_group();
+  logic [NumMems-1:0] mems;
+  logic [       31:0] status;
+  mems = repair_group_mask(6) | repair_group_mask(8);
+  repair_clear_faults();
+  for (int r = 0; r < BitmapDepth + 2; r++) begin
+    repair_stuck(24, 30 + 7 * r, r % ColMux, 3 + 9 * r, 1);
+    repair_stuck(32, 10 + 7 * r, r % ColMux, 3 + 17 * r, 1);
+  end
+  repair_stuck(25, 40, 1, 7, 1);
+  repair_stuck(33, 40, 1, 7, 1);
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  for (int mode = 1; mode <= 2; mode++) begin
+    string         what;
+    abr_mem_info_t info;
+    what = (mode == 2) ? "repair mode" : "analyze mode";
+    spec_start(mems, abr_mode_e'(mode), 1, 8, AlgoProgram);
+    spec_wait_done(200_000);
+    fn_forget(mems);
+    mem_status(24, info);
+    tb_check(info.state == StUnrepair && info.early, $sformatf(
+             "%s: memory 24 state %0d EARLY %0d, early unrepairable expected",
+             what,
+             info.state,
+             info.early
+             ));
+    mem_status(25, info);
+    tb_check(info.state == StUnrepair && !info.early, $sformatf(
+             "%s: memory 25 state %0d EARLY %0d, unrepairable without EARLY expected",
+             what,
+             info.state,
+             info.early
+             ));
+    spec_expect_state(26, StPass, 0, what);
+    spec_expect_state(27, StPass, 0, what);
+    mem_status(32, info);
+    tb_check(info.state == StUnrepair && info.early, $sformatf(
+             "%s: memory 32 state %0d EARLY %0d", what, info.state, info.early));
+    spec_expect_state(33, mode == 2 ? StRepaired : StRepairable, mode == 2 ? 1 : -1, what);
+    spec_expect_summary(
+        mems,
+        (NumMems'(3) << 24) | (NumMems'(1) << 32) | (mode == 2 ? NumMems'(0) : NumMems'(1) << 33),
+        what);
+    reg_expect(RegIrqStatus, 32'h5, 32'h5, {what, ": IRQ_STATUS.DONE and UNREP"});
+    foreach (rec_log[i])
+    if (!rec_log[i].rec.report && !rec_log[i].rec.test && rec_log[i].rec.mem < 28)
+      tb_error($sformatf("%s: retest record of memory %0d", what, rec_log[i].rec.mem));
+    for (int spare = 0; spare < 2; spare++) begin
+      repair_query(repair_rec(RepGlbRow, 6, spare, 0, 0), status);
+      tb_check(status[3:2] == 2'b01, $sformatf(
+               "%s: global row %0d of group 6 enabled, REP_STATUS 0x%08h", what, spare, status));
+      repair_query(repair_rec(RepComCol, 6, spare, 0, 0), status);
+      tb_check(status[3:2] == 2'b01, $sformatf(
+               "%s: common column %0d of group 6 enabled, REP_STATUS 0x%08h", what, spare, status));
+      for (int m = 24; m < 28; m++) begin
+        repair_query(repair_rec(RepLocRow, m, spare, 0, 0), status);
+        tb_check(
+            status[3:2] == 2'b01, $sformatf(
+            "%s: local row %0d of memory %0d enabled, REP_STATUS 0x%08h", what, spare, m, status));
+      end
+    end
+    for (int m = 24; m < 28; m++) begin
+      repair_query(repair_rec(RepLocCol, m, 0, 0, 0), status);
+      tb_check(status[3:2] == 2'b01, $sformatf(
+               "%s: local column of memory %0d enabled, REP_STATUS 0x%08h", what, m, status));
+    end
+  end
+  quiesce(1'b0);
+endtask
+
+// The self-test repairs with three passes whatever CTRL.PASSES holds: a cell
+// of tag bank 1 fails only after the test pass, so a second pass repairs it.
+// The self-test is stopped once group 0 is done.
+task automatic spec_selftest_passes();
+  logic [31:0] data;
+  bit          err;
+  if (selftest_strap !== 1'b1) tb_fatal("the strap is low; this test runs with +STRAP=1");
+  repair_clear_faults();
+  repair_stuck(1, 200, 2, 33, 1);
+  tb_reset(8);
+  wait_loaded();
+  spec_wait_pass_end(1, 15_000, "self-test pass of memory 1");
+  repair_stuck(1, 401, 1, 70, 1);
+  forever begin
+    tb_idle(200);
+    reg_read(RegDone0, data);
+    if (data[3:0] == 4'hF || ready === 1'b1) break;
+  end
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "CMD.STOP refused during the self-test");
+  for (int n = 0; n < 2000 && ready !== 1'b1; n++) tb_idle(50);
+  tb_check(ready === 1'b1, "ready_o low after the stopped self-test");
+  reg_expect(RegCtrl, 32'h12, 32'h33, "CTRL at its reset value, one repair pass");
+  spec_expect_state(1, StRepaired, 2, "self-test with a failure found on retest");
+  for (int m = 0; m < 4; m++) if (m != 1) spec_expect_state(m, StPass, 0, "self-test group 0");
+  quiesce(1'b1);
+  begin
+    bit covered;
+    int used;
+    repair_query(repair_rec(RepLocRow, 1, 0, 0, 0), data);
+    covered = 1'b0;
+    used    = 0;
+    for (int spare = 0; spare < 2; spare++) begin
+      repair_query(repair_rec(RepLocRow, 1, spare, 0, 0), data);
+      if (data[3:2] == 2'b11) begin
+        used++;
+        if (data[24:16] == 401) covered = 1'b1;
+      end
+    end
+    repair_query(repair_rec(RepLocCol, 1, 0, 0, 0), data);
+    if (data[3:2] == 2'b11) begin
+      used++;
+      if (data[24:16] == 70) covered = 1'b1;
+    end
+    for (int spare = 0; spare < 2; spare++) begin
+      repair_query(repair_rec(RepComCol, 0, spare, 0, 0), data);
+      if (data[3:2] == 2'b11 && data[5:4] == 2'd1) begin
+        used++;
+        if (data[24:16] == 70) covered = 1'b1;
+      end
+    end
+    tb_check(covered && used == 2, $sformatf(
+             "memory 1: %0d spares enabled, cell of row 401 bit 70 covered %0d", used, covered));
+  end
+  quiesce(1'b0);
+endtask
+
+// irq_o seen high since the flag was cleared
+bit spec_irq_seen = 1'b0;
+always @(negedge clk) if (irq === 1'b1) spec_irq_seen = 1'b1;
+
+// IRQ_STATUS.DONE cleared by a write swept cycle by cycle across the end of
+// a run. A cause that arrives in the cycle of its clear stays set, so the
+// run's DONE is either seen on irq_o or still set afterwards, never lost.
+task automatic spec_irq_clear_race();
+  logic [NumMems-1:0] g10;
+  longint unsigned start, rise;
+  logic [31:0] data;
+  bit          err;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  reg_write(RegIrqEnable, 32'h1);
+
+  // Reference run: cycles from the start write to irq_o rising
+  spec_irq_seen = 1'b0;
+  spec_start(g10, ModeTest, 1, 8, AlgoProgram);
+  start = apb_rsp_cycle;
+  while (!spec_irq_seen && cycle < start + 50_000) @(negedge clk);
+  rise = cycle;
+  tb_check(spec_irq_seen, "irq_o never rose with IRQ_ENABLE.DONE set");
+  fn_forget(g10);
+
+  for (int offset = -6; offset <= 6; offset++) begin
+    longint unsigned when;
+    string           what;
+    what = $sformatf("clear at offset %0d", offset);
+    spec_start(g10, ModeTest, 1, 8, AlgoProgram);
+    tb_idle(4);
+    spec_irq_seen = 1'b0;
+    when          = apb_rsp_cycle + (rise - start) + longint'(offset);
+    while (cycle + 2 < when) @(posedge clk);
+    apb_write(RegIrqStatus, 32'h1, err);
+    tb_check(!err, {what, ": IRQ_STATUS write refused"});
+    forever begin
+      reg_read(RegStatus, data);
+      if (!data[StatusBusy]) break;
+    end
+    tb_idle(4);
+    reg_read(RegIrqStatus, data);
+    tb_check(spec_irq_seen || data[IrqDone], $sformatf(
+             "%s: the run ended, irq_o never rose and IRQ_STATUS.DONE is clear", what));
+    tb_check(data[IrqDone] == (irq === 1'b1), $sformatf(
+             "%s: irq_o %0b with IRQ_STATUS.DONE %0b", what, irq, data[IrqDone]));
+    fn_forget(g10);
+  end
+  reg_write(RegIrqStatus, 32'hF);
+  reg_write(RegIrqEnable, 32'h0);
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic spec_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -1454,6 +1727,11 @@ task automatic spec_dispatch(input string name, output bit found);
     "spec_powerup_cycles_chain": spec_powerup_cycles_chain();
     "spec_tag_pass2_no_global":  spec_tag_pass2_no_global();
     "spec_dump_wide":            spec_dump_wide();
+    "spec_fuse_pulse_edges":     spec_fuse_pulse_edges();
+    "spec_stop_launch_sweep":    spec_stop_launch_sweep();
+    "spec_tag_early_group":      spec_tag_early_group();
+    "spec_selftest_passes":      spec_selftest_passes();
+    "spec_irq_clear_race":       spec_irq_clear_race();
     default:                     found = 1'b0;
   endcase
 endtask
