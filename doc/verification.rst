@@ -21,7 +21,7 @@ Verilator inlines every task into the process that calls it, so each family
 becomes one large generated function, and with a process per family these
 land in separate files that compile in parallel. A list line may carry
 ``-G`` parameters, and each set of them is a further build of the family that
-uses it (the build options and the short analysis deadline), which calls only that
+uses it (the build options, four lanes and the short analysis deadline), which calls only that
 family's dispatch. A run of ``scripts/run_tests.py`` with ``--only`` or
 ``--bench top_<family>`` builds each family it reaches alone, which is
 quicker for a local run, and ``make mutants`` builds a top-level test the
@@ -213,6 +213,22 @@ Cover points are the cases each test must reach.
        lines of the other kind; outcomes from the exhaustive group solver
      - ``group_*`` (top level), analyzer bench ``group_*``,
        ``early_other_kind``, ``rate_tag_group``
+   * - Flow edges
+     - failures that appear only on a retest with one to three repair passes
+       (the self-test's three passes too), a tag group in budget passes with
+       a global row, a second repair pass of one tag block without global
+       rows, an early verdict in one tag block, launches of partly enabled
+       groups, four lanes, status and summaries over runs without a reset, a
+       run with no memory, stops in a pause, in the last element and across a
+       launch, settings written in mid-run, the functional port of a memory
+       under test, self-test stopped and reset, dump FIFO depth, words left
+       after a dump, dump stopped and reset, in-system test with ``CTRL.SWQ``
+       held and with either reset, commands refused during a dump and an
+       in-system test, fuse programming with the home node running, an
+       insertion that fills the store exactly, one- and two-cycle strobes,
+       ``POWERUP_CYCLES`` after chain operations, absent spares in
+       ``REP_STATUS``, an interrupt cause cleared in the cycle it arrives
+     - ``spec_*``
 
 Formal
 ------

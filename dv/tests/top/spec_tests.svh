@@ -1693,6 +1693,7 @@ task automatic spec_irq_clear_race();
     end
     tb_idle(4);
     reg_read(RegIrqStatus, data);
+    tb_info($sformatf("%s: irq_o seen %0b, DONE %0b", what, spec_irq_seen, data[IrqDone]));
     tb_check(spec_irq_seen || data[IrqDone], $sformatf(
              "%s: the run ended, irq_o never rose and IRQ_STATUS.DONE is clear", what));
     tb_check(data[IrqDone] == (irq === 1'b1), $sformatf(
@@ -1701,6 +1702,50 @@ task automatic spec_irq_clear_race();
   end
   reg_write(RegIrqStatus, 32'hF);
   reg_write(RegIrqEnable, 32'h0);
+  quiesce(1'b0);
+endtask
+
+// A loaded chain image sets fused flags as well as enables: a program
+// command after the load writes only the spares loaded without the flag,
+// and a power-up keeps exactly those
+task automatic spec_chain_load_program();
+  abr_rep_rec_t        recs [         4];
+  logic         [31:0] image[ChainWords];
+  repair_clear_faults();
+  fuse_start("chain load then program");
+  quiesce(1'b1);
+  recs = '{
+      repair_rec(RepLocRow, 9, 1, 0, 200),
+      repair_rec(RepLocCol, 34, 1, 0, 5),
+      repair_rec(RepGlbRow, 3, 0, 0, 77),
+      repair_rec(RepComCol, 2, 1, 1, 40)
+  };
+  fuse_dpi_spare_clear();
+  foreach (recs[i]) void'(fuse_dpi_spare_write(int'(recs[i]), (i % 2 == 0) ? 1 : 0));
+  for (int i = 0; i < ChainWords; i++) image[i] = 32'(fuse_dpi_chain_word(i));
+  chain_load_words(image, ChainWords, "load with fused flags");
+  chain_wait_idle("load with fused flags", 2000);
+  fuse_check_spares("after the load with fused flags");
+  fuse_program_check("program after the load");
+  tb_check(fuse_exp_records == 2, $sformatf(
+           "C model programs %0d records after the load, the two without the flag expected",
+           fuse_exp_records
+           ));
+  tb_check(
+      fuse_mem[fuse_exp_start][23:16] == 8'd2, $sformatf(
+      "header 0x%08h at word %0d, two records expected", fuse_mem[fuse_exp_start], fuse_exp_start));
+  fuse_powerup_check("power-up after programming a loaded image");
+  quiesce(1'b1);
+  begin
+    logic [31:0] rep;
+    repair_query(recs[0], rep);
+    tb_check(rep[3:2] == 2'b01, $sformatf(
+             "local row 1 of memory 9, fused only in the image, enabled after power-up: 0x%08h", rep
+             ));
+    repair_query(recs[1], rep);
+    tb_check(rep[6:2] == 5'b1_0011 && rep[24:16] == 5, $sformatf(
+             "local column 1 of memory 34 not fused at bit 5 after power-up: 0x%08h", rep));
+  end
   quiesce(1'b0);
 endtask
 
@@ -1732,6 +1777,7 @@ task automatic spec_dispatch(input string name, output bit found);
     "spec_tag_early_group":      spec_tag_early_group();
     "spec_selftest_passes":      spec_selftest_passes();
     "spec_irq_clear_race":       spec_irq_clear_race();
+    "spec_chain_load_program":   spec_chain_load_program();
     default:                     found = 1'b0;
   endcase
 endtask
