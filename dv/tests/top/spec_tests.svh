@@ -1749,6 +1749,163 @@ task automatic spec_chain_load_program();
   quiesce(1'b0);
 endtask
 
+// Functional read expected at one address
+typedef struct {
+  int                    mem;
+  int                    addr;
+  logic [MaxLogBits-1:0] want;
+} spec_probe_t;
+
+// Steering priority at the functional port of tag group 3: a global row over
+// a local row on the same line, a common column through the global row's
+// physical cells, and common column 1 over the local column on the same bit.
+// Stuck cells in the spares show exactly where the specification reads.
+task automatic spec_steer_priority();
+  spec_probe_t         probes [6];
+  abr_rep_rec_t        recs   [5];
+  logic         [31:0] status;
+  repair_clear_faults();
+  wait_loaded();
+  quiesce(1'b1);
+  recs = '{
+      repair_rec(RepLocRow, 12, 0, 0, 77),
+      repair_rec(RepGlbRow, 3, 0, 0, 77),
+      repair_rec(RepComCol, 3, 0, 1, 40),
+      repair_rec(RepLocCol, 14, 0, 0, 12),
+      repair_rec(RepComCol, 3, 1, 2, 12)
+  };
+  foreach (recs[i]) begin
+    repair_write_record(recs[i], status);
+    tb_check(!status[1], $sformatf("record 0x%05h refused", recs[i]));
+  end
+
+  // Local row 0 of memory 12 is overridden, global row 0 serves row 77
+  repair_stuck(12, TagRows, 1, 5, 1);
+  repair_stuck(12, TagRows + 2, 1, 6, 1);
+  // Bit 40 of block 1 comes from common slot 0 in the global row's cells
+  repair_stuck(13, TagRows + 2, 2, TagBits + 1, 1);
+  repair_stuck(13, TagRows + 2, 2, 40, 1);
+  // Bit 12 of block 2 comes from common slot 1, not local slot 0 or the cell
+  repair_stuck(14, 30, 0, TagBits, 1);
+  repair_stuck(14, 31, 0, TagBits + 2, 1);
+  repair_stuck(14, 32, 0, 12, 1);
+  probes = '{
+      '{12, 77 * ColMux + 1, MaxLogBits'(1) << 6},
+      '{13, 77 * ColMux + 2, MaxLogBits'(1) << 40},
+      '{14, 30 * ColMux, '0},
+      '{14, 31 * ColMux, MaxLogBits'(1) << 12},
+      '{14, 32 * ColMux, '0},
+      '{15, 77 * ColMux + 3, '0}
+  };
+  quiesce(1'b0);
+  foreach (probes[i]) begin
+    logic [MaxLogBits-1:0] seen;
+    fn_access(probes[i].mem, 1'b1, probes[i].addr, '0, seen);
+    fn_access(probes[i].mem, 1'b0, probes[i].addr, '0, seen);
+    tb_check(seen == probes[i].want, $sformatf(
+             "memory %0d address 0x%03h read 0x%0h after writing zero, 0x%0h expected",
+             probes[i].mem,
+             probes[i].addr,
+             seen,
+             probes[i].want
+             ));
+  end
+endtask
+
+// An in-system test waiting for the acknowledge, with the acknowledge and
+// CMD.STOP moved against each other cycle by cycle. Whichever comes first,
+// the test ends stopped with the request released. Without a run the
+// summaries of the run before stay; a run that started clears them.
+task automatic spec_ist_ack_stop_sweep();
+  logic [NumMems-1:0] g10, g11;
+  logic [31:0] status;
+  bit          err;
+  int runs, idles;
+  g10 = repair_group_mask(10);
+  g11 = repair_group_mask(11);
+  repair_clear_faults();
+  repair_stuck(45, 20, 1, 9, 1);
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Up, SpecElemR0DownLast});
+  runs  = 0;
+  idles = 0;
+  for (int offset = -8; offset <= 8; offset++) begin
+    logic [NumMems-1:0] done0, fail0, done, fail;
+    abr_mem_info_t info0, info;
+    longint unsigned base40;
+    string           what;
+    what = $sformatf("acknowledge at offset %0d", offset);
+
+    // A test-only run of group 11 leaves summaries behind
+    spec_start(g11, ModeTest, 1, 8, AlgoProgram);
+    spec_wait_done(100_000);
+    fn_forget(g11);
+    quiesce(1'b0);
+    run_summary(done0, fail0);
+    mem_status(45, info0);
+
+    hn_ack_enable = 1'b0;
+    reg_write(RegMemEn0, 32'h0);
+    reg_write(RegMemEn1, 32'(g10[47:32]));
+    reg_write(RegIrqStatus, 32'hF);
+    base40 = abr_dpi_access_count(40);
+    apb_write(RegIstCtrl, 32'h1, err);
+    tb_check(!err, {what, ": IST_CTRL.START refused"});
+    tb_idle(40);
+    fork
+      begin
+        if (offset > 0) tb_idle(offset);
+        apb_write(RegCmd, 32'h2, err);
+      end
+      begin
+        if (offset < 0) tb_idle(-offset);
+        tb_idle(2);
+        force quiesce_ack = 1'b1;
+      end
+    join
+    periph_ist_wait(100_000, status);
+    release quiesce_ack;
+    hn_ack_enable = 1'b1;
+    tb_idle(10);
+    fn_forget(g10);
+    tb_check(status[6:0] == 7'h20, $sformatf(
+             "%s: IST_STATUS 0x%02h, STOPPED expected", what, status[6:0]));
+    tb_check(quiesce_req === 1'b0, {what, ": quiesce_req_o still high"});
+    run_summary(done, fail);
+    mem_status(45, info);
+    if (done == done0 && fail == fail0 && info == info0) begin
+      idles++;
+      tb_check(abr_dpi_access_count(40) == base40, $sformatf(
+               "%s: summaries kept, yet memory 40 accessed %0d times",
+               what,
+               abr_dpi_access_count(
+                   40
+               ) - base40
+               ));
+    end else begin
+      runs++;
+      tb_check(abr_dpi_access_count(40) - base40 inside {0, (TrkRows + 2) * ColMux}, $sformatf(
+               "%s: memory 40 accessed %0d times, none or the first element expected",
+               what,
+               abr_dpi_access_count(
+                   40
+               ) - base40
+               ));
+      tb_check(done == '0 && fail == '0 && info.state == StNotRun, $sformatf(
+               "%s: a stopped run left DONE 0x%012h FAIL 0x%012h, memory 45 state %0d",
+               what,
+               done,
+               fail,
+               info.state
+               ));
+    end
+    reg_write(RegIrqStatus, 32'hF);
+  end
+  tb_info($sformatf("%0d offsets started a run, %0d did not", runs, idles));
+  tb_check(runs != 0 && idles != 0, $sformatf(
+           "the sweep did not cross the meeting: %0d runs, %0d without", runs, idles));
+endtask
+
 // DISPATCH
 task automatic spec_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -1778,6 +1935,8 @@ task automatic spec_dispatch(input string name, output bit found);
     "spec_selftest_passes":      spec_selftest_passes();
     "spec_irq_clear_race":       spec_irq_clear_race();
     "spec_chain_load_program":   spec_chain_load_program();
+    "spec_steer_priority":       spec_steer_priority();
+    "spec_ist_ack_stop_sweep":   spec_ist_ack_stop_sweep();
     default:                     found = 1'b0;
   endcase
 endtask
