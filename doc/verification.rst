@@ -226,8 +226,11 @@ Cover points are the cases each test must reach.
        held and with either reset, commands refused during a dump and an
        in-system test, fuse programming with the home node running, an
        insertion that fills the store exactly, one- and two-cycle strobes,
-       ``POWERUP_CYCLES`` after chain operations, absent spares in
-       ``REP_STATUS``, an interrupt cause cleared in the cycle it arrives
+       ``POWERUP_CYCLES`` after chain operations, a chain image loaded with
+       fused flags and then programmed, absent spares in ``REP_STATUS``,
+       steering priority of rows and columns at the functional port, an
+       interrupt cause cleared in the cycle it arrives, the in-system
+       acknowledge swept against ``CMD.STOP``
      - ``spec_*``
 
 Formal
