@@ -230,7 +230,8 @@ Cover points are the cases each test must reach.
        fused flags and then programmed, absent spares in ``REP_STATUS``,
        steering priority of rows and columns at the functional port, an
        interrupt cause cleared in the cycle it arrives, the in-system
-       acknowledge swept against ``CMD.STOP``
+       acknowledge swept against ``CMD.STOP``, a ``DUMP_DATA`` read over the
+       TAP cut by ``trst_ni``
      - ``spec_*``
 
 Formal

@@ -1906,6 +1906,63 @@ task automatic spec_ist_ack_stop_sweep();
            "the sweep did not cross the meeting: %0d runs, %0d without", runs, idles));
 endtask
 
+// A DUMP_DATA read over the TAP that the core side has taken still removes
+// its word when the TAP is reset before the answer is captured
+task automatic spec_dump_tap_reset();
+  march_cfg_t         cfg;
+  tap_answer_t        previous;
+  logic        [31:0] data;
+  bit                 err;
+  int unsigned        expected;
+  wait_loaded();
+  march_clear_all();
+  march_reset_spares();
+  repair_clear_faults();
+  spec_program('{SpecElemW0, SpecElemR0Up, SpecElemR0DownLast});
+  cfg           = march_default_cfg(AlgoProgram);
+  cfg.retention = 0;
+  repair_stuck(45, 0, 0, 60, 1);
+  expected = march_predict(45, cfg, 1'b1);
+  tb_check(expected == 2, $sformatf("%0d records predicted for memory 45, 2 expected", expected));
+  quiesce(1'b1);
+  reg_write(RegAlgo, 32'(AlgoProgram));
+  reg_write(RegRunopt, 32'h10);
+  reg_write(RegRetention, 32'h0);
+  apb_write(RegDumpCtrl, (32'd45 << 8) | 32'h1, err);
+  tb_check(!err, "DUMP_CTRL.START refused");
+  for (int n = 0; n < 400; n++) begin
+    tb_idle(50);
+    reg_read(RegDumpStatus, data);
+    if (!data[8]) break;
+  end
+  tb_check(data[8:0] == 9'h2, $sformatf("DUMP_STATUS 0x%03h after the dump", data[8:0]));
+
+  // Launch the read, let it complete, reset the TAP before any capture
+  tap_launch(1'b0, RegDumpData, 32'h0, previous);
+  tap_idle(4);
+  tap_trst();
+  reg_expect(RegDumpStatus, 32'h1, 32'h1FF, "DUMP_STATUS after a TAP read cut by trst_ni");
+  begin
+    march_rec_t want;
+    want = march_pred[45][1];
+    reg_expect(RegDumpData, {
+               1'b1,
+               1'b0,
+               1'(want.test),
+               1'(want.multi),
+               2'(want.col),
+               10'(want.row),
+               8'(want.hi),
+               8'(want.lo)
+               }, 32'hFFFF_FFFF, "DUMP_DATA after the TAP took the first word");
+  end
+  reg_expect(RegDumpStatus, 32'h0, 32'h1FF, "DUMP_STATUS after both words were read");
+  tap_read(RegId, data, err);
+  tb_check(!err && data == 32'hAB15_0100, $sformatf(
+           "ID over the TAP after the reset: 0x%08h error %0d", data, err));
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic spec_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -1937,6 +1994,7 @@ task automatic spec_dispatch(input string name, output bit found);
     "spec_chain_load_program":   spec_chain_load_program();
     "spec_steer_priority":       spec_steer_priority();
     "spec_ist_ack_stop_sweep":   spec_ist_ack_stop_sweep();
+    "spec_dump_tap_reset":       spec_dump_tap_reset();
     default:                     found = 1'b0;
   endcase
 endtask
