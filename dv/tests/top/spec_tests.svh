@@ -1,0 +1,2000 @@
+// Top-level tests of specified behaviour at the edges of the flows
+
+// Programs in the programmed area: write then read, and write, read up, read down
+localparam logic [20:0] SpecElemW0 = 21'h022002;
+localparam logic [20:0] SpecElemR0Last = 21'h102000;
+localparam logic [20:0] SpecElemR0Up = 21'h002000;
+localparam logic [20:0] SpecElemR0DownLast = 21'h112000;
+
+// Idle cycles of a memory that mark the end of a pass
+localparam int unsigned SpecPassGap = 12;
+
+// HELPERS
+task automatic spec_program(input logic [20:0] elements[$]);
+  march_program.delete();
+  foreach (elements[i]) begin
+    reg_write(RegUcAddr, 32'(i));
+    reg_write(RegUcData, 32'(elements[i]));
+    march_program.push_back(elements[i]);
+  end
+endtask
+
+// Program a run and start it with the access open
+task automatic spec_start(input logic [NumMems-1:0] mems, input abr_mode_e mode,
+                          input int unsigned passes, input int unsigned budget,
+                          input abr_algo_e algo, input logic [31:0] runopt = 32'h10);
+  bit err;
+  quiesce(1'b1);
+  run_setup(mode, passes, budget, algo, mems, runopt);
+  reg_write(RegIrqStatus, 32'hF);
+  rec_log.delete();
+  active_seen = '0;
+  active_max  = 0;
+  run_start(err);
+  if (err) tb_fatal("CMD.START refused with the access open");
+endtask
+
+// Wait for IRQ_STATUS.DONE without clearing it
+task automatic spec_wait_done(input longint unsigned limit);
+  logic            [31:0] data;
+  longint unsigned        start;
+  start = cycle;
+  forever begin
+    tb_idle(50);
+    reg_read(RegIrqStatus, data);
+    if (data[IrqDone]) break;
+    if (cycle - start > limit) begin
+      tb_fatal($sformatf("run did not end within %0d cycles", limit));
+      break;
+    end
+  end
+endtask
+
+// The array of mem has been accessed at least min_accesses times from now
+// and then rests for SpecPassGap cycles: one pass of a March is over
+task automatic spec_wait_pass_end(input int mem, input longint unsigned min_accesses,
+                                  input string what);
+  longint unsigned base, last, quiet, waited;
+  bit found;
+  base   = abr_dpi_access_count(mem);
+  last   = base;
+  quiet  = 0;
+  waited = 0;
+  found  = 1'b0;
+  while (!found && waited < 400_000) begin
+    @(posedge clk);
+    waited++;
+    if (abr_dpi_access_count(mem) != last) begin
+      last  = abr_dpi_access_count(mem);
+      quiet = 0;
+    end else begin
+      quiet++;
+      if (last - base >= min_accesses && quiet >= SpecPassGap) found = 1'b1;
+    end
+  end
+  if (!found) tb_fatal($sformatf("%s: no end of a pass of memory %0d seen", what, mem));
+  tb_info($sformatf("%s: pass of memory %0d over, %0d accesses", what, mem, last - base));
+endtask
+
+task automatic spec_expect_state(input int mem, input abr_mem_status_e state, input int passes,
+                                 input string what);
+  abr_mem_info_t info;
+  mem_status(mem, info);
+  if (info.state != state || (passes >= 0 && int'(info.passes) != passes))
+    tb_error($sformatf(
+             "%s: memory %0d state %0d passes %0d, expected state %0d passes %0d",
+             what,
+             mem,
+             info.state,
+             info.passes,
+             state,
+             passes
+             ));
+endtask
+
+task automatic spec_expect_summary(input logic [NumMems-1:0] done_want,
+                                   input logic [NumMems-1:0] fail_want, input string what);
+  logic [NumMems-1:0] done, fail;
+  run_summary(done, fail);
+  if (done != done_want || fail != fail_want)
+    tb_error($sformatf(
+             "%s: DONE 0x%012h FAIL 0x%012h, expected 0x%012h and 0x%012h",
+             what,
+             done,
+             fail,
+             done_want,
+             fail_want
+             ));
+endtask
+
+// Retest records of the last run lie on the given rows of mem only
+function automatic void spec_check_retest_rows(input int mem, input int rows[$], input string what);
+  bit seen[int];
+  foreach (rec_log[i]) begin
+    abr_fail_rec_t rec;
+    rec = rec_log[i].rec;
+    if (rec.report || rec.test) continue;
+    if (int'(rec.mem) != mem || !(int'(rec.row) inside {rows}))
+      tb_error($sformatf(
+               "%s: retest record mem %0d row %0d col %0d, expected only rows of memory %0d",
+               what,
+               rec.mem,
+               rec.row,
+               rec.col,
+               mem
+               ));
+    else seen[int'(rec.row)] = 1'b1;
+  end
+  foreach (rows[i])
+  if (!seen.exists(rows[i]))
+    tb_error($sformatf("%s: no retest record for memory %0d row %0d", what, mem, rows[i]));
+endfunction
+
+// TESTS
+// Failures that appear only on retest: a stuck cell lands on tracker 41
+// after the test pass and another after the first retest. With three
+// repair passes the memory ends repaired after three passes. With two it
+// ends in retest fail after two, and with one after one.
+task automatic spec_retest_passes();
+  logic [NumMems-1:0] mems;
+  mems = repair_group_mask(10);
+  for (int passes = 3; passes >= 1; passes--) begin
+    string what;
+    int    late_rows[$];
+    bit    covered;
+    int    used;
+    what = $sformatf("%0d repair passes", passes);
+    if (passes != 3) begin
+      tb_reset(8);
+      tb_swq = 1'b0;
+    end
+    repair_clear_faults();
+    wait_loaded();
+    repair_stuck(41, 7, 1, 50, 1);
+    spec_start(mems, ModeRepair, passes, 8, AlgoMarchCm);
+
+    // After the test pass a cell of row 30 fails, after the first retest one of row 40
+    spec_wait_pass_end(41, 2000, {what, ", test pass"});
+    repair_stuck(41, 30, 2, 10, 1);
+    late_rows.push_back(30);
+    if (passes >= 2) begin
+      spec_wait_pass_end(41, 2000, {what, ", first retest"});
+      repair_stuck(41, 40, 3, 20, 1);
+      late_rows.push_back(40);
+    end
+    spec_wait_done(500_000);
+    fn_forget(mems);
+
+    if (passes == 3) begin
+      spec_expect_summary(mems, '0, what);
+      spec_expect_state(41, StRepaired, 3, what);
+      spec_check_retest_rows(41, late_rows, what);
+      repair_check_spares(mems, what);
+      repair_traffic(mems, 1500, what);
+    end else begin
+      spec_expect_summary(mems, NumMems'(1) << 41, what);
+      spec_expect_state(41, StRetestFail, passes, what);
+      spec_check_retest_rows(41, late_rows, what);
+      quiesce(1'b1);
+      repair_covered(41, 7, 50, covered, used);
+      tb_check(covered, $sformatf("%s: row 7 bit 50 served by no spare", what));
+      if (passes == 2) begin
+        repair_covered(41, 30, 10, covered, used);
+        tb_check(covered, $sformatf("%s: row 30 bit 10 served by no spare", what));
+        repair_covered(41, 40, 20, covered, used);
+        tb_check(!covered, $sformatf(
+                 "%s: row 40 bit 20 found after the last pass was repaired", what));
+      end else begin
+        repair_covered(41, 30, 10, covered, used);
+        tb_check(!covered, $sformatf("%s: row 30 bit 10 found on the last retest was repaired", what
+                 ));
+      end
+      quiesce(1'b0);
+    end
+    for (int m = 40; m < 44; m++) if (m != 41) spec_expect_state(m, StPass, 0, what);
+  end
+endtask
+
+// A word line failing in all four blocks of tag group 3, run under budgets
+// 1 and 3, so the group runs in passes. The passes combine into one
+// analysis of all four blocks, so the line goes to global row 0 and no local
+// spare is used.
+task automatic spec_budget_tag_global();
+  logic [NumMems-1:0] mems;
+  mems = repair_group_mask(3);
+  for (int round = 0; round < 2; round++) begin
+    int unsigned        budget;
+    string              what;
+    logic        [31:0] status;
+    budget = (round == 0) ? 1 : 3;
+    what   = $sformatf("budget %0d", budget);
+    if (round != 0) begin
+      tb_reset(8);
+      tb_swq = 1'b0;
+    end
+    repair_clear_faults();
+    wait_loaded();
+    spec_program('{SpecElemW0, SpecElemR0Last});
+    repair_stuck(12, 77, 0, 5, 1);
+    repair_stuck(13, 77, 1, 17, 1);
+    repair_stuck(14, 77, 2, 40, 1);
+    repair_stuck(15, 77, 3, 79, 1);
+    active_mask  = mems;
+    active_limit = budget;
+    spec_start(mems, ModeRepair, 1, budget, AlgoProgram);
+    spec_wait_done(1_000_000);
+    active_limit = 0;
+    active_mask  = '1;
+    fn_forget(mems);
+    tb_check(active_max == budget, $sformatf(
+             "%s: at most %0d blocks active at once", what, active_max));
+    repair_expect_repaired(mems, what);
+    repair_check_records(mems, what);
+
+    quiesce(1'b1);
+    repair_query(repair_rec(RepGlbRow, 3, 0, 0, 0), status);
+    tb_check(status[3:2] == 2'b11 && status[24:16] == 77, $sformatf(
+             "%s: global row 0 of group 3 should serve row 77, REP_STATUS 0x%08h", what, status));
+    repair_query(repair_rec(RepGlbRow, 3, 1, 0, 0), status);
+    tb_check(status[3:2] == 2'b01, $sformatf(
+             "%s: global row 1 of group 3 used, REP_STATUS 0x%08h", what, status));
+    for (int spare = 0; spare < 2; spare++) begin
+      repair_query(repair_rec(RepComCol, 3, spare, 0, 0), status);
+      tb_check(status[3:2] == 2'b01, $sformatf(
+               "%s: common column %0d of group 3 used, REP_STATUS 0x%08h", what, spare, status));
+    end
+    for (int m = 12; m < 16; m++) begin
+      abr_mem_info_t info;
+      for (int spare = 0; spare < 2; spare++) begin
+        repair_query(repair_rec(RepLocRow, m, spare, 0, 0), status);
+        tb_check(status[3:2] == 2'b01, $sformatf(
+                 "%s: local row %0d of memory %0d used, REP_STATUS 0x%08h", what, spare, m, status
+                 ));
+      end
+      repair_query(repair_rec(RepLocCol, m, 0, 0, 0), status);
+      tb_check(status[3:2] == 2'b01, $sformatf(
+               "%s: local column of memory %0d used, REP_STATUS 0x%08h", what, m, status));
+      mem_status(m, info);
+      tb_check(info.new_rows == 1 && info.new_cols == 0 && info.passes == 1, $sformatf(
+               "%s: memory %0d NEW_ROWS %0d NEW_COLS %0d PASSES %0d, expected 1, 0 and 1",
+               what,
+               m,
+               info.new_rows,
+               info.new_cols,
+               info.passes
+               ));
+    end
+    repair_traffic(mems, 1500, what);
+  end
+endtask
+
+// Status and summaries over runs without a reset between them: a repair run
+// with a repaired and an unrepairable memory, a run of another group, a
+// rerun of a repaired memory, a stopped run and a normal run after it.
+task automatic spec_second_run_status();
+  logic [NumMems-1:0] g10, g11;
+  logic          [31:0] data;
+  abr_mem_info_t        info;
+  bit                   err;
+  g10 = repair_group_mask(10);
+  g11 = repair_group_mask(11);
+  repair_clear_faults();
+  repair_stuck(41, 12, 1, 30, 1);
+  for (int r = 0; r < BitmapDepth + 2; r++) repair_stuck(45, 3 + 5 * r, r % ColMux, 7 * r, 1);
+  wait_loaded();
+  reg_write(RegIrqEnable, 32'h5);
+
+  // Run A: memory 41 repaired, memory 45 unrepairable with the early verdict
+  spec_start(g10 | g11, ModeRepair, 1, 8, AlgoMarchCm);
+  spec_wait_done(500_000);
+  fn_forget(g10 | g11);
+  reg_expect(RegIrqStatus, 32'h5, 32'h5, "run A: IRQ_STATUS.DONE and UNREP");
+  tb_check(irq === 1'b1, "run A: irq_o low with DONE and UNREP enabled and set");
+  spec_expect_summary(g10 | g11, NumMems'(1) << 45, "run A");
+  spec_expect_state(41, StRepaired, 1, "run A");
+  mem_status(41, info);
+  tb_check(
+      int'(info.new_rows) + int'(info.new_cols) == 1, $sformatf(
+      "run A: memory 41 NEW_ROWS %0d NEW_COLS %0d, one spare expected", info.new_rows, info.new_cols
+      ));
+  mem_status(45, info);
+  tb_check(info.state == StUnrepair && info.early, $sformatf(
+           "run A: memory 45 state %0d EARLY %0d, expected unrepairable and early",
+           info.state,
+           info.early
+           ));
+  for (int m = 40; m < 48; m++) if (m != 41 && m != 45) spec_expect_state(m, StPass, 0, "run A");
+  reg_write(RegIrqStatus, 32'hF);
+  tb_idle(2);
+  tb_check(irq === 1'b0, "irq_o high after the causes were cleared");
+
+  // Run B: another group; the status of groups 10 and 11 is cleared
+  spec_start(repair_group_mask(9), ModeRepair, 1, 8, AlgoMarchCm);
+  spec_wait_done(500_000);
+  fn_forget(repair_group_mask(9));
+  reg_expect(RegIrqStatus, 32'h1, 32'h5, "run B: IRQ_STATUS.DONE only");
+  spec_expect_summary(repair_group_mask(9), '0, "run B");
+  for (int m = 40; m < 48; m++) begin
+    mem_status(m, info);
+    tb_check(info == '0, $sformatf(
+             "run B: memory %0d MEM_STATUS 0x%05h left from the run before, expected zero", m, info
+             ));
+  end
+  reg_write(RegIrqStatus, 32'hF);
+
+  // Run C: memory 41 again; its fault is served by the spare of run A
+  spec_start(g10, ModeRepair, 1, 8, AlgoMarchCm);
+  spec_wait_done(500_000);
+  fn_forget(g10);
+  spec_expect_summary(g10, '0, "run C");
+  mem_status(41, info);
+  tb_check(info.state == StPass && info.new_rows == 0 && info.new_cols == 0 && info.passes == 0,
+           $sformatf(
+           "run C: memory 41 state %0d NEW_ROWS %0d NEW_COLS %0d PASSES %0d, expected a pass",
+           info.state,
+           info.new_rows,
+           info.new_cols,
+           info.passes
+           ));
+  spec_expect_state(45, StNotRun, 0, "run C");
+  reg_write(RegIrqStatus, 32'hF);
+
+  // Run D: groups 10 and 11 one at a time, stopped once group 10 is done
+  spec_start(g10 | g11, ModeRepair, 1, 4, AlgoMarchCm);
+  forever begin
+    reg_read(RegDone1, data);
+    if (data[11:8] == 4'hF) break;
+    if (data[15:12] != 0) begin
+      tb_error($sformatf("run D: DONE1 0x%04h, group 11 done before group 10", data[15:0]));
+      break;
+    end
+  end
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "run D: CMD.STOP refused");
+  spec_wait_done(200_000);
+  fn_forget(g10 | g11);
+  reg_expect(RegStatus, 32'h80, 32'h81, "run D: STATUS.STOPPED");
+  spec_expect_summary(g10, '0, "run D");
+  for (int m = 44; m < 48; m++) spec_expect_state(m, StNotRun, 0, "run D");
+  reg_write(RegIrqStatus, 32'hF);
+
+  // Run E: group 11 alone runs normally after the stopped run
+  spec_start(g11, ModeRepair, 1, 8, AlgoMarchCm);
+  spec_wait_done(500_000);
+  fn_forget(g11);
+  reg_expect(RegStatus, 32'h0, 32'h81, "run E: STATUS.STOPPED after a normal run");
+  reg_expect(RegIrqStatus, 32'h5, 32'h5, "run E: IRQ_STATUS.DONE and UNREP");
+  spec_expect_summary(g11, NumMems'(1) << 45, "run E");
+  spec_expect_state(45, StUnrepair, -1, "run E");
+  for (int m = 40; m < 44; m++) spec_expect_state(m, StNotRun, 0, "run E");
+  reg_write(RegIrqStatus, 32'hF);
+  reg_write(RegIrqEnable, 32'h0);
+  quiesce(1'b0);
+endtask
+
+// A start with no memory enabled ends the run at once, and a run after it works
+task automatic spec_run_no_memories();
+  logic [NumMems-1:0] g10;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+  spec_start('0, ModeRepair, 1, 8, AlgoMarchCm);
+  spec_wait_done(20_000);
+  reg_expect(RegStatus, 32'h0, 32'h81, "STATUS after a run with no memory enabled");
+  spec_expect_summary('0, '0, "no memory enabled");
+  tb_check(active_seen == '0, $sformatf("memories tested: 0x%012h", active_seen));
+  spec_start(g10, ModeRepair, 1, 8, AlgoMarchCm);
+  spec_wait_done(200_000);
+  fn_forget(g10);
+  spec_expect_summary(g10, '0, "run after the empty run");
+  quiesce(1'b0);
+endtask
+
+// Groups with fewer enabled memories than the budget launch beside each
+// other when min(enabled, budget) fits in what the budget leaves
+task automatic spec_budget_partial();
+  for (int round = 0; round < 3; round++) begin
+    logic [NumMems-1:0] mems;
+    int unsigned budget, want;
+    string what;
+    case (round)
+      0: begin
+        mems   = repair_group_mask(8) | (NumMems'(1) << 36);
+        budget = 5;
+        want   = 5;
+      end
+      1: begin
+        mems   = (NumMems'(3) << 32) | (NumMems'(1) << 38);
+        budget = 3;
+        want   = 3;
+      end
+      default: begin
+        mems   = repair_group_mask(8) | repair_group_mask(9);
+        budget = 5;
+        want   = 4;
+      end
+    endcase
+    what = $sformatf("budget %0d, memories 0x%012h", budget, mems);
+    if (round == 0) begin
+      repair_clear_faults();
+      wait_loaded();
+      spec_program('{SpecElemW0, SpecElemR0Last});
+    end
+    active_limit = budget;
+    spec_start(mems, ModeTest, 1, budget, AlgoProgram);
+    spec_wait_done(200_000);
+    active_limit = 0;
+    fn_forget(mems);
+    tb_check(active_max == want, $sformatf(
+             "%s: at most %0d memories active at once, expected %0d", what, active_max, want));
+    tb_check(active_seen == mems, $sformatf("%s: memories tested 0x%012h", what, active_seen));
+    spec_expect_summary(mems, '0, what);
+  end
+  quiesce(1'b0);
+endtask
+
+// Self-test stopped before the broadcast is done, stopped in mid-run, and
+// cut by a core reset, after which it runs again from the start
+task automatic spec_selftest_stop();
+  logic [31:0] data;
+  logic [NumMems-1:0] done, fail;
+  bit err;
+
+  if (selftest_strap !== 1'b1) tb_fatal("the strap is low; this test runs with +STRAP=1");
+
+  // Stop before the broadcast is done: no memory is tested
+  active_seen = '0;
+  for (int n = 0; n < 40; n++) begin
+    reg_read(RegStatus, data);
+    if (data[StatusBusy]) break;
+  end
+  tb_check(data[StatusBusy] && !data[StatusLoaded], $sformatf(
+           "STATUS 0x%02h after reset with the strap set, BUSY expected before LOADED", data[7:0]));
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "CMD.STOP refused while the self-test is pending");
+  if (repair_loaded === 1'b1) tb_fatal("test too late, the broadcast was already done");
+  wait_loaded();
+  for (int n = 0; n < 200 && ready !== 1'b1; n++) tb_idle(10);
+  tb_check(ready === 1'b1, "ready_o low after a self-test stopped before it started");
+  tb_check(active_seen == '0, $sformatf(
+           "memories tested after a stop before the broadcast: 0x%012h", active_seen));
+  reg_expect(RegIstStatus, 32'h6, 32'h7F, "IST_STATUS after a stop before the broadcast");
+  reg_expect(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS.DONE after a stop before the broadcast");
+  reg_expect(RegStatus, 32'h0, 32'h1, "STATUS.BUSY after a stop before the broadcast");
+  spec_expect_summary('0, '0, "self-test stopped before the broadcast");
+
+  // Stop once the first group is done
+  tb_reset(8);
+  active_seen = '0;
+  forever begin
+    tb_idle(100);
+    reg_read(RegDone0, data);
+    if (data != 0) break;
+    if (ready === 1'b1) begin
+      tb_error("self-test ended before a stop could be written");
+      break;
+    end
+  end
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "CMD.STOP refused during the self-test");
+  for (int n = 0; n < 2000 && ready !== 1'b1; n++) tb_idle(50);
+  tb_check(ready === 1'b1, "ready_o low after a stopped self-test");
+  reg_expect(RegIstStatus, 32'h6, 32'h7F, "IST_STATUS after a stopped self-test");
+  reg_expect(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS.DONE after a stopped self-test");
+  reg_expect(RegStatus, 32'h80, 32'h81, "STATUS.STOPPED after a stopped self-test");
+  run_summary(done, fail);
+  tb_check(done != '0 && done != '1 && fail == '0, $sformatf(
+           "stopped self-test: DONE 0x%012h FAIL 0x%012h", done, fail));
+  for (int g = 0; g < int'(NumGroups); g++) begin
+    logic [3:0] bits;
+    bits = done[4*g+:4];
+    tb_check(bits == 4'h0 || bits == 4'hF, $sformatf(
+             "stopped self-test: group %0d partly done, DONE 0x%012h", g, done));
+  end
+  for (int m = 44; m < 48; m++) spec_expect_state(m, StNotRun, 0, "stopped self-test");
+
+  // Core reset in mid-run: the self-test starts again from group 0
+  tb_reset(8);
+  active_seen = '0;
+  for (int n = 0; n < 400 && !active_seen[0]; n++) tb_idle(50);
+  tb_check(active_seen[0], "self-test did not test memory 0 after the reset");
+  tb_idle(2000);
+  tb_reset(8);
+  active_seen = '0;
+  reg_expect(RegIstStatus, 32'h0, 32'h7F, "IST_STATUS right after a reset in the self-test");
+  wait_loaded();
+  reg_expect(RegStatus, 32'h1, 32'h5, "STATUS.BUSY and not READY after the broadcast");
+  for (int n = 0; n < 400 && !active_seen[0]; n++) tb_idle(10);
+  tb_check(active_seen[0], "self-test not run again from group 0 after a reset in mid-run");
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "CMD.STOP refused in the self-test run again");
+  for (int n = 0; n < 2000 && ready !== 1'b1; n++) tb_idle(50);
+  tb_check(ready === 1'b1, "ready_o low after the self-test run again was stopped");
+  reg_expect(RegIstStatus, 32'h6, 32'h7F, "IST_STATUS after the self-test run again was stopped");
+endtask
+
+// Dump edges: a dump in repair mode is a test-only run, words left in the
+// FIFO after a run stay until the next dump or a core reset, the FIFO never
+// holds more than two words and the engine waits for software, a stop ends
+// the dump at an element boundary, and a core reset ends a dump in progress
+task automatic spec_dump_edges();
+  march_cfg_t                cfg;
+  logic        [       31:0] data;
+  int unsigned               expected;
+  bit                        err;
+  bit                        covered;
+  int                        used;
+  logic        [NumMems-1:0] one45;
+
+  one45 = NumMems'(1) << 45;
+  wait_loaded();
+  march_clear_all();
+  march_reset_spares();
+  repair_clear_faults();
+  spec_program('{SpecElemW0, SpecElemR0Up, SpecElemR0DownLast});
+  cfg           = march_default_cfg(AlgoProgram);
+  cfg.retention = 0;
+
+  // One stuck cell at address 0: its second record comes from the last read
+  repair_stuck(45, 0, 0, 60, 1);
+  expected = march_predict(45, cfg, 1'b1);
+  tb_check(expected == 2, $sformatf("%0d records predicted for memory 45, 2 expected", expected));
+  quiesce(1'b1);
+  reg_write(RegCtrl, 32'h112);
+  reg_write(RegAlgo, 32'(AlgoProgram));
+  reg_write(RegRunopt, 32'h10);
+  reg_write(RegRetention, 32'h0);
+  reg_write(RegIrqStatus, 32'hF);
+  apb_write(RegDumpCtrl, (32'd45 << 8) | 32'h1, err);
+  tb_check(!err, "DUMP_CTRL.START refused");
+  for (int n = 0; n < 400; n++) begin
+    tb_idle(50);
+    reg_read(RegDumpStatus, data);
+    if (!data[8]) break;
+  end
+  tb_check(data[8:0] == 9'(expected), $sformatf(
+           "DUMP_STATUS 0x%03h after a dump left unread, %0d words expected", data[8:0], expected));
+  reg_expect(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS.DONE after the dump");
+  spec_expect_state(45, StFail, 0, "dump in repair mode");
+  spec_expect_summary(one45, one45, "dump in repair mode");
+  repair_covered(45, 0, 60, covered, used);
+  tb_check(used == 0, $sformatf("%0d spares of memory 45 enabled by a dump in repair mode", used));
+
+  // The next dump empties the FIFO
+  apb_write(RegDumpCtrl, (32'd44 << 8) | 32'h1, err);
+  tb_check(!err, "second DUMP_CTRL.START refused");
+  for (int n = 0; n < 400; n++) begin
+    tb_idle(50);
+    reg_read(RegDumpStatus, data);
+    if (!data[8]) break;
+  end
+  tb_check(data[8:0] == 9'h0, $sformatf(
+           "DUMP_STATUS 0x%03h after a fault-free dump that followed unread words", data[8:0]));
+  reg_expect(RegDumpData, 32'h0, 32'hFFFF_FFFF, "DUMP_DATA after the next dump emptied the FIFO");
+  spec_expect_summary(NumMems'(1) << 44, '0, "fault-free dump after a dump");
+  spec_expect_state(45, StNotRun, 0, "memory 45 after a dump of memory 44");
+
+  // Many records in fast-column complement order over two backgrounds,
+  // left unread: two words wait and the engine holds
+  repair_clear_faults();
+  march_clear_all();
+  for (int k = 0; k < 6; k++) repair_stuck(46, 4 + 11 * k, k % ColMux, 9 + 13 * k, 1);
+  cfg.fast_col   = 1'b1;
+  cfg.complement = 1'b1;
+  cfg.bg         = 4'b0011;
+  expected       = march_predict(46, cfg, 1'b1);
+  tb_check(expected >= 6, $sformatf("only %0d records predicted for memory 46", expected));
+  reg_write(RegRunopt, 32'h33);
+  apb_write(RegDumpCtrl, (32'd46 << 8) | 32'h1, err);
+  tb_check(!err, "DUMP_CTRL.START of memory 46 refused");
+  for (int n = 0; n < 60; n++) begin
+    tb_idle(50);
+    reg_read(RegDumpStatus, data);
+    tb_check(data[7:0] <= 2, $sformatf("DUMP_STATUS.LEVEL %0d, the FIFO holds 2", data[7:0]));
+  end
+  tb_check(data[8:0] == 9'h102, $sformatf(
+           "DUMP_STATUS 0x%03h with nothing read, busy with two words expected", data[8:0]));
+  begin
+    logic            [31:0] words [$];
+    longint unsigned        limit;
+    limit = cycle + 200_000;
+    while (cycle < limit) begin
+      reg_read(RegDumpData, data);
+      if (data[31]) words.push_back(data);
+      reg_read(RegDumpStatus, data);
+      tb_check(data[7:0] <= 2, $sformatf("DUMP_STATUS.LEVEL %0d, the FIFO holds 2", data[7:0]));
+      if (!data[8] && data[7:0] == 0) break;
+    end
+    tb_check(words.size() == expected, $sformatf(
+             "%0d records read from the dump of memory 46, %0d predicted", words.size(), expected));
+    foreach (words[i]) begin
+      march_rec_t        want;
+      logic       [31:0] exp_word;
+      if (i >= int'(expected)) break;
+      want = march_pred[46][i];
+      exp_word = {
+        1'b1,
+        1'b0,
+        1'(want.test),
+        1'(want.multi),
+        2'(want.col),
+        10'(want.row),
+        8'(want.hi),
+        8'(want.lo)
+      };
+      if (words[i] !== exp_word) begin
+        tb_error($sformatf(
+                 "dump record %0d of memory 46 0x%08h, predicted 0x%08h", i, words[i], exp_word));
+        break;
+      end
+    end
+  end
+  spec_expect_summary(NumMems'(1) << 46, NumMems'(1) << 46, "held dump of memory 46");
+
+  // Stop while the engine holds in the read-up element: the dump ends at
+  // that element's end, the memory is not run, the records are a prefix
+  reg_write(RegRunopt, 32'h10);
+  cfg.fast_col   = 1'b0;
+  cfg.complement = 1'b0;
+  cfg.bg         = 4'b0001;
+  expected       = march_predict(46, cfg, 1'b1);
+  reg_write(RegIrqStatus, 32'hF);
+  apb_write(RegDumpCtrl, (32'd46 << 8) | 32'h1, err);
+  tb_check(!err, "DUMP_CTRL.START before the stop refused");
+  for (int n = 0; n < 100; n++) begin
+    tb_idle(20);
+    reg_read(RegDumpStatus, data);
+    if (data[7:0] == 2) break;
+  end
+  tb_check(data[8:0] == 9'h102, $sformatf("DUMP_STATUS 0x%03h before the stop", data[8:0]));
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "CMD.STOP refused during a dump");
+  begin
+    int unsigned     got;
+    longint unsigned limit;
+    got   = 0;
+    limit = cycle + 200_000;
+    while (cycle < limit) begin
+      reg_read(RegDumpData, data);
+      if (data[31]) begin
+        march_rec_t want;
+        if (got < expected) begin
+          want = march_pred[46][got];
+          tb_check(
+              int'(data[25:16]) == want.row && int'(data[27:26]) == want.col &&
+                       int'(data[7:0]) == want.lo,
+              $sformatf(
+              "record %0d after the stop 0x%08h, predicted row %0d col %0d bit %0d",
+              got,
+              data,
+              want.row,
+              want.col,
+              want.lo
+              ));
+        end
+        got++;
+      end
+      reg_read(RegDumpStatus, data);
+      if (!data[8] && data[7:0] == 0) break;
+    end
+    tb_check(got < expected, $sformatf(
+             "stopped dump gave %0d records, the whole program gives %0d", got, expected));
+    tb_check(got >= 2, $sformatf("stopped dump gave only %0d records", got));
+  end
+  reg_expect(RegDumpStatus, 32'h0, 32'h1FF, "DUMP_STATUS after a stopped dump");
+  reg_expect(RegStatus, 32'h80, 32'h81, "STATUS.STOPPED after a stopped dump");
+  reg_expect(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS.DONE after a stopped dump");
+  spec_expect_state(46, StNotRun, 0, "stopped dump");
+  spec_expect_summary('0, '0, "stopped dump");
+
+  // Words left after a run are gone after a core reset
+  repair_stuck(45, 0, 0, 60, 1);
+  apb_write(RegDumpCtrl, (32'd45 << 8) | 32'h1, err);
+  tb_check(!err, "DUMP_CTRL.START before the reset refused");
+  for (int n = 0; n < 400; n++) begin
+    tb_idle(50);
+    reg_read(RegDumpStatus, data);
+    if (!data[8]) break;
+  end
+  tb_check(data[8:0] == 9'h2, $sformatf("DUMP_STATUS 0x%03h before the reset", data[8:0]));
+  tb_reset(8);
+  tb_swq = 1'b0;
+  reg_expect(RegDumpStatus, 32'h0, 32'h1FF, "DUMP_STATUS after a reset with words left");
+  reg_expect(RegDumpData, 32'h0, 32'hFFFF_FFFF, "DUMP_DATA after a reset with words left");
+
+  // A core reset ends a dump in progress
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Up, SpecElemR0DownLast});
+  quiesce(1'b1);
+  reg_write(RegAlgo, 32'(AlgoProgram));
+  reg_write(RegRetention, 32'h0);
+  apb_write(RegDumpCtrl, (32'd46 << 8) | 32'h1, err);
+  tb_check(!err, "DUMP_CTRL.START before the reset in mid-dump refused");
+  tb_idle(400);
+  reg_expect(RegDumpStatus, 32'h100, 32'h100, "DUMP_STATUS.BUSY before the reset in mid-dump");
+  tb_reset(8);
+  tb_swq = 1'b0;
+  reg_expect(RegDumpStatus, 32'h0, 32'h1FF, "DUMP_STATUS after a reset in mid-dump");
+  reg_expect(RegDumpData, 32'h0, 32'hFFFF_FFFF, "DUMP_DATA after a reset in mid-dump");
+  wait_loaded();
+  reg_expect(RegStatus, 32'h0, 32'h1, "STATUS.BUSY after a reset in mid-dump");
+  reg_expect(RegDumpStatus, 32'h0, 32'h1FF, "DUMP_STATUS after the broadcast");
+endtask
+
+// In-system test with CTRL.SWQ held, and with a core reset and a TAP reset
+// in the middle of the test
+task automatic spec_ist_resets();
+  logic [NumMems-1:0] g10, g11;
+  logic [31:0] status, data;
+  bit err, covered;
+  int used;
+  g10 = repair_group_mask(10);
+  g11 = repair_group_mask(11);
+  repair_clear_faults();
+  repair_stuck(41, 12, 1, 30, 1);
+  repair_stuck(45, 20, 2, 9, 1);
+  wait_loaded();
+
+  // CTRL.SWQ set and the acknowledge high: the start is taken, and the
+  // request stays high after the test because SWQ holds it
+  quiesce(1'b1);
+  reg_write(RegCtrl, 32'h110);
+  reg_write(RegMemEn0, 32'h0);
+  reg_write(RegMemEn1, 32'(g10[47:32]));
+  reg_write(RegAlgo, 32'(AlgoMarchCm));
+  reg_write(RegRunopt, 32'h10);
+  reg_write(RegBudget, 32'd8);
+  reg_write(RegIrqStatus, 32'hF);
+  periph_edges_clear();
+  active_seen = '0;
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(!err, "IST_CTRL.START refused with CTRL.SWQ set and the acknowledge high");
+  periph_ist_wait(500_000, status);
+  fn_forget(g10);
+  tb_check(status[6:0] == 7'h08, $sformatf(
+           "IST_STATUS 0x%02h with SWQ held, DONE expected", status[6:0]));
+  tb_check(pe_qreq_fall == 0 && quiesce_req === 1'b1,
+           "quiesce_req_o fell at the end of the test with CTRL.SWQ set");
+  tb_check(active_seen == g10, $sformatf("memories tested 0x%012h", active_seen));
+  spec_expect_state(41, StRepaired, 1, "in-system test with SWQ held");
+  reg_expect(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS.DONE after the test with SWQ held");
+  quiesce(1'b0);
+  tb_check(quiesce_req === 1'b0, "quiesce_req_o high after CTRL.SWQ was cleared");
+
+  // Core reset once group 10 is done: the request falls with the reset, and
+  // after the release the test and its soft repairs are gone
+  tb_reset(8);
+  tb_swq = 1'b0;
+  wait_loaded();
+  reg_write(RegMemEn0, 32'h0);
+  reg_write(RegMemEn1, 32'(g10[47:32] | g11[47:32]));
+  reg_write(RegBudget, 32'd4);
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(!err, "IST_CTRL.START refused before the core reset");
+  forever begin
+    tb_idle(50);
+    reg_read(RegDone1, data);
+    if (data[11:8] == 4'hF) break;
+    if (data[15:12] != 0 || cycle > 3_000_000) begin
+      tb_error($sformatf("DONE1 0x%04h while waiting for group 10", data[15:0]));
+      break;
+    end
+  end
+  tb_check(quiesce_req === 1'b1, "quiesce_req_o low in the in-system test");
+  @(posedge clk);
+  #0.6;
+  rst_n = 1'b0;
+  #0.2;
+  tb_check(quiesce_req === 1'b0, "quiesce_req_o still high as the core reset is asserted");
+  repeat (8) @(posedge clk);
+  @(negedge clk);
+  #0.3;
+  rst_n = 1'b1;
+  fn_forget(g10 | g11);
+  reg_expect(RegIstStatus, 32'h0, 32'h7F, "IST_STATUS after a reset in the test");
+  reg_expect(RegDumpStatus, 32'h0, 32'h1FF, "DUMP_STATUS after a reset in the test");
+  wait_loaded();
+  reg_expect(RegStatus, 32'h0, 32'h9, "STATUS.BUSY and QREQ after a reset in the test");
+  spec_expect_summary('0, '0, "reset in the in-system test");
+  quiesce(1'b1);
+  repair_covered(41, 12, 30, covered, used);
+  tb_check(used == 0, $sformatf("%0d soft repairs of memory 41 kept through a core reset", used));
+  quiesce(1'b0);
+
+  // TAP reset in the middle of a test leaves it alone
+  reg_write(RegMemEn0, 32'h0);
+  reg_write(RegMemEn1, 32'(g10[47:32]));
+  reg_write(RegBudget, 32'd8);
+  reg_write(RegIrqStatus, 32'hF);
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(!err, "IST_CTRL.START refused before the TAP reset");
+  tb_idle(1500);
+  trst_n = 1'b0;
+  tb_idle(200);
+  trst_n = 1'b1;
+  periph_ist_wait(500_000, status);
+  fn_forget(g10);
+  tb_check(status[6:0] == 7'h08, $sformatf(
+           "IST_STATUS 0x%02h after a TAP reset in the test, DONE expected", status[6:0]));
+  spec_expect_state(41, StRepaired, 1, "in-system test with a TAP reset");
+  tb_check(quiesce_req === 1'b0, "quiesce_req_o high after the test");
+endtask
+
+// REP_SEL and REP_STATUS at the edges of the spare space: absent spares,
+// the written record read back, and the result fields cleared by the next
+task automatic spec_rep_status_edges();
+  abr_rep_rec_t        absent [5];
+  logic         [31:0] status;
+  wait_loaded();
+  quiesce(1'b1);
+  repair_write_record(repair_rec(RepComCol, 4, 1, 2, 66), status);
+  tb_check(status[1:0] == 2'b00, $sformatf("common column record refused, REP_STATUS 0x%08h", status
+           ));
+  repair_query(repair_rec(RepComCol, 4, 1, 0, 0), status);
+  tb_check(status[24:16] == 66 && status[6:2] == 5'b0_1011, $sformatf(
+           "query of common column 1 of group 4, REP_STATUS 0x%08h", status));
+  reg_expect(RegRepSel, 32'(repair_rec(RepComCol, 4, 1, 0, 0)), 32'hFFFF_FFFF, "REP_SEL read back");
+
+  absent = '{
+      repair_rec(RepLocCol, 17, 1, 0, 0),
+      repair_rec(RepGlbRow, 8, 0, 0, 0),
+      repair_rec(RepComCol, 11, 1, 0, 0),
+      repair_rec(RepLocRow, 48, 0, 0, 0),
+      repair_rec(RepLocRow, 63, 1, 0, 0)
+  };
+  foreach (absent[i]) begin
+    // An enabled spare first, so stale fields would show
+    repair_query(repair_rec(RepComCol, 4, 1, 0, 0), status);
+    repair_query(absent[i], status);
+    tb_check(status[24:0] == 25'h0, $sformatf(
+             "query of absent spare 0x%05h: REP_STATUS 0x%08h, all zero expected", absent[i], status
+             ));
+  end
+
+  // A refused write then a query: the query clears REFUSED
+  repair_write_record(repair_rec(RepComCol, 4, 1, 1, 12), status);
+  tb_check(status[1], $sformatf("second write of common column 1 not refused, 0x%08h", status));
+  repair_query(repair_rec(RepGlbRow, 4, 0, 0, 0), status);
+  tb_check(status[3:0] == 4'b0100, $sformatf(
+           "query of free global row 0 after a refused write, REP_STATUS 0x%08h", status));
+  reg_write(RegIrqStatus, 32'hF);
+  quiesce(1'b0);
+endtask
+
+// Stop during a retention pause ends the run at once and starts no further
+// element. Stop during the last element lets the group end normally, and
+// the next group is not launched.
+task automatic spec_stop_pause_last();
+  logic [NumMems-1:0] g10, g11;
+  longint unsigned base40, base44, frozen, stop_cycle;
+  logic       [31:0] data;
+  bit                err;
+  march_cfg_t        cfg;
+  int                predicted;
+  g10 = repair_group_mask(10);
+  g11 = repair_group_mask(11);
+  repair_clear_faults();
+  wait_loaded();
+
+  // Stop in the pause after element 0 of the retention program
+  base44 = abr_dpi_access_count(44);
+  reg_write(RegRetention, 32'd20000);
+  spec_start(g10 | g11, ModeTest, 1, 4, AlgoRetention);
+  spec_wait_pass_end(40, TrkRows * ColMux, "retention element 0");
+  frozen = abr_dpi_access_count(40);
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "CMD.STOP refused in a pause");
+  stop_cycle = apb_rsp_cycle;
+  forever begin
+    reg_read(RegStatus, data);
+    if (!data[StatusBusy] || cycle > stop_cycle + 5000) break;
+  end
+  tb_check(!data[StatusBusy] && cycle < stop_cycle + 300, $sformatf(
+           "run still busy %0d cycles after a stop in a 20,000-cycle pause", cycle - stop_cycle));
+  tb_check(
+      abr_dpi_access_count(40) == frozen, $sformatf(
+      "memory 40 accessed %0d times after a stop in the pause", abr_dpi_access_count(40) - frozen));
+  tb_check(abr_dpi_access_count(44) == base44, "group 11 tested after a stop in a pause");
+  reg_expect(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS.DONE after a stop in a pause");
+  reg_expect(RegStatus, 32'h80, 32'h81, "STATUS.STOPPED after a stop in a pause");
+  spec_expect_summary('0, '0, "stop in a pause");
+  for (int m = 40; m < 48; m++) spec_expect_state(m, StNotRun, 0, "stop in a pause");
+  reg_write(RegRetention, 32'h1000);
+  fn_forget(g10 | g11);
+
+  // Stop in the last element of March C-
+  repair_stuck(41, 60, 3, 5, 1);
+  march_reset_spares();
+  march_program.delete();
+  cfg       = march_default_cfg(AlgoMarchCm);
+  predicted = march_predict(41, cfg, 1'b1);
+  base40    = abr_dpi_access_count(40);
+  base44    = abr_dpi_access_count(44);
+  spec_start(g10 | g11, ModeTest, 1, 4, AlgoMarchCm);
+  while (abr_dpi_access_count(40) - base40 < 9 * (TrkRows + 2) * ColMux + 40) @(posedge clk);
+  tb_check(abr_dpi_access_count(40) - base40 < (TrkRows + 2) * ColMux * 10,
+           "March C- of group 10 over before the stop");
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "CMD.STOP refused in the last element");
+  spec_wait_done(200_000);
+  fn_forget(g10 | g11);
+  tb_check(abr_dpi_access_count(40) - base40 == (TrkRows + 2) * ColMux * 10, $sformatf(
+           "memory 40 accessed %0d times, the whole March C- is %0d",
+           abr_dpi_access_count(
+               40
+           ) - base40,
+           (TrkRows + 2) * ColMux * 10
+           ));
+  tb_check(abr_dpi_access_count(44) == base44, "group 11 launched after a stop");
+  begin
+    int got;
+    got = 0;
+    foreach (rec_log[i]) if (!rec_log[i].rec.report && rec_log[i].rec.mem == 41) got++;
+    tb_check(
+        got == predicted, $sformatf(
+        "%0d records of memory 41 after a stop in the last element, %0d predicted", got, predicted
+        ));
+  end
+  // The specification lets the program end normally but does not say whether
+  // a group whose March ended under a stop is done or not run, so either is
+  // taken as long as DONE, FAIL and MEM_STATUS agree
+  begin
+    logic [NumMems-1:0] done, fail;
+    abr_mem_info_t info41;
+    run_summary(done, fail);
+    mem_status(41, info41);
+    if (done == g10)
+      tb_check(fail == NumMems'(1) << 41 && info41.state == StFail, $sformatf(
+               "stop in the last element: group 10 done, FAIL 0x%012h, memory 41 state %0d",
+               fail,
+               info41.state
+               ));
+    else
+      tb_check(done == '0 && fail == '0 && info41.state == StNotRun, $sformatf(
+               "stop in the last element: DONE 0x%012h FAIL 0x%012h, memory 41 state %0d",
+               done,
+               fail,
+               info41.state
+               ));
+    tb_info($sformatf("stop in the last element: DONE 0x%012h", done));
+  end
+  for (int m = 44; m < 48; m++) spec_expect_state(m, StNotRun, 0, "stop in the last element");
+  quiesce(1'b0);
+endtask
+
+// Run settings written during a run change only the next run; BUDGET aside
+task automatic spec_settings_sampled();
+  logic [NumMems-1:0] g10, g11;
+  longint unsigned base41, base44;
+  bit covered, err;
+  int used;
+  g10 = repair_group_mask(10);
+  g11 = repair_group_mask(11);
+  repair_clear_faults();
+  repair_stuck(41, 12, 1, 30, 1);
+  repair_stuck(45, 20, 2, 9, 1);
+  wait_loaded();
+  base41 = abr_dpi_access_count(41);
+  base44 = abr_dpi_access_count(44);
+  spec_start(g10, ModeTest, 1, 8, AlgoMarchCm);
+  tb_idle(200);
+  reg_write(RegCtrl, 32'h112);
+  reg_write(RegMemEn0, 32'hFFFF_FFFF);
+  reg_write(RegMemEn1, 32'hFFFF);
+  reg_write(RegAlgo, 32'(AlgoMarchSs));
+  reg_write(RegRunopt, 32'h33);
+  spec_wait_done(200_000);
+  fn_forget(g10);
+  spec_expect_summary(g10, NumMems'(1) << 41, "run with settings changed in mid-run");
+  spec_expect_state(41, StFail, 0, "run with settings changed in mid-run");
+  tb_check(abr_dpi_access_count(41) - base41 == (TrkRows + 2) * ColMux * 10, $sformatf(
+           "memory 41 accessed %0d times, one March C- pass is %0d",
+           abr_dpi_access_count(
+               41
+           ) - base41,
+           (TrkRows + 2) * ColMux * 10
+           ));
+  tb_check(abr_dpi_access_count(44) == base44, "memory 44 tested by a run that did not enable it");
+  repair_covered(41, 12, 30, covered, used);
+  tb_check(used == 0, $sformatf("%0d spares of memory 41 enabled by a test-only run", used));
+
+  // The next run takes them: repair mode, March SS over two backgrounds
+  reg_write(RegMemEn0, 32'h0);
+  reg_write(RegMemEn1, 32'(g11[47:32]));
+  reg_write(RegIrqStatus, 32'hF);
+  base44 = abr_dpi_access_count(44);
+  run_start(err);
+  tb_check(!err, "second start refused");
+  spec_wait_done(500_000);
+  fn_forget(g11);
+  spec_expect_summary(g11, '0, "run with the new settings");
+  spec_expect_state(45, StRepaired, 1, "run with the new settings");
+  tb_check(abr_dpi_access_count(44
+           ) - base44 inside {(TrkRows + 2) * ColMux * 22 * 2,
+                              (TrkRows + 2) * ColMux * 22 * 2 + TrkRows * ColMux * 22 * 2},
+           $sformatf(
+           "memory 44 accessed %0d times, March SS over two backgrounds expected",
+           abr_dpi_access_count(
+               44
+           ) - base44
+           ));
+  quiesce(1'b0);
+endtask
+
+
+// Functional port of a memory under test reads zero, a memory outside the
+// run serves normally, and read data holds until the next read
+task automatic spec_fn_during_run();
+  logic [MaxLogBits-1:0] seen, first, second;
+  logic [NumMems-1:0] g10;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+  tb_dpi_mem_fill(41, 1, 5);
+  first  = fn_random_word(44);
+  second = ~first & mem_mask(44);
+  spec_start(g10, ModeTest, 1, 8, AlgoMarchCm);
+  tb_idle(300);
+  for (int n = 0; n < 8; n++) begin
+    fn_access(41, 1'b0, 4 * n + 1, '0, seen);
+    tb_check(seen == '0, $sformatf(
+             "functional read of memory 41 under test returned 0x%0h, zero expected", seen));
+  end
+  fn_access(44, 1'b1, 37, first, seen);
+  fn_access(44, 1'b0, 37, '0, seen);
+  tb_check(seen == first, $sformatf(
+           "memory 44 outside the run read 0x%0h, written 0x%0h", seen, first));
+  spec_wait_done(200_000);
+  fn_forget(g10);
+  spec_expect_summary(g10, '0, "functional run");
+
+  // Read data holds across a write and idle cycles
+  quiesce(1'b0);
+  fn_access(44, 1'b0, 37, '0, seen);
+  tb_check(seen == first, $sformatf("memory 44 read 0x%0h after the run, 0x%0h written", seen, first
+           ));
+  fn_access(44, 1'b1, 37, second, seen);
+  tb_check(seen == first, $sformatf(
+           "read data 0x%0h after a write, the last read gave 0x%0h", seen, first));
+  tb_idle(5);
+  tb_check(fn_rdata(44) == first, "read data changed without a read");
+  fn_access(44, 1'b0, 37, '0, seen);
+  tb_check(seen == second, $sformatf("memory 44 read 0x%0h, 0x%0h written", seen, second));
+endtask
+
+// Fuse store with exactly three words left: a one-record insertion fits
+// exactly (start + L = 128), APPEND reaches 128, the next command finds the
+// store full, and power-up decodes the last insertion
+task automatic spec_fuse_exact_fit();
+  abr_rep_rec_t        fill   [$];
+  logic         [31:0] status;
+  int pos, len;
+  fuse_dpi_reset();
+  tb_check(fuse_dpi_selftest() == 0, "fuse C model self-check");
+  pos = 0;
+  for (int part = 0; part < 2; part++) begin
+    int target_len;
+    target_len = (part == 0) ? 100 : FuseWords - 3 - 100;
+    fill.delete();
+    forever begin
+      fill.push_back(repair_rec(
+                     RepGlbRow,
+                     fill.size() % NumTagGroups,
+                     (fill.size() / 8) % 2,
+                     0,
+                     (fill.size() * 7) % TagRows
+                     ));
+      len = fuse_encode(fill);
+      if (len > target_len || fill.size() > 255) begin
+        void'(fill.pop_back());
+        len = fuse_encode(fill);
+        break;
+      end
+    end
+    for (int i = 0; i < len; i++) fuse_dpi_poke(pos + i, fuse_dpi_enc_word(i));
+    pos += len;
+  end
+  fuse_store_from_model();
+  fuse_powerup_check("store with three words left");
+  tb_check(fuse_dpi_append() == FuseWords - 3, $sformatf(
+           "C model append %0d, 125 expected", fuse_dpi_append()));
+  quiesce(1'b1);
+  fuse_set_pulse(FuseTestPulse);
+
+  fuse_soft(repair_rec(RepLocRow, 40, 0, 0, 5));
+  fuse_program_check("insertion of exactly three words");
+  reg_read(RegFuseStatus, status);
+  tb_check(!status[FuseStFull] && !status[FuseStVerifyFail] && fuse_status_append(status) == 128,
+           $sformatf("FUSE_STATUS 0x%08h after an insertion that fits exactly", status));
+  tb_check(fuse_log_addr.size() == 0, "strobes left in the log after the marked check");
+
+  fuse_soft(repair_rec(RepLocRow, 41, 0, 0, 6));
+  fuse_program_check("insertion into a full store");
+  reg_read(RegFuseStatus, status);
+  tb_check(status[FuseStFull] && fuse_status_append(status) == 128, $sformatf(
+           "FUSE_STATUS 0x%08h after a command into a store with no word left", status));
+  tb_check(fuse_log_addr.size() == 0, $sformatf(
+           "%0d strobes into a store with no word left", fuse_log_addr.size()));
+
+  fuse_powerup_check("power-up of a store filled to word 127");
+  reg_read(RegFuseStatus, status);
+  tb_check(fuse_status_append(status) == 128, $sformatf(
+           "FUSE_STATUS.APPEND %0d after the power-up of a full store", fuse_status_append(status)
+           ));
+  quiesce(1'b1);
+  begin
+    logic [31:0] rep;
+    repair_query(repair_rec(RepLocRow, 40, 0, 0, 0), rep);
+    tb_check(rep[6:2] == 5'b1_0011 && rep[24:16] == 5, $sformatf(
+             "local row 0 of memory 40 from word 125 not fused at row 5, REP_STATUS 0x%08h", rep));
+    repair_query(repair_rec(RepLocRow, 41, 0, 0, 0), rep);
+    tb_check(rep[3:2] == 2'b01, $sformatf(
+             "local row 0 of memory 41 enabled after a power-up, REP_STATUS 0x%08h", rep));
+  end
+  quiesce(1'b0);
+endtask
+
+// Four lanes: four groups at once under a budget of 16, three under 12,
+// with repairs on every data-buffer and tracker group at once
+task automatic spec_lanes_four();
+  logic [NumMems-1:0] mems;
+  mems = repair_group_mask(8) | repair_group_mask(9) | repair_group_mask(10) |
+      repair_group_mask(11);
+  reg_expect(RegFeature, 32'h000C_3074, 32'hFFFF_FFFF, "FEATURE of the four-lane build");
+  void'($urandom(31));
+  repair_clear_faults();
+  for (int m = FirstDbufMem; m < NumMems; m++) repair_random_faults(m);
+  tb_check((repair_faulty & repair_group_mask(8)) != 0 && (repair_faulty & repair_group_mask(11
+           )) != 0, "faults missing from a group");
+  wait_loaded();
+  active_limit = 16;
+  spec_start(mems, ModeRepair, 1, 16, AlgoMarchCm);
+  spec_wait_done(1_000_000);
+  active_limit = 0;
+  fn_forget(mems);
+  tb_check(active_max == 16, $sformatf("budget 16: at most %0d memories active", active_max));
+  repair_expect_repaired(mems, "four lanes");
+  repair_check_records(mems, "four lanes");
+  repair_check_spares(mems, "four lanes");
+  repair_traffic(mems, 1500, "four lanes");
+
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  active_limit = 12;
+  spec_start(mems, ModeTest, 1, 12, AlgoProgram);
+  spec_wait_done(200_000);
+  active_limit = 0;
+  fn_forget(mems);
+  tb_check(active_max == 12, $sformatf("budget 12: at most %0d memories active", active_max));
+  spec_expect_summary(mems, '0, "four lanes, budget 12");
+  quiesce(1'b0);
+endtask
+
+// Every command that a busy run refuses, with the cause named in what
+task automatic spec_refuse_all(input string what);
+  logic [31:0] data;
+  bit          err;
+  reg_read(RegStatus, data);
+  tb_check(data[StatusBusy] && !data[StatusOpen], $sformatf(
+           "%s: STATUS 0x%02h, BUSY without OPEN expected", what, data[7:0]));
+  apb_write(RegCmd, 32'h1, err);
+  tb_check(err, {what, ": CMD.START accepted"});
+  apb_write(RegDumpCtrl, (32'd40 << 8) | 32'h1, err);
+  tb_check(err, {what, ": DUMP_CTRL.START accepted"});
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(err, {what, ": IST_CTRL.START accepted"});
+  apb_write(RegChainCtrl, 32'h1, err);
+  tb_check(err, {what, ": CHAIN_CTRL.READ accepted"});
+  apb_write(RegRepWr, 32'(repair_rec(RepLocRow, 40, 0, 0, 3)), err);
+  tb_check(err, {what, ": REP_WR accepted"});
+  apb_write(RegRepSel, 32'(repair_rec(RepLocRow, 40, 0, 0, 0)), err);
+  tb_check(err, {what, ": REP_SEL accepted"});
+  apb_write(RegUcData, 32'h0, err);
+  tb_check(err, {what, ": UC_DATA write accepted"});
+  apb_write(RegFuseCtrl, 32'h1, err);
+  tb_check(err, {what, ": FUSE_CTRL.PROGRAM accepted"});
+  reg_expect(RegFuseStatus, 32'h10, 32'h11, {what, ": FUSE_STATUS.REFUSED without BUSY"});
+  reg_expect(RegChainStatus, 32'h0, 32'h1, {what, ": CHAIN_STATUS.BUSY"});
+endtask
+
+// Commands refused during a dump, an in-system test waiting for the
+// acknowledge and an in-system test running, and nothing programmed
+task automatic spec_busy_kinds();
+  logic [       31:0] data;
+  logic [NumMems-1:0] g10;
+  bit                 err;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+  quiesce(1'b1);
+  reg_write(RegUcAddr, 32'h2);
+  reg_write(RegUcData, 32'h00_4009);
+  reg_write(RegAlgo, 32'(AlgoMarchCm));
+  reg_write(RegRunopt, 32'h10);
+
+  // Dump
+  apb_write(RegDumpCtrl, (32'd46 << 8) | 32'h1, err);
+  tb_check(!err, "DUMP_CTRL.START refused");
+  tb_idle(20);
+  reg_expect(RegDumpStatus, 32'h100, 32'h100, "DUMP_STATUS.BUSY");
+  spec_refuse_all("dump");
+  for (int n = 0; n < 400; n++) begin
+    tb_idle(50);
+    reg_read(RegDumpStatus, data);
+    if (!data[8]) break;
+  end
+  tb_check(!data[8], "dump did not end");
+
+  // In-system test waiting for the acknowledge
+  quiesce(1'b0);
+  hn_ack_enable = 1'b0;
+  reg_write(RegMemEn0, 32'h0);
+  reg_write(RegMemEn1, 32'(g10[47:32]));
+  reg_write(RegIrqStatus, 32'hF);
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(!err, "IST_CTRL.START refused");
+  tb_idle(20);
+  reg_expect(RegIstStatus, 32'h1, 32'h1, "IST_STATUS.BUSY while waiting");
+  spec_refuse_all("in-system test waiting");
+  apb_write(RegCmd, 32'h2, err);
+  periph_ist_wait(20_000, data);
+  tb_check(data[6:0] == 7'h20, $sformatf("IST_STATUS 0x%02h after a stop while waiting", data[6:0]
+           ));
+  hn_ack_enable = 1'b1;
+  tb_idle(20);
+
+  // In-system test running
+  active_seen = '0;
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(!err, "second IST_CTRL.START refused");
+  for (int n = 0; n < 200 && active_seen == '0; n++) tb_idle(10);
+  tb_check(active_seen != '0, "in-system test never started its run");
+  spec_refuse_all("in-system test running");
+  periph_ist_wait(200_000, data);
+  fn_forget(g10);
+  tb_check(data[6:0] == 7'h08, $sformatf("IST_STATUS 0x%02h after the test", data[6:0]));
+  tb_check(fuse_pulses == 0, $sformatf("%0d fuse words programmed", fuse_pulses));
+  reg_write(RegUcAddr, 32'h2);
+  reg_expect(RegUcData, 32'h00_4009, 32'hFFFF_FFFF, "UC_DATA after refused writes");
+endtask
+
+// FUSE_CTRL.PROGRAM needs no quiesce: with the home node released and
+// running, the command is taken, programs and marks the spare, and the home
+// node's data stays correct
+task automatic spec_fuse_prog_unquiesced();
+  logic [31:0] data;
+  fuse_dpi_reset();
+  fuse_dpi_spare_clear();
+  repair_clear_faults();
+  wait_loaded();
+  quiesce(1'b1);
+  fuse_soft(repair_rec(RepLocRow, 45, 1, 0, 33));
+  fuse_soft(repair_rec(RepComCol, 2, 0, 1, 70));
+  quiesce(1'b0);
+  reg_read(RegStatus, data);
+  tb_check(data[StatusReady] && !data[StatusOpen] && !data[StatusQack], $sformatf(
+           "STATUS 0x%02h, home node released without quiesce expected", data[7:0]));
+  fuse_set_pulse(FuseTestPulse);
+  fn_clear_stats();
+  fn_rate   = 60;
+  fn_enable = 1'b1;
+  fuse_program_check("program with the home node running");
+  fn_enable = 1'b0;
+  tb_idle(4);
+  tb_check(fn_min_checked('1) > 0, "no functional read checked while programming");
+  fuse_check_spares("program with the home node running");
+  fuse_powerup_check("power-up after programming with the home node running");
+endtask
+
+// POWERUP_CYCLES counts the broadcast after a reset only: a readout and an
+// abandoned load, which broadcasts the store again, leave it unchanged
+task automatic spec_powerup_cycles_chain();
+  logic [31:0] cycles_reset, cycles_later, status;
+  logic            [31:0] image [ChainWords];
+  longint unsigned        start;
+  wait_loaded();
+  reg_read(RegPowerupCycles, cycles_reset);
+  tb_check(cycles_reset[15:0] != 0, "POWERUP_CYCLES zero after the power-up");
+  quiesce(1'b1);
+  chain_readout("readout");
+  reg_expect(RegPowerupCycles, cycles_reset, 32'hFFFF_FFFF, "POWERUP_CYCLES after a readout");
+  for (int i = 0; i < ChainWords; i++) image[i] = '0;
+  chain_load_words(image, 5, "abandoned load");
+  start = cycle;
+  forever begin
+    tb_idle(200);
+    reg_read(RegChainStatus, status);
+    if (!status[ChainStBusy] || cycle - start > 20_000) break;
+  end
+  tb_check(status[2:0] == 3'b010, $sformatf("CHAIN_STATUS 0x%08h after an abandoned load", status));
+  wait_loaded();
+  reg_read(RegPowerupCycles, cycles_later);
+  tb_check(cycles_later == cycles_reset, $sformatf(
+           "POWERUP_CYCLES %0d after the broadcast of an abandoned load, %0d after the reset",
+           cycles_later,
+           cycles_reset
+           ));
+  reg_expect(RegStatus, 32'h2, 32'h3, "STATUS.LOADED after the broadcast again");
+  quiesce(1'b0);
+endtask
+
+// Tag group 5 with two repair passes. The test pass fills both local rows
+// of block 0, and after it a row with four bad bits appears in block 0. The
+// second pass analyzes block 0 alone, so no global row may be given and the
+// block ends unrepairable, while the whole group's first pass used local rows.
+task automatic spec_tag_pass2_no_global();
+  logic          [NumMems-1:0] mems;
+  logic          [       31:0] status;
+  abr_mem_info_t               info;
+  int                          local_rows[$];
+  mems = repair_group_mask(5);
+  repair_clear_faults();
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  for (int k = 0; k < 4; k++) begin
+    repair_stuck(20, 10, 1, 3 + 17 * k, 1);
+    repair_stuck(20, 11, 2, 5 + 19 * k, 1);
+  end
+  spec_start(mems, ModeRepair, 2, 8, AlgoProgram);
+  spec_wait_pass_end(20, 4000, "tag test pass");
+  for (int k = 0; k < 4; k++) repair_stuck(20, 300, 1, 7 + 20 * k, 1);
+  spec_wait_done(500_000);
+  fn_forget(mems);
+
+  quiesce(1'b1);
+  for (int spare = 0; spare < 2; spare++) begin
+    repair_query(repair_rec(RepLocRow, 20, spare, 0, 0), status);
+    if (status[3:2] == 2'b11) local_rows.push_back(int'(status[24:16]));
+    repair_query(repair_rec(RepGlbRow, 5, spare, 0, 0), status);
+    tb_check(status[3:2] == 2'b01, $sformatf(
+             "global row %0d of group 5 enabled by a pass that analyzed block 0 alone, REP_STATUS 0x%08h",
+             spare,
+             status
+             ));
+  end
+  tb_check(local_rows.size() == 2 && 10 inside {local_rows} && 11 inside {local_rows}, $sformatf(
+           "local rows of memory 20 serve %p, rows 10 and 11 expected", local_rows));
+  mem_status(20, info);
+  tb_check(info.state inside {StUnrepair, StRetestFail}, $sformatf(
+           "memory 20 state %0d after a retest failure no local spare can take", info.state));
+  for (int m = 21; m < 24; m++) spec_expect_state(m, StPass, 0, "blocks 1 to 3");
+  spec_expect_summary(mems, NumMems'(1) << 20, "tag group with a second pass");
+  quiesce(1'b0);
+endtask
+
+// Dump records of a data buffer and a tag bank: wide bit positions, spare
+// rows, spare column slots and multi-bit words, against the prediction
+task automatic spec_dump_wide();
+  march_cfg_t        cfg;
+  logic       [31:0] data;
+  bit                err;
+  int                mems [2] = '{33, 7};
+  wait_loaded();
+  march_clear_all();
+  march_reset_spares();
+  repair_clear_faults();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  cfg           = march_default_cfg(AlgoProgram);
+  cfg.retention = 0;
+  repair_stuck(33, DbufRows + 1, 2, DbufBits + 1, 1);
+  repair_stuck(33, 7, 0, 140, 1);
+  repair_stuck(33, 7, 0, 141, 1);
+  repair_stuck(33, 7, 0, 143, 1);
+  repair_stuck(33, 100, 3, 0, 1);
+  repair_stuck(7, TagRows + 3, 1, TagBits + 2, 1);
+  repair_stuck(7, TagRows + 2, 3, 79, 1);
+  repair_stuck(7, 511, 0, 80, 1);
+  repair_stuck(7, 300, 2, 1, 1);
+  repair_stuck(7, 300, 2, 78, 1);
+  quiesce(1'b1);
+  reg_write(RegAlgo, 32'(AlgoProgram));
+  reg_write(RegRunopt, 32'h10);
+  foreach (mems[k]) begin
+    int unsigned            expected;
+    logic            [31:0] words    [$];
+    longint unsigned        limit;
+    expected = march_predict(mems[k], cfg, 1'b1);
+    tb_check(expected >= 3, $sformatf("only %0d records predicted for memory %0d", expected, mems[k]
+             ));
+    apb_write(RegDumpCtrl, (32'(mems[k]) << 8) | 32'h1, err);
+    tb_check(!err, $sformatf("DUMP_CTRL.START of memory %0d refused", mems[k]));
+    limit = cycle + 400_000;
+    while (cycle < limit) begin
+      tb_idle(20);
+      reg_read(RegDumpData, data);
+      if (data[31]) words.push_back(data);
+      reg_read(RegDumpStatus, data);
+      if (!data[8] && data[7:0] == 0) break;
+    end
+    tb_check(words.size() == expected, $sformatf(
+             "memory %0d: %0d dump records, %0d predicted", mems[k], words.size(), expected));
+    foreach (words[i]) begin
+      march_rec_t        want;
+      logic       [31:0] exp_word;
+      if (i >= int'(expected)) break;
+      want = march_pred[mems[k]][i];
+      exp_word = {
+        1'b1,
+        1'b0,
+        1'(want.test),
+        1'(want.multi),
+        2'(want.col),
+        10'(want.row),
+        8'(want.hi),
+        8'(want.lo)
+      };
+      tb_check(words[i] === exp_word, $sformatf(
+               "memory %0d dump record %0d 0x%08h, predicted 0x%08h", mems[k], i, words[i], exp_word
+               ));
+    end
+    spec_expect_state(mems[k], StFail, 0, $sformatf("dump of memory %0d", mems[k]));
+  end
+  quiesce(1'b0);
+endtask
+
+// FUSE_PULSE at its smallest values: strobes of one and two cycles with the
+// strobe low between words, every word against the C model
+task automatic spec_fuse_pulse_edges();
+  abr_rep_rec_t recs[$];
+  fuse_start("pulse edges");
+  quiesce(1'b1);
+  for (int round = 0; round < 2; round++) begin
+    fuse_set_pulse(round + 1);
+    recs.delete();
+    for (int k = 0; k < 6; k++)
+    recs.push_back(repair_rec(RepLocRow, 8 * k + round, round, 0, 3 + 9 * k));
+    recs.push_back(repair_rec(RepComCol, round, 1, 2, 60 + round));
+    fuse_soft_set(recs);
+    fuse_program_check($sformatf("FUSE_PULSE %0d", round + 1));
+  end
+  fuse_powerup_check("power-up after short strobes");
+endtask
+
+// CMD.STOP swept cycle by cycle across the end of group 10 and the launch of
+// group 11. Whatever the cycle, the run ends stopped, group 11 either never
+// touches its arrays or ends after its first element, and it is not run.
+task automatic spec_stop_launch_sweep();
+  logic [NumMems-1:0] g10, g11;
+  longint unsigned start, end40, first44, base40, base44;
+  int step;
+  bit err;
+  g10 = repair_group_mask(10);
+  g11 = repair_group_mask(11);
+  repair_clear_faults();
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+
+  // Reference run: last access of group 10 and first of group 11
+  base40 = abr_dpi_access_count(40);
+  base44 = abr_dpi_access_count(44);
+  spec_start(g10 | g11, ModeTest, 1, 4, AlgoProgram);
+  start   = apb_rsp_cycle;
+  end40   = 0;
+  first44 = 0;
+  while (first44 == 0 && cycle < start + 20_000) begin
+    @(posedge clk);
+    if (abr_dpi_access_count(40) != base40) begin
+      base40 = abr_dpi_access_count(40);
+      end40  = cycle;
+    end
+    if (abr_dpi_access_count(44) != base44) first44 = cycle;
+  end
+  spec_wait_done(100_000);
+  fn_forget(g10 | g11);
+  tb_check(end40 != 0 && first44 > end40, $sformatf(
+           "reference run: group 10 last access at %0d, group 11 first at %0d", end40, first44));
+  tb_info($sformatf(
+          "reference: start %0d, group 10 ends %0d, group 11 starts %0d", start, end40, first44));
+
+  step = 1 + int'(first44 - end40) / 32;
+  for (int offset = -8; offset <= int'(first44 - end40) + 8; offset += step) begin
+    string                  what;
+    logic            [31:0] data;
+    longint unsigned        when;
+    what   = $sformatf("stop at offset %0d", offset);
+    base44 = abr_dpi_access_count(44);
+    spec_start(g10 | g11, ModeTest, 1, 4, AlgoProgram);
+    when = apb_rsp_cycle + (end40 - start) + longint'(offset);
+    while (cycle + 2 < when) @(posedge clk);
+    apb_write(RegCmd, 32'h2, err);
+    tb_check(!err, {what, ": CMD.STOP refused"});
+    spec_wait_done(100_000);
+    fn_forget(g10 | g11);
+    reg_read(RegStatus, data);
+    tb_check(data[StatusStopped] && !data[StatusBusy], $sformatf(
+             "%s: STATUS 0x%02h, a stopped idle run expected", what, data[7:0]));
+    tb_check(abr_dpi_access_count(44) - base44 inside {0, (TrkRows + 2) * ColMux}, $sformatf(
+             "%s: memory 44 accessed %0d times, none or its first element expected",
+             what,
+             abr_dpi_access_count(
+                 44
+             ) - base44
+             ));
+    for (int m = 44; m < 48; m++) spec_expect_state(m, StNotRun, 0, what);
+    reg_read(RegDone1, data);
+    tb_check(data[15:12] == 0, $sformatf("%s: DONE1 0x%04h, group 11 done", what, data[15:0]));
+    reg_write(RegIrqStatus, 32'hF);
+  end
+  quiesce(1'b0);
+endtask
+
+// Early verdict in one block of a tag group: a block of the same analysis
+// with a repairable failure also ends unrepairable, EARLY only on the first,
+// and nothing of the group is enabled. A data buffer with the same pair of
+// memories repairs the second one on its own. In analyze and repair mode.
+task automatic spec_tag_early_group();
+  logic [NumMems-1:0] mems;
+  logic [       31:0] status;
+  mems = repair_group_mask(6) | repair_group_mask(8);
+  repair_clear_faults();
+  for (int r = 0; r < BitmapDepth + 2; r++) begin
+    repair_stuck(24, 30 + 7 * r, r % ColMux, 3 + 9 * r, 1);
+    repair_stuck(32, 10 + 7 * r, r % ColMux, 3 + 17 * r, 1);
+  end
+  repair_stuck(25, 40, 1, 7, 1);
+  repair_stuck(33, 40, 1, 7, 1);
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  for (int mode = 1; mode <= 2; mode++) begin
+    string         what;
+    abr_mem_info_t info;
+    what = (mode == 2) ? "repair mode" : "analyze mode";
+    spec_start(mems, abr_mode_e'(mode), 1, 8, AlgoProgram);
+    spec_wait_done(200_000);
+    fn_forget(mems);
+    mem_status(24, info);
+    tb_check(info.state == StUnrepair && info.early, $sformatf(
+             "%s: memory 24 state %0d EARLY %0d, early unrepairable expected",
+             what,
+             info.state,
+             info.early
+             ));
+    mem_status(25, info);
+    tb_check(info.state == StUnrepair && !info.early, $sformatf(
+             "%s: memory 25 state %0d EARLY %0d, unrepairable without EARLY expected",
+             what,
+             info.state,
+             info.early
+             ));
+    spec_expect_state(26, StPass, 0, what);
+    spec_expect_state(27, StPass, 0, what);
+    mem_status(32, info);
+    tb_check(info.state == StUnrepair && info.early, $sformatf(
+             "%s: memory 32 state %0d EARLY %0d", what, info.state, info.early));
+    spec_expect_state(33, mode == 2 ? StRepaired : StRepairable, mode == 2 ? 1 : -1, what);
+    spec_expect_summary(
+        mems,
+        (NumMems'(3) << 24) | (NumMems'(1) << 32) | (mode == 2 ? NumMems'(0) : NumMems'(1) << 33),
+        what);
+    reg_expect(RegIrqStatus, 32'h5, 32'h5, {what, ": IRQ_STATUS.DONE and UNREP"});
+    foreach (rec_log[i])
+    if (!rec_log[i].rec.report && !rec_log[i].rec.test && rec_log[i].rec.mem < 28)
+      tb_error($sformatf("%s: retest record of memory %0d", what, rec_log[i].rec.mem));
+    for (int spare = 0; spare < 2; spare++) begin
+      repair_query(repair_rec(RepGlbRow, 6, spare, 0, 0), status);
+      tb_check(status[3:2] == 2'b01, $sformatf(
+               "%s: global row %0d of group 6 enabled, REP_STATUS 0x%08h", what, spare, status));
+      repair_query(repair_rec(RepComCol, 6, spare, 0, 0), status);
+      tb_check(status[3:2] == 2'b01, $sformatf(
+               "%s: common column %0d of group 6 enabled, REP_STATUS 0x%08h", what, spare, status));
+      for (int m = 24; m < 28; m++) begin
+        repair_query(repair_rec(RepLocRow, m, spare, 0, 0), status);
+        tb_check(
+            status[3:2] == 2'b01, $sformatf(
+            "%s: local row %0d of memory %0d enabled, REP_STATUS 0x%08h", what, spare, m, status));
+      end
+    end
+    for (int m = 24; m < 28; m++) begin
+      repair_query(repair_rec(RepLocCol, m, 0, 0, 0), status);
+      tb_check(status[3:2] == 2'b01, $sformatf(
+               "%s: local column of memory %0d enabled, REP_STATUS 0x%08h", what, m, status));
+    end
+  end
+  quiesce(1'b0);
+endtask
+
+// The self-test repairs with three passes whatever CTRL.PASSES holds: a cell
+// of tag bank 1 fails only after the test pass, so a second pass repairs it.
+// The self-test is stopped once group 0 is done.
+task automatic spec_selftest_passes();
+  logic [31:0] data;
+  bit          err;
+  if (selftest_strap !== 1'b1) tb_fatal("the strap is low; this test runs with +STRAP=1");
+  repair_clear_faults();
+  repair_stuck(1, 200, 2, 33, 1);
+  tb_reset(8);
+  wait_loaded();
+  spec_wait_pass_end(1, 15_000, "self-test pass of memory 1");
+  repair_stuck(1, 401, 1, 70, 1);
+  forever begin
+    tb_idle(200);
+    reg_read(RegDone0, data);
+    if (data[3:0] == 4'hF || ready === 1'b1) break;
+  end
+  apb_write(RegCmd, 32'h2, err);
+  tb_check(!err, "CMD.STOP refused during the self-test");
+  for (int n = 0; n < 2000 && ready !== 1'b1; n++) tb_idle(50);
+  tb_check(ready === 1'b1, "ready_o low after the stopped self-test");
+  reg_expect(RegCtrl, 32'h12, 32'h33, "CTRL at its reset value, one repair pass");
+  spec_expect_state(1, StRepaired, 2, "self-test with a failure found on retest");
+  for (int m = 0; m < 4; m++) if (m != 1) spec_expect_state(m, StPass, 0, "self-test group 0");
+  quiesce(1'b1);
+  begin
+    bit covered;
+    int used;
+    repair_query(repair_rec(RepLocRow, 1, 0, 0, 0), data);
+    covered = 1'b0;
+    used    = 0;
+    for (int spare = 0; spare < 2; spare++) begin
+      repair_query(repair_rec(RepLocRow, 1, spare, 0, 0), data);
+      if (data[3:2] == 2'b11) begin
+        used++;
+        if (data[24:16] == 401) covered = 1'b1;
+      end
+    end
+    repair_query(repair_rec(RepLocCol, 1, 0, 0, 0), data);
+    if (data[3:2] == 2'b11) begin
+      used++;
+      if (data[24:16] == 70) covered = 1'b1;
+    end
+    for (int spare = 0; spare < 2; spare++) begin
+      repair_query(repair_rec(RepComCol, 0, spare, 0, 0), data);
+      if (data[3:2] == 2'b11 && data[5:4] == 2'd1) begin
+        used++;
+        if (data[24:16] == 70) covered = 1'b1;
+      end
+    end
+    tb_check(covered && used == 2, $sformatf(
+             "memory 1: %0d spares enabled, cell of row 401 bit 70 covered %0d", used, covered));
+  end
+  quiesce(1'b0);
+endtask
+
+// irq_o seen high since the flag was cleared
+bit spec_irq_seen = 1'b0;
+always @(negedge clk) if (irq === 1'b1) spec_irq_seen = 1'b1;
+
+// IRQ_STATUS.DONE cleared by a write swept cycle by cycle across the end of
+// a run. A cause that arrives in the cycle of its clear stays set, so the
+// run's DONE is either seen on irq_o or still set afterwards, never lost.
+task automatic spec_irq_clear_race();
+  logic [NumMems-1:0] g10;
+  longint unsigned start, rise;
+  logic [31:0] data;
+  bit          err;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  reg_write(RegIrqEnable, 32'h1);
+
+  // Reference run: cycles from the start write to irq_o rising
+  spec_irq_seen = 1'b0;
+  spec_start(g10, ModeTest, 1, 8, AlgoProgram);
+  start = apb_rsp_cycle;
+  while (!spec_irq_seen && cycle < start + 50_000) @(negedge clk);
+  rise = cycle;
+  tb_check(spec_irq_seen, "irq_o never rose with IRQ_ENABLE.DONE set");
+  fn_forget(g10);
+
+  for (int offset = -6; offset <= 6; offset++) begin
+    longint unsigned when;
+    string           what;
+    what = $sformatf("clear at offset %0d", offset);
+    spec_start(g10, ModeTest, 1, 8, AlgoProgram);
+    tb_idle(4);
+    spec_irq_seen = 1'b0;
+    when          = apb_rsp_cycle + (rise - start) + longint'(offset);
+    while (cycle + 2 < when) @(posedge clk);
+    apb_write(RegIrqStatus, 32'h1, err);
+    tb_check(!err, {what, ": IRQ_STATUS write refused"});
+    forever begin
+      reg_read(RegStatus, data);
+      if (!data[StatusBusy]) break;
+    end
+    tb_idle(4);
+    reg_read(RegIrqStatus, data);
+    tb_info($sformatf("%s: irq_o seen %0b, DONE %0b", what, spec_irq_seen, data[IrqDone]));
+    tb_check(spec_irq_seen || data[IrqDone], $sformatf(
+             "%s: the run ended, irq_o never rose and IRQ_STATUS.DONE is clear", what));
+    tb_check(data[IrqDone] == (irq === 1'b1), $sformatf(
+             "%s: irq_o %0b with IRQ_STATUS.DONE %0b", what, irq, data[IrqDone]));
+    fn_forget(g10);
+  end
+  reg_write(RegIrqStatus, 32'hF);
+  reg_write(RegIrqEnable, 32'h0);
+  quiesce(1'b0);
+endtask
+
+// A loaded chain image sets fused flags as well as enables: a program
+// command after the load writes only the spares loaded without the flag,
+// and a power-up keeps exactly those
+task automatic spec_chain_load_program();
+  abr_rep_rec_t        recs [         4];
+  logic         [31:0] image[ChainWords];
+  repair_clear_faults();
+  fuse_start("chain load then program");
+  quiesce(1'b1);
+  recs = '{
+      repair_rec(RepLocRow, 9, 1, 0, 200),
+      repair_rec(RepLocCol, 34, 1, 0, 5),
+      repair_rec(RepGlbRow, 3, 0, 0, 77),
+      repair_rec(RepComCol, 2, 1, 1, 40)
+  };
+  fuse_dpi_spare_clear();
+  foreach (recs[i]) void'(fuse_dpi_spare_write(int'(recs[i]), (i % 2 == 0) ? 1 : 0));
+  for (int i = 0; i < ChainWords; i++) image[i] = 32'(fuse_dpi_chain_word(i));
+  chain_load_words(image, ChainWords, "load with fused flags");
+  chain_wait_idle("load with fused flags", 2000);
+  fuse_check_spares("after the load with fused flags");
+  fuse_program_check("program after the load");
+  tb_check(fuse_exp_records == 2, $sformatf(
+           "C model programs %0d records after the load, the two without the flag expected",
+           fuse_exp_records
+           ));
+  tb_check(
+      fuse_mem[fuse_exp_start][23:16] == 8'd2, $sformatf(
+      "header 0x%08h at word %0d, two records expected", fuse_mem[fuse_exp_start], fuse_exp_start));
+  fuse_powerup_check("power-up after programming a loaded image");
+  quiesce(1'b1);
+  begin
+    logic [31:0] rep;
+    repair_query(recs[0], rep);
+    tb_check(rep[3:2] == 2'b01, $sformatf(
+             "local row 1 of memory 9, fused only in the image, enabled after power-up: 0x%08h", rep
+             ));
+    repair_query(recs[1], rep);
+    tb_check(rep[6:2] == 5'b1_0011 && rep[24:16] == 5, $sformatf(
+             "local column 1 of memory 34 not fused at bit 5 after power-up: 0x%08h", rep));
+  end
+  quiesce(1'b0);
+endtask
+
+// Functional read expected at one address
+typedef struct {
+  int                    mem;
+  int                    addr;
+  logic [MaxLogBits-1:0] want;
+} spec_probe_t;
+
+// Steering priority at the functional port of tag group 3: a global row over
+// a local row on the same line, a common column through the global row's
+// physical cells, and common column 1 over the local column on the same bit.
+// Stuck cells in the spares show exactly where the specification reads.
+task automatic spec_steer_priority();
+  spec_probe_t         probes [6];
+  abr_rep_rec_t        recs   [5];
+  logic         [31:0] status;
+  repair_clear_faults();
+  wait_loaded();
+  quiesce(1'b1);
+  recs = '{
+      repair_rec(RepLocRow, 12, 0, 0, 77),
+      repair_rec(RepGlbRow, 3, 0, 0, 77),
+      repair_rec(RepComCol, 3, 0, 1, 40),
+      repair_rec(RepLocCol, 14, 0, 0, 12),
+      repair_rec(RepComCol, 3, 1, 2, 12)
+  };
+  foreach (recs[i]) begin
+    repair_write_record(recs[i], status);
+    tb_check(!status[1], $sformatf("record 0x%05h refused", recs[i]));
+  end
+
+  // Local row 0 of memory 12 is overridden, global row 0 serves row 77
+  repair_stuck(12, TagRows, 1, 5, 1);
+  repair_stuck(12, TagRows + 2, 1, 6, 1);
+  // Bit 40 of block 1 comes from common slot 0 in the global row's cells
+  repair_stuck(13, TagRows + 2, 2, TagBits + 1, 1);
+  repair_stuck(13, TagRows + 2, 2, 40, 1);
+  // Bit 12 of block 2 comes from common slot 1, not local slot 0 or the cell
+  repair_stuck(14, 30, 0, TagBits, 1);
+  repair_stuck(14, 31, 0, TagBits + 2, 1);
+  repair_stuck(14, 32, 0, 12, 1);
+  probes = '{
+      '{12, 77 * ColMux + 1, MaxLogBits'(1) << 6},
+      '{13, 77 * ColMux + 2, MaxLogBits'(1) << 40},
+      '{14, 30 * ColMux, '0},
+      '{14, 31 * ColMux, MaxLogBits'(1) << 12},
+      '{14, 32 * ColMux, '0},
+      '{15, 77 * ColMux + 3, '0}
+  };
+  quiesce(1'b0);
+  foreach (probes[i]) begin
+    logic [MaxLogBits-1:0] seen;
+    fn_access(probes[i].mem, 1'b1, probes[i].addr, '0, seen);
+    fn_access(probes[i].mem, 1'b0, probes[i].addr, '0, seen);
+    tb_check(seen == probes[i].want, $sformatf(
+             "memory %0d address 0x%03h read 0x%0h after writing zero, 0x%0h expected",
+             probes[i].mem,
+             probes[i].addr,
+             seen,
+             probes[i].want
+             ));
+  end
+endtask
+
+// An in-system test waiting for the acknowledge, with the acknowledge and
+// CMD.STOP moved against each other cycle by cycle. Whichever comes first,
+// the test ends stopped with the request released. Without a run the
+// summaries of the run before stay; a run that started clears them.
+task automatic spec_ist_ack_stop_sweep();
+  logic [NumMems-1:0] g10, g11;
+  logic [31:0] status;
+  bit          err;
+  int runs, idles;
+  g10 = repair_group_mask(10);
+  g11 = repair_group_mask(11);
+  repair_clear_faults();
+  repair_stuck(45, 20, 1, 9, 1);
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Up, SpecElemR0DownLast});
+  runs  = 0;
+  idles = 0;
+  for (int offset = -8; offset <= 8; offset++) begin
+    logic [NumMems-1:0] done0, fail0, done, fail;
+    abr_mem_info_t info0, info;
+    longint unsigned base40;
+    string           what;
+    what = $sformatf("acknowledge at offset %0d", offset);
+
+    // A test-only run of group 11 leaves summaries behind
+    spec_start(g11, ModeTest, 1, 8, AlgoProgram);
+    spec_wait_done(100_000);
+    fn_forget(g11);
+    quiesce(1'b0);
+    run_summary(done0, fail0);
+    mem_status(45, info0);
+
+    hn_ack_enable = 1'b0;
+    reg_write(RegMemEn0, 32'h0);
+    reg_write(RegMemEn1, 32'(g10[47:32]));
+    reg_write(RegIrqStatus, 32'hF);
+    base40 = abr_dpi_access_count(40);
+    apb_write(RegIstCtrl, 32'h1, err);
+    tb_check(!err, {what, ": IST_CTRL.START refused"});
+    tb_idle(40);
+    fork
+      begin
+        if (offset > 0) tb_idle(offset);
+        apb_write(RegCmd, 32'h2, err);
+      end
+      begin
+        if (offset < 0) tb_idle(-offset);
+        tb_idle(2);
+        force quiesce_ack = 1'b1;
+      end
+    join
+    periph_ist_wait(100_000, status);
+    release quiesce_ack;
+    hn_ack_enable = 1'b1;
+    tb_idle(10);
+    fn_forget(g10);
+    tb_check(status[6:0] == 7'h20, $sformatf(
+             "%s: IST_STATUS 0x%02h, STOPPED expected", what, status[6:0]));
+    tb_check(quiesce_req === 1'b0, {what, ": quiesce_req_o still high"});
+    run_summary(done, fail);
+    mem_status(45, info);
+    if (done == done0 && fail == fail0 && info == info0) begin
+      idles++;
+      tb_check(abr_dpi_access_count(40) == base40, $sformatf(
+               "%s: summaries kept, yet memory 40 accessed %0d times",
+               what,
+               abr_dpi_access_count(
+                   40
+               ) - base40
+               ));
+    end else begin
+      runs++;
+      tb_check(abr_dpi_access_count(40) - base40 inside {0, (TrkRows + 2) * ColMux}, $sformatf(
+               "%s: memory 40 accessed %0d times, none or the first element expected",
+               what,
+               abr_dpi_access_count(
+                   40
+               ) - base40
+               ));
+      tb_check(done == '0 && fail == '0 && info.state == StNotRun, $sformatf(
+               "%s: a stopped run left DONE 0x%012h FAIL 0x%012h, memory 45 state %0d",
+               what,
+               done,
+               fail,
+               info.state
+               ));
+    end
+    reg_write(RegIrqStatus, 32'hF);
+  end
+  tb_info($sformatf("%0d offsets started a run, %0d did not", runs, idles));
+  tb_check(runs != 0 && idles != 0, $sformatf(
+           "the sweep did not cross the meeting: %0d runs, %0d without", runs, idles));
+endtask
+
+// A DUMP_DATA read over the TAP that the core side has taken still removes
+// its word when the TAP is reset before the answer is captured
+task automatic spec_dump_tap_reset();
+  march_cfg_t         cfg;
+  tap_answer_t        previous;
+  logic        [31:0] data;
+  bit                 err;
+  int unsigned        expected;
+  wait_loaded();
+  march_clear_all();
+  march_reset_spares();
+  repair_clear_faults();
+  spec_program('{SpecElemW0, SpecElemR0Up, SpecElemR0DownLast});
+  cfg           = march_default_cfg(AlgoProgram);
+  cfg.retention = 0;
+  repair_stuck(45, 0, 0, 60, 1);
+  expected = march_predict(45, cfg, 1'b1);
+  tb_check(expected == 2, $sformatf("%0d records predicted for memory 45, 2 expected", expected));
+  quiesce(1'b1);
+  reg_write(RegAlgo, 32'(AlgoProgram));
+  reg_write(RegRunopt, 32'h10);
+  reg_write(RegRetention, 32'h0);
+  apb_write(RegDumpCtrl, (32'd45 << 8) | 32'h1, err);
+  tb_check(!err, "DUMP_CTRL.START refused");
+  for (int n = 0; n < 400; n++) begin
+    tb_idle(50);
+    reg_read(RegDumpStatus, data);
+    if (!data[8]) break;
+  end
+  tb_check(data[8:0] == 9'h2, $sformatf("DUMP_STATUS 0x%03h after the dump", data[8:0]));
+
+  // Launch the read, let it complete, reset the TAP before any capture
+  tap_launch(1'b0, RegDumpData, 32'h0, previous);
+  tap_idle(4);
+  tap_trst();
+  reg_expect(RegDumpStatus, 32'h1, 32'h1FF, "DUMP_STATUS after a TAP read cut by trst_ni");
+  begin
+    march_rec_t want;
+    want = march_pred[45][1];
+    reg_expect(RegDumpData, {
+               1'b1,
+               1'b0,
+               1'(want.test),
+               1'(want.multi),
+               2'(want.col),
+               10'(want.row),
+               8'(want.hi),
+               8'(want.lo)
+               }, 32'hFFFF_FFFF, "DUMP_DATA after the TAP took the first word");
+  end
+  reg_expect(RegDumpStatus, 32'h0, 32'h1FF, "DUMP_STATUS after both words were read");
+  tap_read(RegId, data, err);
+  tb_check(!err && data == 32'hAB15_0100, $sformatf(
+           "ID over the TAP after the reset: 0x%08h error %0d", data, err));
+  quiesce(1'b0);
+endtask
+
+// DISPATCH
+task automatic spec_dispatch(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "spec_retest_passes":        spec_retest_passes();
+    "spec_budget_tag_global":    spec_budget_tag_global();
+    "spec_second_run_status":    spec_second_run_status();
+    "spec_run_no_memories":      spec_run_no_memories();
+    "spec_budget_partial":       spec_budget_partial();
+    "spec_selftest_stop":        spec_selftest_stop();
+    "spec_dump_edges":           spec_dump_edges();
+    "spec_ist_resets":           spec_ist_resets();
+    "spec_rep_status_edges":     spec_rep_status_edges();
+    "spec_stop_pause_last":      spec_stop_pause_last();
+    "spec_settings_sampled":     spec_settings_sampled();
+    "spec_fn_during_run":        spec_fn_during_run();
+    "spec_fuse_exact_fit":       spec_fuse_exact_fit();
+    "spec_lanes_four":           spec_lanes_four();
+    "spec_busy_kinds":           spec_busy_kinds();
+    "spec_fuse_prog_unquiesced": spec_fuse_prog_unquiesced();
+    "spec_powerup_cycles_chain": spec_powerup_cycles_chain();
+    "spec_tag_pass2_no_global":  spec_tag_pass2_no_global();
+    "spec_dump_wide":            spec_dump_wide();
+    "spec_fuse_pulse_edges":     spec_fuse_pulse_edges();
+    "spec_stop_launch_sweep":    spec_stop_launch_sweep();
+    "spec_tag_early_group":      spec_tag_early_group();
+    "spec_selftest_passes":      spec_selftest_passes();
+    "spec_irq_clear_race":       spec_irq_clear_race();
+    "spec_chain_load_program":   spec_chain_load_program();
+    "spec_steer_priority":       spec_steer_priority();
+    "spec_ist_ack_stop_sweep":   spec_ist_ack_stop_sweep();
+    "spec_dump_tap_reset":       spec_dump_tap_reset();
+    default:                     found = 1'b0;
+  endcase
+endtask
