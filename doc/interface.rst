@@ -362,7 +362,9 @@ A stop request ends the March at the next element boundary: after the last
 operation of the element in progress, or at once during a pause, whose element
 is then not started. The report commands that open a group always complete.
 A stop that arrives during the last element of the program lets the program
-end normally.
+end normally, with every failure record out. The run still ends as a stopped
+run: the group is left not run (no ``DONE`` or ``FAIL`` bit), and
+no later group is launched.
 
 Failure records
 ~~~~~~~~~~~~~~~

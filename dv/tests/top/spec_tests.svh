@@ -935,27 +935,19 @@ task automatic spec_stop_pause_last();
         "%0d records of memory 41 after a stop in the last element, %0d predicted", got, predicted
         ));
   end
-  // The specification lets the program end normally but does not say whether
-  // a group whose March ended under a stop is done or not run, so either is
-  // taken as long as DONE, FAIL and MEM_STATUS agree
+  // The program ends normally, but the run is a stopped run: the group is
+  // left not run, with no DONE or FAIL bit
   begin
     logic [NumMems-1:0] done, fail;
     abr_mem_info_t info41;
     run_summary(done, fail);
     mem_status(41, info41);
-    if (done == g10)
-      tb_check(fail == NumMems'(1) << 41 && info41.state == StFail, $sformatf(
-               "stop in the last element: group 10 done, FAIL 0x%012h, memory 41 state %0d",
-               fail,
-               info41.state
-               ));
-    else
-      tb_check(done == '0 && fail == '0 && info41.state == StNotRun, $sformatf(
-               "stop in the last element: DONE 0x%012h FAIL 0x%012h, memory 41 state %0d",
-               done,
-               fail,
-               info41.state
-               ));
+    tb_check(done == '0 && fail == '0 && info41.state == StNotRun, $sformatf(
+             "stop in the last element: DONE 0x%012h FAIL 0x%012h, memory 41 state %0d, expected not run",
+             done,
+             fail,
+             info41.state
+             ));
     tb_info($sformatf("stop in the last element: DONE 0x%012h", done));
   end
   for (int m = 44; m < 48; m++) spec_expect_state(m, StNotRun, 0, "stop in the last element");
