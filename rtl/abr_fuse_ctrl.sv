@@ -608,12 +608,20 @@ module abr_fuse_ctrl
     end
   end
 
-  // Word, CRC, record and pulse count are loaded before every use
-  always_ff @(posedge clk_i) begin
-    word_q  <= word_d;
-    crc_q   <= crc_d;
-    rec_q   <= rec_d;
-    pulse_q <= pulse_d;
+  // Word, CRC, record and pulse count are loaded before every use, and reset
+  // so that no unknown reaches the strobes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q  <= '0;
+      crc_q   <= '0;
+      rec_q   <= '0;
+      pulse_q <= '0;
+    end else begin
+      word_q  <= word_d;
+      crc_q   <= crc_d;
+      rec_q   <= rec_d;
+      pulse_q <= pulse_d;
+    end
   end
 
   // OUTPUTS

@@ -124,8 +124,10 @@ module abr_march_engine
   assign fetch_addr_o = next_pc;
   assign fetch_elem   = (state_q == EngLoad) ? first_elem_i : next_q;
 
-  always_ff @(posedge clk_i) begin
-    if (fetch_grant_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q <= '0;
+    end else if (fetch_grant_i) begin
       next_q <= fetch_elem_i;
     end
   end
@@ -420,25 +422,44 @@ module abr_march_engine
     end
   end
 
-  // Run settings, element and counters are loaded at start and in the load cycle, and
-  // nothing reads them while the engine is idle, so they carry no reset.
-  always_ff @(posedge clk_i) begin
-    test_q       <= test_d;
-    shape_q      <= shape_d;
-    report_q     <= report_d;
-    pc_q         <= pc_d;
-    cur_q        <= cur_d;
-    bg_q         <= bg_d;
-    report_idx_q <= report_idx_d;
-    pause_cnt_q  <= pause_cnt_d;
-    op_q         <= op_d;
-    op_last_q    <= op_last_d;
-    half_q       <= half_d;
-    row_q        <= row_d;
-    row_mirror_q <= row_mirror_d;
-    col_q        <= col_d;
-    inner_last_q <= inner_last_d;
-    outer_last_q <= outer_last_d;
+  // Run settings, element and counters are loaded at start and in the load
+  // cycle. They reset all the same, so that no unknown reaches the store.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_q       <= 1'b0;
+      shape_q      <= ShapeTag;
+      report_q     <= 1'b0;
+      pc_q         <= '0;
+      cur_q        <= '0;
+      bg_q         <= BgSolid;
+      report_idx_q <= '0;
+      pause_cnt_q  <= '0;
+      op_q         <= '0;
+      op_last_q    <= 1'b0;
+      half_q       <= 1'b0;
+      row_q        <= '0;
+      row_mirror_q <= '0;
+      col_q        <= '0;
+      inner_last_q <= 1'b0;
+      outer_last_q <= 1'b0;
+    end else begin
+      test_q       <= test_d;
+      shape_q      <= shape_d;
+      report_q     <= report_d;
+      pc_q         <= pc_d;
+      cur_q        <= cur_d;
+      bg_q         <= bg_d;
+      report_idx_q <= report_idx_d;
+      pause_cnt_q  <= pause_cnt_d;
+      op_q         <= op_d;
+      op_last_q    <= op_last_d;
+      half_q       <= half_d;
+      row_q        <= row_d;
+      row_mirror_q <= row_mirror_d;
+      col_q        <= col_d;
+      inner_last_q <= inner_last_d;
+      outer_last_q <= outer_last_d;
+    end
   end
 
   assign cmd_o     = cmd_q;

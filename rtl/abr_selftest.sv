@@ -136,8 +136,12 @@ module abr_selftest
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    timer_q <= timer_d;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+    end else begin
+      timer_q <= timer_d;
+    end
   end
 
   // OUTPUTS
