@@ -76,6 +76,11 @@ Benches
      - ``dv/tests/unit/tap/abr_tap_tb.sv``
      - TAP controller and bridge driven at 50 MHz TCK against a 400 MHz
        register-block stand-in at a random clock phase
+   * - Gate level
+     - ``dv/gate/abr_gate_tb.sv``
+     - The synthesized netlist of ``abr_top`` with the ASAP7 cell models and
+       the fakeram7 models in Icarus, from unknown state (``make gate``,
+       outside CI)
 
 The fuse macro model in ``dv/tb/abr_fuse_macro.svh`` holds 128 words that
 survive a core reset. It answers a read in the next cycle only and drives a
@@ -88,6 +93,31 @@ in ``dv/model/abr_fuse.c`` encodes and decodes insertions, walks a store as a
 power-up does, predicts a program command bit for bit (header retries, verify,
 marks and the append pointer) and builds the repair chain image of a spare
 state.
+
+The gate-level bench takes its expected values from the specification and the
+C model. ``dv/gate/abr_gate_fuse.c`` writes the fuse image with the model's
+encoder and the spare state after the model's power-up walk. It solves the
+bench's stuck bit with the model's local allocator, and from the repaired
+state it builds the chain image, programs the store and walks it again. The
+bench checks in this order:
+
+* every control output known in reset and at every falling edge after the
+  release
+* the power-up from the image, the registers after it, and every spare of the
+  image by ``REP_SEL`` query
+* IDCODE through the TAP
+* March C- on four trackers, a stuck bit placed in one macro cell, March C- in
+  repair mode, the new spare as the model allocates it, and a retest
+* a chain readout over ``CHAIN_DATA``, each word against the model's image
+  under its mask
+* a fuse programming with a short strobe, with ``FUSE_STATUS``, the strobe
+  count and width and the whole store against the model's
+* a second core reset with the stuck bit in place, with ``FUSE_STATUS`` and
+  every spare after the walk, the stuck bit repaired at the functional port,
+  and a March C- retest that passes while a REGACC scan reads
+  ``FUSE_STATUS`` through the TAP
+
+The dump, the self-test and the in-system test do not run on the netlist.
 
 Targets
 -------

@@ -4,6 +4,7 @@
 module abr_gate_tb #(
     parameter FuseHex   = "fuse.hex",
     parameter ExpectHex = "expect.hex",
+    parameter RepairHex = "repair.hex",
     parameter MaxCycles = 200000
 );
   timeunit 1ns; timeprecision 1ps;
@@ -26,6 +27,37 @@ module abr_gate_tb #(
   localparam int RunTimeout = 40000;
   localparam int BusyReadDelay = 100;  // cycles from a start into the first element
   localparam int IdCode = 32'h0AB1_5001;
+  localparam int ChainWords = 60;
+  localparam int ChainPolls = 64;  // CHAIN_STATUS reads for one word
+  localparam int ProgramPolls = 2000;  // FUSE_STATUS reads for one programming
+  localparam int FusePulse = 4;  // program strobe width of the test
+  localparam int ResetCycles = 8;
+
+  // REPAIR FILE
+  // Word offsets in the file that the C model writes for the bench's repair
+  localparam int RepFault = 0;
+  localparam int RepChain = 3;
+  localparam int RepMask = RepChain + ChainWords;
+  localparam int RepProgStatus = RepMask + ChainWords;
+  localparam int RepPulses = RepProgStatus + 1;
+  localparam int RepRecords = RepProgStatus + 2;
+  localparam int RepStart = RepProgStatus + 3;
+  localparam int RepLen = RepProgStatus + 4;
+  localparam int RepStore = RepProgStatus + 5;
+  localparam int RepWalkStatus = RepStore + FuseWords;
+  localparam int RepNumQueries = RepWalkStatus + 1;
+  localparam int RepQueries = RepWalkStatus + 2;
+  localparam int RepQueryWords = 7;
+  localparam int RepWords = RepQueries + RepQueryWords * MaxQueries;
+
+  // Spare states of the repair file, per query
+  localparam int AfterRepair = 0;
+  localparam int AfterProgram = 1;
+  localparam int AfterPowerup = 2;
+
+  // REGACC request and answer
+  localparam int RegaccBits = 45;
+  localparam logic [3:0] RegaccIr = 4'b0010;
 
   // Memory states of MEM_STATUS
   localparam int StateNotRun = 0;
@@ -140,10 +172,13 @@ module abr_gate_tb #(
       .trk_rdata_o     (trk_rdata_o)
   );
 
+  // C MODEL EXPECTATIONS
+  logic [31:0] repair_words[RepWords];
+
   // CHECK TALLY
-  int passed;
-  int failed;
-  int cycle;
+  int          passed;
+  int          failed;
+  int          cycle;
 
   task automatic check(input string name, input bit ok, input string detail);
     if (ok) begin
@@ -195,13 +230,17 @@ module abr_gate_tb #(
 
   // FUSE MACRO
   // A read strobe answers the next cycle only, and every other cycle drives
-  // unknown data. A program strobe blows its bits when it falls.
+  // unknown data. A program strobe blows its bits when it falls, and its
+  // width, address and data are checked.
   logic [31:0] fuse_mem       [FuseWords];
   int          fuse_reads;
   int          fuse_strobes;
   int          fuse_pulse;
   logic [ 6:0] fuse_prog_addr;
   logic [31:0] fuse_prog_data;
+  int          fuse_width;
+  int          fuse_width_bad;
+  int          fuse_unstable;
 
   always @(posedge clk_i) begin
     if (fuse_rd_o === 1'b1) begin
@@ -215,11 +254,14 @@ module abr_gate_tb #(
       if (fuse_pulse == 0) begin
         fuse_prog_addr = fuse_addr_o;
         fuse_prog_data = fuse_wdata_o;
+      end else if (fuse_addr_o !== fuse_prog_addr || fuse_wdata_o !== fuse_prog_data) begin
+        fuse_unstable++;
       end
       fuse_pulse++;
     end else if (fuse_pulse != 0) begin
       fuse_mem[fuse_prog_addr] = fuse_mem[fuse_prog_addr] | fuse_prog_data;
       fuse_strobes++;
+      if (fuse_pulse != fuse_width) fuse_width_bad++;
       fuse_pulse = 0;
     end
   end
@@ -415,6 +457,31 @@ module abr_gate_tb #(
     check({name, " irq_o falls on the clear"}, irq_o === 1'b0, $sformatf("irq_o %b", irq_o));
   endtask
 
+  // Spares of the repair file against one of its spare states, the fault
+  // memory's alone or every one
+  task automatic check_queries(input string name, input int state, input bit fault_only);
+    for (int q = 0; q < repair_words[RepNumQueries]; q++) begin
+      logic [31:0] status, value, mask;
+      logic [19:0] rec;
+      rec   = repair_words[RepQueries+RepQueryWords*q][19:0];
+      value = repair_words[RepQueries+RepQueryWords*q+1+2*state];
+      mask  = repair_words[RepQueries+RepQueryWords*q+2+2*state];
+      if (fault_only && rec[17:12] != FaultMem) continue;
+      query(rec, status);
+      check($sformatf("REP_SEL query 0x%05h %s", rec, name), (status & mask) === (value & mask),
+            $sformatf("REP_STATUS 0x%08h, expected 0x%08h under mask 0x%08h", status, value, mask));
+    end
+  endtask
+
+  // Poll a status register until the bits of mask read zero
+  task automatic poll_clear(input logic [11:0] addr, input logic [31:0] mask, input int polls,
+                            output logic [31:0] data);
+    for (int i = 0; i < polls; i++) begin
+      apb_read(addr, data);
+      if ((data & mask) === 0) return;
+    end
+  endtask
+
   // Final state of one memory, and its new spares when asked for
   task automatic expect_state(input string name, input int mem, input int state);
     logic [31:0] status;
@@ -458,6 +525,56 @@ module abr_gate_tb #(
     check("TAP IDCODE", id === IdCode, $sformatf("0x%08h, expected 0x%08h", id, IdCode));
     check("TAP tdo_en_o high in Shift-DR", en_ok, "tdo_en_o low during a shift");
     check("TAP tdo_en_o low in Run-Test/Idle", tdo_en === 1'b0, $sformatf("tdo_en_o %b", tdo_en));
+  endtask
+
+  // REGACC read from Run-Test/Idle: an IR scan, a scan that launches the read
+  // and a scan two Run-Test/Idle cycles later that captures its answer
+  task automatic tap_regacc_read(input logic [11:0] addr, input logic [31:0] value);
+    logic [RegaccBits-1:0] request, idle, first, answer;
+    logic [3:0] ir;
+    logic tdo, tdo_en;
+    request = {32'd0, addr, 1'b0};
+    idle    = {32'd0, 12'(`ABR_ID_OFFSET), 1'b0};
+    // Select-DR, Select-IR, Capture-IR, Shift-IR
+    tap_step(1'b1, 1'b0, tdo, tdo_en);
+    tap_step(1'b1, 1'b0, tdo, tdo_en);
+    tap_step(1'b0, 1'b0, tdo, tdo_en);
+    tap_step(1'b0, 1'b0, tdo, tdo_en);
+    for (int i = 0; i < 4; i++) begin
+      tap_step(i == 3, RegaccIr[i], tdo, tdo_en);
+      ir[i] = tdo;
+    end
+    // Update-IR, Run-Test/Idle
+    tap_step(1'b1, 1'b0, tdo, tdo_en);
+    tap_step(1'b0, 1'b0, tdo, tdo_en);
+    check("TAP Capture-IR loads 0001", ir === 4'b0001, $sformatf("shifted out %b", ir));
+    for (int scan = 0; scan < 2; scan++) begin
+      // Select-DR, Capture-DR, Shift-DR
+      tap_step(1'b1, 1'b0, tdo, tdo_en);
+      tap_step(1'b0, 1'b0, tdo, tdo_en);
+      tap_step(1'b0, 1'b0, tdo, tdo_en);
+      for (int i = 0; i < RegaccBits; i++) begin
+        tap_step(i == RegaccBits - 1, scan == 0 ? request[i] : idle[i], tdo, tdo_en);
+        answer[i] = tdo;
+      end
+      // Update-DR, Run-Test/Idle twice
+      tap_step(1'b1, 1'b0, tdo, tdo_en);
+      tap_step(1'b0, 1'b0, tdo, tdo_en);
+      tap_step(1'b0, 1'b0, tdo, tdo_en);
+      if (scan == 0) first = answer;
+    end
+    check("TAP REGACC captures no access before the first", first === '0, $sformatf(
+          "captured 0x%012h", first));
+    check($sformatf("TAP REGACC read of 0x%03h", addr), answer === {value, 10'd0, 1'b0, 1'b0, 1'b1},
+          $sformatf(
+          "captured 0x%012h: done %b error %b busy %b data 0x%08h, expected 0x%08h",
+          answer,
+          answer[0],
+          answer[1],
+          answer[2],
+          answer[44:13],
+          value
+          ));
   endtask
 
   // FUNCTIONAL PORTS
@@ -634,7 +751,9 @@ module abr_gate_tb #(
   // TEST
   logic [31:0] data;
   logic [31:0] expect_words  [3+3*MaxQueries];
+  logic [31:0] chain_seen    [    ChainWords];
   int          release_cycle;
+  int          start_cycle;
   int          loaded_cycle;
 
   initial begin
@@ -644,6 +763,9 @@ module abr_gate_tb #(
     fuse_reads     = 0;
     fuse_strobes   = 0;
     fuse_pulse     = 0;
+    fuse_width     = 0;
+    fuse_width_bad = 0;
+    fuse_unstable  = 0;
     monitor_on     = 1'b0;
     probe_on       = 1'b0;
     fault_on       = 1'b0;
@@ -652,6 +774,17 @@ module abr_gate_tb #(
     for (int i = 0; i < NumCtrl; i++) ctrl_unknown[i] = 0;
     $readmemh(FuseHex, fuse_mem);
     $readmemh(ExpectHex, expect_words);
+    $readmemh(RepairHex, repair_words);
+    check("repair file names the bench's fault",
+          repair_words[RepFault] == FaultMem && repair_words[RepFault+1] == FaultRow &&
+              repair_words[RepFault+2] == FaultBit && repair_words[RepNumQueries] <= MaxQueries,
+          $sformatf(
+          "memory %0d row %0d bit %0d, %0d queries",
+          repair_words[RepFault],
+          repair_words[RepFault+1],
+          repair_words[RepFault+2],
+          repair_words[RepNumQueries]
+          ));
 
     // RESET FROM UNKNOWN STATE
     #8;
@@ -871,6 +1004,9 @@ module abr_gate_tb #(
             ));
     end
 
+    // The fault memory's spares as the model allocates them
+    check_queries("after the repair", AfterRepair, 1'b1);
+
     // RETEST
     begin
       logic [TrkBits-1:0] seen;
@@ -885,6 +1021,147 @@ module abr_gate_tb #(
     expect_reg("March C- retest FAIL1", `ABR_FAIL1_OFFSET, 0, '1);
     expect_state("March C- retest", FaultMem, StatePass);
 
+    // REPAIR CHAIN READOUT
+    // The image is checked against the model's spare state after the repair.
+    begin
+      logic [31:0] status;
+      int words, bad;
+      string first;
+      apb_write(`ABR_IRQ_STATUS_OFFSET, 32'hF, 1'b0);
+      apb_write(`ABR_CHAIN_CTRL_OFFSET, `ABR_CHAIN_CTRL_READ_MASK, 1'b0);
+      start_cycle = cycle;
+      @(negedge clk_i);
+      check("repair_loaded_o low during the chain readout", repair_loaded_o === 1'b0, $sformatf(
+            "repair_loaded_o %b", repair_loaded_o));
+      words = 0;
+      for (int w = 0; w < ChainWords; w++) begin
+        for (int i = 0; i < ChainPolls; i++) begin
+          apb_read(`ABR_CHAIN_STATUS_OFFSET, status);
+          if (status[`ABR_CHAIN_STATUS_WORD_SHIFT] === 1'b1) break;
+        end
+        if (status[`ABR_CHAIN_STATUS_WORD_SHIFT] !== 1'b1) break;
+        apb_read(`ABR_CHAIN_DATA_OFFSET, chain_seen[w]);
+        words++;
+      end
+      poll_clear(`ABR_CHAIN_STATUS_OFFSET, `ABR_CHAIN_STATUS_BUSY_MASK, ChainPolls, status);
+      note($sformatf("chain readout took %0d cycles", cycle - start_cycle));
+      check("chain readout offers 60 words", words == ChainWords, $sformatf(
+            "CHAIN_STATUS.WORD low for %0d reads after word %0d", ChainPolls, words));
+      check("CHAIN_STATUS clear after the readout", status === 0, $sformatf(
+            "CHAIN_STATUS 0x%08h", status));
+      bad   = 0;
+      first = "";
+      for (int w = 0; w < words; w++) begin
+        logic [31:0] want, mask;
+        want = repair_words[RepChain+w];
+        mask = repair_words[RepMask+w];
+        if ((chain_seen[w] & mask) !== (want & mask)) begin
+          if (bad == 0)
+            first = $sformatf(
+                "word %0d reads 0x%08h, expected 0x%08h under mask 0x%08h",
+                w,
+                chain_seen[w],
+                want,
+                mask
+            );
+          bad++;
+        end
+      end
+      check("chain image after the repair", words == ChainWords && bad == 0, $sformatf(
+            "%0d words of %0d differ, first %s", bad, words, first));
+      @(negedge clk_i);
+      check("repair_loaded_o high after the readout", repair_loaded_o === 1'b1, $sformatf(
+            "repair_loaded_o %b", repair_loaded_o));
+      expect_reg("IRQ_STATUS.LOADED after the readout", `ABR_IRQ_STATUS_OFFSET,
+                 `ABR_IRQ_STATUS_LOADED_MASK, `ABR_IRQ_STATUS_LOADED_MASK);
+    end
+
+    // FUSE PROGRAMMING
+    // The store is checked word by word against the model's programming.
+    begin
+      logic  [31:0] status;
+      int           bad;
+      string        first;
+      check("no fuse program strobe before the command", fuse_strobes == 0 && fuse_pulse == 0,
+            $sformatf("%0d strobes", fuse_strobes));
+      apb_write(`ABR_FUSE_PULSE_OFFSET, FusePulse, 1'b0);
+      fuse_width = FusePulse;
+      apb_write(`ABR_FUSE_CTRL_OFFSET, `ABR_FUSE_CTRL_PROGRAM_MASK, 1'b0);
+      start_cycle = cycle;
+      poll_clear(`ABR_FUSE_STATUS_OFFSET, `ABR_FUSE_STATUS_BUSY_MASK, ProgramPolls, status);
+      note($sformatf(
+           "programming of %0d records at word %0d, %0d words, took %0d cycles",
+           repair_words[RepRecords],
+           repair_words[RepStart],
+           repair_words[RepLen],
+           cycle - start_cycle
+           ));
+      check("FUSE_STATUS after programming", status === repair_words[RepProgStatus], $sformatf(
+            "0x%08h, expected 0x%08h", status, repair_words[RepProgStatus]));
+      check("program strobes", fuse_strobes == repair_words[RepPulses] && fuse_pulse == 0,
+            $sformatf("%0d strobes, expected %0d", fuse_strobes, repair_words[RepPulses]));
+      check("program strobes of FUSE_PULSE cycles", fuse_width_bad == 0, $sformatf(
+            "%0d strobes of another width", fuse_width_bad));
+      check("fuse address and data held with the strobe", fuse_unstable == 0, $sformatf(
+            "changed at %0d strobe cycles", fuse_unstable));
+      bad   = 0;
+      first = "";
+      for (int i = 0; i < FuseWords; i++) begin
+        if (fuse_mem[i] !== repair_words[RepStore+i]) begin
+          if (bad == 0)
+            first = $sformatf(
+                "word %0d holds 0x%08h, expected 0x%08h", i, fuse_mem[i], repair_words[RepStore+i]
+            );
+          bad++;
+        end
+      end
+      check("fuse store after programming", bad == 0, $sformatf(
+            "%0d words differ, first %s", bad, first));
+      check_queries("after programming", AfterProgram, 1'b1);
+    end
+
+    // SECOND POWER-UP
+    // A core reset with the stuck bit still in place. The broadcast of the
+    // programmed store restores the repair, and a March C- retest passes.
+    @(posedge clk_i);
+    #0.5;
+    rst_ni = 1'b0;
+    repeat (ResetCycles) @(negedge clk_i);
+    check("repair_loaded_o and ready_o low in the second reset",
+          repair_loaded_o === 1'b0 && ready_o === 1'b0, $sformatf(
+          "repair_loaded_o %b ready_o %b", repair_loaded_o, ready_o));
+    @(posedge clk_i);
+    #0.7;
+    rst_ni        = 1'b1;
+    release_cycle = cycle;
+    while (repair_loaded_o !== 1'b1 && cycle - release_cycle < PowerupLimit) @(negedge clk_i);
+    check("repair_loaded_o rises again within 8,000 cycles", repair_loaded_o === 1'b1, $sformatf(
+          "low %0d cycles after the release", PowerupLimit));
+    note($sformatf("second power-up took %0d cycles", cycle - release_cycle));
+    expect_reg("FUSE_STATUS after the second power-up", `ABR_FUSE_STATUS_OFFSET,
+               repair_words[RepWalkStatus], '1);
+    apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT), 1'b0);
+    repeat (4) @(negedge clk_i);
+    check_queries("after the second power-up", AfterPowerup, 1'b0);
+    begin
+      logic [TrkBits-1:0] seen;
+      trk_access(FaultMem, 1'b1, FaultRow * 4 + FaultCol, '0);
+      trk_read(FaultMem, FaultRow * 4 + FaultCol, seen);
+      check("stuck bit repaired after the second power-up", seen === '0, $sformatf("read %h", seen
+            ));
+    end
+    apb_write(`ABR_MEM_EN0_OFFSET, 0, 1'b0);
+    apb_write(`ABR_MEM_EN1_OFFSET, FaultEn1, 1'b0);
+    // The TAP reads FUSE_STATUS while the retest runs
+    fork
+      run_and_wait("March C- after the second power-up", -1);
+      tap_regacc_read(`ABR_FUSE_STATUS_OFFSET, repair_words[RepWalkStatus]);
+    join
+    expect_reg("March C- after the second power-up DONE0", `ABR_DONE0_OFFSET, 0, '1);
+    expect_reg("March C- after the second power-up DONE1", `ABR_DONE1_OFFSET, FaultEn1, '1);
+    expect_reg("March C- after the second power-up FAIL1", `ABR_FAIL1_OFFSET, 0, '1);
+    expect_state("March C- after the second power-up", FaultMem, StatePass);
+
     // OUTPUTS OVER THE WHOLE TEST
     apb_write(`ABR_CTRL_OFFSET, 1 << `ABR_CTRL_PASSES_SHIFT, 1'b0);
     repeat (8) @(negedge clk_i);
@@ -896,8 +1173,9 @@ module abr_gate_tb #(
           "differs at %0d falling edges", ready_mismatch));
     check("tdo_o low while tdo_en_o is low", tdo_mismatch == 0, $sformatf(
           "high at %0d falling edges", tdo_mismatch));
-    check("no fuse program strobe", fuse_strobes == 0 && fuse_pulse == 0, $sformatf(
-          "%0d strobes", fuse_strobes));
+    check("no fuse program strobe after programming",
+          fuse_strobes == repair_words[RepPulses] && fuse_pulse == 0, $sformatf(
+          "%0d strobes, %0d from programming", fuse_strobes, repair_words[RepPulses]));
     finish_run();
   end
 
