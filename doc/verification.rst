@@ -106,7 +106,8 @@ bench checks in this order:
 * the power-up from the image, the registers after it, and every spare of the
   image by ``REP_SEL`` query
 * IDCODE through the TAP
-* March C- on four trackers, a stuck bit placed in one macro cell, March C- in
+* March C- on four trackers while a REGACC scan reads ``FUSE_STATUS`` through
+  the TAP, then a stuck bit placed in one macro cell, March C- in
   repair mode, the new spare as the model allocates it, and a retest
 * a chain readout over ``CHAIN_DATA``, each word against the model's image
   under its mask
@@ -114,8 +115,7 @@ bench checks in this order:
   count and width and the whole store against the model's
 * a second core reset with the stuck bit in place, with ``FUSE_STATUS`` and
   every spare after the walk, the stuck bit repaired at the functional port,
-  and a March C- retest that passes while a REGACC scan reads
-  ``FUSE_STATUS`` through the TAP
+  and a March C- retest that passes
 
 The dump, the self-test and the in-system test do not run on the netlist.
 
