@@ -1067,10 +1067,12 @@ module abr_gate_tb #(
       bad   = 0;
       first = "";
       for (int w = 0; w < words; w++) begin
-        logic [31:0] want, mask;
+        logic [31:0] want, mask, seen;
         want = repair_words[RepChain+w];
         mask = repair_words[RepMask+w];
-        for (int i = 0; i < 32; i++) if ($isunknown(chain_seen[w][i])) unknown++;
+        // Icarus misreads a bit select of an array word, so the word is copied
+        seen = chain_seen[w];
+        for (int i = 0; i < 32; i++) if ($isunknown(seen[i])) unknown++;
         if ((chain_seen[w] & mask) !== (want & mask)) begin
           if (bad == 0)
             first = $sformatf(
