@@ -105,7 +105,7 @@ installs what these use and calls it. `make mutant-proofs` (the proofs of
 the mutant table alone and the slot-reject check that kills mutant 10),
 `make sweep` (bitmap sizing), `make synth`, `make synth-unit UNIT=<module>`,
 `make pnr` (layout unit by unit, `doc/layout.rst`) and `make gate` (the
-synthesized netlist in Icarus, which takes about 20 minutes) run outside CI.
+synthesized netlist in Icarus, which takes about 30 minutes) run outside CI.
 The last four need `$FLOW_HOME`.
 
 ## Layout
@@ -135,7 +135,7 @@ and one lane. No unit needs a reduced size. The results are in
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
 | Core clock at the slow corner | 2,500 ps | worst setup slack +1.2 ps, no failing endpoint of 26,100, before placement and before the lane's last register stage; the lane with that stage +812.7 ps alone | `make synth`, `make synth-unit UNIT=abr_lane` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by the tag collar and the register unit; the other units not finished (see Known issues) | `make pnr` |
-| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 118 checks passed on the netlist of the design before the shared search engine: outputs known, power-up from a fuse image, March C- and a repair with retest on the trackers (Icarus, about 20 minutes); not run on the final netlist | `make gate` |
+| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 157 passed, 36 failed on the netlist of the design before the shared search engine (18,868 cycles, 30 minutes in Icarus): outputs known, power-up from a fuse image, IDCODE and a REGACC read through the TAP, March C- and a repair with retest on the trackers, and the chain image against the C model pass; the fuse programming goes unknown and every check after it fails (Known issues) | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.1% (3,071 of 3,099), branches 87.9% (14,031 of 15,966), 52 of 52 cover points hit | `make coverage` |
 | CI time | half an hour | 39 minutes, 298 passed, 0 failed, on eight cores with two layout runs beside it (51 minutes before the shared top-level build) | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 8.53% (22,555.3 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
@@ -182,9 +182,17 @@ Figures missed and weaknesses:
 - Layout (`make pnr`): the tag collar and the register unit meet every
   criterion at both corners. The other units had not finished when this
   release was made (see `doc/layout.rst`), so they have no figures.
-- Gate-level (`make gate`): the test runs power-up, a March and a repair on
-  the trackers only. Fuse programming, the chain, the dump, self-test and
-  in-system test are not run on the netlist.
+- Gate-level (`make gate`): the fuse controller's strobe counter (`pulse_q`
+  in `rtl/abr_fuse_ctrl.sv`) has no reset. In the netlist the load of the
+  strobe width also reads the counter's old bit 0, as `q | ~q`, so from
+  unknown state the simulation makes the counter unknown, and with it
+  `fuse_prog_o`, `fuse_rd_o`, `fuse_addr_o` and the controller state. The
+  programming stops after the header, and the 36 failed checks all follow
+  from it (those outputs, the strobes, the store, the queries and the second
+  power-up with its retest). The logic
+  gives the right width for either value of the old bit, and a reset of the
+  counter would remove the unknown. The dump, self-test and in-system test
+  are not run on the netlist.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
