@@ -182,17 +182,16 @@ Figures missed and weaknesses:
 - Layout (`make pnr`): the tag collar and the register unit meet every
   criterion at both corners. The other units had not finished when this
   release was made (see `doc/layout.rst`), so they have no figures.
-- Gate-level (`make gate`): the fuse controller's strobe counter (`pulse_q`
-  in `rtl/abr_fuse_ctrl.sv`) has no reset. In the netlist the load of the
-  strobe width also reads the counter's old bit 0, as `q | ~q`, so from
-  unknown state the simulation makes the counter unknown, and with it
-  `fuse_prog_o`, `fuse_rd_o`, `fuse_addr_o` and the controller state. The
-  programming stops after the header, and the 36 failed checks all follow
-  from it (those outputs, the strobes, the store, the queries and the second
-  power-up with its retest). The logic
-  gives the right width for either value of the old bit, and a reset of the
-  counter would remove the unknown. The dump, self-test and in-system test
-  are not run on the netlist.
+- Gate-level (`make gate`): the fuse controller's strobe counter (`pulse_q` in
+  `rtl/abr_fuse_ctrl.sv`) has no reset. In the netlist the load of the strobe
+  width also reads the counter's old bit 0, as `q | ~q`, so from unknown state
+  the simulation makes the counter unknown, and with it `fuse_prog_o`,
+  `fuse_rd_o`, `fuse_addr_o` and the controller state. The programming stops
+  after the header, and the 36 failed checks all follow from it (those
+  outputs, the strobes, the store, the queries and the second power-up with
+  its retest). The logic gives the right width for either value of the old
+  bit, and a reset of the counter would remove the unknown. The dump,
+  self-test and in-system test are not run on the netlist.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
