@@ -110,7 +110,8 @@ bench checks in this order:
   the TAP, then a stuck bit placed in one macro cell, March C- in
   repair mode, the new spare as the model allocates it, and a retest
 * a chain readout over ``CHAIN_DATA``, each word against the model's image
-  under its mask
+  under its mask (the fused flag and address of a free spare have no reset,
+  so those bits may read unknown)
 * a fuse programming with a short strobe, with ``FUSE_STATUS``, the strobe
   count and width and the whole store against the model's
 * a second core reset with the stuck bit in place, with ``FUSE_STATUS`` and
