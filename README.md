@@ -191,7 +191,11 @@ Figures missed and weaknesses:
   outputs, the strobes, the store, the queries and the second power-up with
   its retest). The logic gives the right width for either value of the old
   bit, and a reset of the counter would remove the unknown. The dump,
-  self-test and in-system test are not run on the netlist.
+  self-test and in-system test are not run on the netlist. On the netlist of
+  the current design the first March C- goes unknown: a tracker under test
+  reads unknown data at its functional port, no interrupt comes within 40,000
+  cycles and the status registers read unknown, so the run ends at the
+  one-hour time-out with 55 checks passed before it.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
