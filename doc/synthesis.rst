@@ -10,7 +10,7 @@ collars included, is standard cells. The run is::
    make synth BUILD=build
 
 It needs ``$FLOW_HOME`` to point at OpenROAD-flow-scripts. Our last run took
-about 60 minutes with ``NUM_CORES=1`` on a machine shared with layout runs and
+36 minutes with ``NUM_CORES=2`` on a machine shared with layout runs and
 other builds, most of it in ABC (an earlier run took 21 minutes on four
 cores). The flow works
 in ``$(BUILD)/synth``, and the summary printed at the end is also written to
@@ -79,13 +79,16 @@ The exceptions are:
 Results
 -------
 
-Evaluation stage
-~~~~~~~~~~~~~~~~
+Release run
+~~~~~~~~~~~
 
 The last ``make synth`` ran on the design as it stands: one search engine per
-lane with the register stage of its candidate evaluation, and the
-allocator's staged global-row assignment. It met the core clock at the slow
-corner with 409.3 ps to spare, so no path is within 100 ps of the period.
+lane with the register stage of its candidate evaluation, the allocator's
+staged global-row assignment, and a reset on the March engine's run
+registers, the fuse controller's word, CRC, record and strobe counters and
+the self-test timer. It took 36 minutes with ``NUM_CORES=2`` beside layout
+runs. It met the core clock at the slow corner with 409.3 ps to spare, so no
+path is within 100 ps of the period.
 
 .. list-table::
    :header-rows: 1
@@ -93,11 +96,11 @@ corner with 409.3 ps to spare, so no path is within 100 ps of the period.
    * - Quantity
      - Value
    * - Standard-cell area, macros excluded
-     - 22,373.4 um2
+     - 22,293.0 um2
    * - Ratio to the served arrays at fakeram7_2048x39 density (target under 4%)
-     - 8.46%, missed
+     - 8.43%, missed
    * - Ratio to the macros tiled (517,010.0 um2)
-     - 4.33%
+     - 4.31%
    * - Worst setup slack at WC, core clock 2,500 ps
      - +409.3 ps, no failing endpoint of 26,148
 
@@ -147,26 +150,26 @@ The worst path of each unit, by the unit of its endpoint:
      - 14
      - ``psel_i``
      - ``prdata_o[15]``
-   * - Lane
-     - 774.6
-     - 41
-     - ``g_lane[0].u_lane.u_allocator/state_q[2]``
-     - ``g_lane[0].u_lane.u_search/ev_x_q[0]``
+   * - Lane (bitmap slot merge)
+     - 738.9
+     - 43
+     - ``g_lane[1].u_lane.g_slot[3].u_analyzer/u_merge/rec[38]``
+     - ``u_merge/col_full_q[4]`` of the same slot
    * - Fuse controller
-     - 818.5
-     - 26
+     - 853.2
+     - 25
      - ``penable_i``
-     - ``u_fuse_ctrl/nrec_q[4]``
+     - ``u_fuse_ctrl/nrec_q[7]``
+   * - Repair chain
+     - 913.3
+     - 20
+     - ``penable_i``
+     - ``u_repair_chain.position_q[10]``
    * - Microcode store
      - 965.4
      - 22
      - ``psel_i``
      - ``u_ucode_store/elem_q[246]``
-   * - Repair chain
-     - 983.4
-     - 22
-     - ``psel_i``
-     - ``u_repair_chain.position_q[9]``
    * - TAP bridge
      - 1,049.4
      - 17
@@ -182,21 +185,25 @@ The worst path of each unit, by the unit of its endpoint:
      - 12
      - ``tag_addr_i[112]``
      - a fakeram7 ``addr_in`` pin
-   * - Data-buffer collar
-     - 1,242.2
-     - 30
+   * - Tracker collar
+     - 1,230.4
+     - 28
      - a soft-repair register bit
-     - ``sum_o[1]``
+     - ``sum_o[16]``
    * - Scheduler
-     - 1,511.8
+     - 1,533.8
      - 23
-     - lane control's ``ana_cycles_o[11]``
-     - ``u_scheduler/analysis_cycles_o[11]``
+     - ``u_scheduler/next_q[1]``
+     - ``u_scheduler/info_q[180]``
 
-The lane's path of 59 levels in the run below is now 41 levels: the
-allocator's state reaches the evaluation stage's registers, and the search's
-solution registers are a cycle further on. Against the budget lines, every
-instance summed:
+The lane's path of 59 levels in the shared-engine run below is gone: the
+allocator's state now reaches the evaluation stage's registers, and the
+search's solution registers are a cycle further on. The worst lane path is
+now inside a bitmap slot's merge. A run on the design before the resets
+gave the same worst slack, 22,373.4 um2 and the lane at +774.6 ps (41 levels,
+allocator state to the evaluation stage); the areas of the two runs differ
+by ABC's mapping more than by the resets (the two engines are 2.5 um2
+larger). Against the budget lines, every instance summed:
 
 .. list-table::
    :header-rows: 1
@@ -207,35 +214,35 @@ instance summed:
      - Per instance (um2)
    * - Tag collars, 32
      - 4,160
-     - 8,772.2
-     - 274.1
+     - 8,819.4
+     - 275.6
    * - Data-buffer collars, 8
      - 1,640
-     - 2,636.8
-     - 329.6
+     - 2,568.3
+     - 321.0
    * - Tracker collars, 8
      - 1,120
-     - 1,860.9
-     - 232.6
+     - 1,859.5
+     - 232.4
    * - Local analyzers, bitmap side, 8
      - 1,120
-     - 4,224.4
-     - 528.1
+     - 4,191.1
+     - 523.9
    * - Search and check with its slot multiplexer, 2
      - 700
      - 923.7
      - 461.9
    * - Group allocators, 2
      - 240
-     - 497.7
-     - 248.9
+     - 505.7
+     - 252.9
    * - March engines, 2, and the microcode store
      - 350
-     - 527.8
+     - 530.3
      -
    * - Scheduler, lane control and failure collection
      - 550
-     - 1,639.0
+     - 1,618.4
      -
    * - Register block (the TAP and bridge are in the top-level glue)
      - 300
@@ -243,21 +250,21 @@ instance summed:
      -
    * - Repair bus (group registers and chain control are in the glue)
      - 180
-     - 77.7
+     - 71.5
      -
    * - Fuse controller
      - 110
-     - 270.3
+     - 272.5
      -
    * - Top-level glue (group repair and command registers, chain control,
        TAP, bridge, self-test sequencer, dump, synchronizers)
      - 100 for the self-test sequencer and dump
-     - 740.9
+     - 730.7
      -
 
 A search with its evaluation stage is 461.9 um2, against 472.0 um2 in the
-run below, where it had no such stage. The collars are 59% of the area, and
-the ratio misses the target after three attempts.
+shared-engine run below, where it had no such stage. The collars are 59% of
+the area, and the ratio misses the target after three attempts.
 
 Shared search engine
 ~~~~~~~~~~~~~~~~~~~~
