@@ -107,7 +107,7 @@ static int write_repair(const char *name, uint32_t *store, int append, abr_spare
   abr_fuse_prog_t prog;
   abr_fuse_walk_t walk;
   uint32_t image[ABR_CHAIN_WORDS], mask[ABR_CHAIN_WORDS], weak[ABR_FUSE_WORDS];
-  int free_rows = 0, free_cols = 0, i;
+  int free_rows = 0, free_cols = 0, walked, i;
   FILE *out;
 
   /* ALLOCATION
@@ -136,7 +136,10 @@ static int write_repair(const char *name, uint32_t *store, int append, abr_spare
   }
   abr_chain_image(&repaired, image, mask);
 
-  /* PROGRAMMING, no weak bit */
+  /* PROGRAMMING, no weak bit
+   * FUSE_STATUS.RECORDS keeps the count of the last power-up walk */
+  abr_fuse_walk(store, &walk);
+  walked = walk.num_recs;
   programmed = repaired;
   memset(weak, 0, sizeof(weak));
   abr_fuse_program(store, weak, append, &programmed, &prog);
@@ -152,7 +155,7 @@ static int write_repair(const char *name, uint32_t *store, int append, abr_spare
   fprintf(out, "%08x\n%08x\n%08x\n", FAULT_MEM, FAULT_ROW, FAULT_BIT);
   for (i = 0; i < ABR_CHAIN_WORDS; i++) fprintf(out, "%08x\n", image[i]);
   for (i = 0; i < ABR_CHAIN_WORDS; i++) fprintf(out, "%08x\n", mask[i]);
-  fprintf(out, "%08x\n%08x\n%08x\n%08x\n%08x\n", fuse_status(walk.num_recs, prog.append, &prog),
+  fprintf(out, "%08x\n%08x\n%08x\n%08x\n%08x\n", fuse_status(walked, prog.append, &prog),
           prog.pulses, prog.records, prog.start, prog.len);
   for (i = 0; i < ABR_FUSE_WORDS; i++) fprintf(out, "%08x\n", store[i]);
   fprintf(out, "%08x\n%08x\n", fuse_status(walk.num_recs, walk.append, NULL),
