@@ -132,55 +132,164 @@ worst paths of each check and corner.
      - 3,522 and 6 macros
      - 54.8%
      - met
+   * - ``dbuf_collar``
+     - WC
+     - 4,929 of 4,929
+     - 0
+     - +267.1 / 0
+     - +102.3 / 0
+     - 4,579 and 4 macros
+     - 53.5%
+     - met
+   * - ``dbuf_collar``
+     - BC
+     - 4,929 of 4,929
+     - 0
+     - +635.6 / 0
+     - +25.3 / 0
+     - 4,579 and 4 macros
+     - 53.5%
+     - met
+   * - ``trk_collar``
+     - WC
+     - 3,681 of 3,681
+     - 0
+     - +327.7 / 0
+     - +101.0 / 0
+     - 3,429 and 3 macros
+     - 53.4%
+     - met
+   * - ``trk_collar``
+     - BC
+     - 3,681 of 3,681
+     - 0
+     - +710.6 / 0
+     - +22.0 / 0
+     - 3,429 and 3 macros
+     - 53.4%
+     - met
+   * - ``sched``
+     - WC
+     - 11,292 of 11,292
+     - 0
+     - +25.4 / 0
+     - +66.7 / 0
+     - 11,060
+     - 46.9%
+     - met
+   * - ``sched``
+     - BC
+     - 11,292 of 11,292
+     - 0
+     - +548.6 / 0
+     - +38.6 / 0
+     - 11,060
+     - 46.9%
+     - met
    * - ``regs``
      - WC
-     - 3,475 of 3,475
+     - 3,236 of 3,236
      - 0
-     - +109.4 / 0
-     - +22.9 / 0
-     - 3,162
-     - 47.6%
+     - +161.5 / 0
+     - +31.7 / 0
+     - 2,918
+     - 48.0%
      - met
    * - ``regs``
      - BC
-     - 3,475 of 3,475
+     - 3,236 of 3,236
      - 0
-     - +589.8 / 0
-     - +24.6 / 0
-     - 3,162
-     - 47.6%
+     - +616.6 / 0
+     - +27.6 / 0
+     - 2,918
+     - 48.0%
      - met
+   * - ``fuse``
+     - WC
+     - 7,056 of 7,056
+     - 0
+     - +582.7 / 0
+     - +36.8 / 0
+     - 5,930
+     - 27.1%
+     - met
+   * - ``fuse``
+     - BC
+     - 7,056 of 7,056
+     - 0
+     - +817.7 / 0
+     - +27.3 / 0
+     - 5,930
+     - 27.1%
+     - met
+   * - ``lane``
+     - WC and BC
+     - not finished
+     -
+     -
+     -
+     - about 30,000
+     - 41%
+     - no verdict
 
-The tag collar's worst setup path at WC runs from the inputs to
-``fn_rdata_o`` through the read steering (9 levels, +245.4 ps), with both
-port delays at 750 ps. Its worst hold path at BC runs from ``com_col_i`` to
-a spare-row macro's ``wd_in`` (+36.7 ps). Hold repair after the clock tree
-added 811 buffers, most on paths from inputs with their 40 ps minimum delay
-to registers and to macro pins with a 50 ps hold time.
+The collars share one pattern. The worst setup path at WC runs from the
+inputs to ``fn_rdata_o`` through the read steering (``test_mode_i`` in the
+data-buffer and tracker collars, 11 and 10 levels), with both port delays at
+750 ps, and the worst hold paths at BC end at a macro's address or data pin
+with its 50 ps hold time (from ``com_col_i`` in the tag collar, from the row
+register in the other two). Hold repair after the clock tree added 811, 1,387
+and 1,135 buffers to the tag, data-buffer and tracker collars. The router
+ended its first pass with 1,541, 1,279 and 1,138 violations and its last
+with none.
 
-The register unit's worst setup path is the APB read, from ``psel_i``
-through the address decode to ``prdata_o`` (11 levels, +109.4 ps at WC). It
-ran in 24 min.
+The scheduler unit's worst setup path runs from the microcode address input
+``uc_addr_i`` through the store's read multiplexer to ``fetch_elem_o`` (15
+levels, +25.4 ps at WC). This is the narrowest margin of any unit: both ends
+are ports of the unit with 750 ps of the period each, so inside the chip the
+same path is a register-to-register path with 1,500 ps more. Hold repair
+added 1,369 buffers.
 
-The tag collar ran in 1 h 37 min with ``NUM_CORES=4`` on a machine shared
-with other builds (load average above 30 on eight cores), 1 h 23 min of it in
-the detailed route, which used about one core. The router ended its first
-pass with 1,541 violations and its last with none.
+The register unit ran on the register block as it stands. Its worst setup
+path runs from ``penable_i`` to ``chain_read_o`` (10 levels, +161.5 ps at
+WC), and it ran in 24 minutes.
+
+The fuse unit's worst setup path is the repair bus arbitration from a
+register-block request to a grant (6 levels, +582.7 ps at WC). It ran on the
+controller with the reset of its word, CRC, record and strobe counters, at
+20% utilization for its pins, and took 43 minutes in all.
+
+Run times, with ``NUM_CORES=2`` on a machine shared with other layout runs,
+synthesis and test builds (load average 12 to 20 on eight cores): tracker
+collar 1 h 35 min, data-buffer collar 1 h 13 min, scheduler unit 1 h 47 min,
+fuse unit 43 min, register unit 24 min. The tag collar ran in 1 h 37 min with ``NUM_CORES=4``.
+
+Lane
+----
+
+The lane (``abr_lane``, about 30,000 cells after placement, under the
+specification's limit, so at full size) has not finished. Its runs:
+
+* One run ended with the session that started it, in the detailed route.
+* The next ran from synthesis through the clock tree and the global route
+  (no overflow; setup +278.2 ps and hold +23.8 ps at WC with the parasitics
+  estimated from the global route, no violating endpoint). The detailed
+  route ended its first pass with 8,564 violations and its second with
+  1,329, and the run was then stopped by the machine running out of memory
+  (the router took 9.2 GB beside a test build).
+* A third run restarted the detailed route from the global route of the
+  second, and was still in its first pass when these results were taken.
+
+Both of the last two ran on the lane before the March engine's run registers
+were given a reset. That change adds the reset to about 100 flops of each
+engine and nothing else, so the lane as it stands has not been laid out.
 
 What was not run
 ----------------
 
-* The lane (about 25,000 cells, under the specification's limit, so at full
-  size) and the scheduler unit were in detailed routing when this release
-  was made, on the design before the search's evaluation stage. They have no
-  figures yet.
-* The data-buffer and tracker collars have not run to the end. The fuse
-  unit's first run stopped at pin placement, because its core at 40%
-  utilization was too small for its 1,444 pins, and the run at 20% has not
-  been made.
-* The register unit ran on the register block before its second copy of a
-  deferred TAP request was removed. The block is smaller since, and its
-  layout was not repeated.
+* A layout of the lane to the end (above).
+* The tag collar's layout is older than the other units' and was not
+  repeated. Its collar differs from the present one only by the assertion
+  include, which synthesis leaves out.
 * The whole design in one layout, which is far past the specification's
   40,000 cells.
 * Gate-level simulation of the routed units.

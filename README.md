@@ -117,7 +117,9 @@ files as `make synth`: one collar of each shape with its macros, the
 scheduler with the microcode store, the register block with the TAP and
 bridge, the fuse controller with the repair bus, chain, self-test and dump,
 and one lane. No unit needs a reduced size. The results are in
-`doc/layout.rst`.
+`doc/layout.rst`: every unit but the lane meets every criterion at both
+corners, and the lane has not been routed to the end (Known issues), so this
+state is not named a release.
 
 ## Measured results
 
@@ -133,58 +135,56 @@ and one lane. No unit needs a reduced size. The results are in
 | Power-up with a full store | 8,000 cycles | 5,480 cycles from reset release, 245 records in two insertions filling the store | `make test` (`fuse_powerup_full`) |
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
-| Core clock at the slow corner | 2,500 ps | worst setup slack +1.2 ps, no failing endpoint of 26,100, before placement and before the lane's last register stage; the lane with that stage +812.7 ps alone | `make synth`, `make synth-unit UNIT=abr_lane` |
-| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by the tag collar and the register unit; the other units not finished (see Known issues) | `make pnr` |
-| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 157 passed, 36 failed on the netlist of the design before the shared search engine (18,868 cycles, 30 minutes in Icarus): outputs known, power-up from a fuse image, IDCODE and a REGACC read through the TAP, March C- and a repair with retest on the trackers, and the chain image against the C model pass; the fuse programming goes unknown and every check after it fails (Known issues) | `make gate` |
-| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.1% (3,071 of 3,099), branches 97.6% (1,162 of 1,190), each point counted once per source location over every build, 52 of 52 cover points hit | `make coverage` |
-| CI time | half an hour | 39 minutes, 298 passed, 0 failed, on eight cores with two layout runs beside it (51 minutes before the shared top-level build) | `bash .ci/run` |
-| Standard-cell area | under 4% of served macro area | 8.53% (22,555.3 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
+| Core clock at the slow corner | 2,500 ps | worst setup slack +409.3 ps, no failing endpoint of 26,148, before placement; no path within 100 ps of the period | `make synth` |
+| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by the three collars, the scheduler, the register unit and the fuse unit (worst setup slack +25.4 ps, the scheduler at WC; worst hold +22.0 ps, the tracker collar at BC); the lane not routed to the end (Known issues) | `make pnr` |
+GATEROW
+| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.7% (3,138 of 3,149), branches 98.5% (1,188 of 1,206), each point counted once per source location over every build, 52 of 52 cover points hit | `make coverage` |
+| CI time | half an hour | 44 minutes, 366 passed, 0 failed, on eight cores with three layout runs and a synthesis run beside it; the CI service's own run of the state before the added tests took 22 minutes (1,338 s) | `bash .ci/run` |
+| Standard-cell area | under 4% of served macro area | 8.43% (22,293.0 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
 
 ## Known issues
 
 Figures missed and weaknesses:
 
-- Area: 8.53% of the served macro area (22,555.3 um2 of standard cells)
+- Area: 8.43% of the served macro area (22,293.0 um2 of standard cells)
   against a target under 4% (`make synth`), missed after three attempts.
   The first redesigned the collar data paths, the second the local analyzer
   and the microcode store, the third shared one search engine among the
   four bitmap slots of a lane (9.03% before it). Every unit but the register
-  block is over its budget line. Per instance: tag collars 281 um2 against
-  130, data-buffer collars 325 against 205, trackers 234 against 140, bitmap
-  slots 529 against 140 (394 of it the merge), search engines 472 against
-  350, group allocators 250 against 120. See `doc/synthesis.rst`.
-- Core clock: the last full `make synth` met 2,500 ps at the slow corner
-  with +1.2 ps, on a lane path of 59 levels from the allocator's state
-  through the slot multiplexer into the search's solution registers. The
-  register stage added after that run brings the path to 40 levels and the
-  lane to +812.7 ps in `make synth-unit UNIT=abr_lane`, but the full design
-  was not synthesized again, so the chip figure with the stage is not
-  measured.
-- CI time: `bash .ci/run` on a clean clone with an empty HOME took 39
-  minutes on this machine's eight cores, over the half hour aimed at. Two
-  layout runs (six threads) were going beside it, so the figure on an idle
-  machine was not measured.
+  block is over its budget line. Per instance: tag collars 276 um2 against
+  130, data-buffer collars 321 against 205, trackers 232 against 140, bitmap
+  slots 524 against 140 (390 of it the merge), search engines 462 against
+  350, group allocators 253 against 120. See `doc/synthesis.rst`.
+- CI time: `bash .ci/run` on a clean clone with an empty HOME took 44
+  minutes on this machine's eight cores, over the half hour aimed at, with
+  three layout runs and a synthesis run (about nine threads) beside it. The
+  CI service ran the state before this release's added tests in 22 minutes;
+  the figure for the present suite on an idle machine was not measured.
 - Mutant rows 17 and 31 (`dv/mutants/mutants.tsv`) name the same line of the
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
   line numbers. Draws now find earlier rows by their text.
-- Layout (`make pnr`): the tag collar and the register unit meet every
-  criterion at both corners. The other units had not finished when this
-  release was made (see `doc/layout.rst`), so they have no figures.
-- Gate-level (`make gate`): the fuse controller's strobe counter (`pulse_q` in
-  `rtl/abr_fuse_ctrl.sv`) has no reset. In the netlist the load of the strobe
-  width also reads the counter's old bit 0, as `q | ~q`, so from unknown state
-  the simulation makes the counter unknown, and with it `fuse_prog_o`,
-  `fuse_rd_o`, `fuse_addr_o` and the controller state. The programming stops
-  after the header, and the 36 failed checks all follow from it (those
-  outputs, the strobes, the store, the queries and the second power-up with
-  its retest). The logic gives the right width for either value of the old
-  bit, and a reset of the counter would remove the unknown. The dump,
-  self-test and in-system test are not run on the netlist. On the netlist of
-  the current design the first March C- goes unknown: a tracker under test
-  reads unknown data at its functional port, no interrupt comes within 40,000
-  cycles and the status registers read unknown, so the run ends at the
-  one-hour time-out with 55 checks passed before it.
+- `lane` layout: the lane (about 30,000 cells) has not been routed to the
+  end in two runs and a restart (`doc/layout.rst`). One ended with the
+  session that started it; the next passed the global route with no
+  overflow and setup +278.2 ps, hold +23.8 ps at WC on estimated
+  parasitics, and its detailed route went from 8,564 violations after the
+  first pass to 1,329 after the second before the machine ran out of memory;
+  the restart of the detailed route had not finished when this state was
+  made. Both ran on the lane before the March engine's run registers got
+  their reset. Until the lane meets the criteria at both corners, the
+  release is not named 1.0.
+- The scheduler unit meets setup at WC by 25.4 ps on a port-to-port path
+  (`uc_addr_i` to `fetch_elem_o`, 750 ps of input and of output delay);
+  inside the chip the path has 1,500 ps more.
+- GATEISSUE
+- In the flow-edge tests the end of a repair pass is found by the array
+  model's access counter going quiet for 12 cycles, which rests on the gap
+  between passes being at least that long.
+- The March engine's helper functions `last_op` and `elem_op` return from
+  their case items, and Verilator 5.052 places the counter of such an item
+  after the return, so their 9 branch points read zero although both run in
+  every March.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
