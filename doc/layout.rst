@@ -277,7 +277,9 @@ specification's limit, so at full size) has not finished. Its runs:
   1,329, and the run was then stopped by the machine running out of memory
   (the router took 9.2 GB beside a test build).
 * A third run restarted the detailed route from the global route of the
-  second, and was still in its first pass when these results were taken.
+  second. It ended its first two passes with the same 8,564 and 1,329
+  violations and was in its third (1,061 at 60% of the pass) when these
+  results were taken.
 
 Both of the last two ran on the lane before the March engine's run registers
 were given a reset. That change adds the reset to about 100 flops of each

@@ -170,10 +170,11 @@ Figures missed and weaknesses:
   overflow and setup +278.2 ps, hold +23.8 ps at WC on estimated
   parasitics, and its detailed route went from 8,564 violations after the
   first pass to 1,329 after the second before the machine ran out of memory;
-  the restart of the detailed route had not finished when this state was
-  made. Both ran on the lane before the March engine's run registers got
-  their reset. Until the lane meets the criteria at both corners, the
-  release is not named 1.0.
+  the restart of its detailed route reached the same 1,329 after the second
+  pass and was in its third (1,061 at 60%) when this state was made. Both
+  ran on the lane before the March engine's run registers got their reset.
+  This is listed as a miss after two attempts. Until the lane meets the
+  criteria at both corners, the release is not named 1.0.
 - The scheduler unit meets setup at WC by 25.4 ps on a port-to-port path
   (`uc_addr_i` to `fetch_elem_o`, 750 ps of input and of output delay);
   inside the chip the path has 1,500 ps more.
