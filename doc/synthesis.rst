@@ -944,7 +944,6 @@ What was not run
 * The fast (BC) corner, hold checks, and recovery and removal of the resets
   on the whole design. Layout checks them per unit.
 * The reduced builds (one lane, options left out).
-* Gate-level simulation of the synthesized netlist.
 
 ABC's area script was tried once, on a tag collar synthesized alone with an
 earlier RTL. It gave 590.7 um2 against 420.9 um2 with the default script, so

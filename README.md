@@ -105,7 +105,7 @@ installs what these use and calls it. `make mutant-proofs` (the proofs of
 the mutant table alone and the slot-reject check that kills mutant 10),
 `make sweep` (bitmap sizing), `make synth`, `make synth-unit UNIT=<module>`,
 `make pnr` (layout unit by unit, `doc/layout.rst`) and `make gate` (the
-synthesized netlist in Icarus, which takes about 30 minutes) run outside CI.
+synthesized netlist in Icarus, which takes about 32 minutes) run outside CI.
 The last four need `$FLOW_HOME`.
 
 ## Layout
@@ -137,7 +137,7 @@ state is not named a release.
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
 | Core clock at the slow corner | 2,500 ps | worst setup slack +409.3 ps, no failing endpoint of 26,148, before placement; no path within 100 ps of the period | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by the three collars, the scheduler, the register unit and the fuse unit (worst setup slack +25.4 ps, the scheduler at WC; worst hold +22.0 ps, the tracker collar at BC); the lane not routed to the end (Known issues) | `make pnr` |
-GATEROW
+| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 177 passed, 0 failed on the netlist of the final RTL (21,714 cycles, 32 minutes in Icarus): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair and a second power-up that restores it, each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.7% (3,138 of 3,149), branches 98.5% (1,188 of 1,206), each point counted once per source location over every build, 52 of 52 cover points hit | `make coverage` |
 | CI time | half an hour | 44 minutes, 366 passed, 0 failed, on eight cores with three layout runs and a synthesis run beside it; the CI service's own run of the state before the added tests took 22 minutes (1,338 s) | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 8.43% (22,293.0 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
@@ -178,7 +178,12 @@ Figures missed and weaknesses:
 - The scheduler unit meets setup at WC by 25.4 ps on a port-to-port path
   (`uc_addr_i` to `fetch_elem_o`, 750 ps of input and of output delay);
   inside the chip the path has 1,500 ps more.
-- GATEISSUE
+- Gate-level (`make gate`): the dump, self-test and in-system test are not
+  run on the netlist, and no routed unit is simulated. The first gate-level
+  run of the final netlist found that registers which the RTL loads before
+  every use still let unknowns through the netlist from an unknown start (an
+  idle lane's fetch address, the engine's pause counter, the fuse strobe
+  counter); they now reset.
 - In the flow-edge tests the end of a repair pass is found by the array
   model's access counter going quiet for 12 cycles, which rests on the gap
   between passes being at least that long.
