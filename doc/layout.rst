@@ -269,7 +269,7 @@ Lane
 The lane (``abr_lane``, about 30,000 cells after placement, under the
 specification's limit, so at full size) has not finished. Its runs:
 
-* One run ended with the session that started it, in the detailed route.
+* One run was cut off in its detailed route when its machine was stopped.
 * The next ran from synthesis through the clock tree and the global route
   (no overflow; setup +278.2 ps and hold +23.8 ps at WC with the parasitics
   estimated from the global route, no violating endpoint). The detailed

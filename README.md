@@ -164,9 +164,9 @@ Figures missed and weaknesses:
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
   line numbers. Draws now find earlier rows by their text.
-- `lane` layout: the lane (about 30,000 cells) has not been routed to the
-  end in two runs and a restart (`doc/layout.rst`). One ended with the
-  session that started it; the next passed the global route with no
+- Lane layout: the lane (about 30,000 cells) has not been routed to the
+  end in two runs and a restart (`doc/layout.rst`). One was cut off in its
+  detailed route when its machine was stopped; the next passed the global route with no
   overflow and setup +278.2 ps, hold +23.8 ps at WC on estimated
   parasitics, and its detailed route went from 8,564 violations after the
   first pass to 1,329 after the second before the machine ran out of memory;
