@@ -71,7 +71,19 @@ def is_branch(kind, name):
     return kind == "branch" or (kind == "line" and name == "case")
 
 
-def merge_copies(merged, unified):
+def read_records(merged):
+    """Every point of the merged data as (fields, count), fields a list of (key, value)."""
+    records = []
+    for line in merged.read_text(errors="surrogateescape").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if match:
+            fields = [tuple(field.split("\x02", 1)) for field in match.group(1).split("\x01")[1:]
+                      if "\x02" in field]
+            records.append((fields, int(match.group(2))))
+    return records
+
+
+def merge_copies(records, unified):
     """Write the merged data with one point per source location, and return its points.
 
     Every instance of a module and every build variant of it (a parameter or
@@ -82,22 +94,17 @@ def merge_copies(merged, unified):
     comment): count}.
     """
     points, fields_of, spans = {}, {}, {}
-    for line in merged.read_text(errors="surrogateescape").splitlines():
-        match = re.match(r"C '(.*)' (\d+)$", line)
-        if not match:
-            continue
-        fields = [field.split("\x02", 1) for field in match.group(1).split("\x01")[1:]]
-        keys = dict(field for field in fields if len(field) == 2)
+    for fields, count in records:
+        keys = dict(fields)
         where = tuple(keys.get(k, "") for k in ("f", "l", "n", "t", "o"))
-        points[where] = points.get(where, 0) + int(match.group(2))
+        points[where] = points.get(where, 0) + count
         # The lines a statement covers are kept from every copy
         span = spans.setdefault(where, set())
         for part in filter(None, keys.get("S", "").split(",")):
             first, _, last = part.partition("-")
             span.update(range(int(first), int(last or first) + 1))
-        fields_of.setdefault(where, [field for field in fields
-                                     if len(field) == 2 and field[0] != "h"])
-    body = ""
+        fields_of.setdefault(where, [field for field in fields if field[0] != "h"])
+    body = []
     for where, count in points.items():
         text = ""
         for name, value in fields_of[where]:
@@ -106,22 +113,18 @@ def merge_copies(merged, unified):
             elif name == "S":
                 value = ",".join(str(row) for row in sorted(spans[where]))
             text += f"\x01{name}\x02{value}"
-        body += f"C '{text}' {count}\n"
-    unified.write_text("# SystemC::Coverage-3\n" + body, errors="surrogateescape")
+        body.append(f"C '{text}' {count}\n")
+    unified.write_text("# SystemC::Coverage-3\n" + "".join(body), errors="surrogateescape")
     return points
 
 
-def read_user_points(merged):
+def read_user_points(records):
     """Hit count of each cover point by name, summed over its instances."""
     points = {}
-    for line in merged.read_text(errors="replace").splitlines():
-        match = re.match(r"C '(.*)' (\d+)$", line)
-        if not match:
-            continue
-        keys = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")[1:]
-                    if "\x02" in field)
+    for fields, count in records:
+        keys = dict(fields)
         if keys.get("page", "").startswith("v_user/"):
-            points[keys["o"]] = points.get(keys["o"], 0) + int(match.group(2))
+            points[keys["o"]] = points.get(keys["o"], 0) + count
     return points
 
 
@@ -169,7 +172,8 @@ def main():
             print("0 passed, 1 failed")
             return 1
         if number == 0:
-            points = merge_copies(merged, unified)
+            records = read_records(merged)
+            points = merge_copies(records, unified)
 
     # LINES AND BRANCHES
     excluded, errors = read_exclusions()
@@ -243,9 +247,9 @@ def main():
 
     # COVER POINTS
     declared = COVER_RE.findall(COVER_FILE.read_text())
-    points = read_user_points(merged)
+    user_points = read_user_points(records)
     for name in declared:
-        count = points.get(name)
+        count = user_points.get(name)
         ok = bool(count)
         if count is None:
             text = "not in the coverage data"
