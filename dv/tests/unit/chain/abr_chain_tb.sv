@@ -127,6 +127,14 @@ module abr_chain_tb;
     end
   endtask
 
+  // One CHAIN_DATA read strobe
+  task automatic read_strobe();
+    data_rd = 1'b1;
+    @(posedge clk);
+    #1;
+    data_rd = 1'b0;
+  endtask
+
   // Read the whole image, waiting a random number of cycles before each word
   task automatic readout(output logic [31:0] words[$]);
     words.delete();
@@ -136,10 +144,7 @@ module abr_chain_tb;
       repeat ($urandom_range(0, 6)) @(posedge clk);
       #1;
       words.push_back(data);
-      data_rd = 1'b1;
-      @(posedge clk);
-      #1;
-      data_rd = 1'b0;
+      read_strobe();
     end
     wait_idle(10);
   endtask
@@ -172,10 +177,7 @@ module abr_chain_tb;
     for (int w = 0; w < Words; w++) begin
       wait_word();
       if (data !== image_word(image, w)) fail($sformatf("readout word %0d", w));
-      data_rd = 1'b1;
-      @(posedge clk);
-      #1;
-      data_rd = 1'b0;
+      read_strobe();
     end
     wait_idle(10);
     if (chain !== image || shifts != ChainBits) fail("readout changed the image");
@@ -211,10 +213,7 @@ module abr_chain_tb;
     shifts = 0;
     command(read_cmd);
     wait_word();
-    data_rd = 1'b1;
-    @(posedge clk);
-    #1;
-    data_rd = 1'b0;
+    read_strobe();
     wait_idle(Timeout + ChainBits + 100);
     if (chain !== image || shifts != ChainBits || !failed || rebroadcasts != 1) begin
       fail("abandoned readout");
@@ -231,10 +230,7 @@ module abr_chain_tb;
     for (int w = 0; w < Words - 1; w++) begin
       wait_word();
       if (data !== image_word(image, w)) fail($sformatf("readout word %0d", w));
-      data_rd = 1'b1;
-      @(posedge clk);
-      #1;
-      data_rd = 1'b0;
+      read_strobe();
     end
     wait_word();
     if (data !== image_word(image, Words - 1)) fail("last readout word");
@@ -252,10 +248,7 @@ module abr_chain_tb;
     if (chain !== image || shifts != ChainBits) fail("abandoned readout changed the image");
     if (rebroadcasts != 0) fail("abandoned readout asked for a broadcast");
     // A read now returns zero and moves nothing
-    data_rd = 1'b1;
-    @(posedge clk);
-    #1;
-    data_rd = 1'b0;
+    read_strobe();
     repeat (40) @(posedge clk);
     #1;
     if (busy || shifts != ChainBits || chain !== image)
