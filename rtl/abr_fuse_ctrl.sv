@@ -4,46 +4,47 @@
 module abr_fuse_ctrl
   import abr_pkg::*;
 #(
-    parameter bit HasFuseProg = 1'b1
+    parameter bit HasFuseProg = 1'b1,
+    localparam int unsigned PtrW = FuseAddrW + 1,  // word pointer, 0 to 128
+    localparam int unsigned CountW = 8,  // header length and record count
+    localparam int unsigned PulseW = abr_reg_pkg::FusePulseCyclesWidth,
+    localparam int unsigned CyclesW = abr_reg_pkg::PowerupCyclesCyclesWidth
 ) (
-    input  logic                clk_i,
+    input  logic                         clk_i,
     // The assertions sample the reset in disable iff, which Verilator counts as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                rst_ni,
+    input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Fuse macro
-    output logic         [ 6:0] fuse_addr_o,
-    output logic                fuse_rd_o,
-    output logic                fuse_prog_o,
-    output logic         [31:0] fuse_wdata_o,
-    input  logic         [31:0] fuse_rdata_i,
+    output logic         [FuseAddrW-1:0] fuse_addr_o,
+    output logic                         fuse_rd_o,
+    output logic                         fuse_prog_o,
+    output logic         [FuseWordW-1:0] fuse_wdata_o,
+    input  logic         [FuseWordW-1:0] fuse_rdata_i,
     // Repair bus source
-    output abr_bus_req_t        bus_req_o,
-    input  logic                bus_gnt_i,
-    input  logic                bus_rsp_valid_i,
-    input  abr_bus_rsp_t        bus_rsp_i,
+    output abr_bus_req_t                 bus_req_o,
+    input  logic                         bus_gnt_i,
+    input  logic                         bus_rsp_valid_i,
+    input  abr_bus_rsp_t                 bus_rsp_i,
     // Commands
-    input  logic                program_i,
-    input  logic         [15:0] pulse_cycles_i,
-    input  logic                rebroadcast_i,
+    input  logic                         program_i,
+    input  logic         [   PulseW-1:0] pulse_cycles_i,
+    input  logic                         rebroadcast_i,
     // Status
-    output logic                loaded_o,
-    output logic                busy_o,
-    output logic                full_o,
-    output logic                header_retry_o,
-    output logic                verify_fail_o,
-    output logic         [ 7:0] append_o,
-    output logic         [ 7:0] records_o,
-    output logic         [15:0] powerup_cycles_o
+    output logic                         loaded_o,
+    output logic                         busy_o,
+    output logic                         full_o,
+    output logic                         header_retry_o,
+    output logic                         verify_fail_o,
+    output logic         [     PtrW-1:0] append_o,
+    output logic         [   CountW-1:0] records_o,
+    output logic         [  CyclesW-1:0] powerup_cycles_o
 );
 
   localparam int unsigned FuseWords = 128;
-  localparam int unsigned FuseAddrW = 7;
-  localparam int unsigned PtrW = FuseAddrW + 1;  // word pointer, 0 to 128
-  localparam int unsigned WordW = 32;
+  localparam int unsigned WordW = FuseWordW;
   localparam int unsigned BitPosW = $clog2(WordW);
-  localparam int unsigned CountW = 8;  // header length and record count
   localparam int unsigned NibbleSteps = WordW / 4;
   localparam int unsigned MinLength = 3;
   localparam logic [7:0] Signature = 8'hA5;
@@ -202,12 +203,12 @@ module abr_fuse_ctrl
   logic                           req_write_q;  // decoded record, sent as a fused write
   logic                           last_q;  // every spare has been visited
   logic                           last_d;
-  logic         [           15:0] pulse_q;
-  logic         [           15:0] pulse_d;
+  logic         [     PulseW-1:0] pulse_q;
+  logic         [     PulseW-1:0] pulse_d;
   logic                           loaded_q;
   logic                           loaded_d;
   logic                           powered_q;
-  logic         [           15:0] cycles_q;
+  logic         [    CyclesW-1:0] cycles_q;
   logic                           full_q;
   logic                           full_d;
   logic                           retry_q;
@@ -672,8 +673,8 @@ module abr_fuse_ctrl
   // loaded as it rises, and every program strobe lands past the one before,
   // since the store is append-only.
 `ifndef ABR_SYNTH
-  logic [         15:0] prog_len_q;  // cycles of the program strobe so far
-  logic [         15:0] prog_want_q;  // pulse count as the strobe rose
+  logic [   PulseW-1:0] prog_len_q;  // cycles of the program strobe so far
+  logic [   PulseW-1:0] prog_want_q;  // pulse count as the strobe rose
   logic                 prog_seen_q;
   logic [FuseAddrW-1:0] prog_last_q;
 

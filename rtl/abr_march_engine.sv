@@ -69,18 +69,18 @@ module abr_march_engine
   // Run settings
   // The scheduler samples the settings at start and holds them until every lane is idle,
   // so the engines of all lanes read them live.
-  logic       fast_col;
-  logic       complement;
-  logic [3:0] bg_mask;
-  logic       pause_en;  // retention is not zero
+  logic               fast_col;
+  logic               complement;
+  logic [BgMaskW-1:0] bg_mask;
+  logic               pause_en;  // retention is not zero
 
   assign fast_col   = cfg_i.fast_col;
   assign complement = cfg_i.complement;
-  assign bg_mask    = (cfg_i.bg_mask == '0) ? 4'b0001 : cfg_i.bg_mask;
+  assign bg_mask    = (cfg_i.bg_mask == '0) ? BgMaskW'(1) : cfg_i.bg_mask;
   assign pause_en   = (cfg_i.retention != '0);
 
   // CONFIGURATION HELPERS
-  function automatic logic [OpW-1:0] last_op(input logic [2:0] num_ops);
+  function automatic logic [OpW-1:0] last_op(input logic [NumOpsW-1:0] num_ops);
     unique case (num_ops)
       3'd0, 3'd1: return OpW'(0);
       3'd7: return OpW'(MaxElemOps - 1);
@@ -101,7 +101,7 @@ module abr_march_engine
   endfunction
 
   // An empty list is never passed, so the column stripe needs no test of its own bit.
-  function automatic abr_bg_e lowest_bg(input logic [2:0] mask);
+  function automatic abr_bg_e lowest_bg(input logic [BgMaskW-2:0] mask);
     abr_bg_e bg;
     if (mask[0]) bg = BgSolid;
     else if (mask[1]) bg = BgChecker;
@@ -133,10 +133,10 @@ module abr_march_engine
   end
 
   // BACKGROUND LIST
-  logic [3:0] bg_above;
-  logic       bg_last;
+  logic [BgMaskW-1:0] bg_above;
+  logic               bg_last;
 
-  assign bg_above = bg_mask & (4'b1110 << bg_q);
+  assign bg_above = bg_mask & (~BgMaskW'(1) << bg_q);
   assign bg_last  = (bg_above == '0);
 
   // RUN GEOMETRY
@@ -254,7 +254,7 @@ module abr_march_engine
           stopped_d = 1'b0;
           test_d    = test_i;
           report_d  = report_i;
-          bg_d      = lowest_bg(bg_mask[2:0]);
+          bg_d      = lowest_bg(bg_mask[BgMaskW-2:0]);
           shape_d   = shape_i;
         end
       end
@@ -367,7 +367,7 @@ module abr_march_engine
               pc_d  = next_pc;
               cur_d = fetch_elem;
               if (cur_final) begin
-                bg_d = lowest_bg(bg_above[2:0]);
+                bg_d = lowest_bg(bg_above[BgMaskW-2:0]);
               end
               if (fetch_elem.pause && pause_en) begin
                 state_d     = EngPause;

@@ -379,4 +379,11 @@ package abr_pkg;
     logic [BitW-1:0] lo;
   } abr_dump_rec_t;
 
+  // UNIT WIDTHS
+  localparam int unsigned FuseAddrW = 7;  // fuse macro word address
+  localparam int unsigned FuseWordW = 32;
+  localparam int unsigned NumOpsW = 3;  // operations of one element
+  localparam int unsigned BgMaskW = 4;  // one enable per background
+  localparam int unsigned LaunchSizeW = 3;  // memories launched at once, 0 to MemsPerGroup
+
 endpackage

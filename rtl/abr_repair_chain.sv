@@ -2,37 +2,37 @@
 `include "abr_assert.svh"
 
 module abr_repair_chain #(
-    parameter int unsigned ChainBits     = 1920,
-    parameter int unsigned TimeoutCycles = 4096
+    parameter  int unsigned ChainBits     = 1920,
+    parameter  int unsigned TimeoutCycles = 4096,
+    localparam int unsigned WordW         = abr_reg_pkg::ChainDataDataWidth
 ) (
-    input  logic        clk_i,
+    input  logic             clk_i,
     // The assertions sample the reset in disable iff, which Verilator counts as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic        rst_ni,
+    input  logic             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Register block
-    input  logic        read_i,
-    input  logic        load_i,
-    input  logic        data_rd_i,
-    input  logic        data_wr_i,
-    input  logic [31:0] wdata_i,
-    output logic [31:0] data_o,
-    output logic        busy_o,
-    output logic        word_o,
-    output logic        loading_o,
-    output logic        failed_o,
+    input  logic             read_i,
+    input  logic             load_i,
+    input  logic             data_rd_i,
+    input  logic             data_wr_i,
+    input  logic [WordW-1:0] wdata_i,
+    output logic [WordW-1:0] data_o,
+    output logic             busy_o,
+    output logic             word_o,
+    output logic             loading_o,
+    output logic             failed_o,
     // Repair bus and fuse controller
-    input  logic        bus_idle_i,
-    output logic        lock_o,
-    output logic        rebroadcast_o,
+    input  logic             bus_idle_i,
+    output logic             lock_o,
+    output logic             rebroadcast_o,
     // Chain
-    output logic        chain_en_o,
-    output logic        chain_si_o,
-    input  logic        chain_so_i
+    output logic             chain_en_o,
+    output logic             chain_si_o,
+    input  logic             chain_so_i
 );
 
-  localparam int unsigned WordW = 32;
   localparam int unsigned PosW = $clog2(ChainBits + 1);
   localparam int unsigned TimerW = $clog2(TimeoutCycles);
 

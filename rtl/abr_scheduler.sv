@@ -4,7 +4,8 @@
 module abr_scheduler
   import abr_pkg::*;
 #(
-    parameter int unsigned NumLanes = 2
+    parameter int unsigned NumLanes = 2,
+    localparam int unsigned CyclesW = abr_reg_pkg::AnalysisCyclesCyclesWidth  // analysis cycle count
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
@@ -21,7 +22,7 @@ module abr_scheduler
     output logic          [     NumMems-1:0]                   done_o,
     output logic          [     NumMems-1:0]                   fail_o,
     output abr_mem_info_t                                      mem_info_o,
-    output logic          [            15:0]                   analysis_cycles_o,
+    output logic          [     CyclesW-1:0]                   analysis_cycles_o,
     // Collars and group command registers
     output logic          [     NumMems-1:0]                   test_mode_o,
     output logic          [     NumMems-1:0]                   sel_o,
@@ -30,7 +31,7 @@ module abr_scheduler
     // Lanes
     output logic          [    NumLanes-1:0]                   launch_o,
     output logic          [MemsPerGroup-1:0]                   launch_en_o,
-    output logic          [             2:0]                   launch_size_o,
+    output logic          [ LaunchSizeW-1:0]                   launch_size_o,
     output logic                                               lane_stop_o,
     output logic          [    NumLanes-1:0][      GroupW-1:0] lane_group_o,
     input  logic          [    NumLanes-1:0]                   lane_busy_i,
@@ -41,10 +42,10 @@ module abr_scheduler
     input  abr_mem_info_t [    NumLanes-1:0][MemsPerGroup-1:0] lane_info_i,
     input  logic          [    NumLanes-1:0]                   lane_unrep_i,
     input  logic          [    NumLanes-1:0]                   lane_ana_valid_i,
-    input  logic          [    NumLanes-1:0][            15:0] lane_ana_cycles_i
+    input  logic          [    NumLanes-1:0][     CyclesW-1:0] lane_ana_cycles_i
 );
 
-  localparam int unsigned SizeW = 3;
+  localparam int unsigned SizeW = LaunchSizeW;
 
   localparam abr_mem_info_t RunningInfo = '{state: StRunning, default: '0};
 
@@ -65,7 +66,7 @@ module abr_scheduler
   logic          [       SizeW-1:0]             launch_size_q;
   abr_mem_info_t [     NumMems-1:0]             info_q;
   logic          [     NumMems-1:0]             done_q;
-  logic          [            15:0]             ana_max_q;
+  logic          [     CyclesW-1:0]             ana_max_q;
 
   // LAUNCH DECISION
   logic                                         more_groups;
@@ -223,7 +224,7 @@ module abr_scheduler
   end
 
   // RUN EVENTS
-  logic [15:0] ana_max;
+  logic [CyclesW-1:0] ana_max;
 
   always_comb begin
     ana_max = ana_max_q;

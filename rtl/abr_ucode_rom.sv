@@ -15,7 +15,7 @@ module abr_ucode_rom
   localparam abr_uop_t Nil = '{write: 1'b0, pol: 1'b0};
 
   // Operation lists are written as packed arrays, so operation 0 is the rightmost.
-  function automatic abr_elem_t element(input abr_dir_e dir, input logic [2:0] num_ops,
+  function automatic abr_elem_t element(input abr_dir_e dir, input logic [NumOpsW-1:0] num_ops,
                                         input abr_uop_t [MaxElemOps-1:0] ops, input logic chk,
                                         input logic pause, input logic last);
     element         = '0;
