@@ -80,24 +80,29 @@ module abr_march_engine
   assign pause_en   = (cfg_i.retention != '0);
 
   // CONFIGURATION HELPERS
+  // Case items assign a result instead of returning, so coverage counts each item
   function automatic logic [OpW-1:0] last_op(input logic [NumOpsW-1:0] num_ops);
+    logic [OpW-1:0] last;
     unique case (num_ops)
-      3'd0, 3'd1: return OpW'(0);
-      3'd7: return OpW'(MaxElemOps - 1);
-      default: return OpW'(num_ops - 3'd1);
+      3'd0, 3'd1: last = OpW'(0);
+      3'd7: last = OpW'(MaxElemOps - 1);
+      default: last = OpW'(num_ops - 3'd1);
     endcase
+    return last;
   endfunction
 
   function automatic abr_uop_t elem_op(input abr_uop_t [MaxElemOps-1:0] ops,
                                        input logic [OpW-1:0] idx);
+    abr_uop_t op;
     unique case (idx)
-      3'd0: return ops[0];
-      3'd1: return ops[1];
-      3'd2: return ops[2];
-      3'd3: return ops[3];
-      3'd4: return ops[4];
-      default: return ops[5];
+      3'd0: op = ops[0];
+      3'd1: op = ops[1];
+      3'd2: op = ops[2];
+      3'd3: op = ops[3];
+      3'd4: op = ops[4];
+      default: op = ops[5];
     endcase
+    return op;
   endfunction
 
   // An empty list is never passed, so the column stripe needs no test of its own bit.
