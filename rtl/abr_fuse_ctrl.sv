@@ -61,39 +61,6 @@ module abr_fuse_ctrl
   localparam int unsigned TargetLsb = SpareLsb + 1;
   localparam int unsigned KindLsb = TargetLsb + MemW;
 
-  typedef enum logic [3:0] {
-    StStart,    // one idle cycle before a read
-    StRead,     // fuse_rd_o high, data in the next cycle
-    StCheck,
-    StCrc,      // one nibble per cycle
-    StPack,     // one stream bit per cycle
-    StPad,
-    StTrailer,
-    StQuery,
-    StAnswer,
-    StFit,
-    StPulse,
-    StIdle
-  } state_e;
-
-  typedef enum logic [2:0] {
-    PassWalk,    // headers and CRC
-    PassDecode,  // records of a checked insertion
-    PassCount,   // size of the new insertion
-    PassWrite,
-    PassVerify,
-    PassMark
-  } pass_e;
-
-  typedef enum logic [2:0] {
-    FieldKind,
-    FieldTarget,
-    FieldSpare,
-    FieldBlock,
-    FieldAddr,
-    FieldDone
-  } field_e;
-
   // FUNCTIONS
   function automatic logic [15:0] crc_nibble(input logic [15:0] crc, input logic [3:0] nibble);
     logic [15:0] value;
@@ -138,7 +105,7 @@ module abr_fuse_ctrl
   endfunction
 
   function automatic logic [FieldCountW-1:0] field_width(
-      input field_e field, input abr_rep_kind_e kind, input logic [MemW-1:0] target);
+      input abr_fuse_field_e field, input abr_rep_kind_e kind, input logic [MemW-1:0] target);
     logic [FieldCountW-1:0] width;
     unique case (field)
       FieldKind:   width = FieldCountW'(2);
@@ -150,7 +117,7 @@ module abr_fuse_ctrl
     return width;
   endfunction
 
-  function automatic logic [RecIndexW-1:0] field_lsb(input field_e field);
+  function automatic logic [RecIndexW-1:0] field_lsb(input abr_fuse_field_e field);
     logic [RecIndexW-1:0] lsb;
     unique case (field)
       FieldKind:   lsb = RecIndexW'(KindLsb);
@@ -168,64 +135,64 @@ module abr_fuse_ctrl
   endfunction
 
   // STATE
-  state_e                         state_q;
-  state_e                         state_d;
-  pass_e                          pass_q;
-  pass_e                          pass_d;
-  logic         [  FuseAddrW-1:0] addr_q;
-  logic         [  FuseAddrW-1:0] addr_d;
-  logic                           rd_q;
-  logic                           prog_q;
-  logic         [      WordW-1:0] word_q;
-  logic         [      WordW-1:0] word_d;
-  logic         [           15:0] crc_q;
-  logic         [           15:0] crc_d;
-  logic         [       PtrW-1:0] start_q;  // header of the insertion
-  logic         [       PtrW-1:0] start_d;
-  logic         [       PtrW-1:0] end_q;  // one past its trailer
-  logic         [       PtrW-1:0] end_d;
-  logic         [       PtrW-1:0] append_q;
-  logic         [       PtrW-1:0] append_d;
-  logic         [     CountW-1:0] nrec_q;
-  logic         [     CountW-1:0] nrec_d;
-  logic         [     CountW-1:0] records_q;
-  logic         [     CountW-1:0] records_d;
-  logic         [    BitPosW-1:0] bitpos_q;
-  logic         [    BitPosW-1:0] bitpos_d;
-  field_e                         field_q;
-  field_e                         field_d;
-  logic         [FieldCountW-1:0] count_q;
-  logic         [FieldCountW-1:0] count_d;
-  abr_rep_rec_t                   rec_q;
-  abr_rep_rec_t                   rec_d;
-  logic                           req_q;
-  logic                           req_d;
-  logic                           req_write_q;  // decoded record, sent as a fused write
-  logic                           last_q;  // every spare has been visited
-  logic                           last_d;
-  logic         [     PulseW-1:0] pulse_q;
-  logic         [     PulseW-1:0] pulse_d;
-  logic                           loaded_q;
-  logic                           loaded_d;
-  logic                           powered_q;
-  logic         [    CyclesW-1:0] cycles_q;
-  logic                           full_q;
-  logic                           full_d;
-  logic                           retry_q;
-  logic                           retry_d;
-  logic                           vfail_q;
-  logic                           vfail_d;
+  abr_fuse_state_e                   state_q;
+  abr_fuse_state_e                   state_d;
+  abr_fuse_pass_e                    pass_q;
+  abr_fuse_pass_e                    pass_d;
+  logic            [  FuseAddrW-1:0] addr_q;
+  logic            [  FuseAddrW-1:0] addr_d;
+  logic                              rd_q;
+  logic                              prog_q;
+  logic            [      WordW-1:0] word_q;
+  logic            [      WordW-1:0] word_d;
+  logic            [           15:0] crc_q;
+  logic            [           15:0] crc_d;
+  logic            [       PtrW-1:0] start_q;  // header of the insertion
+  logic            [       PtrW-1:0] start_d;
+  logic            [       PtrW-1:0] end_q;  // one past its trailer
+  logic            [       PtrW-1:0] end_d;
+  logic            [       PtrW-1:0] append_q;
+  logic            [       PtrW-1:0] append_d;
+  logic            [     CountW-1:0] nrec_q;
+  logic            [     CountW-1:0] nrec_d;
+  logic            [     CountW-1:0] records_q;
+  logic            [     CountW-1:0] records_d;
+  logic            [    BitPosW-1:0] bitpos_q;
+  logic            [    BitPosW-1:0] bitpos_d;
+  abr_fuse_field_e                   field_q;
+  abr_fuse_field_e                   field_d;
+  logic            [FieldCountW-1:0] count_q;
+  logic            [FieldCountW-1:0] count_d;
+  abr_rep_rec_t                      rec_q;
+  abr_rep_rec_t                      rec_d;
+  logic                              req_q;
+  logic                              req_d;
+  logic                              req_write_q;  // decoded record, sent as a fused write
+  logic                              last_q;  // every spare has been visited
+  logic                              last_d;
+  logic            [     PulseW-1:0] pulse_q;
+  logic            [     PulseW-1:0] pulse_d;
+  logic                              loaded_q;
+  logic                              loaded_d;
+  logic                              powered_q;
+  logic            [    CyclesW-1:0] cycles_q;
+  logic                              full_q;
+  logic                              full_d;
+  logic                              retry_q;
+  logic                              retry_d;
+  logic                              vfail_q;
+  logic                              vfail_d;
 
   // WORD CHECKS
-  logic         [     CountW-1:0] head_length;
-  logic         [     CountW-1:0] head_records;
-  logic                           head_good;
-  logic         [       PtrW-1:0] head_end;
-  logic                           trailer_good;
-  logic         [  FuseAddrW-1:0] trailer_addr;
-  logic                           at_header;
-  logic                           at_trailer;
-  logic                           mismatch;
+  logic            [     CountW-1:0] head_length;
+  logic            [     CountW-1:0] head_records;
+  logic                              head_good;
+  logic            [       PtrW-1:0] head_end;
+  logic                              trailer_good;
+  logic            [  FuseAddrW-1:0] trailer_addr;
+  logic                              at_header;
+  logic                              at_trailer;
+  logic                              mismatch;
 
   assign head_length = fuse_rdata_i[7:0];
   assign head_records = fuse_rdata_i[23:16];
@@ -240,12 +207,12 @@ module abr_fuse_ctrl
   assign mismatch = fuse_rdata_i != word_q;
 
   // FIELD SEQUENCER
-  logic   [FieldCountW-1:0] width;
-  logic                     field_end;
-  logic                     rec_end;
-  field_e                   field_next;
-  logic   [  RecIndexW-1:0] rec_index;
-  logic                     pack_bit;
+  logic            [FieldCountW-1:0] width;
+  logic                              field_end;
+  logic                              rec_end;
+  abr_fuse_field_e                   field_next;
+  logic            [  RecIndexW-1:0] rec_index;
+  logic                              pack_bit;
 
   assign width     = field_width(field_q, rec_q.kind, rec_q.target);
   assign field_end = count_q == width - 1'b1;
@@ -297,11 +264,11 @@ module abr_fuse_ctrl
     vfail_d   = vfail_q;
 
     unique case (state_q)
-      StStart: state_d = StRead;
+      FuseStart: state_d = FuseRead;
 
-      StRead: state_d = StCheck;
+      FuseRead: state_d = FuseCheck;
 
-      StCheck: begin
+      FuseCheck: begin
         unique case (pass_q)
           PassWalk: begin
             if (at_header) begin
@@ -312,12 +279,12 @@ module abr_fuse_ctrl
                 word_d   = fuse_rdata_i;
                 crc_d    = CrcInit;
                 bitpos_d = '0;
-                state_d  = StCrc;
+                state_d  = FuseCrc;
               end else begin
                 if (fuse_rdata_i != '0) append_d = start_q + 1'b1;
                 start_d = start_q + 1'b1;
                 addr_d  = addr_q + 1'b1;
-                state_d = (start_q == PtrW'(FuseWords - 1)) ? StIdle : StRead;
+                state_d = (start_q == PtrW'(FuseWords - 1)) ? FuseIdle : FuseRead;
               end
             end else if (at_trailer) begin
               if (trailer_good && nrec_q != '0) begin
@@ -326,21 +293,21 @@ module abr_fuse_ctrl
                 bitpos_d = '0;
                 field_d  = FieldKind;
                 count_d  = '0;
-                state_d  = StRead;
+                state_d  = FuseRead;
               end else begin
                 start_d = end_q;
                 addr_d  = FuseAddrW'(end_q);
-                state_d = end_q[FuseAddrW] ? StIdle : StRead;
+                state_d = end_q[FuseAddrW] ? FuseIdle : FuseRead;
               end
             end else begin
               word_d  = fuse_rdata_i;
-              state_d = StCrc;
+              state_d = FuseCrc;
             end
           end
 
           PassDecode: begin
             word_d  = fuse_rdata_i;
-            state_d = StPack;
+            state_d = FusePack;
           end
 
           // Header read-back before anything behind it is written
@@ -349,31 +316,31 @@ module abr_fuse_ctrl
               retry_d  = 1'b1;
               append_d = append_q + 1'b1;
               end_d    = end_q + 1'b1;
-              state_d  = StFit;
+              state_d  = FuseFit;
             end else begin
               append_d = end_q;
-              state_d  = StCrc;
+              state_d  = FuseCrc;
             end
           end
 
           default: begin
             vfail_d = vfail_q || mismatch;
             if (!at_trailer) begin
-              state_d = StCrc;
+              state_d = FuseCrc;
             end else if (vfail_d) begin
-              state_d = StIdle;
+              state_d = FuseIdle;
             end else begin
               pass_d                                  = PassMark;
               last_d                                  = 1'b0;
               {rec_d.kind, rec_d.target, rec_d.spare} = '0;
               req_d                                   = 1'b1;
-              state_d                                 = StQuery;
+              state_d                                 = FuseQuery;
             end
           end
         endcase
       end
 
-      StCrc: begin
+      FuseCrc: begin
         crc_d    = crc_nibble(crc_q, word_q[WordW-1-:4]);
         word_d   = {word_q[WordW-5:0], word_q[WordW-1-:4]};
         bitpos_d = bitpos_q + 1'b1;
@@ -381,18 +348,18 @@ module abr_fuse_ctrl
           bitpos_d = '0;
           addr_d   = addr_q + 1'b1;
           if (pass_q == PassWalk) begin
-            state_d = StRead;
+            state_d = FuseRead;
           end else if (at_header) begin
             {rec_d.kind, rec_d.target, rec_d.spare} = '0;
             req_d                                   = 1'b1;
-            state_d                                 = StQuery;
+            state_d                                 = FuseQuery;
           end else begin
-            state_d = last_q ? StTrailer : StPack;
+            state_d = last_q ? FuseTrailer : FusePack;
           end
         end
       end
 
-      StPack: begin
+      FusePack: begin
         if (pass_q == PassDecode) begin
           // A pending record holds the bus request, so the next one waits
           if (!req_q || bus_gnt_i) begin
@@ -414,10 +381,10 @@ module abr_fuse_ctrl
               pass_d  = PassWalk;
               start_d = end_q;
               addr_d  = FuseAddrW'(end_q);
-              state_d = end_q[FuseAddrW] ? StIdle : StRead;
+              state_d = end_q[FuseAddrW] ? FuseIdle : FuseRead;
             end else if (bitpos_q == '1) begin
               addr_d  = addr_q + 1'b1;
-              state_d = StRead;
+              state_d = FuseRead;
             end
           end
         end else if (field_q == FieldDone) begin
@@ -431,14 +398,14 @@ module abr_fuse_ctrl
               rec_d.kind   = abr_rep_kind_e'(rec_q.kind + 1'b1);
             end
             req_d   = 1'b1;
-            state_d = StQuery;
+            state_d = FuseQuery;
           end else if (pass_q == PassCount) begin
             // Partial last word and trailer
             end_d   = end_q + PtrW'(bitpos_q != '0) + 1'b1;
-            state_d = (nrec_q == '0) ? StIdle : StFit;
+            state_d = (nrec_q == '0) ? FuseIdle : FuseFit;
           end else begin
             last_d  = 1'b1;
-            state_d = (bitpos_q != '0) ? StPad : StTrailer;
+            state_d = (bitpos_q != '0) ? FusePad : FuseTrailer;
           end
         end else begin
           word_d   = {pack_bit, word_q[WordW-1:1]};
@@ -450,32 +417,32 @@ module abr_fuse_ctrl
               PassCount: end_d = end_q + 1'b1;
               PassWrite: begin
                 pulse_d = pulse_cycles_i - 1'b1;
-                state_d = StPulse;
+                state_d = FusePulse;
               end
-              default:   state_d = StRead;
+              default:   state_d = FuseRead;
             endcase
           end
         end
       end
 
-      StPad: begin
+      FusePad: begin
         word_d   = {1'b0, word_q[WordW-1:1]};
         bitpos_d = bitpos_q + 1'b1;
         if (bitpos_q == '1) begin
           pulse_d = pulse_cycles_i - 1'b1;
-          state_d = (pass_q == PassWrite) ? StPulse : StRead;
+          state_d = (pass_q == PassWrite) ? FusePulse : FuseRead;
         end
       end
 
-      StTrailer: begin
+      FuseTrailer: begin
         word_d  = {Signature, 8'h00, crc_q};
         pulse_d = pulse_cycles_i - 1'b1;
-        state_d = (pass_q == PassWrite) ? StPulse : StRead;
+        state_d = (pass_q == PassWrite) ? FusePulse : FuseRead;
       end
 
-      StQuery: if (bus_gnt_i) state_d = StAnswer;
+      FuseQuery: if (bus_gnt_i) state_d = FuseAnswer;
 
-      StAnswer: begin
+      FuseAnswer: begin
         if (bus_rsp_valid_i) begin
           field_d = FieldDone;
           if (pass_q != PassMark && bus_rsp_i.en && !bus_rsp_i.fused) begin
@@ -485,15 +452,15 @@ module abr_fuse_ctrl
             count_d     = '0;
             if (pass_q == PassCount) nrec_d = nrec_q + 1'b1;
           end
-          if (pass_q == PassMark && index_last) state_d = StIdle;
-          else state_d = StPack;
+          if (pass_q == PassMark && index_last) state_d = FuseIdle;
+          else state_d = FusePack;
         end
       end
 
-      StFit: begin
+      FuseFit: begin
         if (end_q > PtrW'(FuseWords)) begin
           full_d  = 1'b1;
-          state_d = StIdle;
+          state_d = FuseIdle;
         end else begin
           pass_d   = PassWrite;
           start_d  = append_q;
@@ -503,17 +470,17 @@ module abr_fuse_ctrl
           bitpos_d = '0;
           last_d   = 1'b0;
           pulse_d  = pulse_cycles_i - 1'b1;
-          state_d  = StPulse;
+          state_d  = FusePulse;
         end
       end
 
-      StPulse: begin
+      FusePulse: begin
         pulse_d = pulse_q - 1'b1;
         if (pulse_q == '0) begin
           // The macro blows the word as the strobe falls, so the read-back
           // waits one cycle
           if (at_header) begin
-            state_d = StStart;
+            state_d = FuseStart;
           end else if (at_trailer) begin
             // Verify from the header on
             pass_d   = PassVerify;
@@ -522,9 +489,9 @@ module abr_fuse_ctrl
             crc_d    = CrcInit;
             bitpos_d = '0;
             last_d   = 1'b0;
-            state_d  = StRead;
+            state_d  = FuseRead;
           end else begin
-            state_d = StCrc;
+            state_d = FuseCrc;
           end
         end
       end
@@ -539,7 +506,7 @@ module abr_fuse_ctrl
           append_d  = '0;
           records_d = '0;
           loaded_d  = 1'b0;
-          state_d   = StRead;
+          state_d   = FuseRead;
         end else if (program_i && HasFuseProg) begin
           pass_d                                  = PassCount;
           end_d                                   = append_q + 1'b1;
@@ -551,7 +518,7 @@ module abr_fuse_ctrl
           vfail_d                                 = 1'b0;
           {rec_d.kind, rec_d.target, rec_d.spare} = '0;
           req_d                                   = 1'b1;
-          state_d                                 = StQuery;
+          state_d                                 = FuseQuery;
         end
       end
     endcase
@@ -560,7 +527,7 @@ module abr_fuse_ctrl
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= StStart;
+      state_q     <= FuseStart;
       pass_q      <= PassWalk;
       addr_q      <= '0;
       rd_q        <= 1'b0;
@@ -586,8 +553,8 @@ module abr_fuse_ctrl
       state_q   <= state_d;
       pass_q    <= pass_d;
       addr_q    <= addr_d;
-      rd_q      <= state_d == StRead;
-      prog_q    <= state_d == StPulse;
+      rd_q      <= state_d == FuseRead;
+      prog_q    <= state_d == FusePulse;
       start_q   <= start_d;
       end_q     <= end_d;
       append_q  <= append_d;
@@ -637,7 +604,7 @@ module abr_fuse_ctrl
           rec: rec_q
       };
   assign loaded_o = loaded_q;
-  assign busy_o = state_q != StIdle || !loaded_q;
+  assign busy_o = state_q != FuseIdle || !loaded_q;
   assign full_o = full_q;
   assign header_retry_o = retry_q;
   assign verify_fail_o = vfail_q;
@@ -666,7 +633,7 @@ module abr_fuse_ctrl
   `ABR_ASSERT(LoadedNoRequest_A, loaded_o && !$past(loaded_o) |-> !bus_req_o.valid)
   `ABR_ASSERT(
       AnswerExpected_A,
-      bus_rsp_valid_i && pass_q inside {PassCount, PassWrite, PassVerify, PassMark} |-> state_q == StAnswer)
+      bus_rsp_valid_i && pass_q inside {PassCount, PassWrite, PassVerify, PassMark} |-> state_q == FuseAnswer)
 
   // Fuse macro strobes
   // A read strobe lasts one cycle, a program strobe exactly the pulse count

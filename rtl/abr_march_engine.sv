@@ -23,56 +23,68 @@ module abr_march_engine
     output logic                          stopped_o
 );
 
-  typedef enum logic [2:0] {
-    EngIdle,
-    EngLoad,
-    EngReport,
-    EngPause,
-    EngOps,
-    EngFlush
-  } abr_eng_state_e;
-
   localparam int unsigned ReportW = 3;
   localparam int unsigned OpW = 3;
   localparam logic [UcodeAddrW-1:0] LastProgElem = UcodeAddrW'(UcodeProgDepth - 1);
 
   // STATE
-  abr_eng_state_e state_d, state_q;
-  logic stop_d, stop_q;  // stop request waiting for a boundary
-  logic stopped_d, stopped_q;
-  logic done_d, done_q;
-  abr_cmd_t cmd_d, cmd_q;
+  abr_eng_state_e                  state_q;
+  abr_eng_state_e                  state_d;
+  logic                            stop_q;  // stop request waiting for a boundary
+  logic                            stop_d;
+  logic                            stopped_q;
+  logic                            stopped_d;
+  logic                            done_q;
+  logic                            done_d;
+  abr_cmd_t                        cmd_q;
+  abr_cmd_t                        cmd_d;
 
   // Lane settings
-  logic test_d, test_q;
-  logic report_d, report_q;
-  abr_shape_e shape_d, shape_q;
+  logic                            test_q;
+  logic                            test_d;
+  logic                            report_q;
+  logic                            report_d;
+  abr_shape_e                      shape_q;
+  abr_shape_e                      shape_d;
 
   // Element sequencing
-  logic [UcodeAddrW-1:0] pc_d, pc_q;
-  abr_elem_t cur_d, cur_q;
-  abr_elem_t next_q;  // element that follows cur_q
-  abr_bg_e bg_d, bg_q;
-  logic [ReportW-1:0] report_idx_d, report_idx_q;
-  logic [RetentionW-1:0] pause_cnt_d, pause_cnt_q;
+  logic           [UcodeAddrW-1:0] pc_q;
+  logic           [UcodeAddrW-1:0] pc_d;
+  abr_elem_t                       cur_q;
+  abr_elem_t                       cur_d;
+  abr_elem_t                       next_q;  // element that follows cur_q
+  abr_bg_e                         bg_q;
+  abr_bg_e                         bg_d;
+  logic           [   ReportW-1:0] report_idx_q;
+  logic           [   ReportW-1:0] report_idx_d;
+  logic           [RetentionW-1:0] pause_cnt_q;
+  logic           [RetentionW-1:0] pause_cnt_d;
 
   // Address and operation counters
-  logic [OpW-1:0] op_d, op_q;
-  logic op_last_d, op_last_q;
-  logic half_d, half_q;  // issue the complement address
-  logic [RowW-1:0] row_d, row_q;
-  logic [RowW-1:0] row_mirror_d, row_mirror_q;  // rows_max - row_q
-  logic [ColW-1:0] col_d, col_q;
-  logic inner_last_d, inner_last_q;
-  logic outer_last_d, outer_last_q;
+  logic           [       OpW-1:0] op_q;
+  logic           [       OpW-1:0] op_d;
+  logic                            op_last_q;
+  logic                            op_last_d;
+  logic                            half_q;  // issue the complement address
+  logic                            half_d;
+  logic           [      RowW-1:0] row_q;
+  logic           [      RowW-1:0] row_d;
+  logic           [      RowW-1:0] row_mirror_q;  // rows_max - row_q
+  logic           [      RowW-1:0] row_mirror_d;
+  logic           [      ColW-1:0] col_q;
+  logic           [      ColW-1:0] col_d;
+  logic                            inner_last_q;
+  logic                            inner_last_d;
+  logic                            outer_last_q;
+  logic                            outer_last_d;
 
   // Run settings
   // The scheduler samples the settings at start and holds them until every lane is idle,
   // so the engines of all lanes read them live.
-  logic               fast_col;
-  logic               complement;
-  logic [BgMaskW-1:0] bg_mask;
-  logic               pause_en;  // retention is not zero
+  logic                            fast_col;
+  logic                            complement;
+  logic           [   BgMaskW-1:0] bg_mask;
+  logic                            pause_en;  // retention is not zero
 
   assign fast_col   = cfg_i.fast_col;
   assign complement = cfg_i.complement;

@@ -386,4 +386,60 @@ package abr_pkg;
   localparam int unsigned BgMaskW = 4;  // one enable per background
   localparam int unsigned LaunchSizeW = 3;  // memories launched at once, 0 to MemsPerGroup
 
+  // UNIT STATES
+  // March engine
+  typedef enum logic [2:0] {
+    EngIdle,
+    EngLoad,
+    EngReport,
+    EngPause,
+    EngOps,
+    EngFlush
+  } abr_eng_state_e;
+
+  // Fuse controller sequencer, pass and record field
+  typedef enum logic [3:0] {
+    FuseStart,    // one idle cycle before a read
+    FuseRead,     // fuse_rd_o high, data in the next cycle
+    FuseCheck,
+    FuseCrc,      // one nibble per cycle
+    FusePack,     // one stream bit per cycle
+    FusePad,
+    FuseTrailer,
+    FuseQuery,
+    FuseAnswer,
+    FuseFit,
+    FusePulse,
+    FuseIdle
+  } abr_fuse_state_e;
+
+  typedef enum logic [2:0] {
+    PassWalk,    // headers and CRC
+    PassDecode,  // records of a checked insertion
+    PassCount,   // size of the new insertion
+    PassWrite,
+    PassVerify,
+    PassMark
+  } abr_fuse_pass_e;
+
+  typedef enum logic [2:0] {
+    FieldKind,
+    FieldTarget,
+    FieldSpare,
+    FieldBlock,
+    FieldAddr,
+    FieldDone
+  } abr_fuse_field_e;
+
+  // Self-test sequencer
+  // Bit 2 of the state is the in-system quiesce request, so the request leaves
+  // a flop and never glitches on its way to the home node.
+  typedef enum logic [2:0] {
+    SeqPowerup  = 3'b000,
+    SeqSelftest = 3'b001,
+    SeqIdle     = 3'b010,
+    SeqQuiesce  = 3'b100,
+    SeqRun      = 3'b101
+  } abr_selftest_state_e;
+
 endpackage

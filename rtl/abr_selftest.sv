@@ -29,21 +29,14 @@ module abr_selftest
 
   localparam int unsigned TimerW = $clog2(QuiesceTimeout);
 
-  // Bit 2 of the state is the in-system quiesce request, so the request leaves
-  // a flop and never glitches on its way to the home node.
-  typedef enum logic [2:0] {
-    SeqPowerup  = 3'b000,
-    SeqSelftest = 3'b001,
-    SeqIdle     = 3'b010,
-    SeqQuiesce  = 3'b100,
-    SeqRun      = 3'b101
-  } seq_state_e;
+  abr_selftest_state_e              state_q;
+  abr_selftest_state_e              state_d;
+  abr_ist_status_t                  status_q;
+  abr_ist_status_t                  status_d;
+  logic                [TimerW-1:0] timer_q;  // loaded on entry to SeqQuiesce
+  logic                [TimerW-1:0] timer_d;
 
-  seq_state_e state_d, state_q;
-  abr_ist_status_t status_d, status_q;
-  logic [TimerW-1:0] timer_d, timer_q;  // loaded on entry to SeqQuiesce
-
-  logic run_fail;
+  logic                             run_fail;
 
   assign run_fail = |fail_i;
 
