@@ -23,85 +23,102 @@ module abr_march_engine
     output logic                          stopped_o
 );
 
-  typedef enum logic [2:0] {
-    EngIdle,
-    EngLoad,
-    EngReport,
-    EngPause,
-    EngOps,
-    EngFlush
-  } abr_eng_state_e;
-
   localparam int unsigned ReportW = 3;
   localparam int unsigned OpW = 3;
   localparam logic [UcodeAddrW-1:0] LastProgElem = UcodeAddrW'(UcodeProgDepth - 1);
 
   // STATE
-  abr_eng_state_e state_d, state_q;
-  logic stop_d, stop_q;  // stop request waiting for a boundary
-  logic stopped_d, stopped_q;
-  logic done_d, done_q;
-  abr_cmd_t cmd_d, cmd_q;
+  abr_eng_state_e                  state_q;
+  abr_eng_state_e                  state_d;
+  logic                            stop_q;  // stop request waiting for a boundary
+  logic                            stop_d;
+  logic                            stopped_q;
+  logic                            stopped_d;
+  logic                            done_q;
+  logic                            done_d;
+  abr_cmd_t                        cmd_q;
+  abr_cmd_t                        cmd_d;
 
   // Lane settings
-  logic test_d, test_q;
-  logic report_d, report_q;
-  abr_shape_e shape_d, shape_q;
+  logic                            test_q;
+  logic                            test_d;
+  logic                            report_q;
+  logic                            report_d;
+  abr_shape_e                      shape_q;
+  abr_shape_e                      shape_d;
 
   // Element sequencing
-  logic [UcodeAddrW-1:0] pc_d, pc_q;
-  abr_elem_t cur_d, cur_q;
-  abr_elem_t next_q;  // element that follows cur_q
-  abr_bg_e bg_d, bg_q;
-  logic [ReportW-1:0] report_idx_d, report_idx_q;
-  logic [RetentionW-1:0] pause_cnt_d, pause_cnt_q;
+  logic           [UcodeAddrW-1:0] pc_q;
+  logic           [UcodeAddrW-1:0] pc_d;
+  abr_elem_t                       cur_q;
+  abr_elem_t                       cur_d;
+  abr_elem_t                       next_q;  // element that follows cur_q
+  abr_bg_e                         bg_q;
+  abr_bg_e                         bg_d;
+  logic           [   ReportW-1:0] report_idx_q;
+  logic           [   ReportW-1:0] report_idx_d;
+  logic           [RetentionW-1:0] pause_cnt_q;
+  logic           [RetentionW-1:0] pause_cnt_d;
 
   // Address and operation counters
-  logic [OpW-1:0] op_d, op_q;
-  logic op_last_d, op_last_q;
-  logic half_d, half_q;  // issue the complement address
-  logic [RowW-1:0] row_d, row_q;
-  logic [RowW-1:0] row_mirror_d, row_mirror_q;  // rows_max - row_q
-  logic [ColW-1:0] col_d, col_q;
-  logic inner_last_d, inner_last_q;
-  logic outer_last_d, outer_last_q;
+  logic           [       OpW-1:0] op_q;
+  logic           [       OpW-1:0] op_d;
+  logic                            op_last_q;
+  logic                            op_last_d;
+  logic                            half_q;  // issue the complement address
+  logic                            half_d;
+  logic           [      RowW-1:0] row_q;
+  logic           [      RowW-1:0] row_d;
+  logic           [      RowW-1:0] row_mirror_q;  // rows_max - row_q
+  logic           [      RowW-1:0] row_mirror_d;
+  logic           [      ColW-1:0] col_q;
+  logic           [      ColW-1:0] col_d;
+  logic                            inner_last_q;
+  logic                            inner_last_d;
+  logic                            outer_last_q;
+  logic                            outer_last_d;
 
   // Run settings
   // The scheduler samples the settings at start and holds them until every lane is idle,
   // so the engines of all lanes read them live.
-  logic       fast_col;
-  logic       complement;
-  logic [3:0] bg_mask;
-  logic       pause_en;  // retention is not zero
+  logic                            fast_col;
+  logic                            complement;
+  logic           [   BgMaskW-1:0] bg_mask;
+  logic                            pause_en;  // retention is not zero
 
   assign fast_col   = cfg_i.fast_col;
   assign complement = cfg_i.complement;
-  assign bg_mask    = (cfg_i.bg_mask == '0) ? 4'b0001 : cfg_i.bg_mask;
+  assign bg_mask    = (cfg_i.bg_mask == '0) ? BgMaskW'(1) : cfg_i.bg_mask;
   assign pause_en   = (cfg_i.retention != '0);
 
   // CONFIGURATION HELPERS
-  function automatic logic [OpW-1:0] last_op(input logic [2:0] num_ops);
+  // Case items assign a result instead of returning, so coverage counts each item
+  function automatic logic [OpW-1:0] last_op(input logic [NumOpsW-1:0] num_ops);
+    logic [OpW-1:0] last;
     unique case (num_ops)
-      3'd0, 3'd1: return OpW'(0);
-      3'd7: return OpW'(MaxElemOps - 1);
-      default: return OpW'(num_ops - 3'd1);
+      3'd0, 3'd1: last = OpW'(0);
+      3'd7: last = OpW'(MaxElemOps - 1);
+      default: last = OpW'(num_ops - 3'd1);
     endcase
+    return last;
   endfunction
 
   function automatic abr_uop_t elem_op(input abr_uop_t [MaxElemOps-1:0] ops,
                                        input logic [OpW-1:0] idx);
+    abr_uop_t op;
     unique case (idx)
-      3'd0: return ops[0];
-      3'd1: return ops[1];
-      3'd2: return ops[2];
-      3'd3: return ops[3];
-      3'd4: return ops[4];
-      default: return ops[5];
+      3'd0: op = ops[0];
+      3'd1: op = ops[1];
+      3'd2: op = ops[2];
+      3'd3: op = ops[3];
+      3'd4: op = ops[4];
+      default: op = ops[5];
     endcase
+    return op;
   endfunction
 
   // An empty list is never passed, so the column stripe needs no test of its own bit.
-  function automatic abr_bg_e lowest_bg(input logic [2:0] mask);
+  function automatic abr_bg_e lowest_bg(input logic [BgMaskW-2:0] mask);
     abr_bg_e bg;
     if (mask[0]) bg = BgSolid;
     else if (mask[1]) bg = BgChecker;
@@ -133,10 +150,10 @@ module abr_march_engine
   end
 
   // BACKGROUND LIST
-  logic [3:0] bg_above;
-  logic       bg_last;
+  logic [BgMaskW-1:0] bg_above;
+  logic               bg_last;
 
-  assign bg_above = bg_mask & (4'b1110 << bg_q);
+  assign bg_above = bg_mask & (~BgMaskW'(1) << bg_q);
   assign bg_last  = (bg_above == '0);
 
   // RUN GEOMETRY
@@ -254,7 +271,7 @@ module abr_march_engine
           stopped_d = 1'b0;
           test_d    = test_i;
           report_d  = report_i;
-          bg_d      = lowest_bg(bg_mask[2:0]);
+          bg_d      = lowest_bg(bg_mask[BgMaskW-2:0]);
           shape_d   = shape_i;
         end
       end
@@ -367,7 +384,7 @@ module abr_march_engine
               pc_d  = next_pc;
               cur_d = fetch_elem;
               if (cur_final) begin
-                bg_d = lowest_bg(bg_above[2:0]);
+                bg_d = lowest_bg(bg_above[BgMaskW-2:0]);
               end
               if (fetch_elem.pause && pause_en) begin
                 state_d     = EngPause;
