@@ -11,9 +11,9 @@ module abr_analyzer_merge
     /* verilator lint_on SYNCASYNCNET */
     input logic clear_i,
     input logic restart_i,
-    input logic [1:0] loc_cols_i,  // local spare columns of the shape
-    input logic [1:0] grp_rows_i,  // free global rows this block may use
-    input logic [1:0] grp_cols_i,  // free common columns
+    input logic [SpareCountW-1:0] loc_cols_i,  // local spare columns of the shape
+    input logic [SpareCountW-1:0] grp_rows_i,  // free global rows this block may use
+    input logic [SpareCountW-1:0] grp_cols_i,  // free common columns
     /* verilator lint_off UNUSEDSIGNAL */  // row addresses are used in the record decode
     input abr_spare_state_t spare_i,
     /* verilator lint_on UNUSEDSIGNAL */

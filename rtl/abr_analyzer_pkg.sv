@@ -11,6 +11,10 @@ package abr_analyzer_pkg;
   localparam int unsigned SlotW = 3;  // spare column slots, physical bits past the logical ones
   localparam int unsigned NeedW = 2;  // common columns a block needs, 3 for none that fits
   localparam int unsigned ExtraLevels = GlbRows + 1;
+  localparam int unsigned SpareCountW = 2;  // spares of one kind, 0 to 2
+  localparam int unsigned PassSizeW = 3;  // memories of one pass, 1 to 4
+  localparam int unsigned RepairPassW = 2;  // repair passes of a run
+  localparam int unsigned AnalysisCycleW = 16;  // analysis cycle count, saturating
 
   // Lowest spare that may still serve an address, after the spare serving it now. Rows rank
   // local 0, local 1, global 0, global 1; tag columns local 0, common 0, common 1.

@@ -11,7 +11,7 @@ module abr_analyzer_search
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                start_i,
     input  logic                                abort_i,
-    input  logic            [              1:0] loc_cols_i,
+    input  logic            [  SpareCountW-1:0] loc_cols_i,
     // Slot multiplexer
     input  logic            [       BlockW-1:0] slot_i,
     input  abr_slot_view_t  [ MemsPerGroup-1:0] view_i,

@@ -3,58 +3,58 @@
 
 module abr_lane_ctrl
   import abr_pkg::*;
+  import abr_analyzer_pkg::*;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // Scheduler
-    input  logic                                             launch_i,
-    input  logic          [MemsPerGroup-1:0]                 en_i,
-    input  logic          [             2:0]                 size_i,
-    input  abr_mode_e                                        mode_i,
-    input  logic          [             1:0]                 passes_i,
-    input  logic                                             stop_i,
-    input  logic          [        MemW-1:0]                 mem_base_i,
-    output logic                                             busy_o,
-    output logic                                             finish_o,
-    output logic                                             abort_o,
-    output logic          [MemsPerGroup-1:0]                 sel_o,
-    output logic          [MemsPerGroup-1:0]                 wr_o,
-    output abr_mem_info_t [MemsPerGroup-1:0]                 info_o,
-    output logic                                             unrep_o,
-    output logic                                             ana_valid_o,
-    output logic          [            15:0]                 ana_cycles_o,
+    input  logic                                               launch_i,
+    input  logic          [  MemsPerGroup-1:0]                 en_i,
+    input  logic          [     PassSizeW-1:0]                 size_i,
+    input  abr_mode_e                                          mode_i,
+    input  logic          [   RepairPassW-1:0]                 passes_i,
+    input  logic                                               stop_i,
+    input  logic          [          MemW-1:0]                 mem_base_i,
+    output logic                                               busy_o,
+    output logic                                               finish_o,
+    output logic                                               abort_o,
+    output logic          [  MemsPerGroup-1:0]                 sel_o,
+    output logic          [  MemsPerGroup-1:0]                 wr_o,
+    output abr_mem_info_t [  MemsPerGroup-1:0]                 info_o,
+    output logic                                               unrep_o,
+    output logic                                               ana_valid_o,
+    output logic          [AnalysisCycleW-1:0]                 ana_cycles_o,
     // March engine
-    output logic                                             eng_start_o,
-    output logic                                             eng_test_o,
-    output logic                                             eng_report_o,
-    output logic                                             eng_stop_o,
-    input  logic                                             eng_busy_i,
-    input  logic                                             eng_done_i,
+    output logic                                               eng_start_o,
+    output logic                                               eng_test_o,
+    output logic                                               eng_report_o,
+    output logic                                               eng_stop_o,
+    input  logic                                               eng_busy_i,
+    input  logic                                               eng_done_i,
     // Analyzers
-    output logic          [MemsPerGroup-1:0]                 an_clear_o,
-    output logic          [MemsPerGroup-1:0]                 an_restart_o,
-    output logic          [MemsPerGroup-1:0]                 an_analyze_o,
-    output logic          [MemsPerGroup-1:0]                 an_commit_o,
-    input  logic          [MemsPerGroup-1:0]                 an_done_i,
-    input  logic          [MemsPerGroup-1:0]                 an_unrep_i,
-    input  logic          [MemsPerGroup-1:0]                 an_early_i,
-    input  logic          [MemsPerGroup-1:0]                 an_fault_i,
-    input  abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row_i,
-    input  abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col_i,
+    output logic          [  MemsPerGroup-1:0]                 an_clear_o,
+    output logic          [  MemsPerGroup-1:0]                 an_restart_o,
+    output logic          [  MemsPerGroup-1:0]                 an_analyze_o,
+    output logic          [  MemsPerGroup-1:0]                 an_commit_o,
+    input  logic          [  MemsPerGroup-1:0]                 an_done_i,
+    input  logic          [  MemsPerGroup-1:0]                 an_unrep_i,
+    input  logic          [  MemsPerGroup-1:0]                 an_early_i,
+    input  logic          [  MemsPerGroup-1:0]                 an_fault_i,
+    input  abr_row_rep_t  [  MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row_i,
+    input  abr_col_rep_t  [  MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col_i,
     // Lane allocator, which also runs the local searches
-    output logic                                             group_o,
-    output logic                                             whole_o,
-    output logic                                             alloc_start_o,
-    input  abr_row_rep_t  [     GlbRows-1:0]                 glb_row_i,
-    input  abr_com_rep_t  [     ComCols-1:0]                 com_col_i,
+    output logic                                               group_o,
+    output logic                                               whole_o,
+    output logic                                               alloc_start_o,
+    input  abr_row_rep_t  [       GlbRows-1:0]                 glb_row_i,
+    input  abr_com_rep_t  [       ComCols-1:0]                 com_col_i,
     // Repair bus source
-    output abr_bus_req_t                                     bus_req_o,
-    input  logic                                             bus_gnt_i,
-    input  logic                                             bus_rsp_valid_i,
-    input  abr_bus_rsp_t                                     bus_rsp_i
+    output abr_bus_req_t                                       bus_req_o,
+    input  logic                                               bus_gnt_i,
+    input  logic                                               bus_rsp_valid_i,
+    input  abr_bus_rsp_t                                       bus_rsp_i
 );
 
-  localparam int unsigned SizeW = 3;
   localparam int unsigned SparesPerMem = MaxLocRows + MaxLocCols;
   localparam int unsigned LocPend = MemsPerGroup * SparesPerMem;
   localparam int unsigned NumPend = LocPend + GlbRows + ComCols;
@@ -79,8 +79,8 @@ module abr_lane_ctrl
 
   // First n set bits of a slot mask, the memories of one pass
   function automatic logic [MemsPerGroup-1:0] first_slots(input logic [MemsPerGroup-1:0] mask,
-                                                          input logic [SizeW-1:0] n);
-    logic [SizeW-1:0] taken;
+                                                          input logic [PassSizeW-1:0] n);
+    logic [PassSizeW-1:0] taken;
     first_slots = '0;
     taken       = '0;
     for (int s = 0; s < MemsPerGroup; s++) begin
@@ -100,17 +100,17 @@ module abr_lane_ctrl
 
   lane_state_e state_d, state_q;
   logic [MemsPerGroup-1:0] en_d, en_q;
-  logic [SizeW-1:0] size_d, size_q;
+  logic [PassSizeW-1:0] size_d, size_q;
   logic [MemsPerGroup-1:0] todo_d, todo_q;  // slots not yet run in this phase
   logic [MemsPerGroup-1:0] run_d, run_q;  // slots of this phase
   logic [MemsPerGroup-1:0] sel_d, sel_q;
   logic [MemsPerGroup-1:0] done_seen_d, done_seen_q;
   logic test_d, test_q;
-  logic [1:0] round_d, round_q;  // repair passes done
+  logic [RepairPassW-1:0] round_d, round_q;  // repair passes done
   logic busy_seen_d, busy_seen_q;
   logic eng_stop_d, eng_stop_q;
   logic [DrainW-1:0] drain_d, drain_q;
-  logic [15:0] ana_cnt_d, ana_cnt_q;
+  logic [AnalysisCycleW-1:0] ana_cnt_d, ana_cnt_q;
   logic ana_valid_d, ana_valid_q;
   logic [NumPend-1:0] pend_d, pend_q;
   logic [OutW-1:0] out_d, out_q;  // records awaiting an answer
@@ -455,7 +455,7 @@ module abr_lane_ctrl
 
   // ASSERTIONS
   `ABR_ASSERT(LaunchWhenIdle_A, launch_i |-> state_q == LcIdle)
-  `ABR_ASSERT(PassSize_A, launch_i |-> size_i != '0 && size_i <= SizeW'(MemsPerGroup))
+  `ABR_ASSERT(PassSize_A, launch_i |-> size_i != '0 && size_i <= PassSizeW'(MemsPerGroup))
   `ABR_ASSERT(ReqHeld_A, bus_req_o.valid && !bus_gnt_i |=> bus_req_o.valid && $stable(bus_req_o.rec
                                                                                          ))
   `ABR_ASSERT(RepairAccepted_A, bus_rsp_valid_i |-> !bus_rsp_i.refuse)

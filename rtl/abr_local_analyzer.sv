@@ -39,12 +39,12 @@ module abr_local_analyzer
 );
 
   // SHAPE
-  abr_shape_e            shape_q;
-  logic       [RowW-1:0] rows;
-  logic       [BitW-1:0] bits;
-  logic       [     1:0] loc_cols;
-  logic       [     1:0] slots;
-  logic                  is_tag;
+  abr_shape_e                   shape_q;
+  logic       [       RowW-1:0] rows;
+  logic       [       BitW-1:0] bits;
+  logic       [SpareCountW-1:0] loc_cols;
+  logic       [            1:0] slots;
+  logic                         is_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) shape_q <= ShapeTag;
@@ -271,7 +271,7 @@ module abr_local_analyzer
   end
 
   // Group spares the must-repair limits and the early verdict count
-  logic [1:0] grp_rows, grp_cols;
+  logic [SpareCountW-1:0] grp_rows, grp_cols;
 
   always_comb begin
     grp_rows = '0;
