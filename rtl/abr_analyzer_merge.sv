@@ -56,17 +56,22 @@ module abr_analyzer_merge
   // STATE
   // Entry and column fields other than the valid bits are qualified by them and have no
   // reset or clear.
-  abr_row_entry_t [BitmapDepth-1:0] ent_d, ent_q;
-  abr_col_entry_t [ColTableDepth-1:0] col_d, col_q;
+  abr_row_entry_t    [  BitmapDepth-1:0] ent_d;
+  abr_row_entry_t    [  BitmapDepth-1:0] ent_q;
+  abr_col_entry_t    [ColTableDepth-1:0] col_d;
+  abr_col_entry_t    [ColTableDepth-1:0] col_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the valid bits are kept apart
-  abr_row_entry_t [  BitmapDepth-1:0] ent_data_q;
-  abr_col_entry_t [ColTableDepth-1:0] col_data_q;
+  abr_row_entry_t    [  BitmapDepth-1:0] ent_data_q;
+  abr_col_entry_t    [ColTableDepth-1:0] col_data_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [  BitmapDepth-1:0] ent_valid_q;
-  logic           [ColTableDepth-1:0] col_valid_q;
-  abr_spare_defect_t defect_d, defect_q;
-  logic early_d, early_q;
-  logic [ColTableDepth-1:0] col_full_d, col_full_q;  // one more failing row makes it must-repair
+  logic              [  BitmapDepth-1:0] ent_valid_q;
+  logic              [ColTableDepth-1:0] col_valid_q;
+  abr_spare_defect_t                     defect_d;
+  abr_spare_defect_t                     defect_q;
+  logic                                  early_d;
+  logic                                  early_q;
+  logic              [ColTableDepth-1:0] col_full_d;  // one more failing row makes it must-repair
+  logic              [ColTableDepth-1:0] col_full_q;
 
   // SPARE LIMITS
   // Free spares that could still take a must-repair row or column, group spares included.
@@ -74,11 +79,16 @@ module abr_analyzer_merge
   // valid.
   localparam int unsigned FreeW = 3;
 
-  logic [FreeW-1:0] rows_free, cols_free;
-  logic [1:0] row_limit_d, row_limit_q;
-  logic [FreeW-1:0] row_room_d, row_room_q;  // rows a column may still fail on
-  logic [EntryIdW:0] must_rows_q, must_rows_d;
-  logic [ColIdW:0] must_cols_q, must_cols_d;
+  logic [ FreeW-1:0] rows_free;
+  logic [ FreeW-1:0] cols_free;
+  logic [       1:0] row_limit_d;
+  logic [       1:0] row_limit_q;
+  logic [ FreeW-1:0] row_room_d;  // rows a column may still fail on
+  logic [ FreeW-1:0] row_room_q;
+  logic [EntryIdW:0] must_rows_q;
+  logic [EntryIdW:0] must_rows_d;
+  logic [  ColIdW:0] must_cols_q;
+  logic [  ColIdW:0] must_cols_d;
 
   always_comb begin
     rows_free = FreeW'(grp_rows_i);
@@ -95,8 +105,9 @@ module abr_analyzer_merge
   // The record is registered once after its decode and looked up and merged in the next
   // cycle against the tables as the record ahead of it left them, so no lookup result is
   // forwarded.
-  logic rec_valid_q;
-  abr_merge_rec_t rec_q, rec;
+  logic           rec_valid_q;
+  abr_merge_rec_t rec_q;
+  abr_merge_rec_t rec;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rec_valid_q <= 1'b0;
@@ -113,26 +124,64 @@ module abr_analyzer_merge
   end
 
   // STAGE 2: LOOKUP AND MERGE
-  logic [BitmapDepth-1:0] row_hit;
-  logic [ColTableDepth-1:0] lo_hit, hi_hit;
+  logic      [  BitmapDepth-1:0] row_hit;
+  logic      [ColTableDepth-1:0] lo_hit;
+  logic      [ColTableDepth-1:0] hi_hit;
 
-  logic normal, spare_rec, spare_idx;
-  logic [BitmapDepth-1:0] ent_known, ent_free, ent_target;
-  logic ent_found, cur_live, was_must, cur_must;
+  logic                          normal;
+  logic                          spare_rec;
+  logic                          spare_idx;
+  logic      [  BitmapDepth-1:0] ent_known;
+  logic      [  BitmapDepth-1:0] ent_free;
+  logic      [  BitmapDepth-1:0] ent_target;
+  logic                          ent_found;
+  logic                          cur_live;
+  logic                          was_must;
+  logic                          cur_must;
   logic      [ColTableDepth-1:0] cur_cols;
   logic      [        SlotW-1:0] cur_slot;
   abr_prio_e                     cur_prio;
   logic                          want_cols;
-  logic [ColTableDepth-1:0] lo_known, hi_known, col_free, free_first, free_second;
-  logic lo_new, hi_new, lo_ok, hi_ok, col_full;
-  logic [ColTableDepth-1:0] lo_id, hi_id, rec_cols, old_cols, count_inc, col_alloc;
-  logic [ColTableDepth-1:0] col_must_q, col_must_new, row_cols_new, live_new;
-  logic lo_in_row, hi_in_row, lo_is_must, hi_is_must, lo_is_full, hi_is_full;
-  logic lo_inc, hi_inc, lo_must, hi_must, row_over, fixed_must;
-  logic [ColTableDepth-1:0] count_dec;
-  logic [    RowCountW-1:0] col_rows_new[ColTableDepth];
-  logic becomes_must, must_now, need_entry, keep_slot, overflow;
-  logic [SlotW-1:0] slot_reject;
+  logic      [ColTableDepth-1:0] lo_known;
+  logic      [ColTableDepth-1:0] hi_known;
+  logic      [ColTableDepth-1:0] col_free;
+  logic      [ColTableDepth-1:0] free_first;
+  logic      [ColTableDepth-1:0] free_second;
+  logic                          lo_new;
+  logic                          hi_new;
+  logic                          lo_ok;
+  logic                          hi_ok;
+  logic                          col_full;
+  logic      [ColTableDepth-1:0] lo_id;
+  logic      [ColTableDepth-1:0] hi_id;
+  logic      [ColTableDepth-1:0] rec_cols;
+  logic      [ColTableDepth-1:0] old_cols;
+  logic      [ColTableDepth-1:0] count_inc;
+  logic      [ColTableDepth-1:0] col_alloc;
+  logic      [ColTableDepth-1:0] col_must_q;
+  logic      [ColTableDepth-1:0] col_must_new;
+  logic      [ColTableDepth-1:0] row_cols_new;
+  logic      [ColTableDepth-1:0] live_new;
+  logic                          lo_in_row;
+  logic                          hi_in_row;
+  logic                          lo_is_must;
+  logic                          hi_is_must;
+  logic                          lo_is_full;
+  logic                          hi_is_full;
+  logic                          lo_inc;
+  logic                          hi_inc;
+  logic                          lo_must;
+  logic                          hi_must;
+  logic                          row_over;
+  logic                          fixed_must;
+  logic      [ColTableDepth-1:0] count_dec;
+  logic      [    RowCountW-1:0] col_rows_new [ColTableDepth];
+  logic                          becomes_must;
+  logic                          must_now;
+  logic                          need_entry;
+  logic                          keep_slot;
+  logic                          overflow;
+  logic      [        SlotW-1:0] slot_reject;
 
   always_comb begin
     normal    = rec.valid && !rec.spare;
@@ -409,7 +458,10 @@ module abr_analyzer_merge
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic unique_rows, unique_cols, counts_ok, entries_ok;
+  logic unique_rows;
+  logic unique_cols;
+  logic counts_ok;
+  logic entries_ok;
 
   always_comb begin
     unique_rows = 1'b1;

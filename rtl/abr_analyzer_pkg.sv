@@ -168,4 +168,60 @@ package abr_analyzer_pkg;
     abr_group_col_t [ComCols-1:0]      grp_col;
   } abr_search_rsp_t;
 
+  // CONTROL STATES
+  // Local analyzer slot
+  typedef enum logic [1:0] {
+    StCollect,
+    StDrain,
+    StReady,
+    StFinish
+  } abr_analyzer_state_e;
+
+  // Lane search
+  typedef enum logic [2:0] {
+    StIdle,
+    StSearch,
+    StAssign,
+    StCheck,
+    StDone
+  } abr_search_state_e;
+
+  // Group allocator
+  typedef enum logic [4:0] {
+    AlIdle,
+    AlWait,
+    AlLocal,
+    AlLocalWait,
+    AlWalk,
+    AlWalkProbe,
+    AlWalkEnd,
+    AlChoose,
+    AlProbe,
+    AlLoad,
+    AlStart,
+    AlSearchWait,
+    AlCombine,
+    AlFinal,
+    AlJudge,
+    AlNext,
+    AlDone
+  } abr_alloc_state_e;
+
+  // Lane control
+  typedef enum logic [3:0] {
+    LcIdle,
+    LcClear,
+    LcLaunch,
+    LcMarch,
+    LcDrain,
+    LcAnalyze,
+    LcWait,
+    LcDecide,
+    LcSend,
+    LcCommit,
+    LcRestart,
+    LcFinish,
+    LcAbort
+  } abr_lane_state_e;
+
 endpackage

@@ -39,15 +39,8 @@ module abr_analyzer_search
   endfunction
 
   // STATES
-  typedef enum logic [2:0] {
-    StIdle,
-    StSearch,
-    StAssign,
-    StCheck,
-    StDone
-  } abr_search_state_e;
-
-  abr_search_state_e state_d, state_q;
+  abr_search_state_e                     state_d;
+  abr_search_state_e                     state_q;
 
   // SLOT MULTIPLEXER
   // The allocator holds the slot for a whole search, and a slot takes no record while
@@ -69,16 +62,32 @@ module abr_analyzer_search
   end
 
   // FIXED INPUTS OF THE SEARCH
-  logic [BitmapDepth-1:0] ent_valid, ent_must, ent_free_row, ent_high, ent_none;
-  logic [BitmapDepth-1:0] ent_group, ent_top, ent_row_ok, ent_elig, must_eff;
-  logic [ColTableDepth-1:0] col_must, col_any, col_high, col_none, col_other, col_top, col_dead;
-  logic [BitmapDepth-1:0] excl_d, excl_q;  // entries on the global rows of the choice
-  logic grp_q, score_q;
-  logic [           1:0] grp_use;  // local spare rows of a group candidate
-  logic                  grp_fit;
-  logic [MaxLocRows-1:0] row_avail;
-  logic [           1:0] rows_avail;
-  logic [    EntryIdW:0] must_count;
+  logic [  BitmapDepth-1:0] ent_valid;
+  logic [  BitmapDepth-1:0] ent_must;
+  logic [  BitmapDepth-1:0] ent_free_row;
+  logic [  BitmapDepth-1:0] ent_high;
+  logic [  BitmapDepth-1:0] ent_none;
+  logic [  BitmapDepth-1:0] ent_group;
+  logic [  BitmapDepth-1:0] ent_top;
+  logic [  BitmapDepth-1:0] ent_row_ok;
+  logic [  BitmapDepth-1:0] ent_elig;
+  logic [  BitmapDepth-1:0] must_eff;
+  logic [ColTableDepth-1:0] col_must;
+  logic [ColTableDepth-1:0] col_any;
+  logic [ColTableDepth-1:0] col_high;
+  logic [ColTableDepth-1:0] col_none;
+  logic [ColTableDepth-1:0] col_other;
+  logic [ColTableDepth-1:0] col_top;
+  logic [ColTableDepth-1:0] col_dead;
+  logic [  BitmapDepth-1:0] excl_d;  // entries on the global rows of the choice
+  logic [  BitmapDepth-1:0] excl_q;
+  logic                     grp_q;
+  logic                     score_q;
+  logic [              1:0] grp_use;  // local spare rows of a group candidate
+  logic                     grp_fit;
+  logic [   MaxLocRows-1:0] row_avail;
+  logic [              1:0] rows_avail;
+  logic [       EntryIdW:0] must_count;
 
   always_comb begin
     for (int unsigned e = 0; e < BitmapDepth; e++) begin
@@ -114,14 +123,23 @@ module abr_analyzer_search
   // CANDIDATE ENUMERATION
   // Candidates come in order of extra rows beyond the must-repair rows (none, one entry,
   // then pairs), entries in ascending index, one per cycle.
-  logic [1:0] extra_d, extra_q;
-  logic [EntryIdW-1:0] first_d, first_q, second_d, second_q;
-  logic enum_last, enum_end;
-  logic cand_valid_d, cand_valid_q;
-  logic [BitmapDepth-1:0] cand_d, cand_q;
-  logic [1:0] cand_rows_d, cand_rows_q;
-  logic [BitmapDepth:0] mask_d, mask_q;  // group sweep over every set of eligible entries
-  logic [BitmapDepth:0] mask_next;
+  logic [            1:0] extra_d;
+  logic [            1:0] extra_q;
+  logic [   EntryIdW-1:0] first_d;
+  logic [   EntryIdW-1:0] first_q;
+  logic [   EntryIdW-1:0] second_d;
+  logic [   EntryIdW-1:0] second_q;
+  logic                   enum_last;
+  logic                   enum_end;
+  logic                   cand_valid_d;
+  logic                   cand_valid_q;
+  logic [BitmapDepth-1:0] cand_d;
+  logic [BitmapDepth-1:0] cand_q;
+  logic [            1:0] cand_rows_d;
+  logic [            1:0] cand_rows_q;
+  logic [  BitmapDepth:0] mask_d;  // group sweep over every set of eligible entries
+  logic [  BitmapDepth:0] mask_q;
+  logic [  BitmapDepth:0] mask_next;
 
   always_comb begin
     mask_d       = mask_q;
@@ -191,10 +209,11 @@ module abr_analyzer_search
 
   function automatic abr_option_t eval_option(input logic [ColTableDepth-1:0] base,
                                               input logic [MaxLocRows-1:0] use_rows);
-    logic [ColTableDepth-1:0] cols;
-    logic [   MaxLocRows-1:0] rejected;
-    logic [CountW-1:0] n_any, n_high;
-    abr_option_t result;
+    logic        [ColTableDepth-1:0] cols;
+    logic        [   MaxLocRows-1:0] rejected;
+    logic        [       CountW-1:0] n_any;
+    logic        [       CountW-1:0] n_high;
+    abr_option_t                     result;
     cols = base;
     for (int unsigned i = 0; i < MaxLocRows; i++) begin
       if (use_rows[i]) cols |= defect.row_cols[i];
@@ -222,25 +241,31 @@ module abr_analyzer_search
 
   // The candidate's base columns and spare rows are registered, and the options are
   // evaluated a cycle later while the next candidate is prepared.
-  logic [ColTableDepth-1:0] base_cols;
-  logic [       EntryIdW:0] cand_high;
-  logic cand_none, rows_a_ok, rows_b_ok;
-  logic [MaxLocRows-1:0] use_a;
-  logic [    EntryIdW:0] grp_x;
-  logic                  grp_shape;
+  logic        [ColTableDepth-1:0] base_cols;
+  logic        [       EntryIdW:0] cand_high;
+  logic                            cand_none;
+  logic                            rows_a_ok;
+  logic                            rows_b_ok;
+  logic        [   MaxLocRows-1:0] use_a;
+  logic        [       EntryIdW:0] grp_x;
+  logic                            grp_shape;
 
   // Evaluation stage
-  logic ev_valid_q, ev_a_ok_q, ev_b_ok_q, ev_shape_q;
-  logic [  BitmapDepth-1:0] ev_cand_q;
-  logic [ColTableDepth-1:0] ev_base_q;
-  logic [   MaxLocRows-1:0] ev_use_q;
-  logic [       EntryIdW:0] ev_x_q;
+  logic                            ev_valid_q;
+  logic                            ev_a_ok_q;
+  logic                            ev_b_ok_q;
+  logic                            ev_shape_q;
+  logic        [  BitmapDepth-1:0] ev_cand_q;
+  logic        [ColTableDepth-1:0] ev_base_q;
+  logic        [   MaxLocRows-1:0] ev_use_q;
+  logic        [       EntryIdW:0] ev_x_q;
 
-  abr_option_t opt_a, opt_b;
-  logic                     eval_ok;
-  logic [   MaxLocRows-1:0] eval_use;
-  logic [ColTableDepth-1:0] eval_cols;
-  logic [   MaxLocCols-1:0] eval_avail;
+  abr_option_t                     opt_a;
+  abr_option_t                     opt_b;
+  logic                            eval_ok;
+  logic        [   MaxLocRows-1:0] eval_use;
+  logic        [ColTableDepth-1:0] eval_cols;
+  logic        [   MaxLocCols-1:0] eval_avail;
 
   always_comb begin
     base_cols = col_must;
@@ -286,11 +311,20 @@ module abr_analyzer_search
   // columns; a column on common column 0 needs common column 1.
   localparam int unsigned KeyW = NeedW + 1;
 
-  logic [EntryIdW:0] grp_rows, grp_group, grp_high, grp_loc, grp_loc_any, grp_local;
-  logic [CountW-1:0] grp_any, grp_other, grp_top_cols, grp_need_raw;
-  logic [NeedW-1:0] grp_need;
-  logic grp_top, grp_valid;
-  logic [KeyW-1:0] grp_key;
+  logic [EntryIdW:0] grp_rows;
+  logic [EntryIdW:0] grp_group;
+  logic [EntryIdW:0] grp_high;
+  logic [EntryIdW:0] grp_loc;
+  logic [EntryIdW:0] grp_loc_any;
+  logic [EntryIdW:0] grp_local;
+  logic [CountW-1:0] grp_any;
+  logic [CountW-1:0] grp_other;
+  logic [CountW-1:0] grp_top_cols;
+  logic [CountW-1:0] grp_need_raw;
+  logic [ NeedW-1:0] grp_need;
+  logic              grp_top;
+  logic              grp_valid;
+  logic [  KeyW-1:0] grp_key;
 
   function automatic logic [EntryIdW:0] min_entries(input logic [EntryIdW:0] a,
                                                     input logic [EntryIdW:0] b);
@@ -337,7 +371,8 @@ module abr_analyzer_search
   end
 
   // Fewest common columns for each count of extra rows, kept over a scoring sweep
-  logic [ExtraLevels-1:0][KeyW-1:0] best_d, best_q;
+  logic [ExtraLevels-1:0][KeyW-1:0] best_d;
+  logic [ExtraLevels-1:0][KeyW-1:0] best_q;
 
   always_comb begin
     best_d = best_q;
@@ -364,18 +399,25 @@ module abr_analyzer_search
   end
 
   // SOLUTION
-  logic sol_found_d, sol_found_q;
-  logic [BitmapDepth-1:0] sol_rows_d, sol_rows_q;
-  logic [MaxLocRows-1:0] sol_use_d, sol_use_q;
-  logic [ColTableDepth-1:0] sol_cols_d, sol_cols_q;
-  logic [MaxLocCols-1:0] sol_avail_d, sol_avail_q;
+  logic                     sol_found_d;
+  logic                     sol_found_q;
+  logic [  BitmapDepth-1:0] sol_rows_d;
+  logic [  BitmapDepth-1:0] sol_rows_q;
+  logic [   MaxLocRows-1:0] sol_use_d;
+  logic [   MaxLocRows-1:0] sol_use_q;
+  logic [ColTableDepth-1:0] sol_cols_d;
+  logic [ColTableDepth-1:0] sol_cols_q;
+  logic [   MaxLocCols-1:0] sol_avail_d;
+  logic [   MaxLocCols-1:0] sol_avail_q;
 
   // WALK
   // Walks every stored entry and then every column of the table, first to assign the
   // spares and then to check the assignment.
   localparam int unsigned WalkW = $clog2(BitmapDepth + ColTableDepth);
-  logic [WalkW-1:0] walk_d, walk_q;
-  logic walk_last, walk_rows;
+  logic            [   WalkW-1:0] walk_d;
+  logic            [   WalkW-1:0] walk_q;
+  logic                           walk_last;
+  logic                           walk_rows;
   abr_view_entry_t                walk_ent;
   abr_view_col_t                  walk_col;
   logic            [  ColIdW-1:0] walk_col_id;
@@ -397,11 +439,21 @@ module abr_analyzer_search
   // takes local row 1 ahead of the others, the others fill the local rows from spare 0,
   // and the rest are extra rows. The local column takes the first column that any spare
   // may serve, and the rest go to common columns.
-  abr_row_rep_t [MaxLocRows-1:0] new_row_d, new_row_q;
-  abr_col_rep_t [MaxLocCols-1:0] new_col_d, new_col_q;
-  abr_row_rep_t [GlbRows-1:0] grp_ext_d, grp_ext_q;
-  abr_group_col_t [ComCols-1:0] grp_cols_d, grp_cols_q;
-  logic high_first, pick_row, pick_col, walk_high, walk_any, row_slot, col_slot;
+  abr_row_rep_t   [MaxLocRows-1:0] new_row_d;
+  abr_row_rep_t   [MaxLocRows-1:0] new_row_q;
+  abr_col_rep_t   [MaxLocCols-1:0] new_col_d;
+  abr_col_rep_t   [MaxLocCols-1:0] new_col_q;
+  abr_row_rep_t   [   GlbRows-1:0] grp_ext_d;
+  abr_row_rep_t   [   GlbRows-1:0] grp_ext_q;
+  abr_group_col_t [   ComCols-1:0] grp_cols_d;
+  abr_group_col_t [   ComCols-1:0] grp_cols_q;
+  logic                            high_first;
+  logic                            pick_row;
+  logic                            pick_col;
+  logic                            walk_high;
+  logic                            walk_any;
+  logic                            row_slot;
+  logic                            col_slot;
 
   always_comb begin
     new_row_d  = new_row_q;
@@ -454,13 +506,19 @@ module abr_analyzer_search
   // CHECK
   // Walks every stored entry and then every column of the table against the assigned
   // addresses, independently of how the candidate was scored.
-  logic [ColTableDepth-1:0] needed_d, needed_q;
-  logic check_fail_d, check_fail_q;
-  logic row_covered, col_required, col_covered, static_ok, twice;
-  logic [MaxLocRows-1:0] row_match;
-  logic [   GlbRows-1:0] ext_match;
-  logic [MaxLocCols-1:0] col_match;
-  logic [   ComCols-1:0] com_match;
+  logic [ColTableDepth-1:0] needed_d;
+  logic [ColTableDepth-1:0] needed_q;
+  logic                     check_fail_d;
+  logic                     check_fail_q;
+  logic                     row_covered;
+  logic                     col_required;
+  logic                     col_covered;
+  logic                     static_ok;
+  logic                     twice;
+  logic [   MaxLocRows-1:0] row_match;
+  logic [      GlbRows-1:0] ext_match;
+  logic [   MaxLocCols-1:0] col_match;
+  logic [      ComCols-1:0] com_match;
   localparam int unsigned MatchW = MaxLocRows + GlbRows;
   logic [MatchW-1:0] walk_hits;
 

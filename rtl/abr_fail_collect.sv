@@ -17,7 +17,8 @@ module abr_fail_collect
   localparam int unsigned AlignDepth = RecLat - 1;  // engine command to collar summary
 
   // COMMAND ALIGNMENT
-  abr_cmd_t [AlignDepth-1:0] cmd_d, cmd_q;
+  abr_cmd_t [AlignDepth-1:0] cmd_d;
+  abr_cmd_t [AlignDepth-1:0] cmd_q;
 
   always_comb begin
     cmd_d[0] = cmd_i;
@@ -50,7 +51,8 @@ module abr_fail_collect
   end
 
   // RECORDS
-  abr_fail_rec_t [MemsPerGroup-1:0] rec_d, rec_q;
+  abr_fail_rec_t [MemsPerGroup-1:0] rec_d;
+  abr_fail_rec_t [MemsPerGroup-1:0] rec_q;
 
   always_comb begin
     for (int unsigned s = 0; s < MemsPerGroup; s++) begin
@@ -83,8 +85,9 @@ module abr_fail_collect
 
 `ifdef ABR_COLLECT_CHECKS
   for (genvar s = 0; s < MemsPerGroup; s++) begin : g_check
-    abr_fail_sum_t sum_slot, sum_seen_q;
-    logic owed_q;
+    abr_fail_sum_t sum_slot;
+    abr_fail_sum_t sum_seen_q;
+    logic          owed_q;
     assign sum_slot = sum_i[int'(group_i)*MemsPerGroup+s];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -41,35 +41,25 @@ module abr_group_allocator
   localparam int unsigned Vectors = 15;  // ways to hand at most two extra rows to the blocks
   localparam int unsigned VectorW = $clog2(Vectors + 1);
 
-  typedef enum logic [4:0] {
-    AlIdle,
-    AlWait,
-    AlLocal,
-    AlLocalWait,
-    AlWalk,
-    AlWalkProbe,
-    AlWalkEnd,
-    AlChoose,
-    AlProbe,
-    AlLoad,
-    AlStart,
-    AlSearchWait,
-    AlCombine,
-    AlFinal,
-    AlJudge,
-    AlNext,
-    AlDone
-  } abr_alloc_state_e;
-
-  abr_alloc_state_e state_d, state_q;
-  logic [CycW-1:0] cycles_q;
-  logic [MemsPerGroup-1:0] run_q, left_d, left_q, found_d, found_q;
-  logic group_q, final_q;
-  logic ok_d, ok_q, capped_d, capped_q;
+  abr_alloc_state_e                    state_d;
+  abr_alloc_state_e                    state_q;
+  logic             [        CycW-1:0] cycles_q;
+  logic             [MemsPerGroup-1:0] run_q;
+  logic             [MemsPerGroup-1:0] left_d;
+  logic             [MemsPerGroup-1:0] left_q;
+  logic             [MemsPerGroup-1:0] found_d;
+  logic             [MemsPerGroup-1:0] found_q;
+  logic                                group_q;
+  logic                                final_q;
+  logic                                ok_d;
+  logic                                ok_q;
+  logic                                capped_d;
+  logic                                capped_q;
 
   // Slot the search serves: the lowest block left in this round, registered so that the
   // slot multiplexer is driven from a flop
-  logic [BlockW-1:0] cur, cur_d;
+  logic             [      BlockW-1:0] cur_q;
+  logic             [      BlockW-1:0] cur_d;
 
   always_comb begin
     cur_d = '0;
@@ -83,10 +73,13 @@ module abr_group_allocator
   logic [     ComCols-1:0]              com_free;
   logic [MemsPerGroup-1:0][ComCols-1:0] com_ok;  // common column sound in the block
   logic [             1:0]              glb_count;
-  logic whole, all_ready, any_early;
+  logic                                 whole;
+  logic                                 all_ready;
+  logic                                 any_early;
 
   always_comb begin
-    logic [GlbRows-1:0] used, bad;
+    logic [GlbRows-1:0] used;
+    logic [GlbRows-1:0] bad;
     logic [ComCols-1:0] com_used;
     used      = '0;
     bad       = '0;
@@ -114,18 +107,23 @@ module abr_group_allocator
   // gathered by walking every entry of every block and probing the later blocks with it.
   // A line first met in its lowest block sees every other block, so the later probes
   // give its full count.
-  logic [Lines-1:0] line_valid_q, line_top_q;
+  logic [   Lines-1:0]              line_valid_q;
+  logic [   Lines-1:0]              line_top_q;
   logic [   Lines-1:0][LogRowW-1:0] line_row_q;
   logic [  BlockW-1:0]              walk_block_q;
   logic [EntryIdW-1:0]              walk_entry_q;
-  logic walk_last, walk_end_q;
-  logic [BlockW:0] probe_block_q;
-  logic probe_valid_q, probe_top_q;
-  logic [LogRowW-1:0] probe_row_q;
-  logic [        2:0] probe_hits_q;
-  logic [        2:0] probe_hits;
-  logic probe_top, probe_known, add_line;
-  logic [Lines-1:0] line_free_first;
+  logic                             walk_last;
+  logic                             walk_end_q;
+  logic [    BlockW:0]              probe_block_q;
+  logic                             probe_valid_q;
+  logic                             probe_top_q;
+  logic [ LogRowW-1:0]              probe_row_q;
+  logic [         2:0]              probe_hits_q;
+  logic [         2:0]              probe_hits;
+  logic                             probe_top;
+  logic                             probe_known;
+  logic                             add_line;
+  logic [   Lines-1:0]              line_free_first;
 
   always_comb begin
     probe_hits  = probe_hits_q;
@@ -149,12 +147,14 @@ module abr_group_allocator
   // Each pair of listed lines, then each line, then none, so that a word line failing in
   // several blocks goes to one global row when it fits. A line on global row 0 needs
   // global row 1.
-  logic [1:0] choice_size_q;
-  logic [LineW-1:0] choice_a_q, choice_b_q;
-  logic [LineW:0] line_count;
-  logic choice_ok, choice_last;
-  logic [1:0] choice_first;
-  logic [1:0] extra_max;
+  logic [      1:0] choice_size_q;
+  logic [LineW-1:0] choice_a_q;
+  logic [LineW-1:0] choice_b_q;
+  logic [  LineW:0] line_count;
+  logic             choice_ok;
+  logic             choice_last;
+  logic [      1:0] choice_first;
+  logic [      1:0] extra_max;
 
   always_comb begin
     line_count = '0;
@@ -201,9 +201,14 @@ module abr_group_allocator
   endfunction
 
   always_comb begin
-    logic [2:0] extra_sum, need_sum;
-    logic [BlockW-1:0] first_block, second_block;
-    logic have_first, have_second, too_many, extra_ok;
+    logic [       2:0] extra_sum;
+    logic [       2:0] need_sum;
+    logic [BlockW-1:0] first_block;
+    logic [BlockW-1:0] second_block;
+    logic              have_first;
+    logic              have_second;
+    logic              too_many;
+    logic              extra_ok;
     vec_extra = vector_extra(vector_q);
     extra_sum = '0;
     need_sum  = '0;
@@ -274,8 +279,12 @@ module abr_group_allocator
   logic [     ComCols-1:0][BlockW-1:0] sel_com_block_q;
 
   // CONTROL
-  logic vector_last, capped, search_done, judge_ok;
-  logic assign_ok, assign_ok_q;
+  logic                                vector_last;
+  logic                                capped;
+  logic                                search_done;
+  logic                                judge_ok;
+  logic                                assign_ok;
+  logic                                assign_ok_q;
 
   always_comb begin
     search_done = search_i.done;
@@ -308,9 +317,9 @@ module abr_group_allocator
       AlLocal: state_d = AlLocalWait;
       AlLocalWait: begin
         if (search_done) begin
-          found_d[cur] = search_i.found;
-          left_d[cur]  = 1'b0;
-          state_d      = (left_d == '0) ? AlDone : AlLocal;
+          found_d[cur_q] = search_i.found;
+          left_d[cur_q]  = 1'b0;
+          state_d        = (left_d == '0) ? AlDone : AlLocal;
         end
       end
 
@@ -334,7 +343,7 @@ module abr_group_allocator
       AlStart: state_d = AlSearchWait;
       AlSearchWait: begin
         if (search_done) begin
-          left_d[cur] = 1'b0;
+          left_d[cur_q] = 1'b0;
           if (final_q && !search_i.found) state_d = AlJudge;
           else if (left_d != '0) state_d = AlLoad;
           else state_d = final_q ? AlJudge : AlCombine;
@@ -380,7 +389,7 @@ module abr_group_allocator
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= AlIdle;
-      cur             <= '0;
+      cur_q           <= '0;
       cycles_q        <= '0;
       run_q           <= '0;
       group_q         <= 1'b0;
@@ -407,7 +416,7 @@ module abr_group_allocator
       sel_com_block_q <= '0;
     end else begin
       state_q  <= state_d;
-      cur      <= cur_d;
+      cur_q    <= cur_d;
       left_q   <= left_d;
       found_q  <= found_d;
       ok_q     <= ok_d;
@@ -516,8 +525,8 @@ module abr_group_allocator
   // Scores are read only for blocks in the run, once every block has one
   always_ff @(posedge clk_i) begin
     if (state_q == AlSearchWait && !final_q && search_done) begin
-      need_q[cur]     <= search_i.need;
-      need_top_q[cur] <= search_i.need_top;
+      need_q[cur_q]     <= search_i.need;
+      need_top_q[cur_q] <= search_i.need_top;
     end
   end
 
@@ -528,8 +537,10 @@ module abr_group_allocator
   // take global rows in the same way, two blocks asking for one word line sharing a
   // global row, and the common columns the decision gives it take its columns; a block
   // with two takes its column on common 0 with common 1.
-  abr_row_rep_t [GlbRows-1:0] glb_row, glb_row_q;
-  abr_com_rep_t [ComCols-1:0] com_col, com_col_q;
+  abr_row_rep_t [GlbRows-1:0] glb_row;
+  abr_row_rep_t [GlbRows-1:0] glb_row_q;
+  abr_com_rep_t [ComCols-1:0] com_col;
+  abr_com_rep_t [ComCols-1:0] com_col_q;
 
   function automatic logic row_taken(input abr_row_rep_t [GlbRows-1:0] rows,
                                      input logic [LogRowW-1:0] row);
@@ -537,8 +548,10 @@ module abr_group_allocator
   endfunction
 
   always_comb begin
-    logic [LogRowW-1:0] want_row;
-    logic want, two, has_com;
+    logic           [LogRowW-1:0] want_row;
+    logic                         want;
+    logic                         two;
+    logic                         has_com;
     abr_group_col_t [ComCols-1:0] cols;
     two       = sel_com_en_q == 2'b11 && sel_com_block_q[0] == sel_com_block_q[1];
     cols      = search_i.grp_col;
@@ -589,10 +602,10 @@ module abr_group_allocator
       // Common columns given to this block
       has_com = 1'b0;
       for (int unsigned c = 0; c < ComCols; c++) begin
-        if (sel_com_en_q[c] && sel_com_block_q[c] == cur) begin
+        if (sel_com_en_q[c] && sel_com_block_q[c] == cur_q) begin
           has_com          = 1'b1;
           com_col[c].en    = 1'b1;
-          com_col[c].block = cur;
+          com_col[c].block = cur_q;
           if (two) begin
             // The column on common 0 goes to common 1
             com_col[c].bit_pos = (cols[0].top == (c == 1)) ? cols[0].pos : cols[1].pos;
@@ -602,7 +615,7 @@ module abr_group_allocator
             com_col[c].bit_pos = cols[0].pos;
             if (!cols[0].en || cols[1].en || (cols[0].top && c == 0)) assign_ok = 1'b0;
           end
-          if (!com_free[c] || !com_ok[cur][c]) assign_ok = 1'b0;
+          if (!com_free[c] || !com_ok[cur_q][c]) assign_ok = 1'b0;
         end
       end
       if (cols[0].en && !has_com) assign_ok = 1'b0;
@@ -624,7 +637,7 @@ module abr_group_allocator
 
   // COMMANDS
   always_comb begin
-    slot_o = cur;
+    slot_o = cur_q;
     if (state_q == AlWalk) slot_o = walk_block_q;
     if (state_q == AlWalkProbe) slot_o = probe_block_q[BlockW-1:0];
 
@@ -639,14 +652,14 @@ module abr_group_allocator
     search_cmd_o.walk_entry = walk_entry_q;
     search_cmd_o.score = state_q == AlStart && !final_q;
     search_cmd_o.final_run = state_q == AlStart && final_q;
-    search_cmd_o.extra = final_q ? sel_extra_q[cur] : extra_max;
-    search_cmd_o.com         = 2'(sel_com_en_q[0] && sel_com_block_q[0] == cur) +
-                               2'(sel_com_en_q[1] && sel_com_block_q[1] == cur);
-    search_cmd_o.com_top = sel_com_en_q[1] && sel_com_block_q[1] == cur;
+    search_cmd_o.extra = final_q ? sel_extra_q[cur_q] : extra_max;
+    search_cmd_o.com         = 2'(sel_com_en_q[0] && sel_com_block_q[0] == cur_q) +
+                               2'(sel_com_en_q[1] && sel_com_block_q[1] == cur_q);
+    search_cmd_o.com_top = sel_com_en_q[1] && sel_com_block_q[1] == cur_q;
 
     for (int unsigned b = 0; b < MemsPerGroup; b++) begin
       cmd_o[b] = '0;
-      cmd_o[b].load = search_done && cur == BlockW'(b) &&
+      cmd_o[b].load = search_done && cur_q == BlockW'(b) &&
                       ((state_q == AlLocalWait) || (state_q == AlSearchWait && final_q));
       cmd_o[b].done = state_q == AlDone;
       cmd_o[b].ok = !capped_q && (group_q ? ok_q : found_q[b]);

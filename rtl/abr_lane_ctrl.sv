@@ -61,22 +61,6 @@ module abr_lane_ctrl
   localparam int unsigned DrainW = $clog2(RecLat + 1);
   localparam int unsigned OutW = 2;
 
-  typedef enum logic [3:0] {
-    LcIdle,
-    LcClear,
-    LcLaunch,
-    LcMarch,
-    LcDrain,
-    LcAnalyze,
-    LcWait,
-    LcDecide,
-    LcSend,
-    LcCommit,
-    LcRestart,
-    LcFinish,
-    LcAbort
-  } lane_state_e;
-
   // First n set bits of a slot mask, the memories of one pass
   function automatic logic [MemsPerGroup-1:0] first_slots(input logic [MemsPerGroup-1:0] mask,
                                                           input logic [PassSizeW-1:0] n);
@@ -98,29 +82,48 @@ module abr_lane_ctrl
     return sum[NewSpareW] ? '1 : sum[NewSpareW-1:0];
   endfunction
 
-  lane_state_e state_d, state_q;
-  logic [MemsPerGroup-1:0] en_d, en_q;
-  logic [PassSizeW-1:0] size_d, size_q;
-  logic [MemsPerGroup-1:0] todo_d, todo_q;  // slots not yet run in this phase
-  logic [MemsPerGroup-1:0] run_d, run_q;  // slots of this phase
-  logic [MemsPerGroup-1:0] sel_d, sel_q;
-  logic [MemsPerGroup-1:0] done_seen_d, done_seen_q;
-  logic test_d, test_q;
-  logic [RepairPassW-1:0] round_d, round_q;  // repair passes done
-  logic busy_seen_d, busy_seen_q;
-  logic eng_stop_d, eng_stop_q;
-  logic [DrainW-1:0] drain_d, drain_q;
-  logic [AnalysisCycleW-1:0] ana_cnt_d, ana_cnt_q;
-  logic ana_valid_d, ana_valid_q;
-  logic [NumPend-1:0] pend_d, pend_q;
-  logic [OutW-1:0] out_d, out_q;  // records awaiting an answer
-  abr_mem_info_t [MemsPerGroup-1:0] info_d, info_q;
-  logic [MemsPerGroup-1:0] wr_d, wr_q;
-  logic unrep_d, unrep_q;
+  abr_lane_state_e                       state_d;
+  abr_lane_state_e                       state_q;
+  logic            [   MemsPerGroup-1:0] en_d;
+  logic            [   MemsPerGroup-1:0] en_q;
+  logic            [      PassSizeW-1:0] size_d;
+  logic            [      PassSizeW-1:0] size_q;
+  logic            [   MemsPerGroup-1:0] todo_d;  // slots not yet run in this phase
+  logic            [   MemsPerGroup-1:0] todo_q;
+  logic            [   MemsPerGroup-1:0] run_d;  // slots of this phase
+  logic            [   MemsPerGroup-1:0] run_q;
+  logic            [   MemsPerGroup-1:0] sel_d;
+  logic            [   MemsPerGroup-1:0] sel_q;
+  logic            [   MemsPerGroup-1:0] done_seen_d;
+  logic            [   MemsPerGroup-1:0] done_seen_q;
+  logic                                  test_d;
+  logic                                  test_q;
+  logic            [    RepairPassW-1:0] round_d;  // repair passes done
+  logic            [    RepairPassW-1:0] round_q;
+  logic                                  busy_seen_d;
+  logic                                  busy_seen_q;
+  logic                                  eng_stop_d;
+  logic                                  eng_stop_q;
+  logic            [         DrainW-1:0] drain_d;
+  logic            [         DrainW-1:0] drain_q;
+  logic            [ AnalysisCycleW-1:0] ana_cnt_d;
+  logic            [ AnalysisCycleW-1:0] ana_cnt_q;
+  logic                                  ana_valid_d;
+  logic                                  ana_valid_q;
+  logic            [        NumPend-1:0] pend_d;
+  logic            [        NumPend-1:0] pend_q;
+  logic            [           OutW-1:0] out_d;  // records awaiting an answer
+  logic            [           OutW-1:0] out_q;
+  abr_mem_info_t   [   MemsPerGroup-1:0] info_d;
+  abr_mem_info_t   [   MemsPerGroup-1:0] info_q;
+  logic            [   MemsPerGroup-1:0] wr_d;
+  logic            [   MemsPerGroup-1:0] wr_q;
+  logic                                  unrep_d;
+  logic                                  unrep_q;
 
   // REPAIR RECORD OF THE LOWEST PENDING SPARE
-  logic         [$clog2(NumPend)-1:0] pick;
-  abr_rep_rec_t                       pick_rec;
+  logic            [$clog2(NumPend)-1:0] pick;
+  abr_rep_rec_t                          pick_rec;
 
   always_comb begin
     pick = '0;

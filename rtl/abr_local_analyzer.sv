@@ -58,24 +58,19 @@ module abr_local_analyzer
   assign slots    = is_tag ? 2'(1 + ComCols) : loc_cols;
 
   // CONTROL STATES
-  typedef enum logic [1:0] {
-    StCollect,
-    StDrain,
-    StReady,
-    StFinish
-  } abr_analyzer_state_e;
-
-  abr_analyzer_state_e state_d, state_q;
+  abr_analyzer_state_e                  state_d;
+  abr_analyzer_state_e                  state_q;
 
   // SPARE STATE
-  abr_spare_state_t spare_d, spare_q;
-  abr_row_rep_t  [MaxLocRows-1:0] result_row;
-  abr_col_rep_t  [MaxLocCols-1:0] result_col;
+  abr_spare_state_t                     spare_d;
+  abr_spare_state_t                     spare_q;
+  abr_row_rep_t        [MaxLocRows-1:0] result_row;
+  abr_col_rep_t        [MaxLocCols-1:0] result_col;
 
-  abr_fail_sum_t                  rec_sum;
-  logic                           report;
-  logic          [   LogRowW-1:0] report_addr;
-  abr_report_e                    report_sel;
+  abr_fail_sum_t                        rec_sum;
+  logic                                 report;
+  logic                [   LogRowW-1:0] report_addr;
+  abr_report_e                          report_sel;
 
   assign rec_sum     = rec_i.sum;
   assign report      = rec_i.valid && rec_i.report;
@@ -144,7 +139,8 @@ module abr_local_analyzer
   logic             [MaxLocRows-1:0] row_used_q;
   logic             [MaxLocCols-1:0] col_used_q;
   logic             [   GlbRows-1:0] glb_used_q;
-  logic [ComCols-1:0] com_used_q, com_any_q;
+  logic             [   ComCols-1:0] com_used_q;
+  logic             [   ComCols-1:0] com_any_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,11 +194,18 @@ module abr_local_analyzer
     if (spare_q.com_used[1] && spare_q.com_addr[1] == pos) col_prio = PrioNone;
   endfunction
 
-  logic accept, failing, row_normal, row_spare, spare_idx, spare_free;
-  logic lo_logical, hi_logical;
+  logic                    accept;
+  logic                    failing;
+  logic                    row_normal;
+  logic                    row_spare;
+  logic                    spare_idx;
+  logic                    spare_free;
+  logic                    lo_logical;
+  logic                    hi_logical;
   // Failing bits counted from the first slot, negative at a logical bit
-  logic [BitW:0] lo_off, hi_off;
-  abr_merge_rec_t merge_rec;
+  logic           [BitW:0] lo_off;
+  logic           [BitW:0] hi_off;
+  abr_merge_rec_t          merge_rec;
 
   always_comb begin
     accept              = state_q == StCollect && !clear_i && !restart_i;
@@ -235,7 +238,8 @@ module abr_local_analyzer
     end
   end
 
-  logic merge_busy, early;
+  logic                                  merge_busy;
+  logic                                  early;
   logic              [ColTableDepth-1:0] repaired;
   abr_row_entry_t    [  BitmapDepth-1:0] entries;
   abr_col_entry_t    [ColTableDepth-1:0] col_table;
@@ -245,9 +249,11 @@ module abr_local_analyzer
   // A direct read of an unused global row that fails at a logical bit makes the row unusable
   // in the group. Failures at slots only reject those slots, so a bad slot column does not
   // take both global rows with it.
-  logic [GlbRows-1:0] glb_bad_d, glb_bad_q;
-  logic [SlotW-1:0] glb_slot_bad;
-  logic glb_read, glb_idx;
+  logic              [      GlbRows-1:0] glb_bad_d;
+  logic              [      GlbRows-1:0] glb_bad_q;
+  logic              [        SlotW-1:0] glb_slot_bad;
+  logic                                  glb_read;
+  logic                                  glb_idx;
 
   always_comb begin
     glb_idx = rec_i.row[0];
@@ -271,7 +277,8 @@ module abr_local_analyzer
   end
 
   // Group spares the must-repair limits and the early verdict count
-  logic [SpareCountW-1:0] grp_rows, grp_cols;
+  logic [SpareCountW-1:0] grp_rows;
+  logic [SpareCountW-1:0] grp_cols;
 
   always_comb begin
     grp_rows = '0;
@@ -359,9 +366,14 @@ module abr_local_analyzer
   end
 
   // CONTROL
-  logic fault_d, fault_q;
-  logic done_d, done_q, unrep_d, unrep_q;
-  logic result_d, result_q;  // the search result is the repair to report
+  logic fault_d;
+  logic fault_q;
+  logic done_d;
+  logic done_q;
+  logic unrep_d;
+  logic unrep_q;
+  logic result_d;  // the search result is the repair to report
+  logic result_q;
 
   always_comb begin
     state_d  = state_q;
