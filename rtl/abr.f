@@ -19,6 +19,7 @@ rtl/abr_analyzer_merge.sv
 rtl/abr_analyzer_search.sv
 rtl/abr_local_analyzer.sv
 rtl/abr_group_allocator.sv
+rtl/abr_lane_analysis.sv
 rtl/abr_lane_ctrl.sv
 rtl/abr_lane.sv
 rtl/abr_scheduler.sv

@@ -1,5 +1,4 @@
 // Test lane: March engine, failure collection and the analysis of one group at a time.
-`include "abr_assert.svh"
 
 module abr_lane
   import abr_pkg::*;
@@ -43,47 +42,36 @@ module abr_lane
     input  abr_bus_rsp_t                       bus_rsp_i
 );
 
-  abr_shape_e                                          shape;
-  logic                                                group;
-  logic                                                whole;
-  logic                                                alloc_start;
-  abr_alloc_cmd_t  [ MemsPerGroup-1:0]                 alloc_cmd;
-  abr_alloc_rsp_t  [ MemsPerGroup-1:0]                 alloc_rsp;
-  abr_row_rep_t    [      GlbRows-1:0]                 alloc_glb_row;
-  abr_com_rep_t    [      ComCols-1:0]                 alloc_com_col;
-  logic                                                alloc_busy;
-  logic                                                alloc_done;
-  logic                                                alloc_ok;
-  logic                                                alloc_capped;
-  logic                                                eng_start;
-  logic                                                eng_test;
-  logic                                                eng_report;
-  logic                                                eng_stop;
-  logic                                                eng_busy;
-  logic                                                eng_done;
-  logic                                                eng_stopped;
-  abr_fail_rec_t   [ MemsPerGroup-1:0]                 rec;
-  logic            [ MemsPerGroup-1:0]                 an_clear;
-  logic            [ MemsPerGroup-1:0]                 an_restart;
-  logic            [ MemsPerGroup-1:0]                 an_analyze;
-  logic            [ MemsPerGroup-1:0]                 an_commit;
-  logic            [ MemsPerGroup-1:0]                 an_busy;
-  logic            [ MemsPerGroup-1:0]                 an_done;
-  logic            [ MemsPerGroup-1:0]                 an_unrep;
-  logic            [ MemsPerGroup-1:0]                 an_early;
-  logic            [ MemsPerGroup-1:0]                 an_fault;
-  abr_row_rep_t    [ MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row;
-  abr_col_rep_t    [ MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col;
-  abr_slot_view_t  [ MemsPerGroup-1:0]                 view;
-  logic            [       BlockW-1:0]                 search_slot;
-  logic                                                search_start;
-  logic                                                search_abort;
-  logic                                                search_busy;
-  abr_search_cmd_t                                     search_cmd;
-  abr_search_rsp_t                                     search_rsp;
-  abr_row_rep_t    [   MaxLocRows-1:0]                 sol_row;
-  abr_col_rep_t    [   MaxLocCols-1:0]                 sol_col;
-  logic            [ColTableDepth-1:0]                 sol_cols;
+  abr_shape_e                                       shape;
+  logic                                             group;
+  logic                                             whole;
+  logic                                             alloc_start;
+  abr_row_rep_t  [     GlbRows-1:0]                 alloc_glb_row;
+  abr_com_rep_t  [     ComCols-1:0]                 alloc_com_col;
+  logic                                             alloc_busy;
+  logic                                             alloc_done;
+  logic                                             alloc_ok;
+  logic                                             alloc_capped;
+  logic                                             eng_start;
+  logic                                             eng_test;
+  logic                                             eng_report;
+  logic                                             eng_stop;
+  logic                                             eng_busy;
+  logic                                             eng_done;
+  logic                                             eng_stopped;
+  abr_fail_rec_t [MemsPerGroup-1:0]                 rec;
+  logic          [MemsPerGroup-1:0]                 an_clear;
+  logic          [MemsPerGroup-1:0]                 an_restart;
+  logic          [MemsPerGroup-1:0]                 an_analyze;
+  logic          [MemsPerGroup-1:0]                 an_commit;
+  logic          [MemsPerGroup-1:0]                 an_busy;
+  logic          [MemsPerGroup-1:0]                 an_done;
+  logic          [MemsPerGroup-1:0]                 an_unrep;
+  logic          [MemsPerGroup-1:0]                 an_early;
+  logic          [MemsPerGroup-1:0]                 an_fault;
+  abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row;
+  abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col;
+  logic                                             search_busy;
 
   assign shape = group_shape(group_i);
 
@@ -175,92 +163,48 @@ module abr_lane
                     search_busy};
   /* verilator lint_on UNUSED */
 
-  // BITMAP SLOTS
-  for (genvar s = 0; s < MemsPerGroup; s++) begin : g_slot
-    abr_fail_rec_t slot_rec;
+  // ANALYSIS
+  abr_fail_rec_t [MemsPerGroup-1:0] slot_rec;
 
-    // Report records of a memory outside the current pass carry no spare
-    // state, so they are kept from the analyzer to avoid clearing the state
-    // that the memory reported in its own pass.
-    always_comb begin
-      slot_rec       = rec[s];
-      slot_rec.valid = rec[s].valid && (!rec[s].report || sel_o[s]);
+  // Report records of a memory outside the current pass carry no spare state, so they
+  // are kept from the analyzer to avoid clearing the state that the memory reported in
+  // its own pass.
+  always_comb begin
+    for (int s = 0; s < MemsPerGroup; s++) begin
+      slot_rec[s]       = rec[s];
+      slot_rec[s].valid = rec[s].valid && (!rec[s].report || sel_o[s]);
     end
-
-    abr_local_analyzer u_analyzer (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (an_clear[s]),
-        .shape_i    (shape),
-        .restart_i  (an_restart[s]),
-        .rec_i      (slot_rec),
-        .analyze_i  (an_analyze[s]),
-        .busy_o     (an_busy[s]),
-        .done_o     (an_done[s]),
-        .unrep_o    (an_unrep[s]),
-        .early_o    (an_early[s]),
-        .fault_o    (an_fault[s]),
-        .new_row_o  (an_new_row[s]),
-        .new_col_o  (an_new_col[s]),
-        .commit_i   (an_commit[s]),
-        .block_i    (BlockW'(s)),
-        .group_i    (group),
-        .whole_i    (whole),
-        .alloc_cmd_i(alloc_cmd[s]),
-        .alloc_rsp_o(alloc_rsp[s]),
-        .view_o     (view[s]),
-        .sol_row_i  (sol_row),
-        .sol_col_i  (sol_col),
-        .sol_cols_i (sol_cols),
-        .grp_row_i  (alloc_glb_row),
-        .grp_col_i  (alloc_com_col)
-    );
   end
 
-  // SEARCH AND CHECK
-  abr_analyzer_search u_search (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (search_start),
-      .abort_i   (search_abort),
-      .loc_cols_i(shape_loc_cols(shape)),
-      .slot_i    (search_slot),
-      .view_i    (view),
-      .busy_o    (search_busy),
-      .new_row_o (sol_row),
-      .new_col_o (sol_col),
-      .sol_cols_o(sol_cols),
-      .group_i   (group),
-      .cmd_i     (search_cmd),
-      .rsp_o     (search_rsp)
-  );
-
-  // ALLOCATOR
-  abr_group_allocator #(
+  abr_lane_analysis #(
       .CapCycles(CapCycles)
-  ) u_allocator (
+  ) u_analysis (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (an_clear[0]),
-      .start_i       (alloc_start),
+      .shape_i       (shape),
       .group_i       (group),
+      .whole_i       (whole),
+      .clear_i       (an_clear),
+      .restart_i     (an_restart),
+      .rec_i         (slot_rec),
+      .analyze_i     (an_analyze),
+      .commit_i      (an_commit),
+      .busy_o        (an_busy),
+      .done_o        (an_done),
+      .unrep_o       (an_unrep),
+      .early_o       (an_early),
+      .fault_o       (an_fault),
+      .new_row_o     (an_new_row),
+      .new_col_o     (an_new_col),
+      .start_i       (alloc_start),
       .run_i         (an_analyze),
-      .rsp_i         (alloc_rsp),
-      .cmd_o         (alloc_cmd),
-      .slot_o        (search_slot),
-      .search_start_o(search_start),
-      .search_abort_o(search_abort),
-      .search_cmd_o  (search_cmd),
-      .search_i      (search_rsp),
-      .busy_o        (alloc_busy),
-      .done_o        (alloc_done),
-      .ok_o          (alloc_ok),
-      .capped_o      (alloc_capped),
+      .alloc_busy_o  (alloc_busy),
+      .alloc_done_o  (alloc_done),
+      .alloc_ok_o    (alloc_ok),
+      .alloc_capped_o(alloc_capped),
       .glb_row_o     (alloc_glb_row),
-      .com_col_o     (alloc_com_col)
+      .com_col_o     (alloc_com_col),
+      .search_busy_o (search_busy)
   );
-
-  // ASSERTIONS
-  `ABR_ASSERT(SlotsClearedTogether_A, an_clear == '0 || an_clear == '1)
 
 endmodule

@@ -70,115 +70,63 @@ module abr_rate_tb
   // DUT
   // The four bitmap slots, the search and the allocator of a lane. Slot 0 alone serves
   // the local-spare tests, and a tag group or a four-map local group uses all four slots.
-  logic                                                clk;
-  logic                                                rst_n;
-  logic                                                clear;
-  abr_shape_e                                          shape;
-  logic                                                restart;
-  logic                                                group_mode;
-  logic                                                quad_mode;
-  logic                                                all_slots;
-  abr_fail_rec_t   [ MemsPerGroup-1:0]                 slot_rec;
-  logic                                                analyze;
-  logic            [ MemsPerGroup-1:0]                 slot_run;
-  logic            [ MemsPerGroup-1:0]                 slot_busy;
-  logic            [ MemsPerGroup-1:0]                 slot_done;
-  logic            [ MemsPerGroup-1:0]                 slot_unrep;
-  logic            [ MemsPerGroup-1:0]                 slot_early;
-  logic            [ MemsPerGroup-1:0]                 slot_fault;
-  abr_row_rep_t    [ MemsPerGroup-1:0][MaxLocRows-1:0] slot_row;
-  abr_col_rep_t    [ MemsPerGroup-1:0][MaxLocCols-1:0] slot_col;
-  logic                                                commit;
-  abr_alloc_cmd_t  [ MemsPerGroup-1:0]                 alloc_cmd;
-  abr_alloc_rsp_t  [ MemsPerGroup-1:0]                 alloc_rsp;
-  abr_slot_view_t  [ MemsPerGroup-1:0]                 view;
-  logic            [       BlockW-1:0]                 search_slot;
-  logic                                                search_start;
-  logic                                                search_abort;
-  logic                                                search_busy;
-  abr_search_cmd_t                                     search_cmd;
-  abr_search_rsp_t                                     search_rsp;
-  abr_row_rep_t    [   MaxLocRows-1:0]                 sol_row;
-  abr_col_rep_t    [   MaxLocCols-1:0]                 sol_col;
-  logic            [ColTableDepth-1:0]                 sol_cols;
-  logic                                                alloc_busy;
-  logic                                                alloc_done;
-  logic                                                alloc_ok;
-  logic                                                alloc_capped;
-  abr_row_rep_t    [      GlbRows-1:0]                 glb_row;
-  abr_com_rep_t    [      ComCols-1:0]                 com_col;
+  logic                                             clk;
+  logic                                             rst_n;
+  logic                                             clear;
+  abr_shape_e                                       shape;
+  logic                                             restart;
+  logic                                             group_mode;
+  logic                                             quad_mode;
+  logic                                             all_slots;
+  abr_fail_rec_t [MemsPerGroup-1:0]                 slot_rec;
+  logic                                             analyze;
+  logic          [MemsPerGroup-1:0]                 slot_run;
+  logic          [MemsPerGroup-1:0]                 slot_busy;
+  logic          [MemsPerGroup-1:0]                 slot_done;
+  logic          [MemsPerGroup-1:0]                 slot_unrep;
+  logic          [MemsPerGroup-1:0]                 slot_early;
+  logic          [MemsPerGroup-1:0]                 slot_fault;
+  abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] slot_row;
+  abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] slot_col;
+  logic                                             commit;
+  logic                                             search_busy;
+  logic                                             alloc_busy;
+  logic                                             alloc_done;
+  logic                                             alloc_ok;
+  logic                                             alloc_capped;
+  abr_row_rep_t  [     GlbRows-1:0]                 glb_row;
+  abr_com_rep_t  [     ComCols-1:0]                 com_col;
 
   assign all_slots = group_mode || quad_mode;
   assign slot_run  = all_slots ? '1 : 4'b0001;
 
-  for (genvar s = 0; s < MemsPerGroup; s++) begin : g_slot
-    abr_local_analyzer u_analyzer (
-        .clk_i      (clk),
-        .rst_ni     (rst_n),
-        .clear_i    (clear),
-        .shape_i    (shape),
-        .restart_i  (restart),
-        .rec_i      (slot_rec[s]),
-        .analyze_i  (analyze && slot_run[s]),
-        .busy_o     (slot_busy[s]),
-        .done_o     (slot_done[s]),
-        .unrep_o    (slot_unrep[s]),
-        .early_o    (slot_early[s]),
-        .fault_o    (slot_fault[s]),
-        .new_row_o  (slot_row[s]),
-        .new_col_o  (slot_col[s]),
-        .commit_i   (commit),
-        .block_i    (BlockW'(s)),
-        .group_i    (group_mode),
-        .whole_i    (group_mode),
-        .alloc_cmd_i(alloc_cmd[s]),
-        .alloc_rsp_o(alloc_rsp[s]),
-        .view_o     (view[s]),
-        .sol_row_i  (sol_row),
-        .sol_col_i  (sol_col),
-        .sol_cols_i (sol_cols),
-        .grp_row_i  (glb_row),
-        .grp_col_i  (com_col)
-    );
-  end
-
-  abr_analyzer_search u_search (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .start_i   (search_start),
-      .abort_i   (search_abort),
-      .loc_cols_i(shape_loc_cols(shape)),
-      .slot_i    (search_slot),
-      .view_i    (view),
-      .busy_o    (search_busy),
-      .new_row_o (sol_row),
-      .new_col_o (sol_col),
-      .sol_cols_o(sol_cols),
-      .group_i   (group_mode),
-      .cmd_i     (search_cmd),
-      .rsp_o     (search_rsp)
-  );
-
-  abr_group_allocator u_allocator (
+  abr_lane_analysis u_analysis (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .clear_i       (clear),
-      .start_i       (analyze),
+      .shape_i       (shape),
       .group_i       (group_mode),
+      .whole_i       (group_mode),
+      .clear_i       ({MemsPerGroup{clear}}),
+      .restart_i     ({MemsPerGroup{restart}}),
+      .rec_i         (slot_rec),
+      .analyze_i     (slot_run & {MemsPerGroup{analyze}}),
+      .commit_i      ({MemsPerGroup{commit}}),
+      .busy_o        (slot_busy),
+      .done_o        (slot_done),
+      .unrep_o       (slot_unrep),
+      .early_o       (slot_early),
+      .fault_o       (slot_fault),
+      .new_row_o     (slot_row),
+      .new_col_o     (slot_col),
+      .start_i       (analyze),
       .run_i         (slot_run),
-      .rsp_i         (alloc_rsp),
-      .cmd_o         (alloc_cmd),
-      .slot_o        (search_slot),
-      .search_start_o(search_start),
-      .search_abort_o(search_abort),
-      .search_cmd_o  (search_cmd),
-      .search_i      (search_rsp),
-      .busy_o        (alloc_busy),
-      .done_o        (alloc_done),
-      .ok_o          (alloc_ok),
-      .capped_o      (alloc_capped),
+      .alloc_busy_o  (alloc_busy),
+      .alloc_done_o  (alloc_done),
+      .alloc_ok_o    (alloc_ok),
+      .alloc_capped_o(alloc_capped),
       .glb_row_o     (glb_row),
-      .com_col_o     (com_col)
+      .com_col_o     (com_col),
+      .search_busy_o (search_busy)
   );
 
   abr_fail_rec_t [MemsPerGroup-1:0] group_rec;

@@ -17,7 +17,7 @@ module abr_analyzer_tb
   always #1 clk = ~clk;
 
   // ANALYZERS
-  // Four lanes' analysis as a lane wires it, four bitmap slots, the search and the
+  // Four copies of a lane's analysis, its four bitmap slots, the search and the
   // allocator: local spares with the default deadline and with one too short for any
   // search, and a tag group with the same two deadlines. The local lanes run slot 0.
   localparam int unsigned Lanes = 4;
@@ -71,40 +71,29 @@ module abr_analyzer_tb
     localparam int unsigned Deadline = (h == CappedLane) ? ShortCap :
         (h == GroupLane + 1) ? GroupShortCap : AnalysisCap;
 
-    logic                                                lane_clear;
-    abr_shape_e                                          lane_shape;
-    logic                                                lane_group;
-    logic                                                lane_restart;
-    logic                                                lane_commit;
-    logic            [ MemsPerGroup-1:0]                 lane_run;
-    logic                                                lane_whole;
-    logic                                                lane_analyze;
-    abr_fail_rec_t   [ MemsPerGroup-1:0]                 lane_rec;
-    logic            [ MemsPerGroup-1:0]                 slot_busy;
-    logic            [ MemsPerGroup-1:0]                 slot_done;
-    logic            [ MemsPerGroup-1:0]                 slot_unrep;
-    logic            [ MemsPerGroup-1:0]                 slot_early;
-    logic            [ MemsPerGroup-1:0]                 slot_fault;
-    abr_row_rep_t    [ MemsPerGroup-1:0][MaxLocRows-1:0] slot_row;
-    abr_col_rep_t    [ MemsPerGroup-1:0][MaxLocCols-1:0] slot_col;
-    abr_alloc_cmd_t  [ MemsPerGroup-1:0]                 alloc_cmd;
-    abr_alloc_rsp_t  [ MemsPerGroup-1:0]                 alloc_rsp;
-    abr_slot_view_t  [ MemsPerGroup-1:0]                 view;
-    logic            [       BlockW-1:0]                 search_slot;
-    logic                                                search_start;
-    logic                                                search_abort;
-    logic                                                search_busy;
-    abr_search_cmd_t                                     search_cmd;
-    abr_search_rsp_t                                     search_rsp;
-    abr_row_rep_t    [   MaxLocRows-1:0]                 sol_row;
-    abr_col_rep_t    [   MaxLocCols-1:0]                 sol_col;
-    logic            [ColTableDepth-1:0]                 sol_cols;
-    logic                                                alloc_busy;
-    logic                                                alloc_done;
-    logic                                                alloc_ok;
-    logic                                                alloc_capped;
-    abr_row_rep_t    [      GlbRows-1:0]                 glb_row;
-    abr_com_rep_t    [      ComCols-1:0]                 com_col;
+    logic                                             lane_clear;
+    abr_shape_e                                       lane_shape;
+    logic                                             lane_group;
+    logic                                             lane_restart;
+    logic                                             lane_commit;
+    logic          [MemsPerGroup-1:0]                 lane_run;
+    logic                                             lane_whole;
+    logic                                             lane_analyze;
+    abr_fail_rec_t [MemsPerGroup-1:0]                 lane_rec;
+    logic          [MemsPerGroup-1:0]                 slot_busy;
+    logic          [MemsPerGroup-1:0]                 slot_done;
+    logic          [MemsPerGroup-1:0]                 slot_unrep;
+    logic          [MemsPerGroup-1:0]                 slot_early;
+    logic          [MemsPerGroup-1:0]                 slot_fault;
+    abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] slot_row;
+    abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] slot_col;
+    logic                                             search_busy;
+    logic                                             alloc_busy;
+    logic                                             alloc_done;
+    logic                                             alloc_ok;
+    logic                                             alloc_capped;
+    abr_row_rep_t  [     GlbRows-1:0]                 glb_row;
+    abr_com_rep_t  [     ComCols-1:0]                 com_col;
 
     if (IsGroup) begin : g_group_drive
       assign lane_shape                  = grp_shape;
@@ -140,79 +129,38 @@ module abr_analyzer_tb
     assign lane_restart = restart;
     assign lane_commit  = commit;
 
-    for (genvar b = 0; b < MemsPerGroup; b++) begin : g_block
-      abr_local_analyzer u_slot (
-          .clk_i      (clk),
-          .rst_ni     (rst_n),
-          .clear_i    (lane_clear),
-          .shape_i    (lane_shape),
-          .restart_i  (lane_restart),
-          .rec_i      (lane_rec[b]),
-          .analyze_i  (lane_analyze && lane_run[b]),
-          .busy_o     (slot_busy[b]),
-          .done_o     (slot_done[b]),
-          .unrep_o    (slot_unrep[b]),
-          .early_o    (slot_early[b]),
-          .fault_o    (slot_fault[b]),
-          .new_row_o  (slot_row[b]),
-          .new_col_o  (slot_col[b]),
-          .commit_i   (lane_commit),
-          .block_i    (BlockW'(b)),
-          .group_i    (lane_group),
-          .whole_i    (lane_whole),
-          .alloc_cmd_i(alloc_cmd[b]),
-          .alloc_rsp_o(alloc_rsp[b]),
-          .view_o     (view[b]),
-          .sol_row_i  (sol_row),
-          .sol_col_i  (sol_col),
-          .sol_cols_i (sol_cols),
-          .grp_row_i  (glb_row),
-          .grp_col_i  (com_col)
-      );
-    end
-
-    assign search_busy_all[h] = search_busy;
-
-    abr_analyzer_search u_search (
-        .clk_i     (clk),
-        .rst_ni    (rst_n),
-        .start_i   (search_start),
-        .abort_i   (search_abort),
-        .loc_cols_i(shape_loc_cols(lane_shape)),
-        .slot_i    (search_slot),
-        .view_i    (view),
-        .busy_o    (search_busy),
-        .new_row_o (sol_row),
-        .new_col_o (sol_col),
-        .sol_cols_o(sol_cols),
-        .group_i   (lane_group),
-        .cmd_i     (search_cmd),
-        .rsp_o     (search_rsp)
-    );
-
-    abr_group_allocator #(
+    abr_lane_analysis #(
         .CapCycles(Deadline)
-    ) u_allocator (
+    ) u_analysis (
         .clk_i         (clk),
         .rst_ni        (rst_n),
-        .clear_i       (lane_clear),
-        .start_i       (lane_analyze),
+        .shape_i       (lane_shape),
         .group_i       (lane_group),
+        .whole_i       (lane_whole),
+        .clear_i       ({MemsPerGroup{lane_clear}}),
+        .restart_i     ({MemsPerGroup{lane_restart}}),
+        .rec_i         (lane_rec),
+        .analyze_i     (lane_run & {MemsPerGroup{lane_analyze}}),
+        .commit_i      ({MemsPerGroup{lane_commit}}),
+        .busy_o        (slot_busy),
+        .done_o        (slot_done),
+        .unrep_o       (slot_unrep),
+        .early_o       (slot_early),
+        .fault_o       (slot_fault),
+        .new_row_o     (slot_row),
+        .new_col_o     (slot_col),
+        .start_i       (lane_analyze),
         .run_i         (lane_run),
-        .rsp_i         (alloc_rsp),
-        .cmd_o         (alloc_cmd),
-        .slot_o        (search_slot),
-        .search_start_o(search_start),
-        .search_abort_o(search_abort),
-        .search_cmd_o  (search_cmd),
-        .search_i      (search_rsp),
-        .busy_o        (alloc_busy),
-        .done_o        (alloc_done),
-        .ok_o          (alloc_ok),
-        .capped_o      (alloc_capped),
+        .alloc_busy_o  (alloc_busy),
+        .alloc_done_o  (alloc_done),
+        .alloc_ok_o    (alloc_ok),
+        .alloc_capped_o(alloc_capped),
         .glb_row_o     (glb_row),
-        .com_col_o     (com_col)
+        .com_col_o     (com_col),
+        .search_busy_o (search_busy)
     );
+
+    assign search_busy_all[h] = search_busy;
   end
 
   assign busy         = g_harness[LocalLane].slot_busy[0];
