@@ -58,6 +58,8 @@ module abr_lane_ctrl
   localparam int unsigned SparesPerMem = MaxLocRows + MaxLocCols;
   localparam int unsigned LocPend = MemsPerGroup * SparesPerMem;
   localparam int unsigned NumPend = LocPend + GlbRows + ComCols;
+  localparam int unsigned PickW = $clog2(NumPend);
+  localparam int unsigned SpareW = $clog2(SparesPerMem);  // spare field of a local index
   localparam int unsigned DrainW = $clog2(RecLat + 1);
   localparam int unsigned OutW = 2;
 
@@ -82,60 +84,61 @@ module abr_lane_ctrl
     return sum[NewSpareW] ? '1 : sum[NewSpareW-1:0];
   endfunction
 
-  abr_lane_state_e                       state_d;
-  abr_lane_state_e                       state_q;
-  logic            [   MemsPerGroup-1:0] en_d;
-  logic            [   MemsPerGroup-1:0] en_q;
-  logic            [      PassSizeW-1:0] size_d;
-  logic            [      PassSizeW-1:0] size_q;
-  logic            [   MemsPerGroup-1:0] todo_d;  // slots not yet run in this phase
-  logic            [   MemsPerGroup-1:0] todo_q;
-  logic            [   MemsPerGroup-1:0] run_d;  // slots of this phase
-  logic            [   MemsPerGroup-1:0] run_q;
-  logic            [   MemsPerGroup-1:0] sel_d;
-  logic            [   MemsPerGroup-1:0] sel_q;
-  logic            [   MemsPerGroup-1:0] done_seen_d;
-  logic            [   MemsPerGroup-1:0] done_seen_q;
-  logic                                  test_d;
-  logic                                  test_q;
-  logic            [    RepairPassW-1:0] round_d;  // repair passes done
-  logic            [    RepairPassW-1:0] round_q;
-  logic                                  busy_seen_d;
-  logic                                  busy_seen_q;
-  logic                                  eng_stop_d;
-  logic                                  eng_stop_q;
-  logic            [         DrainW-1:0] drain_d;
-  logic            [         DrainW-1:0] drain_q;
-  logic            [ AnalysisCycleW-1:0] ana_cnt_d;
-  logic            [ AnalysisCycleW-1:0] ana_cnt_q;
-  logic                                  ana_valid_d;
-  logic                                  ana_valid_q;
-  logic            [        NumPend-1:0] pend_d;
-  logic            [        NumPend-1:0] pend_q;
-  logic            [           OutW-1:0] out_d;  // records awaiting an answer
-  logic            [           OutW-1:0] out_q;
-  abr_mem_info_t   [   MemsPerGroup-1:0] info_d;
-  abr_mem_info_t   [   MemsPerGroup-1:0] info_q;
-  logic            [   MemsPerGroup-1:0] wr_d;
-  logic            [   MemsPerGroup-1:0] wr_q;
-  logic                                  unrep_d;
-  logic                                  unrep_q;
+  abr_lane_state_e                      state_d;
+  abr_lane_state_e                      state_q;
+  logic            [  MemsPerGroup-1:0] en_d;
+  logic            [  MemsPerGroup-1:0] en_q;
+  logic            [     PassSizeW-1:0] size_d;
+  logic            [     PassSizeW-1:0] size_q;
+  logic            [  MemsPerGroup-1:0] todo_d;  // slots not yet run in this phase
+  logic            [  MemsPerGroup-1:0] todo_q;
+  logic            [  MemsPerGroup-1:0] run_d;  // slots of this phase
+  logic            [  MemsPerGroup-1:0] run_q;
+  logic            [  MemsPerGroup-1:0] sel_d;
+  logic            [  MemsPerGroup-1:0] sel_q;
+  logic            [  MemsPerGroup-1:0] done_seen_d;
+  logic            [  MemsPerGroup-1:0] done_seen_q;
+  logic                                 test_d;
+  logic                                 test_q;
+  logic            [   RepairPassW-1:0] round_d;  // repair passes done
+  logic            [   RepairPassW-1:0] round_q;
+  logic                                 busy_seen_d;
+  logic                                 busy_seen_q;
+  logic                                 eng_stop_d;
+  logic                                 eng_stop_q;
+  logic            [        DrainW-1:0] drain_d;
+  logic            [        DrainW-1:0] drain_q;
+  logic            [AnalysisCycleW-1:0] ana_cnt_d;
+  logic            [AnalysisCycleW-1:0] ana_cnt_q;
+  logic                                 ana_valid_d;
+  logic                                 ana_valid_q;
+  logic            [       NumPend-1:0] pend_d;
+  logic            [       NumPend-1:0] pend_q;
+  logic            [          OutW-1:0] out_d;  // records awaiting an answer
+  logic            [          OutW-1:0] out_q;
+  abr_mem_info_t   [  MemsPerGroup-1:0] info_d;
+  abr_mem_info_t   [  MemsPerGroup-1:0] info_q;
+  logic            [  MemsPerGroup-1:0] wr_d;
+  logic            [  MemsPerGroup-1:0] wr_q;
+  logic                                 unrep_d;
+  logic                                 unrep_q;
 
   // REPAIR RECORD OF THE LOWEST PENDING SPARE
-  logic            [$clog2(NumPend)-1:0] pick;
-  abr_rep_rec_t                          pick_rec;
+  logic            [         PickW-1:0] pick;
+  abr_rep_rec_t                         pick_rec;
 
   always_comb begin
     pick = '0;
     for (int p = NumPend - 1; p >= 0; p--) begin
-      if (pend_q[p]) pick = ($clog2(NumPend))'(p);
+      if (pend_q[p]) pick = PickW'(p);
     end
   end
 
-  // Local records of blocks 0 to 3, then global rows, then common columns
+  // Local records of blocks 0 to 3, then global rows, then common columns. The index
+  // splits into memory and spare fields, since a memory has a power of two spares.
   always_comb begin
-    automatic int slot = int'(pick) / SparesPerMem;
-    automatic int spare = int'(pick) % SparesPerMem;
+    automatic int slot = int'(pick[PickW-1:SpareW]);
+    automatic int spare = int'(pick[SpareW-1:0]);
     automatic int group_spare = int'(pick) - LocPend;
     pick_rec        = '0;
     pick_rec.target = mem_base_i | MemW'(slot);
@@ -457,6 +460,10 @@ module abr_lane_ctrl
   /* verilator lint_on UNUSED */
 
   // ASSERTIONS
+  if (SparesPerMem != 2 ** SpareW) begin : g_spares_check
+    $error("the pending index needs a power of two spares per memory");
+  end
+
   `ABR_ASSERT(LaunchWhenIdle_A, launch_i |-> state_q == LcIdle)
   `ABR_ASSERT(PassSize_A, launch_i |-> size_i != '0 && size_i <= PassSizeW'(MemsPerGroup))
   `ABR_ASSERT(ReqHeld_A, bus_req_o.valid && !bus_gnt_i |=> bus_req_o.valid && $stable(bus_req_o.rec
