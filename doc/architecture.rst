@@ -26,9 +26,10 @@ Block diagram
          |  abr_lane_ctrl            |                |
          |  abr_march_engine         |                |
          |  abr_fail_collect         |                |
-         |  abr_local_analyzer x4    |                |
-         |  abr_analyzer_search      |                |
-         |  abr_group_allocator      |                |
+         |  abr_lane_analysis        |                |
+         |   abr_local_analyzer x4   |                |
+         |   abr_analyzer_search     |                |
+         |   abr_group_allocator     |                |
          +---------------------------+                |
               |  commands     ^ summaries             |
          abr_group_cmd (12)   |                 abr_repair_bus <-- abr_fuse_ctrl
@@ -91,6 +92,10 @@ Units
      - ``abr_fail_collect``
      - 1 per lane
      - Group-to-lane multiplexer and address alignment, one record per memory per cycle
+   * - Lane analysis
+     - ``abr_lane_analysis``
+     - 1 per lane
+     - Wiring of the four analyzer slots, the search and the group allocator, which the analyzer and repair-rate testbenches instantiate too
    * - Local analyzer, bitmap side
      - ``abr_local_analyzer``
      - 4 per lane

@@ -85,6 +85,12 @@ Benches
        the fakeram7 models in Icarus, from unknown state (``make gate``,
        outside CI)
 
+The analyzer and repair-rate benches instantiate ``abr_lane_analysis``, the
+module in which the lane wires its four bitmap slots, the search and the
+group allocator, so the benches and the lane share one wiring. The benches
+clear, restart and commit every slot together, while the lane's control
+restarts and commits only the slots of the current pass.
+
 The fuse macro model in ``dv/tb/abr_fuse_macro.svh`` holds 128 words that
 survive a core reset. It answers a read in the next cycle only and drives a
 random word in every other cycle. It checks every program strobe against the
