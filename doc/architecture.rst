@@ -545,6 +545,18 @@ search interface (``slot_o``, ``search_start_o``, ``search_abort_o``,
 ``capped_o``. While ``ok_o`` holds, ``glb_row_o`` and ``com_col_o`` are the
 new global rows and common columns.
 
+``abr_lane_analysis`` (parameter ``CapCycles``, the allocator's deadline)
+holds the four slots, the search and the allocator of a lane. It takes
+``shape_i``, ``group_i`` and ``whole_i`` for every slot, and one bit per slot
+of ``clear_i``, ``restart_i``, ``analyze_i`` and ``commit_i`` with a record
+``rec_i`` per slot. The slot outputs come out as vectors (``busy_o``,
+``done_o``, ``unrep_o``, ``early_o``, ``fault_o``, ``new_row_o``,
+``new_col_o``). The allocator takes ``start_i`` and ``run_i`` and reports
+``alloc_busy_o``, ``alloc_done_o``, ``alloc_ok_o``, ``alloc_capped_o``,
+``glb_row_o`` and ``com_col_o``, and ``search_busy_o`` shows a running
+search. The four clears must be given together, because slot 0's clear also
+clears the allocator.
+
 ``abr_lane_ctrl``: started by the scheduler with the group, its pass
 selections and the run settings; drives the engine, the analyzers' clear,
 restart, analyze and commit, and the lane's repair-bus source, and reports
