@@ -26,9 +26,10 @@ Block diagram
          |  abr_lane_ctrl            |                |
          |  abr_march_engine         |                |
          |  abr_fail_collect         |                |
-         |  abr_local_analyzer x4    |                |
-         |  abr_analyzer_search      |                |
-         |  abr_group_allocator      |                |
+         |  abr_lane_analysis        |                |
+         |   abr_local_analyzer x4   |                |
+         |   abr_analyzer_search     |                |
+         |   abr_group_allocator     |                |
          +---------------------------+                |
               |  commands     ^ summaries             |
          abr_group_cmd (12)   |                 abr_repair_bus <-- abr_fuse_ctrl
@@ -91,6 +92,10 @@ Units
      - ``abr_fail_collect``
      - 1 per lane
      - Group-to-lane multiplexer and address alignment, one record per memory per cycle
+   * - Lane analysis
+     - ``abr_lane_analysis``
+     - 1 per lane
+     - Wiring of the four analyzer slots, the search and the group allocator, which the analyzer and repair-rate testbenches instantiate too
    * - Local analyzer, bitmap side
      - ``abr_local_analyzer``
      - 4 per lane
@@ -539,6 +544,18 @@ search interface (``slot_o``, ``search_start_o``, ``search_abort_o``,
 ``search_cmd_o``, ``search_i``), and ``done_o`` with ``ok_o`` and
 ``capped_o``. While ``ok_o`` holds, ``glb_row_o`` and ``com_col_o`` are the
 new global rows and common columns.
+
+``abr_lane_analysis`` (parameter ``CapCycles``, the allocator's deadline)
+holds the four slots, the search and the allocator of a lane. It takes
+``shape_i``, ``group_i`` and ``whole_i`` for every slot, and one bit per slot
+of ``clear_i``, ``restart_i``, ``analyze_i`` and ``commit_i`` with a record
+``rec_i`` per slot. The slot outputs come out as vectors (``busy_o``,
+``done_o``, ``unrep_o``, ``early_o``, ``fault_o``, ``new_row_o``,
+``new_col_o``). The allocator takes ``start_i`` and ``run_i`` and reports
+``alloc_busy_o``, ``alloc_done_o``, ``alloc_ok_o``, ``alloc_capped_o``,
+``glb_row_o`` and ``com_col_o``, and ``search_busy_o`` shows a running
+search. The four clears must be given together, because slot 0's clear also
+clears the allocator.
 
 ``abr_lane_ctrl``: started by the scheduler with the group, its pass
 selections and the run settings; drives the engine, the analyzers' clear,

@@ -11,6 +11,10 @@ package abr_analyzer_pkg;
   localparam int unsigned SlotW = 3;  // spare column slots, physical bits past the logical ones
   localparam int unsigned NeedW = 2;  // common columns a block needs, 3 for none that fits
   localparam int unsigned ExtraLevels = GlbRows + 1;
+  localparam int unsigned SpareCountW = 2;  // spares of one kind, 0 to 2
+  localparam int unsigned PassSizeW = 3;  // memories of one pass, 1 to 4
+  localparam int unsigned RepairPassW = 2;  // repair passes of a run
+  localparam int unsigned AnalysisCycleW = 16;  // analysis cycle count, saturating
 
   // Lowest spare that may still serve an address, after the spare serving it now. Rows rank
   // local 0, local 1, global 0, global 1; tag columns local 0, common 0, common 1.
@@ -163,5 +167,61 @@ package abr_analyzer_pkg;
     abr_row_rep_t [GlbRows-1:0]        ext_row;
     abr_group_col_t [ComCols-1:0]      grp_col;
   } abr_search_rsp_t;
+
+  // CONTROL STATES
+  // Local analyzer slot
+  typedef enum logic [1:0] {
+    StCollect,
+    StDrain,
+    StReady,
+    StFinish
+  } abr_analyzer_state_e;
+
+  // Lane search
+  typedef enum logic [2:0] {
+    StIdle,
+    StSearch,
+    StAssign,
+    StCheck,
+    StDone
+  } abr_search_state_e;
+
+  // Group allocator
+  typedef enum logic [4:0] {
+    AlIdle,
+    AlWait,
+    AlLocal,
+    AlLocalWait,
+    AlWalk,
+    AlWalkProbe,
+    AlWalkEnd,
+    AlChoose,
+    AlProbe,
+    AlLoad,
+    AlStart,
+    AlSearchWait,
+    AlCombine,
+    AlFinal,
+    AlJudge,
+    AlNext,
+    AlDone
+  } abr_alloc_state_e;
+
+  // Lane control
+  typedef enum logic [3:0] {
+    LcIdle,
+    LcClear,
+    LcLaunch,
+    LcMarch,
+    LcDrain,
+    LcAnalyze,
+    LcWait,
+    LcDecide,
+    LcSend,
+    LcCommit,
+    LcRestart,
+    LcFinish,
+    LcAbort
+  } abr_lane_state_e;
 
 endpackage

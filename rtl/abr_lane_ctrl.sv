@@ -3,84 +3,70 @@
 
 module abr_lane_ctrl
   import abr_pkg::*;
+  import abr_analyzer_pkg::*;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // Scheduler
-    input  logic                                             launch_i,
-    input  logic          [MemsPerGroup-1:0]                 en_i,
-    input  logic          [             2:0]                 size_i,
-    input  abr_mode_e                                        mode_i,
-    input  logic          [             1:0]                 passes_i,
-    input  logic                                             stop_i,
-    input  logic          [        MemW-1:0]                 mem_base_i,
-    output logic                                             busy_o,
-    output logic                                             finish_o,
-    output logic                                             abort_o,
-    output logic          [MemsPerGroup-1:0]                 sel_o,
-    output logic          [MemsPerGroup-1:0]                 wr_o,
-    output abr_mem_info_t [MemsPerGroup-1:0]                 info_o,
-    output logic                                             unrep_o,
-    output logic                                             ana_valid_o,
-    output logic          [            15:0]                 ana_cycles_o,
+    input  logic                                               launch_i,
+    input  logic          [  MemsPerGroup-1:0]                 en_i,
+    input  logic          [     PassSizeW-1:0]                 size_i,
+    input  abr_mode_e                                          mode_i,
+    input  logic          [   RepairPassW-1:0]                 passes_i,
+    input  logic                                               stop_i,
+    input  logic          [          MemW-1:0]                 mem_base_i,
+    output logic                                               busy_o,
+    output logic                                               finish_o,
+    output logic                                               abort_o,
+    output logic          [  MemsPerGroup-1:0]                 sel_o,
+    output logic          [  MemsPerGroup-1:0]                 wr_o,
+    output abr_mem_info_t [  MemsPerGroup-1:0]                 info_o,
+    output logic                                               unrep_o,
+    output logic                                               ana_valid_o,
+    output logic          [AnalysisCycleW-1:0]                 ana_cycles_o,
     // March engine
-    output logic                                             eng_start_o,
-    output logic                                             eng_test_o,
-    output logic                                             eng_report_o,
-    output logic                                             eng_stop_o,
-    input  logic                                             eng_busy_i,
-    input  logic                                             eng_done_i,
+    output logic                                               eng_start_o,
+    output logic                                               eng_test_o,
+    output logic                                               eng_report_o,
+    output logic                                               eng_stop_o,
+    input  logic                                               eng_busy_i,
+    input  logic                                               eng_done_i,
     // Analyzers
-    output logic          [MemsPerGroup-1:0]                 an_clear_o,
-    output logic          [MemsPerGroup-1:0]                 an_restart_o,
-    output logic          [MemsPerGroup-1:0]                 an_analyze_o,
-    output logic          [MemsPerGroup-1:0]                 an_commit_o,
-    input  logic          [MemsPerGroup-1:0]                 an_done_i,
-    input  logic          [MemsPerGroup-1:0]                 an_unrep_i,
-    input  logic          [MemsPerGroup-1:0]                 an_early_i,
-    input  logic          [MemsPerGroup-1:0]                 an_fault_i,
-    input  abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row_i,
-    input  abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col_i,
+    output logic          [  MemsPerGroup-1:0]                 an_clear_o,
+    output logic          [  MemsPerGroup-1:0]                 an_restart_o,
+    output logic          [  MemsPerGroup-1:0]                 an_analyze_o,
+    output logic          [  MemsPerGroup-1:0]                 an_commit_o,
+    input  logic          [  MemsPerGroup-1:0]                 an_done_i,
+    input  logic          [  MemsPerGroup-1:0]                 an_unrep_i,
+    input  logic          [  MemsPerGroup-1:0]                 an_early_i,
+    input  logic          [  MemsPerGroup-1:0]                 an_fault_i,
+    input  abr_row_rep_t  [  MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row_i,
+    input  abr_col_rep_t  [  MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col_i,
     // Lane allocator, which also runs the local searches
-    output logic                                             group_o,
-    output logic                                             whole_o,
-    output logic                                             alloc_start_o,
-    input  abr_row_rep_t  [     GlbRows-1:0]                 glb_row_i,
-    input  abr_com_rep_t  [     ComCols-1:0]                 com_col_i,
+    output logic                                               group_o,
+    output logic                                               whole_o,
+    output logic                                               alloc_start_o,
+    input  abr_row_rep_t  [       GlbRows-1:0]                 glb_row_i,
+    input  abr_com_rep_t  [       ComCols-1:0]                 com_col_i,
     // Repair bus source
-    output abr_bus_req_t                                     bus_req_o,
-    input  logic                                             bus_gnt_i,
-    input  logic                                             bus_rsp_valid_i,
-    input  abr_bus_rsp_t                                     bus_rsp_i
+    output abr_bus_req_t                                       bus_req_o,
+    input  logic                                               bus_gnt_i,
+    input  logic                                               bus_rsp_valid_i,
+    input  abr_bus_rsp_t                                       bus_rsp_i
 );
 
-  localparam int unsigned SizeW = 3;
   localparam int unsigned SparesPerMem = MaxLocRows + MaxLocCols;
   localparam int unsigned LocPend = MemsPerGroup * SparesPerMem;
   localparam int unsigned NumPend = LocPend + GlbRows + ComCols;
+  localparam int unsigned PickW = $clog2(NumPend);
+  localparam int unsigned SpareW = $clog2(SparesPerMem);  // spare field of a local index
   localparam int unsigned DrainW = $clog2(RecLat + 1);
   localparam int unsigned OutW = 2;
 
-  typedef enum logic [3:0] {
-    LcIdle,
-    LcClear,
-    LcLaunch,
-    LcMarch,
-    LcDrain,
-    LcAnalyze,
-    LcWait,
-    LcDecide,
-    LcSend,
-    LcCommit,
-    LcRestart,
-    LcFinish,
-    LcAbort
-  } lane_state_e;
-
   // First n set bits of a slot mask, the memories of one pass
   function automatic logic [MemsPerGroup-1:0] first_slots(input logic [MemsPerGroup-1:0] mask,
-                                                          input logic [SizeW-1:0] n);
-    logic [SizeW-1:0] taken;
+                                                          input logic [PassSizeW-1:0] n);
+    logic [PassSizeW-1:0] taken;
     first_slots = '0;
     taken       = '0;
     for (int s = 0; s < MemsPerGroup; s++) begin
@@ -98,41 +84,61 @@ module abr_lane_ctrl
     return sum[NewSpareW] ? '1 : sum[NewSpareW-1:0];
   endfunction
 
-  lane_state_e state_d, state_q;
-  logic [MemsPerGroup-1:0] en_d, en_q;
-  logic [SizeW-1:0] size_d, size_q;
-  logic [MemsPerGroup-1:0] todo_d, todo_q;  // slots not yet run in this phase
-  logic [MemsPerGroup-1:0] run_d, run_q;  // slots of this phase
-  logic [MemsPerGroup-1:0] sel_d, sel_q;
-  logic [MemsPerGroup-1:0] done_seen_d, done_seen_q;
-  logic test_d, test_q;
-  logic [1:0] round_d, round_q;  // repair passes done
-  logic busy_seen_d, busy_seen_q;
-  logic eng_stop_d, eng_stop_q;
-  logic [DrainW-1:0] drain_d, drain_q;
-  logic [15:0] ana_cnt_d, ana_cnt_q;
-  logic ana_valid_d, ana_valid_q;
-  logic [NumPend-1:0] pend_d, pend_q;
-  logic [OutW-1:0] out_d, out_q;  // records awaiting an answer
-  abr_mem_info_t [MemsPerGroup-1:0] info_d, info_q;
-  logic [MemsPerGroup-1:0] wr_d, wr_q;
-  logic unrep_d, unrep_q;
+  abr_lane_state_e                      state_d;
+  abr_lane_state_e                      state_q;
+  logic            [  MemsPerGroup-1:0] en_d;
+  logic            [  MemsPerGroup-1:0] en_q;
+  logic            [     PassSizeW-1:0] size_d;
+  logic            [     PassSizeW-1:0] size_q;
+  logic            [  MemsPerGroup-1:0] todo_d;  // slots not yet run in this phase
+  logic            [  MemsPerGroup-1:0] todo_q;
+  logic            [  MemsPerGroup-1:0] run_d;  // slots of this phase
+  logic            [  MemsPerGroup-1:0] run_q;
+  logic            [  MemsPerGroup-1:0] sel_d;
+  logic            [  MemsPerGroup-1:0] sel_q;
+  logic            [  MemsPerGroup-1:0] done_seen_d;
+  logic            [  MemsPerGroup-1:0] done_seen_q;
+  logic                                 test_d;
+  logic                                 test_q;
+  logic            [   RepairPassW-1:0] round_d;  // repair passes done
+  logic            [   RepairPassW-1:0] round_q;
+  logic                                 busy_seen_d;
+  logic                                 busy_seen_q;
+  logic                                 eng_stop_d;
+  logic                                 eng_stop_q;
+  logic            [        DrainW-1:0] drain_d;
+  logic            [        DrainW-1:0] drain_q;
+  logic            [AnalysisCycleW-1:0] ana_cnt_d;
+  logic            [AnalysisCycleW-1:0] ana_cnt_q;
+  logic                                 ana_valid_d;
+  logic                                 ana_valid_q;
+  logic            [       NumPend-1:0] pend_d;
+  logic            [       NumPend-1:0] pend_q;
+  logic            [          OutW-1:0] out_d;  // records awaiting an answer
+  logic            [          OutW-1:0] out_q;
+  abr_mem_info_t   [  MemsPerGroup-1:0] info_d;
+  abr_mem_info_t   [  MemsPerGroup-1:0] info_q;
+  logic            [  MemsPerGroup-1:0] wr_d;
+  logic            [  MemsPerGroup-1:0] wr_q;
+  logic                                 unrep_d;
+  logic                                 unrep_q;
 
   // REPAIR RECORD OF THE LOWEST PENDING SPARE
-  logic         [$clog2(NumPend)-1:0] pick;
-  abr_rep_rec_t                       pick_rec;
+  logic            [         PickW-1:0] pick;
+  abr_rep_rec_t                         pick_rec;
 
   always_comb begin
     pick = '0;
     for (int p = NumPend - 1; p >= 0; p--) begin
-      if (pend_q[p]) pick = ($clog2(NumPend))'(p);
+      if (pend_q[p]) pick = PickW'(p);
     end
   end
 
-  // Local records of blocks 0 to 3, then global rows, then common columns
+  // Local records of blocks 0 to 3, then global rows, then common columns. The index
+  // splits into memory and spare fields, since a memory has a power of two spares.
   always_comb begin
-    automatic int slot = int'(pick) / SparesPerMem;
-    automatic int spare = int'(pick) % SparesPerMem;
+    automatic int slot = int'(pick[PickW-1:SpareW]);
+    automatic int spare = int'(pick[SpareW-1:0]);
     automatic int group_spare = int'(pick) - LocPend;
     pick_rec        = '0;
     pick_rec.target = mem_base_i | MemW'(slot);
@@ -454,8 +460,12 @@ module abr_lane_ctrl
   /* verilator lint_on UNUSED */
 
   // ASSERTIONS
+  if (SparesPerMem != 2 ** SpareW) begin : g_spares_check
+    $error("the pending index needs a power of two spares per memory");
+  end
+
   `ABR_ASSERT(LaunchWhenIdle_A, launch_i |-> state_q == LcIdle)
-  `ABR_ASSERT(PassSize_A, launch_i |-> size_i != '0 && size_i <= SizeW'(MemsPerGroup))
+  `ABR_ASSERT(PassSize_A, launch_i |-> size_i != '0 && size_i <= PassSizeW'(MemsPerGroup))
   `ABR_ASSERT(ReqHeld_A, bus_req_o.valid && !bus_gnt_i |=> bus_req_o.valid && $stable(bus_req_o.rec
                                                                                          ))
   `ABR_ASSERT(RepairAccepted_A, bus_rsp_valid_i |-> !bus_rsp_i.refuse)
