@@ -26,7 +26,8 @@ module abr_repair_bus
 
   // ARBITER
   // The search starts one past the source granted last, so every requester is
-  // reached within NumSources grants.
+  // reached within NumSources grants. Both terms of the sum are at most
+  // NumSources, so one subtraction wraps it.
   logic [NumSources-1:0] req_valid;
   logic [      SrcW-1:0] last_q;
   logic [      SrcW-1:0] pick;
@@ -40,10 +41,13 @@ module abr_repair_bus
     pick       = '0;
     pick_valid = 1'b0;
     for (int step = NumSources; step >= 1; step--) begin
-      logic [SrcW-1:0] source;
-      source = SrcW'((int'(last_q) + step) % NumSources);
-      if (req_valid[source]) begin
-        pick       = SrcW'(source);
+      logic [SrcW:0] source;
+      source = (SrcW + 1)'(last_q) + (SrcW + 1)'(step);
+      if (source >= (SrcW + 1)'(NumSources)) begin
+        source -= (SrcW + 1)'(NumSources);
+      end
+      if (req_valid[source[SrcW-1:0]]) begin
+        pick       = source[SrcW-1:0];
         pick_valid = !lock_i;
       end
     end
