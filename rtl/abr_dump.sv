@@ -44,11 +44,12 @@ module abr_dump
   assign push_rec.lo    = slot_sum.lo;
 
   // FIFO
-  abr_dump_rec_t [DumpDepth-1:0] fifo_q;
-  logic [PtrW-1:0] wr_ptr_q, rd_ptr_q;
-  logic [DumpLevelW-1:0] level_q;
-  logic                  busy_q;
-  logic                  pop;
+  abr_dump_rec_t [ DumpDepth-1:0] fifo_q;
+  logic          [      PtrW-1:0] wr_ptr_q;
+  logic          [      PtrW-1:0] rd_ptr_q;
+  logic          [DumpLevelW-1:0] level_q;
+  logic                           busy_q;
+  logic                           pop;
 
   // A start empties the FIFO, and the register block never pops in that cycle.
   assign pop = pop_i && !start_i;

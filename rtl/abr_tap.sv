@@ -68,7 +68,8 @@ module abr_tap
   // One register serves every scan. The instruction shifts through bits 3:0,
   // IDCODE through bits 31:0, BYPASS through bit 0 and REGACC through all 45
   // bits, so each scan only moves the point where tdi_i enters.
-  logic [RegaccW-1:0] shift_d, shift_q;
+  logic [RegaccW-1:0] shift_d;
+  logic [RegaccW-1:0] shift_q;
   logic [RegaccW-1:0] capture;
   logic               busy_capture_q;  // busy flag of this scan's Capture-DR
 

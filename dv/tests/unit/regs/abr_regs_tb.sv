@@ -510,10 +510,16 @@ module abr_regs_tb;
   // a refused program command sets FUSE_STATUS.REFUSED.
   task automatic expect_refused(input logic [11:0] addr, input logic [31:0] data, input string what,
                                 input logic [3:0] strobes = 4'hf);
-    logic [31:0] prior[NumRegs];
-    int starts0, stops0, ucw0, bus0, ist0, dump0, commands0;
-    abr_run_cfg_t cfg0;
-    abr_bus_req_t req0;
+    logic         [31:0] prior     [NumRegs];
+    int                  starts0;
+    int                  stops0;
+    int                  ucw0;
+    int                  bus0;
+    int                  ist0;
+    int                  dump0;
+    int                  commands0;
+    abr_run_cfg_t        cfg0;
+    abr_bus_req_t        req0;
     take_snapshot(prior);
     starts0   = starts;
     stops0    = stops;
