@@ -10,94 +10,94 @@ module abr_apb_regs
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1
 ) (
-    input  logic                             clk_i,
+    input  logic                              clk_i,
     // The assertions sample the reset in disable iff, which Verilator counts as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                             rst_ni,
+    input  logic                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // APB4
-    input  logic                             psel_i,
-    input  logic                             penable_i,
-    input  logic                             pwrite_i,
-    input  logic            [          11:0] paddr_i,
-    input  logic            [          31:0] pwdata_i,
-    input  logic            [           3:0] pstrb_i,
-    output logic                             pready_o,
-    output logic            [          31:0] prdata_o,
-    output logic                             pslverr_o,
+    input  logic                              psel_i,
+    input  logic                              penable_i,
+    input  logic                              pwrite_i,
+    input  logic            [   ApbAddrW-1:0] paddr_i,
+    input  logic            [   ApbDataW-1:0] pwdata_i,
+    input  logic            [   ApbStrbW-1:0] pstrb_i,
+    output logic                              pready_o,
+    output logic            [   ApbDataW-1:0] prdata_o,
+    output logic                              pslverr_o,
     // TAP bridge
-    input  logic                             tap_req_i,
-    input  logic                             tap_we_i,
-    input  logic            [          11:0] tap_addr_i,
-    input  logic            [          31:0] tap_wdata_i,
-    output logic                             tap_done_o,
-    output logic            [          31:0] tap_rdata_o,
-    output logic                             tap_err_o,
+    input  logic                              tap_req_i,
+    input  logic                              tap_we_i,
+    input  logic            [   ApbAddrW-1:0] tap_addr_i,
+    input  logic            [   ApbDataW-1:0] tap_wdata_i,
+    output logic                              tap_done_o,
+    output logic            [   ApbDataW-1:0] tap_rdata_o,
+    output logic                              tap_err_o,
     // Run control
-    output logic                             start_o,
-    output logic                             stop_o,
-    output abr_run_cfg_t                     cfg_o,
-    output logic                             swq_o,
-    input  logic                             busy_i,
-    input  logic                             stopped_i,
-    input  logic                             run_done_i,
-    input  logic                             unrep_i,
-    input  logic            [   NumMems-1:0] done_i,
-    input  logic            [   NumMems-1:0] fail_i,
-    output logic            [      MemW-1:0] mem_sel_o,
-    input  abr_mem_info_t                    mem_info_i,
-    input  logic            [          15:0] analysis_cycles_i,
+    output logic                              start_o,
+    output logic                              stop_o,
+    output abr_run_cfg_t                      cfg_o,
+    output logic                              swq_o,
+    input  logic                              busy_i,
+    input  logic                              stopped_i,
+    input  logic                              run_done_i,
+    input  logic                              unrep_i,
+    input  logic            [    NumMems-1:0] done_i,
+    input  logic            [    NumMems-1:0] fail_i,
+    output logic            [       MemW-1:0] mem_sel_o,
+    input  abr_mem_info_t                     mem_info_i,
+    input  logic            [CycleCountW-1:0] analysis_cycles_i,
     // Microcode store
-    output logic                             uc_we_o,
-    output logic            [UcodeAddrW-1:0] uc_addr_o,
-    output abr_elem_t                        uc_wdata_o,
-    input  abr_elem_t                        uc_rdata_i,
+    output logic                              uc_we_o,
+    output logic            [ UcodeAddrW-1:0] uc_addr_o,
+    output abr_elem_t                         uc_wdata_o,
+    input  abr_elem_t                         uc_rdata_i,
     // Repair bus
-    output abr_bus_req_t                     rep_req_o,
-    input  logic                             rep_gnt_i,
-    input  logic                             rep_rsp_valid_i,
+    output abr_bus_req_t                      rep_req_o,
+    input  logic                              rep_gnt_i,
+    input  logic                              rep_rsp_valid_i,
     // The bus refuses a query that hits no register, so hit adds nothing here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  abr_bus_rsp_t                     rep_rsp_i,
+    input  abr_bus_rsp_t                      rep_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Subsystem state
-    input  logic                             loaded_i,
-    input  logic                             ready_i,
-    input  logic                             qreq_i,
-    input  logic                             qack_i,
-    input  logic            [          15:0] powerup_cycles_i,
-    input  logic                             chain_busy_i,
-    input  logic                             fuse_busy_i,
+    input  logic                              loaded_i,
+    input  logic                              ready_i,
+    input  logic                              qreq_i,
+    input  logic                              qack_i,
+    input  logic            [CycleCountW-1:0] powerup_cycles_i,
+    input  logic                              chain_busy_i,
+    input  logic                              fuse_busy_i,
     // Self-test sequencer
-    output logic                             ist_start_o,
-    input  abr_ist_status_t                  ist_status_i,
+    output logic                              ist_start_o,
+    input  abr_ist_status_t                   ist_status_i,
     // Bitmap dump
-    output logic                             dump_start_o,
-    output logic            [      MemW-1:0] dump_index_o,
-    output logic                             dump_pop_o,
-    input  abr_dump_rec_t                    dump_head_i,
-    input  logic            [DumpLevelW-1:0] dump_level_i,
-    input  logic                             dump_busy_i,
+    output logic                              dump_start_o,
+    output logic            [       MemW-1:0] dump_index_o,
+    output logic                              dump_pop_o,
+    input  abr_dump_rec_t                     dump_head_i,
+    input  logic            [ DumpLevelW-1:0] dump_level_i,
+    input  logic                              dump_busy_i,
     // Fuse controller
-    output logic                             fuse_program_o,
-    output logic            [          15:0] fuse_pulse_o,
-    input  logic                             fuse_full_i,
-    input  logic                             fuse_retry_i,
-    input  logic                             fuse_vfail_i,
-    input  logic            [           7:0] fuse_append_i,
-    input  logic            [           7:0] fuse_records_i,
+    output logic                              fuse_program_o,
+    output logic            [CycleCountW-1:0] fuse_pulse_o,
+    input  logic                              fuse_full_i,
+    input  logic                              fuse_retry_i,
+    input  logic                              fuse_vfail_i,
+    input  logic            [ FuseCountW-1:0] fuse_append_i,
+    input  logic            [ FuseCountW-1:0] fuse_records_i,
     // Repair chain
-    output logic                             chain_read_o,
-    output logic                             chain_load_o,
-    output logic                             chain_data_rd_o,
-    output logic                             chain_data_wr_o,
-    output logic            [          31:0] chain_wdata_o,
-    input  logic            [          31:0] chain_data_i,
-    input  logic                             chain_word_i,
-    input  logic                             chain_loading_i,
-    input  logic                             chain_failed_i,
-    output logic                             irq_o
+    output logic                              chain_read_o,
+    output logic                              chain_load_o,
+    output logic                              chain_data_rd_o,
+    output logic                              chain_data_wr_o,
+    output logic            [ ChainWordW-1:0] chain_wdata_o,
+    input  logic            [ ChainWordW-1:0] chain_data_i,
+    input  logic                              chain_word_i,
+    input  logic                              chain_loading_i,
+    input  logic                              chain_failed_i,
+    output logic                              irq_o
 );
 
   localparam bit SelftestOn = HasSelftest;
@@ -114,67 +114,71 @@ module abr_apb_regs
       UcDataOpsWidth != 2 * MaxElemOps || RepStatusAddrWidth != LogRowW ||
       RepStatusBlockWidth != BlockW || NumCauses != 4 || DumpCtrlIndexWidth != MemW ||
       DumpDataRowWidth != RowW || DumpDataColWidth != ColW || DumpDataLoWidth != BitW ||
-      DumpDataHiWidth != BitW || DumpStatusLevelWidth < DumpLevelW) begin : g_table_mismatch
+      DumpDataHiWidth != BitW || DumpStatusLevelWidth < DumpLevelW || RegAddrW != ApbAddrW ||
+      PowerupCyclesCyclesWidth != CycleCountW || AnalysisCyclesCyclesWidth != CycleCountW ||
+      FusePulseCyclesWidth != CycleCountW || FuseStatusAppendWidth != FuseCountW ||
+      FuseStatusRecordsWidth != FuseCountW ||
+      ChainDataDataWidth != ChainWordW) begin : g_table_mismatch
     $error("register table does not match abr_pkg");
   end
 
-  function automatic logic [31:0] field(input logic [31:0] data, input int unsigned lsb,
-                                        input int unsigned width);
+  function automatic logic [ApbDataW-1:0] field(input logic [ApbDataW-1:0] data,
+                                                input int unsigned lsb, input int unsigned width);
     return (data >> lsb) & ((32'd1 << width) - 32'd1);
   endfunction
 
-  function automatic logic outside(input logic [31:0] data, input int unsigned lsb,
+  function automatic logic outside(input logic [ApbDataW-1:0] data, input int unsigned lsb,
                                    input int unsigned width, input int unsigned min,
                                    input int unsigned max);
-    logic [31:0] value;
+    logic [ApbDataW-1:0] value;
     value = field(data, lsb, width);
     return value < min || value > max;
   endfunction
 
   // STATE
-  abr_mode_e                     mode_q;
-  logic         [           1:0] passes_q;
-  logic                          swq_q;
-  logic         [      MemW-1:0] budget_q;
-  abr_algo_e                     algo_q;
-  logic                          fast_col_q;
-  logic                          complement_q;
-  logic         [           3:0] bg_mask_q;
-  logic         [RetentionW-1:0] retention_q;
-  logic         [UcodeAddrW-1:0] uc_addr_q;
-  logic         [   NumMems-1:0] mem_en_q;
-  logic         [      MemW-1:0] mem_sel_q;
-  abr_rep_rec_t                  rep_sel_q;
-  abr_bus_req_t                  rep_req_q;
-  logic                          rec_busy_q;  // record sent, answer not back
-  logic                          rep_refused_q;
-  logic                          rep_valid_q;
-  logic                          rep_en_q;
-  logic                          rep_fused_q;
-  logic         [    BlockW-1:0] rep_block_q;
-  logic         [   LogRowW-1:0] rep_addr_q;
-  logic         [ NumCauses-1:0] irq_status_q;
-  logic         [ NumCauses-1:0] irq_enable_q;
-  logic                          loaded_q;
-  logic         [          15:0] fuse_pulse_q;
-  logic                          fuse_refused_q;  // last program command refused
-  logic                          start_q;
-  logic                          stop_q;
-  logic                          ist_start_q;
-  logic                          dump_start_q;
-  logic         [      MemW-1:0] dump_index_q;
+  abr_mode_e                               mode_q;
+  logic         [     CtrlPassesWidth-1:0] passes_q;
+  logic                                    swq_q;
+  logic         [                MemW-1:0] budget_q;
+  abr_algo_e                               algo_q;
+  logic                                    fast_col_q;
+  logic                                    complement_q;
+  logic         [       RunoptBgWidth-1:0] bg_mask_q;
+  logic         [          RetentionW-1:0] retention_q;
+  logic         [          UcodeAddrW-1:0] uc_addr_q;
+  logic         [             NumMems-1:0] mem_en_q;
+  logic         [                MemW-1:0] mem_sel_q;
+  abr_rep_rec_t                            rep_sel_q;
+  abr_bus_req_t                            rep_req_q;
+  logic                                    rec_busy_q;  // record sent, answer not back
+  logic                                    rep_refused_q;
+  logic                                    rep_valid_q;
+  logic                                    rep_en_q;
+  logic                                    rep_fused_q;
+  logic         [              BlockW-1:0] rep_block_q;
+  logic         [             LogRowW-1:0] rep_addr_q;
+  logic         [           NumCauses-1:0] irq_status_q;
+  logic         [           NumCauses-1:0] irq_enable_q;
+  logic                                    loaded_q;
+  logic         [FusePulseCyclesWidth-1:0] fuse_pulse_q;
+  logic                                    fuse_refused_q;  // last program command refused
+  logic                                    start_q;
+  logic                                    stop_q;
+  logic                                    ist_start_q;
+  logic                                    dump_start_q;
+  logic         [                MemW-1:0] dump_index_q;
 
   // ACCESS SELECT
   // The bridge holds a TAP request and its fields until they are answered. The
   // request is served in its first cycle unless an APB access phase takes that
   // cycle, and then in the next one, which can never be another access phase.
-  logic                          apb_access;
-  logic                          tap_take;
-  logic                          acc_valid;
-  logic                          acc_write;
-  logic         [  RegAddrW-1:0] acc_addr;
-  logic         [          31:0] acc_wdata;
-  logic                          acc_strobes;
+  logic                                    apb_access;
+  logic                                    tap_take;
+  logic                                    acc_valid;
+  logic                                    acc_write;
+  logic         [            RegAddrW-1:0] acc_addr;
+  logic         [            ApbDataW-1:0] acc_wdata;
+  logic                                    acc_strobes;
 
   assign apb_access = psel_i & penable_i;
   assign tap_take   = tap_req_i & ~apb_access;
@@ -215,12 +219,12 @@ module abr_apb_regs
   assign ist_open  = idle & (~qack_i | swq_q);
 
   // DECODE, READ DATA AND REFUSALS
-  logic [31:0] rdata;
-  logic        mapped;
-  logic [31:0] wr_mask;
-  logic        refuse;
-  logic        acc_err;
-  logic        wr_ok;
+  logic [ApbDataW-1:0] rdata;
+  logic                mapped;
+  logic [ApbDataW-1:0] wr_mask;
+  logic                refuse;
+  logic                acc_err;
+  logic                wr_ok;
 
   always_comb begin
     rdata   = '0;
@@ -669,10 +673,10 @@ module abr_apb_regs
 
   // ASSERTIONS
 `ifndef ABR_SYNTH
-  logic                   apb_setup;
-  logic                   rep_waiting;
-  logic [RegAddrW+32+4:0] apb_request;
-  logic [  RegAddrW+32:0] tap_request;
+  logic                                apb_setup;
+  logic                                rep_waiting;
+  logic [ApbAddrW+ApbDataW+ApbStrbW:0] apb_request;
+  logic [         ApbAddrW+ApbDataW:0] tap_request;
 
   assign apb_setup   = psel_i & ~penable_i;
   assign rep_waiting = rep_req_o.valid & ~rep_gnt_i;
@@ -696,7 +700,9 @@ module abr_apb_regs
   // A refused access changes no setting, and every accepted command meets
   // the conditions of its register.
 `ifndef ABR_SYNTH
-  logic [$bits(abr_run_cfg_t)+UcodeAddrW+MemW+RepRecW+NumCauses+16+MemW-1:0] settings;
+  logic [$bits(
+abr_run_cfg_t
+)+UcodeAddrW+MemW+RepRecW+NumCauses+FusePulseCyclesWidth+MemW-1:0] settings;
 
   assign settings = {
     cfg_o, uc_addr_q, mem_sel_q, rep_sel_q, irq_enable_q, fuse_pulse_q, dump_index_q

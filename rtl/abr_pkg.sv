@@ -24,6 +24,18 @@ package abr_pkg;
   localparam int unsigned BlockW = 2;
   localparam int unsigned LaneW = 2;
 
+  // TOP-LEVEL PORT WIDTHS
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned ApbStrbW = 4;  // one strobe per byte
+  localparam int unsigned ApbProtW = 3;
+  localparam int unsigned FuseMacroAddrW = 7;  // 128 words
+  localparam int unsigned FuseMacroDataW = 32;
+  localparam int unsigned FuseCountW = 8;  // fuse words appended, records stored
+  localparam int unsigned CycleCountW = 16;  // power-up, analysis and program-pulse cycles
+  localparam int unsigned ChainWordW = 32;  // chain image word at the register block
+  localparam int unsigned LaunchSizeW = 3;  // memories of one group launched, 0 to 4
+
   // ARRAY GEOMETRY
   localparam int unsigned ColMux = 4;
   localparam int unsigned ColW = 2;  // column multiplexer select

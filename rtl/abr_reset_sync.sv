@@ -11,20 +11,22 @@ module abr_reset_sync (
     output logic rst_no
 );
 
+  localparam int unsigned Stages = 2;
+
   // The last stage is the reset of the core, which is the purpose of this cell
   /* verilator lint_off SYNCASYNCNET */
-  logic [1:0] sync_q;
+  logic [Stages-1:0] sync_q;
   /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sync_q <= 2'b00;
+      sync_q <= '0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      sync_q <= {sync_q[Stages-2:0], 1'b1};
     end
   end
 
-  assign rst_no = sync_q[1];
+  assign rst_no = sync_q[Stages-1];
 
   // ASSERTIONS
   // The checked signal is the reset itself, so the checks are never disabled.

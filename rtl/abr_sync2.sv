@@ -14,17 +14,19 @@ module abr_sync2 #(
     output logic q_o
 );
 
-  logic [1:0] sync_q;
+  localparam int unsigned Stages = 2;
+
+  logic [Stages-1:0] sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sync_q <= {2{ResetValue}};
+      sync_q <= {Stages{ResetValue}};
     end else begin
-      sync_q <= {sync_q[0], d_i};
+      sync_q <= {sync_q[Stages-2:0], d_i};
     end
   end
 
-  assign q_o = sync_q[1];
+  assign q_o = sync_q[Stages-1];
 
   // ASSERTIONS
   // The input is asynchronous, so an edge that meets a change may take either

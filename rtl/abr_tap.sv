@@ -167,14 +167,17 @@ module abr_tap
   // Controller
   // Five rising edges with tms_i high reach Test-Logic-Reset from any state.
 `ifndef ABR_SYNTH
-  logic [2:0] tms_high_q;  // edges with tms_i high in a row, saturating at five
+  localparam int unsigned ResetEdges = 5;
+  localparam int unsigned EdgeCountW = $clog2(ResetEdges + 1);
+
+  logic [EdgeCountW-1:0] tms_high_q;  // edges with tms_i high in a row, saturating
 
   always_ff @(posedge tck_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tms_high_q <= '0;
     end else if (!tms_i) begin
       tms_high_q <= '0;
-    end else if (tms_high_q != 3'd5) begin
+    end else if (tms_high_q != EdgeCountW'(ResetEdges)) begin
       tms_high_q <= tms_high_q + 1'b1;
     end
   end
@@ -182,7 +185,7 @@ module abr_tap
 
   /* verilator lint_off SYNCASYNCNET */
   `ABR_ASSERT_CLK(FiveTmsReset_A, tck_i, rst_ni,
-                  tms_high_q == 3'd5 |-> state_q == TapTestLogicReset)
+                  tms_high_q == EdgeCountW'(ResetEdges) |-> state_q == TapTestLogicReset)
   `ABR_ASSERT_CLK(ResetSelectsIdcode_A, tck_i, rst_ni,
                   state_q == TapTestLogicReset |=> ir_q == IrIdcode)
   `ABR_ASSERT_CLK(CaptureIrLoads_A, tck_i, rst_ni,

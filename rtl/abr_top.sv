@@ -10,61 +10,61 @@ module abr_top
     parameter bit          HasDump     = 1'b1,
     parameter int unsigned GroupCap    = AnalysisCap
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
     // APB4
-    input  logic                          psel_i,
-    input  logic                          penable_i,
-    input  logic                          pwrite_i,
-    input  logic [           11:0]        paddr_i,
-    input  logic [           31:0]        pwdata_i,
-    input  logic [            3:0]        pstrb_i,
-    input  logic [            2:0]        pprot_i,
+    input  logic                                     psel_i,
+    input  logic                                     penable_i,
+    input  logic                                     pwrite_i,
+    input  logic [      ApbAddrW-1:0]                paddr_i,
+    input  logic [      ApbDataW-1:0]                pwdata_i,
+    input  logic [      ApbStrbW-1:0]                pstrb_i,
+    input  logic [      ApbProtW-1:0]                pprot_i,
     // The core reset is the ready of the APB slave and also gates the
     // functional ports, so it is used as data as well as asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    output logic                          pready_o,
+    output logic                                     pready_o,
     /* verilator lint_on SYNCASYNCNET */
-    output logic [           31:0]        prdata_o,
-    output logic                          pslverr_o,
+    output logic [      ApbDataW-1:0]                prdata_o,
+    output logic                                     pslverr_o,
     // TAP
-    input  logic                          tck_i,
-    input  logic                          trst_ni,
-    input  logic                          tms_i,
-    input  logic                          tdi_i,
-    output logic                          tdo_o,
-    output logic                          tdo_en_o,
+    input  logic                                     tck_i,
+    input  logic                                     trst_ni,
+    input  logic                                     tms_i,
+    input  logic                                     tdi_i,
+    output logic                                     tdo_o,
+    output logic                                     tdo_en_o,
     // Fuse macro
-    output logic [            6:0]        fuse_addr_o,
-    output logic                          fuse_rd_o,
-    output logic                          fuse_prog_o,
-    output logic [           31:0]        fuse_wdata_o,
-    input  logic [           31:0]        fuse_rdata_i,
+    output logic [FuseMacroAddrW-1:0]                fuse_addr_o,
+    output logic                                     fuse_rd_o,
+    output logic                                     fuse_prog_o,
+    output logic [FuseMacroDataW-1:0]                fuse_wdata_o,
+    input  logic [FuseMacroDataW-1:0]                fuse_rdata_i,
     // Home node
-    output logic                          quiesce_req_o,
-    input  logic                          quiesce_ack_i,
-    input  logic                          selftest_strap_i,
-    output logic                          ready_o,
-    output logic                          repair_loaded_o,
-    output logic                          irq_o,
+    output logic                                     quiesce_req_o,
+    input  logic                                     quiesce_ack_i,
+    input  logic                                     selftest_strap_i,
+    output logic                                     ready_o,
+    output logic                                     repair_loaded_o,
+    output logic                                     irq_o,
     // Tag banks
-    input  logic [ NumTagMems-1:0]        tag_en_i,
-    input  logic [ NumTagMems-1:0]        tag_we_i,
-    input  logic [ NumTagMems-1:0][ 10:0] tag_addr_i,
-    input  logic [ NumTagMems-1:0][ 79:0] tag_wdata_i,
-    output logic [ NumTagMems-1:0][ 79:0] tag_rdata_o,
+    input  logic [    NumTagMems-1:0]                tag_en_i,
+    input  logic [    NumTagMems-1:0]                tag_we_i,
+    input  logic [    NumTagMems-1:0][ TagAddrW-1:0] tag_addr_i,
+    input  logic [    NumTagMems-1:0][  TagBits-1:0] tag_wdata_i,
+    output logic [    NumTagMems-1:0][  TagBits-1:0] tag_rdata_o,
     // Data buffers
-    input  logic [NumDbufMems-1:0]        dbuf_en_i,
-    input  logic [NumDbufMems-1:0]        dbuf_we_i,
-    input  logic [NumDbufMems-1:0][  8:0] dbuf_addr_i,
-    input  logic [NumDbufMems-1:0][143:0] dbuf_wdata_i,
-    output logic [NumDbufMems-1:0][143:0] dbuf_rdata_o,
+    input  logic [   NumDbufMems-1:0]                dbuf_en_i,
+    input  logic [   NumDbufMems-1:0]                dbuf_we_i,
+    input  logic [   NumDbufMems-1:0][DbufAddrW-1:0] dbuf_addr_i,
+    input  logic [   NumDbufMems-1:0][ DbufBits-1:0] dbuf_wdata_i,
+    output logic [   NumDbufMems-1:0][ DbufBits-1:0] dbuf_rdata_o,
     // Trackers
-    input  logic [ NumTrkMems-1:0]        trk_en_i,
-    input  logic [ NumTrkMems-1:0]        trk_we_i,
-    input  logic [ NumTrkMems-1:0][  7:0] trk_addr_i,
-    input  logic [ NumTrkMems-1:0][ 95:0] trk_wdata_i,
-    output logic [ NumTrkMems-1:0][ 95:0] trk_rdata_o
+    input  logic [    NumTrkMems-1:0]                trk_en_i,
+    input  logic [    NumTrkMems-1:0]                trk_we_i,
+    input  logic [    NumTrkMems-1:0][ TrkAddrW-1:0] trk_addr_i,
+    input  logic [    NumTrkMems-1:0][  TrkBits-1:0] trk_wdata_i,
+    output logic [    NumTrkMems-1:0][  TrkBits-1:0] trk_rdata_o
 );
 
   localparam int unsigned NumSources = NumLanes + 2;
@@ -120,35 +120,35 @@ module abr_top
   logic            [     NumMems-1:0]                   mem_fail;
   logic            [        MemW-1:0]                   mem_sel;
   abr_mem_info_t                                        mem_info;
-  logic            [            15:0]                   analysis_cycles;
+  logic            [ CycleCountW-1:0]                   analysis_cycles;
   logic                                                 uc_we;
   logic            [  UcodeAddrW-1:0]                   uc_addr;
   abr_elem_t                                            uc_wdata;
   abr_elem_t                                            uc_rdata;
   logic                                                 repair_loaded;
   logic                                                 fuse_busy;
-  logic            [            15:0]                   powerup_cycles;
+  logic            [ CycleCountW-1:0]                   powerup_cycles;
   logic                                                 tap_req;
   logic                                                 tap_we;
-  logic            [            11:0]                   tap_addr;
-  logic            [            31:0]                   tap_wdata;
+  logic            [    ApbAddrW-1:0]                   tap_addr;
+  logic            [    ApbDataW-1:0]                   tap_wdata;
   logic                                                 tap_done;
-  logic            [            31:0]                   tap_rdata;
+  logic            [    ApbDataW-1:0]                   tap_rdata;
   logic                                                 tap_err;
   logic                                                 fuse_loaded;
   logic                                                 fuse_program;
-  logic            [            15:0]                   fuse_pulse;
+  logic            [ CycleCountW-1:0]                   fuse_pulse;
   logic                                                 fuse_full;
   logic                                                 fuse_retry;
   logic                                                 fuse_vfail;
-  logic            [             7:0]                   fuse_append;
-  logic            [             7:0]                   fuse_records;
+  logic            [  FuseCountW-1:0]                   fuse_append;
+  logic            [  FuseCountW-1:0]                   fuse_records;
   logic                                                 chain_read;
   logic                                                 chain_load;
   logic                                                 chain_data_rd;
   logic                                                 chain_data_wr;
-  logic            [            31:0]                   chain_wdata;
-  logic            [            31:0]                   chain_data;
+  logic            [  ChainWordW-1:0]                   chain_wdata;
+  logic            [  ChainWordW-1:0]                   chain_data;
   logic                                                 chain_busy;
   logic                                                 chain_word;
   logic                                                 chain_loading;
@@ -179,7 +179,7 @@ module abr_top
   // Scheduler to lanes
   logic            [    NumLanes-1:0]                   lane_launch;
   logic            [MemsPerGroup-1:0]                   launch_en;
-  logic            [             2:0]                   launch_size;
+  logic            [ LaunchSizeW-1:0]                   launch_size;
   logic                                                 lane_stop;
   logic            [    NumLanes-1:0][      GroupW-1:0] lane_group;
   logic            [    NumLanes-1:0]                   lane_busy;
@@ -190,7 +190,7 @@ module abr_top
   abr_mem_info_t   [    NumLanes-1:0][MemsPerGroup-1:0] lane_info;
   logic            [    NumLanes-1:0]                   lane_unrep;
   logic            [    NumLanes-1:0]                   lane_ana_valid;
-  logic            [    NumLanes-1:0][            15:0] lane_ana_cycles;
+  logic            [    NumLanes-1:0][ CycleCountW-1:0] lane_ana_cycles;
   logic            [    NumLanes-1:0]                   lane_eng_busy;
   logic            [    NumLanes-1:0][  UcodeAddrW-1:0] lane_fetch_addr;
   logic            [    NumLanes-1:0]                   lane_fetch_grant;
@@ -413,14 +413,14 @@ module abr_top
   // TAP
   // The TAP has its own reset synchronizer on TCK. The bridge is the only path
   // between the TCK domain and the core clock.
-  logic                             tap_rst_n;
-  logic                             tap_reset;
-  logic                             tap_launch;
-  abr_tap_pkg::abr_tap_req_t        tap_request;
-  logic                             tap_busy;
-  logic                             tap_answer_done;
-  logic                             tap_answer_error;
-  logic                      [31:0] tap_answer_rdata;
+  logic                                                  tap_rst_n;
+  logic                                                  tap_reset;
+  logic                                                  tap_launch;
+  abr_tap_pkg::abr_tap_req_t                             tap_request;
+  logic                                                  tap_busy;
+  logic                                                  tap_answer_done;
+  logic                                                  tap_answer_error;
+  logic                      [abr_tap_pkg::TapDataW-1:0] tap_answer_rdata;
 
   abr_reset_sync u_tap_reset_sync (
       .clk_i (tck_i),

@@ -4,86 +4,86 @@ module abr_pnr_regs
 #(
     parameter int unsigned NumLanes = 2
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // APB4
-    input  logic                             psel_i,
-    input  logic                             penable_i,
-    input  logic                             pwrite_i,
-    input  logic            [          11:0] paddr_i,
-    input  logic            [          31:0] pwdata_i,
-    input  logic            [           3:0] pstrb_i,
+    input  logic                              psel_i,
+    input  logic                              penable_i,
+    input  logic                              pwrite_i,
+    input  logic            [   ApbAddrW-1:0] paddr_i,
+    input  logic            [   ApbDataW-1:0] pwdata_i,
+    input  logic            [   ApbStrbW-1:0] pstrb_i,
     // The core reset is also the ready of the APB slave
     /* verilator lint_off SYNCASYNCNET */
-    output logic                             pready_o,
+    output logic                              pready_o,
     /* verilator lint_on SYNCASYNCNET */
-    output logic            [          31:0] prdata_o,
-    output logic                             pslverr_o,
+    output logic            [   ApbDataW-1:0] prdata_o,
+    output logic                              pslverr_o,
     // TAP
-    input  logic                             tck_i,
-    input  logic                             trst_ni,
-    input  logic                             tms_i,
-    input  logic                             tdi_i,
-    output logic                             tdo_o,
-    output logic                             tdo_en_o,
+    input  logic                              tck_i,
+    input  logic                              trst_ni,
+    input  logic                              tms_i,
+    input  logic                              tdi_i,
+    output logic                              tdo_o,
+    output logic                              tdo_en_o,
     // Run control and status
-    output logic                             start_o,
-    output logic                             stop_o,
-    output abr_run_cfg_t                     cfg_o,
-    output logic                             swq_o,
-    input  logic                             busy_i,
-    input  logic                             stopped_i,
-    input  logic                             run_done_i,
-    input  logic                             unrep_i,
-    input  logic            [   NumMems-1:0] done_i,
-    input  logic            [   NumMems-1:0] fail_i,
-    output logic            [      MemW-1:0] mem_sel_o,
-    input  abr_mem_info_t                    mem_info_i,
-    input  logic            [          15:0] analysis_cycles_i,
+    output logic                              start_o,
+    output logic                              stop_o,
+    output abr_run_cfg_t                      cfg_o,
+    output logic                              swq_o,
+    input  logic                              busy_i,
+    input  logic                              stopped_i,
+    input  logic                              run_done_i,
+    input  logic                              unrep_i,
+    input  logic            [    NumMems-1:0] done_i,
+    input  logic            [    NumMems-1:0] fail_i,
+    output logic            [       MemW-1:0] mem_sel_o,
+    input  abr_mem_info_t                     mem_info_i,
+    input  logic            [CycleCountW-1:0] analysis_cycles_i,
     // Microcode store
-    output logic                             uc_we_o,
-    output logic            [UcodeAddrW-1:0] uc_addr_o,
-    output abr_elem_t                        uc_wdata_o,
-    input  abr_elem_t                        uc_rdata_i,
+    output logic                              uc_we_o,
+    output logic            [ UcodeAddrW-1:0] uc_addr_o,
+    output abr_elem_t                         uc_wdata_o,
+    input  abr_elem_t                         uc_rdata_i,
     // Repair bus
-    output abr_bus_req_t                     rep_req_o,
-    input  logic                             rep_gnt_i,
-    input  logic                             rep_rsp_valid_i,
-    input  abr_bus_rsp_t                     rep_rsp_i,
+    output abr_bus_req_t                      rep_req_o,
+    input  logic                              rep_gnt_i,
+    input  logic                              rep_rsp_valid_i,
+    input  abr_bus_rsp_t                      rep_rsp_i,
     // Home node, fuses, self-test and dump
-    input  logic                             loaded_i,
-    input  logic                             ready_i,
-    input  logic                             qreq_i,
-    input  logic                             qack_i,
-    input  logic            [          15:0] powerup_cycles_i,
-    input  logic                             chain_busy_i,
-    input  logic                             fuse_busy_i,
-    output logic                             ist_start_o,
-    input  abr_ist_status_t                  ist_status_i,
-    output logic                             dump_start_o,
-    output logic            [      MemW-1:0] dump_index_o,
-    output logic                             dump_pop_o,
-    input  abr_dump_rec_t                    dump_head_i,
-    input  logic            [DumpLevelW-1:0] dump_level_i,
-    input  logic                             dump_busy_i,
-    output logic                             fuse_program_o,
-    output logic            [          15:0] fuse_pulse_o,
-    input  logic                             fuse_full_i,
-    input  logic                             fuse_retry_i,
-    input  logic                             fuse_vfail_i,
-    input  logic            [           7:0] fuse_append_i,
-    input  logic            [           7:0] fuse_records_i,
+    input  logic                              loaded_i,
+    input  logic                              ready_i,
+    input  logic                              qreq_i,
+    input  logic                              qack_i,
+    input  logic            [CycleCountW-1:0] powerup_cycles_i,
+    input  logic                              chain_busy_i,
+    input  logic                              fuse_busy_i,
+    output logic                              ist_start_o,
+    input  abr_ist_status_t                   ist_status_i,
+    output logic                              dump_start_o,
+    output logic            [       MemW-1:0] dump_index_o,
+    output logic                              dump_pop_o,
+    input  abr_dump_rec_t                     dump_head_i,
+    input  logic            [ DumpLevelW-1:0] dump_level_i,
+    input  logic                              dump_busy_i,
+    output logic                              fuse_program_o,
+    output logic            [CycleCountW-1:0] fuse_pulse_o,
+    input  logic                              fuse_full_i,
+    input  logic                              fuse_retry_i,
+    input  logic                              fuse_vfail_i,
+    input  logic            [ FuseCountW-1:0] fuse_append_i,
+    input  logic            [ FuseCountW-1:0] fuse_records_i,
     // Repair chain
-    output logic                             chain_read_o,
-    output logic                             chain_load_o,
-    output logic                             chain_data_rd_o,
-    output logic                             chain_data_wr_o,
-    output logic            [          31:0] chain_wdata_o,
-    input  logic            [          31:0] chain_data_i,
-    input  logic                             chain_word_i,
-    input  logic                             chain_loading_i,
-    input  logic                             chain_failed_i,
-    output logic                             irq_o
+    output logic                              chain_read_o,
+    output logic                              chain_load_o,
+    output logic                              chain_data_rd_o,
+    output logic                              chain_data_wr_o,
+    output logic            [ ChainWordW-1:0] chain_wdata_o,
+    input  logic            [ ChainWordW-1:0] chain_data_i,
+    input  logic                              chain_word_i,
+    input  logic                              chain_loading_i,
+    input  logic                              chain_failed_i,
+    output logic                              irq_o
 );
 
   // RESETS
@@ -103,13 +103,13 @@ module abr_pnr_regs
   );
 
   // REGISTER BLOCK
-  logic        tap_req;
-  logic        tap_we;
-  logic [11:0] tap_addr;
-  logic [31:0] tap_wdata;
-  logic        tap_done;
-  logic [31:0] tap_rdata;
-  logic        tap_err;
+  logic                tap_req;
+  logic                tap_we;
+  logic [ApbAddrW-1:0] tap_addr;
+  logic [ApbDataW-1:0] tap_wdata;
+  logic                tap_done;
+  logic [ApbDataW-1:0] tap_rdata;
+  logic                tap_err;
 
   abr_apb_regs #(
       .NumLanes(NumLanes)
@@ -188,13 +188,13 @@ module abr_pnr_regs
   );
 
   // TAP
-  logic                             tap_reset;
-  logic                             tap_launch;
-  abr_tap_pkg::abr_tap_req_t        tap_request;
-  logic                             tap_busy;
-  logic                             tap_answer_done;
-  logic                             tap_answer_error;
-  logic                      [31:0] tap_answer_rdata;
+  logic                                                  tap_reset;
+  logic                                                  tap_launch;
+  abr_tap_pkg::abr_tap_req_t                             tap_request;
+  logic                                                  tap_busy;
+  logic                                                  tap_answer_done;
+  logic                                                  tap_answer_error;
+  logic                      [abr_tap_pkg::TapDataW-1:0] tap_answer_rdata;
 
   abr_tap u_tap (
       .tck_i   (tck_i),
