@@ -127,7 +127,7 @@ rising edge of ``clk_i``. TAP inputs are sampled on the rising edge of
    * - ``quiesce_ack_i``
      - in
      - 1
-     - The home node has stopped, core clock domain
+     - The home node has stopped, core clock domain, counted only while ``quiesce_req_o`` is high
    * - ``selftest_strap_i``
      - in
      - 1
@@ -610,10 +610,11 @@ write changes nothing, for:
   store and Repair chain sections say.
 
 The access is open (``STATUS.OPEN``) when the power-up broadcast is done, no
-run and no record is in flight, and the home node is either not yet released
-(``ready_o`` low) or has acknowledged quiesce. ``CTRL.SWQ`` drives
-``quiesce_req_o`` in every build, so software can take the memories from a
-running home node before a start, a record write or a chain operation.
+run, record, chain operation or fuse operation is busy, and the home node is
+either not yet released (``ready_o`` low) or quiesced as `Quiesce handshake`_
+defines. ``CTRL.SWQ`` drives ``quiesce_req_o`` in every build, so software can
+take the memories from a running home node before a start, a record write or
+a chain operation.
 
 Settings in ``CTRL``, ``ALGO``, ``RUNOPT``, ``RETENTION`` and ``MEM_EN`` are
 sampled at start, so writing them during a run changes only the next run.
@@ -624,6 +625,63 @@ A run is busy (``STATUS.BUSY``) while a run started by ``CMD.START`` is in
 progress, and also while the power-on self-test is pending or running, while
 an in-system test is in progress and while a dump runs. The access is not open
 while a run is busy, so every kind of start is refused then.
+
+Quiesce handshake
+~~~~~~~~~~~~~~~~~
+
+The home node gives up the memories with a four-phase handshake.
+``quiesce_req_o`` is the OR of ``CTRL.SWQ`` and the request of an in-system
+test. The home node raises ``quiesce_ack_i`` once it has stopped using the
+memories and holds it until the request falls. After the request falls it may
+use the memories again, and it drops the acknowledge.
+
+The acknowledge counts only while the request is high. The home node is
+quiesced in a cycle where ``quiesce_req_o`` and the synchronized acknowledge
+are both high. An acknowledge that is still high after the request has fallen
+belongs to a quiesce that is ending, so it grants nothing, because the home
+node may already be using the memories.
+
+The acknowledge passes through a two-flop synchronizer. An access whose access
+phase ends at a rising edge of ``clk_i`` is judged with ``quiesce_req_o`` as
+it is in that access phase and with ``quiesce_ack_i`` as sampled at the second
+rising edge before. ``STATUS.QREQ`` and ``STATUS.QACK`` read these two values.
+A TAP access is judged the same way in the cycle the register block serves it.
+The register block uses the acknowledge as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - Request high, acknowledge high
+     - Request low, acknowledge high
+     - Acknowledge low
+   * - ``STATUS.OPEN`` with ``ready_o`` high
+     - 1 if nothing is busy
+     - 0
+     - 0
+   * - ``CMD.START``, ``DUMP_CTRL.START``, ``REP_WR``, ``REP_SEL``,
+       ``CHAIN_CTRL.READ`` and ``CHAIN_CTRL.LOAD`` with ``ready_o`` high
+     - Accepted if nothing is busy
+     - Refused with ``pslverr_o``, nothing starts and no record is sent
+     - Refused with ``pslverr_o``, nothing starts and no record is sent
+   * - ``IST_CTRL.START``, whatever ``ready_o``
+     - Accepted if nothing is busy
+     - Refused with ``pslverr_o``
+     - Accepted if nothing is busy
+   * - ``STATUS.QACK``
+     - 1
+     - 1
+     - 0
+
+With ``ready_o`` low, ``STATUS.OPEN`` and the commands it governs do not
+depend on the handshake. ``FUSE_CTRL.PROGRAM`` never depends on it. While
+nothing is busy the request is high exactly when ``CTRL.SWQ`` is set, so
+`In-system test`_ states its start condition with ``CTRL.SWQ``.
+
+A request that rises again before the synchronized acknowledge of the last
+quiesce has fallen finds that acknowledge high, and it counts. After the
+request falls, software therefore waits for ``STATUS.QACK`` to read 0 before
+it sets ``CTRL.SWQ`` again.
 
 Test access port
 ----------------
@@ -796,6 +854,8 @@ Requests that meet
      - Both complete. The APB access takes effect first and the TAP access in the next cycle.
    * - Start while a run is busy
      - Refused with ``pslverr_o``, the run goes on
+   * - ``CHAIN_CTRL``, ``CMD.START``, ``DUMP_CTRL.START``, ``REP_WR`` or ``REP_SEL`` with ``ready_o`` high, after the quiesce request has fallen and while the synchronized acknowledge is still high
+     - Refused with ``pslverr_o``, nothing starts, because the acknowledge counts only while the request is high
    * - Budget change in mid-run
      - Accepted, used from the next group launch
    * - Repair-record write for an enabled spare
@@ -967,7 +1027,8 @@ Acceptance and status
 A ``CHAIN_CTRL`` write is refused with ``pslverr_o`` while ``STATUS.OPEN`` is
 low (which covers the power-up broadcast, a run, a record in flight, the fuse
 controller and another chain operation, and a home node that is released and
-has not acknowledged quiesce), and when it sets both ``READ`` and ``LOAD``. An
+not quiesced as `Quiesce handshake`_ defines), and when it sets both ``READ``
+and ``LOAD``. An
 accepted command clears ``CHAIN_STATUS.FAILED``. From acceptance to the end of
 the operation ``CHAIN_STATUS.BUSY`` is set, the repair bus grants nothing,
 and ``repair_loaded_o``, ``STATUS.LOADED`` and ``ready_o`` are low. After an
@@ -1179,10 +1240,13 @@ In-system test
 The in-system test tests the memories enabled in ``MEM_EN`` while the home
 node is running, after taking them from it with the quiesce handshake.
 ``IST_CTRL.START`` is accepted when the power-up broadcast is done, no run,
-record, chain operation or fuse operation is busy, and the acknowledge is low
-or ``CTRL.SWQ`` is set. The last condition refuses a start while the home node
-is still leaving the quiesce of an earlier test. The quiesce request is not
-needed for the start itself, since the test asks for it. The sequence is:
+record, chain operation or fuse operation is busy, and the synchronized
+acknowledge is low or ``CTRL.SWQ`` is set. The last condition refuses a start
+while the home node is still leaving an earlier quiesce, whose acknowledge the
+test would otherwise take for its own. With ``CTRL.SWQ`` set the request is
+already high, so the acknowledge counts and the run starts as soon as the test
+sees it. The quiesce request is not needed for the start itself, since the
+test asks for it. The sequence is:
 
 1. The run is busy from the cycle after the accepted write. In the cycle after
    that, ``IST_STATUS.BUSY`` and ``quiesce_req_o`` rise and the outcome bits
@@ -1198,9 +1262,8 @@ needed for the start itself, since the test asks for it. The sequence is:
    cycle.
 5. The home node drops the acknowledge after the request falls.
 
-``quiesce_req_o`` is the OR of ``CTRL.SWQ`` and the request of the test. The
-home node must hold the acknowledge until the request falls. An acknowledge
-that falls while the run is in progress stops the run as ``CMD.STOP`` does.
+The handshake is the one of `Quiesce handshake`_. An acknowledge that falls
+while the run is in progress stops the run as ``CMD.STOP`` does.
 
 Repair is incremental. The analyzers load the used spares of every memory
 before its March, keep them, and re-repair a row that is already on a spare

@@ -203,13 +203,19 @@ module abr_apb_regs
   // answers, so a TAP access in that cycle cannot start twice.
   logic run_busy;
   logic idle;
+  logic quiesced;
   logic open;
   logic prog_open;
   logic ist_open;
 
   assign run_busy  = busy_i | start_q | ist_start_q | dump_start_q;
   assign idle      = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i;
-  assign open      = idle & (~ready_i | qack_i);
+
+  // The acknowledge counts only while the request is high. Once the request
+  // falls, the home node is leaving quiesce and may use the memories before
+  // its acknowledge has come through the synchronizer.
+  assign quiesced  = qreq_i & qack_i;
+  assign open      = idle & (~ready_i | quiesced);
 
   // Fuse programming leaves the memories alone, so it needs no quiesce.
   assign prog_open = idle;
@@ -713,11 +719,12 @@ abr_run_cfg_t
   `ABR_ASSERT(OneRecordInFlight_A, rep_send |-> !rec_busy_q && !rep_req_q.valid)
   `ABR_ASSERT(
       StartWhenOpen_A,
-      start_d || dump_start_d |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i && (!ready_i || qack_i))
-  `ABR_ASSERT(RecordWhenOpen_A, rep_send |-> loaded_i && !run_busy && (!ready_i || qack_i))
+      start_d || dump_start_d |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i && (!ready_i || qreq_i && qack_i))
+  `ABR_ASSERT(RecordWhenOpen_A,
+              rep_send |-> loaded_i && !run_busy && (!ready_i || qreq_i && qack_i))
   `ABR_ASSERT(
       ChainWhenOpen_A,
-      chain_read_o || chain_load_o |-> loaded_i && !run_busy && !rec_busy_q && !fuse_busy_i && !chain_busy_i && (!ready_i || qack_i) && !(chain_read_o && chain_load_o))
+      chain_read_o || chain_load_o |-> loaded_i && !run_busy && !rec_busy_q && !fuse_busy_i && !chain_busy_i && (!ready_i || qreq_i && qack_i) && !(chain_read_o && chain_load_o))
   `ABR_ASSERT(
       ProgramWhenIdle_A,
       fuse_program_o |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i)

@@ -560,6 +560,7 @@ module abr_regs_tb;
     fuse_busy  = 1'b0;
     loaded     = 1'b1;
     ready      = 1'b0;
+    qreq       = 1'b0;
     qack       = 1'b0;
     @(posedge clk);
   endtask
@@ -924,6 +925,7 @@ module abr_regs_tb;
     expect_read(FuseStatusAddr, 32'h0, "FUSE_STATUS after a second accepted program command");
     repeat (2) @(posedge clk);
     if (programs != 2) fail($sformatf("%0d program pulses, expected 2", programs));
+    qreq = 1'b1;
     qack = 1'b1;
     apb_write(ChainCtrlAddr, 32'h0);
     apb_write(ChainCtrlAddr, 32'h1);
@@ -946,19 +948,73 @@ module abr_regs_tb;
     wait_record_done();
   endtask
 
-  // OPEN for every combination of its inputs, from the interface definition
+  // OPEN for every combination of its inputs, from the interface definition.
+  // The acknowledge counts only while the request is high.
   task automatic test_open();
     logic [31:0] data;
     logic        expected;
-    for (int mask = 0; mask < 64; mask++) begin
-      {loaded, busy, chain_busy, fuse_busy, ready, qack} = 6'(mask);
-      expected = loaded & ~busy & ~chain_busy & ~fuse_busy & (~ready | qack);
+    for (int mask = 0; mask < 128; mask++) begin
+      {loaded, busy, chain_busy, fuse_busy, ready, qreq, qack} = 7'(mask);
+      expected = loaded & ~busy & ~chain_busy & ~fuse_busy & (~ready | (qreq & qack));
       apb_read(StatusAddr, data);
       if (data[StatusOpenLsb] !== expected) begin
-        fail($sformatf("OPEN %b for inputs %06b", data[StatusOpenLsb], mask[5:0]));
+        fail($sformatf("OPEN %b for inputs %07b", data[StatusOpenLsb], mask[6:0]));
       end
     end
     set_open();
+  endtask
+
+  // Quiesce ending: the request has fallen and the acknowledge is still high.
+  // Every command that needs the access open is refused, over APB and the TAP,
+  // and the same commands are accepted with request and acknowledge high.
+  task automatic test_quiesce_window();
+    logic [31:0] data;
+    logic        err;
+    int          prior;
+    set_open();
+    ready = 1'b1;
+    qreq  = 1'b1;
+    qack  = 1'b1;
+    apb_write(CtrlAddr, 32'h12 | CtrlSwqMask);
+    qreq = 1'b0;
+    apb_write(CtrlAddr, 32'h12);
+    expect_refused(ChainCtrlAddr, ChainCtrlReadMask, "CHAIN_CTRL.READ while quiesce ends");
+    expect_refused(ChainCtrlAddr, ChainCtrlLoadMask, "CHAIN_CTRL.LOAD while quiesce ends");
+    expect_read(StatusAddr, StatusLoadedMask | StatusReadyMask | StatusQackMask,
+                "STATUS with the request fallen and the acknowledge high");
+    expect_refused(CmdAddr, CmdStartMask, "CMD.START while quiesce ends");
+    expect_refused(DumpCtrlAddr, 32'h0000_0101, "DUMP_CTRL.START while quiesce ends");
+    expect_refused(RepWrAddr, 32'h0_1005, "REP_WR while quiesce ends");
+    expect_refused(RepSelAddr, 32'h0_1005, "REP_SEL while quiesce ends");
+    expect_refused(IstCtrlAddr, IstCtrlStartMask, "IST_CTRL.START while quiesce ends");
+    prior = commands_sent();
+    tap_access(1'b1, ChainCtrlAddr, ChainCtrlReadMask, data, err);
+    repeat (2) @(posedge clk);
+    if (!err) fail("TAP CHAIN_CTRL.READ accepted while quiesce ends");
+    if (commands_sent() != prior) fail("TAP CHAIN_CTRL.READ sent a command while quiesce ends");
+    // Fuse programming does not depend on the handshake
+    apb_write(FuseCtrlAddr, FuseCtrlProgramMask);
+    repeat (2) @(posedge clk);
+    if (programs != 1) fail("FUSE_CTRL.PROGRAM refused while quiesce ends");
+
+    // Request and acknowledge high: one pulse per accepted command
+    qreq = 1'b1;
+    expect_read(
+        StatusAddr,
+        StatusLoadedMask | StatusReadyMask | StatusQreqMask | StatusQackMask | StatusOpenMask,
+        "STATUS with request and acknowledge high");
+    apb_write(ChainCtrlAddr, ChainCtrlReadMask);
+    apb_write(ChainCtrlAddr, ChainCtrlLoadMask);
+    tap_access(1'b1, ChainCtrlAddr, ChainCtrlReadMask, data, err);
+    repeat (2) @(posedge clk);
+    if (err) fail("TAP CHAIN_CTRL.READ refused with request and acknowledge high");
+    if (chain_reads != 2 || chain_loads != 1) begin
+      fail($sformatf("%0d readout and %0d load pulses, expected 2 and 1", chain_reads, chain_loads
+           ));
+    end
+    apb_write(CmdAddr, CmdStartMask);
+    repeat (2) @(posedge clk);
+    if (starts != 1) fail("CMD.START refused with request and acknowledge high");
   endtask
 
   task automatic test_commands();
@@ -1449,6 +1505,7 @@ module abr_regs_tb;
       "regs_field_access": test_access();
       "regs_errors": test_errors();
       "regs_open": test_open();
+      "regs_quiesce_window": test_quiesce_window();
       "regs_commands": test_commands();
       "regs_repair": test_repair();
       "regs_irq": test_irq();
