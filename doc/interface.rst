@@ -1028,13 +1028,13 @@ A ``CHAIN_CTRL`` write is refused with ``pslverr_o`` while ``STATUS.OPEN`` is
 low (which covers the power-up broadcast, a run, a record in flight, the fuse
 controller and another chain operation, and a home node that is released and
 not quiesced as `Quiesce handshake`_ defines), and when it sets both ``READ``
-and ``LOAD``. An
-accepted command clears ``CHAIN_STATUS.FAILED``. From acceptance to the end of
-the operation ``CHAIN_STATUS.BUSY`` is set, the repair bus grants nothing,
-and ``repair_loaded_o``, ``STATUS.LOADED`` and ``ready_o`` are low. After an
-abandoned load they stay low until the broadcast again is done. Their rise at
-the end of the operation sets ``IRQ_STATUS.LOADED`` as at power-up.
-``POWERUP_CYCLES`` counts only the broadcast after a reset.
+and ``LOAD``. An accepted command clears ``CHAIN_STATUS.FAILED``. From
+acceptance to the end of the operation ``CHAIN_STATUS.BUSY`` is set, the
+repair bus grants nothing, and ``repair_loaded_o``, ``STATUS.LOADED`` and
+``ready_o`` are low. After an abandoned load they stay low until the broadcast
+again is done. Their rise at the end of the operation sets
+``IRQ_STATUS.LOADED`` as at power-up. ``POWERUP_CYCLES`` counts only the
+broadcast after a reset.
 
 Fuse store
 ----------
