@@ -5,45 +5,45 @@ module abr_fuse_ctrl
   import abr_pkg::*;
 #(
     parameter bit HasFuseProg = 1'b1,
-    localparam int unsigned PtrW = FuseAddrW + 1,  // word pointer, 0 to 128
+    localparam int unsigned PtrW = FuseMacroAddrW + 1,  // word pointer, 0 to 128
     localparam int unsigned CountW = 8,  // header length and record count
     localparam int unsigned PulseW = abr_reg_pkg::FusePulseCyclesWidth,
     localparam int unsigned CyclesW = abr_reg_pkg::PowerupCyclesCyclesWidth
 ) (
-    input  logic                         clk_i,
+    input  logic                              clk_i,
     // The assertions sample the reset in disable iff, which Verilator counts as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                         rst_ni,
+    input  logic                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Fuse macro
-    output logic         [FuseAddrW-1:0] fuse_addr_o,
-    output logic                         fuse_rd_o,
-    output logic                         fuse_prog_o,
-    output logic         [FuseWordW-1:0] fuse_wdata_o,
-    input  logic         [FuseWordW-1:0] fuse_rdata_i,
+    output logic         [FuseMacroAddrW-1:0] fuse_addr_o,
+    output logic                              fuse_rd_o,
+    output logic                              fuse_prog_o,
+    output logic         [FuseMacroDataW-1:0] fuse_wdata_o,
+    input  logic         [FuseMacroDataW-1:0] fuse_rdata_i,
     // Repair bus source
-    output abr_bus_req_t                 bus_req_o,
-    input  logic                         bus_gnt_i,
-    input  logic                         bus_rsp_valid_i,
-    input  abr_bus_rsp_t                 bus_rsp_i,
+    output abr_bus_req_t                      bus_req_o,
+    input  logic                              bus_gnt_i,
+    input  logic                              bus_rsp_valid_i,
+    input  abr_bus_rsp_t                      bus_rsp_i,
     // Commands
-    input  logic                         program_i,
-    input  logic         [   PulseW-1:0] pulse_cycles_i,
-    input  logic                         rebroadcast_i,
+    input  logic                              program_i,
+    input  logic         [        PulseW-1:0] pulse_cycles_i,
+    input  logic                              rebroadcast_i,
     // Status
-    output logic                         loaded_o,
-    output logic                         busy_o,
-    output logic                         full_o,
-    output logic                         header_retry_o,
-    output logic                         verify_fail_o,
-    output logic         [     PtrW-1:0] append_o,
-    output logic         [   CountW-1:0] records_o,
-    output logic         [  CyclesW-1:0] powerup_cycles_o
+    output logic                              loaded_o,
+    output logic                              busy_o,
+    output logic                              full_o,
+    output logic                              header_retry_o,
+    output logic                              verify_fail_o,
+    output logic         [          PtrW-1:0] append_o,
+    output logic         [        CountW-1:0] records_o,
+    output logic         [       CyclesW-1:0] powerup_cycles_o
 );
 
   localparam int unsigned FuseWords = 128;
-  localparam int unsigned WordW = FuseWordW;
+  localparam int unsigned WordW = FuseMacroDataW;
   localparam int unsigned BitPosW = $clog2(WordW);
   localparam int unsigned NibbleSteps = WordW / 4;
   localparam int unsigned MinLength = 3;
@@ -135,64 +135,64 @@ module abr_fuse_ctrl
   endfunction
 
   // STATE
-  abr_fuse_state_e                   state_q;
-  abr_fuse_state_e                   state_d;
-  abr_fuse_pass_e                    pass_q;
-  abr_fuse_pass_e                    pass_d;
-  logic            [  FuseAddrW-1:0] addr_q;
-  logic            [  FuseAddrW-1:0] addr_d;
-  logic                              rd_q;
-  logic                              prog_q;
-  logic            [      WordW-1:0] word_q;
-  logic            [      WordW-1:0] word_d;
-  logic            [           15:0] crc_q;
-  logic            [           15:0] crc_d;
-  logic            [       PtrW-1:0] start_q;  // header of the insertion
-  logic            [       PtrW-1:0] start_d;
-  logic            [       PtrW-1:0] end_q;  // one past its trailer
-  logic            [       PtrW-1:0] end_d;
-  logic            [       PtrW-1:0] append_q;
-  logic            [       PtrW-1:0] append_d;
-  logic            [     CountW-1:0] nrec_q;
-  logic            [     CountW-1:0] nrec_d;
-  logic            [     CountW-1:0] records_q;
-  logic            [     CountW-1:0] records_d;
-  logic            [    BitPosW-1:0] bitpos_q;
-  logic            [    BitPosW-1:0] bitpos_d;
-  abr_fuse_field_e                   field_q;
-  abr_fuse_field_e                   field_d;
-  logic            [FieldCountW-1:0] count_q;
-  logic            [FieldCountW-1:0] count_d;
-  abr_rep_rec_t                      rec_q;
-  abr_rep_rec_t                      rec_d;
-  logic                              req_q;
-  logic                              req_d;
-  logic                              req_write_q;  // decoded record, sent as a fused write
-  logic                              last_q;  // every spare has been visited
-  logic                              last_d;
-  logic            [     PulseW-1:0] pulse_q;
-  logic            [     PulseW-1:0] pulse_d;
-  logic                              loaded_q;
-  logic                              loaded_d;
-  logic                              powered_q;
-  logic            [    CyclesW-1:0] cycles_q;
-  logic                              full_q;
-  logic                              full_d;
-  logic                              retry_q;
-  logic                              retry_d;
-  logic                              vfail_q;
-  logic                              vfail_d;
+  abr_fuse_state_e                      state_q;
+  abr_fuse_state_e                      state_d;
+  abr_fuse_pass_e                       pass_q;
+  abr_fuse_pass_e                       pass_d;
+  logic            [FuseMacroAddrW-1:0] addr_q;
+  logic            [FuseMacroAddrW-1:0] addr_d;
+  logic                                 rd_q;
+  logic                                 prog_q;
+  logic            [         WordW-1:0] word_q;
+  logic            [         WordW-1:0] word_d;
+  logic            [              15:0] crc_q;
+  logic            [              15:0] crc_d;
+  logic            [          PtrW-1:0] start_q;  // header of the insertion
+  logic            [          PtrW-1:0] start_d;
+  logic            [          PtrW-1:0] end_q;  // one past its trailer
+  logic            [          PtrW-1:0] end_d;
+  logic            [          PtrW-1:0] append_q;
+  logic            [          PtrW-1:0] append_d;
+  logic            [        CountW-1:0] nrec_q;
+  logic            [        CountW-1:0] nrec_d;
+  logic            [        CountW-1:0] records_q;
+  logic            [        CountW-1:0] records_d;
+  logic            [       BitPosW-1:0] bitpos_q;
+  logic            [       BitPosW-1:0] bitpos_d;
+  abr_fuse_field_e                      field_q;
+  abr_fuse_field_e                      field_d;
+  logic            [   FieldCountW-1:0] count_q;
+  logic            [   FieldCountW-1:0] count_d;
+  abr_rep_rec_t                         rec_q;
+  abr_rep_rec_t                         rec_d;
+  logic                                 req_q;
+  logic                                 req_d;
+  logic                                 req_write_q;  // decoded record, sent as a fused write
+  logic                                 last_q;  // every spare has been visited
+  logic                                 last_d;
+  logic            [        PulseW-1:0] pulse_q;
+  logic            [        PulseW-1:0] pulse_d;
+  logic                                 loaded_q;
+  logic                                 loaded_d;
+  logic                                 powered_q;
+  logic            [       CyclesW-1:0] cycles_q;
+  logic                                 full_q;
+  logic                                 full_d;
+  logic                                 retry_q;
+  logic                                 retry_d;
+  logic                                 vfail_q;
+  logic                                 vfail_d;
 
   // WORD CHECKS
-  logic            [     CountW-1:0] head_length;
-  logic            [     CountW-1:0] head_records;
-  logic                              head_good;
-  logic            [       PtrW-1:0] head_end;
-  logic                              trailer_good;
-  logic            [  FuseAddrW-1:0] trailer_addr;
-  logic                              at_header;
-  logic                              at_trailer;
-  logic                              mismatch;
+  logic            [        CountW-1:0] head_length;
+  logic            [        CountW-1:0] head_records;
+  logic                                 head_good;
+  logic            [          PtrW-1:0] head_end;
+  logic                                 trailer_good;
+  logic            [FuseMacroAddrW-1:0] trailer_addr;
+  logic                                 at_header;
+  logic                                 at_trailer;
+  logic                                 mismatch;
 
   assign head_length = fuse_rdata_i[7:0];
   assign head_records = fuse_rdata_i[23:16];
@@ -201,8 +201,8 @@ module abr_fuse_ctrl
       head_length >= CountW'(MinLength) && {1'b0, start_q} + (PtrW + 1)'(head_length) <=
       (PtrW + 1)'(FuseWords);
   assign trailer_good = fuse_rdata_i[15:0] == crc_q && fuse_rdata_i[31:24] == Signature;
-  assign trailer_addr = FuseAddrW'(end_q - 1'b1);
-  assign at_header = addr_q == FuseAddrW'(start_q);
+  assign trailer_addr = FuseMacroAddrW'(end_q - 1'b1);
+  assign at_header = addr_q == FuseMacroAddrW'(start_q);
   assign at_trailer = addr_q == trailer_addr;
   assign mismatch = fuse_rdata_i != word_q;
 
@@ -289,15 +289,15 @@ module abr_fuse_ctrl
             end else if (at_trailer) begin
               if (trailer_good && nrec_q != '0) begin
                 pass_d   = PassDecode;
-                addr_d   = FuseAddrW'(start_q + 1'b1);
+                addr_d   = FuseMacroAddrW'(start_q + 1'b1);
                 bitpos_d = '0;
                 field_d  = FieldKind;
                 count_d  = '0;
                 state_d  = FuseRead;
               end else begin
                 start_d = end_q;
-                addr_d  = FuseAddrW'(end_q);
-                state_d = end_q[FuseAddrW] ? FuseIdle : FuseRead;
+                addr_d  = FuseMacroAddrW'(end_q);
+                state_d = end_q[FuseMacroAddrW] ? FuseIdle : FuseRead;
               end
             end else begin
               word_d  = fuse_rdata_i;
@@ -380,8 +380,8 @@ module abr_fuse_ctrl
               // Insertion done, or payload ended inside a record
               pass_d  = PassWalk;
               start_d = end_q;
-              addr_d  = FuseAddrW'(end_q);
-              state_d = end_q[FuseAddrW] ? FuseIdle : FuseRead;
+              addr_d  = FuseMacroAddrW'(end_q);
+              state_d = end_q[FuseMacroAddrW] ? FuseIdle : FuseRead;
             end else if (bitpos_q == '1) begin
               addr_d  = addr_q + 1'b1;
               state_d = FuseRead;
@@ -464,7 +464,7 @@ module abr_fuse_ctrl
         end else begin
           pass_d   = PassWrite;
           start_d  = append_q;
-          addr_d   = FuseAddrW'(append_q);
+          addr_d   = FuseMacroAddrW'(append_q);
           word_d   = header_word(end_q - append_q, nrec_q);
           crc_d    = CrcInit;
           bitpos_d = '0;
@@ -484,7 +484,7 @@ module abr_fuse_ctrl
           end else if (at_trailer) begin
             // Verify from the header on
             pass_d   = PassVerify;
-            addr_d   = FuseAddrW'(start_q);
+            addr_d   = FuseMacroAddrW'(start_q);
             word_d   = header_word(end_q - start_q, nrec_q);
             crc_d    = CrcInit;
             bitpos_d = '0;
@@ -640,10 +640,10 @@ module abr_fuse_ctrl
   // loaded as it rises, and every program strobe lands past the one before,
   // since the store is append-only.
 `ifndef ABR_SYNTH
-  logic [   PulseW-1:0] prog_len_q;  // cycles of the program strobe so far
-  logic [   PulseW-1:0] prog_want_q;  // pulse count as the strobe rose
-  logic                 prog_seen_q;
-  logic [FuseAddrW-1:0] prog_last_q;
+  logic [        PulseW-1:0] prog_len_q;  // cycles of the program strobe so far
+  logic [        PulseW-1:0] prog_want_q;  // pulse count as the strobe rose
+  logic                      prog_seen_q;
+  logic [FuseMacroAddrW-1:0] prog_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

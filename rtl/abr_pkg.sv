@@ -392,11 +392,8 @@ package abr_pkg;
   } abr_dump_rec_t;
 
   // UNIT WIDTHS
-  localparam int unsigned FuseAddrW = 7;  // fuse macro word address
-  localparam int unsigned FuseWordW = 32;
   localparam int unsigned NumOpsW = 3;  // operations of one element
   localparam int unsigned BgMaskW = 4;  // one enable per background
-  localparam int unsigned LaunchSizeW = 3;  // memories launched at once, 0 to MemsPerGroup
 
   // UNIT STATES
   // March engine
@@ -453,5 +450,16 @@ package abr_pkg;
     SeqQuiesce  = 3'b100,
     SeqRun      = 3'b101
   } abr_selftest_state_e;
+
+  // Repair chain
+  typedef enum logic [2:0] {
+    ChainIdle,
+    ChainLock,   // wait for the last broadcast to land
+    ChainShift,  // one word
+    ChainWait,   // software reads or writes CHAIN_DATA
+    ChainDrain,  // abandoned readout, recirculate the rest
+    ChainClear,  // abandoned load, shift a full image of zeros
+    ChainHand    // ask the fuse controller to broadcast again
+  } abr_chain_state_e;
 
 endpackage

@@ -1,7 +1,9 @@
 // Repair chain controller: recirculating readout and image load through CHAIN_DATA.
 `include "abr_assert.svh"
 
-module abr_repair_chain #(
+module abr_repair_chain
+  import abr_pkg::*;
+#(
     parameter  int unsigned ChainBits     = 1920,
     parameter  int unsigned TimeoutCycles = 4096,
     localparam int unsigned WordW         = abr_reg_pkg::ChainDataDataWidth
@@ -36,29 +38,20 @@ module abr_repair_chain #(
   localparam int unsigned PosW = $clog2(ChainBits + 1);
   localparam int unsigned TimerW = $clog2(TimeoutCycles);
 
-  typedef enum logic [2:0] {
-    StIdle,
-    StLock,   // wait for the last broadcast to land
-    StShift,  // one word
-    StWait,   // software reads or writes CHAIN_DATA
-    StDrain,  // abandoned readout, recirculate the rest
-    StClear,  // abandoned load, shift a full image of zeros
-    StHand    // ask the fuse controller to broadcast again
-  } state_e;
 
-  state_e              state_q;
-  state_e              state_d;
-  logic                load_q;
-  logic   [  PosW-1:0] position_q;  // bits shifted in this pass
-  logic   [  PosW-1:0] position_d;
-  logic   [TimerW-1:0] timer_q;
-  logic   [TimerW-1:0] timer_d;
-  logic   [ WordW-1:0] data_q;
-  logic   [ WordW-1:0] data_d;
-  logic                failed_q;
-  logic                failed_d;
-  logic                word_end;
-  logic                chain_end;
+  abr_chain_state_e              state_q;
+  abr_chain_state_e              state_d;
+  logic                          load_q;
+  logic             [  PosW-1:0] position_q;  // bits shifted in this pass
+  logic             [  PosW-1:0] position_d;
+  logic             [TimerW-1:0] timer_q;
+  logic             [TimerW-1:0] timer_d;
+  logic             [ WordW-1:0] data_q;
+  logic             [ WordW-1:0] data_d;
+  logic                          failed_q;
+  logic                          failed_d;
+  logic                          word_end;
+  logic                          chain_end;
 
   assign word_end  = position_q[$clog2(WordW)-1:0] == '1;
   assign chain_end = position_q == PosW'(ChainBits - 1);
@@ -72,59 +65,59 @@ module abr_repair_chain #(
     failed_d   = failed_q;
 
     unique case (state_q)
-      StIdle: begin
+      ChainIdle: begin
         if (read_i || load_i) begin
           position_d = '0;
           failed_d   = 1'b0;
-          state_d    = StLock;
+          state_d    = ChainLock;
         end
       end
 
-      StLock: if (bus_idle_i) state_d = load_q ? StWait : StShift;
+      ChainLock: if (bus_idle_i) state_d = load_q ? ChainWait : ChainShift;
 
-      StShift: begin
+      ChainShift: begin
         data_d     = {chain_so_i, data_q[WordW-1:1]};
         position_d = position_q + 1'b1;
         if (word_end) begin
-          state_d = (load_q && chain_end) ? StIdle : StWait;
+          state_d = (load_q && chain_end) ? ChainIdle : ChainWait;
         end
       end
 
-      StWait: begin
+      ChainWait: begin
         timer_d = timer_q + 1'b1;
         if (load_q && data_wr_i) begin
           data_d  = wdata_i;
-          state_d = StShift;
+          state_d = ChainShift;
         end else if (!load_q && data_rd_i) begin
-          state_d = (position_q == PosW'(ChainBits)) ? StIdle : StShift;
+          state_d = (position_q == PosW'(ChainBits)) ? ChainIdle : ChainShift;
         end else if (timer_q == TimerW'(TimeoutCycles - 1)) begin
           failed_d = 1'b1;
           if (load_q) begin
             position_d = '0;
-            state_d    = StClear;
+            state_d    = ChainClear;
           end else begin
-            state_d = (position_q == PosW'(ChainBits)) ? StIdle : StDrain;
+            state_d = (position_q == PosW'(ChainBits)) ? ChainIdle : ChainDrain;
           end
         end
       end
 
-      StDrain: begin
+      ChainDrain: begin
         position_d = position_q + 1'b1;
-        if (chain_end) state_d = StIdle;
+        if (chain_end) state_d = ChainIdle;
       end
 
-      StClear: begin
+      ChainClear: begin
         position_d = position_q + 1'b1;
-        if (chain_end) state_d = StHand;
+        if (chain_end) state_d = ChainHand;
       end
 
-      default: state_d = StIdle;
+      default: state_d = ChainIdle;
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= StIdle;
+      state_q    <= ChainIdle;
       load_q     <= 1'b0;
       position_q <= '0;
       timer_q    <= '0;
@@ -134,7 +127,7 @@ module abr_repair_chain #(
       position_q <= position_d;
       timer_q    <= timer_d;
       failed_q   <= failed_d;
-      if (state_q == StIdle && (read_i || load_i)) load_q <= load_i;
+      if (state_q == ChainIdle && (read_i || load_i)) load_q <= load_i;
     end
   end
 
@@ -144,25 +137,25 @@ module abr_repair_chain #(
   end
 
   // OUTPUTS
-  assign chain_en_o = state_q == StShift || state_q == StDrain || state_q == StClear;
+  assign chain_en_o = state_q == ChainShift || state_q == ChainDrain || state_q == ChainClear;
   always_comb begin
     unique case (state_q)
-      StClear: chain_si_o = 1'b0;
-      StShift: chain_si_o = load_q ? data_q[0] : chain_so_i;
+      ChainClear: chain_si_o = 1'b0;
+      ChainShift: chain_si_o = load_q ? data_q[0] : chain_so_i;
       default: chain_si_o = chain_so_i;
     endcase
   end
 
   assign data_o        = data_q;
-  assign busy_o        = state_q != StIdle;
-  assign word_o        = state_q == StWait;
+  assign busy_o        = state_q != ChainIdle;
+  assign word_o        = state_q == ChainWait;
   assign loading_o     = load_q;
   assign failed_o      = failed_q;
   assign lock_o        = busy_o;
-  assign rebroadcast_o = state_q == StHand;
+  assign rebroadcast_o = state_q == ChainHand;
 
   // ASSERTIONS
-  `ABR_ASSERT(CommandWhenIdle_A, read_i || load_i |-> state_q == StIdle && !(read_i && load_i))
+  `ABR_ASSERT(CommandWhenIdle_A, read_i || load_i |-> state_q == ChainIdle && !(read_i && load_i))
   `ABR_ASSERT(PositionInChain_A, position_q <= PosW'(ChainBits))
   `ABR_ASSERT(ReadoutRecirculates_A, chain_en_o && !load_q |-> chain_si_o == chain_so_i)
   `ABR_ASSERT(ShiftOnlyLocked_A, chain_en_o |-> lock_o)
@@ -174,13 +167,13 @@ module abr_repair_chain #(
   logic          clear_start;
   logic          pass_end;
 
-  assign clear_start = state_q == StWait && state_d == StClear;
-  assign pass_end    = (busy_o && state_d == StIdle) || clear_start || state_q == StHand;
+  assign clear_start = state_q == ChainWait && state_d == ChainClear;
+  assign pass_end    = (busy_o && state_d == ChainIdle) || clear_start || state_q == ChainHand;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shifts_q <= '0;
-    end else if ((state_q == StIdle && (read_i || load_i)) || clear_start) begin
+    end else if ((state_q == ChainIdle && (read_i || load_i)) || clear_start) begin
       shifts_q <= '0;
     end else if (chain_en_o) begin
       shifts_q <= shifts_q + 1'b1;
@@ -193,7 +186,7 @@ module abr_repair_chain #(
   `ABR_ASSERT(
       ExactLength_A,
       pass_end && !clear_start |-> shifts_q + (PosW + 1)'(chain_en_o) == (PosW + 1)'(ChainBits))
-  `ABR_ASSERT(ZeroFill_A, state_q == StClear |-> !chain_si_o)
+  `ABR_ASSERT(ZeroFill_A, state_q == ChainClear |-> !chain_si_o)
 `endif
 
   // Bus lock and data handshake

@@ -374,9 +374,9 @@ endmodule
 bind abr_repair_chain abr_chain_cover u_cover (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .drain (state_q == StDrain),
-    .clear (state_q == StClear),
-    .hand  (state_q == StHand)
+    .drain (state_q == ChainDrain),
+    .clear (state_q == ChainClear),
+    .hand  (state_q == ChainHand)
 );
 
 `undef ABR_COVER
