@@ -6,10 +6,14 @@ localparam logic [20:0] SpecElemR0Last = 21'h102000;
 localparam logic [20:0] SpecElemR0Up = 21'h002000;
 localparam logic [20:0] SpecElemR0DownLast = 21'h112000;
 
-// Idle cycles of a memory that mark the end of a pass
-localparam int unsigned SpecPassGap = 12;
+// Array access counts of every memory at the last start
+longint unsigned spec_access_base[NumMems];
 
 // HELPERS
+function automatic void spec_mark_accesses();
+  for (int m = 0; m < NumMems; m++) spec_access_base[m] = abr_dpi_access_count(m);
+endfunction
+
 task automatic spec_program(input logic [20:0] elements[$]);
   march_program.delete();
   foreach (elements[i]) begin
@@ -30,6 +34,7 @@ task automatic spec_start(input logic [NumMems-1:0] mems, input abr_mode_e mode,
   rec_log.delete();
   active_seen = '0;
   active_max  = 0;
+  spec_mark_accesses();
   run_start(err);
   if (err) tb_fatal("CMD.START refused with the access open");
 endtask
@@ -50,30 +55,37 @@ task automatic spec_wait_done(input longint unsigned limit);
   end
 endtask
 
-// The array of mem has been accessed at least min_accesses times from now
-// and then rests for SpecPassGap cycles: one pass of a March is over
-task automatic spec_wait_pass_end(input int mem, input longint unsigned min_accesses,
-                                  input string what);
-  longint unsigned base, last, quiet, waited;
-  bit found;
-  base   = abr_dpi_access_count(mem);
-  last   = base;
-  quiet  = 0;
+// Array accesses of one March pass over every word of mem. A test pass
+// covers the physical rows and a retest the logical rows, and ops is the sum
+// of the operations per address over the elements. It holds only while no
+// spare row of mem is enabled, since a test pass drops the operations of an
+// enabled spare row.
+function automatic longint unsigned spec_pass_accesses(input int mem, input bit test,
+                                                       input int unsigned ops);
+  return longint'(test ? march_phys_rows(mem) : int'(mem_rows(mem))) * ColMux * ops;
+endfunction
+
+// Wait until mem has made count array accesses since the last start. The
+// operations of a pass are fixed by the specification, so the end of a pass
+// is found by its length and not by the idle cycles that follow it.
+task automatic spec_wait_accesses(input int mem, input longint unsigned count, input string what);
+  longint unsigned made, waited;
+  made   = abr_dpi_access_count(mem) - spec_access_base[mem];
   waited = 0;
-  found  = 1'b0;
-  while (!found && waited < 400_000) begin
+  while (made < count && waited < 400_000) begin
     @(posedge clk);
     waited++;
-    if (abr_dpi_access_count(mem) != last) begin
-      last  = abr_dpi_access_count(mem);
-      quiet = 0;
-    end else begin
-      quiet++;
-      if (last - base >= min_accesses && quiet >= SpecPassGap) found = 1'b1;
-    end
+    made = abr_dpi_access_count(mem) - spec_access_base[mem];
   end
-  if (!found) tb_fatal($sformatf("%s: no end of a pass of memory %0d seen", what, mem));
-  tb_info($sformatf("%s: pass of memory %0d over, %0d accesses", what, mem, last - base));
+  if (made != count)
+    tb_fatal($sformatf(
+             "%s: memory %0d made %0d array accesses since the start, %0d expected",
+             what,
+             mem,
+             made,
+             count
+             ));
+  tb_info($sformatf("%s: memory %0d reached %0d accesses", what, mem, count));
 endtask
 
 task automatic spec_expect_state(input int mem, input abr_mem_status_e state, input int passes,
@@ -137,7 +149,10 @@ endfunction
 // ends in retest fail after two, and with one after one.
 task automatic spec_retest_passes();
   logic [NumMems-1:0] mems;
-  mems = repair_group_mask(10);
+  longint unsigned test_pass, retest;
+  mems      = repair_group_mask(10);
+  test_pass = spec_pass_accesses(41, 1'b1, 10);
+  retest    = spec_pass_accesses(41, 1'b0, 10);
   for (int passes = 3; passes >= 1; passes--) begin
     string what;
     int    late_rows[$];
@@ -154,11 +169,11 @@ task automatic spec_retest_passes();
     spec_start(mems, ModeRepair, passes, 8, AlgoMarchCm);
 
     // After the test pass a cell of row 30 fails, after the first retest one of row 40
-    spec_wait_pass_end(41, 2000, {what, ", test pass"});
+    spec_wait_accesses(41, test_pass, {what, ", test pass"});
     repair_stuck(41, 30, 2, 10, 1);
     late_rows.push_back(30);
     if (passes >= 2) begin
-      spec_wait_pass_end(41, 2000, {what, ", first retest"});
+      spec_wait_accesses(41, test_pass + retest, {what, ", first retest"});
       repair_stuck(41, 40, 3, 20, 1);
       late_rows.push_back(40);
     end
@@ -880,8 +895,15 @@ task automatic spec_stop_pause_last();
   base44 = abr_dpi_access_count(44);
   reg_write(RegRetention, 32'd20000);
   spec_start(g10 | g11, ModeTest, 1, 4, AlgoRetention);
-  spec_wait_pass_end(40, TrkRows * ColMux, "retention element 0");
+  spec_wait_accesses(40, spec_pass_accesses(40, 1'b1, 1), "retention element 0");
   frozen = abr_dpi_access_count(40);
+  tb_idle(100);
+  tb_check(abr_dpi_access_count(40) == frozen, $sformatf(
+           "memory 40 accessed %0d times in the first 100 cycles of a 20,000-cycle pause",
+           abr_dpi_access_count(
+               40
+           ) - frozen
+           ));
   apb_write(RegCmd, 32'h2, err);
   tb_check(!err, "CMD.STOP refused in a pause");
   stop_cycle = apb_rsp_cycle;
@@ -1327,7 +1349,7 @@ task automatic spec_tag_pass2_no_global();
     repair_stuck(20, 11, 2, 5 + 19 * k, 1);
   end
   spec_start(mems, ModeRepair, 2, 8, AlgoProgram);
-  spec_wait_pass_end(20, 4000, "tag test pass");
+  spec_wait_accesses(20, spec_pass_accesses(20, 1'b1, 2), "tag test pass");
   for (int k = 0; k < 4; k++) repair_stuck(20, 300, 1, 7 + 20 * k, 1);
   spec_wait_done(500_000);
   fn_forget(mems);
@@ -1594,8 +1616,9 @@ task automatic spec_selftest_passes();
   repair_clear_faults();
   repair_stuck(1, 200, 2, 33, 1);
   tb_reset(8);
+  spec_mark_accesses();
   wait_loaded();
-  spec_wait_pass_end(1, 15_000, "self-test pass of memory 1");
+  spec_wait_accesses(1, spec_pass_accesses(1, 1'b1, 10), "self-test pass of memory 1");
   repair_stuck(1, 401, 1, 70, 1);
   forever begin
     tb_idle(200);
