@@ -244,6 +244,16 @@ Cover points are the cases each test must reach.
        abandoned after 20 words, chain request refused while busy or while
        the home node runs unquiesced
      - ``chain_*``
+   * - Leaving quiesce
+     - ``CHAIN_CTRL`` readout and load, ``REP_WR``, ``REP_SEL``,
+       ``CMD.START`` and ``DUMP_CTRL.START`` written while ``quiesce_req_o``
+       is low and ``quiesce_ack_i`` still high, in a window of a few cycles
+       and in a long one, and a readout in the first cycle after the
+       acknowledge falls. Every one is refused with ``STATUS.OPEN`` low and
+       starts no chain operation, record, run or array access. The same
+       readout and record write are taken with request and acknowledge both
+       high.
+     - ``spec_quiesce_leave``
    * - Group allocation
      - global rows only with the whole tag group in the run and live data
        kept in the other blocks, word line across four blocks on one global

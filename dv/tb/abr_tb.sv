@@ -263,8 +263,11 @@ module abr_tb
   // HOME NODE
   // The home node uses the memories once ready_o is high, stops its traffic as
   // soon as it sees the quiesce request and acknowledges hn_ack_delay cycles later.
+  // With hn_ack_hold set it keeps acknowledging after the request falls, until
+  // the first edge after the hold is cleared.
   int unsigned hn_ack_delay = 4;
   bit          hn_ack_enable = 1'b1;
+  bit          hn_ack_hold = 1'b0;
   int unsigned hn_ack_count = 0;
   logic        hn_quiet;
 
@@ -274,6 +277,8 @@ module abr_tb
     if (quiesce_req && hn_ack_enable) begin
       if (hn_ack_count >= hn_ack_delay) quiesce_ack <= 1'b1;
       else hn_ack_count <= hn_ack_count + 1;
+    end else if (hn_ack_hold && quiesce_ack) begin
+      hn_ack_count <= 0;
     end else begin
       hn_ack_count <= 0;
       quiesce_ack  <= 1'b0;

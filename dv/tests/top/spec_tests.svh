@@ -1978,6 +1978,229 @@ task automatic spec_dump_tap_reset();
   quiesce(1'b0);
 endtask
 
+// Quiesce request and acknowledge seen in the setup and access phases of the
+// last APB transfer, and the cycles in which repair_loaded_o or ready_o was
+// low while spec_loaded_watch was set
+logic        spec_setup_qreq = 1'b0;
+logic        spec_setup_qack = 1'b0;
+logic        spec_access_qreq = 1'b0;
+logic        spec_access_qack = 1'b0;
+bit          spec_loaded_watch = 1'b0;
+int unsigned spec_loaded_drops = 0;
+
+always @(negedge clk) begin
+  if (psel && !penable) begin
+    spec_setup_qreq = quiesce_req;
+    spec_setup_qack = quiesce_ack;
+  end
+  if (psel && penable) begin
+    spec_access_qreq = quiesce_req;
+    spec_access_qack = quiesce_ack;
+  end
+  if (spec_loaded_watch && (repair_loaded !== 1'b1 || ready !== 1'b1)) spec_loaded_drops++;
+end
+
+// Clear CTRL.SWQ while the home node keeps acknowledging, and wait for
+// quiesce_req_o to fall
+task automatic spec_leave_acknowledged(input string what);
+  logic        [31:0] data;
+  int unsigned        waited;
+  tb_check(quiesce_req === 1'b1 && quiesce_ack === 1'b1, {what, ": home node not quiesced"});
+  hn_ack_hold = 1'b1;
+  tb_swq      = 1'b0;
+  reg_read(RegCtrl, data);
+  data[8] = 1'b0;
+  reg_write(RegCtrl, data);
+  waited = 0;
+  while (quiesce_req !== 1'b0 && waited < 20) begin
+    @(posedge clk);
+    waited++;
+  end
+  tb_check(quiesce_req === 1'b0 && quiesce_ack === 1'b1, $sformatf(
+           "%s: quiesce_req_o %b and quiesce_ack_i %b after CTRL.SWQ was cleared",
+           what,
+           quiesce_req,
+           quiesce_ack
+           ));
+endtask
+
+// The APB access just made saw the request low and the acknowledge high in
+// its setup and access phases
+function automatic void spec_check_in_window(input string what);
+  tb_check(!spec_setup_qreq && spec_setup_qack && !spec_access_qreq && spec_access_qack, $sformatf(
+           "%s: request %b and acknowledge %b in the setup phase, %b and %b in the access phase",
+           what,
+           spec_setup_qreq,
+           spec_setup_qack,
+           spec_access_qreq,
+           spec_access_qack
+           ));
+endfunction
+
+// A chain command answered err must have been refused and left the chain
+// idle. One the design took anyway is finished, a load with image, so the
+// test goes on from the same state.
+task automatic spec_chain_refused(input bit err, input bit load,
+                                  input logic [31:0] image[ChainWords], input string what);
+  logic [31:0] status;
+  bit          ok;
+  tb_idle(20);
+  spec_loaded_watch = 1'b0;
+  tb_check(err, {what, ": accepted, PSLVERR expected"});
+  tb_check(spec_loaded_drops == 0, $sformatf(
+           "%s: repair_loaded_o or ready_o low for %0d cycles", what, spec_loaded_drops));
+  reg_read(RegChainStatus, status);
+  tb_check(status[2:0] == 3'b000, $sformatf("%s: CHAIN_STATUS 0x%08h, idle expected", what, status
+           ));
+  if (!status[ChainStBusy]) return;
+  if (load) begin
+    for (int i = 0; i < ChainWords; i++) begin
+      chain_wait_word($sformatf("%s, word %0d put back", what, i), ok);
+      if (!ok) break;
+      reg_write(RegChainData, image[i]);
+    end
+  end
+  chain_drain(what);
+endtask
+
+// Leaving quiesce: CTRL.SWQ cleared, so quiesce_req_o is low, while the home
+// node still acknowledges. The acknowledge counts only while the request is
+// high, so chain commands, record writes and starts are refused in that
+// window, and also in the first cycle after the acknowledge falls. With the
+// request and the acknowledge both high they are accepted.
+task automatic spec_quiesce_leave();
+  abr_rep_rec_t               soft_recs   [         $];
+  abr_rep_rec_t               rec;
+  logic         [       31:0] image       [ChainWords];
+  logic         [       31:0] data;
+  logic         [       31:0] rep_before;
+  logic         [NumMems-1:0] g11;
+  bit                         err;
+  bit                         rep_refused;
+  g11 = repair_group_mask(11);
+  rec = repair_rec(RepLocRow, 45, 1, 0, 33);
+  chain_set(soft_recs);
+  fuse_start("quiesce leave");
+  quiesce(1'b1);
+  fuse_soft_set(soft_recs);
+  tb_check(ready === 1'b1, "ready_o low after the power-up");
+
+  // Request and acknowledge high: a readout is taken
+  chain_readout("readout while quiesced");
+  chain_check_image("readout while quiesced");
+  image = chain_seen;
+
+  // The acknowledge held a few cycles after the request falls, with one
+  // CHAIN_CTRL.READ inside
+  spec_leave_acknowledged("short window");
+  spec_loaded_drops = 0;
+  spec_loaded_watch = 1'b1;
+  apb_write(RegChainCtrl, 32'h1, err);
+  spec_check_in_window("CHAIN_CTRL.READ in the short window");
+  hn_ack_hold = 1'b0;
+  spec_chain_refused(err, 1'b0, image, "CHAIN_CTRL.READ while leaving quiesce");
+  tb_check(quiesce_ack === 1'b0, "quiesce_ack_i still high after the hold");
+
+  // A long window: every command that needs the access open
+  quiesce(1'b1);
+  run_setup(ModeTest, 1, 8, AlgoMarchCm, g11);
+  reg_write(RegIrqStatus, 32'hF);
+  reg_read(RegRepStatus, rep_before);
+  spec_leave_acknowledged("long window");
+  spec_mark_accesses();
+  reg_read(RegStatus, data);
+  tb_check(
+      data[7:0] == 8'h16, $sformatf(
+      "STATUS 0x%02h while leaving quiesce, LOADED, READY and QACK without OPEN expected", data[7:0]
+      ));
+
+  spec_loaded_drops = 0;
+  spec_loaded_watch = 1'b1;
+  apb_write(RegChainCtrl, 32'h2, err);
+  spec_check_in_window("CHAIN_CTRL.LOAD in the window");
+  spec_chain_refused(err, 1'b1, image, "CHAIN_CTRL.LOAD while leaving quiesce");
+
+  apb_write(RegRepWr, 32'(rec), err);
+  spec_check_in_window("REP_WR in the window");
+  tb_check(err, "REP_WR accepted while leaving quiesce");
+  rep_refused = err;
+  if (!err) begin
+    // Keep the C model in step, so the later checks stay independent
+    do reg_read(RegRepStatus, data); while (data[0]);
+    void'(fuse_dpi_spare_write(int'(rec), 0));
+  end
+  apb_write(RegRepSel, 32'(repair_rec(RepLocRow, 0, 0, 0, 0)), err);
+  spec_check_in_window("REP_SEL in the window");
+  tb_check(err, "REP_SEL accepted while leaving quiesce");
+  rep_refused &= err;
+  do reg_read(RegRepStatus, data); while (data[0]);
+  if (rep_refused)
+    tb_check(data == rep_before, $sformatf(
+             "REP_STATUS 0x%08h after refused record accesses, 0x%08h before", data, rep_before));
+
+  apb_write(RegCmd, 32'h1, err);
+  spec_check_in_window("CMD.START in the window");
+  tb_check(err, "CMD.START accepted while leaving quiesce");
+  reg_read(RegStatus, data);
+  tb_check(!data[StatusBusy], "STATUS.BUSY after CMD.START while leaving quiesce");
+  if (data[StatusBusy]) run_wait(500_000);
+
+  apb_write(RegDumpCtrl, (32'd44 << 8) | 32'h1, err);
+  spec_check_in_window("DUMP_CTRL.START in the window");
+  tb_check(err, "DUMP_CTRL.START accepted while leaving quiesce");
+  tb_idle(4);
+  reg_read(RegDumpStatus, data);
+  tb_check(!data[8], "DUMP_STATUS.BUSY after DUMP_CTRL.START while leaving quiesce");
+  for (int n = 0; n < 4000 && data[8]; n++) begin
+    tb_idle(50);
+    reg_read(RegDumpStatus, data);
+  end
+
+  for (int m = 44; m < 48; m++)
+    tb_check(abr_dpi_access_count(m) == spec_access_base[m], $sformatf(
+             "memory %0d accessed %0d times while leaving quiesce",
+             m,
+             abr_dpi_access_count(
+                 m
+             ) - spec_access_base[m]
+             ));
+  reg_expect(RegIrqStatus, 32'h0, 32'hF, "IRQ_STATUS after the commands while leaving quiesce");
+  spec_expect_summary('0, '0, "commands while leaving quiesce");
+
+  // The acknowledge falls at the edge that starts the access phase of a
+  // CHAIN_CTRL.READ
+  spec_loaded_drops = 0;
+  spec_loaded_watch = 1'b1;
+  fork
+    apb_write(RegChainCtrl, 32'h1, err);
+    begin
+      @(posedge psel);
+      hn_ack_hold = 1'b0;
+    end
+  join
+  tb_check(!spec_setup_qreq && spec_setup_qack && !spec_access_qreq && !spec_access_qack, $sformatf(
+           "acknowledge not falling into the access phase: %b %b in setup, %b %b in access",
+           spec_setup_qreq,
+           spec_setup_qack,
+           spec_access_qreq,
+           spec_access_qack
+           ));
+  spec_chain_refused(err, 1'b0, image, "CHAIN_CTRL.READ in the first cycle after the acknowledge");
+  reg_read(RegStatus, data);
+  tb_check(data[7:0] == 8'h06, $sformatf(
+           "STATUS 0x%02h after leaving quiesce, LOADED and READY expected", data[7:0]));
+
+  // Nothing changed, then request and acknowledge high again: a readout of
+  // the same image and a record write are taken
+  fuse_check_spares("after the commands while leaving quiesce");
+  reg_expect(RegStatus, 32'h3E, 32'hFF, "STATUS quiesced again");
+  chain_readout("readout after leaving quiesce");
+  chain_check_image("readout after leaving quiesce");
+  fuse_soft(rec);
+  fuse_check_spares("after a record write while quiesced");
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic spec_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -2010,6 +2233,7 @@ task automatic spec_dispatch(input string name, output bit found);
     "spec_steer_priority":       spec_steer_priority();
     "spec_ist_ack_stop_sweep":   spec_ist_ack_stop_sweep();
     "spec_dump_tap_reset":       spec_dump_tap_reset();
+    "spec_quiesce_leave":        spec_quiesce_leave();
     default:                     found = 1'b0;
   endcase
 endtask
