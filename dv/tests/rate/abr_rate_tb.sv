@@ -214,14 +214,23 @@ module abr_rate_tb
 
   // ONE MAP
   task automatic run_map(input int index);
-    int num_recs;
-    int row, col, lo, hi, multi;
-    int            cycles;
-    abr_fail_sum_t summary;
-    int seed, cells, exhaustive;
-    logic got_unrep, got_early, got_fault, got_capped;
-    abr_row_rep_t [MaxLocRows-1:0] got_row;
-    abr_col_rep_t [MaxLocCols-1:0] got_col;
+    int                             num_recs;
+    int                             row;
+    int                             col;
+    int                             lo;
+    int                             hi;
+    int                             multi;
+    int                             cycles;
+    abr_fail_sum_t                  summary;
+    int                             seed;
+    int                             cells;
+    int                             exhaustive;
+    logic                           got_unrep;
+    logic                           got_early;
+    logic                           got_fault;
+    logic                           got_capped;
+    abr_row_rep_t  [MaxLocRows-1:0] got_row;
+    abr_col_rep_t  [MaxLocCols-1:0] got_col;
 
     num_recs   = abr_rate_load(shape_code, index);
     seed       = abr_rate_seed();
@@ -319,7 +328,9 @@ module abr_rate_tb
                            input logic got_fault, input logic got_capped,
                            input abr_row_rep_t [MaxLocRows-1:0] got_row,
                            input abr_col_rep_t [MaxLocCols-1:0] got_col, input string where);
-    int row_en, col_en, uncovered;
+    int row_en;
+    int col_en;
+    int uncovered;
 
     if (!got_fault)
       error($sformatf("seed %0d: fault_o low after %0d failure records", seed, num_recs));
@@ -397,14 +408,22 @@ module abr_rate_tb
   abr_fail_rec_t quad_rec[MemsPerGroup][MaxRecs];
 
   task automatic run_quad(input int index);
-    int num_recs  [MemsPerGroup];
-    int seed      [MemsPerGroup];
-    int cells     [MemsPerGroup];
-    int exhaustive[MemsPerGroup];
-    int done_at   [MemsPerGroup];
-    int most, cycles;
-    int row, col, lo, hi, multi;
-    logic [MemsPerGroup-1:0] seen, got_unrep, got_early, got_fault;
+    int                                               num_recs   [MemsPerGroup];
+    int                                               seed       [MemsPerGroup];
+    int                                               cells      [MemsPerGroup];
+    int                                               exhaustive [MemsPerGroup];
+    int                                               done_at    [MemsPerGroup];
+    int                                               most;
+    int                                               cycles;
+    int                                               row;
+    int                                               col;
+    int                                               lo;
+    int                                               hi;
+    int                                               multi;
+    logic          [MemsPerGroup-1:0]                 seen;
+    logic          [MemsPerGroup-1:0]                 got_unrep;
+    logic          [MemsPerGroup-1:0]                 got_early;
+    logic          [MemsPerGroup-1:0]                 got_fault;
     logic                                             got_capped;
     abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] got_row;
     abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] got_col;
@@ -542,15 +561,27 @@ module abr_rate_tb
 
   // ONE TAG-GROUP MAP
   task automatic run_group_map(input int index);
-    int num_recs[MemsPerGroup];
-    int most, cycles;
-    int row, col, lo, hi, multi;
-    int seed, cells, exhaustive;
-    int uncovered, glb_en, com_en;
-    logic [MemsPerGroup-1:0] seen, got_unrep, got_early;
-    logic got_ok, got_capped;
-    abr_fail_sum_t summary;
-    string         note;
+    int                               num_recs   [MemsPerGroup];
+    int                               most;
+    int                               cycles;
+    int                               row;
+    int                               col;
+    int                               lo;
+    int                               hi;
+    int                               multi;
+    int                               seed;
+    int                               cells;
+    int                               exhaustive;
+    int                               uncovered;
+    int                               glb_en;
+    int                               com_en;
+    logic          [MemsPerGroup-1:0] seen;
+    logic          [MemsPerGroup-1:0] got_unrep;
+    logic          [MemsPerGroup-1:0] got_early;
+    logic                             got_ok;
+    logic                             got_capped;
+    abr_fail_sum_t                    summary;
+    string                            note;
 
     void'(abr_rate_group_load(index));
     seed       = abr_rate_seed();
@@ -649,7 +680,8 @@ module abr_rate_tb
 
     if (got_ok) begin
       for (int b = 0; b < MemsPerGroup; b++) begin
-        int row_en, col_en;
+        int row_en;
+        int col_en;
         row_en = 0;
         col_en = 0;
         for (int i = 0; i < MaxLocRows; i++) begin

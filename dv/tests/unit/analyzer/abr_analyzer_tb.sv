@@ -318,7 +318,9 @@ module abr_analyzer_tb
 
   task automatic send_word(input int row, input int col, input bit test = 1'b1);
     logic [MaxPhysBits-1:0] word;
-    int lo, hi, count;
+    int                     lo;
+    int                     hi;
+    int                     count;
     word  = word_fail[row*4+col];
     lo    = -1;
     hi    = -1;
@@ -336,7 +338,8 @@ module abr_analyzer_tb
   // One read element over the physical rows in either order. A passing read is an idle
   // cycle, so failing reads of neighbouring addresses arrive back to back.
   task automatic read_element(input bit fast_col, input int phys_rows);
-    int row, col;
+    int row;
+    int col;
     for (int p = 0; p < 4 * phys_rows; p++) begin
       if (fast_col) begin
         row = p / 4;
@@ -351,11 +354,14 @@ module abr_analyzer_tb
   endtask
 
   // ANALYSIS
-  logic got_unrep, got_early, got_fault;
+  logic                          got_unrep;
+  logic                          got_early;
+  logic                          got_fault;
   abr_row_rep_t [MaxLocRows-1:0] got_row;
   abr_col_rep_t [MaxLocCols-1:0] got_col;
-  logic capped_seen, capped_got_unrep;
-  int capped_cycles;
+  logic                          capped_seen;
+  logic                          capped_got_unrep;
+  int                            capped_cycles;
 
   // No search runs while no analysis does
   function automatic void expect_search_idle();
@@ -437,7 +443,8 @@ module abr_analyzer_tb
 
   // Two spare columns on bits a and b in either order
   function automatic void expect_col_pair(input int a, input int b);
-    bit straight, crossed;
+    bit straight;
+    bit crossed;
     straight = got_col[0].en && got_col[1].en && int'(got_col[0].bit_pos) == a &&
         int'(got_col[1].bit_pos) == b;
     crossed = got_col[0].en && got_col[1].en && int'(got_col[0].bit_pos) == b &&
@@ -894,7 +901,8 @@ module abr_analyzer_tb
 
       if (t >= Lag) begin
         for (int s = 0; s < MemsPerGroup; s++) begin
-          bit exp_valid, exp_report;
+          bit            exp_valid;
+          bit            exp_report;
           collect_item_t old;
           old        = items[t-Lag];
           exp_report = old.cmd.valid && old.cmd.op == OpReport;
@@ -944,14 +952,17 @@ module abr_analyzer_tb
   endfunction
 
   task automatic test_random();
-    int maps, repaired, repairable;
+    int maps;
+    int repaired;
+    int repairable;
     if (!$value$plusargs("MAPS=%d", maps)) maps = 300;
     repaired   = 0;
     repairable = 0;
     for (int m = 0; m < maps; m++) begin
       abr_shape_e s;
       int row_pool[5], bit_pool[5];
-      int cells, order;
+      int cells;
+      int order;
       bit oracle;
       s = abr_shape_e'(m % 3);
       do_clear(s);
@@ -965,7 +976,8 @@ module abr_analyzer_tb
       end
       order = $urandom_range(0, 1);
       for (int p = 0; p < 4 * rows_of(s); p++) begin
-        int row, col;
+        int row;
+        int col;
         row = (order != 0) ? p / 4 : p % rows_of(s);
         col = (order != 0) ? p % 4 : p / rows_of(s);
         if (word_fail.exists(row * 4 + col)) begin
@@ -1004,7 +1016,8 @@ module abr_analyzer_tb
   // against the physical array instead: spare rows and columns in use must be sound where
   // they are read.
   function automatic void expect_sound_spares(input abr_shape_e s);
-    int rows, bits;
+    int rows;
+    int bits;
     rows = rows_of(s);
     bits = bits_of(s);
     foreach (word_fail[key]) begin
@@ -1043,13 +1056,17 @@ module abr_analyzer_tb
   endfunction
 
   task automatic test_random_spares();
-    int maps, repaired;
+    int maps;
+    int repaired;
     if (!$value$plusargs("MAPS=%d", maps)) maps = 300;
     repaired = 0;
     for (int m = 0; m < maps; m++) begin
       abr_shape_e s;
       int row_pool[6], bit_pool[6];
-      int cells, rows, bits, slots;
+      int cells;
+      int rows;
+      int bits;
+      int slots;
       s     = abr_shape_e'(m % 3);
       rows  = rows_of(s);
       bits  = bits_of(s);
@@ -1065,7 +1082,8 @@ module abr_analyzer_tb
                 )]);
       end
       for (int p = 0; p < 4 * (rows + MaxLocRows); p++) begin
-        int row, col;
+        int row;
+        int col;
         row = p / 4;
         col = p % 4;
         if (word_fail.exists(row * 4 + col)) send_word(row, col);
@@ -1089,26 +1107,28 @@ module abr_analyzer_tb
 
   // TAG-GROUP CASES
   // Failing bits per block and physical word, and the logical cells a repair must cover
-  logic [MaxPhysBits-1:0] grp_word      [int];
-  int                     grp_cell_block[$];
-  int                     grp_cell_row  [$];
-  int                     grp_cell_bit  [$];
-  logic [1:0][MemsPerGroup-1:0] grp_got_unrep, grp_got_early;
-  abr_row_rep_t [1:0][MemsPerGroup-1:0][MaxLocRows-1:0] grp_got_row;
-  abr_col_rep_t [1:0][MemsPerGroup-1:0][MaxLocCols-1:0] grp_got_col;
-  abr_row_rep_t [1:0][     GlbRows-1:0]                 grp_got_glb;
-  abr_com_rep_t [1:0][     ComCols-1:0]                 grp_got_com;
-  logic [1:0] grp_got_ok, grp_got_capped;
-  int grp_cycles;
+  logic         [MaxPhysBits-1:0]                                   grp_word       [int];
+  int                                                               grp_cell_block [$];
+  int                                                               grp_cell_row   [$];
+  int                                                               grp_cell_bit   [$];
+  logic         [            1:0][MemsPerGroup-1:0]                 grp_got_unrep;
+  logic         [            1:0][MemsPerGroup-1:0]                 grp_got_early;
+  abr_row_rep_t [            1:0][MemsPerGroup-1:0][MaxLocRows-1:0] grp_got_row;
+  abr_col_rep_t [            1:0][MemsPerGroup-1:0][MaxLocCols-1:0] grp_got_col;
+  abr_row_rep_t [            1:0][     GlbRows-1:0]                 grp_got_glb;
+  abr_com_rep_t [            1:0][     ComCols-1:0]                 grp_got_com;
+  logic         [            1:0]                                   grp_got_ok;
+  logic         [            1:0]                                   grp_got_capped;
+  int                                                               grp_cycles;
 
   // Spares the C solver may use, defective common slots and the record kind
-  int grp_glb_free;
-  int grp_com_free;
-  int grp_loc_rows;
-  int grp_loc_cols;
-  int grp_bad_block[$];
-  int grp_bad_slot [$];
-  bit grp_test_rec;
+  int                                                               grp_glb_free;
+  int                                                               grp_com_free;
+  int                                                               grp_loc_rows;
+  int                                                               grp_loc_cols;
+  int                                                               grp_bad_block  [$];
+  int                                                               grp_bad_slot   [$];
+  bit                                                               grp_test_rec;
 
   task automatic grp_report(input int sel, input bit en, input int addr, input int block);
     abr_fail_sum_t summary;
@@ -1178,7 +1198,10 @@ module abr_analyzer_tb
     foreach (grp_word[key]) begin
       logic          [MaxPhysBits-1:0] word;
       abr_fail_sum_t                   summary;
-      int block, lo, hi, count;
+      int                              block;
+      int                              lo;
+      int                              hi;
+      int                              count;
       block = key / 4096;
       word  = grp_word[key];
       lo    = -1;
@@ -1565,7 +1588,10 @@ module abr_analyzer_tb
   // spare row 1.
   task automatic test_restart_spare_row_kept();
     for (int c = 0; c < 6; c++) begin
-      int sel, addr, block, errors_before;
+      int sel;
+      int addr;
+      int block;
+      int errors_before;
       bit usable;
       case (c)
         0: {sel, addr, block, usable} = {int'(RptComCol0), 32'd30, 32'd0, 1'b1};
@@ -1714,7 +1740,9 @@ module abr_analyzer_tb
   // marks each failing block. With want at 0 or 1 the model and the design must both give
   // it. Returns the model's answer.
   function automatic int grp_expect_model(input string what, input int want = -1);
-    int model, rule, glb;
+    int                      model;
+    int                      rule;
+    int                      glb;
     logic [MemsPerGroup-1:0] faulty;
     faulty = grp_faulty() & grp_run;
     glb    = (grp_run == '1) ? grp_glb_free : 0;
@@ -1789,7 +1817,10 @@ module abr_analyzer_tb
   // neither the failing-bit summary nor the bitmap depth loses a map, and the rate of the
   // specification applies.
   task automatic test_group_random();
-    int maps, repairable, repaired, lines_seen;
+    int maps;
+    int repairable;
+    int repaired;
+    int lines_seen;
     if (!$value$plusargs("MAPS=%d", maps)) maps = 200;
     repairable = 0;
     repaired   = 0;
@@ -1797,7 +1828,11 @@ module abr_analyzer_tb
     for (int m = 0; m < maps; m++) begin
       int shared[3], own[MemsPerGroup][3], bits[6], features, model;
       logic [MemsPerGroup-1:0] run;
-      bit glb0, com0, row0, col0, shared_used;
+      bit                      glb0;
+      bit                      com0;
+      bit                      row0;
+      bit                      col0;
+      bit                      shared_used;
       glb0 = $urandom_range(0, 5) == 0;
       com0 = $urandom_range(0, 5) == 0;
       row0 = $urandom_range(0, 7) == 0;
@@ -1812,7 +1847,10 @@ module abr_analyzer_tb
       features    = $urandom_range(2, 9);
       shared_used = 1'b0;
       for (int f = 0; f < features; f++) begin
-        int kind, b, row, col;
+        int kind;
+        int b;
+        int row;
+        int col;
         do b = $urandom_range(0, 3); while (!run[b]);
         kind = $urandom_range(0, 11);
         row = ($urandom_range(0, 2) == 0) ? shared[$urandom_range(0, 2)] :
@@ -1821,7 +1859,9 @@ module abr_analyzer_tb
         case (kind)
           0, 1, 2, 3: grp_add(b, row, col, bits[$urandom_range(0, 5)]);
           4, 5, 6: begin
-            int first, count, width;
+            int first;
+            int count;
+            int width;
             first = $urandom_range(0, 3);
             count = $urandom_range(2, 4);
             width = $urandom_range(0, 1);
@@ -1889,7 +1929,9 @@ module abr_analyzer_tb
   // A word with exactly three bad logical bits gets a fourth
   task automatic grp_fix_three_bits();
     foreach (grp_word[key]) begin
-      int count, block, row;
+      int count;
+      int block;
+      int row;
       count = 0;
       for (int b = 0; b < TagBits; b++) count += int'(grp_word[key][b]);
       if (count != 3) continue;
@@ -2002,13 +2044,15 @@ module abr_analyzer_tb
   // rows and bits, with slots left out of the run. The short deadline ends the analysis in
   // the middle of a search, and then every failing slot is unrepairable.
   task automatic test_group_local_slots();
-    int rounds, capped_rounds;
+    int rounds;
+    int capped_rounds;
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 24;
     capped_rounds = 0;
     for (int n = 0; n < rounds; n++) begin
-      abr_shape_e s;
-      logic [MemsPerGroup-1:0] run, early_want;
-      int kind[MemsPerGroup];
+      abr_shape_e                    s;
+      logic       [MemsPerGroup-1:0] run;
+      logic       [MemsPerGroup-1:0] early_want;
+      int                            kind       [MemsPerGroup];
       s = (n % 2 == 0) ? ShapeDbuf : ShapeTrk;
       grp_clear(-1, 0, 0, s);
       run = (n < 4) ? 4'hF : 4'($urandom_range(1, 15));
@@ -2043,7 +2087,8 @@ module abr_analyzer_tb
       if (grp_got_ok != '0 || grp_got_glb != '0 || grp_got_com != '0)
         error($sformatf("round %0d: group spares for a %0s group", n, s.name()));
       for (int b = 0; b < MemsPerGroup; b++) begin
-        bit faulty, want_unrep;
+        bit faulty;
+        bit want_unrep;
         if (!run[b]) continue;
         faulty     = grp_faulty() [b];
         want_unrep = early_want[b] || !grp_local_repairable(b);
