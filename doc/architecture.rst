@@ -123,10 +123,162 @@ Units
      - ``abr_dump``
      - 0 or 1
      - Record FIFO of one memory and the engine hold
+   * - ECC log
+     - ``abr_ecc_log``
+     - 0 or 1
+     - Fault-location table fed by the home node's ECC error log, confirmation, and its side of the run-time repair
    * - Wrappers
      - ``abr_reset_sync``, ``abr_sync2``
      - several
      - Reset synchronizer and two-flop synchronizer
+
+ECC log unit
+~~~~~~~~~~~~
+
+``abr_ecc_log`` holds the table of the ECC error log and the part of the
+run-time repair that reads and writes it. It chooses the group to repair,
+feeds the group's confirmed entries to the lane as failure records and
+applies the outcome. The quiesce handshake, the spare test, the analysis and
+the migration belong to the scheduler and the lane, which own the repair from
+the grant to the end. The unit is not yet instantiated in ``abr_top``.
+
+A taken record is registered, and in the next cycle it is looked up against
+all entries and merged in one cycle, so every record sees the table as the
+record before it left it and the port never stalls. A command from the
+register block is registered the same way and acts in the same cycle as the
+record taken at the same edge, before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - Core clock and synchronized core reset
+   * - ``rec_valid_i``
+     - in
+     - 1
+     - ECC error log record offered
+   * - ``rec_ready_o``
+     - out
+     - 1
+     - Low in reset, high from the first edge after it
+   * - ``rec_i``
+     - in
+     - ``abr_ecc_rec_t``
+     - Memory, word address, bit and uncorrectable flag
+   * - ``ready_i``
+     - in
+     - 1
+     - The top level's ``ready_o``, sampled with each taken record
+   * - ``ctrl_i``
+     - in
+     - ``abr_ecc_ctrl_t``
+     - ``ECC_CTRL``: log enable, automatic repair, threshold, read in the
+       cycle a record reaches the table
+   * - ``cmd_i``
+     - in
+     - ``abr_ecc_cmd_t``
+     - An accepted ``ECC_CMD`` write (valid, command, entry index), sampled at
+       the edge ending its access phase
+   * - ``entry_sel_i``, ``entry_o``
+     - in, out
+     - index, ``abr_ecc_entry_t``
+     - Entry readout, combinational, all zero for a free entry
+   * - ``mem_sel_i``, ``mem_spares_o``
+     - in, out
+     - 6, 3
+     - ``ECC_MEM.SPARES`` of one memory, combinational
+   * - ``status_o``
+     - out
+     - ``abr_ecc_status_t``
+     - ``ECC_STATUS``, ``ECC_COUNT0`` and ``ECC_COUNT1``
+   * - ``event_o``
+     - out
+     - ``abr_ecc_event_t``
+     - Interrupt causes, high in the cycle whose closing edge changes the
+       table
+   * - ``rep_req_o``, ``rep_group_o``
+     - out
+     - 1, 4
+     - A run-time repair is due, and the group of the oldest confirmed entry.
+       A level from the current table, which may fall before a grant
+   * - ``rep_gnt_i``
+     - in
+     - 1
+     - The owner starts the repair at this edge, only while ``rep_req_o`` is
+       high
+   * - ``busy_o``
+     - out
+     - 1
+     - From the grant edge to the end edge
+   * - ``step_i``
+     - in
+     - 3
+     - ``ECC_STATUS.STEP`` while busy, 2 to 5
+   * - ``feed_start_i``
+     - in
+     - 1
+     - The lane takes the log records now (step 4), once per repair
+   * - ``feed_o``
+     - out
+     - ``abr_fail_rec_t``
+     - One failure record per in-repair entry
+   * - ``feed_done_o``
+     - out
+     - 1
+     - The cycle after the last record
+   * - ``spare_valid_i``, ``spare_i``
+     - in
+     - 1, ``abr_rep_rec_t``
+     - A new spare that the repair enabled, once each, in bus order
+   * - ``end_i``
+     - in
+     - 1
+     - The repair ends at this edge
+   * - ``end_abandon_i``
+     - in
+     - 1
+     - With ``end_i``: abandoned, no spare was enabled
+   * - ``end_unrep_i``
+     - in
+     - 4
+     - With ``end_i``: the memories of the group, by block, found
+       unrepairable
+
+The unit's timing, which a unit bench follows:
+
+* A record taken at edge T (``rec_valid_i`` and ``rec_ready_o`` high) is
+  handled in the cycle after T with ``ctrl_i`` of that cycle and ``ready_i``
+  as sampled at T, and its effect is in ``entry_o``, ``status_o`` and
+  ``mem_spares_o`` from edge T + 1. ``event_o`` is high in the cycle before
+  edge T + 1.
+* A command sampled at edge T acts at edge T + 1, before a record taken at T.
+* A grant in the cycle ending at edge G starts the repair at G. The record
+  handled in that cycle is judged as during the repair, and a command acting
+  at G acts after the start.
+* ``feed_start_i`` high in cycle c gives entry i on ``feed_o`` in cycle
+  c + 1 + i (valid only for an in-repair entry), and ``feed_done_o`` in cycle
+  c + 1 + 8. A fed record has ``test`` and ``report`` at 0, the row and column
+  select of the entry's address, ``fail`` set, and either ``lo`` and ``hi``
+  at the entry's bit (cell) or ``multi`` set with ``lo`` and ``hi`` at 0
+  (word).
+* ``spare_valid_i`` in a cycle marks the spare's scrub-pending entry at the
+  edge that ends it, and ``end_i`` applies the outcome and ends the repair at
+  the edge that ends its cycle, after every spare. ``busy_o`` is low from
+  that edge, and the next repair can be granted in the cycle after it.
+
+The table is 8 entries of 35 bits (state, kind, count, memory, address and
+bit) and an order matrix of 28 bits, one bit per pair of entries, that a
+touch updates in one cycle. The least recently hit counting entry and the
+oldest confirmed entry are both read from it, because a hit on a confirmed
+entry does not touch it. The 48 per-memory spare counts are 3 bits each. The
+location fields and the registered record carry no reset, since a state or
+valid bit qualifies them.
 
 Lanes and the fabric
 --------------------

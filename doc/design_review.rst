@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who worked concrete
 cases through it: operations meeting on the same state, full tables, errors
 and resets in mid-operation, and the budgets. A second review of the plan
 added cases 15 to 18, and a review of the change to one search-and-check
-engine per lane added cases 19 to 23. Each finding below has its failing
+engine per lane added cases 19 to 23, and a review of the run-time repair
+from the ECC error log added cases 24 to 28. Each finding below has its failing
 case, its severity, the fix now in the design or the reason for none, and the
 test or run that covers it.
 
@@ -194,3 +195,61 @@ test or run that covers it.
      - Record writes are refused while the access is not open, which
        includes any run in flight.
      - ``regs_pslverr``; register bench ``regs_errors``
+   * - 24
+     - Tag bank 9 logs an uncorrectable error at row r. Local spare row 0
+       takes the row and the migration copies the two wrong bits into it. If
+       the entry were freed, the next read would log the same error, and the
+       re-repair rule would move row r to spare row 1 and then to both global
+       rows, so one data error would use every row spare of the group.
+     - serious
+     - A repaired entry becomes scrub pending, covers what its spare replaced
+       (memory and row, group and row, or memory and bit), absorbs and counts
+       the records inside it, frees the other entries inside it, and is
+       released by software after the home node's scrub. The home node is
+       expected to write a corrected word back before it reports it.
+     - ``ecc_scrub_uncorrectable`` (top level, not yet built); ECC log bench
+       ``ecc_unit_scrub`` (not yet built)
+   * - 25
+     - Tracker 44 had spare row 0 found defective in production, and the
+       fuses hold only its two column records. A run-time repair of a stuck
+       cell in row 20 would take the dead spare row 0 by rising priority, and
+       the four migrated words would read back with many wrong bits.
+     - serious
+     - Every run-time repair runs a spare test that keeps the data before the
+       analysis: unused spare rows by direct access, unused column slots by
+       read-and-write-back sweeps. Only unused spares are compared, and their
+       failures mark them defective by the existing rules.
+     - ``ecc_spare_test_defects`` (top level, not yet built)
+   * - 26
+     - Tracker 40 has no spare left, and a failing bit line gives a new
+       location at every word read. Each one is confirmed and kept as
+       unrepairable, and after eight the table has no entry to replace, so
+       every later record of all 48 memories is dropped.
+     - serious
+     - An unrepairable memory keeps one entry that covers the whole memory
+       and absorbs its records. Its other entries are freed, and software
+       frees the entry with ``ECC_CMD.UNBLOCK``.
+     - ``ecc_unrep_bitline`` (top level, not yet built); ECC log bench
+       ``ecc_unit_unrep`` (not yet built)
+   * - 27
+     - A core reset alone, and an uncorrectable record taken in the first
+       cycle after the release. A run-time repair would start while the
+       power-up broadcast still restores fused repairs, pick a spare that a
+       fuse record enables later, and one of the two records would be
+       refused.
+     - serious
+     - No record is kept and no repair starts while ``ready_o`` is low.
+       Records taken then are counted as dropped.
+     - ``ecc_records_after_reset`` (top level, not yet built); ECC log bench
+       ``ecc_unit_ready`` (not yet built)
+   * - 28
+     - The table of 8 entries with its comparators and counts, and a copy
+       path at every logical bit of the 48 collars, cost about 600 to
+       800 um2, which has no budget line and raises the area further past 4%.
+     - serious
+     - Budget lines for the log and its sequence (250 um2) and for the collar
+       copy path (450 um2). The feature is the build option ``HasEccLog``,
+       default built, and ``make synth`` reports the area with and without
+       it. The 4% target stands.
+     - ``make synth`` of the default build and of the build with
+       ``HasEccLog`` at 0, per-unit table (not yet run)

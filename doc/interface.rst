@@ -1336,3 +1336,727 @@ A build without a unit behaves as follows.
        read zero, and the engines are never held.
 
 Every other port, register and behaviour is the same in every build.
+
+Run-time repair from the ECC error log
+--------------------------------------
+
+``abr_top`` does not yet have the ECC error log port group below, and the
+registers of this section join the register map when ``abr_ecc_log`` is
+integrated, as the README states.
+
+The home node corrects single-bit errors in its arrays with its own ECC and
+reports every corrected or detected error on the ECC error log port. We keep
+the reported locations in a table of 8 entries, confirm a location that fails
+again, and repair the confirmed locations at run time under quiesce, keeping
+the data of the memories. A run-time repair enables soft spares like a run in
+repair mode, and the existing fuse program command can append them to the
+fuse store.
+
+ECC error log port
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``ecc_valid_i``
+     - in
+     - 1
+     - A record is offered
+   * - ``ecc_ready_o``
+     - out
+     - 1
+     - The subsystem takes an offered record at this edge
+   * - ``ecc_mem_i``
+     - in
+     - 6
+     - Memory identifier, 0 to 47
+   * - ``ecc_addr_i``
+     - in
+     - 11
+     - Logical word address {row, column select}, with the bits above the
+       memory's address width at zero
+   * - ``ecc_bit_i``
+     - in
+     - 8
+     - Logical I/O bit that the ECC corrected
+   * - ``ecc_uncorr_i``
+     - in
+     - 1
+     - The error was detected and not corrected, so its bit is unknown and
+       ``ecc_bit_i`` is ignored
+
+A record is taken at a rising edge of ``clk_i`` at which ``ecc_valid_i`` and
+``ecc_ready_o`` are both high, so at most one record is taken per cycle.
+``ecc_ready_o`` falls as ``rst_ni`` is asserted and stays low while the core
+is in reset. It rises at the first rising edge of ``clk_i`` after the
+synchronized release and then stays high until the next core reset, so the
+port never stalls the home node. The fields are sampled only with a taken
+record.
+
+We expect the home node to write the corrected word back to the memory when
+it corrects an error, before it reports the record. A second record for the
+same cell then means that the cell failed again. A home node that does not
+write back reports one soft error at every read of the word and confirms it
+as a fault.
+
+A record taken at an edge at which ``ready_o`` is low is counted as dropped
+and kept nowhere. This covers the power-up broadcast, the power-on self-test
+where it runs and a chain operation, so no location is kept and no repair
+starts against spare state that is still changing.
+
+Locations
+~~~~~~~~~
+
+Every entry of the table and every record names a location of one of these
+kinds. The row of a word address is its bits 10:2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Location
+     - Held by
+   * - 0
+     - cell
+     - One bit of one word: memory, word address and bit
+     - a corrected record, and an entry that it made
+   * - 1
+     - word
+     - Every bit of one word: memory and word address, no bit
+     - an uncorrectable record, and an entry that it made
+   * - 2
+     - local row
+     - The four words of one word line of one memory
+     - a scrub-pending entry of a local spare row
+   * - 3
+     - global row
+     - The four words of one word line in each of the four blocks of a tag
+       group
+     - a scrub-pending entry of a global spare row
+   * - 4
+     - column
+     - One bit of every word of one memory
+     - a scrub-pending entry of a local or common spare column
+   * - 5
+     - memory
+     - Every bit of every word of one memory
+     - an unrepairable entry
+
+A record names the same location as an entry when both are cells with equal
+memory, word address and bit, or both are words with equal memory and word
+address. A corrected record therefore never hits a word entry, and an
+uncorrectable record never hits a cell entry of its word, so a word entry and
+cell entries inside that word can be live together.
+
+A location lies inside another when every bit of the first belongs to the
+second. A cell or a word lies inside the local row and the global row of its
+row, a cell lies inside the column of its bit (a word does not), and every
+location of a memory except a global row lies inside that memory's memory
+location. A local row lies inside the global row of its group and row.
+
+The table
+~~~~~~~~~
+
+Each of the 8 entries holds a state, a kind, a location and a count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Name
+     - Meaning
+   * - 0
+     - free
+     - Holds nothing
+   * - 1
+     - counting
+     - A cell or word that has failed fewer times than the threshold
+   * - 2
+     - confirmed
+     - A cell or word that a run-time repair must take
+   * - 3
+     - in repair
+     - A confirmed entry that the run-time repair in progress feeds to the
+       analysis
+   * - 4
+     - scrub pending
+     - What a new spare replaced, kept until the home node has scrubbed it
+   * - 5
+     - unrepairable
+     - A memory that a run-time repair could not repair
+
+An entry is in a repair while a run-time repair of the test group of its
+memory is in progress, whatever its state.
+
+The count of an entry is 4 bits wide and saturates at 15. A record that makes
+an entry sets its count to 1, and every record that hits it or that it absorbs
+adds one, so a count of 15 stays at 15. A scrub-pending or unrepairable entry
+starts at 0 and counts the records that it absorbs.
+
+A counting entry is confirmed when a record makes it or hits it and its new
+count is at least ``ECC_CTRL.THRESHOLD`` (1 to 15, reset value 2). With a
+threshold of 1 a corrected record confirms its entry at once. A record that
+makes a word entry confirms it at once whatever the threshold, because an
+uncorrectable error stands for a must-repair word line. The threshold is
+compared only then, so a counting entry whose count is already at or above a
+lowered threshold is confirmed at its next hit, and a raised threshold never
+returns a confirmed entry to counting.
+
+Each live entry has a touch time: the cycle in which a record made it, or
+last hit it while it was counting. A hit on a confirmed entry does not touch
+it, so the touch times of the confirmed entries are the times at which they
+were confirmed. Only one record reaches the table per cycle, so no two
+entries ever have the same touch time. The least recently hit entry is the
+one with the earliest touch time, and the oldest confirmed entry is the
+confirmed entry with the earliest touch time.
+
+Records
+~~~~~~~
+
+A record taken at a rising edge reaches the table in the cycle that follows,
+and the table, the counts and the interrupt causes show its effect from the
+next rising edge. The record is handled by the first rule of this list that
+applies to it.
+
+1. ``ready_o`` was low at the edge that took it. It is dropped.
+2. ``ECC_CTRL.LOG_EN`` is 0. It is dropped.
+3. It is out of range: a memory above 47, a word address bit set above the
+   memory's address width (bits 10:9 of a data buffer, 10:8 of a tracker), or
+   for a corrected record a bit at or above the memory's logical bits (80,
+   144 or 96). It is dropped.
+4. Its memory belongs to the test group of a run-time repair in progress. It
+   is dropped.
+5. It lies inside the location of a scrub-pending or unrepairable entry. It
+   is absorbed, and the count of the lowest-indexed such entry rises.
+6. It names the same location as a counting, confirmed or in-repair entry. It
+   hits that entry, whose count rises. A hit on a counting entry touches it
+   and may confirm it.
+7. An entry is free. The lowest-indexed free entry takes the record as a new
+   counting entry (or confirmed entry, as above) with count 1, and is
+   touched.
+8. A counting entry that is not in a repair exists. The least recently hit of
+   those is replaced: its old location is forgotten and it takes the record
+   as in rule 7.
+9. Otherwise it is dropped, and ``IRQ_STATUS.ECC_FULL`` is set.
+
+The threshold and ``LOG_EN`` that apply are the ``ECC_CTRL`` values of the
+cycle in which the record reaches the table, so a control write whose access
+phase ends at the edge that takes a record already applies to it. Every taken
+record counts in ``ECC_COUNT0.TAKEN`` and every dropped one in
+``ECC_COUNT0.DROPPED``. ``ECC_COUNT1.CONFIRMED`` counts the entries that
+records confirm, and ``IRQ_STATUS.ECC_CONFIRMED`` is set with each.
+
+Scrub pending and unrepairable
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a run-time repair enables a spare, the lowest-indexed in-repair entry
+whose location lies inside what the spare replaces becomes scrub pending.
+Its location becomes that of the spare and its count restarts at 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Spare
+     - Location of the entry
+     - ``MEM``
+     - ``ADDR``
+     - ``BIT``
+   * - Local row at row r of memory m
+     - local row
+     - m
+     - 4r
+     - 0
+   * - Global row at row r of tag group g
+     - global row
+     - 4g
+     - 4r
+     - 0
+   * - Local column at bit b of memory m
+     - column
+     - m
+     - 0
+     - b
+   * - Common column at bit b for block k of tag group g
+     - column
+     - 4g + k
+     - 0
+     - b
+
+Every other entry whose location lies inside the spare's location is freed
+at the same edge, in every state but free. These are the cell and word
+entries of that row or bit, the scrub-pending entries of the same location,
+and the scrub-pending local rows of the group's row for a global row. A spare
+whose location holds no in-repair entry makes no scrub-pending entry and
+still frees the entries inside it.
+
+A scrub-pending entry absorbs every record that lies inside it. The migration
+copies stored bits without correction, so an error that it copied into the
+spare is reported again until the home node scrubs the location, and
+absorbing it keeps it from being confirmed again and taking a second spare.
+Software reads the location through ``ECC_ENTRY0`` and ``ECC_ENTRY1``, has the
+home node write every word of it back corrected, and then frees the entry
+with ``ECC_CMD.RELEASE``.
+
+When a run-time repair finds memory m unrepairable, the lowest-indexed
+in-repair entry of m becomes unrepairable, with the memory location of m
+(``MEM`` m, ``ADDR`` 0, ``BIT`` 0) and count 0. Every other entry whose
+location lies inside memory m is freed at the same edge, which leaves only a
+scrub-pending global row of its group, since that also covers the other
+blocks. The entry absorbs every later record of m, so a memory without spares
+never fills the table. The memory is not repaired again until software frees
+the entry with ``ECC_CMD.UNBLOCK``. An unrepairable memory with no in-repair
+entry gets no entry.
+
+Run-time repair
+~~~~~~~~~~~~~~~
+
+A run-time repair is due when ``ready_o`` is high, no run-time repair is in
+progress, a confirmed entry exists, and either ``ECC_CTRL.AUTO`` is 1 with
+``ECC_STATUS.HELD`` at 0 or a repair command is pending
+(``ECC_STATUS.PENDING``). A due repair starts in the first cycle in which
+nothing else owns the lanes, the repair bus or the quiesce handshake:
+
+* ``STATUS.BUSY`` is low, so no run, self-test, in-system test or dump is in
+  progress;
+* no repair-record write or query is in flight (``REP_STATUS.BUSY`` low);
+* no chain operation runs and the fuse controller is idle;
+* ``CTRL.SWQ`` is low and the synchronized quiesce acknowledge is low;
+* no ``CMD.START``, ``IST_CTRL.START``, ``DUMP_CTRL.START``, ``CHAIN_CTRL``,
+  ``REP_WR``, ``REP_SEL`` or ``FUSE_CTRL.PROGRAM`` write is accepted in that
+  cycle.
+
+Until then it waits, and ``ECC_STATUS.DUE`` is set. At the start the repair
+takes the test group of the oldest confirmed entry, every confirmed entry of
+the group's four memories goes into the repair, and a pending repair command
+is cleared. From the start to the end ``ECC_STATUS.BUSY`` and ``STATUS.BUSY``
+are high and ``STATUS.OPEN`` is low. The repair runs the group in one lane
+through the scheduler in these steps, which ``ECC_STATUS.STEP`` shows.
+
+1. Quiesce (``STEP`` 2). ``quiesce_req_o`` rises in the cycle after the start,
+   and the repair waits for the synchronized acknowledge. If it is not seen
+   within 4,096 cycles of the first cycle of the request, the request falls
+   exactly 4,096 cycles after it rose and the repair is abandoned.
+2. Report (``STEP`` 3). The lane clears its analyzer slots, and the four
+   collars report their spare state over the record path, as before a March.
+3. Spare test (``STEP`` 3). Unused spare rows are tested by direct access with
+   March C- on the solid background in fast-row order, since they hold no
+   data. Unused spare column slots are tested by read-and-write-back sweeps
+   over every word: each word is read through the steering and written back
+   as it was read, with the unused slots taking the test background, so the
+   logical bits keep their values. Only unused spares are compared. Their
+   failures mark them defective by the rules of a test pass, so a spare that
+   production test found defective (defects are not kept in the fuses), or
+   that has failed since, is never allocated.
+4. Log records (``STEP`` 4). Every in-repair entry is fed into the lane's
+   record path as one failure record of a logical row: the row and column
+   select of its word address and, for a cell, ``lo`` and ``hi`` both its bit,
+   or for a word the ``multi`` flag, which makes the row must-repair. The
+   whole group is in the analysis, so the global rows of a tag group are
+   available.
+5. Analysis (``STEP`` 4). The lane allocates as after a March, under the same
+   deadline (``GroupCap``, 2,000 cycles, counted from the last log record). A
+   location on a spare in use gets a spare of higher priority by the re-repair
+   rule. An analysis that reaches the deadline makes every memory with a
+   record unrepairable.
+6. Repair and migration (``STEP`` 5). For each new spare of a repairable
+   memory the repair record is sent on the bus, which enables the spare with
+   its fused flag clear, and then the words that the spare replaces are
+   migrated in the memories that get the spare: the four words of a local
+   row, the four words of a global row in each of the four blocks, and every
+   word of the memory for a column. Each word is read with the new spare left
+   out of the read steering and written back through the full steering, so
+   the spare receives the stored value, two cycles a word. The next spare
+   follows.
+7. Release. ``quiesce_req_o`` falls, the outcome is applied to the table and
+   the counts, the repair ends and the interrupt reports it.
+
+The outcome is applied as follows. Each new spare makes its scrub-pending
+entry, as above, in the order in which the spares were sent. Each memory
+found unrepairable makes its unrepairable entry. Every entry still in the
+repair is then freed. ``ECC_COUNT1.REPAIRS`` counts run-time repairs that end
+with an outcome, ``ECC_COUNT1.UNREP`` the memories that they find
+unrepairable, and ``ECC_MEM.SPARES`` of each memory the spares that run-time
+repairs enabled to serve it, a global row counting in each of the four
+blocks. ``IRQ_STATUS.ECC_DONE`` is set at the end, and
+``IRQ_STATUS.ECC_UNREP`` as well when a memory was found unrepairable. A
+memory that is unrepairable gets no new spare.
+
+A run-time repair changes no per-memory status, done or fail summary,
+``STATUS.STOPPED`` or ``IRQ_STATUS.DONE``, which keep the results of the last
+run. Its spares have their fused flags clear, so ``FUSE_CTRL.PROGRAM`` appends
+them as a new insertion and the next power-up restores them. A later
+insertion only adds records for free spares, so it never drops an earlier
+repair.
+
+A tag-group repair holds quiesce for about 12,000 cycles of spare test and up
+to about 4,100 cycles for each column it migrates (30 to 45 us at 400 MHz).
+The migration copies the stored bits as read, without correction, so after a
+repair every logical word of the group reads as before the repair except at
+faulty cells that read wrong while it was copied. The home node's ECC
+corrects those, and its scrub rewrites them.
+
+A repair that ends without an outcome is abandoned. That happens on a quiesce
+time-out, and on ``CMD.STOP`` or a falling acknowledge before the first repair
+record of step 6 is sent (see Requests that meet). No spare is enabled, every
+in-repair entry returns to confirmed with its touch time, ``ECC_STATUS.HELD``
+is set and ``IRQ_STATUS.ECC_ABANDONED`` is set. While ``HELD`` is set,
+automatic repair does not start, so a home node that never acknowledges is
+not asked again and again. ``ECC_CMD.REPAIR`` and ``ECC_CMD.CLEAR`` clear
+it.
+
+Software interface
+~~~~~~~~~~~~~~~~~~
+
+The register offsets are assigned when the registers join the map. Every
+field below is given with its access and reset value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - ``ECC_CTRL``
+     - 0
+     - ``LOG_EN``
+     - rw
+     - 1
+     - Records are logged. With 0 every record is dropped
+   * -
+     - 1
+     - ``AUTO``
+     - rw
+     - 0
+     - A confirmed entry starts a run-time repair without a command
+   * -
+     - 11:8
+     - ``THRESHOLD``
+     - rw
+     - 2
+     - Hits that confirm a cell, 1 to 15. A write of 0 is refused
+   * - ``ECC_CMD``
+     - 0
+     - ``REPAIR``
+     - w1
+     - 0
+     - Start one run-time repair of the oldest confirmed entry's group
+   * -
+     - 1
+     - ``CLEAR``
+     - w1
+     - 0
+     - Clear the log
+   * -
+     - 2
+     - ``RELEASE``
+     - w1
+     - 0
+     - Free entry ``INDEX`` if it is scrub pending
+   * -
+     - 3
+     - ``UNBLOCK``
+     - w1
+     - 0
+     - Free entry ``INDEX`` if it is unrepairable
+   * -
+     - 10:8
+     - ``INDEX``
+     - w
+     - 0
+     - Entry of ``RELEASE`` and ``UNBLOCK``
+   * - ``ECC_STATUS``
+     - 0
+     - ``BUSY``
+     - ro
+     - 0
+     - A run-time repair is in progress
+   * -
+     - 1
+     - ``DUE``
+     - ro
+     - 0
+     - A run-time repair is due and waits to start
+   * -
+     - 2
+     - ``HELD``
+     - ro
+     - 0
+     - The last run-time repair was abandoned, automatic repair waits
+   * -
+     - 3
+     - ``PENDING``
+     - ro
+     - 0
+     - A repair command waits for its repair to start
+   * -
+     - 6:4
+     - ``STEP``
+     - ro
+     - 0
+     - 0 idle, 1 due and waiting, 2 quiesce, 3 report and spare test, 4 log
+       records and analysis, 5 repair and migration
+   * -
+     - 11:8
+     - ``GROUP``
+     - ro
+     - 0
+     - Test group of the repair in progress, else of the oldest confirmed
+       entry, else 0
+   * - ``ECC_COUNT0``
+     - 15:0
+     - ``TAKEN``
+     - ro
+     - 0
+     - Records taken, saturating at 65,535
+   * -
+     - 31:16
+     - ``DROPPED``
+     - ro
+     - 0
+     - Records dropped, saturating at 65,535
+   * - ``ECC_COUNT1``
+     - 7:0
+     - ``CONFIRMED``
+     - ro
+     - 0
+     - Entries confirmed by records, saturating at 255
+   * -
+     - 15:8
+     - ``REPAIRS``
+     - ro
+     - 0
+     - Run-time repairs ended with an outcome, saturating at 255
+   * -
+     - 23:16
+     - ``UNREP``
+     - ro
+     - 0
+     - Memories found unrepairable by run-time repairs, saturating at 255
+   * - ``ECC_SEL``
+     - 2:0
+     - ``INDEX``
+     - rw
+     - 0
+     - Entry shown in ``ECC_ENTRY0`` and ``ECC_ENTRY1``
+   * - ``ECC_ENTRY0``
+     - 2:0
+     - ``STATE``
+     - ro
+     - 0
+     - State of the entry, 0 to 5
+   * -
+     - 6:4
+     - ``KIND``
+     - ro
+     - 0
+     - Kind of its location, 0 to 5
+   * -
+     - 11:8
+     - ``COUNT``
+     - ro
+     - 0
+     - Its count
+   * -
+     - 21:16
+     - ``MEM``
+     - ro
+     - 0
+     - Memory of its location (the group's first memory for a global row)
+   * - ``ECC_ENTRY1``
+     - 10:0
+     - ``ADDR``
+     - ro
+     - 0
+     - Word address of a cell or word, 4 x row of a row, 0 otherwise
+   * -
+     - 23:16
+     - ``BIT``
+     - ro
+     - 0
+     - Bit of a cell or column, 0 otherwise
+   * - ``ECC_MEM``
+     - 2:0
+     - ``SPARES``
+     - ro
+     - 0
+     - Spares that run-time repairs enabled for memory ``MEM_SEL.INDEX``,
+       saturating at 7
+   * - ``IRQ_STATUS``
+     - 4
+     - ``ECC_CONFIRMED``
+     - rw1c
+     - 0
+     - A record confirmed an entry
+   * -
+     - 5
+     - ``ECC_FULL``
+     - rw1c
+     - 0
+     - A record was dropped because no entry could take it (rule 9)
+   * -
+     - 6
+     - ``ECC_DONE``
+     - rw1c
+     - 0
+     - A run-time repair ended with an outcome
+   * -
+     - 7
+     - ``ECC_UNREP``
+     - rw1c
+     - 0
+     - A run-time repair found a memory unrepairable
+   * -
+     - 8
+     - ``ECC_ABANDONED``
+     - rw1c
+     - 0
+     - A run-time repair was abandoned
+   * - ``IRQ_ENABLE``
+     - 8:0
+     - ``EN``
+     - rw
+     - 0
+     - Enable per cause, bits 4 to 8 for the causes above
+   * - ``FEATURE``
+     - 7
+     - ``ECC``
+     - ro
+     - param
+     - ``HasEccLog``, the ECC log and run-time repair are built
+
+A free entry reads zero in every field of ``ECC_ENTRY0`` and ``ECC_ENTRY1``.
+A word entry reads ``BIT`` 0. The location fields of a cell or word entry are
+those of the record that made it.
+
+An ``ECC_CMD`` write with more than one command bit set is refused with
+``pslverr_o``. A write with none changes nothing. ``ECC_CMD`` reads zero. The
+commands are never refused for a run-time repair in progress, and each acts
+in the cycle after the access phase of its write, before a record that
+reaches the table in that cycle.
+
+* ``REPAIR`` clears ``HELD``. If a confirmed entry that is not in a repair
+  exists, it also sets ``PENDING``, so a repair is due until it starts. It
+  starts one repair, whatever ``AUTO`` holds, and otherwise has no effect.
+* ``CLEAR`` frees every entry that is not in a repair, zeroes ``TAKEN``,
+  ``DROPPED`` and ``CONFIRMED``, and clears ``PENDING`` and ``HELD``.
+  ``REPAIRS``, ``UNREP`` and ``ECC_MEM`` keep their counts.
+* ``RELEASE`` frees entry ``INDEX`` when it is scrub pending, and otherwise
+  has no effect.
+* ``UNBLOCK`` frees entry ``INDEX`` when it is unrepairable, and otherwise
+  has no effect.
+
+Requests that meet the ECC log
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Within one cycle the events act in this order: the start of a run-time repair,
+the command, the record that reaches the table, and the repair's outcome (a
+spare marked or the end). The start and the outcome only touch entries of the
+group under repair, and the record never does, so the last two never meet on
+one entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - A record for a memory of the group under repair, in any step
+     - Dropped and counted in ``DROPPED``
+   * - A record that reaches the table in the cycle a repair starts
+     - Judged as during the repair: dropped if its memory is in the group,
+       and no entry of the group can be replaced for it
+   * - A record in the cycle in which a repair marks or frees entries
+     - The record acts on the table as it stood before. An entry freed in
+       that cycle is free from the next edge on
+   * - ``ECC_CMD.CLEAR`` and a record
+     - The counts are zeroed and the entries freed first, then the record is
+       taken into the empty table and counted in ``TAKEN`` (and in
+       ``CONFIRMED`` if it confirms)
+   * - ``ECC_CMD.REPAIR`` and a record that confirms an entry
+     - The command does not see that confirmation. With no other confirmed
+       entry it sets no ``PENDING``. The confirmation is counted
+   * - ``ECC_CMD.RELEASE`` or ``UNBLOCK`` and a record inside that entry
+     - The entry is freed first, so the record is not absorbed and is
+       handled by rules 6 to 9, which may give it the freed entry
+   * - An ``ECC_CTRL`` write and a record taken at the end of its access
+       phase
+     - The record uses the new ``LOG_EN`` and ``THRESHOLD``
+   * - A repair start and ``ECC_CMD.CLEAR`` in one cycle
+     - The start takes the group's confirmed entries first, and the clear
+       keeps them, since they are in the repair
+   * - A repair start and ``ECC_CMD.REPAIR`` in one cycle
+     - The start clears ``PENDING`` first, and the command sets it again only
+       if a confirmed entry outside the group remains
+   * - ``CMD.START``, ``IST_CTRL.START``, ``DUMP_CTRL.START``, ``CHAIN_CTRL``,
+       ``REP_WR``, ``REP_SEL``, ``FUSE_CTRL.PROGRAM`` or ``UC_DATA`` during a
+       run-time repair
+     - Refused with ``pslverr_o`` by the existing rules, since ``STATUS.BUSY``
+       is high and ``STATUS.OPEN`` low. A refused program command sets
+       ``FUSE_STATUS.REFUSED``. The repair goes on
+   * - A run-time repair due while a run, self-test, in-system test, dump,
+       record, chain operation or fuse operation is busy, ``CTRL.SWQ`` is set
+       or the acknowledge is high
+     - It waits with ``STEP`` 1 and starts in the first cycle in which all of
+       them are clear
+   * - One of the start commands above accepted in the cycle in which a due
+       repair would start
+     - The command wins and the repair waits
+   * - ``CMD.STOP`` while a repair is due and has not started
+     - Ignored as a stop while idle, and the repair stays due
+   * - ``CMD.STOP`` in step 1 (quiesce)
+     - Abandoned, ``quiesce_req_o`` falls in the next cycle
+   * - ``CMD.STOP`` and the acknowledge seen in the same cycle of step 1
+     - The stop wins and the repair is abandoned
+   * - The acknowledge seen in the last cycle before the time-out
+     - The acknowledge wins and the repair goes on
+   * - ``CMD.STOP`` or a falling acknowledge in steps 2 and 3 (report and
+       spare test)
+     - The spare test ends at the next element boundary, whose read and
+       write-back pairs are complete, and the repair is abandoned. Every word
+       keeps its data
+   * - ``CMD.STOP`` or a falling acknowledge in steps 4 and 5 (log records and
+       analysis)
+     - The analysis runs to its end, and the repair is then abandoned before
+       any repair record is sent
+   * - ``CMD.STOP`` in step 6 (repair and migration)
+     - No effect. The repair completes with its outcome, because an enabled
+       spare must receive its data
+   * - A falling acknowledge in step 6
+     - The repair completes with its outcome. The home node has broken the
+       handshake, and a word that it writes to the group while the request
+       is high may be overwritten by the migration
+   * - Core reset in any step, or while a repair is due
+     - The repair ends with the rest of the core state, and ``quiesce_req_o``
+       falls as the reset is asserted (see below)
+   * - TAP reset in any step
+     - No effect on the repair. An ``ECC_CMD`` or ``ECC_CTRL`` write over the
+       TAP follows the rules of Resets
+   * - A record in the first cycle after a core reset ends
+     - Not taken while ``ecc_ready_o`` is low, then taken and dropped while
+       ``ready_o`` is low
+   * - A record in the first cycle after a TAP reset ends
+     - Handled as any record
+
+A core reset clears the table, every count, ``ECC_MEM``, ``PENDING`` and
+``HELD``, and returns ``ECC_CTRL`` to its reset values. The log table is
+volatile. The soft repairs of a run-time repair that were not programmed are
+gone as after any core reset, the fuses are broadcast again, and the array
+contents are kept. A TAP reset does not touch the log.
+
+Build option
+~~~~~~~~~~~~
+
+The top-level parameter ``HasEccLog`` (default 1) builds the ECC log and the
+run-time repair, and ``FEATURE.ECC`` reports it. With ``HasEccLog`` at 0,
+``ecc_ready_o`` is low in core reset and high outside it, every record is
+taken and discarded without being counted, no run-time repair ever starts,
+``ECC_CTRL`` and ``ECC_CMD`` writes are refused with ``pslverr_o``, every other
+ECC register and the five ECC causes of ``IRQ_STATUS`` read zero, and the
+home node never stalls on the port.
