@@ -1610,7 +1610,7 @@ scrub-pending global row of its group, since that also covers the other
 blocks. The entry absorbs every later record of m, so a memory without spares
 never fills the table. The memory is not repaired again until software frees
 the entry with ``ECC_CMD.UNBLOCK``. An unrepairable memory with no in-repair
-entry gets no entry.
+entry gets no entry, and its entries stay as they are.
 
 Run-time repair
 ~~~~~~~~~~~~~~~

@@ -3,6 +3,7 @@ rtl/abr_pkg.sv
 rtl/abr_reg_pkg.sv
 rtl/abr_analyzer_pkg.sv
 rtl/abr_tap_pkg.sv
+rtl/abr_ecc_pkg.sv
 rtl/abr_reset_sync.sv
 rtl/abr_sync2.sv
 rtl/abr_ram.sv
@@ -25,6 +26,7 @@ rtl/abr_scheduler.sv
 rtl/abr_fuse_ctrl.sv
 rtl/abr_selftest.sv
 rtl/abr_dump.sv
+rtl/abr_ecc_log.sv
 rtl/abr_repair_chain.sv
 rtl/abr_apb_regs.sv
 rtl/abr_tap.sv

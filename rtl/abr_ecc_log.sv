@@ -1,0 +1,689 @@
+// Fault-location table of the ECC error log and its side of the run-time repair.
+`include "abr_assert.svh"
+
+module abr_ecc_log
+  import abr_pkg::*;
+  import abr_ecc_pkg::*;
+#(
+    parameter int unsigned NumEntries = EccEntries
+) (
+    input  logic                               clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                               rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // ECC error log port
+    input  logic                               rec_valid_i,
+    output logic                               rec_ready_o,
+    input  abr_ecc_rec_t                       rec_i,
+    input  logic                               ready_i,
+    // Register block
+    input  abr_ecc_ctrl_t                      ctrl_i,
+    input  abr_ecc_cmd_t                       cmd_i,
+    input  logic            [   EccIndexW-1:0] entry_sel_i,
+    output abr_ecc_entry_t                     entry_o,
+    input  logic            [        MemW-1:0] mem_sel_i,
+    output logic            [EccMemSpareW-1:0] mem_spares_o,
+    output abr_ecc_status_t                    status_o,
+    output abr_ecc_event_t                     event_o,
+    // Run-time repair owner
+    output logic                               rep_req_o,
+    output logic            [      GroupW-1:0] rep_group_o,
+    input  logic                               rep_gnt_i,
+    output logic                               busy_o,
+    input  abr_ecc_step_e                      step_i,
+    input  logic                               feed_start_i,
+    output abr_fail_rec_t                      feed_o,
+    output logic                               feed_done_o,
+    input  logic                               spare_valid_i,
+    // Which spare of its kind does not change what it replaces
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  abr_rep_rec_t                       spare_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               end_i,
+    input  logic                               end_abandon_i,
+    input  logic            [MemsPerGroup-1:0] end_unrep_i
+);
+
+  localparam int unsigned IndexW = (NumEntries > 1) ? $clog2(NumEntries) : 1;
+  localparam int unsigned PtrW = $clog2(NumEntries + 1);
+  localparam int unsigned PairW = NumEntries * (NumEntries - 1) / 2;
+  localparam int unsigned RowLsb = ColW;
+
+  typedef logic [NumEntries-1:0] entry_mask_t;
+
+  // Lowest set bit of an entry mask
+  function automatic logic [IndexW-1:0] lowest(input entry_mask_t mask);
+    lowest = '0;
+    for (int i = NumEntries - 1; i >= 0; i--) begin
+      if (mask[i]) lowest = IndexW'(i);
+    end
+  endfunction
+
+  // Bit of the order matrix for entries i < j, set when i was touched before j
+  function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
+    int unsigned index;
+    index = 0;
+    for (int unsigned k = 0; k < i; k++) index += NumEntries - 1 - k;
+    return index + j - i - 1;
+  endfunction
+
+  // Entries in the repair
+  function automatic entry_mask_t repair_mask(input abr_ecc_state_e [NumEntries-1:0] states);
+    for (int i = 0; i < NumEntries; i++) repair_mask[i] = states[i] == EntRepair;
+  endfunction
+
+  // PORT STAGE
+  // The record is registered with the ready output as it was when it was
+  // taken, and a command from the register block is registered beside it.
+  logic                         ready_q;
+  logic                         rec_valid_q;
+  logic                         rec_ready_q;
+  abr_ecc_rec_t                 rec_q;
+  logic                         cmd_valid_q;
+  abr_ecc_op_e                  cmd_op_q;
+  logic         [EccIndexW-1:0] cmd_index_q;
+
+  assign rec_ready_o = ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q     <= 1'b0;
+      rec_valid_q <= 1'b0;
+      rec_ready_q <= 1'b0;
+      cmd_valid_q <= 1'b0;
+    end else begin
+      ready_q     <= 1'b1;
+      rec_valid_q <= rec_valid_i && ready_q;
+      rec_ready_q <= ready_i;
+      cmd_valid_q <= cmd_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rec_q       <= rec_i;
+    cmd_op_q    <= cmd_i.op;
+    cmd_index_q <= cmd_i.index;
+  end
+
+  // TABLE STATE
+  abr_ecc_state_e [NumEntries-1:0] state_q, state_d;
+  abr_ecc_slot_t [NumEntries-1:0] slot_q, slot_d;
+  logic [PairW-1:0] order_q, order_d;
+  logic busy_q, busy_d;
+  logic [GroupW-1:0] group_q, group_d;
+  logic pending_q, pending_d;
+  logic held_q, held_d;
+
+  // ORDER OF TOUCHES
+  logic [NumEntries-1:0][NumEntries-1:0] older;  // older[i][j]: i touched before j
+
+  for (genvar i = 0; i < NumEntries; i++) begin : g_older_row
+    for (genvar j = 0; j < NumEntries; j++) begin : g_older_col
+      if (i < j) begin : g_below
+        assign older[i][j] = order_q[pair_index(i, j)];
+      end else if (i > j) begin : g_above
+        assign older[i][j] = !order_q[pair_index(j, i)];
+      end else begin : g_self
+        assign older[i][j] = 1'b1;
+      end
+    end
+  end
+
+  // Oldest entry of a mask, by touch order
+  function automatic entry_mask_t oldest(input entry_mask_t mask,
+                                         input logic [NumEntries-1:0][NumEntries-1:0] order);
+    for (int i = 0; i < NumEntries; i++) begin
+      oldest[i] = mask[i];
+      for (int j = 0; j < NumEntries; j++) begin
+        if (mask[j] && !order[i][j]) oldest[i] = 1'b0;
+      end
+    end
+  endfunction
+
+  // REPAIR CONTEXT
+  // A grant starts the repair in this cycle, so the record and the command
+  // that act in it already see the group as under repair.
+  entry_mask_t live, confirmed, oldest_confirmed, in_group, in_repair;
+  logic [GroupW-1:0] oldest_group, repair_group;
+  logic any_confirmed, start, repairing;
+
+  always_comb begin
+    oldest_group = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      live[i]      = state_q[i] != EntFree;
+      confirmed[i] = state_q[i] == EntConfirmed;
+    end
+    oldest_confirmed = oldest(confirmed, older);
+    for (int i = 0; i < NumEntries; i++) begin
+      if (oldest_confirmed[i]) oldest_group |= slot_q[i].mem[MemW-1:BlockW];
+    end
+    any_confirmed = |confirmed;
+
+    rep_req_o     = !busy_q && ready_i && any_confirmed &&
+                    ((ctrl_i.auto_repair && !held_q) || pending_q);
+    rep_group_o = busy_q ? group_q : oldest_group;
+    start = rep_gnt_i && rep_req_o;
+    repairing = busy_q || start;
+    repair_group = rep_group_o;
+
+    for (int i = 0; i < NumEntries; i++) begin
+      in_group[i]  = live[i] && slot_q[i].mem[MemW-1:BlockW] == repair_group;
+      in_repair[i] = repairing && in_group[i];
+    end
+  end
+
+  // START AND COMMAND
+  abr_ecc_state_e [NumEntries-1:0] state_started, state_cmd;
+  logic cmd_repair, cmd_clear;
+
+  always_comb begin
+    cmd_repair = cmd_valid_q && cmd_op_q == EccCmdRepair;
+    cmd_clear  = cmd_valid_q && cmd_op_q == EccCmdClear;
+    for (int i = 0; i < NumEntries; i++) begin
+      state_started[i] = (start && in_group[i] && confirmed[i]) ? EntRepair : state_q[i];
+      state_cmd[i]     = state_started[i];
+      if (cmd_clear && !in_repair[i]) state_cmd[i] = EntFree;
+      if (cmd_valid_q && cmd_index_q == EccIndexW'(i)) begin
+        if (cmd_op_q == EccCmdRelease && state_started[i] == EntScrub) state_cmd[i] = EntFree;
+        if (cmd_op_q == EccCmdUnblock && state_started[i] == EntUnrep) state_cmd[i] = EntFree;
+      end
+    end
+  end
+
+  // RECORD LOOKUP
+  abr_shape_e               rec_shape;
+  logic       [LogRowW-1:0] rec_row;
+  logic rec_in_range, rec_drop, rec_full, rec_lost, rec_absorb, rec_hit, rec_alloc, rec_confirm;
+  entry_mask_t covers, hit_mask, free, replaceable, victim;
+  logic [IndexW-1:0] absorb_index, hit_index, alloc_index;
+  logic [EccCountW-1:0] hit_count;
+
+  always_comb begin
+    rec_shape    = mem_shape(rec_q.mem);
+    rec_row      = rec_q.addr[EccAddrW-1:RowLsb];
+
+    rec_in_range = rec_q.mem < MemW'(NumMems);
+    if (rec_shape == ShapeDbuf && rec_q.addr[EccAddrW-1:DbufAddrW] != '0) rec_in_range = 1'b0;
+    if (rec_shape == ShapeTrk && rec_q.addr[EccAddrW-1:TrkAddrW] != '0) rec_in_range = 1'b0;
+    if (!rec_q.uncorr && rec_q.bit_pos >= shape_bits(rec_shape)) rec_in_range = 1'b0;
+
+    for (int i = 0; i < NumEntries; i++) begin
+      logic same_mem, same_group, same_row;
+      same_mem   = slot_q[i].mem == rec_q.mem;
+      same_group = slot_q[i].mem[MemW-1:BlockW] == rec_q.mem[MemW-1:BlockW];
+      same_row   = slot_q[i].addr[EccAddrW-1:RowLsb] == rec_row;
+
+      covers[i]  = 1'b0;
+      if (state_cmd[i] == EntScrub || state_cmd[i] == EntUnrep) begin
+        unique case (slot_q[i].kind)
+          LocLocalRow:  covers[i] = same_mem && same_row;
+          LocGlobalRow: covers[i] = same_group && same_row;
+          LocColumn:    covers[i] = same_mem && !rec_q.uncorr && slot_q[i].bit_pos == rec_q.bit_pos;
+          LocMemory:    covers[i] = same_mem;
+          default:      covers[i] = 1'b0;
+        endcase
+      end
+
+      hit_mask[i] = (state_cmd[i] == EntCount || state_cmd[i] == EntConfirmed ||
+                    state_cmd[i] == EntRepair) && same_mem &&
+                   slot_q[i].addr == rec_q.addr &&
+                   (rec_q.uncorr ? slot_q[i].kind == LocWord :
+                                   slot_q[i].kind == LocCell && slot_q[i].bit_pos == rec_q.bit_pos);
+
+      free[i] = state_cmd[i] == EntFree;
+      replaceable[i] = state_cmd[i] == EntCount && !in_repair[i];
+    end
+    victim = oldest(replaceable, older);
+
+    rec_drop = !rec_ready_q || !ctrl_i.log_en || !rec_in_range ||
+               (repairing && rec_q.mem[MemW-1:BlockW] == repair_group);
+
+    rec_absorb = rec_valid_q && !rec_drop && |covers;
+    rec_hit = rec_valid_q && !rec_drop && !(|covers) && |hit_mask;
+    rec_alloc = rec_valid_q && !rec_drop && !(|covers) && !(|hit_mask) && (|free || |replaceable);
+    rec_full     = rec_valid_q && !rec_drop && !(|covers) && !(|hit_mask) &&
+                   !(|free) && !(|replaceable);
+
+    rec_lost = (rec_valid_q && rec_drop) || rec_full;
+
+    absorb_index = lowest(covers);
+    hit_index = lowest(hit_mask);
+    alloc_index = (|free) ? lowest(free) : lowest(victim);
+
+    hit_count = slot_q[hit_index].count;
+    if (hit_count != '1) hit_count = hit_count + 1'b1;
+
+    rec_confirm = (rec_hit && state_cmd[hit_index] == EntCount && hit_count >= ctrl_i.threshold) ||
+                  (rec_alloc && (rec_q.uncorr || ctrl_i.threshold <= EccCountW'(1)));
+  end
+
+  // SPARE COVERAGE
+  abr_ecc_slot_t spare_slot;
+  entry_mask_t spare_inside, spare_taker;
+
+  always_comb begin
+    spare_slot      = '0;
+    spare_slot.kind = LocColumn;
+    spare_slot.mem  = spare_i.target;
+    unique case (spare_i.kind)
+      RepLocRow: begin
+        spare_slot.kind = LocLocalRow;
+        spare_slot.addr = {spare_i.addr, ColW'(0)};
+      end
+      RepLocCol: begin
+        spare_slot.bit_pos = spare_i.addr[BitW-1:0];
+      end
+      RepGlbRow: begin
+        spare_slot.kind = LocGlobalRow;
+        spare_slot.mem  = {spare_i.target[GroupW-1:0], BlockW'(0)};
+        spare_slot.addr = {spare_i.addr, ColW'(0)};
+      end
+      default: begin
+        spare_slot.mem     = {spare_i.target[GroupW-1:0], spare_i.block};
+        spare_slot.bit_pos = spare_i.addr[BitW-1:0];
+      end
+    endcase
+
+    for (int i = 0; i < NumEntries; i++) begin
+      logic same_mem, same_group, same_row;
+      same_mem   = slot_q[i].mem == spare_slot.mem;
+      same_group = slot_q[i].mem[MemW-1:BlockW] == spare_slot.mem[MemW-1:BlockW];
+      same_row   = slot_q[i].addr[EccAddrW-1:RowLsb] == spare_slot.addr[EccAddrW-1:RowLsb];
+      unique case (spare_slot.kind)
+        LocLocalRow:
+        spare_inside[i] = same_mem && same_row &&
+                          (slot_q[i].kind == LocCell || slot_q[i].kind == LocWord ||
+                           slot_q[i].kind == LocLocalRow);
+        LocGlobalRow:
+        spare_inside[i] = same_group && same_row &&
+                          (slot_q[i].kind == LocCell || slot_q[i].kind == LocWord ||
+                           slot_q[i].kind == LocLocalRow || slot_q[i].kind == LocGlobalRow);
+        default:
+        spare_inside[i] = same_mem && slot_q[i].bit_pos == spare_slot.bit_pos &&
+                          (slot_q[i].kind == LocCell || slot_q[i].kind == LocColumn);
+      endcase
+      spare_inside[i] = spare_valid_i && busy_q && state_cmd[i] != EntFree && spare_inside[i];
+    end
+    spare_taker = '0;
+    spare_taker[lowest(spare_inside&repair_mask(state_cmd))] =
+        |(spare_inside & repair_mask(state_cmd));
+  end
+
+  // END OF THE REPAIR
+  // Each memory found unrepairable keeps its lowest-indexed entry of the
+  // repair, which covers the whole memory, and frees the rest of its entries
+  // apart from a global row, which also serves the other blocks.
+  entry_mask_t end_keep, end_free;
+  logic [MemsPerGroup-1:0][MemW-1:0] end_mem;
+  logic end_outcome, end_abandon;
+
+  always_comb begin
+    end_outcome = end_i && busy_q && !end_abandon_i;
+    end_abandon = end_i && busy_q && end_abandon_i;
+    end_keep    = '0;
+    end_free    = '0;
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      entry_mask_t of_mem, repair_of_mem;
+      end_mem[b] = {group_q, BlockW'(b)};
+      for (int i = 0; i < NumEntries; i++) begin
+        of_mem[i] = state_cmd[i] != EntFree && slot_q[i].mem == end_mem[b] &&
+                    slot_q[i].kind != LocGlobalRow;
+        repair_of_mem[i] = of_mem[i] && state_cmd[i] == EntRepair;
+      end
+      if (end_outcome && end_unrep_i[b] && |repair_of_mem) begin
+        end_keep[lowest(repair_of_mem)] = 1'b1;
+        end_free |= of_mem;
+      end
+    end
+    end_free &= ~end_keep;
+  end
+
+  // NEXT TABLE
+  // The start and the outcome touch only entries of the group under repair,
+  // and the record only entries outside it, so neither overrides the other.
+  logic              touch;
+  logic [IndexW-1:0] touch_index;
+
+  always_comb begin
+    state_d     = state_cmd;
+    slot_d      = slot_q;
+    touch       = 1'b0;
+    touch_index = alloc_index;
+
+    // Record
+    if (rec_absorb) begin
+      if (slot_q[absorb_index].count != '1) begin
+        slot_d[absorb_index].count = slot_q[absorb_index].count + 1'b1;
+      end
+    end
+    if (rec_hit) begin
+      slot_d[hit_index].count = hit_count;
+      if (state_cmd[hit_index] == EntCount) begin
+        touch       = 1'b1;
+        touch_index = hit_index;
+        if (rec_confirm) state_d[hit_index] = EntConfirmed;
+      end
+    end
+    if (rec_alloc) begin
+      touch                       = 1'b1;
+      state_d[alloc_index]        = rec_confirm ? EntConfirmed : EntCount;
+      slot_d[alloc_index].kind    = rec_q.uncorr ? LocWord : LocCell;
+      slot_d[alloc_index].count   = EccCountW'(1);
+      slot_d[alloc_index].mem     = rec_q.mem;
+      slot_d[alloc_index].addr    = rec_q.addr;
+      slot_d[alloc_index].bit_pos = rec_q.uncorr ? '0 : rec_q.bit_pos;
+    end
+
+    // Spare enabled by the repair
+    for (int i = 0; i < NumEntries; i++) begin
+      if (spare_taker[i]) begin
+        state_d[i] = EntScrub;
+        slot_d[i]  = spare_slot;
+      end else if (spare_inside[i]) begin
+        state_d[i] = EntFree;
+      end
+    end
+
+    // End of the repair
+    for (int i = 0; i < NumEntries; i++) begin
+      if (end_keep[i]) begin
+        state_d[i] = EntUnrep;
+        slot_d[i]  = '{kind: LocMemory, count: '0, mem: slot_q[i].mem, addr: '0, bit_pos: '0};
+      end else if (end_free[i] || (end_outcome && state_cmd[i] == EntRepair)) begin
+        state_d[i] = EntFree;
+      end else if (end_abandon && state_cmd[i] == EntRepair) begin
+        state_d[i] = EntConfirmed;
+      end
+    end
+  end
+
+  // The touched entry becomes the most recent
+  always_comb begin
+    int unsigned pair;
+    order_d = order_q;
+    pair    = 0;
+    for (int i = 0; i < NumEntries; i++) begin
+      for (int j = i + 1; j < NumEntries; j++) begin
+        if (touch && touch_index == IndexW'(i)) order_d[pair] = 1'b0;
+        if (touch && touch_index == IndexW'(j)) order_d[pair] = 1'b1;
+        pair++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {NumEntries{EntFree}};
+      order_q <= '0;
+    end else begin
+      state_q <= state_d;
+      order_q <= order_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    slot_q <= slot_d;
+  end
+
+  // REPAIR STATE
+  always_comb begin
+    busy_d    = busy_q;
+    group_d   = group_q;
+    pending_d = pending_q;
+    held_d    = held_q;
+
+    if (start) begin
+      busy_d    = 1'b1;
+      group_d   = oldest_group;
+      pending_d = 1'b0;
+    end
+    if (cmd_repair) begin
+      held_d = 1'b0;
+      for (int i = 0; i < NumEntries; i++) begin
+        if (state_started[i] == EntConfirmed) pending_d = 1'b1;
+      end
+    end
+    if (cmd_clear) begin
+      pending_d = 1'b0;
+      held_d    = 1'b0;
+    end
+    if (end_i && busy_q) busy_d = 1'b0;
+    if (end_abandon) held_d = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q    <= 1'b0;
+      group_q   <= '0;
+      pending_q <= 1'b0;
+      held_q    <= 1'b0;
+    end else begin
+      busy_q    <= busy_d;
+      group_q   <= group_d;
+      pending_q <= pending_d;
+      held_q    <= held_d;
+    end
+  end
+
+  // COUNTS
+  logic [EccRecordCountW-1:0] taken_q, dropped_q;
+  logic [EccEventCountW-1:0] confirmed_q, repairs_q, unrep_q;
+  logic [EccEventCountW:0]                   unrep_sum;
+  logic [     NumMems-1:0][EccMemSpareW-1:0] spares_q;
+
+  always_comb begin
+    unrep_sum = {1'b0, unrep_q};
+    for (int b = 0; b < MemsPerGroup; b++) begin
+      unrep_sum += (EccEventCountW + 1)'(end_outcome && end_unrep_i[b]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q     <= '0;
+      dropped_q   <= '0;
+      confirmed_q <= '0;
+      repairs_q   <= '0;
+      unrep_q     <= '0;
+    end else begin
+      if (cmd_clear) begin
+        taken_q     <= EccRecordCountW'(rec_valid_q);
+        dropped_q   <= EccRecordCountW'(rec_lost);
+        confirmed_q <= EccEventCountW'(rec_confirm);
+      end else begin
+        if (rec_valid_q && taken_q != '1) taken_q <= taken_q + 1'b1;
+        if (rec_lost && dropped_q != '1) dropped_q <= dropped_q + 1'b1;
+        if (rec_confirm && confirmed_q != '1) confirmed_q <= confirmed_q + 1'b1;
+      end
+      if (end_outcome && repairs_q != '1) repairs_q <= repairs_q + 1'b1;
+      unrep_q <= unrep_sum[EccEventCountW] ? '1 : unrep_sum[EccEventCountW-1:0];
+    end
+  end
+
+  // Spares per memory, a global row counting in each block
+  logic [NumMems-1:0] serves;
+
+  always_comb begin
+    for (int m = 0; m < NumMems; m++) begin
+      unique case (spare_i.kind)
+        RepLocRow, RepLocCol: serves[m] = spare_i.target == MemW'(m);
+        RepGlbRow:            serves[m] = spare_i.target[GroupW-1:0] == m[MemW-1:BlockW];
+        default:              serves[m] = {spare_i.target[GroupW-1:0], spare_i.block} == MemW'(m);
+      endcase
+      serves[m] = serves[m] && spare_valid_i && busy_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spares_q <= '0;
+    end else begin
+      for (int m = 0; m < NumMems; m++) begin
+        if (serves[m] && spares_q[m] != '1) spares_q[m] <= spares_q[m] + 1'b1;
+      end
+    end
+  end
+
+  // LOG RECORDS TO THE LANE
+  // Entry i goes out in the (i + 1)th cycle after the lane asks, so every
+  // in-repair entry is fed once in index order.
+  logic feeding_q, feed_done_q;
+  logic [  PtrW-1:0] feed_ptr_q;
+  logic [IndexW-1:0] feed_index;
+  logic              feed_load;
+  abr_fail_rec_t feed_q, feed_d;
+  abr_fail_sum_t feed_sum;
+
+  always_comb begin
+    feed_sum       = '0;
+    feed_sum.fail  = 1'b1;
+    feed_sum.multi = slot_q[feed_index].kind == LocWord;
+    feed_sum.hi    = slot_q[feed_index].bit_pos;
+    feed_sum.lo    = slot_q[feed_index].bit_pos;
+  end
+
+  always_comb begin
+    feed_index   = feed_start_i ? '0 : feed_ptr_q[IndexW-1:0];
+    feed_load    = feed_start_i || (feeding_q && feed_ptr_q != PtrW'(NumEntries));
+
+    feed_d       = '0;
+    feed_d.valid = feed_load && state_q[feed_index] == EntRepair;
+    feed_d.row   = RowW'(slot_q[feed_index].addr[EccAddrW-1:RowLsb]);
+    feed_d.col   = slot_q[feed_index].addr[ColW-1:0];
+    feed_d.sum   = feed_sum;
+    feed_d.mem   = slot_q[feed_index].mem;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feeding_q   <= 1'b0;
+      feed_done_q <= 1'b0;
+      feed_ptr_q  <= '0;
+      feed_q      <= '0;
+    end else begin
+      feed_done_q <= feeding_q && !feed_load;
+      feed_q      <= feed_d;
+      if (feed_start_i) begin
+        feeding_q  <= 1'b1;
+        feed_ptr_q <= PtrW'(1);
+      end else if (feed_load) begin
+        feed_ptr_q <= feed_ptr_q + 1'b1;
+      end else begin
+        feeding_q <= 1'b0;
+      end
+    end
+  end
+
+  assign feed_o      = feed_q;
+  assign feed_done_o = feed_done_q;
+
+  // OUTPUTS
+  always_comb begin
+    entry_o = '0;
+    if ({1'b0, entry_sel_i} < (EccIndexW + 1)'(NumEntries) && state_q[entry_sel_i] != EntFree) begin
+      entry_o.state = state_q[entry_sel_i];
+      entry_o.slot  = slot_q[entry_sel_i];
+    end
+  end
+
+  assign mem_spares_o = (mem_sel_i < MemW'(NumMems)) ? spares_q[mem_sel_i] : '0;
+
+  always_comb begin
+    status_o           = '0;
+    status_o.busy      = busy_q;
+    status_o.due       = rep_req_o;
+    status_o.held      = held_q;
+    status_o.pending   = pending_q;
+    status_o.step      = busy_q ? step_i : (rep_req_o ? EccStepDue : EccStepIdle);
+    status_o.group     = rep_group_o;
+    status_o.taken     = taken_q;
+    status_o.dropped   = dropped_q;
+    status_o.confirmed = confirmed_q;
+    status_o.repairs   = repairs_q;
+    status_o.unrep     = unrep_q;
+  end
+
+  assign event_o.confirmed = rec_confirm;
+  assign event_o.full      = rec_full;
+  assign event_o.done      = end_outcome;
+  assign event_o.unrep     = end_outcome && |end_unrep_i;
+  assign event_o.abandoned = end_abandon;
+  assign busy_o            = busy_q;
+
+  // ASSERTIONS
+`ifndef ABR_SYNTH
+  entry_mask_t rec_write, rec_raise, out_write;
+  logic spare_seen_q;
+  logic duplicate;
+
+  always_comb begin
+    rec_raise = '0;
+    if (rec_absorb) rec_raise[absorb_index] = 1'b1;
+    if (rec_hit) rec_raise[hit_index] = 1'b1;
+    rec_write = rec_raise;
+    if (rec_alloc) rec_write[alloc_index] = 1'b1;
+    out_write = spare_taker | spare_inside | end_keep | end_free;
+    if (end_i && busy_q) out_write |= repair_mask(state_cmd);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) spare_seen_q <= 1'b0;
+    else if (start) spare_seen_q <= 1'b0;
+    else if (spare_valid_i && busy_q) spare_seen_q <= 1'b1;
+  end
+
+  // No two live entries name the same location. Locations are stored in one
+  // form per kind, so equal fields mean the same location.
+  always_comb begin
+    duplicate = 1'b0;
+    for (int i = 0; i < NumEntries; i++) begin
+      for (int j = i + 1; j < NumEntries; j++) begin
+        if (live[i] && live[j] && slot_q[i].kind == slot_q[j].kind &&
+            slot_q[i].mem == slot_q[j].mem && slot_q[i].addr == slot_q[j].addr &&
+            slot_q[i].bit_pos == slot_q[j].bit_pos) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  `ABR_ASSERT(UniqueLocation_A, !duplicate)
+  `ABR_ASSERT(OneMatch_A, $onehot0(hit_mask))
+  `ABR_ASSERT(RecordOnce_A, rec_valid_q |-> $onehot({rec_lost, rec_absorb, rec_hit, rec_alloc}))
+  `ABR_ASSERT(RecordOutsideRepair_A, (rec_write & out_write) == '0)
+  `ABR_ASSERT(NoRecordIntoRepair_A, (rec_write & in_repair & ~free) == '0)
+
+  for (genvar i = 0; i < NumEntries; i++) begin : g_entry_assert
+    `ABR_ASSERT(CountRises_A, rec_raise[i] |-> slot_d[i].count >= slot_q[i].count)
+    `ABR_ASSERT(CountSaturates_A, rec_raise[i] && slot_q[i].count == '1 |-> slot_d[i].count == '1)
+    `ABR_ASSERT(KindFitsState_A,
+                state_q[i] inside {EntCount, EntConfirmed, EntRepair} |->
+                slot_q[i].kind inside {LocCell, LocWord})
+    `ABR_ASSERT(
+        ScrubKind_A,
+        state_q[i] == EntScrub |-> slot_q[i].kind inside {LocLocalRow, LocGlobalRow, LocColumn})
+    `ABR_ASSERT(UnrepKind_A, state_q[i] == EntUnrep |-> slot_q[i].kind == LocMemory)
+    `ABR_ASSERT(RepairOnlyWhileBusy_A, state_q[i] == EntRepair |-> busy_q)
+  end
+
+  // Repair hand-off
+  `ABR_ASSERT(GrantOnRequest_A, rep_gnt_i |-> rep_req_o)
+  `ABR_ASSERT(StartFromConfirmed_A, start |-> |(confirmed & in_group))
+  `ABR_ASSERT(RequestIdle_A, rep_req_o |-> !busy_q && ready_i)
+  `ABR_ASSERT(RepairHasEntry_A, busy_q && !end_i |-> |repair_mask(state_q) || spare_seen_q)
+  `ABR_ASSERT(FeedWhileBusy_A, feed_start_i |-> busy_q && !feeding_q)
+  `ABR_ASSERT(FedFromRepair_A, feed_o.valid |-> busy_q)
+  `ABR_ASSERT(SpareWhileBusy_A, spare_valid_i |-> busy_q && !end_i)
+  `ABR_ASSERT(EndWhileBusy_A, end_i |-> busy_q)
+  `ABR_ASSERT(AbandonWithoutSpare_A, end_i && end_abandon_i |-> !spare_seen_q && end_unrep_i == '0)
+  `ABR_ASSERT(
+      SpareInGroup_A,
+      spare_valid_i && (spare_i.kind == RepLocRow || spare_i.kind == RepLocCol) |-> spare_i.target[MemW-1:BlockW] == group_q)
+
+  // ECC log port
+  `ABR_ASSERT(ReadyStaysHigh_A, rec_ready_o |=> rec_ready_o)
+  `ABR_ASSERT(TakenCounted_A, rec_valid_q && !cmd_clear && taken_q != '1 |=> taken_q == $past
+                              (taken_q) + 1'b1)
+`endif
+
+endmodule
