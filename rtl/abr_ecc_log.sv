@@ -106,16 +106,23 @@ module abr_ecc_log
   end
 
   // TABLE STATE
-  abr_ecc_state_e [NumEntries-1:0] state_q, state_d;
-  abr_ecc_slot_t [NumEntries-1:0] slot_q, slot_d;
-  logic [PairW-1:0] order_q, order_d;
-  logic busy_q, busy_d;
-  logic [GroupW-1:0] group_q, group_d;
-  logic pending_q, pending_d;
-  logic held_q, held_d;
+  abr_ecc_state_e [NumEntries-1:0]                 state_q;
+  abr_ecc_state_e [NumEntries-1:0]                 state_d;
+  abr_ecc_slot_t  [NumEntries-1:0]                 slot_q;
+  abr_ecc_slot_t  [NumEntries-1:0]                 slot_d;
+  logic           [     PairW-1:0]                 order_q;
+  logic           [     PairW-1:0]                 order_d;
+  logic                                            busy_q;
+  logic                                            busy_d;
+  logic           [    GroupW-1:0]                 group_q;
+  logic           [    GroupW-1:0]                 group_d;
+  logic                                            pending_q;
+  logic                                            pending_d;
+  logic                                            held_q;
+  logic                                            held_d;
 
   // ORDER OF TOUCHES
-  logic [NumEntries-1:0][NumEntries-1:0] older;  // older[i][j]: i touched before j
+  logic           [NumEntries-1:0][NumEntries-1:0] older;  // older[i][j]: i touched before j
 
   for (genvar i = 0; i < NumEntries; i++) begin : g_older_row
     for (genvar j = 0; j < NumEntries; j++) begin : g_older_col
@@ -143,9 +150,16 @@ module abr_ecc_log
   // REPAIR CONTEXT
   // A grant starts the repair in this cycle, so the record and the command
   // that act in it already see the group as under repair.
-  entry_mask_t live, confirmed, oldest_confirmed, in_group, in_repair;
-  logic [GroupW-1:0] oldest_group, repair_group;
-  logic any_confirmed, start, repairing;
+  entry_mask_t              live;
+  entry_mask_t              confirmed;
+  entry_mask_t              oldest_confirmed;
+  entry_mask_t              in_group;
+  entry_mask_t              in_repair;
+  logic        [GroupW-1:0] oldest_group;
+  logic        [GroupW-1:0] repair_group;
+  logic                     any_confirmed;
+  logic                     start;
+  logic                     repairing;
 
   always_comb begin
     oldest_group = '0;
@@ -173,8 +187,10 @@ module abr_ecc_log
   end
 
   // START AND COMMAND
-  abr_ecc_state_e [NumEntries-1:0] state_started, state_cmd;
-  logic cmd_repair, cmd_clear;
+  abr_ecc_state_e [NumEntries-1:0] state_started;
+  abr_ecc_state_e [NumEntries-1:0] state_cmd;
+  logic                            cmd_repair;
+  logic                            cmd_clear;
 
   always_comb begin
     cmd_repair = cmd_valid_q && cmd_op_q == EccCmdRepair;
@@ -191,12 +207,25 @@ module abr_ecc_log
   end
 
   // RECORD LOOKUP
-  abr_shape_e               rec_shape;
-  logic       [LogRowW-1:0] rec_row;
-  logic rec_in_range, rec_drop, rec_full, rec_lost, rec_absorb, rec_hit, rec_alloc, rec_confirm;
-  entry_mask_t covers, hit_mask, free, replaceable, victim;
-  logic [IndexW-1:0] absorb_index, hit_index, alloc_index;
-  logic [EccCountW-1:0] hit_count;
+  abr_shape_e                  rec_shape;
+  logic        [  LogRowW-1:0] rec_row;
+  logic                        rec_in_range;
+  logic                        rec_drop;
+  logic                        rec_full;
+  logic                        rec_lost;
+  logic                        rec_absorb;
+  logic                        rec_hit;
+  logic                        rec_alloc;
+  logic                        rec_confirm;
+  entry_mask_t                 covers;
+  entry_mask_t                 hit_mask;
+  entry_mask_t                 free;
+  entry_mask_t                 replaceable;
+  entry_mask_t                 victim;
+  logic        [   IndexW-1:0] absorb_index;
+  logic        [   IndexW-1:0] hit_index;
+  logic        [   IndexW-1:0] alloc_index;
+  logic        [EccCountW-1:0] hit_count;
 
   always_comb begin
     rec_shape    = mem_shape(rec_q.mem);
@@ -208,7 +237,9 @@ module abr_ecc_log
     if (!rec_q.uncorr && rec_q.bit_pos >= shape_bits(rec_shape)) rec_in_range = 1'b0;
 
     for (int i = 0; i < NumEntries; i++) begin
-      logic same_mem, same_group, same_row;
+      logic same_mem;
+      logic same_group;
+      logic same_row;
       same_mem   = slot_q[i].mem == rec_q.mem;
       same_group = slot_q[i].mem[MemW-1:BlockW] == rec_q.mem[MemW-1:BlockW];
       same_row   = slot_q[i].addr[EccAddrW-1:RowLsb] == rec_row;
@@ -259,7 +290,8 @@ module abr_ecc_log
 
   // SPARE COVERAGE
   abr_ecc_slot_t spare_slot;
-  entry_mask_t spare_inside, spare_taker;
+  entry_mask_t   spare_inside;
+  entry_mask_t   spare_taker;
 
   always_comb begin
     spare_slot      = '0;
@@ -285,7 +317,9 @@ module abr_ecc_log
     endcase
 
     for (int i = 0; i < NumEntries; i++) begin
-      logic same_mem, same_group, same_row;
+      logic same_mem;
+      logic same_group;
+      logic same_row;
       same_mem   = slot_q[i].mem == spare_slot.mem;
       same_group = slot_q[i].mem[MemW-1:BlockW] == spare_slot.mem[MemW-1:BlockW];
       same_row   = slot_q[i].addr[EccAddrW-1:RowLsb] == spare_slot.addr[EccAddrW-1:RowLsb];
@@ -313,9 +347,11 @@ module abr_ecc_log
   // Each memory found unrepairable keeps its lowest-indexed entry of the
   // repair, which covers the whole memory, and frees the rest of its entries
   // apart from a global row, which also serves the other blocks.
-  entry_mask_t end_keep, end_free;
-  logic [MemsPerGroup-1:0][MemW-1:0] end_mem;
-  logic end_outcome, end_abandon;
+  entry_mask_t                              end_keep;
+  entry_mask_t                              end_free;
+  logic        [MemsPerGroup-1:0][MemW-1:0] end_mem;
+  logic                                     end_outcome;
+  logic                                     end_abandon;
 
   always_comb begin
     end_outcome = end_i && busy_q && !end_abandon_i;
@@ -323,7 +359,8 @@ module abr_ecc_log
     end_keep    = '0;
     end_free    = '0;
     for (int b = 0; b < MemsPerGroup; b++) begin
-      entry_mask_t of_mem, repair_of_mem;
+      entry_mask_t of_mem;
+      entry_mask_t repair_of_mem;
       end_mem[b] = {group_q, BlockW'(b)};
       for (int i = 0; i < NumEntries; i++) begin
         of_mem[i] = state_cmd[i] != EntFree && slot_q[i].mem == end_mem[b] &&
@@ -466,10 +503,13 @@ module abr_ecc_log
   end
 
   // COUNTS
-  logic [EccRecordCountW-1:0] taken_q, dropped_q;
-  logic [EccEventCountW-1:0] confirmed_q, repairs_q, unrep_q;
-  logic [EccEventCountW:0]                   unrep_sum;
-  logic [     NumMems-1:0][EccMemSpareW-1:0] spares_q;
+  logic [EccRecordCountW-1:0]                   taken_q;
+  logic [EccRecordCountW-1:0]                   dropped_q;
+  logic [ EccEventCountW-1:0]                   confirmed_q;
+  logic [ EccEventCountW-1:0]                   repairs_q;
+  logic [ EccEventCountW-1:0]                   unrep_q;
+  logic [   EccEventCountW:0]                   unrep_sum;
+  logic [        NumMems-1:0][EccMemSpareW-1:0] spares_q;
 
   always_comb begin
     unrep_sum = {1'b0, unrep_q};
@@ -527,12 +567,14 @@ module abr_ecc_log
   // LOG RECORDS TO THE LANE
   // Entry i goes out in the (i + 1)th cycle after the lane asks, so every
   // in-repair entry is fed once in index order.
-  logic feeding_q, feed_done_q;
-  logic [  PtrW-1:0] feed_ptr_q;
-  logic [IndexW-1:0] feed_index;
-  logic              feed_load;
-  abr_fail_rec_t feed_q, feed_d;
-  abr_fail_sum_t feed_sum;
+  logic                       feeding_q;
+  logic                       feed_done_q;
+  logic          [  PtrW-1:0] feed_ptr_q;
+  logic          [IndexW-1:0] feed_index;
+  logic                       feed_load;
+  abr_fail_rec_t              feed_q;
+  abr_fail_rec_t              feed_d;
+  abr_fail_sum_t              feed_sum;
 
   always_comb begin
     feed_sum       = '0;
@@ -612,9 +654,11 @@ module abr_ecc_log
 
   // ASSERTIONS
 `ifndef ABR_SYNTH
-  entry_mask_t rec_write, rec_raise, out_write;
-  logic spare_seen_q;
-  logic duplicate;
+  entry_mask_t rec_write;
+  entry_mask_t rec_raise;
+  entry_mask_t out_write;
+  logic        spare_seen_q;
+  logic        duplicate;
 
   always_comb begin
     rec_raise = '0;
