@@ -188,21 +188,21 @@ worst paths of each check and corner.
      - met
    * - ``regs``
      - WC
-     - 3,236 of 3,236
+     - 3,213 of 3,213
      - 0
-     - +161.5 / 0
-     - +31.7 / 0
-     - 2,918
-     - 48.0%
+     - +199.0 / 0
+     - +19.4 / 0
+     - 2,895
+     - 47.9%
      - met
    * - ``regs``
      - BC
-     - 3,236 of 3,236
+     - 3,213 of 3,213
      - 0
-     - +616.6 / 0
-     - +27.6 / 0
-     - 2,918
-     - 48.0%
+     - +634.3 / 0
+     - +23.7 / 0
+     - 2,895
+     - 47.9%
      - met
    * - ``fuse``
      - WC
@@ -223,14 +223,23 @@ worst paths of each check and corner.
      - 27.1%
      - met
    * - ``lane``
-     - WC and BC
-     - not finished
-     -
-     -
-     -
-     - about 30,000
-     - 41%
-     - no verdict
+     - WC
+     - 31,154 of 31,154
+     - 0
+     - +263.5 / 0
+     - +57.8 / 0
+     - 30,353
+     - 43.9%
+     - met
+   * - ``lane``
+     - BC
+     - 31,154 of 31,154
+     - 0
+     - +750.2 / 0
+     - +25.6 / 0
+     - 30,353
+     - 43.9%
+     - met
 
 The collars share one pattern. The worst setup path at WC runs from the
 inputs to ``fn_rdata_o`` through the read steering (``test_mode_i`` in the
@@ -249,9 +258,10 @@ are ports of the unit with 750 ps of the period each, so inside the chip the
 same path is a register-to-register path with 1,500 ps more. Hold repair
 added 1,369 buffers.
 
-The register unit ran on the register block as it stands. Its worst setup
-path runs from ``penable_i`` to ``chain_read_o`` (10 levels, +161.5 ps at
-WC), and it ran in 24 minutes.
+The register unit ran again on the register block as it stands, with the
+quiesce acknowledge counted only while the request is high. Its worst setup
+path runs from ``psel_i`` to ``prdata_o`` (10 levels, +199.0 ps at WC), its
+worst hold path is +19.4 ps at WC, and it ran in 24 minutes.
 
 The fuse unit's worst setup path is the repair bus arbitration from a
 register-block request to a grant (6 levels, +582.7 ps at WC). It ran on the
@@ -266,29 +276,93 @@ fuse unit 43 min, register unit 24 min. The tag collar ran in 1 h 37 min with ``
 Lane
 ----
 
-The lane (``abr_lane``, about 30,000 cells after placement, under the
-specification's limit, so at full size) has not finished. Its runs:
+The lane (``abr_lane``, 26,558 cells after synthesis and 30,353 after
+placement and repair, under the specification's limit, so at full size) ran
+alone on the machine with ``NUM_CORES=6`` and took 91 minutes, 60 of them in
+the detailed route with a peak of 10.2 GB. The router's violations went from
+9,032 after its first pass to 1,362, 1,034, 40, 2, 2 and none. The worst
+setup path at WC runs from the group record input ``group_i`` through the
+failure collection's record multiplexer to its record register (30 levels,
++263.5 ps), and the worst hold paths at either corner are one-level paths
+inside the failure collection's alignment delay line (+25.6 ps at BC).
 
-* One run was cut off in its detailed route when its machine was stopped.
-* The next ran from synthesis through the clock tree and the global route
-  (no overflow; setup +278.2 ps and hold +23.8 ps at WC with the parasitics
-  estimated from the global route, no violating endpoint). The detailed
-  route ended its first pass with 8,564 violations and its second with
-  1,329, and the run was then stopped by the machine running out of memory
-  (the router took 9.2 GB beside a test build).
-* A third run restarted the detailed route from the global route of the
-  second. It ended its first two passes with the same 8,564 and 1,329
-  violations and was in its third (1,061 at 60% of the pass) when these
-  results were taken.
+Two earlier runs did not reach a verdict. One was cut off in its detailed
+route when its machine was stopped, and the next ran out of memory in its
+detailed route beside a test build. The run above is the third, on the RTL
+with the March engine's run-register resets, and it needed no change of the
+floorplan.
 
-Both of the last two ran on the lane before the March engine's run registers
-were given a reset. That change adds the reset to about 100 flops of each
-engine and nothing else, so the lane as it stands has not been laid out.
+The review changes that came after it restructure the lane without changing
+its logic: named port widths, one signal per declaration, the control states
+in the analyzer package, the four bitmap slots with the search and the
+allocator wired in one module (``abr_lane_analysis``) and the lane control's
+spare index split by field selects. ``make synth-unit UNIT=abr_lane`` before
+and after them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells before
+     - Cells after
+     - Area before (um2)
+     - Area after (um2)
+   * - ``abr_lane``, whole
+     - 26,558
+     - 26,628
+     - 3,370.1
+     - 3,365.2
+   * - bitmap merges, four
+     - 11,647
+     - 11,693
+     - 1,574.1
+     - 1,574.7
+   * - bitmap slots, four
+     - 3,875
+     - 3,848
+     - 539.5
+     - 535.3
+   * - search
+     - 4,429
+     - 4,349
+     - 472.3
+     - 466.3
+   * - group allocator
+     - 2,014
+     - 2,039
+     - 252.4
+     - 254.7
+   * - failure collection
+     - 2,123
+     - 2,247
+     - 230.1
+     - 234.9
+   * - lane control
+     - 1,475
+     - 1,477
+     - 172.2
+     - 172.0
+   * - March engine
+     - 981
+     - 961
+     - 128.4
+     - 126.0
+
+The worst setup slack of the lane alone went from +761.4 ps to +733.5 ps
+(the search's candidate path, 49 levels). The lane was not laid out again
+after these changes.
 
 What was not run
 ----------------
 
-* A layout of the lane to the end (above).
+* The collars, the scheduler unit, the fuse unit and the lane ran on the RTL
+  before the review changes of named widths, one signal per declaration,
+  states in the packages, the engine's helper functions with one return and
+  the repair bus wrap by subtraction. They are meant to change no logic. Outside
+  make, the lane before and after was compared by eqy (all 12,865
+  partitions equivalent), and the register block and the repair bus by
+  bounded SAT miters of 8 and 20 cycles from reset. Only the register unit's
+  layout and the lane's synthesis were run again after them.
 * The tag collar's layout is older than the other units' and was not
   repeated. Its collar differs from the present one only by the assertion
   include, which synthesis leaves out.

@@ -82,13 +82,15 @@ Results
 Release run
 ~~~~~~~~~~~
 
-The last ``make synth`` ran on the design as it stands: one search engine per
-lane with the register stage of its candidate evaluation, the allocator's
-staged global-row assignment, and a reset on the March engine's run
-registers, the fuse controller's word, CRC, record and strobe counters and
-the self-test timer. It took 36 minutes with ``NUM_CORES=2`` beside layout
-runs. It met the core clock at the slow corner with 409.3 ps to spare, so no
-path is within 100 ps of the period.
+The last ``make synth`` ran on release 1.0: one search engine per lane with
+the register stage of its candidate evaluation, the allocator's staged
+global-row assignment, resets on the March engine's run registers, the fuse
+controller's word, CRC, record and strobe counters and the self-test timer,
+and the review changes (named widths, one signal per declaration, the shared
+lane analysis module, the repair bus wrap by subtraction and the quiesce
+acknowledge counted only while requested). It met the core clock at the slow
+corner with 421.0 ps to spare, from ``psel_i`` to ``prdata_o[12]`` in 14
+levels.
 
 .. list-table::
    :header-rows: 1
@@ -96,13 +98,16 @@ path is within 100 ps of the period.
    * - Quantity
      - Value
    * - Standard-cell area, macros excluded
-     - 22,293.0 um2
+     - 22,179.3 um2
    * - Ratio to the served arrays at fakeram7_2048x39 density (target under 4%)
-     - 8.43%, missed
+     - 8.39%, missed
    * - Ratio to the macros tiled (517,010.0 um2)
-     - 4.31%
+     - 4.29%
    * - Worst setup slack at WC, core clock 2,500 ps
-     - +409.3 ps, no failing endpoint of 26,148
+     - +421.0 ps, no failing endpoint of 26,148
+
+The run before the review changes gave 22,293.0 um2 (8.43%) and +409.3 ps.
+The path and unit tables below are from that run.
 
 The five worst paths are the APB read data at the top level, from
 ``psel_i`` to ``prdata_o``:

@@ -117,9 +117,8 @@ files as `make synth`: one collar of each shape with its macros, the
 scheduler with the microcode store, the register block with the TAP and
 bridge, the fuse controller with the repair bus, chain, self-test and dump,
 and one lane. No unit needs a reduced size. The results are in
-`doc/layout.rst`: every unit but the lane meets every criterion at both
-corners, and the lane has not been routed to the end (Known issues), so this
-state is not named a release.
+`doc/layout.rst`: every unit meets every criterion at both corners, so this
+state of the design is release 1.0.
 
 ## Measured results
 
@@ -135,23 +134,23 @@ state is not named a release.
 | Power-up with a full store | 8,000 cycles | 5,480 cycles from reset release, 245 records in two insertions filling the store | `make test` (`fuse_powerup_full`) |
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
-| Core clock at the slow corner | 2,500 ps | worst setup slack +409.3 ps, no failing endpoint of 26,148, before placement; no path within 100 ps of the period | `make synth` |
-| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by the three collars, the scheduler, the register unit and the fuse unit (worst setup slack +25.4 ps, the scheduler at WC; worst hold +22.0 ps, the tracker collar at BC); the lane not routed to the end (Known issues) | `make pnr` |
-| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 177 passed, 0 failed on the netlist of the final RTL (21,714 cycles, 32 minutes in Icarus): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair and a second power-up that restores it, each against the C model | `make gate` |
+| Core clock at the slow corner | 2,500 ps | worst setup slack +421.0 ps, no failing endpoint of 26,148, before placement; no path within 100 ps of the period | `make synth` |
+| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units: the three collars, the scheduler, the register unit, the fuse unit and the lane (worst setup slack +25.4 ps, the scheduler at WC; worst hold +19.4 ps, the register unit at WC; the lane +263.5 ps and +25.6 ps) | `make pnr` |
+| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 177 passed, 0 failed on the netlist before this release's review changes (21,714 cycles, 32 minutes in Icarus): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair and a second power-up that restores it, each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.7% (3,138 of 3,149), branches 98.5% (1,188 of 1,206), each point counted once per source location over every build, 52 of 52 cover points hit | `make coverage` |
 | CI time | half an hour | 44 minutes, 366 passed, 0 failed, on eight cores with three layout runs and a synthesis run beside it; the CI service's own run of the state before the added tests took 22 minutes (1,338 s) | `bash .ci/run` |
-| Standard-cell area | under 4% of served macro area | 8.43% (22,293.0 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
+| Standard-cell area | under 4% of served macro area | 8.39% (22,179.3 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
 
 ## Known issues
 
 Figures missed and weaknesses:
 
-- Area: 8.43% of the served macro area (22,293.0 um2 of standard cells)
+- Area: 8.39% of the served macro area (22,179.3 um2 of standard cells)
   against a target under 4% (`make synth`), missed after three attempts.
   The first redesigned the collar data paths, the second the local analyzer
   and the microcode store, the third shared one search engine among the
   four bitmap slots of a lane (9.03% before it). Every unit but the register
-  block is over its budget line. Per instance: tag collars 276 um2 against
+  block is over its budget line. Per instance, in the run before the review changes: tag collars 276 um2 against
   130, data-buffer collars 321 against 205, trackers 232 against 140, bitmap
   slots 524 against 140 (390 of it the merge), search engines 462 against
   350, group allocators 253 against 120. See `doc/synthesis.rst`.
@@ -164,33 +163,38 @@ Figures missed and weaknesses:
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
   line numbers. Draws now find earlier rows by their text.
-- Lane layout: the lane (about 30,000 cells) has not been routed to the
-  end in two runs and a restart (`doc/layout.rst`). One was cut off in its
-  detailed route when its machine was stopped; the next passed the global route with no
-  overflow and setup +278.2 ps, hold +23.8 ps at WC on estimated
-  parasitics, and its detailed route went from 8,564 violations after the
-  first pass to 1,329 after the second before the machine ran out of memory;
-  the restart of its detailed route reached the same 1,329 after the second
-  pass and was in its third (1,061 at 60%) when this state was made. Both
-  ran on the lane before the March engine's run registers got their reset.
-  This is listed as a miss after two attempts. Until the lane meets the
-  criteria at both corners, the release is not named 1.0.
 - The scheduler unit meets setup at WC by 25.4 ps on a port-to-port path
   (`uc_addr_i` to `fetch_elem_o`, 750 ps of input and of output delay);
   inside the chip the path has 1,500 ps more.
 - Gate-level (`make gate`): the dump, self-test and in-system test are not
-  run on the netlist, and no routed unit is simulated. The first gate-level
-  run of the final netlist found that registers which the RTL loads before
-  every use still let unknowns through the netlist from an unknown start (an
-  idle lane's fetch address, the engine's pause counter, the fuse strobe
-  counter); they now reset.
-- In the flow-edge tests the end of a repair pass is found by the array
-  model's access counter going quiet for 12 cycles, which rests on the gap
-  between passes being at least that long.
-- The March engine's helper functions `last_op` and `elem_op` return from
-  their case items, and Verilator 5.052 places the counter of such an item
-  after the return, so their 9 branch points read zero although both run in
-  every March.
+  run on the netlist, and no routed unit is simulated. The run in the table
+  is on the netlist before the review changes of this release, and was not
+  repeated after them. The first gate-level run of the final netlist found
+  that registers which the RTL loads before every use still let unknowns
+  through the netlist from an unknown start (an idle lane's fetch address,
+  the engine's pause counter, the fuse strobe counter); they now reset.
+- Leaving quiesce: the acknowledge counts only while the request is high,
+  from a copy of `quiesce_ack_i` two edges old. If software clears
+  `CTRL.SWQ` and sets it again before the home node has dropped its
+  acknowledge, the old acknowledge counts for the new request, so software
+  must read `STATUS.QACK` as 0 before it sets `SWQ` again
+  (`doc/interface.rst`). A register that counts the acknowledge only after
+  it has been seen low would close this in hardware and is not built.
+- Some repair and March tests place a fault or a stop by the testbench's
+  probe of the March engine's busy signal, which the specification does not
+  define as an outcome. The flow-edge tests find the end of a pass by its
+  specified number of array accesses instead.
+- Layout: the collars, the scheduler unit, the fuse unit and the lane were
+  laid out before the review changes to names, declarations and the repair
+  bus wrap, which are meant to change no logic; only the register unit was
+  laid out again after them (`doc/layout.rst`).
+- Run-time repair from the ECC error log (the first later feature): the
+  specification (`doc/interface.rst`, last section), the log unit
+  `abr_ecc_log` with its unit bench, C model and proof are built, but the
+  lane's log mode, the collar copy path, the scheduler's ownership, the
+  registers and the top-level port group are not. `abr_top` has no ECC log
+  port and does not instantiate the unit, and review findings 24 to 28 have
+  no top-level test yet (`doc/design_review.rst`).
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
