@@ -348,22 +348,21 @@ static void end_repair(abr_ecclog_t *log, const abr_ecclog_edge_t *edge) {
     whole.bit = 0;
     for (i = 0; i < log->entries && marked < 0; i++)
       if (log->entry[i].state == ABR_ECCLOG_IN_REPAIR && log->entry[i].mem == mem) marked = i;
+    // Without an in-repair entry the memory gets no entry and keeps its others
+    if (marked < 0) continue;
     for (i = 0; i < log->entries; i++) {
       abr_ecclog_entry_t *e = &log->entry[i];
       location_t at = entry_location(e);
       if (i == marked || e->state == ABR_ECCLOG_FREE || !inside(&at, &whole)) continue;
       free_entry(e);
     }
-    if (marked >= 0) {
-      abr_ecclog_entry_t *e = &log->entry[marked];
-      e->state = ABR_ECCLOG_UNREP;
-      e->kind = ABR_ECCLOG_MEMORY;
-      e->mem = mem;
-      e->addr = 0;
-      e->bit = 0;
-      e->count = 0;
-      e->touch = 0;
-    }
+    log->entry[marked].state = ABR_ECCLOG_UNREP;
+    log->entry[marked].kind = ABR_ECCLOG_MEMORY;
+    log->entry[marked].mem = mem;
+    log->entry[marked].addr = 0;
+    log->entry[marked].bit = 0;
+    log->entry[marked].count = 0;
+    log->entry[marked].touch = 0;
   }
 
   for (i = 0; i < log->entries; i++)

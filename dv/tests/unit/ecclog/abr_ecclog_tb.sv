@@ -75,8 +75,9 @@ module abr_ecclog_tb;
   localparam int NumOutcomes = 10;
 
   // CLOCK AND RESET
+  // The reset falls after time zero so that it is seen as an edge.
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -1376,13 +1377,17 @@ module abr_ecclog_tb;
               else if (s.kind == RepComCol) spared[s.block] = 1'b1;
               else spared[s.target[1:0]] = 1'b1;
             end
-            // Only a memory with an in-repair entry and no new spare is unrepairable
+            // A memory with a new spare is never unrepairable, and one without
+            // an in-repair entry seldom
             own_unrep = '0;
             for (int i = 0; i < int'(Entries); i++) begin
               model_entry_t e = model_entry(i);
               if (e.state == 3 && !spared[e.mem&3] && $urandom_range(0, 2) == 0) begin
                 own_unrep[e.mem&3] = 1'b1;
               end
+            end
+            for (int b = 0; b < 4; b++) begin
+              if (!spared[b] && $urandom_range(0, 19) == 0) own_unrep[b] = 1'b1;
             end
             own      = OwnMigrate;
             own_wait = $urandom_range(0, 3);
@@ -1507,6 +1512,8 @@ module abr_ecclog_tb;
       fail("no +TEST given");
     end
     foreach (outcomes[o]) outcomes[o] = 0;
+    #1;
+    rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
