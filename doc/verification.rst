@@ -567,3 +567,151 @@ The method was checked on observable changes while row 11 stood: with its
 flag matched as a cut point eqy found that partition not equivalent, and with
 the flag written as 1 instead of its next value it found the six partitions
 that read the flag not equivalent.
+
+ECC error log
+-------------
+
+``abr_ecc_log`` is not yet in ``abr_top``, so it has a unit bench of its own,
+``dv/tests/unit/ecclog/abr_ecclog_tb.sv``, and a proof that reads the unit
+alone. Both were written from the specification (the section on run-time
+repair in ``doc/interface.rst`` and the unit's ports and timing in
+``doc/architecture.rst``) without the unit's body.
+
+The C model in ``dv/model/abr_ecclog.c`` holds the table, the counts, the
+per-memory spare counts and the repair flags. It takes one clock edge at a
+time with everything that acts at it, in the order of the specification: the
+start of a repair, the command, the record and the outcome (a spare or the
+end). For each record it gives the rule that handled it and the entry it
+counted in, so it predicts which locations are counted, confirmed, replaced,
+absorbed or dropped, and which entries become scrub pending or unrepairable.
+
+The bench acts as the register block, the home node and the repair owner
+(scheduler and lane). Inputs change 1 ns after a rising edge. At every
+falling edge it sweeps ``entry_sel_i`` over the eight entries and
+``mem_sel_i`` over the 48 memories, and compares every entry, every spare
+count, ``status_o``, ``rep_req_o``, ``rep_group_o``, ``busy_o``, the feed to
+the lane and ``rec_ready_o`` with the model. It then applies the coming edge
+to the model and compares ``event_o``. The tests run with assertions on from
+a random initial state on fixed seeds, and every expected value comes from
+the model. The directed tests also check that the model handled their records
+by the rule they are about, so a test that no longer reaches its case fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``ecclog_confirm``
+     - A cell hit up to the threshold of 2 and of 3 with another cell of the
+       word between, a hit on a confirmed cell, the request with and without
+       automatic repair
+   * - ``ecclog_below_threshold``
+     - A single record and seven distinct cells below the threshold, no
+       confirmation and no request
+   * - ``ecclog_uncorrectable``
+     - An uncorrectable record confirmed at once at threshold 15 with its bit
+       ignored, a corrected record of that word taking a cell entry, a word
+       entry hit again
+   * - ``ecclog_threshold``
+     - Threshold 1 and 15, the count saturating at 15, a lowered threshold
+       taking effect at the next hit only, a raised threshold keeping a
+       confirmed entry, a threshold written in the cycle a record reaches the
+       table
+   * - ``ecclog_full_table``
+     - Eight counting entries, the least recently hit replaced after hits
+       reordered them, every entry confirmed and the next corrected and
+       uncorrectable records dropped with ``ECC_FULL``, a hit still counted
+       in the full table
+   * - ``ecclog_dropped``
+     - Records with ``ready_i`` low, ``ready_i`` changing between records
+       taken back to back, logging off, memory 48 and 63, address bits above
+       a data-buffer and a tracker address, bits 80, 144 and 96, the last
+       legal bit, an uncorrectable record with bit 255
+   * - ``ecclog_scrub_local_row``, ``ecclog_scrub_global_row``,
+       ``ecclog_scrub_column``
+     - A repair by a local row, a global row (freeing the counting cell and
+       the scrub-pending local row of another block on that row) and a local
+       and a common column; records of every column select, uncorrectable
+       ones too, absorbed and counted; records just outside kept; a word not
+       absorbed by a column; release of another entry and unblock of the
+       scrub-pending one without effect, then release by command
+   * - ``ecclog_unrepairable``
+     - A memory with a scrub-pending row, confirmed cells, a word and a
+       counting cell found unrepairable: one entry covers it, the others of
+       the memory are freed, another memory's in-repair entry freed at the
+       end, later records absorbed up to a count of 15, release without
+       effect, unblock by command
+   * - ``ecclog_clear``
+     - Clear after a repair and an abandoned repair (counts zeroed,
+       ``REPAIRS`` and the spare counts kept, ``HELD`` and ``PENDING``
+       cleared), a clear during a repair keeping the group's entries
+   * - ``ecclog_back_to_back``
+     - 600 records in consecutive cycles over a few cells of three groups,
+       each taken with ``rec_ready_o`` high
+   * - ``ecclog_same_cycle``
+     - A record with each command (clear, repair with and without another
+       confirmed entry, release and unblock of the entry that holds it),
+       with logging turned off as it reaches the table, in the cycle of a
+       start (its group dropped, no entry of the group replaced in a full
+       table), of a spare and of the end
+   * - ``ecclog_reset``
+     - Core resets between records, in quiesce, during the feed, after a
+       spare and with a record taken at the last edge before the reset; a
+       record in the first cycle after the release (not taken) and in the
+       second with ``ready_i`` low and high
+   * - ``ecclog_handoff``
+     - The feed of four in-repair entries among others, a repair abandoned
+       in quiesce, in the spare test and after the feed (entries confirmed
+       again in their order, ``HELD`` stopping automatic repair, the repair
+       command clearing it), a row and a column over one cell, two more
+       columns, a global row of the next group
+   * - ``ecclog_random``
+     - 40,000 records over 40 hot locations and the whole address space,
+       in bursts, with random control writes, ``ready_i``, commands, grants,
+       steps, abandons, spares over in-repair entries and elsewhere in the
+       group, unrepairable memories and four core resets; it fails unless
+       every rule of the record list and every interrupt cause is reached
+
+The bench also carries the two properties of the proof as concurrent
+assertions on the swept table (no two live entries name one location, and a
+record handled alone at an edge is counted in exactly one entry or as
+dropped), and assertions that ``rec_ready_o`` is low in reset, that
+``busy_o`` rises only after a grant and that ``feed_done_o`` lasts one cycle.
+
+The proof ``dv/formal/abr_ecc_log.sby`` builds the unit with ``NumEntries``
+at 3. The unit shows one entry at a time, so the harness holds three copies
+that share every input but the entry select, and a task of its own asserts
+that the copies agree. The copies rule out induction, so the proof is
+bounded. Its depth is set by run time: each further step took four to five
+times as long as the one before, and the three table properties at depth 12
+did not finish in 9 minutes, while the three tasks below take about 3 minutes
+together. Records and spares take their fields from a few
+values (memories 0, 1, 4, 33 and 48, word addresses 0, 1, 4 and 0x200, bits
+0, 1 and 100), so that they meet on one cell, word, row and column within the
+depth and fall out of range in each field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Environment
+     - Method
+   * - ``abr_ecc_log``
+     - No two live entries name one location. A record handled at an edge
+       with no start, command or outcome raises ``DROPPED`` by one and
+       changes no entry, or changes exactly one entry, which holds the
+       record's location with a count of 1 or covers it with its count
+       raised by one (or kept at 15). Every taken record raises ``TAKEN`` by
+       one, after a clear that acts at the same edge. The copies show the
+       same status, ready, request and busy.
+     - Three entries. ``ready_i``, control, commands, grants, steps, the
+       feed start, spares, ends and core resets are free within the unit's
+       contract: a threshold of 1 to 15 and an index below 3, grants only
+       while ``rep_req_o`` is high, feed start, spares and the end only while
+       busy, spares only in the group under repair and in range, an
+       abandoning end only in a repair that sent no spare.
+     - Bounded model check from reset with Bitwuzla, depth 11 for the table
+       properties and 10 for the copies, with cover traces of a drop and a
+       replacement in a full table, an absorbed record and an unrepairable
+       entry

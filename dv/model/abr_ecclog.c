@@ -188,11 +188,22 @@ static void record(abr_ecclog_t *log, const abr_ecclog_edge_t *edge) {
   int i, lru = -1;
 
   log->taken = saturate(log->taken + 1, TAKEN_MAX);
-  if (!edge->rec_ready) return drop(log, ABR_ECCLOG_REC_NOT_READY);
-  if (!log->log_en) return drop(log, ABR_ECCLOG_REC_DISABLED);
-  if (!in_range(edge->mem, edge->addr, edge->bit, edge->uncorr))
-    return drop(log, ABR_ECCLOG_REC_RANGE);
-  if (log->busy && group_of(edge->mem) == log->group) return drop(log, ABR_ECCLOG_REC_IN_REPAIR);
+  if (!edge->rec_ready) {
+    drop(log, ABR_ECCLOG_REC_NOT_READY);
+    return;
+  }
+  if (!log->log_en) {
+    drop(log, ABR_ECCLOG_REC_DISABLED);
+    return;
+  }
+  if (!in_range(edge->mem, edge->addr, edge->bit, edge->uncorr)) {
+    drop(log, ABR_ECCLOG_REC_RANGE);
+    return;
+  }
+  if (log->busy && group_of(edge->mem) == log->group) {
+    drop(log, ABR_ECCLOG_REC_IN_REPAIR);
+    return;
+  }
 
   loc.kind = edge->uncorr ? ABR_ECCLOG_WORD : ABR_ECCLOG_CELL;
   loc.mem = edge->mem;
