@@ -206,21 +206,21 @@ worst paths of each check and corner.
      - met
    * - ``fuse``
      - WC
-     - 7,056 of 7,056
+     - 7,230 of 7,230
      - 0
-     - +582.7 / 0
-     - +36.8 / 0
-     - 5,930
-     - 27.1%
+     - +451.9 / 0
+     - +44.4 / 0
+     - 6,102
+     - 27.6%
      - met
    * - ``fuse``
      - BC
-     - 7,056 of 7,056
+     - 7,230 of 7,230
      - 0
-     - +817.7 / 0
-     - +27.3 / 0
-     - 5,930
-     - 27.1%
+     - +751.7 / 0
+     - +30.0 / 0
+     - 6,102
+     - 27.6%
      - met
    * - ``lane``
      - WC
@@ -263,10 +263,10 @@ quiesce acknowledge counted only while the request is high. Its worst setup
 path runs from ``psel_i`` to ``prdata_o`` (10 levels, +199.0 ps at WC), its
 worst hold path is +19.4 ps at WC, and it ran in 24 minutes.
 
-The fuse unit's worst setup path is the repair bus arbitration from a
-register-block request to a grant (6 levels, +582.7 ps at WC). It ran on the
-controller with the reset of its word, CRC, record and strobe counters, at
-20% utilization for its pins, and took 43 minutes in all.
+The fuse unit ran again on the RTL with the review changes (the repair bus
+wrap by subtraction among them). Its worst setup path is the repair bus
+arbitration from a lane request to a grant (10 levels, +451.9 ps at WC), at
+20% utilization for its pins, and it took 24 minutes.
 
 Run times, with ``NUM_CORES=2`` on a machine shared with other layout runs,
 synthesis and test builds (load average 12 to 20 on eight cores): tracker
@@ -355,14 +355,14 @@ after these changes.
 What was not run
 ----------------
 
-* The collars, the scheduler unit, the fuse unit and the lane ran on the RTL
-  before the review changes of named widths, one signal per declaration,
-  states in the packages, the engine's helper functions with one return and
-  the repair bus wrap by subtraction. They are meant to change no logic. Outside
-  make, the lane before and after was compared by eqy (all 12,865
-  partitions equivalent), and the register block and the repair bus by
-  bounded SAT miters of 8 and 20 cycles from reset. Only the register unit's
-  layout and the lane's synthesis were run again after them.
+* The collars, the scheduler unit and the lane ran on the RTL before the
+  review changes of named widths, one signal per declaration, states in the
+  packages and the engine's helper functions with one return. These are
+  meant to change no logic. Outside make, the lane before and after was
+  compared by eqy (all 12,865 partitions equivalent), and the register block
+  and the repair bus by bounded SAT miters of 8 and 20 cycles from reset.
+  Only the register and fuse units' layout and the lane's synthesis were run
+  again after them.
 * The tag collar's layout is older than the other units' and was not
   repeated. Its collar differs from the present one only by the assertion
   include, which synthesis leaves out.

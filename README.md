@@ -98,7 +98,7 @@ make ci
 ```
 
 It runs `make lint`, `make elab`, `make formal` (the SymbiYosys proofs of
-failure collection and of the repair chain), `make test` (every bench built
+failure collection, the repair chain and the ECC log table), `make test` (every bench built
 with line, branch and cover-point counters), `make coverage` and
 `make mutants`, and ends with one `N passed, N failed` line. `.ci/run`
 installs what these use and calls it. `make mutant-proofs` (the proofs of
@@ -134,6 +134,7 @@ state of the design is release 1.0.
 | Power-up with a full store | 8,000 cycles | 5,480 cycles from reset release, 245 records in two insertions filling the store | `make test` (`fuse_powerup_full`) |
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
+| ECC log table: a handled record counted exactly once, no two live entries on one location | proof | bounded proof to depth 11 on a table of three entries, not unbounded | `make formal` |
 | Core clock at the slow corner | 2,500 ps | worst setup slack +421.0 ps, no failing endpoint of 26,148, before placement; no path within 100 ps of the period | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units: the three collars, the scheduler, the register unit, the fuse unit and the lane (worst setup slack +25.4 ps, the scheduler at WC; worst hold +19.4 ps, the register unit at WC; the lane +263.5 ps and +25.6 ps) | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 177 passed, 0 failed on the netlist before this release's review changes (21,714 cycles, 32 minutes in Icarus): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair and a second power-up that restores it, each against the C model | `make gate` |
@@ -184,13 +185,14 @@ Figures missed and weaknesses:
   probe of the March engine's busy signal, which the specification does not
   define as an outcome. The flow-edge tests find the end of a pass by its
   specified number of array accesses instead.
-- Layout: the collars, the scheduler unit, the fuse unit and the lane were
-  laid out before the review changes to names, declarations and the repair
-  bus wrap, which are meant to change no logic; only the register unit was
-  laid out again after them (`doc/layout.rst`).
+- Layout: the collars, the scheduler unit and the lane were laid out
+  before the review changes to names and declarations, which are meant to
+  change no logic. Only the register and fuse units were laid out again
+  after them (`doc/layout.rst`).
 - Run-time repair from the ECC error log (the first later feature): the
   specification (`doc/interface.rst`, last section), the log unit
-  `abr_ecc_log` with its unit bench, C model and proof are built, but the
+  `abr_ecc_log` with its unit bench (16 tests against the C model) and a
+  bounded proof are built, but the
   lane's log mode, the collar copy path, the scheduler's ownership, the
   registers and the top-level port group are not. `abr_top` has no ECC log
   port and does not instantiate the unit, and review findings 24 to 28 have
