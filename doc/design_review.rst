@@ -208,7 +208,8 @@ test or run that covers it.
        released by software after the home node's scrub. The home node is
        expected to write a corrected word back before it reports it.
      - ``ecc_scrub_uncorrectable`` (top level, not yet built); ECC log bench
-       ``ecc_unit_scrub`` (not yet built)
+       ``ecclog_scrub_local_row``, ``ecclog_scrub_global_row``,
+       ``ecclog_scrub_column``
    * - 25
      - Tracker 44 had spare row 0 found defective in production, and the
        fuses hold only its two column records. A run-time repair of a stuck
@@ -230,7 +231,7 @@ test or run that covers it.
        and absorbs its records. Its other entries are freed, and software
        frees the entry with ``ECC_CMD.UNBLOCK``.
      - ``ecc_unrep_bitline`` (top level, not yet built); ECC log bench
-       ``ecc_unit_unrep`` (not yet built)
+       ``ecclog_unrepairable``
    * - 27
      - A core reset alone, and an uncorrectable record taken in the first
        cycle after the release. A run-time repair would start while the
@@ -241,7 +242,7 @@ test or run that covers it.
      - No record is kept and no repair starts while ``ready_o`` is low.
        Records taken then are counted as dropped.
      - ``ecc_records_after_reset`` (top level, not yet built); ECC log bench
-       ``ecc_unit_ready`` (not yet built)
+       ``ecclog_dropped``, ``ecclog_reset``
    * - 28
      - The table of 8 entries with its comparators and counts, and a copy
        path at every logical bit of the 48 collars, cost about 600 to
