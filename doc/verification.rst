@@ -665,6 +665,11 @@ by the rule they are about, so a test that no longer reaches its case fails.
        again in their order, ``HELD`` stopping automatic repair, the repair
        command clearing it), a row and a column over one cell, two more
        columns, a global row of the next group
+   * - ``ecclog_saturation``
+     - 90 repairs of eight confirmed cells with a local row and three
+       unrepairable memories each, then 65,600 records with ``ready_i`` low:
+       ``TAKEN``, ``DROPPED``, ``CONFIRMED``, ``UNREP`` and the spare count of
+       a memory saturated, then a clear
    * - ``ecclog_random``
      - 40,000 records over 40 hot locations and the whole address space,
        in bursts, with random control writes, ``ready_i``, commands, grants,

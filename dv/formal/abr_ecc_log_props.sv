@@ -249,7 +249,9 @@ module abr_ecc_log_props
           ))
         saturated = 1'b1;
     end
-    dropped_rise = status[0].dropped == dropped_q + EccRecordCountW'(1);
+    // A drop cannot show in a saturated count
+    dropped_rise = status[0].dropped == dropped_q + EccRecordCountW'(1) ||
+        (dropped_q == '1 && status[0].dropped == '1);
     dropped_same = status[0].dropped == dropped_q;
     counted_ok = !alone_q ||
         (dropped_rise && counted == 0 && changed == 0) ||

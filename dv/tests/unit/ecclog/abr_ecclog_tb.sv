@@ -458,31 +458,26 @@ module abr_ecclog_tb;
     endcase
   endfunction
 
-  function automatic bit counted_once(input abr_ecc_entry_t old_table[Entries],
-                                      input abr_ecc_entry_t new_table[Entries],
-                                      input abr_ecc_rec_t r, input int dropped_rise);
+  function automatic bit counted_once(
+      input abr_ecc_entry_t old_table[Entries], input abr_ecc_entry_t new_table[Entries],
+      input abr_ecc_rec_t r, input int dropped_rise, input bit dropped_full);
     int counted = 0;
     int changed = 0;
     bit saturated = 1'b0;
     for (int i = 0; i < int'(Entries); i++) begin
-      bit kept = old_table[i].state != EntFree && same_place(old_table[i], new_table[i]);
-      bit made = new_table[i].state != EntFree && new_table[i].slot.count == 1 && covers(
-          new_table[i], r
-      ) && (old_table[i].state == EntFree || !same_place(
-          old_table[i], new_table[i]
-      ));
-      bit raised = kept && new_table[i].slot.count == old_table[i].slot.count + 1 && covers(
-          new_table[i], r
-      );
-      if (old_table[i] != new_table[i]) changed++;
+      abr_ecc_entry_t was = old_table[i];
+      abr_ecc_entry_t now = new_table[i];
+      bit             kept = was.state != EntFree && same_place(was, now);
+      bit             made = now.state != EntFree && now.slot.count == 1 && !kept && covers(now, r);
+      bit             raised = kept && now.slot.count == was.slot.count + 1 && covers(now, r);
+      if (was != now) changed++;
       if (made || raised) counted++;
-      if (kept && old_table[i] == new_table[i] && old_table[i].slot.count == 4'd15 && covers(
-              old_table[i], r
-          )) begin
-        saturated = 1'b1;
-      end
+      if (kept && was == now && was.slot.count == 4'd15 && covers(was, r)) saturated = 1'b1;
     end
-    if (dropped_rise == 1) return counted == 0 && changed == 0;
+    // A drop cannot show in a saturated count
+    if (dropped_rise == 1 || (dropped_full && counted == 0 && changed == 0)) begin
+      return counted == 0 && changed == 0;
+    end
     if (dropped_rise != 0) return 1'b0;
     if (counted == 1) return changed == 1;
     return counted == 0 && changed == 0 && saturated;
@@ -497,8 +492,8 @@ module abr_ecclog_tb;
     if (rst_n && model_ready) begin
       dropped_now = int'(status.dropped);
       unique_ok = table_unique(seen);
-      counted_ok = !record_alone_q ||
-          counted_once(seen_prev, seen, alone_rec_q, dropped_now - prev_dropped);
+      counted_ok = !record_alone_q || counted_once(
+          seen_prev, seen, alone_rec_q, dropped_now - prev_dropped, prev_dropped == 65535);
       prev_dropped = dropped_now;
     end
   end
@@ -1226,6 +1221,41 @@ module abr_ecclog_tb;
     tick(4);
   endtask
 
+  // Every count up to its saturation, then a clear
+  task automatic test_saturation();
+    int taken;
+    int dropped;
+    int confirmed;
+    int repairs;
+    int unrep;
+    set_ctrl(1'b1, 1'b0, 1);
+    for (int round = 0; round < 90; round++) begin
+      for (int i = 0; i < int'(Entries); i++) send(i & 3, 11'h010 + i, round & 63);
+      command(EccCmdRepair);
+      repair('{make_spare(RepLocRow, 0, 4)}, 4'b1110);
+      if (count_state(5) != 3) fail("three memories should be unrepairable");
+      for (int i = 0; i < int'(Entries); i++) begin
+        if (model_entry(i).state == 4) command(EccCmdRelease, i);
+        if (model_entry(i).state == 5) command(EccCmdUnblock, i);
+      end
+    end
+    ready_top = 1'b0;
+    wait_ready();
+    for (int i = 0; i < 65600; i++) begin
+      put(make_rec(i & 63, i & 2047, i & 255, i[8]));
+      tick();
+    end
+    ready_top = 1'b1;
+    tick(3);
+    abr_ecclog_counts(taken, dropped, confirmed, repairs, unrep);
+    if (taken != 65535 || dropped != 65535 || confirmed != 255 || unrep != 255) begin
+      fail("the record, confirmation and unrepairable counts should be saturated");
+    end
+    if (abr_ecclog_spares(0) != 7) fail("the spare count of memory 0 should be saturated");
+    command(EccCmdClear);
+    tick(3);
+  endtask
+
   // RANDOM TEST
   // Records over a set of hot locations and the whole address space, with
   // random commands, control changes, ready, repairs and outcomes.
@@ -1534,6 +1564,7 @@ module abr_ecclog_tb;
       "ecclog_same_cycle": test_same_cycle();
       "ecclog_reset": test_reset();
       "ecclog_handoff": test_handoff();
+      "ecclog_saturation": test_saturation();
       "ecclog_random": test_random();
       default: fail("unknown test");
     endcase
