@@ -1735,13 +1735,15 @@ through the scheduler in these steps, which ``ECC_STATUS.STEP`` shows.
    out of the read steering and written back through the full steering, so
    the spare receives the stored value, two cycles a word. The next spare
    follows.
-7. Release. ``quiesce_req_o`` falls, the outcome is applied to the table and
-   the counts, the repair ends and the interrupt reports it.
+7. Release. ``quiesce_req_o`` falls, the rest of the outcome is applied to
+   the table and the counts, the repair ends and the interrupt reports it.
 
 The outcome is applied as follows. Each new spare makes its scrub-pending
-entry, as above, in the order in which the spares were sent. Each memory
-found unrepairable makes its unrepairable entry. Every entry still in the
-repair is then freed. ``ECC_COUNT1.REPAIRS`` counts run-time repairs that end
+entry, as above, and raises ``ECC_MEM.SPARES`` at the edge at which the
+sequence sends it in step 6, so software that reads the table during the
+migration already sees the spares sent so far. At the end, each memory found
+unrepairable makes its unrepairable entry, and every entry still in the
+in-repair state is then freed. ``ECC_COUNT1.REPAIRS`` counts run-time repairs that end
 with an outcome, ``ECC_COUNT1.UNREP`` the memories that they find
 unrepairable, and ``ECC_MEM.SPARES`` of each memory the spares that run-time
 repairs enabled to serve it, a global row counting in each of the four
