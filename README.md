@@ -190,15 +190,15 @@ Figures missed and weaknesses:
   change no logic. Only the register and fuse units were laid out again
   after them (`doc/layout.rst`).
 - Run-time repair from the ECC error log (the first later feature): the
-  specification (`doc/interface.rst`, last section), the log unit
-  `abr_ecc_log` with its unit bench (16 tests against the C model) and a
-  bounded proof are built, but the
-  lane's log mode, the collar copy path, the scheduler's ownership, the
-  registers and the top-level port group are not. `abr_top` has no ECC log
-  port and does not instantiate the unit, and review findings 24 to 28 have
-  no top-level test yet (`doc/design_review.rst`). The unit takes an
-  abandoned end to mean that no spare was enabled, as its port table says,
-  and no assertion checks that contract of its future owner yet.
+  specification (`doc/interface.rst`, last section) and the log unit
+  `abr_ecc_log` with its unit bench (17 tests against the C model) and a
+  bounded proof are built. The lane's log mode, the collar copy path, the
+  scheduler's ownership, the registers and the top-level port group are
+  not, so `abr_top` has no ECC log port and does not instantiate the unit,
+  and review findings 24 to 28 have no top-level test yet
+  (`doc/design_review.rst`). The unit takes an abandoned end to mean that
+  no spare was enabled, as its port table says, and no assertion checks
+  that contract of its future owner yet.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
