@@ -478,23 +478,25 @@ after that run.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 99.1% (3,071 of 3,099)
+     - 99.8% (3,494 of 3,500)
      - 90%
    * - Branches of ``rtl/``
-     - 97.6% (1,162 of 1,190)
+     - 98.8% (1,325 of 1,341)
      - 90%
    * - Cover points hit
      - 52 of 52
      - all
 
-The stage takes a few seconds. The lowest files are the March engine (90.1%
-of its branches) and the group allocator (92.7%), and every other file is
-above 95%. The nine branch points that the March engine misses are the case
-items of its functions ``last_op`` and ``elem_op``, whose counters stay at
-zero although both functions run in every March. Counted per copy as before,
-the data of the clean run alone gave 87.9% of 15,966 points, since every
-bench and build variant added copies of the same points, and the option
-builds, then run by one test each, left their copies mostly unhit.
+The stage takes a few seconds. The figures are those of the release run,
+with the ECC log unit counted from its own bench. The lowest file is the
+group allocator (95.5% of its branches), and every other file is at 96% or
+above.
+The March engine's helper functions ``last_op`` and ``elem_op`` now assign a
+result in each case item, so Verilator counts their nine case items, which
+read zero while the items returned from inside the case. Counted per copy as
+before, the data of an earlier clean run gave 87.9% of 15,966 points, since
+every bench and build variant added copies of the same points, and the
+option builds, then run by one test each, left their copies mostly unhit.
 
 Mutants
 -------

@@ -138,7 +138,7 @@ state of the design is release 1.0.
 | Core clock at the slow corner | 2,500 ps | worst setup slack +421.0 ps, no failing endpoint of 26,148, before placement; no path within 100 ps of the period | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units: the three collars, the scheduler, the register unit, the fuse unit and the lane (worst setup slack +25.4 ps, the scheduler at WC; worst hold +19.4 ps, the register unit at WC; the lane +263.5 ps and +25.6 ps) | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 177 passed, 0 failed on the netlist before this release's review changes (21,714 cycles, 32 minutes in Icarus): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair and a second power-up that restores it, each against the C model | `make gate` |
-| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.7% (3,138 of 3,149), branches 98.5% (1,188 of 1,206), each point counted once per source location over every build, 52 of 52 cover points hit | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.8% (3,494 of 3,500), branches 98.8% (1,325 of 1,341), each point counted once per source location over every build, 52 of 52 cover points hit | `make coverage` |
 | CI time | half an hour | 44 minutes, 366 passed, 0 failed, on eight cores with three layout runs and a synthesis run beside it; the CI service's own run of the state before the added tests took 22 minutes (1,338 s) | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 8.39% (22,179.3 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
 
