@@ -139,7 +139,7 @@ state of the design is release 1.0.
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units: the three collars, the scheduler, the register unit, the fuse unit and the lane (worst setup slack +25.4 ps, the scheduler at WC; worst hold +19.4 ps, the register unit at WC; the lane +263.5 ps and +25.6 ps) | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 177 passed, 0 failed on the netlist before this release's review changes (21,714 cycles, 32 minutes in Icarus): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair and a second power-up that restores it, each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.8% (3,494 of 3,500), branches 98.8% (1,325 of 1,341), each point counted once per source location over every build, 52 of 52 cover points hit | `make coverage` |
-| CI time | half an hour | 44 minutes, 366 passed, 0 failed, on eight cores with three layout runs and a synthesis run beside it; the CI service's own run of the state before the added tests took 22 minutes (1,338 s) | `bash .ci/run` |
+| CI time | half an hour | 24 minutes (1,445 s), 385 passed, 0 failed, on a clean clone with an empty HOME on eight cores with nothing else running | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 8.39% (22,179.3 um2 of 264,385 um2), 9.03% before the shared search engine | `make synth` |
 
 ## Known issues
@@ -155,11 +155,6 @@ Figures missed and weaknesses:
   130, data-buffer collars 321 against 205, trackers 232 against 140, bitmap
   slots 524 against 140 (390 of it the merge), search engines 462 against
   350, group allocators 253 against 120. See `doc/synthesis.rst`.
-- CI time: `bash .ci/run` on a clean clone with an empty HOME took 44
-  minutes on this machine's eight cores, over the half hour aimed at, with
-  three layout runs and a synthesis run (about nine threads) beside it. The
-  CI service ran the state before this release's added tests in 22 minutes;
-  the figure for the present suite on an idle machine was not measured.
 - Mutant rows 17 and 31 (`dv/mutants/mutants.tsv`) name the same line of the
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
