@@ -169,11 +169,16 @@ package abr_pkg;
     abr_uop_t [MaxElemOps-1:0] ops;      // ops[0] issues first
   } abr_elem_t;
 
-  // Command broadcast from a lane to the collars of a group
+  // Command broadcast from a lane to the collars of a group. A copy read is a
+  // read with copy set, which can leave one spare out of the read steering, and
+  // a copy write in the next cycle writes back the word that it read.
   typedef struct packed {
     logic            valid;
     abr_op_e         op;
-    logic            test;   // 1 test pass with spares, 0 retest of the logical space
+    logic            test;        // 1 test pass with spares, 0 retest of the logical space
+    logic            copy;        // copy read or copy write
+    logic            skip;        // copy read: leave skip_spare out of the read steering
+    abr_report_e     skip_spare;
     logic [RowW-1:0] row;
     logic [ColW-1:0] col;
     logic            pol;
@@ -450,6 +455,14 @@ package abr_pkg;
     SeqQuiesce  = 3'b100,
     SeqRun      = 3'b101
   } abr_selftest_state_e;
+
+  // Walk programs of a lane's run-time repair: spare report, spare test that
+  // keeps the data, and migration of the words of one new spare
+  typedef enum logic [1:0] {
+    WalkReport,
+    WalkSpareTest,
+    WalkMigrate
+  } abr_walk_prog_e;
 
   // Repair chain
   typedef enum logic [2:0] {
