@@ -399,6 +399,8 @@ void abr_ecclog_model_edge(abr_ecclog_t *log, const abr_ecclog_edge_t *edge) {
 
 static abr_ecclog_t model;
 
+abr_ecclog_t *abr_ecclog_instance(void) { return &model; }
+
 void abr_ecclog_reset(int entries) { abr_ecclog_model_reset(&model, entries); }
 
 void abr_ecclog_ctrl(int log_en, int auto_en, int threshold) {

@@ -137,6 +137,7 @@ int abr_ecclog_mem_bits(int mem);
 int abr_ecclog_mem_addr_bits(int mem);
 
 /* DPI of the one model instance a bench uses */
+abr_ecclog_t *abr_ecclog_instance(void);
 void abr_ecclog_reset(int entries);
 void abr_ecclog_ctrl(int log_en, int auto_en, int threshold);
 void abr_ecclog_edge(int start, int cmd_valid, int cmd, int cmd_index, int rec_valid,
