@@ -86,6 +86,31 @@ def benches(root=ROOT):
     return found
 
 
+def model_checks(root=ROOT):
+    """The C model's own checks: each dv/model/check/abr_<name>_check.c is one
+    test, model_<name>, built with every model source."""
+    return [(f"model_{f.stem[len('abr_'):-len('_check')]}", f)
+            for f in sorted(root.glob("dv/model/check/abr_*_check.c"))]
+
+
+def run_model_check(test, source, build_dir, log, root=ROOT):
+    out = build_dir / "model"
+    out.mkdir(parents=True, exist_ok=True)
+    vltstd = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], capture_output=True,
+                            text=True).stdout.strip() + "/include/vltstd"
+    binary = out / test
+    cmd = ["cc", "-std=c11", "-O2", "-Wall", "-Idv/model", "-I" + vltstd, "-o", str(binary),
+           str(source.relative_to(root))]
+    cmd += [str(p.relative_to(root)) for p in sorted(root.glob("dv/model/*.c"))]
+    res = subprocess.run(cmd, cwd=root, capture_output=True, text=True)
+    text = res.stdout + res.stderr
+    if res.returncode == 0:
+        res = subprocess.run([str(binary)], cwd=root, capture_output=True, text=True)
+        text += res.stdout + res.stderr
+    log.write_text(text)
+    return res.returncode == 0 and test in PASS_RE.findall(text) and not FAIL_RE.search(text)
+
+
 def list_tests(bench):
     tests = []
     for lst in bench[3]:
@@ -243,6 +268,12 @@ def main():
                 jobs.append((test, pool.submit(timed, run, binary, test, args,
                                                logdir / f"{test}.log", opt.timeout,
                                                cover_file=cover_file)))
+        if not opt.bench or opt.bench.startswith("model"):
+            for test, source in model_checks():
+                if opt.only and opt.only not in test:
+                    continue
+                jobs.append((test, pool.submit(timed, run_model_check, test, source, build_dir,
+                                               logdir / f"{test}.log")))
         for test, fut in jobs:
             results[test], times[test] = fut.result()
 
