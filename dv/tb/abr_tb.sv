@@ -6,7 +6,8 @@ module abr_tb
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1,
-    parameter int unsigned GroupCap    = 2000
+    parameter int unsigned GroupCap    = 2000,
+    parameter bit          HasEccLog   = 1'b1
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -101,6 +102,12 @@ module abr_tb
   logic               ready;
   logic               repair_loaded;
   logic               irq;
+  logic               ecc_valid;
+  logic               ecc_ready;
+  logic [ 5:0]        ecc_mem;
+  logic [10:0]        ecc_addr;
+  logic [ 7:0]        ecc_bit;
+  logic               ecc_uncorr;
 
   logic [31:0]        tag_en;
   logic [31:0]        tag_we;
@@ -123,7 +130,8 @@ module abr_tb
       .HasSelftest(HasSelftest),
       .HasFuseProg(HasFuseProg),
       .HasDump    (HasDump),
-      .GroupCap   (GroupCap)
+      .GroupCap   (GroupCap),
+      .HasEccLog  (HasEccLog)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -154,6 +162,12 @@ module abr_tb
       .ready_o         (ready),
       .repair_loaded_o (repair_loaded),
       .irq_o           (irq),
+      .ecc_valid_i     (ecc_valid),
+      .ecc_ready_o     (ecc_ready),
+      .ecc_mem_i       (ecc_mem),
+      .ecc_addr_i      (ecc_addr),
+      .ecc_bit_i       (ecc_bit),
+      .ecc_uncorr_i    (ecc_uncorr),
       .tag_en_i        (tag_en),
       .tag_we_i        (tag_we),
       .tag_addr_i      (tag_addr),
@@ -830,6 +844,9 @@ module abr_tb
   // TAP DRIVER
   `include "abr_tap_driver.svh"
 
+  // HOME NODE WITH ECC
+  `include "abr_home_node.svh"
+
   // TEST FAMILIES
   `include "march_tests.svh"
   `include "regs_tests.svh"
@@ -839,13 +856,14 @@ module abr_tb
   `include "periph_tests.svh"
   `include "minimal_tests.svh"
   `include "spec_tests.svh"
+  `include "ecc_tests.svh"
 
 `ifndef ABR_TB_FAMILY_DISPATCH
   // FAMILY PROCESSES
   // Every task a test calls is inlined into the process that calls it, so each
   // family is asked from a process of its own, in turn. Its code then lands in
   // a generated file of its own, and the files compile in parallel.
-  localparam int unsigned NumFamilies = 8;
+  localparam int unsigned NumFamilies = 9;
   int unsigned family_turn = 0;
   bit          family_found = 1'b0;
 
@@ -866,6 +884,7 @@ module abr_tb
   `ABR_TB_FAMILY(6, periph_dispatch)
   `ABR_TB_FAMILY(7, options_dispatch)
   `ABR_TB_FAMILY(8, spec_dispatch)
+  `ABR_TB_FAMILY(9, ecc_dispatch)
   `undef ABR_TB_FAMILY
 `endif
 
