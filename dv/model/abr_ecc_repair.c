@@ -519,10 +519,11 @@ void abr_eccrep_enable(abr_eccrep_group_t *state, const abr_eccrep_new_t *n) {
   spare->block = n->block;
 }
 
-/* Each spare acts at an edge of its own, then the end */
-void abr_eccrep_apply(abr_ecclog_t *log, const abr_eccrep_new_t *spare, int num, int unrep) {
+/* Each spare acts at an edge of its own, then the end. Returns the causes
+ * of all those edges. */
+int abr_eccrep_apply(abr_ecclog_t *log, const abr_eccrep_new_t *spare, int num, int unrep) {
   abr_ecclog_edge_t edge;
-  int i;
+  int i, events = 0;
   for (i = 0; i < num; i++) {
     memset(&edge, 0, sizeof(edge));
     edge.spare_valid = 1;
@@ -531,11 +532,13 @@ void abr_eccrep_apply(abr_ecclog_t *log, const abr_eccrep_new_t *spare, int num,
     edge.spare_block = spare[i].block;
     edge.spare_addr = spare[i].addr;
     abr_ecclog_model_edge(log, &edge);
+    events |= log->events;
   }
   memset(&edge, 0, sizeof(edge));
   edge.end = 1;
   edge.end_unrep = unrep;
   abr_ecclog_model_edge(log, &edge);
+  return events | log->events;
 }
 
 /* DPI */
@@ -620,12 +623,25 @@ int abr_eccrep_check_detail(void) { return last_detail; }
 
 /* The spares the design enabled and the predicted verdicts act on the log
  * model and the spare state */
-void abr_eccrep_commit(void) {
-  int i;
+int abr_eccrep_commit(void) {
+  int i, events;
   abr_eccrep_sort(got, num_got);
-  abr_eccrep_apply(abr_ecclog_instance(), got, num_got, result.unrep);
+  events = abr_eccrep_apply(abr_ecclog_instance(), got, num_got, result.unrep);
   for (i = 0; i < num_got; i++) abr_eccrep_enable(&state[result.group], &got[i]);
   num_got = 0;
+  return events;
+}
+
+/* Locations of the repair that lie on a spare in use */
+int abr_eccrep_on_used(void) {
+  int i, count = 0;
+  for (i = 0; i < result.fails; i++) {
+    const abr_eccrep_fail_t *f = &result.fail[i];
+    if (row_priority(&before, result.tag, f->block, f->row) >= 0 ||
+        (!f->word && col_priority(&before, result.tag, f->block, f->bit) >= 0))
+      count++;
+  }
+  return count;
 }
 
 static const char *kind_name(int kind) {

@@ -83,7 +83,7 @@ int abr_eccrep_model_check(const abr_eccrep_group_t *before, const abr_eccrep_re
                            const abr_eccrep_new_t *got, int num_got, int *detail);
 void abr_eccrep_sort(abr_eccrep_new_t *spare, int num);
 void abr_eccrep_enable(abr_eccrep_group_t *state, const abr_eccrep_new_t *spare);
-void abr_eccrep_apply(abr_ecclog_t *log, const abr_eccrep_new_t *spare, int num, int unrep);
+int abr_eccrep_apply(abr_ecclog_t *log, const abr_eccrep_new_t *spare, int num, int unrep);
 
 /* DPI: spare state of every group, one repair at a time, on the log model
  * behind abr_ecclog_* */
@@ -97,7 +97,8 @@ void abr_eccrep_got_clear(void);
 void abr_eccrep_got(int kind, int target, int index, int block, int addr);
 int abr_eccrep_check(void);
 int abr_eccrep_check_detail(void);
-void abr_eccrep_commit(void);
+int abr_eccrep_commit(void);
+int abr_eccrep_on_used(void);
 void abr_eccrep_describe(void);
 
 #ifdef __cplusplus

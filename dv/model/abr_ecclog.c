@@ -437,6 +437,23 @@ void abr_ecclog_edge(int start, int cmd_valid, int cmd, int cmd_index, int rec_v
 
 int abr_ecclog_due(int ready) { return abr_ecclog_model_due(&model, ready); }
 
+/* The rule that would handle a record reaching the table now, on a copy */
+int abr_ecclog_probe(int rec_ready, int mem, int addr, int bit, int uncorr, int *entry) {
+  static abr_ecclog_t copy;
+  abr_ecclog_edge_t edge;
+  copy = model;
+  memset(&edge, 0, sizeof(edge));
+  edge.rec_valid = 1;
+  edge.rec_ready = rec_ready;
+  edge.mem = mem;
+  edge.addr = addr;
+  edge.bit = bit;
+  edge.uncorr = uncorr;
+  abr_ecclog_model_edge(&copy, &edge);
+  *entry = copy.rec_entry;
+  return copy.rec_outcome;
+}
+
 int abr_ecclog_group(void) {
   int oldest;
   if (model.busy) return model.group;

@@ -145,6 +145,7 @@ void abr_ecclog_edge(int start, int cmd_valid, int cmd, int cmd_index, int rec_v
                      int spare_kind, int spare_target, int spare_block, int spare_addr, int end,
                      int end_abandon, int end_unrep);
 int abr_ecclog_due(int ready);
+int abr_ecclog_probe(int rec_ready, int mem, int addr, int bit, int uncorr, int *entry);
 int abr_ecclog_group(void);
 int abr_ecclog_busy(void);
 int abr_ecclog_held(void);

@@ -857,13 +857,14 @@ module abr_tb
   `include "minimal_tests.svh"
   `include "spec_tests.svh"
   `include "ecc_tests.svh"
+  `include "eccrand_tests.svh"
 
 `ifndef ABR_TB_FAMILY_DISPATCH
   // FAMILY PROCESSES
   // Every task a test calls is inlined into the process that calls it, so each
   // family is asked from a process of its own, in turn. Its code then lands in
   // a generated file of its own, and the files compile in parallel.
-  localparam int unsigned NumFamilies = 9;
+  localparam int unsigned NumFamilies = 10;
   int unsigned family_turn = 0;
   bit          family_found = 1'b0;
 
@@ -885,6 +886,7 @@ module abr_tb
   `ABR_TB_FAMILY(7, options_dispatch)
   `ABR_TB_FAMILY(8, spec_dispatch)
   `ABR_TB_FAMILY(9, ecc_dispatch)
+  `ABR_TB_FAMILY(10, eccrand_dispatch)
   `undef ABR_TB_FAMILY
 `endif
 
