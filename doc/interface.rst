@@ -1403,9 +1403,10 @@ Every other port, register and behaviour is the same in every build.
 Run-time repair from the ECC error log
 --------------------------------------
 
-``abr_top`` does not yet have the ECC error log port group below, and the
-registers of this section join the register map when ``abr_ecc_log`` is
-integrated, as the README states.
+``abr_top`` does not yet have the ECC error log port group below. The
+registers of this section are in the register map, ``doc/registers.rst``, at
+offsets 0x0C0 to 0x0E0, with their interrupt causes in ``IRQ_STATUS`` bits 4
+to 8 and the build option in ``FEATURE.ECC``.
 
 The home node corrects single-bit errors in its arrays with its own ECC and
 reports every corrected or detected error on the ECC error log port. We keep
@@ -1777,7 +1778,7 @@ it.
 Software interface
 ~~~~~~~~~~~~~~~~~~
 
-The register offsets are assigned when the registers join the map. Every
+The offsets of these registers are listed in ``doc/registers.rst``. Every
 field below is given with its access and reset value.
 
 .. list-table::

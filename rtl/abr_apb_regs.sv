@@ -4,107 +4,121 @@
 module abr_apb_regs
   import abr_pkg::*;
   import abr_reg_pkg::*;
+  import abr_ecc_pkg::*;
 #(
     parameter int unsigned NumLanes    = 2,
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
-    parameter bit          HasDump     = 1'b1
+    parameter bit          HasDump     = 1'b1,
+    parameter bit          HasEccLog   = 1'b1
 ) (
-    input  logic                              clk_i,
+    input  logic                               clk_i,
     // The assertions sample the reset in disable iff, which Verilator counts as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                              rst_ni,
+    input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // APB4
-    input  logic                              psel_i,
-    input  logic                              penable_i,
-    input  logic                              pwrite_i,
-    input  logic            [   ApbAddrW-1:0] paddr_i,
-    input  logic            [   ApbDataW-1:0] pwdata_i,
-    input  logic            [   ApbStrbW-1:0] pstrb_i,
-    output logic                              pready_o,
-    output logic            [   ApbDataW-1:0] prdata_o,
-    output logic                              pslverr_o,
+    input  logic                               psel_i,
+    input  logic                               penable_i,
+    input  logic                               pwrite_i,
+    input  logic            [    ApbAddrW-1:0] paddr_i,
+    input  logic            [    ApbDataW-1:0] pwdata_i,
+    input  logic            [    ApbStrbW-1:0] pstrb_i,
+    output logic                               pready_o,
+    output logic            [    ApbDataW-1:0] prdata_o,
+    output logic                               pslverr_o,
     // TAP bridge
-    input  logic                              tap_req_i,
-    input  logic                              tap_we_i,
-    input  logic            [   ApbAddrW-1:0] tap_addr_i,
-    input  logic            [   ApbDataW-1:0] tap_wdata_i,
-    output logic                              tap_done_o,
-    output logic            [   ApbDataW-1:0] tap_rdata_o,
-    output logic                              tap_err_o,
+    input  logic                               tap_req_i,
+    input  logic                               tap_we_i,
+    input  logic            [    ApbAddrW-1:0] tap_addr_i,
+    input  logic            [    ApbDataW-1:0] tap_wdata_i,
+    output logic                               tap_done_o,
+    output logic            [    ApbDataW-1:0] tap_rdata_o,
+    output logic                               tap_err_o,
     // Run control
-    output logic                              start_o,
-    output logic                              stop_o,
-    output abr_run_cfg_t                      cfg_o,
-    output logic                              swq_o,
-    input  logic                              busy_i,
-    input  logic                              stopped_i,
-    input  logic                              run_done_i,
-    input  logic                              unrep_i,
-    input  logic            [    NumMems-1:0] done_i,
-    input  logic            [    NumMems-1:0] fail_i,
-    output logic            [       MemW-1:0] mem_sel_o,
-    input  abr_mem_info_t                     mem_info_i,
-    input  logic            [CycleCountW-1:0] analysis_cycles_i,
+    output logic                               start_o,
+    output logic                               stop_o,
+    output abr_run_cfg_t                       cfg_o,
+    output logic                               swq_o,
+    input  logic                               busy_i,
+    input  logic                               stopped_i,
+    input  logic                               run_done_i,
+    input  logic                               unrep_i,
+    input  logic            [     NumMems-1:0] done_i,
+    input  logic            [     NumMems-1:0] fail_i,
+    output logic            [        MemW-1:0] mem_sel_o,
+    input  abr_mem_info_t                      mem_info_i,
+    input  logic            [ CycleCountW-1:0] analysis_cycles_i,
     // Microcode store
-    output logic                              uc_we_o,
-    output logic            [ UcodeAddrW-1:0] uc_addr_o,
-    output abr_elem_t                         uc_wdata_o,
-    input  abr_elem_t                         uc_rdata_i,
+    output logic                               uc_we_o,
+    output logic            [  UcodeAddrW-1:0] uc_addr_o,
+    output abr_elem_t                          uc_wdata_o,
+    input  abr_elem_t                          uc_rdata_i,
     // Repair bus
-    output abr_bus_req_t                      rep_req_o,
-    input  logic                              rep_gnt_i,
-    input  logic                              rep_rsp_valid_i,
+    output abr_bus_req_t                       rep_req_o,
+    input  logic                               rep_gnt_i,
+    input  logic                               rep_rsp_valid_i,
     // The bus refuses a query that hits no register, so hit adds nothing here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  abr_bus_rsp_t                      rep_rsp_i,
+    input  abr_bus_rsp_t                       rep_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Subsystem state
-    input  logic                              loaded_i,
-    input  logic                              ready_i,
-    input  logic                              qreq_i,
-    input  logic                              qack_i,
-    input  logic            [CycleCountW-1:0] powerup_cycles_i,
-    input  logic                              chain_busy_i,
-    input  logic                              fuse_busy_i,
+    input  logic                               loaded_i,
+    input  logic                               ready_i,
+    input  logic                               qreq_i,
+    input  logic                               qack_i,
+    input  logic            [ CycleCountW-1:0] powerup_cycles_i,
+    input  logic                               chain_busy_i,
+    input  logic                               fuse_busy_i,
     // Self-test sequencer
-    output logic                              ist_start_o,
-    input  abr_ist_status_t                   ist_status_i,
+    output logic                               ist_start_o,
+    input  abr_ist_status_t                    ist_status_i,
     // Bitmap dump
-    output logic                              dump_start_o,
-    output logic            [       MemW-1:0] dump_index_o,
-    output logic                              dump_pop_o,
-    input  abr_dump_rec_t                     dump_head_i,
-    input  logic            [ DumpLevelW-1:0] dump_level_i,
-    input  logic                              dump_busy_i,
+    output logic                               dump_start_o,
+    output logic            [        MemW-1:0] dump_index_o,
+    output logic                               dump_pop_o,
+    input  abr_dump_rec_t                      dump_head_i,
+    input  logic            [  DumpLevelW-1:0] dump_level_i,
+    input  logic                               dump_busy_i,
     // Fuse controller
-    output logic                              fuse_program_o,
-    output logic            [CycleCountW-1:0] fuse_pulse_o,
-    input  logic                              fuse_full_i,
-    input  logic                              fuse_retry_i,
-    input  logic                              fuse_vfail_i,
-    input  logic            [ FuseCountW-1:0] fuse_append_i,
-    input  logic            [ FuseCountW-1:0] fuse_records_i,
+    output logic                               fuse_program_o,
+    output logic            [ CycleCountW-1:0] fuse_pulse_o,
+    input  logic                               fuse_full_i,
+    input  logic                               fuse_retry_i,
+    input  logic                               fuse_vfail_i,
+    input  logic            [  FuseCountW-1:0] fuse_append_i,
+    input  logic            [  FuseCountW-1:0] fuse_records_i,
     // Repair chain
-    output logic                              chain_read_o,
-    output logic                              chain_load_o,
-    output logic                              chain_data_rd_o,
-    output logic                              chain_data_wr_o,
-    output logic            [ ChainWordW-1:0] chain_wdata_o,
-    input  logic            [ ChainWordW-1:0] chain_data_i,
-    input  logic                              chain_word_i,
-    input  logic                              chain_loading_i,
-    input  logic                              chain_failed_i,
-    output logic                              irq_o
+    output logic                               chain_read_o,
+    output logic                               chain_load_o,
+    output logic                               chain_data_rd_o,
+    output logic                               chain_data_wr_o,
+    output logic            [  ChainWordW-1:0] chain_wdata_o,
+    input  logic            [  ChainWordW-1:0] chain_data_i,
+    input  logic                               chain_word_i,
+    input  logic                               chain_loading_i,
+    input  logic                               chain_failed_i,
+    // ECC log
+    output abr_ecc_ctrl_t                      ecc_ctrl_o,
+    output abr_ecc_cmd_t                       ecc_cmd_o,
+    output logic            [   EccIndexW-1:0] ecc_sel_o,
+    input  abr_ecc_entry_t                     ecc_entry_i,
+    input  logic            [EccMemSpareW-1:0] ecc_mem_spares_i,
+    input  abr_ecc_status_t                    ecc_status_i,
+    input  abr_ecc_event_t                     ecc_event_i,
+    output logic                               claim_o,
+    output logic                               irq_o
 );
 
   localparam bit SelftestOn = HasSelftest;
   localparam bit FuseProgOn = HasFuseProg;
   localparam bit DumpOn = HasDump;
+  localparam bit EccOn = HasEccLog;
 
   localparam int unsigned NumCauses = IrqEnableEnWidth;
+  localparam int unsigned NumEccCauses = $bits(abr_ecc_event_t);
+  localparam int unsigned EccCmdBits = 4;
 
   // TABLE AGAINST SHARED TYPES
   if (BudgetMemsWidth != MemW || MemSelIndexWidth != MemW || UcAddrAddrWidth != UcodeAddrW ||
@@ -112,13 +126,27 @@ module abr_apb_regs
       RepSelRecWidth != RepRecW || MemEn0EnWidth + MemEn1EnWidth != NumMems ||
       Done0DoneWidth + Done1DoneWidth != NumMems || Fail0FailWidth + Fail1FailWidth != NumMems ||
       UcDataOpsWidth != 2 * MaxElemOps || RepStatusAddrWidth != LogRowW ||
-      RepStatusBlockWidth != BlockW || NumCauses != 4 || DumpCtrlIndexWidth != MemW ||
+      RepStatusBlockWidth != BlockW || DumpCtrlIndexWidth != MemW ||
       DumpDataRowWidth != RowW || DumpDataColWidth != ColW || DumpDataLoWidth != BitW ||
       DumpDataHiWidth != BitW || DumpStatusLevelWidth < DumpLevelW || RegAddrW != ApbAddrW ||
       PowerupCyclesCyclesWidth != CycleCountW || AnalysisCyclesCyclesWidth != CycleCountW ||
       FusePulseCyclesWidth != CycleCountW || FuseStatusAppendWidth != FuseCountW ||
-      FuseStatusRecordsWidth != FuseCountW ||
-      ChainDataDataWidth != ChainWordW) begin : g_table_mismatch
+      FuseStatusRecordsWidth != FuseCountW || ChainDataDataWidth != ChainWordW ||
+      NumCauses != IrqStatusEccConfirmedLsb + NumEccCauses ||
+      IrqStatusEccAbandonedLsb != NumCauses - 1 || EccCtrlThresholdWidth != EccCountW ||
+      EccCmdIndexWidth != EccIndexW || EccSelIndexWidth != EccIndexW ||
+      EccCmdUnblockLsb != EccCmdBits - 1 || EccStatusStepWidth != $bits(
+          abr_ecc_step_e
+      ) || EccStatusGroupWidth != GroupW || EccCount0TakenWidth != EccRecordCountW ||
+          EccCount0DroppedWidth != EccRecordCountW || EccCount1ConfirmedWidth != EccEventCountW ||
+          EccCount1RepairsWidth != EccEventCountW || EccCount1UnrepWidth != EccEventCountW ||
+          EccEntry0StateWidth != $bits(
+          abr_ecc_state_e
+      ) || EccEntry0KindWidth != $bits(
+          abr_ecc_kind_e
+      ) || EccEntry0CountWidth != EccCountW || EccEntry0MemWidth != MemW ||
+          EccEntry1AddrWidth != EccAddrW || EccEntry1BitWidth != BitW ||
+          EccMemSparesWidth != EccMemSpareW) begin : g_table_mismatch
     $error("register table does not match abr_pkg");
   end
 
@@ -136,49 +164,51 @@ module abr_apb_regs
   endfunction
 
   // STATE
-  abr_mode_e                               mode_q;
-  logic         [     CtrlPassesWidth-1:0] passes_q;
-  logic                                    swq_q;
-  logic         [                MemW-1:0] budget_q;
-  abr_algo_e                               algo_q;
-  logic                                    fast_col_q;
-  logic                                    complement_q;
-  logic         [       RunoptBgWidth-1:0] bg_mask_q;
-  logic         [          RetentionW-1:0] retention_q;
-  logic         [          UcodeAddrW-1:0] uc_addr_q;
-  logic         [             NumMems-1:0] mem_en_q;
-  logic         [                MemW-1:0] mem_sel_q;
-  abr_rep_rec_t                            rep_sel_q;
-  abr_bus_req_t                            rep_req_q;
-  logic                                    rec_busy_q;  // record sent, answer not back
-  logic                                    rep_refused_q;
-  logic                                    rep_valid_q;
-  logic                                    rep_en_q;
-  logic                                    rep_fused_q;
-  logic         [              BlockW-1:0] rep_block_q;
-  logic         [             LogRowW-1:0] rep_addr_q;
-  logic         [           NumCauses-1:0] irq_status_q;
-  logic         [           NumCauses-1:0] irq_enable_q;
-  logic                                    loaded_q;
-  logic         [FusePulseCyclesWidth-1:0] fuse_pulse_q;
-  logic                                    fuse_refused_q;  // last program command refused
-  logic                                    start_q;
-  logic                                    stop_q;
-  logic                                    ist_start_q;
-  logic                                    dump_start_q;
-  logic         [                MemW-1:0] dump_index_q;
+  abr_mode_e                                mode_q;
+  logic          [     CtrlPassesWidth-1:0] passes_q;
+  logic                                     swq_q;
+  logic          [                MemW-1:0] budget_q;
+  abr_algo_e                                algo_q;
+  logic                                     fast_col_q;
+  logic                                     complement_q;
+  logic          [       RunoptBgWidth-1:0] bg_mask_q;
+  logic          [          RetentionW-1:0] retention_q;
+  logic          [          UcodeAddrW-1:0] uc_addr_q;
+  logic          [             NumMems-1:0] mem_en_q;
+  logic          [                MemW-1:0] mem_sel_q;
+  abr_rep_rec_t                             rep_sel_q;
+  abr_bus_req_t                             rep_req_q;
+  logic                                     rec_busy_q;  // record sent, answer not back
+  logic                                     rep_refused_q;
+  logic                                     rep_valid_q;
+  logic                                     rep_en_q;
+  logic                                     rep_fused_q;
+  logic          [              BlockW-1:0] rep_block_q;
+  logic          [             LogRowW-1:0] rep_addr_q;
+  logic          [           NumCauses-1:0] irq_status_q;
+  logic          [           NumCauses-1:0] irq_enable_q;
+  logic                                     loaded_q;
+  logic          [FusePulseCyclesWidth-1:0] fuse_pulse_q;
+  logic                                     fuse_refused_q;  // last program command refused
+  logic                                     start_q;
+  logic                                     stop_q;
+  logic                                     ist_start_q;
+  logic                                     dump_start_q;
+  logic          [                MemW-1:0] dump_index_q;
+  abr_ecc_ctrl_t                            ecc_ctrl_q;
+  logic          [           EccIndexW-1:0] ecc_sel_q;
 
   // ACCESS SELECT
   // The bridge holds a TAP request and its fields until they are answered. The
   // request is served in its first cycle unless an APB access phase takes that
   // cycle, and then in the next one, which can never be another access phase.
-  logic                                    apb_access;
-  logic                                    tap_take;
-  logic                                    acc_valid;
-  logic                                    acc_write;
-  logic         [            RegAddrW-1:0] acc_addr;
-  logic         [            ApbDataW-1:0] acc_wdata;
-  logic                                    acc_strobes;
+  logic                                     apb_access;
+  logic                                     tap_take;
+  logic                                     acc_valid;
+  logic                                     acc_write;
+  logic          [            RegAddrW-1:0] acc_addr;
+  logic          [            ApbDataW-1:0] acc_wdata;
+  logic                                     acc_strobes;
 
   assign apb_access = psel_i & penable_i;
   assign tap_take   = tap_req_i & ~apb_access;
@@ -245,6 +275,7 @@ module abr_apb_regs
         rdata[FeatureSelftestLsb]                 = SelftestOn;
         rdata[FeatureFuseProgLsb]                 = FuseProgOn;
         rdata[FeatureDumpLsb]                     = DumpOn;
+        rdata[FeatureEccLsb]                      = EccOn;
       end
       CmdAddr: begin
         wr_mask = CmdWrMask;
@@ -435,6 +466,67 @@ module abr_apb_regs
           rdata[IstStatusFailLsb]         = ist_status_i.fail;
         end
       end
+      EccCtrlAddr: begin
+        rdata[EccCtrlLogEnLsb] = ecc_ctrl_q.log_en;
+        rdata[EccCtrlAutoLsb] = ecc_ctrl_q.auto_repair;
+        rdata[EccCtrlThresholdLsb+:EccCtrlThresholdWidth] = ecc_ctrl_q.threshold;
+        wr_mask = EccCtrlWrMask;
+        refuse = ~EccOn | outside(
+          acc_wdata,
+          EccCtrlThresholdLsb,
+          EccCtrlThresholdWidth,
+          EccCtrlThresholdMin,
+          EccCtrlThresholdMax
+        );
+      end
+      EccCmdAddr: begin
+        wr_mask = EccCmdWrMask;
+        refuse  = ~EccOn | ~$onehot0(acc_wdata[EccCmdBits-1:0]);
+      end
+      EccStatusAddr: begin
+        if (EccOn) begin
+          rdata[EccStatusBusyLsb]                       = ecc_status_i.busy;
+          rdata[EccStatusDueLsb]                        = ecc_status_i.due;
+          rdata[EccStatusHeldLsb]                       = ecc_status_i.held;
+          rdata[EccStatusPendingLsb]                    = ecc_status_i.pending;
+          rdata[EccStatusStepLsb+:EccStatusStepWidth]   = ecc_status_i.step;
+          rdata[EccStatusGroupLsb+:EccStatusGroupWidth] = ecc_status_i.group;
+        end
+      end
+      EccCount0Addr: begin
+        if (EccOn) begin
+          rdata[EccCount0TakenLsb+:EccCount0TakenWidth]     = ecc_status_i.taken;
+          rdata[EccCount0DroppedLsb+:EccCount0DroppedWidth] = ecc_status_i.dropped;
+        end
+      end
+      EccCount1Addr: begin
+        if (EccOn) begin
+          rdata[EccCount1ConfirmedLsb+:EccCount1ConfirmedWidth] = ecc_status_i.confirmed;
+          rdata[EccCount1RepairsLsb+:EccCount1RepairsWidth]     = ecc_status_i.repairs;
+          rdata[EccCount1UnrepLsb+:EccCount1UnrepWidth]         = ecc_status_i.unrep;
+        end
+      end
+      EccSelAddr: begin
+        rdata[EccSelIndexLsb+:EccSelIndexWidth] = ecc_sel_q;
+        wr_mask                                 = EccSelWrMask;
+      end
+      EccEntry0Addr: begin
+        if (EccOn) begin
+          rdata[EccEntry0StateLsb+:EccEntry0StateWidth] = ecc_entry_i.state;
+          rdata[EccEntry0KindLsb+:EccEntry0KindWidth]   = ecc_entry_i.slot.kind;
+          rdata[EccEntry0CountLsb+:EccEntry0CountWidth] = ecc_entry_i.slot.count;
+          rdata[EccEntry0MemLsb+:EccEntry0MemWidth]     = ecc_entry_i.slot.mem;
+        end
+      end
+      EccEntry1Addr: begin
+        if (EccOn) begin
+          rdata[EccEntry1AddrLsb+:EccEntry1AddrWidth] = ecc_entry_i.slot.addr;
+          rdata[EccEntry1BitLsb+:EccEntry1BitWidth]   = ecc_entry_i.slot.bit_pos;
+        end
+      end
+      EccMemAddr: begin
+        if (EccOn) rdata[EccMemSparesLsb+:EccMemSparesWidth] = ecc_mem_spares_i;
+      end
       default: mapped = 1'b0;
     endcase
   end
@@ -494,7 +586,8 @@ module abr_apb_regs
     irq_set[IrqStatusRefusedLsb] = bus_refusal;
     irq_set[IrqStatusUnrepLsb]   = unrep_i;
     irq_set[IrqStatusLoadedLsb]  = loaded_i & ~loaded_q;
-    irq_clear                    = '0;
+    if (EccOn) irq_set[IrqStatusEccConfirmedLsb+:NumEccCauses] = ecc_event_i;
+    irq_clear = '0;
     if (wr_to(wr_ok, acc_addr, IrqStatusAddr)) begin
       irq_clear = acc_wdata[NumCauses-1:0] & IrqStatusClrMask[NumCauses-1:0];
     end
@@ -536,6 +629,10 @@ module abr_apb_regs
       ist_start_q <= 1'b0;
       dump_start_q <= 1'b0;
       dump_index_q <= DumpCtrlReset[DumpCtrlIndexLsb+:DumpCtrlIndexWidth];
+      ecc_ctrl_q.log_en <= EccCtrlReset[EccCtrlLogEnLsb];
+      ecc_ctrl_q.auto_repair <= EccCtrlReset[EccCtrlAutoLsb];
+      ecc_ctrl_q.threshold <= EccCtrlReset[EccCtrlThresholdLsb+:EccCtrlThresholdWidth];
+      ecc_sel_q <= EccSelReset[EccSelIndexLsb+:EccSelIndexWidth];
     end else begin
       start_q      <= start_d;
       stop_q       <= stop_d;
@@ -617,30 +714,68 @@ module abr_apb_regs
       if (wr_to(wr_ok, acc_addr, DumpCtrlAddr)) begin
         dump_index_q <= acc_wdata[DumpCtrlIndexLsb+:DumpCtrlIndexWidth];
       end
+      if (wr_to(wr_ok, acc_addr, EccCtrlAddr)) begin
+        ecc_ctrl_q.log_en      <= acc_wdata[EccCtrlLogEnLsb];
+        ecc_ctrl_q.auto_repair <= acc_wdata[EccCtrlAutoLsb];
+        ecc_ctrl_q.threshold   <= acc_wdata[EccCtrlThresholdLsb+:EccCtrlThresholdWidth];
+      end
+      // Without the log the index is accepted and kept nowhere
+      if (EccOn && wr_to(wr_ok, acc_addr, EccSelAddr)) begin
+        ecc_sel_q <= acc_wdata[EccSelIndexLsb+:EccSelIndexWidth];
+      end
     end
   end
 
   // MICROCODE PORT
   // The store is written in the access cycle itself, so a read of UC_DATA in the
   // next cycle (a TAP access right behind APB) already sees the new element.
-  assign uc_we_o = wr_to(wr_ok, acc_addr, UcDataAddr);
-  assign uc_addr_o = uc_addr_q;
-  assign uc_wdata_o.last = acc_wdata[UcDataLastLsb];
-  assign uc_wdata_o.pause = acc_wdata[UcDataPauseLsb];
-  assign uc_wdata_o.chk = acc_wdata[UcDataChkLsb];
-  assign uc_wdata_o.dir = abr_dir_e'(acc_wdata[UcDataDirLsb+:UcDataDirWidth]);
+  assign uc_we_o            = wr_to(wr_ok, acc_addr, UcDataAddr);
+  assign uc_addr_o          = uc_addr_q;
+  assign uc_wdata_o.last    = acc_wdata[UcDataLastLsb];
+  assign uc_wdata_o.pause   = acc_wdata[UcDataPauseLsb];
+  assign uc_wdata_o.chk     = acc_wdata[UcDataChkLsb];
+  assign uc_wdata_o.dir     = abr_dir_e'(acc_wdata[UcDataDirLsb+:UcDataDirWidth]);
   assign uc_wdata_o.num_ops = acc_wdata[UcDataNumOpsLsb+:UcDataNumOpsWidth];
-  assign uc_wdata_o.ops = acc_wdata[UcDataOpsLsb+:UcDataOpsWidth];
+  assign uc_wdata_o.ops     = acc_wdata[UcDataOpsLsb+:UcDataOpsWidth];
 
   // FUSE AND CHAIN COMMANDS
   // Commands go out in the access cycle, so the unit is busy from the next one.
-  assign fuse_program_o = wr_to(wr_ok, acc_addr, FuseCtrlAddr) & acc_wdata[FuseCtrlProgramLsb];
-  assign fuse_pulse_o = fuse_pulse_q;
-  assign chain_read_o = wr_to(wr_ok, acc_addr, ChainCtrlAddr) & acc_wdata[ChainCtrlReadLsb];
-  assign chain_load_o = wr_to(wr_ok, acc_addr, ChainCtrlAddr) & acc_wdata[ChainCtrlLoadLsb];
-  assign chain_data_rd_o = acc_valid & ~acc_write & acc_addr == ChainDataAddr;
-  assign chain_data_wr_o = wr_to(wr_ok, acc_addr, ChainDataAddr);
-  assign chain_wdata_o = acc_wdata;
+  assign fuse_program_o     = wr_to(wr_ok, acc_addr, FuseCtrlAddr) & acc_wdata[FuseCtrlProgramLsb];
+  assign fuse_pulse_o       = fuse_pulse_q;
+  assign chain_read_o       = wr_to(wr_ok, acc_addr, ChainCtrlAddr) & acc_wdata[ChainCtrlReadLsb];
+  assign chain_load_o       = wr_to(wr_ok, acc_addr, ChainCtrlAddr) & acc_wdata[ChainCtrlLoadLsb];
+  assign chain_data_rd_o    = acc_valid & ~acc_write & acc_addr == ChainDataAddr;
+  assign chain_data_wr_o    = wr_to(wr_ok, acc_addr, ChainDataAddr);
+  assign chain_wdata_o      = acc_wdata;
+
+  // ECC LOG
+  // A command leaves in its access cycle, so the log samples it at the edge
+  // that ends the access phase.
+  logic ecc_cmd_write;
+
+  assign ecc_cmd_write = wr_to(wr_ok, acc_addr, EccCmdAddr) & (|acc_wdata[EccCmdBits-1:0]);
+
+  always_comb begin
+    ecc_cmd_o = '0;
+    if (ecc_cmd_write) begin
+      ecc_cmd_o.valid = 1'b1;
+      ecc_cmd_o.index = acc_wdata[EccCmdIndexLsb+:EccCmdIndexWidth];
+      if (acc_wdata[EccCmdClearLsb]) ecc_cmd_o.op = EccCmdClear;
+      else if (acc_wdata[EccCmdReleaseLsb]) ecc_cmd_o.op = EccCmdRelease;
+      else if (acc_wdata[EccCmdUnblockLsb]) ecc_cmd_o.op = EccCmdUnblock;
+      else ecc_cmd_o.op = EccCmdRepair;
+    end
+  end
+
+  assign ecc_ctrl_o = ecc_ctrl_q;
+  assign ecc_sel_o = ecc_sel_q;
+
+  // Lanes, bus and quiesce claimed against a run-time repair start. A start
+  // pulse is claimed again in the cycle it leaves, because the run, in-system
+  // test or dump that it starts is busy only from the cycle after.
+  assign claim_o = start_d | ist_start_d | dump_start_d | wr_to(
+      wr_ok, acc_addr, ChainCtrlAddr
+  ) | rep_send | fuse_program_o | start_q | ist_start_q | dump_start_q | rec_busy_q;
 
   // OUTPUTS
   assign cfg_o.mode = mode_q;
@@ -732,5 +867,7 @@ abr_run_cfg_t
       IstStartWhenIdle_A,
       ist_start_d |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i && (!qack_i || swq_q))
   `ABR_ASSERT(ChainWordWhenWaiting_A, chain_data_wr_o |-> chain_word_i && chain_loading_i)
+  `ABR_ASSERT(EccCommandBuilt_A, ecc_cmd_o.valid |-> EccOn)
+  `ABR_ASSERT(EccThresholdNonZero_A, ecc_ctrl_o.threshold != '0)
 
 endmodule

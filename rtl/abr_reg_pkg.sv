@@ -4,7 +4,7 @@ package abr_reg_pkg;
   // Each user reads only the constants it needs, so most go unused in any one unit.
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned RegAddrW = 12;
-  localparam int unsigned NumRegs = 37;
+  localparam int unsigned NumRegs = 46;
 
   // ID
   localparam logic [RegAddrW-1:0] IdAddr = 12'h000;
@@ -25,7 +25,7 @@ package abr_reg_pkg;
   // FEATURE
   localparam logic [RegAddrW-1:0] FeatureAddr = 12'h004;
   localparam logic [31:0] FeatureReset = 32'h000c3000;
-  localparam logic [31:0] FeatureRdMask = 32'h000fff77;
+  localparam logic [31:0] FeatureRdMask = 32'h000ffff7;
   localparam logic [31:0] FeatureWrMask = 32'h00000000;
   localparam logic [31:0] FeatureClrMask = 32'h00000000;
   localparam int unsigned FeatureLanesLsb = 0;
@@ -40,6 +40,9 @@ package abr_reg_pkg;
   localparam int unsigned FeatureDumpLsb = 6;
   localparam int unsigned FeatureDumpWidth = 1;
   localparam logic [31:0] FeatureDumpMask = 32'h00000040;
+  localparam int unsigned FeatureEccLsb = 7;
+  localparam int unsigned FeatureEccWidth = 1;
+  localparam logic [31:0] FeatureEccMask = 32'h00000080;
   localparam int unsigned FeatureMemsLsb = 8;
   localparam int unsigned FeatureMemsWidth = 8;
   localparam logic [31:0] FeatureMemsMask = 32'h0000ff00;
@@ -343,9 +346,9 @@ package abr_reg_pkg;
   // IRQ_STATUS
   localparam logic [RegAddrW-1:0] IrqStatusAddr = 12'h070;
   localparam logic [31:0] IrqStatusReset = 32'h00000000;
-  localparam logic [31:0] IrqStatusRdMask = 32'h0000000f;
-  localparam logic [31:0] IrqStatusWrMask = 32'h0000000f;
-  localparam logic [31:0] IrqStatusClrMask = 32'h0000000f;
+  localparam logic [31:0] IrqStatusRdMask = 32'h000001ff;
+  localparam logic [31:0] IrqStatusWrMask = 32'h000001ff;
+  localparam logic [31:0] IrqStatusClrMask = 32'h000001ff;
   localparam int unsigned IrqStatusDoneLsb = 0;
   localparam int unsigned IrqStatusDoneWidth = 1;
   localparam logic [31:0] IrqStatusDoneMask = 32'h00000001;
@@ -358,16 +361,31 @@ package abr_reg_pkg;
   localparam int unsigned IrqStatusLoadedLsb = 3;
   localparam int unsigned IrqStatusLoadedWidth = 1;
   localparam logic [31:0] IrqStatusLoadedMask = 32'h00000008;
+  localparam int unsigned IrqStatusEccConfirmedLsb = 4;
+  localparam int unsigned IrqStatusEccConfirmedWidth = 1;
+  localparam logic [31:0] IrqStatusEccConfirmedMask = 32'h00000010;
+  localparam int unsigned IrqStatusEccFullLsb = 5;
+  localparam int unsigned IrqStatusEccFullWidth = 1;
+  localparam logic [31:0] IrqStatusEccFullMask = 32'h00000020;
+  localparam int unsigned IrqStatusEccDoneLsb = 6;
+  localparam int unsigned IrqStatusEccDoneWidth = 1;
+  localparam logic [31:0] IrqStatusEccDoneMask = 32'h00000040;
+  localparam int unsigned IrqStatusEccUnrepLsb = 7;
+  localparam int unsigned IrqStatusEccUnrepWidth = 1;
+  localparam logic [31:0] IrqStatusEccUnrepMask = 32'h00000080;
+  localparam int unsigned IrqStatusEccAbandonedLsb = 8;
+  localparam int unsigned IrqStatusEccAbandonedWidth = 1;
+  localparam logic [31:0] IrqStatusEccAbandonedMask = 32'h00000100;
 
   // IRQ_ENABLE
   localparam logic [RegAddrW-1:0] IrqEnableAddr = 12'h074;
   localparam logic [31:0] IrqEnableReset = 32'h00000000;
-  localparam logic [31:0] IrqEnableRdMask = 32'h0000000f;
-  localparam logic [31:0] IrqEnableWrMask = 32'h0000000f;
+  localparam logic [31:0] IrqEnableRdMask = 32'h000001ff;
+  localparam logic [31:0] IrqEnableWrMask = 32'h000001ff;
   localparam logic [31:0] IrqEnableClrMask = 32'h00000000;
   localparam int unsigned IrqEnableEnLsb = 0;
-  localparam int unsigned IrqEnableEnWidth = 4;
-  localparam logic [31:0] IrqEnableEnMask = 32'h0000000f;
+  localparam int unsigned IrqEnableEnWidth = 9;
+  localparam logic [31:0] IrqEnableEnMask = 32'h000001ff;
 
   // POWERUP_CYCLES
   localparam logic [RegAddrW-1:0] PowerupCyclesAddr = 12'h078;
@@ -572,6 +590,152 @@ package abr_reg_pkg;
   localparam int unsigned IstStatusFailWidth = 1;
   localparam logic [31:0] IstStatusFailMask = 32'h00000040;
 
+  // ECC_CTRL
+  localparam logic [RegAddrW-1:0] EccCtrlAddr = 12'h0c0;
+  localparam logic [31:0] EccCtrlReset = 32'h00000201;
+  localparam logic [31:0] EccCtrlRdMask = 32'h00000f03;
+  localparam logic [31:0] EccCtrlWrMask = 32'h00000f03;
+  localparam logic [31:0] EccCtrlClrMask = 32'h00000000;
+  localparam int unsigned EccCtrlLogEnLsb = 0;
+  localparam int unsigned EccCtrlLogEnWidth = 1;
+  localparam logic [31:0] EccCtrlLogEnMask = 32'h00000001;
+  localparam int unsigned EccCtrlAutoLsb = 1;
+  localparam int unsigned EccCtrlAutoWidth = 1;
+  localparam logic [31:0] EccCtrlAutoMask = 32'h00000002;
+  localparam int unsigned EccCtrlThresholdLsb = 8;
+  localparam int unsigned EccCtrlThresholdWidth = 4;
+  localparam logic [31:0] EccCtrlThresholdMask = 32'h00000f00;
+  localparam int unsigned EccCtrlThresholdMin = 1;
+  localparam int unsigned EccCtrlThresholdMax = 15;
+
+  // ECC_CMD
+  localparam logic [RegAddrW-1:0] EccCmdAddr = 12'h0c4;
+  localparam logic [31:0] EccCmdReset = 32'h00000000;
+  localparam logic [31:0] EccCmdRdMask = 32'h00000000;
+  localparam logic [31:0] EccCmdWrMask = 32'h0000070f;
+  localparam logic [31:0] EccCmdClrMask = 32'h00000000;
+  localparam int unsigned EccCmdRepairLsb = 0;
+  localparam int unsigned EccCmdRepairWidth = 1;
+  localparam logic [31:0] EccCmdRepairMask = 32'h00000001;
+  localparam int unsigned EccCmdClearLsb = 1;
+  localparam int unsigned EccCmdClearWidth = 1;
+  localparam logic [31:0] EccCmdClearMask = 32'h00000002;
+  localparam int unsigned EccCmdReleaseLsb = 2;
+  localparam int unsigned EccCmdReleaseWidth = 1;
+  localparam logic [31:0] EccCmdReleaseMask = 32'h00000004;
+  localparam int unsigned EccCmdUnblockLsb = 3;
+  localparam int unsigned EccCmdUnblockWidth = 1;
+  localparam logic [31:0] EccCmdUnblockMask = 32'h00000008;
+  localparam int unsigned EccCmdIndexLsb = 8;
+  localparam int unsigned EccCmdIndexWidth = 3;
+  localparam logic [31:0] EccCmdIndexMask = 32'h00000700;
+
+  // ECC_STATUS
+  localparam logic [RegAddrW-1:0] EccStatusAddr = 12'h0c8;
+  localparam logic [31:0] EccStatusReset = 32'h00000000;
+  localparam logic [31:0] EccStatusRdMask = 32'h00000f7f;
+  localparam logic [31:0] EccStatusWrMask = 32'h00000000;
+  localparam logic [31:0] EccStatusClrMask = 32'h00000000;
+  localparam int unsigned EccStatusBusyLsb = 0;
+  localparam int unsigned EccStatusBusyWidth = 1;
+  localparam logic [31:0] EccStatusBusyMask = 32'h00000001;
+  localparam int unsigned EccStatusDueLsb = 1;
+  localparam int unsigned EccStatusDueWidth = 1;
+  localparam logic [31:0] EccStatusDueMask = 32'h00000002;
+  localparam int unsigned EccStatusHeldLsb = 2;
+  localparam int unsigned EccStatusHeldWidth = 1;
+  localparam logic [31:0] EccStatusHeldMask = 32'h00000004;
+  localparam int unsigned EccStatusPendingLsb = 3;
+  localparam int unsigned EccStatusPendingWidth = 1;
+  localparam logic [31:0] EccStatusPendingMask = 32'h00000008;
+  localparam int unsigned EccStatusStepLsb = 4;
+  localparam int unsigned EccStatusStepWidth = 3;
+  localparam logic [31:0] EccStatusStepMask = 32'h00000070;
+  localparam int unsigned EccStatusGroupLsb = 8;
+  localparam int unsigned EccStatusGroupWidth = 4;
+  localparam logic [31:0] EccStatusGroupMask = 32'h00000f00;
+
+  // ECC_COUNT0
+  localparam logic [RegAddrW-1:0] EccCount0Addr = 12'h0cc;
+  localparam logic [31:0] EccCount0Reset = 32'h00000000;
+  localparam logic [31:0] EccCount0RdMask = 32'hffffffff;
+  localparam logic [31:0] EccCount0WrMask = 32'h00000000;
+  localparam logic [31:0] EccCount0ClrMask = 32'h00000000;
+  localparam int unsigned EccCount0TakenLsb = 0;
+  localparam int unsigned EccCount0TakenWidth = 16;
+  localparam logic [31:0] EccCount0TakenMask = 32'h0000ffff;
+  localparam int unsigned EccCount0DroppedLsb = 16;
+  localparam int unsigned EccCount0DroppedWidth = 16;
+  localparam logic [31:0] EccCount0DroppedMask = 32'hffff0000;
+
+  // ECC_COUNT1
+  localparam logic [RegAddrW-1:0] EccCount1Addr = 12'h0d0;
+  localparam logic [31:0] EccCount1Reset = 32'h00000000;
+  localparam logic [31:0] EccCount1RdMask = 32'h00ffffff;
+  localparam logic [31:0] EccCount1WrMask = 32'h00000000;
+  localparam logic [31:0] EccCount1ClrMask = 32'h00000000;
+  localparam int unsigned EccCount1ConfirmedLsb = 0;
+  localparam int unsigned EccCount1ConfirmedWidth = 8;
+  localparam logic [31:0] EccCount1ConfirmedMask = 32'h000000ff;
+  localparam int unsigned EccCount1RepairsLsb = 8;
+  localparam int unsigned EccCount1RepairsWidth = 8;
+  localparam logic [31:0] EccCount1RepairsMask = 32'h0000ff00;
+  localparam int unsigned EccCount1UnrepLsb = 16;
+  localparam int unsigned EccCount1UnrepWidth = 8;
+  localparam logic [31:0] EccCount1UnrepMask = 32'h00ff0000;
+
+  // ECC_SEL
+  localparam logic [RegAddrW-1:0] EccSelAddr = 12'h0d4;
+  localparam logic [31:0] EccSelReset = 32'h00000000;
+  localparam logic [31:0] EccSelRdMask = 32'h00000007;
+  localparam logic [31:0] EccSelWrMask = 32'h00000007;
+  localparam logic [31:0] EccSelClrMask = 32'h00000000;
+  localparam int unsigned EccSelIndexLsb = 0;
+  localparam int unsigned EccSelIndexWidth = 3;
+  localparam logic [31:0] EccSelIndexMask = 32'h00000007;
+
+  // ECC_ENTRY0
+  localparam logic [RegAddrW-1:0] EccEntry0Addr = 12'h0d8;
+  localparam logic [31:0] EccEntry0Reset = 32'h00000000;
+  localparam logic [31:0] EccEntry0RdMask = 32'h003f0f77;
+  localparam logic [31:0] EccEntry0WrMask = 32'h00000000;
+  localparam logic [31:0] EccEntry0ClrMask = 32'h00000000;
+  localparam int unsigned EccEntry0StateLsb = 0;
+  localparam int unsigned EccEntry0StateWidth = 3;
+  localparam logic [31:0] EccEntry0StateMask = 32'h00000007;
+  localparam int unsigned EccEntry0KindLsb = 4;
+  localparam int unsigned EccEntry0KindWidth = 3;
+  localparam logic [31:0] EccEntry0KindMask = 32'h00000070;
+  localparam int unsigned EccEntry0CountLsb = 8;
+  localparam int unsigned EccEntry0CountWidth = 4;
+  localparam logic [31:0] EccEntry0CountMask = 32'h00000f00;
+  localparam int unsigned EccEntry0MemLsb = 16;
+  localparam int unsigned EccEntry0MemWidth = 6;
+  localparam logic [31:0] EccEntry0MemMask = 32'h003f0000;
+
+  // ECC_ENTRY1
+  localparam logic [RegAddrW-1:0] EccEntry1Addr = 12'h0dc;
+  localparam logic [31:0] EccEntry1Reset = 32'h00000000;
+  localparam logic [31:0] EccEntry1RdMask = 32'h00ff07ff;
+  localparam logic [31:0] EccEntry1WrMask = 32'h00000000;
+  localparam logic [31:0] EccEntry1ClrMask = 32'h00000000;
+  localparam int unsigned EccEntry1AddrLsb = 0;
+  localparam int unsigned EccEntry1AddrWidth = 11;
+  localparam logic [31:0] EccEntry1AddrMask = 32'h000007ff;
+  localparam int unsigned EccEntry1BitLsb = 16;
+  localparam int unsigned EccEntry1BitWidth = 8;
+  localparam logic [31:0] EccEntry1BitMask = 32'h00ff0000;
+
+  // ECC_MEM
+  localparam logic [RegAddrW-1:0] EccMemAddr = 12'h0e0;
+  localparam logic [31:0] EccMemReset = 32'h00000000;
+  localparam logic [31:0] EccMemRdMask = 32'h00000007;
+  localparam logic [31:0] EccMemWrMask = 32'h00000000;
+  localparam logic [31:0] EccMemClrMask = 32'h00000000;
+  localparam int unsigned EccMemSparesLsb = 0;
+  localparam int unsigned EccMemSparesWidth = 3;
+  localparam logic [31:0] EccMemSparesMask = 32'h00000007;
+
   localparam logic [RegAddrW-1:0] RegAddrs[NumRegs] = '{
       12'h000,
       12'h004,
@@ -609,7 +773,16 @@ package abr_reg_pkg;
       12'h0a4,
       12'h0a8,
       12'h0b0,
-      12'h0b4
+      12'h0b4,
+      12'h0c0,
+      12'h0c4,
+      12'h0c8,
+      12'h0cc,
+      12'h0d0,
+      12'h0d4,
+      12'h0d8,
+      12'h0dc,
+      12'h0e0
   };
   localparam logic [31:0] RegResets[NumRegs] = '{
       32'hab150100,
@@ -648,11 +821,20 @@ package abr_reg_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000201,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
   localparam logic [31:0] RegRdMasks[NumRegs] = '{
       32'hffffffff,
-      32'h000fff77,
+      32'h000ffff7,
       32'h00000000,
       32'h00000133,
       32'h000000ff,
@@ -673,8 +855,8 @@ package abr_reg_pkg;
       32'h00000000,
       32'h000fffff,
       32'h01ff007f,
-      32'h0000000f,
-      32'h0000000f,
+      32'h000001ff,
+      32'h000001ff,
       32'h0000ffff,
       32'h0000ffff,
       32'h00000000,
@@ -687,7 +869,16 @@ package abr_reg_pkg;
       32'hbfffffff,
       32'h000001ff,
       32'h00000000,
-      32'h0000007f
+      32'h0000007f,
+      32'h00000f03,
+      32'h00000000,
+      32'h00000f7f,
+      32'hffffffff,
+      32'h00ffffff,
+      32'h00000007,
+      32'h003f0f77,
+      32'h00ff07ff,
+      32'h00000007
   };
   localparam logic [31:0] RegWrMasks[NumRegs] = '{
       32'h00000000,
@@ -712,8 +903,8 @@ package abr_reg_pkg;
       32'h000fffff,
       32'h000fffff,
       32'h00000000,
-      32'h0000000f,
-      32'h0000000f,
+      32'h000001ff,
+      32'h000001ff,
       32'h00000000,
       32'h00000000,
       32'h00000001,
@@ -726,6 +917,15 @@ package abr_reg_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000001,
+      32'h00000000,
+      32'h00000f03,
+      32'h0000070f,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000007,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
   localparam logic [31:0] RegClrMasks[NumRegs] = '{
@@ -751,7 +951,16 @@ package abr_reg_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h0000000f,
+      32'h000001ff,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
