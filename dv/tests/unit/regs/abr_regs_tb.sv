@@ -3,6 +3,7 @@ module abr_regs_tb;
   timeunit 1ns; timeprecision 1ps;
   import abr_pkg::*;
   import abr_reg_pkg::*;
+  import abr_ecc_pkg::*;
 
   localparam int unsigned WatchdogCycles = 200000;
 
@@ -13,79 +14,101 @@ module abr_regs_tb;
   always #5 clk = ~clk;
 
   // DUT SIGNALS
-  logic                             psel = 1'b0;
-  logic                             penable = 1'b0;
-  logic                             pwrite = 1'b0;
-  logic            [          11:0] paddr = '0;
-  logic            [          31:0] pwdata = '0;
-  logic            [           3:0] pstrb = '0;
-  logic                             pready;
-  logic            [          31:0] prdata;
-  logic                             pslverr;
-  logic                             pready_min;
-  logic            [          31:0] prdata_min;
-  logic                             pslverr_min;
-  logic                             tap_req = 1'b0;
-  logic                             tap_we = 1'b0;
-  logic            [          11:0] tap_addr = '0;
-  logic            [          31:0] tap_wdata = '0;
-  logic                             tap_done;
-  logic            [          31:0] tap_rdata;
-  logic                             tap_err;
-  logic                             start;
-  logic                             stop;
-  abr_run_cfg_t                     cfg;
-  logic                             swq;
-  logic                             busy = 1'b0;
-  logic                             stopped = 1'b0;
-  logic                             run_done = 1'b0;
-  logic                             unrep = 1'b0;
-  logic            [   NumMems-1:0] done_bits = '0;
-  logic            [   NumMems-1:0] fail_bits = '0;
-  logic            [      MemW-1:0] mem_sel;
-  abr_mem_info_t                    mem_info = '0;
-  logic            [          15:0] analysis_cycles = '0;
-  logic                             uc_we;
-  logic            [UcodeAddrW-1:0] uc_addr;
-  abr_elem_t                        uc_wdata;
-  abr_elem_t                        uc_rdata;
-  abr_bus_req_t                     rep_req;
-  logic                             rep_gnt;
-  logic                             rep_rsp_valid;
-  abr_bus_rsp_t                     rep_rsp;
-  logic                             loaded = 1'b0;
-  logic                             ready = 1'b0;
-  logic                             qreq = 1'b0;
-  logic                             qack = 1'b0;
-  logic            [          15:0] powerup_cycles = '0;
-  logic                             chain_busy = 1'b0;
-  logic                             fuse_busy = 1'b0;
-  logic                             irq;
-  logic                             ist_start;
-  abr_ist_status_t                  ist_status = '0;
-  logic                             dump_start;
-  logic            [      MemW-1:0] dump_index;
-  logic                             dump_pop;
-  abr_dump_rec_t                    dump_head = '0;
-  logic            [DumpLevelW-1:0] dump_level = '0;
-  logic                             dump_busy = 1'b0;
-  logic                             dump_pop_min;
-  logic                             fuse_program;
-  logic            [          15:0] fuse_pulse;
-  logic                             fuse_full = 1'b0;
-  logic                             fuse_retry = 1'b0;
-  logic                             fuse_vfail = 1'b0;
-  logic            [           7:0] fuse_append = '0;
-  logic            [           7:0] fuse_records = '0;
-  logic                             chain_read;
-  logic                             chain_load;
-  logic                             chain_data_rd;
-  logic                             chain_data_wr;
-  logic            [          31:0] chain_wdata;
-  logic            [          31:0] chain_data = '0;
-  logic                             chain_word = 1'b0;
-  logic                             chain_loading = 1'b0;
-  logic                             chain_failed = 1'b0;
+  logic                               psel = 1'b0;
+  logic                               penable = 1'b0;
+  logic                               pwrite = 1'b0;
+  logic            [            11:0] paddr = '0;
+  logic            [            31:0] pwdata = '0;
+  logic            [             3:0] pstrb = '0;
+  logic                               pready;
+  logic            [            31:0] prdata;
+  logic                               pslverr;
+  logic                               pready_min;
+  logic            [            31:0] prdata_min;
+  logic                               pslverr_min;
+  logic                               tap_req = 1'b0;
+  logic                               tap_we = 1'b0;
+  logic            [            11:0] tap_addr = '0;
+  logic            [            31:0] tap_wdata = '0;
+  logic                               tap_done;
+  logic            [            31:0] tap_rdata;
+  logic                               tap_err;
+  logic                               start;
+  logic                               stop;
+  abr_run_cfg_t                       cfg;
+  logic                               swq;
+  logic                               busy = 1'b0;
+  logic                               stopped = 1'b0;
+  logic                               run_done = 1'b0;
+  logic                               unrep = 1'b0;
+  logic            [     NumMems-1:0] done_bits = '0;
+  logic            [     NumMems-1:0] fail_bits = '0;
+  logic            [        MemW-1:0] mem_sel;
+  abr_mem_info_t                      mem_info = '0;
+  logic            [            15:0] analysis_cycles = '0;
+  logic                               uc_we;
+  logic            [  UcodeAddrW-1:0] uc_addr;
+  abr_elem_t                          uc_wdata;
+  abr_elem_t                          uc_rdata;
+  abr_bus_req_t                       rep_req;
+  logic                               rep_gnt;
+  logic                               rep_rsp_valid;
+  abr_bus_rsp_t                       rep_rsp;
+  logic                               loaded = 1'b0;
+  logic                               ready = 1'b0;
+  logic                               qreq = 1'b0;
+  logic                               qack = 1'b0;
+  logic            [            15:0] powerup_cycles = '0;
+  logic                               chain_busy = 1'b0;
+  logic                               fuse_busy = 1'b0;
+  logic                               irq;
+  logic                               ist_start;
+  abr_ist_status_t                    ist_status = '0;
+  logic                               dump_start;
+  logic            [        MemW-1:0] dump_index;
+  logic                               dump_pop;
+  abr_dump_rec_t                      dump_head = '0;
+  logic            [  DumpLevelW-1:0] dump_level = '0;
+  logic                               dump_busy = 1'b0;
+  logic                               dump_pop_min;
+  logic                               fuse_program;
+  logic            [            15:0] fuse_pulse;
+  logic                               fuse_full = 1'b0;
+  logic                               fuse_retry = 1'b0;
+  logic                               fuse_vfail = 1'b0;
+  logic            [             7:0] fuse_append = '0;
+  logic            [             7:0] fuse_records = '0;
+  logic                               chain_read;
+  logic                               chain_load;
+  logic                               chain_data_rd;
+  logic                               chain_data_wr;
+  logic            [            31:0] chain_wdata;
+  logic            [            31:0] chain_data = '0;
+  logic                               chain_word = 1'b0;
+  logic                               chain_loading = 1'b0;
+  logic                               chain_failed = 1'b0;
+  abr_ecc_ctrl_t                      ecc_ctrl;
+  abr_ecc_cmd_t                       ecc_cmd;
+  logic            [   EccIndexW-1:0] ecc_sel;
+  abr_ecc_entry_t                     ecc_entry;
+  logic            [EccMemSpareW-1:0] ecc_mem_spares;
+  abr_ecc_status_t                    ecc_status = '0;
+  abr_ecc_event_t                     ecc_event = '0;
+  logic                               claim;
+  logic                               pready_noecc;
+  logic            [            31:0] prdata_noecc;
+  logic                               pslverr_noecc;
+  abr_ecc_ctrl_t                      ecc_ctrl_noecc;
+  abr_ecc_cmd_t                       ecc_cmd_noecc;
+  logic                               irq_noecc;
+
+  // ECC log readout model: the entry and the spare count follow their selects
+  // combinationally, as the log's readout does.
+  abr_ecc_entry_t                     entry_table          [EccEntries];
+  logic            [EccMemSpareW-1:0] spares_table         [   NumMems];
+
+  assign ecc_entry      = entry_table[ecc_sel];
+  assign ecc_mem_spares = spares_table[mem_sel];
 
   // DEFAULT BUILD
   abr_apb_regs #(
@@ -164,6 +187,14 @@ module abr_regs_tb;
       .chain_word_i     (chain_word),
       .chain_loading_i  (chain_loading),
       .chain_failed_i   (chain_failed),
+      .ecc_ctrl_o       (ecc_ctrl),
+      .ecc_cmd_o        (ecc_cmd),
+      .ecc_sel_o        (ecc_sel),
+      .ecc_entry_i      (ecc_entry),
+      .ecc_mem_spares_i (ecc_mem_spares),
+      .ecc_status_i     (ecc_status),
+      .ecc_event_i      (ecc_event),
+      .claim_o          (claim),
       .irq_o            (irq)
   );
 
@@ -246,7 +277,105 @@ module abr_regs_tb;
       .chain_word_i     (chain_word),
       .chain_loading_i  (chain_loading),
       .chain_failed_i   (chain_failed),
+      .ecc_ctrl_o       (),
+      .ecc_cmd_o        (),
+      .ecc_sel_o        (),
+      .ecc_entry_i      (ecc_entry),
+      .ecc_mem_spares_i (ecc_mem_spares),
+      .ecc_status_i     (ecc_status),
+      .ecc_event_i      (ecc_event),
+      .claim_o          (),
       .irq_o            ()
+  );
+
+  // BUILD WITHOUT THE ECC LOG
+  // Every other option as the default build, every input shared, and no TAP.
+  abr_apb_regs #(
+      .NumLanes   (2),
+      .HasSelftest(1'b1),
+      .HasFuseProg(1'b1),
+      .HasDump    (1'b1),
+      .HasEccLog  (1'b0)
+  ) u_dut_noecc (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pready_o         (pready_noecc),
+      .prdata_o         (prdata_noecc),
+      .pslverr_o        (pslverr_noecc),
+      .tap_req_i        (1'b0),
+      .tap_we_i         (1'b0),
+      .tap_addr_i       ('0),
+      .tap_wdata_i      ('0),
+      .tap_done_o       (),
+      .tap_rdata_o      (),
+      .tap_err_o        (),
+      .start_o          (),
+      .stop_o           (),
+      .cfg_o            (),
+      .swq_o            (),
+      .busy_i           (busy),
+      .stopped_i        (stopped),
+      .run_done_i       (run_done),
+      .unrep_i          (unrep),
+      .done_i           (done_bits),
+      .fail_i           (fail_bits),
+      .mem_sel_o        (),
+      .mem_info_i       (mem_info),
+      .analysis_cycles_i(analysis_cycles),
+      .uc_we_o          (),
+      .uc_addr_o        (),
+      .uc_wdata_o       (),
+      .uc_rdata_i       ('0),
+      .rep_req_o        (),
+      .rep_gnt_i        (rep_gnt),
+      .rep_rsp_valid_i  (rep_rsp_valid),
+      .rep_rsp_i        (rep_rsp),
+      .loaded_i         (loaded),
+      .ready_i          (ready),
+      .qreq_i           (qreq),
+      .qack_i           (qack),
+      .powerup_cycles_i (powerup_cycles),
+      .chain_busy_i     (chain_busy),
+      .fuse_busy_i      (fuse_busy),
+      .ist_start_o      (),
+      .ist_status_i     (ist_status),
+      .dump_start_o     (),
+      .dump_index_o     (),
+      .dump_pop_o       (),
+      .dump_head_i      (dump_head),
+      .dump_level_i     (dump_level),
+      .dump_busy_i      (dump_busy),
+      .fuse_program_o   (),
+      .fuse_pulse_o     (),
+      .fuse_full_i      (fuse_full),
+      .fuse_retry_i     (fuse_retry),
+      .fuse_vfail_i     (fuse_vfail),
+      .fuse_append_i    (fuse_append),
+      .fuse_records_i   (fuse_records),
+      .chain_read_o     (),
+      .chain_load_o     (),
+      .chain_data_rd_o  (),
+      .chain_data_wr_o  (),
+      .chain_wdata_o    (),
+      .chain_data_i     (chain_data),
+      .chain_word_i     (chain_word),
+      .chain_loading_i  (chain_loading),
+      .chain_failed_i   (chain_failed),
+      .ecc_ctrl_o       (ecc_ctrl_noecc),
+      .ecc_cmd_o        (ecc_cmd_noecc),
+      .ecc_sel_o        (),
+      .ecc_entry_i      (ecc_entry),
+      .ecc_mem_spares_i (ecc_mem_spares),
+      .ecc_status_i     (ecc_status),
+      .ecc_event_i      (ecc_event),
+      .claim_o          (),
+      .irq_o            (irq_noecc)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -267,7 +396,7 @@ module abr_regs_tb;
 
   // pready must follow reset exactly, with no wait state out of reset.
   always @(negedge clk) begin
-    if (rst_n !== pready || rst_n !== pready_min) begin
+    if (rst_n !== pready || rst_n !== pready_min || rst_n !== pready_noecc) begin
       fail($sformatf("pready %b with reset %b at cycle %0d", pready, rst_n, cycle));
     end
   end
@@ -320,8 +449,166 @@ module abr_regs_tb;
   end
 
   function automatic int commands_sent();
-    return starts + stops + programs + chain_reads + chain_loads + data_writes;
+    return starts + stops + programs + chain_reads + chain_loads + data_writes + ecc_cmds;
   endfunction
+
+  // ECC REGISTER LAYOUT
+  // Field positions typed in from the software interface table, so the
+  // register table is checked as well.
+  localparam logic [31:0] EccCtrlAtReset = 32'h0000_0201;  // LOG_EN 1, AUTO 0, THRESHOLD 2
+  localparam logic [31:0] FeatureEccBit = 32'h0000_0080;
+  localparam logic [31:0] IrqEccBits = 32'h0000_01f0;
+
+  function automatic logic [31:0] ecc_ctrl_word(input abr_ecc_ctrl_t ctrl);
+    return 32'(ctrl.log_en) | (32'(ctrl.auto_repair) << 1) | (32'(ctrl.threshold) << 8);
+  endfunction
+
+  function automatic logic [31:0] ecc_status_word(input abr_ecc_status_t status);
+    return 32'(status.busy) | (32'(status.due) << 1) | (32'(status.held) << 2) |
+        (32'(status.pending) << 3) | (32'(status.step) << 4) | (32'(status.group) << 8);
+  endfunction
+
+  function automatic logic [31:0] ecc_count0_word(input abr_ecc_status_t status);
+    return 32'(status.taken) | (32'(status.dropped) << 16);
+  endfunction
+
+  function automatic logic [31:0] ecc_count1_word(input abr_ecc_status_t status);
+    return 32'(status.confirmed) | (32'(status.repairs) << 8) | (32'(status.unrep) << 16);
+  endfunction
+
+  function automatic logic [31:0] ecc_entry0_word(input abr_ecc_entry_t entry);
+    return 32'(entry.state) | (32'(entry.slot.kind) << 4) | (32'(entry.slot.count) << 8) |
+        (32'(entry.slot.mem) << 16);
+  endfunction
+
+  function automatic logic [31:0] ecc_entry1_word(input abr_ecc_entry_t entry);
+    return 32'(entry.slot.addr) | (32'(entry.slot.bit_pos) << 16);
+  endfunction
+
+  // IRQ_STATUS bit of each cause of event_o
+  function automatic logic [31:0] ecc_irq_word(input abr_ecc_event_t event_bits);
+    return (32'(event_bits.confirmed) << 4) | (32'(event_bits.full) << 5) |
+        (32'(event_bits.done) << 6) | (32'(event_bits.unrep) << 7) |
+        (32'(event_bits.abandoned) << 8);
+  endfunction
+
+  // Command of a write with one command bit: REPAIR, CLEAR, RELEASE, UNBLOCK
+  function automatic abr_ecc_op_e ecc_op_of(input logic [3:0] bits);
+    case (bits)
+      4'b0001: return EccCmdRepair;
+      4'b0010: return EccCmdClear;
+      4'b0100: return EccCmdRelease;
+      default: return EccCmdUnblock;
+    endcase
+  endfunction
+
+  // ACCESS MONITOR
+  // Sampled in the middle of each cycle: the access served in it, if any.
+  typedef struct {
+    int           cycle;
+    abr_ecc_cmd_t cmd;
+  } ecc_cmd_seen_t;
+
+  ecc_cmd_seen_t        ecc_cmds_seen           [$];
+  int                   ecc_cmds = 0;
+  bit                   claim_start_prev = 1'b0;
+  bit                   claim_rec_busy = 1'b0;
+  int                   claim_cycles            [9];  // by cause, see claim_cause
+  int                   access_cycle = -1;
+  logic                 access_claim;
+  logic                 served;
+  logic                 served_write;
+  logic          [11:0] served_addr;
+  logic          [31:0] served_data;
+  logic                 listed_now;
+  logic                 start_now;
+  logic                 claim_expected;
+
+  // Claim causes: 0 CMD.START, 1 IST_CTRL.START, 2 DUMP_CTRL.START, 3 CHAIN_CTRL,
+  // 4 REP_WR, 5 REP_SEL, 6 FUSE_CTRL.PROGRAM, 7 start pulse, 8 REP_STATUS.BUSY
+  function automatic int claim_cause(input logic [11:0] addr, input logic [31:0] data);
+    if (addr == CmdAddr && data[0]) return 0;
+    if (addr == IstCtrlAddr && data[0]) return 1;
+    if (addr == DumpCtrlAddr && data[0]) return 2;
+    if (addr == ChainCtrlAddr) return 3;
+    if (addr == RepWrAddr) return 4;
+    if (addr == RepSelAddr) return 5;
+    if (addr == FuseCtrlAddr && data[0]) return 6;
+    return -1;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      claim_start_prev = 1'b0;
+      claim_rec_busy   = 1'b0;
+    end else begin
+      served       = 1'b0;
+      served_write = 1'b0;
+      served_addr  = '0;
+      served_data  = '0;
+      if (psel && penable) begin
+        served       = 1'b1;
+        served_write = pwrite && !pslverr;
+        served_addr  = paddr;
+        served_data  = pwdata;
+      end else if (tap_done) begin
+        served       = 1'b1;
+        served_write = tap_we && !tap_err;
+        served_addr  = tap_addr;
+        served_data  = tap_wdata;
+      end
+
+      // ECC_CMD: on the output in the access cycle of an accepted write with a
+      // command bit, and in no other cycle
+      if (ecc_cmd.valid !== (served_write && served_addr == EccCmdAddr &&
+                             served_data[3:0] != 4'h0)) begin
+        fail($sformatf("ecc_cmd_o valid %b at cycle %0d", ecc_cmd.valid, cycle));
+      end
+      if (ecc_cmd.valid) begin
+        if (ecc_cmd.op !== ecc_op_of(served_data[3:0])) begin
+          fail($sformatf("ecc_cmd_o op %0d for write 0x%08x", ecc_cmd.op, served_data));
+        end
+        if ((ecc_cmd.op == EccCmdRelease || ecc_cmd.op == EccCmdUnblock) &&
+            ecc_cmd.index !== served_data[10:8]) begin
+          fail($sformatf("ecc_cmd_o index %0d for write 0x%08x", ecc_cmd.index, served_data));
+        end
+        ecc_cmds_seen.push_back('{cycle: cycle, cmd: ecc_cmd});
+        ecc_cmds++;
+      end
+      if (ecc_cmd_noecc.valid !== 1'b0) fail("build without the log sent an ECC command");
+      if (ecc_ctrl_word(ecc_ctrl_noecc) !== EccCtrlAtReset) begin
+        fail("build without the log changed ecc_ctrl_o");
+      end
+
+      // claim_o: a listed write accepted in this cycle, the cycle after an
+      // accepted start (its unit is busy only from the cycle after the start
+      // pulse), and every cycle with a record in flight
+      listed_now     = served_write && claim_cause(served_addr, served_data) >= 0;
+      start_now      = listed_now && claim_cause(served_addr, served_data) <= 2;
+      claim_expected = listed_now || claim_start_prev || claim_rec_busy;
+      if (claim !== claim_expected) begin
+        fail($sformatf(
+             "claim_o %b at cycle %0d, expected %b (write %b at 0x%03x, start %b, record %b)",
+             claim,
+             cycle,
+             claim_expected,
+             listed_now,
+             served_addr,
+             claim_start_prev,
+             claim_rec_busy
+             ));
+      end
+      if (listed_now) claim_cycles[claim_cause(served_addr, served_data)]++;
+      if (claim_start_prev) claim_cycles[7]++;
+      if (claim_rec_busy) claim_cycles[8]++;
+      claim_start_prev = start_now;
+      if (listed_now && (served_addr == RepWrAddr || served_addr == RepSelAddr)) begin
+        claim_rec_busy = 1'b1;
+      end else if (rep_rsp_valid) begin
+        claim_rec_busy = 1'b0;
+      end
+    end
+  end
 
   // REPAIR BUS MODEL
   // Grants a held request after a random wait, broadcasts it in the next cycle
@@ -385,8 +672,29 @@ module abr_regs_tb;
     penable = 1'b1;
     #3;
     if (pready !== 1'b1) fail($sformatf("pready low in the access phase at 0x%03x", addr));
-    rdata = prdata;
-    err   = pslverr;
+    rdata        = prdata;
+    err          = pslverr;
+    access_cycle = cycle;
+    access_claim = claim;
+    // Without the ECC log, ECC_CTRL and ECC_CMD refuse every write, the other
+    // ECC registers and causes read zero and ECC_CTRL keeps its reset value.
+    if (write && (addr == EccCtrlAddr || addr == EccCmdAddr)) begin
+      if (pslverr_noecc !== 1'b1) begin
+        fail($sformatf("build without the log accepted a write to 0x%03x", addr));
+      end
+    end else if (pslverr_noecc !== pslverr) begin
+      fail($sformatf(
+           "build without the log pslverr %b, default %b at 0x%03x", pslverr_noecc, pslverr, addr));
+    end
+    if (!write) begin
+      if (addr == EccCtrlAddr && prdata_noecc !== EccCtrlAtReset ||
+          addr inside {EccCmdAddr, EccStatusAddr, EccCount0Addr, EccCount1Addr, EccSelAddr,
+                       EccEntry0Addr, EccEntry1Addr, EccMemAddr} && prdata_noecc !== 32'h0 ||
+          addr == FeatureAddr && prdata_noecc !== (prdata & ~FeatureEccBit) ||
+          addr == IrqStatusAddr && (prdata_noecc & IrqEccBits) !== 32'h0) begin
+        fail($sformatf("build without the log reads 0x%08x at 0x%03x", prdata_noecc, addr));
+      end
+    end
     // The minimal build refuses every command to the units it leaves out and
     // reads their status as zero. Everything else answers as the default build.
     if (write && (addr == DumpCtrlAddr || addr == IstCtrlAddr || addr == FuseCtrlAddr)) begin
@@ -466,8 +774,10 @@ module abr_regs_tb;
       waited++;
       if (waited > 1) fail("TAP access not done within one cycle of a clash");
     end
-    rdata = tap_rdata;
-    err   = tap_err;
+    rdata        = tap_rdata;
+    err          = tap_err;
+    access_cycle = cycle;
+    access_claim = claim;
     @(posedge clk);
     #1;
     tap_req = 1'b0;
@@ -482,12 +792,13 @@ module abr_regs_tb;
   // FEATURE values from the interface: lanes, and the self-test, fuse
   // programming and the dump as built.
   function automatic logic [31:0] feature_value(input int unsigned lanes, input bit options);
-    return FeatureReset | (32'(lanes) << FeatureLanesLsb) |
+    return FeatureReset | (32'(lanes) << FeatureLanesLsb) | FeatureEccBit |
         (options ? FeatureSelftestMask | FeatureFuseProgMask | FeatureDumpMask : 32'h0);
   endfunction
 
   function automatic logic [31:0] expected_reset(input int i);
     if (RegAddrs[i] == FeatureAddr) return feature_value(2, 1'b1);
+    if (RegAddrs[i] == EccCtrlAddr) return EccCtrlAtReset;
     return RegResets[i] & RegRdMasks[i];
   endfunction
 
@@ -510,17 +821,21 @@ module abr_regs_tb;
   // a refused program command sets FUSE_STATUS.REFUSED.
   task automatic expect_refused(input logic [11:0] addr, input logic [31:0] data, input string what,
                                 input logic [3:0] strobes = 4'hf);
-    logic         [31:0] prior     [NumRegs];
-    int                  starts0;
-    int                  stops0;
-    int                  ucw0;
-    int                  bus0;
-    int                  ist0;
-    int                  dump0;
-    int                  commands0;
-    abr_run_cfg_t        cfg0;
-    abr_bus_req_t        req0;
+    logic          [         31:0] prior     [NumRegs];
+    int                            starts0;
+    int                            stops0;
+    int                            ucw0;
+    int                            bus0;
+    int                            ist0;
+    int                            dump0;
+    int                            commands0;
+    abr_run_cfg_t                  cfg0;
+    abr_bus_req_t                  req0;
+    abr_ecc_ctrl_t                 ecc_ctrl0;
+    logic          [EccIndexW-1:0] ecc_sel0;
     take_snapshot(prior);
+    ecc_ctrl0 = ecc_ctrl;
+    ecc_sel0  = ecc_sel;
     starts0   = starts;
     stops0    = stops;
     ist0      = ist_starts;
@@ -539,6 +854,9 @@ module abr_regs_tb;
     if (uc_writes != ucw0) fail({what, ": refused write reached the microcode store"});
     if (bus_seen.size() != bus0 || rep_req !== req0) fail({what, ": refused write sent a record"});
     if (cfg !== cfg0) fail({what, ": refused write changed the run settings"});
+    if (ecc_ctrl !== ecc_ctrl0 || ecc_sel !== ecc_sel0) begin
+      fail({what, ": refused write changed an ECC log output"});
+    end
     if (addr == FuseCtrlAddr && data[FuseCtrlProgramLsb]) begin
       prior[reg_index(FuseStatusAddr)] |= FuseStatusRefusedMask;
     end
@@ -599,7 +917,10 @@ module abr_regs_tb;
       fail("run settings at reset differ from the register table");
     end
     if (start || stop || swq || rep_req.valid || irq || uc_we || mem_sel != 0 || ist_start ||
-        dump_start || dump_pop || dump_index != 0) begin
+        dump_start || dump_pop || dump_index != 0 || ecc_cmd.valid || ecc_sel != 0 || claim ||
+        ecc_ctrl_word(
+            ecc_ctrl
+        ) !== EccCtrlAtReset || irq_noecc) begin
       fail("an output is active at reset");
     end
   endtask
@@ -670,6 +991,7 @@ module abr_regs_tb;
     expect_read(FuseCtrlAddr, 32'h0, "FUSE_CTRL");
     expect_read(ChainCtrlAddr, 32'h0, "CHAIN_CTRL");
     expect_read(IstCtrlAddr, 32'h0, "IST_CTRL");
+    expect_read(EccCmdAddr, 32'h0, "ECC_CMD");
 
     // Read-only registers refuse every write and keep their value
     for (int i = 0; i < NumRegs; i++) begin
@@ -1491,9 +1813,599 @@ module abr_regs_tb;
     if (err || data !== 32'd21) fail("TAP read after a first-cycle write");
   endtask
 
+  // ECC LOG TESTS
+  task automatic pulse_event(input abr_ecc_event_t bits);
+    @(posedge clk);
+    #1;
+    ecc_event = bits;
+    @(posedge clk);
+    #1;
+    ecc_event = '0;
+  endtask
+
+  // ECC_CTRL and ECC_SEL settings, the THRESHOLD refusal and the output timing
+  task automatic test_ecc_fields();
+    abr_ecc_ctrl_t        ctrl;
+    abr_ecc_ctrl_t        prior;
+    logic          [31:0] data;
+    logic                 err;
+
+    // Reset values of the interface table
+    expect_read(EccCtrlAddr, EccCtrlAtReset, "ECC_CTRL at reset");
+    if (ecc_ctrl.log_en !== 1'b1 || ecc_ctrl.auto_repair !== 1'b0 || ecc_ctrl.threshold !== 4'd2) begin
+      fail("ecc_ctrl_o at reset");
+    end
+    expect_read(EccSelAddr, 32'h0, "ECC_SEL at reset");
+
+    // Every threshold, with random enables and every unmapped bit set
+    for (int threshold = 1; threshold < 16; threshold++) begin
+      ctrl = '{log_en: 1'($urandom), auto_repair: 1'($urandom), threshold: 4'(threshold)};
+      apb_write(EccCtrlAddr, ecc_ctrl_word(ctrl) | 32'hffff_f0fc);
+      expect_read(EccCtrlAddr, ecc_ctrl_word(ctrl), "ECC_CTRL");
+      if (ecc_ctrl !== ctrl) fail($sformatf("ecc_ctrl_o for threshold %0d", threshold));
+    end
+    for (int bits = 0; bits < 4; bits++) begin
+      ctrl = '{log_en: bits[0], auto_repair: bits[1], threshold: 4'd7};
+      apb_write(EccCtrlAddr, ecc_ctrl_word(ctrl));
+      expect_read(EccCtrlAddr, ecc_ctrl_word(ctrl), "ECC_CTRL LOG_EN and AUTO");
+      if (ecc_ctrl !== ctrl) fail($sformatf("ecc_ctrl_o for LOG_EN and AUTO %02b", bits[1:0]));
+    end
+
+    // THRESHOLD 0 is refused whatever the other bits hold
+    expect_refused(EccCtrlAddr, 32'h0000_0000, "ECC_CTRL.THRESHOLD 0");
+    expect_refused(EccCtrlAddr, 32'h0000_0003, "ECC_CTRL.THRESHOLD 0 with LOG_EN and AUTO");
+    expect_refused(EccCtrlAddr, 32'hffff_f0ff, "ECC_CTRL.THRESHOLD 0 with every other bit set");
+    expect_refused(EccCtrlAddr, 32'h0000_0f03, "ECC_CTRL with a strobe cleared", 4'h7);
+
+    // The new value is on ecc_ctrl_o from the edge that ends the access phase
+    prior = ecc_ctrl;
+    ctrl  = '{log_en: ~prior.log_en, auto_repair: ~prior.auto_repair, threshold: 4'd9};
+    fork
+      apb_write(EccCtrlAddr, ecc_ctrl_word(ctrl));
+      begin
+        do @(negedge clk); while (!(psel && penable));
+        if (ecc_ctrl !== prior) fail("ecc_ctrl_o changed before the access phase ended");
+        @(negedge clk);
+        if (ecc_ctrl !== ctrl) fail("ecc_ctrl_o not changed in the cycle after the access phase");
+      end
+    join
+    prior = ecc_ctrl;
+    ctrl  = '{log_en: 1'b1, auto_repair: 1'b0, threshold: 4'd15};
+    fork
+      begin
+        tap_access(1'b1, EccCtrlAddr, ecc_ctrl_word(ctrl), data, err);
+        if (err) fail("TAP write of ECC_CTRL refused");
+      end
+      begin
+        do @(negedge clk); while (!tap_done);
+        if (ecc_ctrl !== prior) fail("ecc_ctrl_o changed before the TAP access ended");
+        @(negedge clk);
+        if (ecc_ctrl !== ctrl) fail("ecc_ctrl_o not changed in the cycle after the TAP access");
+      end
+    join
+
+    // Accepted whatever the run, the handshake or a run-time repair does
+    busy   = 1'b1;
+    loaded = 1'b0;
+    ready  = 1'b1;
+    ctrl   = '{log_en: 1'b0, auto_repair: 1'b1, threshold: 4'd1};
+    apb_write(EccCtrlAddr, ecc_ctrl_word(ctrl));
+    expect_read(EccCtrlAddr, ecc_ctrl_word(ctrl), "ECC_CTRL written while busy");
+    set_open();
+
+    // ECC_SEL takes every index and ignores the unmapped bits
+    for (int index = 0; index < 8; index++) begin
+      apb_write(EccSelAddr, 32'(index) | 32'hffff_fff8);
+      expect_read(EccSelAddr, 32'(index), "ECC_SEL");
+      if (ecc_sel !== 3'(index)) fail($sformatf("ecc_sel_o %0d for index %0d", ecc_sel, index));
+    end
+
+    // ECC_CMD reads zero after a write
+    apb_write(EccCmdAddr, 32'h0000_0704);
+    expect_read(EccCmdAddr, 32'h0, "ECC_CMD after a write");
+
+    // A core reset restores the settings
+    reset_dut();
+    expect_read(EccCtrlAddr, EccCtrlAtReset, "ECC_CTRL after a reset");
+    expect_read(EccSelAddr, 32'h0, "ECC_SEL after a reset");
+    if (ecc_ctrl_word(ecc_ctrl) !== EccCtrlAtReset || ecc_sel !== '0) begin
+      fail("ECC log outputs after a reset");
+    end
+  endtask
+
+  // ECC_CMD encodings on ecc_cmd_o, their timing and the refusals
+  task automatic test_ecc_cmd();
+    abr_ecc_op_e          ops      [4] = '{EccCmdRepair, EccCmdClear, EccCmdRelease, EccCmdUnblock};
+    ecc_cmd_seen_t        seen;
+    ecc_cmd_seen_t        second;
+    logic          [31:0] data;
+    logic          [31:0] apb_data;
+    logic                 err;
+    logic                 apb_err;
+    int                   count;
+    set_open();
+
+    // Each command with each index, every unmapped bit set
+    for (int command = 0; command < 4; command++) begin
+      for (int index = 0; index < 8; index++) begin
+        ecc_cmds_seen.delete();
+        apb_write(EccCmdAddr, (32'd1 << command) | (32'(index) << 8) | 32'hffff_f8f0);
+        if (ecc_cmds_seen.size() != 1) begin
+          fail($sformatf("%0d ECC commands for command bit %0d", ecc_cmds_seen.size(), command));
+        end
+        seen = ecc_cmds_seen.pop_front();
+        if (seen.cycle != access_cycle) begin
+          fail($sformatf(
+               "ECC command in cycle %0d, access phase in cycle %0d", seen.cycle, access_cycle));
+        end
+        if (seen.cmd.op !== ops[command]) begin
+          fail($sformatf("command bit %0d sent as op %0d", command, seen.cmd.op));
+        end
+        if (command >= 2 && seen.cmd.index !== 3'(index)) begin
+          fail($sformatf(
+               "command bit %0d sent with index %0d, written %0d", command, seen.cmd.index, index));
+        end
+      end
+    end
+
+    // No command bit: accepted and nothing sent
+    count = ecc_cmds;
+    apb_write(EccCmdAddr, 32'h0000_0700);
+    apb_write(EccCmdAddr, 32'hffff_fff0);
+    repeat (2) @(posedge clk);
+    if (ecc_cmds != count) fail("ECC_CMD write without a command bit sent a command");
+
+    // Two or more command bits, or a strobe cleared: refused
+    for (int bits = 0; bits < 16; bits++) begin
+      if ($countones(bits) > 1) begin
+        expect_refused(EccCmdAddr, 32'(bits) | 32'h0000_0300, $sformatf(
+                       "ECC_CMD with command bits %04b", bits[3:0]));
+      end
+    end
+    for (int strobes = 0; strobes < 15; strobes++) begin
+      expect_refused(EccCmdAddr, 32'h0000_0001, "ECC_CMD.REPAIR with a strobe cleared",
+                     4'(strobes));
+    end
+    if (ecc_cmds != count) fail("refused ECC_CMD write sent a command");
+
+    // Never refused during a run-time repair or with the access closed
+    busy  = 1'b1;
+    ready = 1'b1;
+    qreq  = 1'b1;
+    qack  = 1'b1;
+    for (int command = 0; command < 4; command++)
+      apb_write(EccCmdAddr, 32'h0000_0500 | (32'd1 << command));
+    loaded = 1'b0;
+    qreq   = 1'b0;
+    for (int command = 0; command < 4; command++)
+      apb_write(EccCmdAddr, 32'h0000_0200 | (32'd1 << command));
+    repeat (2) @(posedge clk);
+    if (ecc_cmds != count + 8) fail("ECC_CMD refused while busy or closed");
+    set_open();
+
+    // Over the TAP, in the cycle that serves it
+    ecc_cmds_seen.delete();
+    tap_access(1'b1, EccCmdAddr, 32'h0000_0604, data, err);
+    if (err) fail("TAP ECC_CMD.RELEASE refused");
+    if (ecc_cmds_seen.size() != 1) fail("TAP ECC_CMD.RELEASE not sent once");
+    seen = ecc_cmds_seen.pop_front();
+    if (seen.cycle != access_cycle || seen.cmd.op !== EccCmdRelease || seen.cmd.index !== 3'd6) begin
+      fail("TAP ECC_CMD.RELEASE sent in another cycle or with another command");
+    end
+    tap_access(1'b1, EccCmdAddr, 32'h0000_0003, data, err);
+    if (!err) fail("TAP ECC_CMD with two command bits accepted");
+    if (ecc_cmds_seen.size() != 0) fail("refused TAP ECC_CMD sent a command");
+
+    // APB and TAP in one cycle: two commands in consecutive cycles, APB first
+    clash(1'b1, EccCmdAddr, 32'h0000_0208, 1'b1, EccCmdAddr, 32'h0000_0102, apb_data, apb_err, data,
+          err);
+    if (apb_err || err) fail("ECC_CMD clash refused");
+    if (ecc_cmds_seen.size() != 2)
+      fail($sformatf("%0d commands from a clash", ecc_cmds_seen.size()));
+    seen   = ecc_cmds_seen.pop_front();
+    second = ecc_cmds_seen.pop_front();
+    if (seen.cmd.op !== EccCmdUnblock || seen.cmd.index !== 3'd2 ||
+        second.cmd.op !== EccCmdClear || second.cycle != seen.cycle + 1) begin
+      fail("ECC_CMD clash order or timing");
+    end
+    expect_read(EccCmdAddr, 32'h0, "ECC_CMD reads zero");
+  endtask
+
+  // Entry, spare count, status and counts from the log's outputs
+  task automatic test_ecc_readout();
+    abr_ecc_entry_t        entry;
+    logic           [31:0] data;
+    logic                  err;
+    int                    index;
+    int                    mem;
+
+    // A table of random entries, one with every bit set
+    for (int i = 0; i < EccEntries; i++) begin
+      entry           = abr_ecc_entry_t'({$urandom, $urandom});
+      entry.state     = abr_ecc_state_e'($urandom_range(1, 5));
+      entry.slot.kind = abr_ecc_kind_e'($urandom_range(0, 5));
+      entry.slot.mem  = MemW'($urandom_range(0, NumMems - 1));
+      entry_table[i]  = entry;
+    end
+    entry_table[5] = '1;
+
+    // Each index over APB in ascending order, then over the TAP in descending order
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < EccEntries; i++) begin
+        index = round == 0 ? i : EccEntries - 1 - i;
+        apb_write(EccSelAddr, 32'(index));
+        if (round == 0) begin
+          expect_read(EccEntry0Addr, ecc_entry0_word(entry_table[index]), "ECC_ENTRY0");
+          expect_read(EccEntry1Addr, ecc_entry1_word(entry_table[index]), "ECC_ENTRY1");
+        end else begin
+          tap_access(1'b0, EccEntry0Addr, '0, data, err);
+          if (err || data !== ecc_entry0_word(entry_table[index])) begin
+            fail($sformatf("TAP ECC_ENTRY0 0x%08x of entry %0d", data, index));
+          end
+          tap_access(1'b0, EccEntry1Addr, '0, data, err);
+          if (err || data !== ecc_entry1_word(entry_table[index])) begin
+            fail($sformatf("TAP ECC_ENTRY1 0x%08x of entry %0d", data, index));
+          end
+        end
+      end
+    end
+
+    // The readout follows the entry without a new select
+    entry_table[index] = '0;
+    expect_read(EccEntry0Addr, 32'h0, "ECC_ENTRY0 of an entry freed under the select");
+    expect_read(EccEntry1Addr, 32'h0, "ECC_ENTRY1 of an entry freed under the select");
+
+    // Spares of the memory at MEM_SEL
+    for (int i = 0; i < NumMems; i++) spares_table[i] = EccMemSpareW'($urandom);
+    spares_table[0]  = 3'd7;
+    spares_table[47] = 3'd5;
+    for (int i = 0; i < 12; i++) begin
+      mem = i == 0 ? 0 : i == 1 ? 47 : $urandom_range(0, NumMems - 1);
+      apb_write(MemSelAddr, 32'(mem));
+      expect_read(EccMemAddr, 32'(spares_table[mem]), $sformatf("ECC_MEM of memory %0d", mem));
+    end
+
+    // Status and counts, random and with every bit set
+    for (int i = 0; i < 21; i++) begin
+      ecc_status = abr_ecc_status_t'({$urandom, $urandom, $urandom, $urandom});
+      if (i < 20) begin
+        ecc_status.step  = abr_ecc_step_e'($urandom_range(0, 5));
+        ecc_status.group = GroupW'($urandom_range(0, NumGroups - 1));
+      end else begin
+        ecc_status = '1;
+      end
+      expect_read(EccStatusAddr, ecc_status_word(ecc_status), "ECC_STATUS");
+      expect_read(EccCount0Addr, ecc_count0_word(ecc_status), "ECC_COUNT0");
+      tap_access(1'b0, EccCount1Addr, '0, data, err);
+      if (err || data !== ecc_count1_word(ecc_status)) begin
+        fail($sformatf("TAP ECC_COUNT1 0x%08x", data));
+      end
+    end
+    ecc_status = '0;
+    for (int i = 0; i < EccEntries; i++) entry_table[i] = '0;
+    for (int i = 0; i < NumMems; i++) spares_table[i] = '0;
+  endtask
+
+
+  // The five ECC causes, their enables and their timing against event_o
+  task automatic test_ecc_irq();
+    abr_ecc_event_t        one;
+    logic           [31:0] bit_mask;
+    logic           [31:0] data;
+    apb_write(IrqEnableAddr, 32'h0);
+    apb_write(IrqStatusAddr, 32'hffff_ffff);
+    expect_read(IrqStatusAddr, 32'h0, "IRQ_STATUS cleared");
+
+    // IRQ_ENABLE.EN is bits 8:0
+    apb_write(IrqEnableAddr, 32'hffff_ffff);
+    expect_read(IrqEnableAddr, 32'h0000_01ff, "IRQ_ENABLE with every bit written");
+    apb_write(IrqEnableAddr, 32'h0);
+
+    // Each cause alone at its bit, then its enable alone
+    for (int cause = 0; cause < 5; cause++) begin
+      one = '0;
+      case (cause)
+        0: one.confirmed = 1'b1;
+        1: one.full = 1'b1;
+        2: one.done = 1'b1;
+        3: one.unrep = 1'b1;
+        default: one.abandoned = 1'b1;
+      endcase
+      bit_mask = 32'd1 << (4 + cause);
+      pulse_event(one);
+      expect_read(IrqStatusAddr, bit_mask, $sformatf("IRQ_STATUS after ECC cause %0d", cause));
+      if (irq) fail($sformatf("interrupt with ECC cause %0d disabled", cause));
+      apb_write(IrqEnableAddr, bit_mask);
+      if (!irq) fail($sformatf("no interrupt with ECC cause %0d enabled", cause));
+      apb_write(IrqEnableAddr, 32'h0000_01ff & ~bit_mask);
+      if (irq) fail($sformatf("interrupt with every enable but ECC cause %0d", cause));
+      apb_write(IrqStatusAddr, bit_mask);
+      expect_read(IrqStatusAddr, 32'h0, $sformatf("ECC cause %0d cleared", cause));
+      apb_write(IrqEnableAddr, 32'h0);
+    end
+
+    // The cause is set at the edge that ends the event's cycle: a read whose
+    // access phase is that cycle does not see it, a read one cycle later does
+    fork
+      begin
+        apb_read(IrqStatusAddr, data);
+        if (data !== 32'h0) fail("ECC_DONE seen in the cycle of its event");
+      end
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #1;
+        ecc_event.done = 1'b1;
+        @(posedge clk);
+        #1;
+        ecc_event.done = 1'b0;
+      end
+    join
+    apb_write(IrqStatusAddr, 32'h0000_01f0);
+    fork
+      begin
+        apb_read(IrqStatusAddr, data);
+        if (data !== 32'h0000_0040) fail("ECC_DONE not seen in the cycle after its event");
+      end
+      begin
+        @(posedge clk);
+        #1;
+        ecc_event.done = 1'b1;
+        @(posedge clk);
+        #1;
+        ecc_event.done = 1'b0;
+      end
+    join
+
+    // A cause arriving in the cycle of its clear stays set
+    fork
+      apb_write(IrqStatusAddr, 32'h0000_0040);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #1;
+        ecc_event.done = 1'b1;
+        @(posedge clk);
+        #1;
+        ecc_event.done = 1'b0;
+      end
+    join
+    expect_read(IrqStatusAddr, 32'h0000_0040, "ECC_DONE set in the cycle of its clear");
+    apb_write(IrqStatusAddr, 32'h0000_0040);
+
+    // Every cause at once, beside a run cause; rw1c clears only what is written
+    ecc_event = '1;
+    pulse(run_done);
+    ecc_event = '0;
+    expect_read(IrqStatusAddr, 32'h0000_01f1, "every ECC cause and DONE");
+    apb_write(IrqEnableAddr, 32'h0000_01ff);
+    if (!irq || !irq_noecc) fail("interrupt missing with every cause enabled");
+    apb_write(IrqStatusAddr, 32'h0000_0001);
+    expect_read(IrqStatusAddr, 32'h0000_01f0, "ECC causes after DONE cleared");
+    if (!irq) fail("interrupt missing with the ECC causes set");
+    if (irq_noecc) fail("interrupt from ECC causes in the build without the log");
+    apb_write(IrqStatusAddr, 32'h0000_00a0);
+    expect_read(IrqStatusAddr, 32'h0000_0150, "ECC_FULL and ECC_UNREP cleared");
+    apb_write(IrqStatusAddr, 32'h0000_01f0);
+    if (irq) fail("interrupt after every cause was cleared");
+    apb_write(IrqEnableAddr, 32'h0);
+  endtask
+
+  // The build without the ECC log, with every log input driven. The access
+  // tasks compare each read and each refusal of that build.
+  task automatic test_ecc_off();
+    logic [31:0] data;
+    for (int i = 0; i < EccEntries; i++)
+      entry_table[i] = abr_ecc_entry_t'({$urandom, $urandom}) | 1;
+    for (int i = 0; i < NumMems; i++) spares_table[i] = 3'd6;
+    ecc_status = '1;
+    set_open();
+
+    // Reads: the default build shows the inputs, the other build zero
+    for (int i = 0; i < EccEntries; i++) begin
+      apb_write(EccSelAddr, 32'(i));
+      apb_read(EccEntry0Addr, data);
+      if (data == 32'h0) fail("default build ECC_ENTRY0 zero with a live entry");
+      apb_read(EccEntry1Addr, data);
+    end
+    apb_read(EccStatusAddr, data);
+    if (data == 32'h0) fail("default build ECC_STATUS zero");
+    apb_read(EccCount0Addr, data);
+    apb_read(EccCount1Addr, data);
+    apb_read(EccMemAddr, data);
+    if (data != 32'h6) fail("default build ECC_MEM");
+    apb_read(EccSelAddr, data);
+    apb_read(EccCtrlAddr, data);
+    apb_read(EccCmdAddr, data);
+    apb_read(FeatureAddr, data);
+    if ((data & FeatureEccBit) == 0) fail("default build FEATURE.ECC zero");
+
+    // ECC_CTRL and ECC_CMD refuse every write, the default build takes them
+    for (int threshold = 1; threshold < 16; threshold++) begin
+      apb_write(EccCtrlAddr, (32'(threshold) << 8) | 32'(threshold[1:0]));
+    end
+    for (int command = 0; command < 4; command++) apb_write(EccCmdAddr, 32'd1 << command);
+    apb_write(EccCmdAddr, 32'h0);
+    apb_write(EccCtrlAddr, EccCtrlAtReset);
+
+    // Causes: never set, never an interrupt
+    apb_write(IrqStatusAddr, 32'hffff_ffff);
+    apb_write(IrqEnableAddr, 32'h0000_01f0);
+    ecc_event = '1;
+    repeat (3) @(posedge clk);
+    #1;
+    ecc_event = '0;
+    apb_read(IrqStatusAddr, data);
+    if (data !== 32'h0000_01f0) fail("default build missed the ECC causes");
+    if (irq_noecc !== 1'b0) fail("interrupt in the build without the log");
+    apb_write(IrqStatusAddr, 32'h0000_01f0);
+    apb_write(IrqEnableAddr, 32'h0);
+
+    for (int i = 0; i < EccEntries; i++) entry_table[i] = '0;
+    for (int i = 0; i < NumMems; i++) spares_table[i] = '0;
+    ecc_status = '0;
+  endtask
+
+  // claim_o for each listed write, for a start pulse and for a record in
+  // flight. The access monitor checks it in every cycle of every test.
+  task automatic test_claim();
+    int          claims_before[9];
+    logic [31:0] data;
+    logic        err;
+    claims_before = claim_cycles;
+    set_open();
+
+    // Each listed write, accepted, over APB
+    apb_write(CmdAddr, CmdStartMask);
+    if (!access_claim) fail("claim_o low in the access cycle of CMD.START");
+    #3;
+    if (!claim) fail("claim_o low in the cycle of the start pulse");
+    apb_write(IstCtrlAddr, IstCtrlStartMask);
+    if (!access_claim) fail("claim_o low in the access cycle of IST_CTRL.START");
+    apb_write(DumpCtrlAddr, 32'h0000_0501);
+    if (!access_claim) fail("claim_o low in the access cycle of DUMP_CTRL.START");
+    apb_write(ChainCtrlAddr, ChainCtrlReadMask);
+    if (!access_claim) fail("claim_o low in the access cycle of CHAIN_CTRL.READ");
+    #3;
+    if (claim) fail("claim_o high in the cycle after CHAIN_CTRL.READ");
+    apb_write(ChainCtrlAddr, ChainCtrlLoadMask);
+    if (!access_claim) fail("claim_o low in the access cycle of CHAIN_CTRL.LOAD");
+    apb_write(ChainCtrlAddr, 32'h0);
+    if (!access_claim) fail("claim_o low in the access cycle of a CHAIN_CTRL write");
+    apb_write(RepWrAddr, 32'h0_1005);
+    if (!access_claim) fail("claim_o low in the access cycle of REP_WR");
+    wait_record_done();
+    apb_write(RepSelAddr, 32'h0_1005);
+    if (!access_claim) fail("claim_o low in the access cycle of REP_SEL");
+    wait_record_done();
+    apb_write(FuseCtrlAddr, FuseCtrlProgramMask);
+    if (!access_claim) fail("claim_o low in the access cycle of FUSE_CTRL.PROGRAM");
+    #3;
+    if (claim) fail("claim_o high in the cycle after FUSE_CTRL.PROGRAM");
+
+    // Over the TAP
+    tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
+    if (err || !access_claim) fail("TAP CMD.START refused or not claimed");
+    tap_access(1'b1, FuseCtrlAddr, FuseCtrlProgramMask, data, err);
+    if (err || !access_claim) fail("TAP FUSE_CTRL.PROGRAM refused or not claimed");
+
+    // Other writes and reads claim nothing
+    apb_write(BudgetAddr, 32'd5);
+    if (access_claim) fail("claim_o with a BUDGET write");
+    apb_write(CmdAddr, CmdStopMask);
+    if (access_claim) fail("claim_o with CMD.STOP");
+    apb_write(CmdAddr, 32'h0);
+    if (access_claim) fail("claim_o with a CMD write without START");
+    apb_write(IstCtrlAddr, 32'h0);
+    if (access_claim) fail("claim_o with an IST_CTRL write without START");
+    apb_write(DumpCtrlAddr, 32'h0000_0300);
+    if (access_claim) fail("claim_o with a DUMP_CTRL write without START");
+    apb_write(FuseCtrlAddr, 32'h0);
+    if (access_claim) fail("claim_o with a FUSE_CTRL write without PROGRAM");
+    apb_write(EccCmdAddr, 32'h1);
+    if (access_claim) fail("claim_o with ECC_CMD.REPAIR");
+    apb_write(EccCtrlAddr, 32'h0000_0303);
+    if (access_claim) fail("claim_o with an ECC_CTRL write");
+    apb_write(UcDataAddr, 32'h0000_2001);
+    if (access_claim) fail("claim_o with a UC_DATA write");
+    apb_read(RepWrAddr, data);
+    if (access_claim) fail("claim_o with a REP_WR read");
+    apb_read(ChainCtrlAddr, data);
+    if (access_claim) fail("claim_o with a CHAIN_CTRL read");
+
+    // Refused listed writes claim nothing
+    busy = 1'b1;
+    expect_refused(CmdAddr, CmdStartMask, "CMD.START while busy");
+    if (access_claim) fail("claim_o with a refused CMD.START");
+    expect_refused(RepWrAddr, 32'h0_1005, "REP_WR while busy");
+    if (access_claim) fail("claim_o with a refused REP_WR");
+    expect_refused(ChainCtrlAddr, ChainCtrlLoadMask, "CHAIN_CTRL.LOAD while busy");
+    if (access_claim) fail("claim_o with a refused CHAIN_CTRL");
+    expect_refused(FuseCtrlAddr, FuseCtrlProgramMask, "FUSE_CTRL.PROGRAM while busy");
+    if (access_claim) fail("claim_o with a refused FUSE_CTRL.PROGRAM");
+    set_open();
+
+    // A record in flight claims until its answer
+    bus_enable = 1'b0;
+    apb_write(RepSelAddr, 32'h0_2005);
+    repeat (10) begin
+      @(negedge clk);
+      if (!claim) fail("claim_o low with a record in flight");
+    end
+    apb_read(RepStatusAddr, data);
+    if (!data[0] || !access_claim) fail("REP_STATUS.BUSY read without claim_o");
+    bus_enable = 1'b1;
+    wait_record_done();
+    apb_read(RepStatusAddr, data);
+    if (data[0] || access_claim) fail("claim_o with REP_STATUS.BUSY low");
+
+    // Every cause seen
+    for (int cause = 0; cause < 9; cause++) begin
+      if (claim_cycles[cause] == claims_before[cause])
+        fail($sformatf("claim cause %0d never seen", cause));
+    end
+  endtask
+
+  // A run-time repair in progress holds STATUS.BUSY (the top ORs the log's busy
+  // into busy_i): the start commands, record writes, chain, program and
+  // microcode writes are refused, the ECC commands and CMD.STOP are taken.
+  task automatic test_ecc_busy();
+    logic [31:0] data;
+    logic        err;
+    int          prior;
+    set_open();
+    ready = 1'b1;
+    qreq  = 1'b1;
+    qack  = 1'b1;
+    expect_read(
+        StatusAddr,
+        StatusLoadedMask | StatusReadyMask | StatusQreqMask | StatusQackMask | StatusOpenMask,
+        "STATUS quiesced before the repair");
+    busy = 1'b1;
+    expect_read(
+        StatusAddr,
+        StatusBusyMask | StatusLoadedMask | StatusReadyMask | StatusQreqMask | StatusQackMask,
+        "STATUS during a run-time repair");
+    expect_refused(CmdAddr, CmdStartMask, "CMD.START during a run-time repair");
+    expect_refused(IstCtrlAddr, IstCtrlStartMask, "IST_CTRL.START during a run-time repair");
+    expect_refused(DumpCtrlAddr, 32'h0000_0101, "DUMP_CTRL.START during a run-time repair");
+    expect_refused(ChainCtrlAddr, ChainCtrlReadMask, "CHAIN_CTRL.READ during a run-time repair");
+    expect_refused(ChainCtrlAddr, ChainCtrlLoadMask, "CHAIN_CTRL.LOAD during a run-time repair");
+    expect_refused(RepWrAddr, 32'h0_1005, "REP_WR during a run-time repair");
+    expect_refused(RepSelAddr, 32'h0_1005, "REP_SEL during a run-time repair");
+    expect_refused(UcDataAddr, 32'h0000_2001, "UC_DATA during a run-time repair");
+    expect_refused(FuseCtrlAddr, FuseCtrlProgramMask, "FUSE_CTRL.PROGRAM during a run-time repair");
+    expect_read(FuseStatusAddr, FuseStatusRefusedMask,
+                "FUSE_STATUS.REFUSED after the refused program");
+    tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
+    if (!err) fail("TAP CMD.START accepted during a run-time repair");
+    tap_access(1'b1, RepWrAddr, 32'h0_1005, data, err);
+    if (!err) fail("TAP REP_WR accepted during a run-time repair");
+
+    // ECC commands and settings, and the stop, are taken
+    prior = ecc_cmds;
+    apb_write(EccCmdAddr, 32'h0000_0001);
+    apb_write(EccCmdAddr, 32'h0000_0302);
+    apb_write(EccCtrlAddr, 32'h0000_0401);
+    apb_write(EccSelAddr, 32'h4);
+    if (ecc_cmds != prior + 2) fail("ECC commands not sent during a run-time repair");
+    prior = stops;
+    apb_write(CmdAddr, CmdStopMask);
+    repeat (2) @(posedge clk);
+    if (stops != prior + 1) fail("CMD.STOP not passed on during a run-time repair");
+
+    // After the repair the program command is taken and clears the flag
+    busy = 1'b0;
+    apb_write(FuseCtrlAddr, FuseCtrlProgramMask);
+    expect_read(FuseStatusAddr, 32'h0, "FUSE_STATUS after an accepted program");
+    set_open();
+  endtask
+
   // SEQUENCE
   initial begin
     for (int i = 0; i < UcodeProgDepth; i++) uc_store[i] = '0;
+    for (int i = 0; i < EccEntries; i++) entry_table[i] = '0;
+    for (int i = 0; i < NumMems; i++) spares_table[i] = '0;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "none";
       fail("no +TEST given");
@@ -1513,6 +2425,13 @@ module abr_regs_tb;
       "regs_first_cycle": test_first_cycle();
       "regs_ist_start": test_ist_start();
       "regs_dump": test_dump();
+      "regs_ecc_fields": test_ecc_fields();
+      "regs_ecc_cmd": test_ecc_cmd();
+      "regs_ecc_readout": test_ecc_readout();
+      "regs_ecc_irq": test_ecc_irq();
+      "regs_ecc_off": test_ecc_off();
+      "regs_ecc_busy": test_ecc_busy();
+      "regs_claim": test_claim();
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
