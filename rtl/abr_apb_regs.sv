@@ -119,6 +119,9 @@ module abr_apb_regs
   localparam int unsigned NumCauses = IrqEnableEnWidth;
   localparam int unsigned NumEccCauses = $bits(abr_ecc_event_t);
   localparam int unsigned EccCmdBits = 4;
+  localparam int unsigned EccStepW = $bits(abr_ecc_step_e);
+  localparam int unsigned EccStateW = $bits(abr_ecc_state_e);
+  localparam int unsigned EccKindW = $bits(abr_ecc_kind_e);
 
   // TABLE AGAINST SHARED TYPES
   if (BudgetMemsWidth != MemW || MemSelIndexWidth != MemW || UcAddrAddrWidth != UcodeAddrW ||
@@ -135,18 +138,14 @@ module abr_apb_regs
       NumCauses != IrqStatusEccConfirmedLsb + NumEccCauses ||
       IrqStatusEccAbandonedLsb != NumCauses - 1 || EccCtrlThresholdWidth != EccCountW ||
       EccCmdIndexWidth != EccIndexW || EccSelIndexWidth != EccIndexW ||
-      EccCmdUnblockLsb != EccCmdBits - 1 || EccStatusStepWidth != $bits(
-          abr_ecc_step_e
-      ) || EccStatusGroupWidth != GroupW || EccCount0TakenWidth != EccRecordCountW ||
-          EccCount0DroppedWidth != EccRecordCountW || EccCount1ConfirmedWidth != EccEventCountW ||
-          EccCount1RepairsWidth != EccEventCountW || EccCount1UnrepWidth != EccEventCountW ||
-          EccEntry0StateWidth != $bits(
-          abr_ecc_state_e
-      ) || EccEntry0KindWidth != $bits(
-          abr_ecc_kind_e
-      ) || EccEntry0CountWidth != EccCountW || EccEntry0MemWidth != MemW ||
-          EccEntry1AddrWidth != EccAddrW || EccEntry1BitWidth != BitW ||
-          EccMemSparesWidth != EccMemSpareW) begin : g_table_mismatch
+      EccCmdUnblockLsb != EccCmdBits - 1 || EccStatusStepWidth != EccStepW ||
+      EccStatusGroupWidth != GroupW || EccCount0TakenWidth != EccRecordCountW ||
+      EccCount0DroppedWidth != EccRecordCountW || EccCount1ConfirmedWidth != EccEventCountW ||
+      EccCount1RepairsWidth != EccEventCountW || EccCount1UnrepWidth != EccEventCountW ||
+      EccEntry0StateWidth != EccStateW || EccEntry0KindWidth != EccKindW ||
+      EccEntry0CountWidth != EccCountW || EccEntry0MemWidth != MemW ||
+      EccEntry1AddrWidth != EccAddrW || EccEntry1BitWidth != BitW ||
+      EccMemSparesWidth != EccMemSpareW) begin : g_table_mismatch
     $error("register table does not match abr_pkg");
   end
 
@@ -843,10 +842,20 @@ module abr_apb_regs
 `ifndef ABR_SYNTH
   logic [$bits(
 abr_run_cfg_t
-)+UcodeAddrW+MemW+RepRecW+NumCauses+FusePulseCyclesWidth+MemW-1:0] settings;
+)+UcodeAddrW+MemW+RepRecW+NumCauses+FusePulseCyclesWidth+MemW+$bits(
+abr_ecc_ctrl_t
+)+EccIndexW-1:0] settings;
 
   assign settings = {
-    cfg_o, uc_addr_q, mem_sel_q, rep_sel_q, irq_enable_q, fuse_pulse_q, dump_index_q
+    cfg_o,
+    uc_addr_q,
+    mem_sel_q,
+    rep_sel_q,
+    irq_enable_q,
+    fuse_pulse_q,
+    dump_index_q,
+    ecc_ctrl_q,
+    ecc_sel_q
   };
 `endif
 
