@@ -222,10 +222,9 @@ module abr_ecc_log
   entry_mask_t                 free;
   entry_mask_t                 replaceable;
   entry_mask_t                 victim;
-  logic        [   IndexW-1:0] absorb_index;
-  logic        [   IndexW-1:0] hit_index;
+  logic        [   IndexW-1:0] raise_index;
   logic        [   IndexW-1:0] alloc_index;
-  logic        [EccCountW-1:0] hit_count;
+  logic        [EccCountW-1:0] raise_count;
 
   always_comb begin
     rec_shape    = mem_shape(rec_q.mem);
@@ -277,14 +276,16 @@ module abr_ecc_log
 
     rec_lost = (rec_valid_q && rec_drop) || rec_full;
 
-    absorb_index = lowest(covers);
-    hit_index = lowest(hit_mask);
+    // An absorbed record and a hit never meet, so one index and one
+    // saturating increment serve both.
+    raise_index = (|covers) ? lowest(covers) : lowest(hit_mask);
     alloc_index = (|free) ? lowest(free) : lowest(victim);
 
-    hit_count = slot_q[hit_index].count;
-    if (hit_count != '1) hit_count = hit_count + 1'b1;
+    raise_count = slot_q[raise_index].count;
+    if (raise_count != '1) raise_count = raise_count + 1'b1;
 
-    rec_confirm = (rec_hit && state_cmd[hit_index] == EntCount && hit_count >= ctrl_i.threshold) ||
+    rec_confirm = (rec_hit && state_cmd[raise_index] == EntCount &&
+                   raise_count >= ctrl_i.threshold) ||
                   (rec_alloc && (rec_q.uncorr || ctrl_i.threshold <= EccCountW'(1)));
   end
 
@@ -388,18 +389,11 @@ module abr_ecc_log
     touch_index = alloc_index;
 
     // Record
-    if (rec_absorb) begin
-      if (slot_q[absorb_index].count != '1) begin
-        slot_d[absorb_index].count = slot_q[absorb_index].count + 1'b1;
-      end
-    end
-    if (rec_hit) begin
-      slot_d[hit_index].count = hit_count;
-      if (state_cmd[hit_index] == EntCount) begin
-        touch       = 1'b1;
-        touch_index = hit_index;
-        if (rec_confirm) state_d[hit_index] = EntConfirmed;
-      end
+    if (rec_absorb || rec_hit) slot_d[raise_index].count = raise_count;
+    if (rec_hit && state_cmd[raise_index] == EntCount) begin
+      touch       = 1'b1;
+      touch_index = raise_index;
+      if (rec_confirm) state_d[raise_index] = EntConfirmed;
     end
     if (rec_alloc) begin
       touch                       = 1'b1;
@@ -657,23 +651,61 @@ module abr_ecc_log
   entry_mask_t rec_write;
   entry_mask_t rec_raise;
   entry_mask_t out_write;
+  entry_mask_t remade;
+  entry_mask_t touch_kept;
   logic        spare_seen_q;
+  logic        fed_q;
   logic        duplicate;
 
   always_comb begin
     rec_raise = '0;
-    if (rec_absorb) rec_raise[absorb_index] = 1'b1;
-    if (rec_hit) rec_raise[hit_index] = 1'b1;
+    if (rec_absorb || rec_hit) rec_raise[raise_index] = 1'b1;
     rec_write = rec_raise;
     if (rec_alloc) rec_write[alloc_index] = 1'b1;
     out_write = spare_taker | spare_inside | end_keep | end_free;
     if (end_i && busy_q) out_write |= repair_mask(state_cmd);
+    remade = spare_taker | end_keep;
+    if (rec_alloc) remade[alloc_index] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) spare_seen_q <= 1'b0;
-    else if (start) spare_seen_q <= 1'b0;
-    else if (spare_valid_i && busy_q) spare_seen_q <= 1'b1;
+    if (!rst_ni) begin
+      spare_seen_q <= 1'b0;
+      fed_q        <= 1'b0;
+    end else if (start) begin
+      spare_seen_q <= 1'b0;
+      fed_q        <= 1'b0;
+    end else begin
+      if (spare_valid_i && busy_q) spare_seen_q <= 1'b1;
+      if (feed_start_i) fed_q <= 1'b1;
+    end
+  end
+
+  // Touch order after this edge. An entry keeps its touch time when it is
+  // not touched and keeps its place against every entry not touched.
+  logic [NumEntries-1:0][NumEntries-1:0] older_next;
+
+  for (genvar i = 0; i < NumEntries; i++) begin : g_next_row
+    for (genvar j = 0; j < NumEntries; j++) begin : g_next_col
+      if (i < j) begin : g_below
+        assign older_next[i][j] = order_d[pair_index(i, j)];
+      end else if (i > j) begin : g_above
+        assign older_next[i][j] = !order_d[pair_index(j, i)];
+      end else begin : g_self
+        assign older_next[i][j] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) begin
+      touch_kept[i] = !(touch && touch_index == IndexW'(i));
+      for (int j = 0; j < NumEntries; j++) begin
+        if (!(touch && touch_index == IndexW'(j)) && older_next[i][j] != older[i][j]) begin
+          touch_kept[i] = 1'b0;
+        end
+      end
+    end
   end
 
   // No two live entries name the same location. Locations are stored in one
@@ -708,6 +740,21 @@ module abr_ecc_log
         state_q[i] == EntScrub |-> slot_q[i].kind inside {LocLocalRow, LocGlobalRow, LocColumn})
     `ABR_ASSERT(UnrepKind_A, state_q[i] == EntUnrep |-> slot_q[i].kind == LocMemory)
     `ABR_ASSERT(RepairOnlyWhileBusy_A, state_q[i] == EntRepair |-> busy_q)
+
+    // A count moves by one at most and never wraps, unless the entry is made anew
+    `ABR_ASSERT(CountNoWrap_A,
+                !remade[i] |->
+                slot_d[i].count >= slot_q[i].count &&
+                slot_d[i].count - slot_q[i].count <= EccCountW'(1))
+    `ABR_ASSERT(CountingBelowSaturation_A, state_q[i] == EntCount |-> slot_q[i].count != '1)
+    `ABR_ASSERT(RepairFromConfirmed_A,
+                state_d[i] == EntRepair |->
+                state_q[i] == EntRepair || (start && state_q[i] == EntConfirmed))
+
+    // An abandoned repair returns each of its entries to confirmed, unchanged
+    `ABR_ASSERT(AbandonConfirms_A,
+                end_abandon && state_cmd[i] == EntRepair |->
+                state_d[i] == EntConfirmed && slot_d[i] == slot_q[i] && touch_kept[i])
   end
 
   // Repair hand-off
@@ -719,13 +766,19 @@ module abr_ecc_log
   `ABR_ASSERT(FedFromRepair_A, feed_o.valid |-> busy_q)
   `ABR_ASSERT(SpareWhileBusy_A, spare_valid_i |-> busy_q && !end_i)
   `ABR_ASSERT(EndWhileBusy_A, end_i |-> busy_q)
-  `ABR_ASSERT(AbandonWithoutSpare_A, end_i && end_abandon_i |-> !spare_seen_q && end_unrep_i == '0)
+  `ABR_ASSERT(AbandonWithoutSpare_A,
+              end_i && end_abandon_i |-> !spare_seen_q && !spare_valid_i && end_unrep_i == '0)
+  `ABR_ASSERT(RepairUntouched_A, touch |-> !in_repair[touch_index] || free[touch_index])
+  `ABR_ASSERT(FeedOnce_A, feed_start_i |-> !fed_q)
+  `ABR_ASSERT(BusyFromGrant_A, start |=> busy_o)
+  `ABR_ASSERT(IdleAfterEnd_A, end_i |=> !busy_o)
   `ABR_ASSERT(
       SpareInGroup_A,
       spare_valid_i && (spare_i.kind == RepLocRow || spare_i.kind == RepLocCol) |-> spare_i.target[MemW-1:BlockW] == group_q)
 
   // ECC log port
   `ABR_ASSERT(ReadyStaysHigh_A, rec_ready_o |=> rec_ready_o)
+  `ABR_ASSERT(TakenOnlyWhenReady_A, rec_valid_i && !rec_ready_o |=> !rec_valid_q)
   `ABR_ASSERT(TakenCounted_A, rec_valid_q && !cmd_clear && taken_q != '1 |=> taken_q == $past
                               (taken_q) + 1'b1)
 `endif
