@@ -1573,3 +1573,6 @@ module abr_ecclog_tb;
   end
 
 endmodule
+
+// Table properties of the formal proof, bound into the unit
+`include "../../../formal/abr_ecc_log_sva.sv"
