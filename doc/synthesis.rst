@@ -266,6 +266,16 @@ larger). Against the budget lines, every instance summed:
      - 100 for the self-test sequencer and dump
      - 730.7
      -
+   * - ECC log and run-time repair sequence (what the option adds outside
+       the collars, against the build with ``HasEccLog=0``)
+     - 250
+     - not yet run
+     -
+   * - Collar copy path, 48 collars (collar area against the build with
+       ``HasEccLog=0``)
+     - 450
+     - not yet run
+     - not yet run
 
 A search with its evaluation stage is 461.9 um2, against 472.0 um2 in the
 shared-engine run below, where it had no such stage. The collars are 59% of

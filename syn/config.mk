@@ -37,7 +37,10 @@ export DESIGN_NAME = $(or $(PNR_UNIT),$(UNIT),abr_top)
 ifneq ($(UNIT),)
   export DESIGN_NICKNAME = $(UNIT)
 endif
-export VERILOG_TOP_PARAMS = $(unit_params.$(UNIT))
+# The chip takes its build options from TOP_PARAMS as name and value pairs,
+# for example TOP_PARAMS="HasEccLog 0" for the build without the ECC log.
+TOP_PARAMS ?=
+export VERILOG_TOP_PARAMS = $(unit_params.$(UNIT)) $(if $(UNIT),,$(TOP_PARAMS))
 
 # SOURCES
 # The fakeram7 models are read as black boxes, since the flow takes the

@@ -11,6 +11,13 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
 fi
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+
+# The flow ignores a parameter override that names no parameter, which would
+# make the second build a copy of the first.
+if ! grep -Eq "parameter .*\bHasEccLog\b" "$root/rtl/abr_top.sv"; then
+  echo "run_synth: abr_top has no HasEccLog parameter" >&2
+  exit 1
+fi
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
 
@@ -21,6 +28,12 @@ export TERM=${TERM:-xterm}
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
   WORK_HOME="$build" NUM_CORES="${NUM_CORES:-4}")
 
+# The build without the ECC log is synthesized in a folder of its own, for
+# its area only.
+without="$build/without_ecc_log"
+flow_without=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+  WORK_HOME="$without" NUM_CORES="${NUM_CORES:-4}" TOP_PARAMS="HasEccLog 0")
+
 # SYNTHESIS
 cd "$build"
 rm -rf results reports logs objects
@@ -29,9 +42,16 @@ rm -rf results reports logs objects
 # TIMING
 "${flow[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=abr_sta
 
+# BUILD WITHOUT THE ECC LOG
+mkdir -p "$without"
+cd "$without"
+rm -rf results reports logs objects
+"${flow_without[@]}" synth
+
 # REPORT
 python3 "$root/syn/synth_report.py" \
   --area "$build/reports/asap7/abr_top/base/synth_stat.txt" \
+  --area-without-ecc-log "$without/reports/asap7/abr_top/base/synth_stat.txt" \
   --timing "$build/reports/asap7/abr_top/base/abr_sta.rpt" \
   --macro-libs "$FLOW_HOME/platforms/asap7/lib/NLDM" \
   | tee "$build/synth_summary.txt"

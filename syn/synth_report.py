@@ -11,6 +11,12 @@ DENSE_MACRO_BITS = 2048 * 39
 AREA_TARGET = 0.04
 MACRO_PREFIX = "fakeram7_"
 
+# Budget lines of the ECC log option, um2. The copy path is measured as the
+# collars' growth over the build without the option, and the log and its
+# sequence as the rest of that build's difference.
+COPY_PATH_BUDGET = 450.0
+ECC_LOG_BUDGET = 250.0
+
 SECTION = re.compile(r"^=== (.+) ===$")
 COUNT_LINE = re.compile(r"^\s+(\d+)\s+(-|[0-9.]+(?:[eE][-+]?[0-9]+)?)\s+(\S.*?)\s*$")
 LIB_AREA = re.compile(r"^\s*area\s*:\s*([0-9.]+)\s*;")
@@ -139,6 +145,23 @@ def totals(modules, name, memo):
     return memo[name]
 
 
+def module_base(name):
+    # abr_collar$abr_top.g_tag[3].u_collar and $paramod$...\abr_collar\... both give abr_collar
+    name = name.lstrip("\\")
+    if name.startswith("$paramod"):
+        parts = name.split("\\")
+        return parts[1] if len(parts) > 1 else name
+    return name.partition("$")[0]
+
+
+def unit_area(modules, name, bases, memo, count=1):
+    # Standard-cell area of every instance of the named modules at or below name
+    if module_base(name) in bases:
+        return count * totals(modules, name, memo)[0]
+    return sum(unit_area(modules, child, bases, memo, count * number)
+               for child, number in modules[name]["children"].items())
+
+
 def readable(name):
     # The slang front end names each instance's module after its path
     # (abr_collar$abr_top.g_tag[3].u_collar), which is folded over generate
@@ -194,6 +217,8 @@ def parse_timing(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--area", required=True, help="synth_stat.txt of the flow")
+    parser.add_argument("--area-without-ecc-log", required=True,
+                        help="synth_stat.txt of the build with HasEccLog=0")
     parser.add_argument("--timing", required=True, help="report written by sta.tcl")
     parser.add_argument("--macro-libs", required=True, help="folder of the fakeram7 Liberty files")
     args = parser.parse_args()
@@ -203,6 +228,25 @@ def main():
         attach_macro_areas(modules, args.macro_libs)
         std, macros, macro_um2 = totals(modules, top, {})
         corner, timing, units, paths = parse_timing(args.timing)
+        without, without_top, without_area = parse_stat(args.area_without_ecc_log)
+        attach_macro_areas(without, args.macro_libs)
+        memo_without = {}
+        std_without, _, without_um2 = totals(without, without_top, memo_without)
+        if abs(std_without + sum(without_um2.values()) - without_area) > 0.001 * without_area:
+            raise ReportError(f"{args.area_without_ecc_log}: module areas do not add up to "
+                              f"the top's {without_area:.1f} um2")
+        memo_option = {}
+        collars = unit_area(modules, top, {"abr_collar"}, memo_option)
+        collars_without = unit_area(without, without_top, {"abr_collar"}, memo_without)
+        log_alone = unit_area(modules, top, {"abr_ecc_log"}, memo_option)
+        if unit_area(without, without_top, {"abr_ecc_log"}, memo_without) > 0:
+            raise ReportError(f"{args.area_without_ecc_log}: the build without the option "
+                              "holds abr_ecc_log")
+        if collars == 0 or collars_without == 0:
+            raise ReportError("no abr_collar instance in one of the two builds")
+        if std_without >= std:
+            raise ReportError(f"the build without the ECC log is not smaller "
+                              f"({std_without:.1f} against {std:.1f} um2)")
     except ReportError as error:
         print(f"synth_report: {error}", file=sys.stderr)
         return 1
@@ -248,6 +292,28 @@ def main():
         for part, part_area in sorted(parts.items(), key=lambda item: -item[1]):
             print(f"    {part_area:10.1f}  {100 * part_area / std:5.1f} %        {part}")
 
+    # ECC LOG OPTION
+    added = std - std_without
+    copy_path = collars - collars_without
+    log_rest = added - copy_path
+    print("ECC log option against its budget lines (um2)")
+    print(f"  default build                         {std:12.1f}")
+    print(f"  build without it (HasEccLog=0)        {std_without:12.1f}")
+    print(f"  added by the option                   {added:12.1f}")
+    # Hierarchical synthesis keeps constants from crossing into a collar, so
+    # a copy path that the option only ties off stays in both builds.
+    measured = abs(copy_path) >= 1.0
+    for name, area, budget in (("collar copy path, every collar", copy_path, COPY_PATH_BUDGET),
+                               ("ECC log and run-time repair sequence", log_rest, ECC_LOG_BUDGET)):
+        verdict = "within" if area <= budget else "OVER"
+        if not measured:
+            verdict = "NOT MEASURED, the collars are alike in both builds"
+        print(f"  {name:<37} {area:12.1f}  (budget {budget:.0f}: {verdict})")
+    if log_alone > 0:
+        print(f"    of which abr_ecc_log                {log_alone:12.1f}")
+    else:
+        print("    abr_ecc_log is not kept as a module of its own")
+
     # TIMING
     period = timing["period"]
     print(f"Setup at the {corner} corner, core clock {period:.0f} ps")
@@ -261,6 +327,9 @@ def main():
     for path in paths:
         print(f"  {path['slack']:9.1f} {path['levels']:4d}  {path['unit']:<28} "
               f"{path['start']} -> {path['end']}")
+    if not measured:
+        print("synth_report: the copy path could not be measured", file=sys.stderr)
+        return 1
     return 0
 
 
