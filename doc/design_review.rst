@@ -207,7 +207,7 @@ test or run that covers it.
        the records inside it, frees the other entries inside it, and is
        released by software after the home node's scrub. The home node is
        expected to write a corrected word back before it reports it.
-     - ``ecc_scrub_uncorrectable`` (top level, not yet built); ECC log bench
+     - ``ecc_scrub_uncorrectable`` (top level); ECC log bench
        ``ecclog_scrub_local_row``, ``ecclog_scrub_global_row``,
        ``ecclog_scrub_column``
    * - 25
@@ -220,7 +220,7 @@ test or run that covers it.
        analysis: unused spare rows by direct access, unused column slots by
        read-and-write-back sweeps. Only unused spares are compared, and their
        failures mark them defective by the existing rules.
-     - ``ecc_spare_test_defects`` (top level, not yet built)
+     - ``ecc_spare_test_defects`` (top level)
    * - 26
      - Tracker 40 has no spare left, and a failing bit line gives a new
        location at every word read. Each one is confirmed and kept as
@@ -230,7 +230,7 @@ test or run that covers it.
      - An unrepairable memory keeps one entry that covers the whole memory
        and absorbs its records. Its other entries are freed, and software
        frees the entry with ``ECC_CMD.UNBLOCK``.
-     - ``ecc_unrep_bitline`` (top level, not yet built); ECC log bench
+     - ``ecc_unrep_bitline`` (top level); ECC log bench
        ``ecclog_unrepairable``
    * - 27
      - A core reset alone, and an uncorrectable record taken in the first
@@ -241,7 +241,7 @@ test or run that covers it.
      - serious
      - No record is kept and no repair starts while ``ready_o`` is low.
        Records taken then are counted as dropped.
-     - ``ecc_records_after_reset`` (top level, not yet built); ECC log bench
+     - ``ecc_records_after_reset`` (top level); ECC log bench
        ``ecclog_dropped``, ``ecclog_reset``
    * - 28
      - The table of 8 entries with its comparators and counts, and a copy
@@ -253,4 +253,5 @@ test or run that covers it.
        default built, and ``make synth`` reports the area with and without
        it. The 4% target stands.
      - ``make synth`` of the default build and of the build with
-       ``HasEccLog`` at 0, per-unit table (not yet run)
+       ``HasEccLog`` at 0, per-unit table (not yet run); ``ecc_no_option``
+       runs the build without the option

@@ -307,6 +307,16 @@ Cover points are the cases each test must reach.
        acknowledge swept against ``CMD.STOP``, a ``DUMP_DATA`` read over the
        TAP cut by ``trst_ni``
      - ``spec_*``
+   * - Run-time repair
+     - a repeated cell error, an uncorrectable word and a bit line in every
+       shape, a single record below the threshold, a full table with
+       replacement and drops, a fault on a spare row in use, a tag word line
+       in four blocks, a common column, the scrub and release of findings 24
+       to 27, every refused start command, the quiesce time-out, a core
+       reset and ``CMD.STOP`` in every step, a falling acknowledge, fuse
+       programming and power-up of run-time repairs, the build without the
+       option
+     - ``ecc_*``
 
 Formal
 ------
@@ -738,3 +748,105 @@ depth and fall out of range in each field.
        properties and 10 for the copies, with cover traces of a drop and a
        replacement in a full table, an absorbed record and an unrepairable
        entry
+
+Run-time repair at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``ecc`` family drives the ECC error log port from a home-node model,
+``dv/tb/abr_home_node.svh``, written from the specification without the
+RTL. The model keeps a shadow copy of every word it writes through the
+functional ports and acts as the home node's ECC on its own reads: a word
+that differs from the shadow in one logical bit is written back corrected and
+then reported as a corrected record, and a word that differs in more bits is
+reported as uncorrectable. It stops its accesses while the quiesce request
+or its acknowledge is high, and its acknowledge can come after a set delay,
+never, or fall while the request is still high. It scrubs the location of
+every scrub-pending entry from the shadow and releases the entry with
+``ECC_CMD.RELEASE``, and it compares every shadowed word with the shadow,
+with a list of cells allowed to differ. Those are the faulty cells that a
+migration copies into a spare as they read, until the scrub. Faults are
+stuck-at cells of the C model, set to the opposite of the shadow bit so that
+every read of the cell is wrong.
+
+Every expected spare, entry, count and interrupt cause follows from the
+specification. Where it leaves a choice open (a single cell goes to a row or
+to a column, a tag bit line to the local or a common column), the test takes
+either and checks that the entry matches the spare that was enabled. The
+tests print the quiesce hold of a run-time repair per shape and kind as
+``QUIESCE_HOLD`` lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``ecc_cell_tag``, ``ecc_cell_dbuf``, ``ecc_cell_trk``
+     - A cell that fails twice at the default threshold, confirmed, repaired
+       by command with one quiesce request, data kept apart from the copied
+       cell, scrubbed, released and read clean
+   * - ``ecc_row_tag``, ``ecc_row_dbuf``, ``ecc_row_trk``
+     - One uncorrectable record confirmed at once at threshold 15, local row 0
+       enabled, the scrub-pending row and ``ECC_MEM.SPARES`` of the group
+   * - ``ecc_column_tag``, ``ecc_column_dbuf``, ``ecc_column_trk``
+     - A bit failing in more rows than the row spares (five in a tag block,
+       three elsewhere), one column, the other cell entries freed, every word
+       of the group migrated
+   * - ``ecc_below_threshold``
+     - One record below the threshold with ``AUTO`` set and a repair command:
+       no request, no spare; the second record then starts a repair
+   * - ``ecc_full_table``
+     - Eight counting entries, two replaced in touch order, records out of
+       range dropped without ``ECC_FULL``, all confirmed, new cell and word
+       dropped with ``ECC_FULL``, a hit still counted, then a clear
+   * - ``ecc_used_spare``
+     - Two wrong bits on local row 0 in use, a wrong normal row behind it:
+       local row 1 takes the row and the data comes from the old spare
+   * - ``ecc_tag_wordline``
+     - An uncorrectable word on one word line in all four blocks: global row
+       0, one scrub-pending global row, a spare counted in every block
+   * - ``ecc_common_column``
+     - A tag bit line in a block whose local column is in use: common
+       column 0 for that block
+   * - ``ecc_scrub_uncorrectable``
+     - Finding 24: the copied word reported again and a cell of the row,
+       absorbed with no further request or spare; scrub, release, a clean
+       read, then a new fault in the spare row taken by local row 1
+   * - ``ecc_spare_test_defects``
+     - Finding 25: free spare row 0 and free column slot 0 of tracker 44
+       defective, a must-repair row and a bit line: local row 1 and local
+       column 1, data of the group kept
+   * - ``ecc_unrep_bitline``
+     - Finding 26: tracker 40 with every spare in use and a bit line, one
+       unrepairable entry absorbing nine further records, a data-buffer word
+       repaired after it, then unblock
+   * - ``ecc_records_after_reset``
+     - Finding 27: a record offered in every cycle from a core reset through
+       the power-up broadcast, dropped while ``ready_o`` is low, no request,
+       fused spares unchanged, then a repair that avoids the fused row
+   * - ``ecc_refused_commands``
+     - ``CMD.START``, ``IST_CTRL.START``, ``DUMP_CTRL.START``, both
+       ``CHAIN_CTRL`` commands, ``REP_WR``, ``REP_SEL``,
+       ``FUSE_CTRL.PROGRAM`` and ``UC_DATA`` refused in step 3,
+       ``FUSE_STATUS.REFUSED`` set, the repair completing
+   * - ``ecc_quiesce_timeout``
+     - No acknowledge: the request held exactly 4,096 cycles, abandoned,
+       ``HELD`` keeping ``AUTO`` off, the repair command clearing it
+   * - ``ecc_reset_steps``
+     - A core reset in steps 1 to 5 of a tag column repair: request low in
+       reset, the log, counts and soft spares cleared, the data kept, and a
+       repair after the last reset
+   * - ``ecc_stop_steps``
+     - ``CMD.STOP`` in steps 1 to 5: ignored while due, abandoned in steps 2
+       to 4 with the request falling at once in step 2, no effect in step 5
+   * - ``ecc_ack_drop``
+     - The acknowledge falling in step 3 (abandoned, data kept) and in step 5
+       (completed)
+   * - ``ecc_fuse_powerup``
+     - A tracker row and a data-buffer column programmed with
+       ``FUSE_CTRL.PROGRAM``, a power-up restoring them fused, the data read
+       clean and a test-mode run with no failure
+   * - ``ecc_no_option``
+     - The build with ``HasEccLog`` at 0: records taken one per cycle and
+       discarded, no request, ECC control writes refused, the other ECC
+       registers and causes zero, ``ecc_ready_o`` high before the broadcast
+       ends

@@ -38,7 +38,7 @@ function automatic string ecc_shape_name(input int unsigned mem);
   return "tracker";
 endfunction
 
-function automatic int unsigned ecc_addr(input int unsigned row, input int unsigned col);
+function automatic int unsigned ecc_word(input int unsigned row, input int unsigned col);
   return row * ColMux + col;
 endfunction
 
@@ -290,7 +290,7 @@ task automatic ecc_bitline_fault(input int unsigned mem, input int unsigned bit_
                                  input int unsigned rows[$], input string what);
   foreach (rows[i]) begin
     int unsigned addr;
-    addr = ecc_addr(rows[i], i % ColMux);
+    addr = ecc_word(rows[i], i % ColMux);
     hn_break(mem, addr, bit_pos);
     hn_allow(mem, addr, bit_pos);
     ecc_read_expect(mem, addr, 1, what);
@@ -311,7 +311,7 @@ task automatic ecc_cell(input int unsigned mem);
   mems    = ecc_group_mems(mem);
   row     = mem_rows(mem) / 2 + 3;
   col     = 2;
-  addr    = ecc_addr(row, col);
+  addr    = ecc_word(row, col);
   bit_pos = mem_bits(mem) - 5;
   what    = $sformatf("%s cell", ecc_shape_name(mem));
   ecc_setup(mems);
@@ -376,7 +376,7 @@ task automatic ecc_row(input int unsigned mem);
   string what;
   mems = ecc_group_mems(mem);
   row  = mem_rows(mem) - 7;
-  addr = ecc_addr(row, 1);
+  addr = ecc_word(row, 1);
   what = $sformatf("%s word", ecc_shape_name(mem));
   ecc_setup(mems);
   ecc_ctrl(1'b0, 15);
@@ -414,7 +414,7 @@ task automatic ecc_column(input int unsigned mem);
   ecc_ctrl(1'b0, 1);
   ecc_bitline_fault(mem, bit_pos, rows, what);
   foreach (rows[i])
-    ecc_expect_entry(i, EntConfirmed, LocCell, 1, mem, ecc_addr(rows[i], i % ColMux), bit_pos, {
+    ecc_expect_entry(i, EntConfirmed, LocCell, 1, mem, ecc_word(rows[i], i % ColMux), bit_pos, {
                      what, ", records"});
   ecc_repair_done(what);
   ecc_figure(mem, mem < NumTagMems ? "column" : "local column");
@@ -441,7 +441,7 @@ task automatic ecc_below_threshold();
   logic  [31:0] status;
   string        what;
   mem  = 42;
-  addr = ecc_addr(30, 3);
+  addr = ecc_word(30, 3);
   what = "below threshold";
   ecc_setup(ecc_group_mems(mem));
   ecc_ctrl(1'b1, 2);
@@ -562,7 +562,7 @@ task automatic ecc_used_spare();
   string what;
   mem  = 42;
   row  = 20;
-  addr = ecc_addr(row, 1);
+  addr = ecc_word(row, 1);
   what = "fault on a used spare row";
   mems = ecc_group_mems(mem);
   repair_clear_faults();
@@ -574,14 +574,14 @@ task automatic ecc_used_spare();
   hn_fill(mems);
 
   // The normal row also fails, so a copy from it would show
-  hn_break_phys(mem, row, 2, 7, ecc_addr(row, 2), 7);
+  hn_break_phys(mem, row, 2, 7, ecc_word(row, 2), 7);
   hn_break_phys(mem, row, 1, 8, addr, 8);
   hn_break_phys(mem, TrkRows, 1, 3, addr, 3);
   hn_break_phys(mem, TrkRows, 1, 50, addr, 50);
   hn_allow(mem, addr, 3);
   hn_allow(mem, addr, 50);
   ecc_ctrl(1'b0, 2);
-  ecc_read_expect(mem, ecc_addr(row, 2), 0, {what, ", normal row not read"});
+  ecc_read_expect(mem, ecc_word(row, 2), 0, {what, ", normal row not read"});
   ecc_read_expect(mem, addr, 2, what);
   hn_flush();
   ecc_expect_entry(0, EntConfirmed, LocWord, 1, mem, addr, 0, what);
@@ -603,7 +603,7 @@ task automatic ecc_tag_wordline();
   string what;
   group = 3;
   row   = 300;
-  addr  = ecc_addr(row, 2);
+  addr  = ecc_word(row, 2);
   what  = "tag word line";
   mems  = repair_group_mask(group);
   ecc_setup(mems);
@@ -673,7 +673,7 @@ task automatic ecc_scrub_uncorrectable();
   string what;
   mem  = EccTagMem;
   row  = 100;
-  addr = ecc_addr(row, 1);
+  addr = ecc_word(row, 1);
   what = "scrub of an uncorrectable word";
   mems = ecc_group_mems(mem);
   ecc_setup(mems);
@@ -689,7 +689,7 @@ task automatic ecc_scrub_uncorrectable();
     ecc_read_expect(mem, addr, 2, {what, ", read before the scrub"});
     hn_flush();
   end
-  hn_report(mem, ecc_addr(row, 3), 77, 1'b0);
+  hn_report(mem, ecc_word(row, 3), 77, 1'b0);
   hn_flush();
   ecc_expect_entry(0, EntScrub, LocLocalRow, 4, mem, ColMux * row, 0, {what, ", absorbed"});
   ecc_expect_free_from(1, {what, ", absorbed"});
@@ -735,7 +735,7 @@ task automatic ecc_spare_test_defects();
   int unsigned rows [$];
   string       what;
   mem       = 44;
-  word_addr = ecc_addr(20, 0);
+  word_addr = ecc_word(20, 0);
   bit_pos   = 7;
   rows      = '{30, 31, 32};
   what      = "defective free spares";
@@ -790,10 +790,10 @@ task automatic ecc_unrep_bitline();
   ecc_ctrl(1'b0, 1);
   for (int r = 0; r < 12; r++) rows.push_back(r);
   for (int i = 0; i < 12; i++) begin
-    hn_break(mem, ecc_addr(rows[i], i % ColMux), 5);
-    hn_allow(mem, ecc_addr(rows[i], i % ColMux), 5);
+    hn_break(mem, ecc_word(rows[i], i % ColMux), 5);
+    hn_allow(mem, ecc_word(rows[i], i % ColMux), 5);
   end
-  for (int i = 0; i < 3; i++) ecc_read_expect(mem, ecc_addr(rows[i], i % ColMux), 1, what);
+  for (int i = 0; i < 3; i++) ecc_read_expect(mem, ecc_word(rows[i], i % ColMux), 1, what);
   hn_flush();
   ecc_repair(what, irq_status);
   tb_check(irq_status[IrqEccDone] && irq_status[IrqEccUnrep] && !irq_status[IrqEccAbandoned],
@@ -805,15 +805,15 @@ task automatic ecc_unrep_bitline();
   ecc_expect_spares(mem, "L0r=60 L1r=61 L0c=90 L1c=91", {what, ", unrepairable"});
 
   // Every further word of the bit line is absorbed
-  for (int i = 3; i < 12; i++) ecc_read_expect(mem, ecc_addr(rows[i], i % ColMux), 1, what);
+  for (int i = 3; i < 12; i++) ecc_read_expect(mem, ecc_word(rows[i], i % ColMux), 1, what);
   hn_flush();
   ecc_expect_entry(0, EntUnrep, LocMemory, 9, mem, 0, 0, {what, ", absorbed"});
   ecc_expect_free_from(1, {what, ", absorbed"});
   reg_expect(RegIrqStatus, 32'h0, 32'h1 << IrqEccFull, {what, ": ECC_FULL"});
 
   // A data buffer word still gets a spare
-  ecc_word_fault(other, ecc_addr(50, 3), 0, 143, {what, ", other memory"});
-  ecc_expect_entry(1, EntConfirmed, LocWord, 1, other, ecc_addr(50, 3), 0, {what, ", other memory"
+  ecc_word_fault(other, ecc_word(50, 3), 0, 143, {what, ", other memory"});
+  ecc_expect_entry(1, EntConfirmed, LocWord, 1, other, ecc_word(50, 3), 0, {what, ", other memory"
                    });
   ecc_repair_done({what, ", other memory"});
   ecc_expect_spares(other, "L0r=50", {what, ", other memory"});
@@ -825,7 +825,7 @@ task automatic ecc_unrep_bitline();
   ecc_cmd(EccCmdUnblockBit, 0);
   ecc_expect_free(0, {what, ", unblocked"});
   hn_allow_clear();
-  for (int i = 0; i < 12; i++) hn_allow(mem, ecc_addr(rows[i], i % ColMux), 5);
+  for (int i = 0; i < 12; i++) hn_allow(mem, ecc_word(rows[i], i % ColMux), 5);
   hn_scrub(scrubbed);
   tb_check(scrubbed == 1, $sformatf("%s: %0d entries scrubbed", what, scrubbed));
   hn_check(mems, {what, ", after the scrub"});
@@ -842,7 +842,7 @@ task automatic ecc_records_after_reset();
   bit    offering;
   string what;
   mem  = EccTrkMem;
-  addr = ecc_addr(20, 0);
+  addr = ecc_word(20, 0);
   what = "records after a core reset";
   mems = ecc_group_mems(mem);
   repair_clear_faults();
@@ -922,7 +922,7 @@ task automatic ecc_refused_commands();
   string        cmd_name[$];
   mem  = 5;
   row  = 200;
-  addr = ecc_addr(row, 0);
+  addr = ecc_word(row, 0);
   what = "commands during a run-time repair";
   mems = ecc_group_mems(mem);
   ecc_setup(mems);
@@ -997,7 +997,7 @@ task automatic ecc_quiesce_timeout();
   int unsigned mem, addr;
   string what;
   mem  = 43;
-  addr = ecc_addr(11, 2);
+  addr = ecc_word(11, 2);
   what = "quiesce time-out";
   mems = ecc_group_mems(mem);
   ecc_setup(mems);
@@ -1048,7 +1048,7 @@ task automatic ecc_step_records(input string what);
   int unsigned rows[$];
   ecc_step_rows(rows);
   ecc_ctrl(1'b0, 1);
-  foreach (rows[i]) ecc_read_expect(EccStepMem, ecc_addr(rows[i], i % ColMux), 1, what);
+  foreach (rows[i]) ecc_read_expect(EccStepMem, ecc_word(rows[i], i % ColMux), 1, what);
   hn_flush();
   ecc_expect_counts(5, 0, 5, 0, 0, {what, ", records"});
 endtask
@@ -1058,8 +1058,8 @@ task automatic ecc_step_setup(input string what);
   ecc_step_rows(rows);
   ecc_setup(ecc_group_mems(EccStepMem));
   foreach (rows[i]) begin
-    hn_break(EccStepMem, ecc_addr(rows[i], i % ColMux), EccStepBit);
-    hn_allow(EccStepMem, ecc_addr(rows[i], i % ColMux), EccStepBit);
+    hn_break(EccStepMem, ecc_word(rows[i], i % ColMux), EccStepBit);
+    hn_allow(EccStepMem, ecc_word(rows[i], i % ColMux), EccStepBit);
   end
 endtask
 
@@ -1158,7 +1158,7 @@ task automatic ecc_stop_steps();
                "%s: IRQ_STATUS 0x%08h, expected ECC_ABANDONED", what, irq_status));
       reg_expect(RegEccStatus, 32'h1 << EccStHeld, 32'h0000_007F, {what, ": ECC_STATUS.HELD"});
       foreach (rows[i])
-      ecc_expect_entry(i, EntConfirmed, LocCell, 1, EccStepMem, ecc_addr(rows[i], i % ColMux),
+      ecc_expect_entry(i, EntConfirmed, LocCell, 1, EccStepMem, ecc_word(rows[i], i % ColMux),
                        EccStepBit, {what, ", entries back"});
       ecc_expect_mem_spares(EccStepMem, 0, what);
       ecc_expect_spares(EccStepMem, "none", what);
@@ -1223,7 +1223,7 @@ task automatic ecc_fuse_powerup();
   fuse_start({what, ", empty store"});
   hn_fill(mems);
   ecc_ctrl(1'b0, 1);
-  ecc_word_fault(42, ecc_addr(33, 2), 8, 80, what);
+  ecc_word_fault(42, ecc_word(33, 2), 8, 80, what);
   ecc_repair_done({what, ", tracker row"});
   rows = '{10, 11, 12};
   ecc_bitline_fault(35, 100, rows, what);
@@ -1280,8 +1280,8 @@ task automatic ecc_no_option();
   // Records in consecutive cycles, each taken at once
   ecc_mark_quiesce();
   hn_rec_log.delete();
-  for (int i = 0; i < 40; i++) hn_report(40 + i % 8, ecc_addr(i, 0), 0, 1'b1);
-  for (int i = 0; i < 40; i++) hn_report(i % 32, ecc_addr(i, 1), i % 80, 1'b0);
+  for (int i = 0; i < 40; i++) hn_report(40 + i % 8, ecc_word(i, 0), 0, 1'b1);
+  for (int i = 0; i < 40; i++) hn_report(i % 32, ecc_word(i, 1), i % 80, 1'b0);
   hn_flush();
   tb_check(hn_rec_log.size() == 80, $sformatf("%s: %0d records taken", what, hn_rec_log.size()));
   foreach (hn_rec_log[i])
