@@ -482,7 +482,7 @@ task automatic ecc_full_table();
   wait_loaded();
   ecc_ctrl(1'b0, 3);
   reg_write(RegIrqStatus, IrqEccAll);
-  for (int i = 0; i < 12; i++) cells.push_back('{5 * i, 7 * i + 1, i});
+  for (int i = 0; i < 12; i++) cells.push_back('{(5 * i) % NumMems, 7 * i + 1, i});
   taken = 0;
   for (int i = 0; i < 8; i++) hn_report(cells[i].mem, cells[i].addr, cells[i].bit_pos, 1'b0);
   hn_flush();
