@@ -15,7 +15,7 @@ SIM_MODEL  := dv/tb/abr_array_model.sv
 MACRO_MDL  := syn/fakeram7_models.v
 MIN_PARAMS := -GNumLanes=1 -GHasSelftest=0 -GHasFuseProg=0 -GHasDump=0
 # Builds with one option left out, besides the default and the minimal build
-OPTION_OFF := HasSelftest HasFuseProg HasDump
+OPTION_OFF := HasSelftest HasFuseProg HasDump HasEccLog
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
@@ -121,8 +121,11 @@ sweep:
 	$(BUILD)/sweep/abr_sweep
 
 # SYNTHESIS (outside CI)
+# ECC_LOG=0 synthesizes the build without the ECC log and run-time repair.
+ECC_LOG ?= 1
+
 synth:
-	bash syn/run_synth.sh $(BUILD)/synth
+	ECC_LOG=$(ECC_LOG) bash syn/run_synth.sh $(BUILD)/synth
 
 # One unit on its own through the same flow, for example UNIT=abr_ucode_store
 UNIT      ?= abr_march_engine

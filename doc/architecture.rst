@@ -59,7 +59,7 @@ Units
    * - Test scheduler
      - ``abr_scheduler``
      - 1
-     - Launches groups on lanes under the power budget and runs each group through test, analysis, repair and retest
+     - Launches groups on lanes under the power budget and runs each group through test, analysis, repair and retest, and the group of a run-time repair in lane 0
    * - Lane
      - ``abr_lane``
      - 1 per lane
@@ -132,6 +132,10 @@ Units
      - ``abr_ecc_log``
      - 0 or 1
      - Fault-location table fed by the home node's ECC error log, confirmation, and its side of the run-time repair
+   * - Run-time repair sequencer
+     - ``abr_ecc_seq``
+     - 0 or 1
+     - Grant, quiesce request and time-out, lane launch, stop and end of a run-time repair
    * - Wrappers
      - ``abr_reset_sync``, ``abr_sync2``
      - several
@@ -145,7 +149,8 @@ run-time repair that reads and writes it. It chooses the group to repair,
 feeds the group's confirmed entries to the lane as failure records and
 applies the outcome. The quiesce handshake, the spare test, the analysis and
 the migration belong to the scheduler and the lane, which own the repair from
-the grant to the end. The unit is not yet instantiated in ``abr_top``.
+the grant to the end. ``abr_top`` builds it with ``abr_ecc_seq`` when
+``HasEccLog`` is 1.
 
 A taken record is registered, and in the next cycle it is looked up against
 all entries and merged in one cycle, so every record sees the table as the
@@ -284,6 +289,128 @@ oldest confirmed entry are both read from it, because a hit on a confirmed
 entry does not touch it. The 48 per-memory spare counts are 3 bits each. The
 location fields and the registered record carry no reset, since a state or
 valid bit qualifies them.
+
+Run-time repair sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``abr_ecc_seq`` owns a run-time repair from the grant to the end. It grants
+the log's request, raises the quiesce request, launches the group in lane 0
+through the scheduler once the home node acknowledges, passes a stop on to
+the lane and ends the repair when the lane is done. Its state is three
+flops (request, lane running, stop held), a 12-bit wait timer and the group.
+
+The grant is combinational: ``rep_gnt_o`` is high in a cycle in which the
+log requests, the sequencer is idle and ``free_i`` is high. The top level
+computes ``free_i`` from the units that can own the lanes, the repair bus or
+the handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term of ``free_i``
+     - Blocks a grant while
+   * - scheduler, self-test and dump busy
+     - a run, self-test, in-system test or dump is in progress
+   * - chain and fuse busy
+     - a chain operation or a fuse operation runs
+   * - ``CTRL.SWQ``, synchronized acknowledge
+     - software holds the handshake, or the home node still acknowledges
+   * - register block ``claim_o``
+     - a start, chain, record or program write is accepted, or a record is in
+       flight
+   * - register block start pulses
+     - a ``CMD.START``, ``IST_CTRL.START`` or ``DUMP_CTRL.START`` leaves the
+       register block and its unit is not yet busy
+
+The start pulses leave the register block in the cycle after the accepted
+write, one cycle before the scheduler, sequencer or dump reports busy. We
+include them, so a repair can never be granted in that gap.
+
+The sequence, counted from the grant in cycle G:
+
+* The request flop rises at the edge that ends G, and ``step_o`` is 2 from
+  cycle G + 1. In cycle G + 1 + k of the wait, the timer holds k.
+* A stop ends the wait and abandons the repair. Otherwise an acknowledge
+  launches the lane, with ``launch_o`` high in the cycle it is seen. Without
+  either, the cycle with k = 4,095 ends the repair abandoned and the request
+  falls at its closing edge, 4,096 cycles after it rose. A stop wins over the
+  acknowledge, and an acknowledge in that last cycle wins over the time-out.
+* The scheduler registers the launch, so lane 0 sees ``launch_i`` and
+  ``log_i`` one cycle after the acknowledge. ``step_o`` shows 3 until the
+  lane is busy and then the lane's ``log_step_o``.
+* Once the lane runs, a stop or a low acknowledge raises ``lane_stop_o`` in
+  the same cycle and holds it until the end. The lane acts on it or ignores
+  it by its own step, so the sequencer makes no decision there.
+* A lane finish ends the repair with its outcome and ``end_unrep_o`` taken
+  from ``log_unrep_o``, and a lane abort ends it abandoned. The request
+  falls at the edge of the end, the same edge at which the log applies the
+  outcome and drops its busy.
+
+``end_o`` is combinational from the lane's finish or abort and from the end
+of the wait, so the log sees the end in the cycle the lane reports it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``rep_req_i``, ``rep_group_i``
+     - in
+     - 1, 4
+     - The log's request and the group of its oldest confirmed entry
+   * - ``rep_gnt_o``
+     - out
+     - 1
+     - The repair starts at this edge
+   * - ``free_i``
+     - in
+     - 1
+     - Nothing else owns the lanes, the repair bus or the handshake
+   * - ``stop_i``
+     - in
+     - 1
+     - ``CMD.STOP`` accepted
+   * - ``qreq_o``, ``qack_i``
+     - out, in
+     - 1, 1
+     - Quiesce request from a flop, synchronized acknowledge
+   * - ``step_o``
+     - out
+     - 3
+     - ``ECC_STATUS.STEP`` while the repair runs, 2 to 5
+   * - ``launch_o``, ``group_o``
+     - out
+     - 1, 4
+     - Launch of the group in lane 0, to the scheduler
+   * - ``lane_stop_o``
+     - out
+     - 1
+     - Stop or falling acknowledge seen since the launch, a level
+   * - ``lane_step_i``, ``lane_finish_i``, ``lane_abort_i``, ``lane_unrep_i``
+     - in
+     - 3, 1, 1, 4
+     - Lane 0 in log mode: its step, its end and the memories it found
+       unrepairable
+   * - ``end_o``, ``end_abandon_o``, ``end_unrep_o``
+     - out
+     - 1, 1, 4
+     - The repair ends at this edge, abandoned or with the unrepairable
+       memories
+
+The scheduler runs the launched group in lane 0 in log mode. It marks the
+group active with lane 0 as its owner and puts all four memories in test
+mode, whatever ``MEM_EN`` holds, and holds ``lane_log_o`` from the launch
+until lane 0 finishes or aborts. What the lane reports in log mode leaves the
+per-memory status, the done and fail summaries, ``run_done_o``, ``busy_o``,
+the unrepairable flag and the analysis cycles of the last run unchanged. The
+lanes' stop is the run's stop while a run is busy, ORed with ``lane_stop_o``.
+A stop from a stopped run therefore never reaches a later run-time repair.
+
+Without ``HasEccLog`` neither unit is built. ``ecc_ready_o`` comes from a
+flop that is low in reset and high after it, records are discarded, and the
+scheduler's run-time repair inputs are tied low.
 
 Lanes and the fabric
 --------------------

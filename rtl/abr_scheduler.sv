@@ -42,7 +42,12 @@ module abr_scheduler
     input  abr_mem_info_t [    NumLanes-1:0][MemsPerGroup-1:0] lane_info_i,
     input  logic          [    NumLanes-1:0]                   lane_unrep_i,
     input  logic          [    NumLanes-1:0]                   lane_ana_valid_i,
-    input  logic          [    NumLanes-1:0][     CyclesW-1:0] lane_ana_cycles_i
+    input  logic          [    NumLanes-1:0][     CyclesW-1:0] lane_ana_cycles_i,
+    // Run-time repair
+    input  logic                                               ecc_launch_i,
+    input  logic          [      GroupW-1:0]                   ecc_group_i,
+    input  logic                                               ecc_stop_i,
+    output logic                                               lane_log_o
 );
 
   localparam int unsigned SizeW = LaunchSizeW;
@@ -67,6 +72,7 @@ module abr_scheduler
   abr_mem_info_t [     NumMems-1:0]             info_q;
   logic          [     NumMems-1:0]             done_q;
   logic          [     CyclesW-1:0]             ana_max_q;
+  logic                                         log_q;  // lane 0 runs a run-time repair
 
   // LAUNCH DECISION
   logic                                         more_groups;
@@ -106,6 +112,7 @@ module abr_scheduler
     free_lane = '0;
     any_free  = 1'b0;
     for (int l = 0; l < NumLanes; l++) lane_free[l] = lane_need_q[l] == '0 && !lane_busy_i[l];
+    lane_free[0] &= !log_q;
     for (int l = NumLanes - 1; l >= 0; l--) begin
       if (lane_free[l]) begin
         free_lane = LaneW'(l);
@@ -123,9 +130,15 @@ module abr_scheduler
   assign run_end = busy_q && (stop_q || !more_groups) && lanes_idle && launch_q == '0;
 
   // GROUP AND LANE OWNERSHIP
+  // A lane in log mode owns its group, but what it reports leaves the run's
+  // status, summaries and figures alone.
   logic [NumGroups-1:0][NumLanes-1:0] owner;
   logic [NumGroups-1:0]               group_finish;
   logic [NumGroups-1:0]               group_abort;
+  logic [NumGroups-1:0]               group_log;
+  logic [ NumLanes-1:0]               run_lane;
+
+  assign run_lane = ~NumLanes'(log_q);
 
   always_comb begin
     for (int g = 0; g < NumGroups; g++) begin
@@ -136,6 +149,7 @@ module abr_scheduler
         group_finish[g] |= owner[g][l] && lane_finish_i[l];
         group_abort[g] |= owner[g][l] && lane_abort_i[l];
       end
+      group_log[g] = log_q && owner[g][0];
     end
   end
 
@@ -154,6 +168,7 @@ module abr_scheduler
       launch_q      <= '0;
       launch_en_q   <= '0;
       launch_size_q <= '0;
+      log_q         <= 1'b0;
     end else begin
       run_done_q <= run_end;
       launch_q   <= '0;
@@ -180,6 +195,18 @@ module abr_scheduler
         launch_size_q           <= need;
       end
 
+      // The whole group goes to lane 0, which every run leaves idle.
+      if (ecc_launch_i) begin
+        log_q                     <= 1'b1;
+        active_q[ecc_group_i]     <= 1'b1;
+        group_lane_q[ecc_group_i] <= '0;
+        lane_group_q[0]           <= ecc_group_i;
+        launch_q[0]               <= 1'b1;
+        launch_en_q               <= '1;
+        launch_size_q             <= SizeW'(MemsPerGroup);
+      end
+      if (log_q && (lane_finish_i[0] || lane_abort_i[0])) log_q <= 1'b0;
+
       for (int l = 0; l < NumLanes; l++) begin
         if (launch && free_lane == LaneW'(l)) launch_q[l] <= 1'b1;
         if (lane_finish_i[l] || lane_abort_i[l]) lane_need_q[l] <= '0;
@@ -205,10 +232,11 @@ module abr_scheduler
       done_q <= '0;
     end else begin
       for (int m = 0; m < NumMems; m++) begin
-        if (group_abort[m/MemsPerGroup]) begin
+        // A log-mode lane leaves the status of the last run
+        if (group_abort[m/MemsPerGroup] && !group_log[m/MemsPerGroup]) begin
           info_q[m] <= '0;
           done_q[m] <= 1'b0;
-        end else begin
+        end else if (!group_log[m/MemsPerGroup]) begin
           for (int l = 0; l < NumLanes; l++) begin
             if (owner[m/MemsPerGroup][l] && lane_wr_i[l][m%MemsPerGroup]) begin
               info_q[m] <= lane_info_i[l][m%MemsPerGroup];
@@ -229,7 +257,9 @@ module abr_scheduler
   always_comb begin
     ana_max = ana_max_q;
     for (int l = 0; l < NumLanes; l++) begin
-      if (lane_ana_valid_i[l] && lane_ana_cycles_i[l] > ana_max) ana_max = lane_ana_cycles_i[l];
+      if (run_lane[l] && lane_ana_valid_i[l] && lane_ana_cycles_i[l] > ana_max) begin
+        ana_max = lane_ana_cycles_i[l];
+      end
     end
   end
 
@@ -238,7 +268,7 @@ module abr_scheduler
       unrep_q   <= 1'b0;
       ana_max_q <= '0;
     end else begin
-      unrep_q <= |lane_unrep_i;
+      unrep_q <= |(lane_unrep_i & run_lane);
       if (start_i && !busy_q) ana_max_q <= '0;
       else ana_max_q <= ana_max;
     end
@@ -255,7 +285,7 @@ module abr_scheduler
       assign lane_sel[l] = owner[Group][l] && lane_sel_i[l][Slot];
     end
 
-    assign test_mode_o[m] = active_q[Group] && cfg_q.mem_en[m];
+    assign test_mode_o[m] = active_q[Group] && (cfg_q.mem_en[m] || group_log[Group]);
     assign sel_o[m]       = |lane_sel;
     assign fail_o[m]      = done_q[m] && !(info_q[m].state inside {StPass, StRepaired});
   end
@@ -273,7 +303,8 @@ module abr_scheduler
   assign launch_o          = launch_q;
   assign launch_en_o       = launch_en_q;
   assign launch_size_o     = launch_size_q;
-  assign lane_stop_o       = stop_q;
+  assign lane_stop_o       = (stop_q && busy_q) || ecc_stop_i;
+  assign lane_log_o        = log_q;
 
   // An idle lane parks on the lowest group that no lane runs, so its failure
   // collection sees only zero summaries and never repeats the records of the
@@ -289,7 +320,7 @@ module abr_scheduler
   end
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_group
-    assign lane_group_o[l] = (lane_need_q[l] != '0) ? lane_group_q[l] : park;
+    assign lane_group_o[l] = (lane_need_q[l] != '0 || (l == 0 && log_q)) ? lane_group_q[l] : park;
   end
 
   // ASSERTIONS
@@ -320,7 +351,7 @@ module abr_scheduler
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_group_check
     `ABR_ASSERT(OneLanePerGroup_A, $onehot0(owner[g]))
-    `ABR_ASSERT(ActiveHasLane_A, active_q[g] |-> launched_q[g])
+    `ABR_ASSERT(ActiveHasLane_A, active_q[g] |-> launched_q[g] || group_log[g])
   end
 
   for (genvar a = 0; a < NumLanes; a++) begin : g_lane_check
@@ -338,8 +369,16 @@ module abr_scheduler
               launch_q != '0 |-> launch_size_o != '0 && int'(launch_size_o) <= $countones
               (launch_en_o))
   `ABR_ASSERT(SelectedInTestMode_A, (sel_o & ~test_mode_o) == '0)
-  `ABR_ASSERT(TestModeWhileBusy_A, test_mode_o != '0 |-> busy_q)
+  `ABR_ASSERT(TestModeWhileBusy_A, test_mode_o != '0 |-> busy_q || log_q)
   `ABR_ASSERT(DoneOnlyEnabled_A, (done_o & ~cfg_q.mem_en) == '0)
   `ABR_ASSERT(RunDonePulse_A, run_done_o |=> !run_done_o)
+
+  // Run-time repair
+  `ABR_ASSERT(LogLaunchIdle_A, ecc_launch_i |-> !busy_q && !start_i && !log_q && active_q == '0)
+  `ABR_ASSERT(LogLaunchLanesIdle_A, ecc_launch_i |-> lane_need_q == '0 && lane_busy_i == '0)
+  `ABR_ASSERT(NoRunDuringLog_A, log_q |-> !busy_q && !start_i)
+  `ABR_ASSERT(LogLaneAlone_A, log_q |-> (lane_busy_i & ~NumLanes'(1)) == '0 && $onehot(active_q))
+  `ABR_ASSERT(LogWholeGroup_A,
+              log_q |-> test_mode_o[lane_group_q[0]*MemsPerGroup+:MemsPerGroup] == '1)
 
 endmodule

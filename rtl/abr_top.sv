@@ -3,11 +3,13 @@
 
 module abr_top
   import abr_pkg::*;
+  import abr_ecc_pkg::*;
 #(
     parameter int unsigned NumLanes    = 2,
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1,
+    parameter bit          HasEccLog   = 1'b1,
     parameter int unsigned GroupCap    = AnalysisCap
 ) (
     input  logic                                     clk_i,
@@ -47,6 +49,13 @@ module abr_top
     output logic                                     ready_o,
     output logic                                     repair_loaded_o,
     output logic                                     irq_o,
+    // ECC error log
+    input  logic                                     ecc_valid_i,
+    output logic                                     ecc_ready_o,
+    input  logic [          MemW-1:0]                ecc_mem_i,
+    input  logic [      EccAddrW-1:0]                ecc_addr_i,
+    input  logic [          BitW-1:0]                ecc_bit_i,
+    input  logic                                     ecc_uncorr_i,
     // Tag banks
     input  logic [    NumTagMems-1:0]                tag_en_i,
     input  logic [    NumTagMems-1:0]                tag_we_i,
@@ -219,6 +228,30 @@ module abr_top
   logic                                                 dump_hold;
   abr_fail_rec_t   [    NumLanes-1:0][MemsPerGroup-1:0] lane_rec;
 
+  // ECC log, run-time repair sequencer and lane 0's log mode
+  abr_ecc_ctrl_t                                        ecc_ctrl;
+  abr_ecc_cmd_t                                         ecc_cmd;
+  logic            [   EccIndexW-1:0]                   ecc_sel;
+  abr_ecc_entry_t                                       ecc_entry;
+  logic            [EccMemSpareW-1:0]                   ecc_mem_spares;
+  abr_ecc_status_t                                      ecc_status;
+  abr_ecc_event_t                                       ecc_event;
+  logic                                                 reg_claim;
+  logic                                                 ecc_free;
+  logic                                                 ecc_busy;
+  logic                                                 ecc_qreq;
+  logic                                                 ecc_launch;
+  logic            [      GroupW-1:0]                   ecc_group;
+  logic                                                 ecc_stop;
+  logic                                                 lane_log;
+  logic                                                 log_feed;
+  abr_fail_rec_t                                        log_rec;
+  logic                                                 log_rec_done;
+  abr_ecc_step_e                                        log_step;
+  logic                                                 log_spare;
+  abr_rep_rec_t                                         log_spare_rec;
+  logic            [MemsPerGroup-1:0]                   log_unrep;
+
   // REGISTER BLOCK
   abr_apb_regs #(
       .NumLanes   (NumLanes),
@@ -248,7 +281,7 @@ module abr_top
       .stop_o           (reg_stop),
       .cfg_o            (reg_cfg),
       .swq_o            (swq),
-      .busy_i           (run_busy | seq_busy | dump_busy),
+      .busy_i           (run_busy | seq_busy | dump_busy | ecc_busy),
       .stopped_i        (run_stopped),
       .run_done_i       (run_done | seq_event),
       .unrep_i          (run_unrep),
@@ -299,7 +332,7 @@ module abr_top
       .irq_o            (irq_o)
   );
 
-  assign quiesce_req_o   = swq | seq_qreq;
+  assign quiesce_req_o   = swq | seq_qreq | ecc_qreq;
 
   // A chain operation moves live steering, so it takes repair-loaded down, and
   // ready waits for the power-on self-test where the strap asks for one.
@@ -383,6 +416,125 @@ module abr_top
     // Register block outputs that only the dump reads
     logic unused_dump;
     assign unused_dump = ^{dump_start, dump_pop};
+    /* verilator lint_on UNUSED */
+  end
+
+  // ECC LOG AND RUN-TIME REPAIR
+  // Register block and lane 0 sides held at their reset values until their
+  // ports are connected
+  assign ecc_ctrl      = '{log_en: 1'b1, auto_repair: 1'b0, threshold: 4'd2};
+  assign ecc_cmd       = '0;
+  assign ecc_sel       = '0;
+  assign reg_claim     = 1'b0;
+  assign log_feed      = 1'b0;
+  assign log_step      = EccStepIdle;
+  assign log_spare     = 1'b0;
+  assign log_spare_rec = '0;
+  assign log_unrep     = '0;
+
+  /* verilator lint_off UNUSED */
+  logic unused_ecc_sides;
+  assign unused_ecc_sides = ^{ecc_entry, ecc_mem_spares, ecc_status, ecc_event, log_rec, log_rec_done, lane_log};
+  /* verilator lint_on UNUSED */
+
+  // A repair starts only when nothing else owns the lanes, the repair bus or
+  // the quiesce handshake. The start pulses of the register block count as
+  // busy in the cycle they leave it, before the unit they start is busy.
+  assign ecc_free = !run_busy && !seq_busy && !dump_busy && !chain_busy && !fuse_busy && !swq &&
+      !quiesce_ack && !reg_claim && !reg_start && !ist_start && !dump_start;
+
+  if (HasEccLog) begin : g_ecc_log
+    logic                             rep_req;
+    logic          [      GroupW-1:0] rep_group;
+    logic                             rep_gnt;
+    abr_ecc_step_e                    step;
+    logic                             repair_end;
+    logic                             repair_abandon;
+    logic          [MemsPerGroup-1:0] repair_unrep;
+    abr_ecc_rec_t                     rec;
+
+    assign rec = '{mem: ecc_mem_i, addr: ecc_addr_i, bit_pos: ecc_bit_i, uncorr: ecc_uncorr_i};
+
+    abr_ecc_log u_ecc_log (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .rec_valid_i  (ecc_valid_i),
+        .rec_ready_o  (ecc_ready_o),
+        .rec_i        (rec),
+        .ready_i      (ready_o),
+        .ctrl_i       (ecc_ctrl),
+        .cmd_i        (ecc_cmd),
+        .entry_sel_i  (ecc_sel),
+        .entry_o      (ecc_entry),
+        .mem_sel_i    (mem_sel),
+        .mem_spares_o (ecc_mem_spares),
+        .status_o     (ecc_status),
+        .event_o      (ecc_event),
+        .rep_req_o    (rep_req),
+        .rep_group_o  (rep_group),
+        .rep_gnt_i    (rep_gnt),
+        .busy_o       (ecc_busy),
+        .step_i       (step),
+        .feed_start_i (log_feed),
+        .feed_o       (log_rec),
+        .feed_done_o  (log_rec_done),
+        .spare_valid_i(log_spare),
+        .spare_i      (log_spare_rec),
+        .end_i        (repair_end),
+        .end_abandon_i(repair_abandon),
+        .end_unrep_i  (repair_unrep)
+    );
+
+    abr_ecc_seq u_ecc_seq (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .rep_req_i    (rep_req),
+        .rep_group_i  (rep_group),
+        .rep_gnt_o    (rep_gnt),
+        .step_o       (step),
+        .end_o        (repair_end),
+        .end_abandon_o(repair_abandon),
+        .end_unrep_o  (repair_unrep),
+        .free_i       (ecc_free),
+        .stop_i       (reg_stop),
+        .qreq_o       (ecc_qreq),
+        .qack_i       (quiesce_ack),
+        .launch_o     (ecc_launch),
+        .group_o      (ecc_group),
+        .lane_stop_o  (ecc_stop),
+        .lane_step_i  (log_step),
+        .lane_finish_i(lane_log && lane_finish[0]),
+        .lane_abort_i (lane_log && lane_abort[0]),
+        .lane_unrep_i (log_unrep)
+    );
+  end else begin : g_no_ecc_log
+    // The port takes every record and discards it
+    logic ready_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) ready_q <= 1'b0;
+      else ready_q <= 1'b1;
+    end
+
+    assign ecc_ready_o    = ready_q;
+    assign ecc_entry      = '0;
+    assign ecc_mem_spares = '0;
+    assign ecc_status     = '0;
+    assign ecc_event      = '0;
+    assign ecc_busy       = 1'b0;
+    assign ecc_qreq       = 1'b0;
+    assign ecc_launch     = 1'b0;
+    assign ecc_group      = '0;
+    assign ecc_stop       = 1'b0;
+    assign log_rec        = '0;
+    assign log_rec_done   = 1'b0;
+
+    /* verilator lint_off UNUSED */
+    // Record fields, log controls and lane 0's log outputs have no reader
+    logic unused_ecc;
+    assign unused_ecc = ^{ecc_valid_i, ecc_mem_i, ecc_addr_i, ecc_bit_i, ecc_uncorr_i, ecc_ctrl,
+                          ecc_cmd, ecc_sel, ecc_free, log_feed, log_step, log_spare, log_spare_rec,
+                          log_unrep};
     /* verilator lint_on UNUSED */
   end
 
@@ -566,7 +718,11 @@ module abr_top
       .lane_info_i      (lane_info),
       .lane_unrep_i     (lane_unrep),
       .lane_ana_valid_i (lane_ana_valid),
-      .lane_ana_cycles_i(lane_ana_cycles)
+      .lane_ana_cycles_i(lane_ana_cycles),
+      .ecc_launch_i     (ecc_launch),
+      .ecc_group_i      (ecc_group),
+      .ecc_stop_i       (ecc_stop),
+      .lane_log_o       (lane_log)
   );
 
   // MICROCODE STORE

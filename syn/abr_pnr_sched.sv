@@ -48,7 +48,12 @@ module abr_pnr_sched
     input  logic          [    NumLanes-1:0][  UcodeAddrW-1:0] lane_fetch_addr_i,
     output logic          [    NumLanes-1:0]                   lane_fetch_grant_o,
     output abr_elem_t                                          fetch_elem_o,
-    output abr_elem_t                                          first_elem_o
+    output abr_elem_t                                          first_elem_o,
+    // Run-time repair
+    input  logic                                               ecc_launch_i,
+    input  logic          [      GroupW-1:0]                   ecc_group_i,
+    input  logic                                               ecc_stop_i,
+    output logic                                               lane_log_o
 );
 
   abr_run_cfg_t run_cfg;
@@ -91,7 +96,11 @@ module abr_pnr_sched
       .lane_info_i      (lane_info_i),
       .lane_unrep_i     (lane_unrep_i),
       .lane_ana_valid_i (lane_ana_valid_i),
-      .lane_ana_cycles_i(lane_ana_cycles_i)
+      .lane_ana_cycles_i(lane_ana_cycles_i),
+      .ecc_launch_i     (ecc_launch_i),
+      .ecc_group_i      (ecc_group_i),
+      .ecc_stop_i       (ecc_stop_i),
+      .lane_log_o       (lane_log_o)
   );
 
   // MICROCODE STORE

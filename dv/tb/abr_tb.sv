@@ -6,6 +6,7 @@ module abr_tb
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1,
+    parameter bit          HasEccLog   = 1'b1,
     parameter int unsigned GroupCap    = 2000
 );
   timeunit 1ns; timeprecision 1ps;
@@ -101,6 +102,12 @@ module abr_tb
   logic               ready;
   logic               repair_loaded;
   logic               irq;
+  logic               ecc_valid = 1'b0;
+  logic               ecc_ready;
+  logic [ 5:0]        ecc_mem = '0;
+  logic [10:0]        ecc_addr = '0;
+  logic [ 7:0]        ecc_bit = '0;
+  logic               ecc_uncorr = 1'b0;
 
   logic [31:0]        tag_en;
   logic [31:0]        tag_we;
@@ -123,6 +130,7 @@ module abr_tb
       .HasSelftest(HasSelftest),
       .HasFuseProg(HasFuseProg),
       .HasDump    (HasDump),
+      .HasEccLog  (HasEccLog),
       .GroupCap   (GroupCap)
   ) dut (
       .clk_i           (clk),
@@ -154,6 +162,12 @@ module abr_tb
       .ready_o         (ready),
       .repair_loaded_o (repair_loaded),
       .irq_o           (irq),
+      .ecc_valid_i     (ecc_valid),
+      .ecc_ready_o     (ecc_ready),
+      .ecc_mem_i       (ecc_mem),
+      .ecc_addr_i      (ecc_addr),
+      .ecc_bit_i       (ecc_bit),
+      .ecc_uncorr_i    (ecc_uncorr),
       .tag_en_i        (tag_en),
       .tag_we_i        (tag_we),
       .tag_addr_i      (tag_addr),
