@@ -316,15 +316,13 @@ the handshake.
    * - ``CTRL.SWQ``, synchronized acknowledge
      - software holds the handshake, or the home node still acknowledges
    * - register block ``claim_o``
-     - a start, chain, record or program write is accepted, or a record is in
-       flight
-   * - register block start pulses
-     - a ``CMD.START``, ``IST_CTRL.START`` or ``DUMP_CTRL.START`` leaves the
-       register block and its unit is not yet busy
+     - a start, chain, record or program write is accepted, a start pulse
+       leaves the register block, or a record is in flight
 
-The start pulses leave the register block in the cycle after the accepted
-write, one cycle before the scheduler, sequencer or dump reports busy. We
-include them, so a repair can never be granted in that gap.
+A start pulse leaves the register block in the cycle after the accepted
+write, one cycle before the scheduler, the self-test sequencer or the dump
+reports busy. The claim covers that cycle too, so a repair is never granted
+in the gap.
 
 The sequence, counted from the grant in cycle G:
 

@@ -257,7 +257,8 @@ module abr_top
       .NumLanes   (NumLanes),
       .HasSelftest(HasSelftest),
       .HasFuseProg(HasFuseProg),
-      .HasDump    (HasDump)
+      .HasDump    (HasDump),
+      .HasEccLog  (HasEccLog)
   ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -329,6 +330,14 @@ module abr_top
       .chain_word_i     (chain_word),
       .chain_loading_i  (chain_loading),
       .chain_failed_i   (chain_failed),
+      .ecc_ctrl_o       (ecc_ctrl),
+      .ecc_cmd_o        (ecc_cmd),
+      .ecc_sel_o        (ecc_sel),
+      .ecc_entry_i      (ecc_entry),
+      .ecc_mem_spares_i (ecc_mem_spares),
+      .ecc_status_i     (ecc_status),
+      .ecc_event_i      (ecc_event),
+      .claim_o          (reg_claim),
       .irq_o            (irq_o)
   );
 
@@ -420,12 +429,7 @@ module abr_top
   end
 
   // ECC LOG AND RUN-TIME REPAIR
-  // Register block and lane 0 sides held at their reset values until their
-  // ports are connected
-  assign ecc_ctrl      = '{log_en: 1'b1, auto_repair: 1'b0, threshold: 4'd2};
-  assign ecc_cmd       = '0;
-  assign ecc_sel       = '0;
-  assign reg_claim     = 1'b0;
+  // Lane 0 side held at its reset values until its ports are connected
   assign log_feed      = 1'b0;
   assign log_step      = EccStepIdle;
   assign log_spare     = 1'b0;
@@ -434,14 +438,13 @@ module abr_top
 
   /* verilator lint_off UNUSED */
   logic unused_ecc_sides;
-  assign unused_ecc_sides = ^{ecc_entry, ecc_mem_spares, ecc_status, ecc_event, log_rec, log_rec_done, lane_log};
+  assign unused_ecc_sides = ^{log_rec, log_rec_done, lane_log};
   /* verilator lint_on UNUSED */
 
   // A repair starts only when nothing else owns the lanes, the repair bus or
-  // the quiesce handshake. The start pulses of the register block count as
-  // busy in the cycle they leave it, before the unit they start is busy.
+  // the quiesce handshake.
   assign ecc_free = !run_busy && !seq_busy && !dump_busy && !chain_busy && !fuse_busy && !swq &&
-      !quiesce_ack && !reg_claim && !reg_start && !ist_start && !dump_start;
+      !quiesce_ack && !reg_claim;
 
   if (HasEccLog) begin : g_ecc_log
     logic                             rep_req;
