@@ -6,8 +6,8 @@ module abr_tb
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1,
-    parameter int unsigned GroupCap    = 2000,
-    parameter bit          HasEccLog   = 1'b1
+    parameter bit          HasEccLog   = 1'b1,
+    parameter int unsigned GroupCap    = 2000
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -102,12 +102,12 @@ module abr_tb
   logic               ready;
   logic               repair_loaded;
   logic               irq;
-  logic               ecc_valid;
+  logic               ecc_valid = 1'b0;
   logic               ecc_ready;
-  logic [ 5:0]        ecc_mem;
-  logic [10:0]        ecc_addr;
-  logic [ 7:0]        ecc_bit;
-  logic               ecc_uncorr;
+  logic [ 5:0]        ecc_mem = '0;
+  logic [10:0]        ecc_addr = '0;
+  logic [ 7:0]        ecc_bit = '0;
+  logic               ecc_uncorr = 1'b0;
 
   logic [31:0]        tag_en;
   logic [31:0]        tag_we;
@@ -130,8 +130,8 @@ module abr_tb
       .HasSelftest(HasSelftest),
       .HasFuseProg(HasFuseProg),
       .HasDump    (HasDump),
-      .GroupCap   (GroupCap),
-      .HasEccLog  (HasEccLog)
+      .HasEccLog  (HasEccLog),
+      .GroupCap   (GroupCap)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
