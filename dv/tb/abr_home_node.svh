@@ -119,14 +119,6 @@ longint unsigned                  hn_ready_rise = 0;  // cycle at which ecc_read
 // ECC PORT DRIVER
 // A record is taken at an edge with ecc_valid_i and ecc_ready_o both high.
 // The next one is presented after that edge.
-initial begin
-  ecc_valid  = 1'b0;
-  ecc_mem    = '0;
-  ecc_addr   = '0;
-  ecc_bit    = '0;
-  ecc_uncorr = 1'b0;
-end
-
 always @(posedge clk) begin
   bit taken;
   taken = ecc_valid && ecc_ready === 1'b1;
