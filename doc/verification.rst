@@ -317,6 +317,20 @@ Cover points are the cases each test must reach.
        programming and power-up of run-time repairs, the build without the
        option
      - ``ecc_*``
+   * - Run-time repair
+     - random ECC log records over four test groups (hot cells and words on
+       shared word lines and bits, cold locations, records out of range),
+       random thresholds, ``AUTO`` on and off, logging off, repair, release,
+       unblock and clear commands, spares in use from ``REP_WR`` and from
+       earlier repairs, spare defects in spare rows and column slots,
+       repairs abandoned by the quiesce time-out and by ``CMD.STOP``. Every
+       entry, count, ``ECC_STATUS`` field, ``ECC_MEM`` of every memory and
+       ECC cause against the C model, the new spares by ``REP_SEL`` query
+       against the exhaustive solver with the spares in use and the spare
+       defects, the written words read back after each repair, the time from
+       the last log record to the solution
+     - ``eccrand_mixed``, ``eccrand_command``, ``eccrand_tag``,
+       ``model_ecc_repair``
 
 Formal
 ------
