@@ -864,3 +864,68 @@ tests print the quiesce hold of a run-time repair per shape and kind as
        discarded, no request, ECC control writes refused, the other ECC
        registers and causes zero, ``ecc_ready_o`` high before the broadcast
        ends
+
+Random run-time repair against the C model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The C model of a run-time repair, ``dv/model/abr_ecc_repair.c``, works on
+the log model. At the start of a repair it takes the in-repair entries of
+the group as the analysis' locations: a cell gives its row and bit, and a
+word gives its row, which only a row spare can take. It then tries every
+assignment of new spares to the lines of those locations. A spare can take a
+line when it is free, when the spare test passes it (the test knows the
+defects it placed in spare rows and column slots) and when it outranks the
+spare that already serves the line, by the re-repair table of the
+specification. The fewest spares win. A tag group is allocated as a whole, so
+when no assignment covers it every block with a location is unrepairable. A
+data buffer or tracker stands alone.
+
+``model_ecc_repair`` checks the model on its own, outside the simulator. It
+runs hand-worked cases of every line of the re-repair table, defective local
+rows, global rows and common slots, a tag group that one block makes
+unrepairable and data buffers and trackers, and every verdict of the check
+below. On 3,000 clustered maps with every spare free it gives the same
+verdict and spare count as the group and local solvers of the repair-rate
+bench. It also takes the log table through three repairs of one row (local
+row 0, local row 1, then a global row) and an unrepairable tracker.
+
+Which new spare serves which line is free within the rules, so the tests do
+not compare the design's spares with one solution. After every repair they
+read the group's spares back by ``REP_SEL`` query and check that each new
+spare was free and sound, serves a memory found repairable, takes a location
+and outranks the spare on its line, and that no free lower index of its kind
+could have taken the same locations. Every location of a repairable memory
+must be covered, and every memory's verdict is the solver's. The new spares
+then act on the log model in the send order of a repair pass (each block's
+local rows and columns, then the global rows, then the common columns),
+followed by the end.
+
+The ``eccrand`` family runs this on four test groups at a time. A monitor
+steps the log model at every edge with the record, ``ECC_CMD`` and
+``ECC_CTRL`` write of the edge before, as the specification times them. A
+repair starts at the edge at which ``quiesce_req_o`` rises while ``CTRL.SWQ``
+is low, and it ends at the edge at which the request falls. No port shows
+the edge at which a spare is sent, so the outcome is applied after the
+read-back, and the tests avoid the records whose handling it could change.
+A record of the group under repair is sent only in the first 1,000 cycles of
+the repair, and a record of another group only when it is absorbed, hits an
+entry or takes a free entry below every live entry of the group. The home
+node holds its acknowledge after each repair, so no other repair starts while
+the spares are read. After each repair, and at random moments under
+``CTRL.SWQ``, the tests compare the eight entries, ``ECC_COUNT0``,
+``ECC_COUNT1``, ``ECC_STATUS``, ``ECC_MEM`` of all 48 memories and the ECC
+causes of ``IRQ_STATUS`` with the model, and read back every word written in
+the group. A repair that the model has due and that does not start within 200
+cycles while nothing else holds the handshake fails the test, and so does a
+start that the model has not due. A time-out must hold the request exactly
+4,096 cycles, and ``CMD.STOP`` in the quiesce step must drop it in the next
+cycle. Each test fails unless it reaches a spare, an unrepairable memory, a
+location on a spare in use, a record dropped for its group's repair, an
+absorbed record and both kinds of abandon, and ``eccrand_tag`` a global row
+and a common column as well.
+
+No register shows how long the analysis of a run-time repair takes, so the
+tests measure it with a probe of lane 0: from the last valid log record at
+the lane's ``log_rec_i`` to its ``ana_valid_o``. They print the worst case
+beside the 2,000-cycle deadline as a ``FIGURE`` line, with the lane's own
+``ana_cycles_o``, and fail above 2,000.
