@@ -141,7 +141,7 @@ typedef struct {
   int unsigned          repairs;       // repairs with an outcome to reach
   int unsigned          auto_rate;     // percent of control writes with AUTO set
   int unsigned          command_rate;  // percent of actions that are commands
-  int unsigned          abandon_rate;  // percent of idle moments that prepare an abandon
+  int unsigned          abandon_rate;  // percent of repairs followed by one abandoned
   int unsigned          defects;       // spare defects injected
   int unsigned          used;          // spares enabled over REP_WR before the log starts
   int unsigned          uncorr_rate;   // percent of hot records that are uncorrectable
@@ -486,7 +486,9 @@ task automatic eccrand_data_check(input int group, input string what);
     end
   end
   eccrand_count_data += checked;
-  if (checked == 0) tb_error($sformatf("%s: no written word to check", what));
+  // Cold records also start repairs in groups without written words
+  if (checked == 0 && group inside {eccrand_group_list})
+    tb_error($sformatf("%s: no written word to check", what));
 endtask
 
 // SPARE STATE
@@ -529,11 +531,24 @@ task automatic eccrand_read_spares(input int group, input string what, output in
   end
 endtask
 
+// The next repair sees no acknowledge, and is abandoned by the time-out or
+// by CMD.STOP in its quiesce step
+function automatic void eccrand_arm_abandon(input int unsigned rate);
+  if (eccrand_abandon != 0 || ($urandom % 100) >= rate) return;
+  eccrand_abandon = 1 + int'($urandom % 2);
+  hn_set_ack(HnAckNever);
+  tb_info($sformatf(
+          "eccrand: the next repair is abandoned by %s",
+          eccrand_abandon == 1 ? "the time-out" : "CMD.STOP"
+          ));
+endfunction
+
 // END OF A REPAIR
-task automatic eccrand_finish(input string what);
+task automatic eccrand_finish(input string what, input int unsigned abandon_rate);
   int rc, news, events;
   string text;
   text = $sformatf("%s: repair %0d of group %0d", what, eccrand_count_repairs + 1, eccrand_group);
+  tb_info($sformatf("%s ended after %0d cycles", text, eccrand_end_cycle - eccrand_start_cycle));
 
   if (eccrand_abandon != 0) begin
     longint unsigned held;
@@ -567,6 +582,7 @@ task automatic eccrand_finish(input string what);
     hn_ack_hold = 1'b0;
     quiesce(1'b0);
     hn_ack_hold = 1'b1;
+    eccrand_arm_abandon(abandon_rate);
     return;
   end
 
@@ -594,6 +610,7 @@ task automatic eccrand_finish(input string what);
   hn_ack_hold = 1'b0;
   quiesce(1'b0);
   hn_ack_hold = 1'b1;
+  eccrand_arm_abandon(abandon_rate);
 endtask
 
 // SETUP
@@ -849,7 +866,7 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
   while (eccrand_count_repairs < cfg.repairs && cycle < limit && error_count < 20) begin
     int pick;
     if (eccrand_end_pending) begin
-      eccrand_finish(what);
+      eccrand_finish(what, cfg.abandon_rate);
       if (($urandom % 4) == 0)
         eccrand_choose_lines(eccrand_group_list[$urandom%eccrand_group_list.size()]);
       continue;
@@ -870,9 +887,9 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
     if (pick < 70) begin
       eccrand_record(cfg);
     end else if (pick < 70 + int'(cfg.command_rate)) begin
-      if (!eccrand_active) eccrand_command();
-    end else if (pick < 85) begin
-      if (!eccrand_active) eccrand_control(cfg);
+      eccrand_command();
+    end else if (pick < 82) begin
+      eccrand_control(cfg);
     end else if (pick < 88) begin
       // Compare under the bench's own quiesce while nothing is due
       if (!eccrand_active && eccrand_dpi_busy() == 0 && eccrand_dpi_due(
@@ -884,11 +901,6 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
         eccrand_compare($sformatf("%s: after %0d actions", what, actions));
         quiesce(1'b0);
         hn_ack_hold = 1'b1;
-      end
-    end else if (pick < 88 + int'(cfg.abandon_rate)) begin
-      if (!eccrand_active && eccrand_abandon == 0 && eccrand_dpi_busy() == 0) begin
-        eccrand_abandon = 1 + int'($urandom % 2);
-        hn_set_ack(HnAckNever);
       end
     end else begin
       tb_idle(1 + ($urandom % 60));
@@ -903,7 +915,7 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
   while ((eccrand_active || eccrand_end_pending || eccrand_dpi_due(
       1
   ) != 0) && cycle < limit + 400_000 && error_count < 20) begin
-    if (eccrand_end_pending) eccrand_finish(what);
+    if (eccrand_end_pending) eccrand_finish(what, 0);
     else tb_idle(50);
   end
   hn_ack_hold = 1'b0;
@@ -969,7 +981,7 @@ task automatic eccrand_dispatch(input string name, output bit found);
   cfg.what         = name;
   cfg.auto_rate    = 60;
   cfg.command_rate = 6;
-  cfg.abandon_rate = 1;
+  cfg.abandon_rate = 12;
   cfg.defects      = 4;
   cfg.used         = 4;
   cfg.uncorr_rate  = 15;
