@@ -533,7 +533,7 @@ endtask
 
 // The next repair sees no acknowledge, and is abandoned by the time-out or
 // by CMD.STOP in its quiesce step
-function automatic void eccrand_arm_abandon(input int unsigned rate);
+task automatic eccrand_arm_abandon(input int unsigned rate);
   if (eccrand_abandon != 0 || ($urandom % 100) >= rate) return;
   eccrand_abandon = 1 + int'($urandom % 2);
   hn_set_ack(HnAckNever);
@@ -541,7 +541,7 @@ function automatic void eccrand_arm_abandon(input int unsigned rate);
           "eccrand: the next repair is abandoned by %s",
           eccrand_abandon == 1 ? "the time-out" : "CMD.STOP"
           ));
-endfunction
+endtask
 
 // END OF A REPAIR
 task automatic eccrand_finish(input string what, input int unsigned abandon_rate);
