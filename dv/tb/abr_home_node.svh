@@ -137,10 +137,12 @@ always @(posedge clk) begin
   end
 end
 
-// Port rules that hold in every test
+// Port rules that hold in every test. Outputs from the random initial state
+// are ignored before the first edge has applied the reset.
 bit hn_ready_q = 1'b0;
 always @(posedge clk) begin
-  if (!rst_n && ecc_ready !== 1'b0) tb_error("ecc_ready_o high while the core is in reset");
+  if (!rst_n && cycle != 0 && ecc_ready !== 1'b0)
+    tb_error("ecc_ready_o high while the core is in reset");
   if (rst_n && hn_ready_q && ecc_ready !== 1'b1) tb_error("ecc_ready_o fell outside a core reset");
   if (ecc_ready === 1'b1 && !hn_ready_q) hn_ready_rise = cycle;
   hn_ready_q <= ecc_ready === 1'b1 && rst_n;
