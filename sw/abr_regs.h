@@ -372,7 +372,7 @@
 #define ABR_IST_STATUS_FAIL_SHIFT 6u
 #define ABR_IST_STATUS_FAIL_MASK 0x00000040u
 
-/* ECC log control */
+/* ECC log control, held at its reset value in a build without the ECC log */
 #define ABR_ECC_CTRL_OFFSET 0x0C0u
 #define ABR_ECC_CTRL_RESET 0x00000201u
 #define ABR_ECC_CTRL_LOG_EN_SHIFT 0u
