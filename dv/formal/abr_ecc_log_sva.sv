@@ -209,6 +209,28 @@ module abr_ecc_log_sva
     end
   end
 
+  // No cell or word entry lies inside a scrub-pending or unrepairable entry
+  logic inside_ok;
+
+  always_comb begin
+    abr_ecc_rec_t place;
+    inside_ok = 1'b1;
+    for (int i = 0; i < NumEntries; i++) begin
+      for (int j = 0; j < NumEntries; j++) begin
+        place = '{
+            mem: slot_q[j].mem,
+            addr: slot_q[j].addr,
+            bit_pos: slot_q[j].bit_pos,
+            uncorr: slot_q[j].kind == LocWord
+        };
+        if (state_q[i] inside {EntScrub, EntUnrep} &&
+            state_q[j] inside {EntCount, EntConfirmed, EntRepair}) begin
+          if (covers(now[i], place)) inside_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   // The touch order is a total order
   always_comb begin
     order_ok = 1'b1;
@@ -237,6 +259,8 @@ module abr_ecc_log_sva
   assert property (@(posedge clk_i) !rst_ni || repair_ok);
   TakenStage :
   assert property (@(posedge clk_i) !rst_ni || took_q == rec_valid_q);
+  NothingInside :
+  assert property (@(posedge clk_i) !rst_ni || inside_ok);
 
   // A full table drops and replaces, an entry absorbs, a memory goes unrepairable
   logic all_live;
@@ -267,6 +291,7 @@ module abr_ecc_log_sva
   `ABR_ASSERT(TouchOrder_A, order_ok)
   `ABR_ASSERT(RepairInGroup_A, repair_ok)
   `ABR_ASSERT(TakenStage_A, took_q == rec_valid_q)
+  `ABR_ASSERT(NothingInside_A, inside_ok)
 `endif
 
 endmodule
