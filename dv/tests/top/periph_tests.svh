@@ -115,7 +115,7 @@ end
 // HELPERS
 function automatic logic [31:0] periph_feature();
   return 32'(NumLanes) | (32'(HasSelftest) << 4) | (32'(HasFuseProg) << 5) |
-      (32'(HasDump) << 6) | (32'(NumMems) << 8) | (32'(NumGroups) << 16);
+      (32'(HasDump) << 6) | (32'(HasEccLog) << 7) | (32'(NumMems) << 8) | (32'(NumGroups) << 16);
 endfunction
 
 // Registers of the map, with the read-write bits the specification gives
@@ -187,7 +187,7 @@ function automatic void periph_rw_table(output periph_rw_t entries[$]);
       '{RegMemEn0, "MEM_EN0", '{32'h0, 32'hFFFF_FFFF, 32'h5555_AAAA}, 32'hFFFF_FFFF, 32'hFFFF_FFFF},
       '{RegMemEn1, "MEM_EN1", '{32'h0, 32'hFFFF, 32'hA5A5}, 32'hFFFF, 32'hFFFF},
       '{RegMemSel, "MEM_SEL", '{32'd47, 32'd0, 32'd21, 32'd42}, 32'h3F, 32'd0},
-      '{RegIrqEnable, "IRQ_ENABLE", '{32'hF, 32'h0, 32'h5, 32'hA}, 32'hF, 32'h0},
+      '{RegIrqEnable, "IRQ_ENABLE", '{32'h1FF, 32'h0, 32'h155, 32'h0AA}, 32'h1FF, 32'h0},
       '{RegFusePulse, "FUSE_PULSE", '{32'hFFFF, 32'h1, 32'h5555, 32'hAAAA}, 32'hFFFF, 32'd2000},
       '{RegDumpCtrl, "DUMP_CTRL", '{32'd47 << 8, 32'd21 << 8, 32'd0}, 32'h3F00, 32'h0}
   };
@@ -548,7 +548,7 @@ task automatic periph_tap_all_registers();
         '{RegFusePulse, 32'h0, "FUSE_PULSE 0"},
         '{RegChainData, 32'h5555_AAAA, "CHAIN_DATA write with no load waiting"},
         '{RegCmd, 32'h3, "CMD START with STOP"},
-        '{12'h0C0, 32'h1, "write outside the map"},
+        '{12'h0E4, 32'h1, "write outside the map"},
         '{12'h016, 32'h1, "misaligned write"}
     };
     foreach (refusals[i]) begin

@@ -10,7 +10,7 @@ typedef struct {
 } regs_entry_t;
 
 // Two lanes, self-test, fuse programming and dump built
-localparam logic [31:0] RegsFeatureDefault = 32'h000C_3072;
+localparam logic [31:0] RegsFeatureDefault = 32'h000C_30F2;
 localparam logic [31:0] RegsIdValue = 32'hAB15_0100;
 
 function automatic void regs_table(output regs_entry_t entries[$]);
@@ -38,7 +38,7 @@ function automatic void regs_table(output regs_entry_t entries[$]);
       '{RegRepSel, "REP_SEL", 32'h0, 32'hF_FFFF, 1'b0},
       '{RegRepStatus, "REP_STATUS", 32'h0, 32'h0, 1'b1},
       '{RegIrqStatus, "IRQ_STATUS", 32'h8, 32'h0, 1'b0},
-      '{RegIrqEnable, "IRQ_ENABLE", 32'h0, 32'hF, 1'b0},
+      '{RegIrqEnable, "IRQ_ENABLE", 32'h0, 32'h1FF, 1'b0},
       '{RegAnalysisCycles, "ANALYSIS_CYCLES", 32'h0, 32'h0, 1'b1},
       '{RegFuseCtrl, "FUSE_CTRL", 32'h0, 32'h0, 1'b0},
       '{RegFuseStatus, "FUSE_STATUS", 32'h0, 32'h0, 1'b1},
@@ -282,7 +282,7 @@ task automatic regs_pslverr();
     logic [11:0] addr;
     addr = (i == 0) ? 12'h02C : (i == 1) ? 12'h038 : (i == 2) ? 12'h03C : (i == 3) ? 12'h058 :
            (i == 4) ? 12'h05C : (i == 5) ? 12'h06C : (i == 6) ? 12'h08C : (i == 7) ? 12'h09C :
-           (i == 8) ? 12'h0AC : (i == 9) ? 12'h0B8 : (i == 10) ? 12'h0BC : (i == 11) ? 12'h0C0 :
+           (i == 8) ? 12'h0AC : (i == 9) ? 12'h0B8 : (i == 10) ? 12'h0BC : (i == 11) ? 12'h0E4 :
            (i == 12) ? 12'h100 : (i == 13) ? 12'h800 : 12'hFFC;
     regs_read_expect_err(addr, 1'b1, "read outside the map");
     regs_expect_err(addr, 32'h1, 1'b1, "write outside the map");
@@ -729,7 +729,7 @@ task automatic regs_refusals();
     reg_write(RegRetention, 32'h0040_0000 + 32'(prot));
     reg_expect(RegRetention, 32'h0040_0000 + 32'(prot), 32'hFFFF_FFFF, $sformatf(
                "RETENTION written with PPROT %0d", prot));
-    regs_read_expect_err(12'h0C0, 1'b1, $sformatf("read outside the map with PPROT %0d", prot));
+    regs_read_expect_err(12'h0E4, 1'b1, $sformatf("read outside the map with PPROT %0d", prot));
     regs_refused(RegBudget, 32'd0, $sformatf("BUDGET 0 with PPROT %0d", prot));
     regs_refused(RegId, 32'h0, $sformatf("ID write with PPROT %0d", prot));
   end
