@@ -285,6 +285,50 @@ entry does not touch it. The 48 per-memory spare counts are 3 bits each. The
 location fields and the registered record carry no reset, since a state or
 valid bit qualifies them.
 
+Collar copy operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+A run-time repair must keep the data of the memories, so the collar has two
+test operations that move a word without the lane ever holding it. Both are
+marked by ``copy`` in ``abr_cmd_t`` and name a logical row.
+
+* A copy read reads the word through the steering. With ``skip`` set, the
+  spare named by ``skip_spare`` is left out of the read steering: a spare row
+  is left out of the row steering in the access cycle, and a column slot is
+  left out of slot serving in the read-data stage, where a flop per slot
+  carries it. A skip of a spare that is not enabled changes nothing. The
+  logical bits are never compared. With ``test`` set the unused slots are
+  compared with the background of ``bg`` and ``pol`` as in a test pass, and
+  with ``test`` clear the summary is zero.
+* A copy write is the next command at the collar, for the same word. In its
+  access cycle the macro output still holds the copy read's word, and the
+  steered read data becomes the write data of the logical bits. The write
+  goes through the full steering and write gather, so every enabled slot
+  naming a bit gets it, and the unused slots take the background of the
+  write.
+
+A migration is therefore a copy read that skips the new spare and reads the
+word where it was stored before (the normal cells, or the older spare of a
+re-repair), and a copy write that puts it into the new spare. The copy
+repeats what was read, so a faulty cell that read wrong stays wrong in the
+spare.
+
+The copy write's data path runs from the macro output through the read
+steering and the write gather into the macro's write-data pins within one
+cycle, so this path must be timed as a whole. No data register is added. The
+copy read's summary comes from a small encoder of the slot failures, selected
+into the summary register, so the compare tree needs no mask on the logical
+bits and the only logic per logical bit is the write-data select. The
+command register gains the copy flag, the skip flag and the 3-bit spare code
+(data flops), and the read-data stage gains the copy flag and one skip flop
+per slot (reset).
+
+Assertions in the collar check that a copy command names a logical row, that
+a copy write follows a copy read at the same collar, that its write data is
+the steered read data, that a copy read reports slot positions only (nothing
+with ``test`` clear), and that a skip of a free spare leaves the row steering
+and slot serving as they were.
+
 Lanes and the fabric
 --------------------
 

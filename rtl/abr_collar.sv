@@ -88,6 +88,8 @@ module abr_collar
   logic                          stg_read_q;
   logic                          stg_report_q;
   logic [        2:0]            stg_arg_q;  // {test, odd, even expected bits}, or the report code
+  logic                          stg_copy_q;
+  logic [  Slots-1:0]            stg_skip_q;  // slot a copy read leaves out
 
   // REPAIR REGISTER
   logic [   RepW-1:0]            rep_q;
@@ -272,14 +274,18 @@ module abr_collar
 
   assign chain_so_o = rep_q[RepW-1];
 
-  // A slot further up that names the same bit takes over.
+  // A slot further up that names the same bit takes over. The slot that a
+  // copy read leaves out serves nothing in its read-data stage.
+  logic [Slots-1:0] slot_read_en;
   logic [Slots-1:0] slot_serve;
+
+  assign slot_read_en = slot_en & ~stg_skip_q;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      slot_serve[s] = slot_en[s];
+      slot_serve[s] = slot_read_en[s];
       for (int t = s + 1; t < Slots; t++) begin
-        if (slot_en[t] && slot_bit[t] == slot_bit[s]) begin
+        if (slot_read_en[t] && slot_bit[t] == slot_bit[s]) begin
           slot_serve[s] = 1'b0;
         end
       end
@@ -315,13 +321,16 @@ module abr_collar
     return ({Bits{exp[0]}} & EvenBits) | ({Bits{exp[1]}} & ~EvenBits);
   endfunction
 
-  logic            acc_q;  // read or write of a selected memory
-  logic            rpt_q;  // report of a selected memory
-  logic            we_q;
-  logic            test_q;
-  logic [RowW-1:0] row_q;
-  logic [ColW-1:0] col_q;
-  logic [     1:0] exp_q;  // odd and even expected bit
+  logic                   acc_q;  // read or write of a selected memory
+  logic                   rpt_q;  // report of a selected memory
+  logic                   we_q;
+  logic                   test_q;
+  logic                   copy_q;
+  logic                   skip_q;  // copy read only
+  abr_report_e            skip_spare_q;
+  logic        [RowW-1:0] row_q;
+  logic        [ColW-1:0] col_q;
+  logic        [     1:0] exp_q;  // odd and even expected bit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,12 +344,15 @@ module abr_collar
 
   // Operation fields, qualified by acc_q and rpt_q
   always_ff @(posedge clk_i) begin
-    we_q     <= cmd_i.op == OpWrite;
-    test_q   <= cmd_i.test;
-    row_q    <= cmd_i.row;
-    col_q    <= cmd_i.col;
-    exp_q[0] <= bg_value(cmd_i.bg, cmd_i.row, cmd_i.col, BitW'(0)) ^ cmd_i.pol;
-    exp_q[1] <= bg_value(cmd_i.bg, cmd_i.row, cmd_i.col, BitW'(1)) ^ cmd_i.pol;
+    we_q         <= cmd_i.op == OpWrite;
+    test_q       <= cmd_i.test;
+    copy_q       <= cmd_i.copy;
+    skip_q       <= cmd_i.skip;
+    skip_spare_q <= cmd_i.skip_spare;
+    row_q        <= cmd_i.row;
+    col_q        <= cmd_i.col;
+    exp_q[0]     <= bg_value(cmd_i.bg, cmd_i.row, cmd_i.col, BitW'(0)) ^ cmd_i.pol;
+    exp_q[1]     <= bg_value(cmd_i.bg, cmd_i.row, cmd_i.col, BitW'(1)) ^ cmd_i.pol;
   end
 
   logic cmd_spare_row;
@@ -362,6 +374,34 @@ module abr_collar
 
   assign cmd_run = acc_q && test_mode_i && (!cmd_spare_row || cmd_direct);
 
+  // COPY OPERATIONS
+  // A copy read leaves the named spare out of the read steering. Its spare row
+  // is left out here, its slot in the read-data stage.
+  logic                 copy_read;
+  logic [SpareRows-1:0] skip_row;
+  logic [    Slots-1:0] skip_slot;
+
+  assign copy_read = cmd_run && !we_q && copy_q;
+
+  always_comb begin
+    skip_row  = '0;
+    skip_slot = '0;
+    for (int i = 0; i < LocRows; i++) begin
+      skip_row[i] = skip_spare_q == abr_report_e'(int'(RptLocRow0) + i);
+    end
+    for (int c = 0; c < LocCols; c++) begin
+      skip_slot[c] = skip_spare_q == abr_report_e'(int'(RptLocCol0) + c);
+    end
+    if (IsTag) begin
+      for (int j = 0; j < GlbRows; j++) begin
+        skip_row[LocRows+j]  = skip_spare_q == abr_report_e'(int'(RptGlbRow0) + j);
+        skip_slot[LocCols+j] = skip_spare_q == abr_report_e'(int'(RptComCol0) + j);
+      end
+    end
+    skip_row  = skip_row & {SpareRows{copy_read && skip_q}};
+    skip_slot = skip_slot & {Slots{copy_read && skip_q}};
+  end
+
   // ROW STEERING
   logic [RowAW-1:0] log_row;
   logic [ RowW-1:0] steered_row;
@@ -371,7 +411,7 @@ module abr_collar
   always_comb begin
     steered_row = RowW'(log_row);
     for (int i = 0; i < SpareRows; i++) begin
-      if (row_en[i] && row_addr[i] == log_row) begin
+      if (row_en[i] && !skip_row[i] && row_addr[i] == log_row) begin
         steered_row = RowW'(Rows + i);
       end
     end
@@ -383,15 +423,25 @@ module abr_collar
   logic [    RowW-1:0]      ram_row;
   logic [    ColW-1:0]      ram_col;
   logic [    Bits-1:0]      word_wdata;
+  logic [    Bits-1:0]      word_rdata;
+  logic                     copy_data;
+  logic [    Bits-1:0]      test_wdata;
   logic [   Slots-1:0][7:0] lane_wdata;
   logic [   Slots-1:0]      slot_wdata;
   logic [PhysBits-1:0]      ram_rdata;
 
-  assign ram_en     = test_mode_i ? cmd_run : fn_en_i && rst_ni;
-  assign ram_we     = test_mode_i ? we_q : fn_we_i;
-  assign ram_row    = test_mode_i && cmd_spare_row ? row_q : steered_row;
-  assign ram_col    = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
-  assign word_wdata = (fn_wdata_i & {Bits{!test_mode_i}}) | exp_word(exp_q & {2{test_mode_i}});
+  assign ram_en = test_mode_i ? cmd_run : fn_en_i && rst_ni;
+  assign ram_we = test_mode_i ? we_q : fn_we_i;
+  assign ram_row = test_mode_i && cmd_spare_row ? row_q : steered_row;
+  assign ram_col = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
+
+  // A copy write takes the steered read data of the copy read before it,
+  // straight from the macro output. Write data counts only in a write, so the
+  // copy flag alone selects it.
+  assign copy_data = test_mode_i && copy_q;
+  assign test_wdata = exp_word(exp_q & {2{test_mode_i && !copy_q}});
+  assign word_wdata = (fn_wdata_i & {Bits{!test_mode_i}}) | test_wdata |
+      (word_rdata & {Bits{copy_data}});
 
   // Write gather
   // An enabled slot takes the bit it names, gathered per lane over the bytes
@@ -432,7 +482,6 @@ module abr_collar
   logic [Slots-1:0][7:0] lane_zero;
   logic [ Bits-1:0]      steer_one;
   logic [ Bits-1:0]      steer_zero;
-  logic [ Bits-1:0]      word_rdata;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -458,9 +507,13 @@ module abr_collar
     if (!rst_ni) begin
       stg_read_q   <= 1'b0;
       stg_report_q <= 1'b0;
+      stg_copy_q   <= 1'b0;
+      stg_skip_q   <= '0;
     end else begin
       stg_read_q   <= cmd_run && !we_q;
       stg_report_q <= rpt_q;
+      stg_copy_q   <= copy_read;
+      stg_skip_q   <= skip_slot;
     end
   end
 
@@ -474,6 +527,22 @@ module abr_collar
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       slot_fail[s] = stg_arg_q[2] && !slot_en[s] && (ram_rdata[Bits+s] ^ stg_arg_q[s%2]);
+    end
+  end
+
+  // A copy read compares the unused slots only, which needs no mask on the
+  // logical bits of the tree.
+  abr_fail_sum_t slot_sum;
+
+  always_comb begin
+    slot_sum       = '0;
+    slot_sum.fail  = |slot_fail;
+    slot_sum.multi = Slots > 2 && &slot_fail;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (slot_fail[s]) slot_sum.lo = BitW'(Bits + s);
+    end
+    for (int s = 0; s < Slots; s++) begin
+      if (slot_fail[s]) slot_sum.hi = BitW'(Bits + s);
     end
   end
 
@@ -502,7 +571,9 @@ module abr_collar
 
   always_comb begin
     sum_d = '0;
-    if (stg_read_q) begin
+    if (stg_read_q && stg_copy_q) begin
+      sum_d = slot_sum;
+    end else if (stg_read_q) begin
       sum_d = cmp_sum;
     end else if (stg_report_q) begin
       sum_d = rpt_sum;
@@ -619,6 +690,40 @@ module abr_collar
     `ABR_ASSERT(UsedSpareRowDropped_A,
                 test_mode_i && acc_q && row_q == RowW'(Rows + i) && row_en[i] |-> !ram_en)
   end
+
+  // Copy operations
+  `ABR_ASSERT(CopyReadOrWrite_A, cmd_i.valid && cmd_i.copy |-> cmd_i.op inside {OpRead, OpWrite})
+  `ABR_ASSERT(CopyLogicalRow_A, cmd_i.valid && sel_i && cmd_i.copy |-> cmd_i.row < RowW'(Rows))
+  `ABR_ASSERT(CopyWriteFollowsRead_A,
+              cmd_i.valid && sel_i && cmd_i.op == OpWrite && cmd_i.copy |-> $past
+              (cmd_i.valid && sel_i && cmd_i.op == OpRead && cmd_i.copy))
+  `ABR_ASSERT(CopyWriteAfterRun_A, cmd_run && we_q && copy_q |-> stg_copy_q)
+  `ABR_ASSERT(CopyWriteData_A, cmd_run && we_q && copy_q |-> word_wdata == word_rdata)
+  `ABR_ASSERT(CopyReadSlotsOnly_A, stg_copy_q && sum_d.fail |-> sum_d.lo >= BitW'(Bits))
+  `ABR_ASSERT(CopyReadRetestQuiet_A, stg_copy_q && !stg_arg_q[2] |-> sum_d == '0)
+  `ABR_ASSERT(SkipOnCopyRead_A, stg_skip_q != '0 |-> stg_copy_q && $onehot(stg_skip_q))
+
+  // A skip of a free spare changes nothing
+`ifndef ABR_SYNTH
+  logic [ RowW-1:0] full_row;
+  logic [Slots-1:0] full_serve;
+
+  always_comb begin
+    full_row = RowW'(log_row);
+    for (int i = 0; i < SpareRows; i++) begin
+      if (row_en[i] && row_addr[i] == log_row) full_row = RowW'(Rows + i);
+    end
+    for (int s = 0; s < Slots; s++) begin
+      full_serve[s] = slot_en[s];
+      for (int t = s + 1; t < Slots; t++) begin
+        if (slot_en[t] && slot_bit[t] == slot_bit[s]) full_serve[s] = 1'b0;
+      end
+    end
+  end
+`endif
+
+  `ABR_ASSERT(SkipFreeRowNoEffect_A, (skip_row & row_en) == '0 |-> steered_row == full_row)
+  `ABR_ASSERT(SkipFreeSlotNoEffect_A, (stg_skip_q & slot_en) == '0 |-> slot_serve == full_serve)
 
   // Compare tree
   // The tree is combinational, so its summary is checked against the failing

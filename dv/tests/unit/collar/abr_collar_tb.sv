@@ -22,6 +22,13 @@ module abr_collar_tb;
     input int bit_pos
   );
   import "DPI-C" function longint abr_dpi_access_count(input int mem);
+  import "DPI-C" function void abr_dpi_poke(
+    input int mem,
+    input int row,
+    input int col,
+    input int bit_pos,
+    input int value
+  );
 
   // DEVICES
   // Device 0 is tag bank 5 (group 1, block 1), device 1 is data buffer 33.
@@ -167,17 +174,18 @@ module abr_collar_tb;
     int block;
   } spare_t;
 
-  spare_t loc_row     [NumDev]                                   [2];
-  spare_t loc_col     [NumDev]                                   [2];
-  spare_t grp_row     [     2];
-  spare_t grp_col     [     2];
+  spare_t loc_row[NumDev][2];
+  spare_t loc_col[NumDev][2];
+  spare_t grp_row[2];
+  spare_t grp_col[2];
 
-  bit     cell_val    [int];  // cells written through the collar
-  int     stuck       [int];  // stuck-at value per cell
-  string  first_error;
-  int     errors;
-  int     checks;
-  int     cycle;
+  bit cell_val[int];  // cells written through the collar
+  int stuck[int];  // stuck-at value per cell
+  string first_error;
+  int errors;
+  int checks;
+  int cycle;
+  int fail_summaries;  // failing summaries expected and seen
 
   function automatic int cell_key(int dev, int row, int col, int bit_pos);
     return ((dev * 1024 + row) * 4 + col) * 256 + bit_pos;
@@ -215,20 +223,21 @@ module abr_collar_tb;
     return grp_col[slot-1].addr;
   endfunction
 
-  function automatic int served_row(int dev, int row);
+  // A copy read can leave one spare row or slot out (skip)
+  function automatic int served_row(int dev, int row, int skip = -1);
     int phys = row;
     for (int i = 0; i < spare_rows(dev); i++) begin
       spare_t spare = row_spare(dev, i);
-      if (spare.en && spare.addr == row) phys = DevRows[dev] + i;
+      if (spare.en && spare.addr == row && i != skip) phys = DevRows[dev] + i;
     end
     return phys;
   endfunction
 
   // Physical position that serves a logical bit
-  function automatic int served_bit(int dev, int bit_pos);
+  function automatic int served_bit(int dev, int bit_pos, int skip = -1);
     int phys = bit_pos;
     for (int s = 0; s < DevPhysBits[dev] - DevBits[dev]; s++) begin
-      if (slot_used(dev, s) && slot_addr(dev, s) == bit_pos) phys = DevBits[dev] + s;
+      if (slot_used(dev, s) && slot_addr(dev, s) == bit_pos && s != skip) phys = DevBits[dev] + s;
     end
     return phys;
   endfunction
@@ -251,6 +260,17 @@ module abr_collar_tb;
 
   function automatic void cell_write(int dev, int row, int col, int bit_pos, bit value);
     cell_val[cell_key(dev, row, col, bit_pos)] = value;
+  endfunction
+
+  // A write puts a logical bit into its normal cell and into every enabled
+  // slot that names it
+  function automatic void write_bit(int dev, int row, int col, int bit_pos, bit value);
+    cell_write(dev, row, col, bit_pos, value);
+    for (int s = 0; s < DevPhysBits[dev] - DevBits[dev]; s++) begin
+      if (slot_used(dev, s) && slot_addr(dev, s) == bit_pos) begin
+        cell_write(dev, row, col, DevBits[dev] + s, value);
+      end
+    end
   endfunction
 
   function automatic void inject_stuck(int dev, int row, int col, int bit_pos, int value);
@@ -288,6 +308,65 @@ module abr_collar_tb;
     return res;
   endfunction
 
+  // COPY OPERATIONS
+  // A copy read takes the logical word through the steering, with the named
+  // spare left out, and compares the unused slots only in a test pass. The
+  // copy write after it writes that word through the full steering, and the
+  // unused slots take the write's background.
+  bit copy_word[NumDev][144];
+
+  function automatic int skip_row_index(int dev, abr_cmd_t op);
+    if (!op.skip) return -1;
+    case (op.skip_spare)
+      RptLocRow0: return 0;
+      RptLocRow1: return 1;
+      RptGlbRow0: return dev == 0 ? 2 : -1;
+      RptGlbRow1: return dev == 0 ? 3 : -1;
+      default:    return -1;
+    endcase
+  endfunction
+
+  function automatic int skip_slot_index(int dev, abr_cmd_t op);
+    if (!op.skip) return -1;
+    case (op.skip_spare)
+      RptLocCol0: return 0;
+      RptLocCol1: return dev == 1 ? 1 : -1;
+      RptComCol0: return dev == 0 ? 1 : -1;
+      RptComCol1: return dev == 0 ? 2 : -1;
+      default:    return -1;
+    endcase
+  endfunction
+
+  function automatic abr_fail_sum_t expect_copy(int dev, abr_cmd_t op);
+    abr_fail_sum_t res = '0;
+    int            col = int'(op.col);
+    int            row;
+    int            fails              [$];
+    if (op.op == OpRead) begin
+      row = served_row(dev, int'(op.row), skip_row_index(dev, op));
+      for (int k = 0; k < DevBits[dev]; k++) begin
+        copy_word[dev][k] = cell_read(dev, row, col, served_bit(dev, k, skip_slot_index(dev, op)));
+      end
+    end else begin
+      row = served_row(dev, int'(op.row));
+      for (int k = 0; k < DevBits[dev]; k++) write_bit(dev, row, col, k, copy_word[dev][k]);
+    end
+    for (int s = 0; s < DevPhysBits[dev] - DevBits[dev]; s++) begin
+      int slot = DevBits[dev] + s;
+      bit value = background(op.bg, int'(op.row), col, slot) ^ op.pol;
+      if (slot_used(dev, s)) continue;
+      if (op.op == OpWrite) cell_write(dev, row, col, slot, value);
+      else if (op.test && cell_read(dev, row, col, slot) != value) fails.push_back(slot);
+    end
+    if (fails.size() > 0) begin
+      res.fail  = 1'b1;
+      res.lo    = BitW'(fails[0]);
+      res.hi    = BitW'(fails[fails.size()-1]);
+      res.multi = fails.size() > 2;
+    end
+    return res;
+  endfunction
+
   // Expected summary of one command at one device, applying its writes
   function automatic abr_fail_sum_t expect_cmd(int dev, abr_cmd_t op, output abr_fail_sum_t care);
     abr_fail_sum_t res = '0;
@@ -297,13 +376,13 @@ module abr_collar_tb;
     care = '1;
     if (!op.valid) return res;
     if (op.op == OpReport) return report(dev, int'(op.row[2:0]), care);
+    if (op.copy) return expect_copy(dev, op);
     row = test_row(dev, op);
     if (row < 0) return res;
     for (int k = 0; k < DevBits[dev]; k++) begin
       bit value = background(op.bg, int'(op.row), col, k) ^ op.pol;
       if (op.op == OpWrite) begin
-        cell_write(dev, row, col, k, value);
-        if (served_bit(dev, k) != k) cell_write(dev, row, col, served_bit(dev, k), value);
+        write_bit(dev, row, col, k, value);
       end else if (cell_read(dev, row, col, served_bit(dev, k)) != value) begin
         fails.push_back(k);
       end
@@ -346,6 +425,7 @@ module abr_collar_tb;
     cycle++;
     if (expected.exists(cycle - CollarLat)) begin
       for (int d = 0; d < NumDev; d++) begin
+        if (expected[cycle-CollarLat][d].fail && sum[d].fail) fail_summaries++;
         check((sum[d] & expected_care[cycle-CollarLat][d]) == expected[cycle-CollarLat][d],
               $sformatf(
               "dev %0d summary of cycle %0d: got %p, expected %p",
@@ -562,10 +642,7 @@ module abr_collar_tb;
       dbuf_addr  = 9'(addr);
       dbuf_wdata = data;
     end
-    for (int k = 0; k < DevBits[dev]; k++) begin
-      cell_write(dev, phys, col, k, data[k]);
-      if (served_bit(dev, k) != k) cell_write(dev, phys, col, served_bit(dev, k), data[k]);
-    end
+    for (int k = 0; k < DevBits[dev]; k++) write_bit(dev, phys, col, k, data[k]);
     step();
   endtask
 
@@ -1061,6 +1138,285 @@ module abr_collar_tb;
           "%0d of %0d records answered", answered, NumSources * 40));
   endtask
 
+
+  // COPY TESTS
+  // Cell contents set behind the collar, in the model and in the reference
+  function automatic void poke(int dev, int row, int col, int bit_pos, bit value);
+    abr_dpi_poke(DevMem[dev], row, col, bit_pos, int'(value));
+    cell_write(dev, row, col, bit_pos, value);
+  endfunction
+
+  // Logical word as the functional port reads it, from the reference
+  function automatic logic [143:0] logical_word(int dev, int addr);
+    logic [143:0] word = '0;
+    int           phys = served_row(dev, addr / 4);
+    for (int k = 0; k < DevBits[dev]; k++) begin
+      word[k] = cell_read(dev, phys, addr % 4, served_bit(dev, k));
+    end
+    return word;
+  endfunction
+
+  // Functional read that must return a word saved earlier
+  task automatic func_expect(int dev, int addr, logic [143:0] want, string what);
+    logic [143:0] got;
+    fn_en[dev] = 1'b1;
+    fn_we[dev] = 1'b0;
+    if (dev == 0) tag_addr = 11'(addr);
+    else dbuf_addr = 9'(addr);
+    step();
+    got = dev == 0 ? 144'(tag_rdata) : dbuf_rdata;
+    check(got == want, $sformatf(
+          "%s: dev %0d word %0d reads %h, expected %h", what, dev, addr, got, want));
+  endtask
+
+  task automatic func_fill(int dev, int addrs[$]);
+    foreach (addrs[i]) begin
+      func_write(dev, addrs[i], {$urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+  endtask
+
+  function automatic abr_cmd_t copy_cmd(bit write, int addr, bit test, bit pol, int skip);
+    abr_cmd_t op = '0;
+    op.valid = 1'b1;
+    op.op    = write ? OpWrite : OpRead;
+    op.copy  = 1'b1;
+    op.test  = test;
+    op.row   = RowW'(addr / 4);
+    op.col   = ColW'(addr % 4);
+    op.pol   = pol;
+    op.bg    = BgSolid;
+    if (skip >= 0) begin
+      op.skip       = 1'b1;
+      op.skip_spare = abr_report_e'(skip);
+    end
+    return op;
+  endfunction
+
+  // One word read and written back, two cycles
+  task automatic copy_pair(int addr, bit read_test, bit read_pol, bit write_pol, int skip = -1);
+    issue(copy_cmd(1'b0, addr, read_test, read_pol, skip));
+    issue(copy_cmd(1'b1, addr, 1'b0, write_pol, -1));
+  endtask
+
+  // The three read-and-write-back sweeps of the spare test
+  task automatic copy_sweeps(int addrs[$]);
+    for (int sweep = 0; sweep < 3; sweep++) begin
+      foreach (addrs[i]) copy_pair(addrs[i], sweep != 0, sweep == 2, sweep == 1);
+    end
+    drain();
+  endtask
+
+  function automatic void words_of_rows(int rows[$], ref int addrs[$]);
+    addrs.delete();
+    foreach (rows[i]) for (int col = 0; col < 4; col++) addrs.push_back(rows[i] * 4 + col);
+  endfunction
+
+  // The sweeps keep every logical word as it was read, faulty cells included,
+  // with spares in use, and compare only the unused slots.
+  task automatic test_copy_keep();
+    int           rows [     $] = '{0, 3, 5, 6, 9, 11, 20, 30, 31, 100, 127};
+    int           addrs[     $];
+    logic [143:0] saved[NumDev]                                              [int];
+    program_spares();
+    words_of_rows(rows, addrs);
+    for (int d = 0; d < NumDev; d++) func_fill(d, addrs);
+    inject_faults();
+    // logical bits, a used spare row and a used slot that read wrong
+    inject_stuck(0, 513, 1, 60, !cell_read(0, 513, 1, 60));
+    inject_stuck(0, 100, 3, 79, !cell_read(0, 100, 3, 79));
+    inject_stuck(0, 127, 2, 82, !cell_read(0, 127, 2, 82));
+    inject_stuck(1, 101, 0, 0, !cell_read(1, 101, 0, 0));
+    inject_stuck(1, 30, 2, 145, !cell_read(1, 30, 2, 145));
+    foreach (addrs[i])
+      for (int d = 0; d < NumDev; d++) saved[d][addrs[i]] = logical_word(d, addrs[i]);
+    sel            = '1;
+    test_mode      = '1;
+    fail_summaries = 0;
+    copy_sweeps(addrs);
+    check(fail_summaries > 0, "no unused slot failed in the sweeps");
+    test_mode = '0;
+    foreach (addrs[i]) begin
+      for (int d = 0; d < NumDev; d++) begin
+        func_expect(d, addrs[i], saved[d][addrs[i]], "after the sweeps");
+        func_read(d, addrs[i], 1'b0);
+      end
+    end
+  endtask
+
+  // Stuck cells in unused slots, one, two and three in a word, are found by
+  // the sweeps. Stuck logical cells are never compared.
+  task automatic test_copy_slots();
+    int rows [$] = '{1, 2, 7, 40, 64, 126};
+    int addrs[$];
+    bus_send(BusWrite, RepLocCol, DbufMem, 1, 0, 9);
+    words_of_rows(rows, addrs);
+    for (int d = 0; d < NumDev; d++) func_fill(d, addrs);
+    inject_stuck(0, 1, 0, 80, 1);
+    inject_stuck(0, 2, 1, 82, 0);
+    inject_stuck(0, 7, 2, 80, 1);
+    inject_stuck(0, 7, 2, 82, 1);
+    inject_stuck(0, 40, 3, 80, 0);
+    inject_stuck(0, 40, 3, 81, 0);
+    inject_stuck(0, 40, 3, 82, 0);
+    inject_stuck(0, 64, 0, 3, 1);
+    inject_stuck(0, 64, 0, 4, 0);
+    inject_stuck(1, 2, 2, 144, 1);
+    inject_stuck(1, 126, 1, 144, 0);
+    inject_stuck(1, 126, 1, 9, 0);
+    inject_stuck(1, 40, 0, 145, 1);
+    sel            = '1;
+    test_mode      = '1;
+    fail_summaries = 0;
+    copy_sweeps(addrs);
+    // six words hold a slot that reads wrong in one of the two compared sweeps
+    check(fail_summaries == 6, $sformatf("%0d failing sweep reads, expected 6", fail_summaries));
+    test_mode = '0;
+    foreach (addrs[i]) for (int d = 0; d < NumDev; d++) func_read(d, addrs[i], 1'b0);
+  endtask
+
+  // Migration of the words of one new spare: copy read with the spare left
+  // out, copy write through the full steering. The new spare's cells hold
+  // garbage first, so only a migration makes the words read as before.
+  task automatic migrate(int dev, int skip, int addrs[$]);
+    sel       = dev == 0 ? 2'b01 : 2'b10;
+    test_mode = '1;
+    foreach (addrs[i]) copy_pair(addrs[i], 1'b0, 1'b0, 1'b0, skip);
+    drain();
+    test_mode = '0;
+    sel       = '0;
+  endtask
+
+  task automatic garbage_row(int dev, int phys);
+    for (int col = 0; col < 4; col++) begin
+      for (int k = 0; k < DevPhysBits[dev]; k++) poke(dev, phys, col, k, 1'($urandom));
+    end
+  endtask
+
+  task automatic garbage_slot(int dev, int slot);
+    for (int row = 0; row < DevPhysRows[dev]; row++) begin
+      for (int col = 0; col < 4; col++) poke(dev, row, col, slot, 1'($urandom));
+    end
+  endtask
+
+  task automatic check_words(int dev, int addrs[$], logic [143:0] saved[int], string what);
+    foreach (addrs[i]) func_expect(dev, addrs[i], saved[addrs[i]], what);
+  endtask
+
+  task automatic test_copy_migrate();
+    int           all_words[NumDev] [$];
+    int           row_words[     $];
+    logic [143:0] saved    [NumDev] [int];
+    for (int d = 0; d < NumDev; d++) begin
+      for (int a = 0; a < DevRows[d] * 4; a++) all_words[d].push_back(a);
+      func_fill(d, all_words[d]);
+    end
+    // faulty cells in the words that move: they are copied as read
+    inject_stuck(0, 10, 2, 7, !cell_read(0, 10, 2, 7));
+    inject_stuck(0, 40, 0, 79, !cell_read(0, 40, 0, 79));
+    inject_stuck(1, 50, 3, 77, !cell_read(1, 50, 3, 77));
+    inject_stuck(1, 99, 1, 77, !cell_read(1, 99, 1, 77));
+    inject_stuck(0, 300, 1, 33, !cell_read(0, 300, 1, 33));
+    foreach (all_words[d, i]) saved[d][all_words[d][i]] = logical_word(d, all_words[d][i]);
+
+    // local row of the tag bank
+    garbage_row(0, 512);
+    bus_send(BusWrite, RepLocRow, TagMem, 0, 0, 10);
+    words_of_rows('{10}, row_words);
+    migrate(0, int'(RptLocRow0), row_words);
+    check_words(0, row_words, saved[0], "local row 0 migrated");
+    // global row, and a skip of a free spare that changes nothing
+    garbage_row(0, 514);
+    bus_send(BusWrite, RepGlbRow, TagGroup, 0, 0, 40);
+    words_of_rows('{40}, row_words);
+    migrate(0, int'(RptGlbRow0), row_words);
+    check_words(0, row_words, saved[0], "global row 0 migrated");
+    words_of_rows('{41}, row_words);
+    migrate(0, int'(RptLocRow1), row_words);
+    check_words(0, row_words, saved[0], "free local row 1 skipped");
+    // local row of the data buffer
+    garbage_row(1, 128);
+    bus_send(BusWrite, RepLocRow, DbufMem, 0, 0, 50);
+    words_of_rows('{50}, row_words);
+    migrate(1, int'(RptLocRow0), row_words);
+    check_words(1, row_words, saved[1], "data buffer local row 0 migrated");
+    // local columns, every word of the memory
+    garbage_slot(1, 144);
+    bus_send(BusWrite, RepLocCol, DbufMem, 0, 0, 77);
+    migrate(1, int'(RptLocCol0), all_words[1]);
+    check_words(1, all_words[1], saved[1], "data buffer local column 0 migrated");
+    garbage_slot(0, 80);
+    bus_send(BusWrite, RepLocCol, TagMem, 0, 0, 33);
+    migrate(0, int'(RptLocCol0), all_words[0]);
+    check_words(0, all_words[0], saved[0], "tag local column migrated");
+    foreach (all_words[d, i]) func_read(d, all_words[d][i], 1'b0);
+  endtask
+
+  // A new spare that replaces an older one takes the data from the older
+  // spare. The normal cells hold older data or read wrong, so a read that
+  // leaves out both spares, or neither, is caught.
+  task automatic test_copy_rerepair();
+    int           row_words[     $];
+    int           all_words[NumDev] [$];
+    logic [143:0] saved    [NumDev] [int];
+    for (int d = 0; d < NumDev; d++) begin
+      for (int a = 0; a < DevRows[d] * 4; a++) all_words[d].push_back(a);
+    end
+    // tag row 10: local row 0 and then global row 1
+    words_of_rows('{10}, row_words);
+    func_fill(0, row_words);
+    garbage_row(0, 512);
+    bus_send(BusWrite, RepLocRow, TagMem, 0, 0, 10);
+    migrate(0, int'(RptLocRow0), row_words);
+    func_fill(0, row_words);
+    foreach (row_words[i]) saved[0][row_words[i]] = logical_word(0, row_words[i]);
+    garbage_row(0, 515);
+    bus_send(BusWrite, RepGlbRow, TagGroup, 1, 0, 10);
+    migrate(0, int'(RptGlbRow1), row_words);
+    check_words(0, row_words, saved[0], "global row 1 over local row 0");
+    // data buffer row 60: local row 0 and then local row 1
+    words_of_rows('{60}, row_words);
+    func_fill(1, row_words);
+    garbage_row(1, 128);
+    bus_send(BusWrite, RepLocRow, DbufMem, 0, 0, 60);
+    migrate(1, int'(RptLocRow0), row_words);
+    func_fill(1, row_words);
+    foreach (row_words[i]) saved[1][row_words[i]] = logical_word(1, row_words[i]);
+    garbage_row(1, 129);
+    bus_send(BusWrite, RepLocRow, DbufMem, 1, 0, 60);
+    migrate(1, int'(RptLocRow1), row_words);
+    check_words(1, row_words, saved[1], "local row 1 over local row 0");
+    // data buffer bit 77: local column 0, then stuck normal cells, then local
+    // column 1
+    func_fill(1, all_words[1]);
+    garbage_slot(1, 144);
+    bus_send(BusWrite, RepLocCol, DbufMem, 0, 0, 77);
+    migrate(1, int'(RptLocCol0), all_words[1]);
+    func_fill(1, all_words[1]);
+    for (int a = 0; a < 512; a += 37) begin
+      inject_stuck(1, a / 4, a % 4, 77, !cell_read(1, a / 4, a % 4, 144));
+    end
+    foreach (all_words[1][i]) saved[1][all_words[1][i]] = logical_word(1, all_words[1][i]);
+    garbage_slot(1, 145);
+    bus_send(BusWrite, RepLocCol, DbufMem, 1, 0, 77);
+    migrate(1, int'(RptLocCol1), all_words[1]);
+    check_words(1, all_words[1], saved[1], "local column 1 over local column 0");
+    // tag bit 33: local column 0, then common column 1 of this block
+    func_fill(0, all_words[0]);
+    garbage_slot(0, 80);
+    bus_send(BusWrite, RepLocCol, TagMem, 0, 0, 33);
+    migrate(0, int'(RptLocCol0), all_words[0]);
+    func_fill(0, all_words[0]);
+    for (int a = 0; a < 2048; a += 101) begin
+      inject_stuck(0, a / 4, a % 4, 33, !cell_read(0, a / 4, a % 4, 80));
+    end
+    foreach (all_words[0][i]) saved[0][all_words[0][i]] = logical_word(0, all_words[0][i]);
+    garbage_slot(0, 82);
+    bus_send(BusWrite, RepComCol, TagGroup, 1, TagMem % 4, 33);
+    migrate(0, int'(RptComCol1), all_words[0]);
+    check_words(0, all_words[0], saved[0], "common column 1 over local column 0");
+    foreach (all_words[d, i]) func_read(d, all_words[d][i], 1'b0);
+  endtask
+
   // HARNESS
   initial begin
     string test_name;
@@ -1083,6 +1439,10 @@ module abr_collar_tb;
       "collar_fused": test_fused();
       "collar_bus": test_bus();
       "collar_group_fused": test_group_fused();
+      "collar_copy_keep": test_copy_keep();
+      "collar_copy_slots": test_copy_slots();
+      "collar_copy_migrate": test_copy_migrate();
+      "collar_copy_rerepair": test_copy_rerepair();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);
