@@ -329,6 +329,123 @@ the steered read data, that a copy read reports slot positions only (nothing
 with ``test`` clear), and that a skip of a free spare leaves the row steering
 and slot serving as they were.
 
+Log walker
+~~~~~~~~~~
+
+``abr_log_walk`` forms the commands of a lane's run-time repair, one walk
+program at a time, and the lane puts its ``cmd_o`` on the command path in
+place of the March engine's. It issues one command per cycle with no bubble
+from the first command of a walk to its last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - Core clock and synchronized core reset
+   * - ``shape_i``, ``mem_base_i``
+     - in
+     - ``abr_shape_e``, 6
+     - Shape and first memory of the group, taken at the start
+   * - ``start_i``, ``prog_i``
+     - in
+     - 1, ``abr_walk_prog_e``
+     - Start pulse while idle, and the program
+   * - ``spare_i``
+     - in
+     - ``abr_rep_rec_t``
+     - The new spare of a migration, taken with ``start_i``
+   * - ``stop_i``
+     - in
+     - 1
+     - Spare test only: end after the address in progress
+   * - ``busy_o``, ``done_o``
+     - out
+     - 1, 1
+     - Walk in progress, and one cycle at its end
+   * - ``cmd_o``
+     - out
+     - ``abr_cmd_t``
+     - Registered command
+   * - ``sel_o``
+     - out
+     - 4
+     - Memories of the group that the walk selects
+
+The programs and their commands:
+
+* ``WalkReport``: the eight report commands, codes 0 to 7, ``test`` set.
+* ``WalkSpareTest``: March C- on the solid background over the spare rows
+  only (rows ``Rows`` to ``PhysRows`` - 1, every column select) in fast-row
+  order, ``test`` set, then three sweeps of a copy read and a copy write over
+  every logical word in word-address order (column select fastest). The copy
+  reads have ``test`` clear, set and set, expecting polarity 0 and 1 in the
+  last two, and the copy writes write polarity 0, 1 and 0.
+* ``WalkMigrate``: per word a copy read that skips the new spare and a copy
+  write, ``test`` clear. A local or global row moves its four words, a local
+  or common column every word of the memory. The report code of the skipped
+  spare is the record's kind and spare index.
+
+Copy writes carry ``test`` clear and no skip. ``sel_o`` is every memory for
+the report and the spare test. For a migration it is the memory of a local
+spare (``target`` - ``mem_base_i``), every memory for a global row and the
+block of a common column, and zero for a record of another group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Walk
+     - Tag bank
+     - Data buffer
+     - Tracker
+   * - ``WalkReport``
+     - 8
+     - 8
+     - 8
+   * - ``WalkSpareTest``, March on the spare rows
+     - 160
+     - 80
+     - 80
+   * - ``WalkSpareTest``, sweeps
+     - 12,288
+     - 3,072
+     - 1,536
+   * - ``WalkMigrate``, local or global row
+     - 8
+     - 8
+     - 8
+   * - ``WalkMigrate``, local or common column
+     - 4,096
+     - 1,024
+     - 512
+
+The figures are commands, one per cycle. The walker's timing, which the lane
+follows:
+
+* ``start_i`` in cycle S gives the first command on ``cmd_o`` and ``busy_o``
+  high in cycle S + 1. The first command is formed in the start cycle from
+  the inputs, so there is no load cycle.
+* With the last command on ``cmd_o`` in cycle L, ``done_o`` is high and
+  ``busy_o`` low in cycle L + 1. A walk takes its command count plus one
+  cycle from the start edge to ``done_o``. ``busy_o`` is high exactly while
+  ``cmd_o`` holds a command.
+* A new start is taken in the ``done_o`` cycle, so back-to-back walks leave
+  one cycle without a command.
+* ``sel_o`` is loaded at the start edge and held until the next start, so it
+  still holds the walk's select while the last command crosses the group
+  command register. It is zero after reset.
+* ``stop_i`` is a level or a pulse and is kept until the walk ends. High in a
+  cycle, it ends the spare test with the last command of the address whose
+  command is registered at the end of that cycle. A March address ends with
+  its element's last operation, a sweep address with its copy write, so a
+  copy read and its copy write are never split. The report and the migration
+  ignore it.
+
 Lanes and the fabric
 --------------------
 

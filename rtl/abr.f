@@ -22,6 +22,7 @@ rtl/abr_local_analyzer.sv
 rtl/abr_group_allocator.sv
 rtl/abr_lane_analysis.sv
 rtl/abr_lane_ctrl.sv
+rtl/abr_log_walk.sv
 rtl/abr_lane.sv
 rtl/abr_scheduler.sv
 rtl/abr_fuse_ctrl.sv

@@ -464,6 +464,16 @@ package abr_pkg;
     WalkMigrate
   } abr_walk_prog_e;
 
+  // Log walker of a run-time repair
+  typedef enum logic [2:0] {
+    WalkerIdle,
+    WalkerReport,
+    WalkerMarch,    // March C- on the spare rows
+    WalkerSweep,    // read-and-write-back sweeps
+    WalkerMigrate,  // copy of one new spare's words
+    WalkerEnd       // last command on cmd_o
+  } abr_walk_state_e;
+
   // Repair chain
   typedef enum logic [2:0] {
     ChainIdle,
