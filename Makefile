@@ -121,11 +121,8 @@ sweep:
 	$(BUILD)/sweep/abr_sweep
 
 # SYNTHESIS (outside CI)
-# ECC_LOG=0 synthesizes the build without the ECC log and run-time repair.
-ECC_LOG ?= 1
-
 synth:
-	ECC_LOG=$(ECC_LOG) bash syn/run_synth.sh $(BUILD)/synth
+	bash syn/run_synth.sh $(BUILD)/synth
 
 # One unit on its own through the same flow, for example UNIT=abr_ucode_store
 UNIT      ?= abr_march_engine

@@ -37,9 +37,7 @@ export DESIGN_NAME = $(or $(PNR_UNIT),$(UNIT),abr_top)
 ifneq ($(UNIT),)
   export DESIGN_NICKNAME = $(UNIT)
 endif
-# The whole chip is built with the ECC log unless ECC_LOG is 0.
-ECC_LOG ?= 1
-export VERILOG_TOP_PARAMS = $(if $(UNIT),$(unit_params.$(UNIT)),$(if $(filter 0,$(ECC_LOG)),HasEccLog 0))
+export VERILOG_TOP_PARAMS = $(unit_params.$(UNIT))
 
 # SOURCES
 # The fakeram7 models are read as black boxes, since the flow takes the
