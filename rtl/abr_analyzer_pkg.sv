@@ -207,8 +207,8 @@ package abr_analyzer_pkg;
     AlDone
   } abr_alloc_state_e;
 
-  // Lane control
-  typedef enum logic [3:0] {
+  // Lane control, with the log mode of a run-time repair at the end
+  typedef enum logic [4:0] {
     LcIdle,
     LcClear,
     LcLaunch,
@@ -221,7 +221,13 @@ package abr_analyzer_pkg;
     LcCommit,
     LcRestart,
     LcFinish,
-    LcAbort
+    LcAbort,
+    LcLogStart,  // start a walk
+    LcLogWalk,   // walk running
+    LcLogFeed,   // ask the ECC log for its records
+    LcLogTake,   // log records into the slots
+    LcLogSend,   // one new spare on the bus
+    LcLogAnswer  // its answer
   } abr_lane_state_e;
 
 endpackage

@@ -1,8 +1,10 @@
 // Test lane: March engine, failure collection and the analysis of one group at a time.
+`include "abr_assert.svh"
 
 module abr_lane
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
+  import abr_ecc_pkg::*;
 #(
     parameter int unsigned CapCycles = AnalysisCap
 ) (
@@ -39,39 +41,59 @@ module abr_lane
     output abr_bus_req_t                       bus_req_o,
     input  logic                               bus_gnt_i,
     input  logic                               bus_rsp_valid_i,
-    input  abr_bus_rsp_t                       bus_rsp_i
+    input  abr_bus_rsp_t                       bus_rsp_i,
+    // ECC log and its run-time repair
+    input  logic                               log_i,
+    output logic                               log_feed_o,
+    input  abr_fail_rec_t                      log_rec_i,
+    input  logic                               log_rec_done_i,
+    output abr_ecc_step_e                      log_step_o,
+    output logic                               log_spare_o,
+    output abr_rep_rec_t                       log_spare_rec_o,
+    output logic          [  MemsPerGroup-1:0] log_unrep_o
 );
 
-  abr_shape_e                                       shape;
-  logic                                             group;
-  logic                                             whole;
-  logic                                             alloc_start;
-  abr_row_rep_t  [     GlbRows-1:0]                 alloc_glb_row;
-  abr_com_rep_t  [     ComCols-1:0]                 alloc_com_col;
-  logic                                             alloc_busy;
-  logic                                             alloc_done;
-  logic                                             alloc_ok;
-  logic                                             alloc_capped;
-  logic                                             eng_start;
-  logic                                             eng_test;
-  logic                                             eng_report;
-  logic                                             eng_stop;
-  logic                                             eng_busy;
-  logic                                             eng_done;
-  logic                                             eng_stopped;
-  abr_fail_rec_t [MemsPerGroup-1:0]                 rec;
-  logic          [MemsPerGroup-1:0]                 an_clear;
-  logic          [MemsPerGroup-1:0]                 an_restart;
-  logic          [MemsPerGroup-1:0]                 an_analyze;
-  logic          [MemsPerGroup-1:0]                 an_commit;
-  logic          [MemsPerGroup-1:0]                 an_busy;
-  logic          [MemsPerGroup-1:0]                 an_done;
-  logic          [MemsPerGroup-1:0]                 an_unrep;
-  logic          [MemsPerGroup-1:0]                 an_early;
-  logic          [MemsPerGroup-1:0]                 an_fault;
-  abr_row_rep_t  [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row;
-  abr_col_rep_t  [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col;
-  logic                                             search_busy;
+  abr_shape_e                                        shape;
+  logic                                              group;
+  logic                                              whole;
+  logic                                              alloc_start;
+  abr_row_rep_t   [     GlbRows-1:0]                 alloc_glb_row;
+  abr_com_rep_t   [     ComCols-1:0]                 alloc_com_col;
+  logic                                              alloc_busy;
+  logic                                              alloc_done;
+  logic                                              alloc_ok;
+  logic                                              alloc_capped;
+  logic                                              eng_start;
+  logic                                              eng_test;
+  logic                                              eng_report;
+  logic                                              eng_stop;
+  logic                                              eng_busy;
+  logic                                              eng_done;
+  logic                                              eng_stopped;
+  abr_fail_rec_t  [MemsPerGroup-1:0]                 rec;
+  logic           [MemsPerGroup-1:0]                 an_clear;
+  logic           [MemsPerGroup-1:0]                 an_restart;
+  logic           [MemsPerGroup-1:0]                 an_analyze;
+  logic           [MemsPerGroup-1:0]                 an_commit;
+  logic           [MemsPerGroup-1:0]                 an_busy;
+  logic           [MemsPerGroup-1:0]                 an_done;
+  logic           [MemsPerGroup-1:0]                 an_unrep;
+  logic           [MemsPerGroup-1:0]                 an_early;
+  logic           [MemsPerGroup-1:0]                 an_fault;
+  abr_row_rep_t   [MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row;
+  abr_col_rep_t   [MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col;
+  logic                                              search_busy;
+  logic                                              log;
+  logic                                              log_take;
+  logic                                              walk_start;
+  abr_walk_prog_e                                    walk_prog;
+  abr_rep_rec_t                                      walk_spare;
+  logic                                              walk_stop;
+  logic                                              walk_busy;
+  logic                                              walk_done;
+  abr_cmd_t                                          walk_cmd;
+  logic           [MemsPerGroup-1:0]                 walk_sel;
+  abr_cmd_t                                          eng_cmd;
 
   assign shape = group_shape(group_i);
 
@@ -119,7 +141,23 @@ module abr_lane
       .bus_req_o      (bus_req_o),
       .bus_gnt_i      (bus_gnt_i),
       .bus_rsp_valid_i(bus_rsp_valid_i),
-      .bus_rsp_i      (bus_rsp_i)
+      .bus_rsp_i      (bus_rsp_i),
+      .log_i          (log_i),
+      .log_o          (log),
+      .log_feed_o     (log_feed_o),
+      .log_take_o     (log_take),
+      .log_rec_done_i (log_rec_done_i),
+      .log_step_o     (log_step_o),
+      .log_spare_o    (log_spare_o),
+      .log_spare_rec_o(log_spare_rec_o),
+      .log_unrep_o    (log_unrep_o),
+      .walk_start_o   (walk_start),
+      .walk_prog_o    (walk_prog),
+      .walk_spare_o   (walk_spare),
+      .walk_stop_o    (walk_stop),
+      .walk_busy_i    (walk_busy),
+      .walk_done_i    (walk_done),
+      .walk_sel_i     (walk_sel)
   );
 
   // MARCH ENGINE
@@ -137,11 +175,30 @@ module abr_lane
       .fetch_grant_i(fetch_grant_i),
       .fetch_elem_i (fetch_elem_i),
       .first_elem_i (first_elem_i),
-      .cmd_o        (cmd_o),
+      .cmd_o        (eng_cmd),
       .busy_o       (eng_busy),
       .done_o       (eng_done),
       .stopped_o    (eng_stopped)
   );
+
+  // RUN-TIME REPAIR WALKS
+  abr_log_walk u_walk (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .shape_i   (shape),
+      .mem_base_i(MemW'({group_i, 2'b00})),
+      .start_i   (walk_start),
+      .prog_i    (walk_prog),
+      .spare_i   (walk_spare),
+      .stop_i    (walk_stop),
+      .busy_o    (walk_busy),
+      .done_o    (walk_done),
+      .cmd_o     (walk_cmd),
+      .sel_o     (walk_sel)
+  );
+
+  // The engine stays idle in log mode, so the walker owns the command for the whole repair.
+  assign cmd_o = log ? walk_cmd : eng_cmd;
 
   // FAILURE COLLECTION
   abr_fail_collect u_fail_collect (
@@ -168,11 +225,16 @@ module abr_lane
 
   // Report records of a memory outside the current pass carry no spare state, so they
   // are kept from the analyzer to avoid clearing the state that the memory reported in
-  // its own pass.
+  // its own pass. While the ECC log feeds, its records take the place of the collected
+  // ones, each in the slot of its block.
   always_comb begin
     for (int s = 0; s < MemsPerGroup; s++) begin
       slot_rec[s]       = rec[s];
       slot_rec[s].valid = rec[s].valid && (!rec[s].report || sel_o[s]);
+      if (log_take) begin
+        slot_rec[s]       = log_rec_i;
+        slot_rec[s].valid = log_rec_i.valid && log_rec_i.mem[BlockW-1:0] == BlockW'(s);
+      end
     end
   end
 
@@ -206,5 +268,18 @@ module abr_lane
       .com_col_o     (alloc_com_col),
       .search_busy_o (search_busy)
   );
+
+  // ASSERTIONS
+  `ABR_ASSERT(LogRecordWhenTaken_A, log_rec_i.valid |-> log_take)
+  `ABR_ASSERT(LogRecordOfGroup_A, log_rec_i.valid |-> log_rec_i.mem[MemW-1:BlockW] == group_i)
+  `ABR_ASSERT(LogRecordFails_A, log_rec_i.valid |-> log_rec_i.sum.fail && !log_rec_i.report)
+  logic [MemsPerGroup-1:0] rec_valid;
+  always_comb begin
+    for (int s = 0; s < MemsPerGroup; s++) rec_valid[s] = rec[s].valid;
+  end
+
+  `ABR_ASSERT(EngineIdleInLog_A, log |-> !eng_busy && !eng_cmd.valid)
+  `ABR_ASSERT(WalkOnlyInLog_A, walk_busy || walk_cmd.valid |-> log)
+  `ABR_ASSERT(NoCollectionWhileFed_A, log_take |-> rec_valid == '0)
 
 endmodule

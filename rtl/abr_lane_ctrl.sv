@@ -1,58 +1,77 @@
-// Lane sequencing of one group: test, analysis, soft repair and retest.
+// Lane sequencing of one group: test, analysis, soft repair and retest, or a run-time repair.
 `include "abr_assert.svh"
 
 module abr_lane_ctrl
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
+  import abr_ecc_pkg::*;
 (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
     // Scheduler
-    input  logic                                               launch_i,
-    input  logic          [  MemsPerGroup-1:0]                 en_i,
-    input  logic          [     PassSizeW-1:0]                 size_i,
-    input  abr_mode_e                                          mode_i,
-    input  logic          [   RepairPassW-1:0]                 passes_i,
-    input  logic                                               stop_i,
-    input  logic          [          MemW-1:0]                 mem_base_i,
-    output logic                                               busy_o,
-    output logic                                               finish_o,
-    output logic                                               abort_o,
-    output logic          [  MemsPerGroup-1:0]                 sel_o,
-    output logic          [  MemsPerGroup-1:0]                 wr_o,
-    output abr_mem_info_t [  MemsPerGroup-1:0]                 info_o,
-    output logic                                               unrep_o,
-    output logic                                               ana_valid_o,
-    output logic          [AnalysisCycleW-1:0]                 ana_cycles_o,
+    input  logic                                                launch_i,
+    input  logic           [  MemsPerGroup-1:0]                 en_i,
+    input  logic           [     PassSizeW-1:0]                 size_i,
+    input  abr_mode_e                                           mode_i,
+    input  logic           [   RepairPassW-1:0]                 passes_i,
+    input  logic                                                stop_i,
+    input  logic           [          MemW-1:0]                 mem_base_i,
+    output logic                                                busy_o,
+    output logic                                                finish_o,
+    output logic                                                abort_o,
+    output logic           [  MemsPerGroup-1:0]                 sel_o,
+    output logic           [  MemsPerGroup-1:0]                 wr_o,
+    output abr_mem_info_t  [  MemsPerGroup-1:0]                 info_o,
+    output logic                                                unrep_o,
+    output logic                                                ana_valid_o,
+    output logic           [AnalysisCycleW-1:0]                 ana_cycles_o,
     // March engine
-    output logic                                               eng_start_o,
-    output logic                                               eng_test_o,
-    output logic                                               eng_report_o,
-    output logic                                               eng_stop_o,
-    input  logic                                               eng_busy_i,
-    input  logic                                               eng_done_i,
+    output logic                                                eng_start_o,
+    output logic                                                eng_test_o,
+    output logic                                                eng_report_o,
+    output logic                                                eng_stop_o,
+    input  logic                                                eng_busy_i,
+    input  logic                                                eng_done_i,
     // Analyzers
-    output logic          [  MemsPerGroup-1:0]                 an_clear_o,
-    output logic          [  MemsPerGroup-1:0]                 an_restart_o,
-    output logic          [  MemsPerGroup-1:0]                 an_analyze_o,
-    output logic          [  MemsPerGroup-1:0]                 an_commit_o,
-    input  logic          [  MemsPerGroup-1:0]                 an_done_i,
-    input  logic          [  MemsPerGroup-1:0]                 an_unrep_i,
-    input  logic          [  MemsPerGroup-1:0]                 an_early_i,
-    input  logic          [  MemsPerGroup-1:0]                 an_fault_i,
-    input  abr_row_rep_t  [  MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row_i,
-    input  abr_col_rep_t  [  MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col_i,
+    output logic           [  MemsPerGroup-1:0]                 an_clear_o,
+    output logic           [  MemsPerGroup-1:0]                 an_restart_o,
+    output logic           [  MemsPerGroup-1:0]                 an_analyze_o,
+    output logic           [  MemsPerGroup-1:0]                 an_commit_o,
+    input  logic           [  MemsPerGroup-1:0]                 an_done_i,
+    input  logic           [  MemsPerGroup-1:0]                 an_unrep_i,
+    input  logic           [  MemsPerGroup-1:0]                 an_early_i,
+    input  logic           [  MemsPerGroup-1:0]                 an_fault_i,
+    input  abr_row_rep_t   [  MemsPerGroup-1:0][MaxLocRows-1:0] an_new_row_i,
+    input  abr_col_rep_t   [  MemsPerGroup-1:0][MaxLocCols-1:0] an_new_col_i,
     // Lane allocator, which also runs the local searches
-    output logic                                               group_o,
-    output logic                                               whole_o,
-    output logic                                               alloc_start_o,
-    input  abr_row_rep_t  [       GlbRows-1:0]                 glb_row_i,
-    input  abr_com_rep_t  [       ComCols-1:0]                 com_col_i,
+    output logic                                                group_o,
+    output logic                                                whole_o,
+    output logic                                                alloc_start_o,
+    input  abr_row_rep_t   [       GlbRows-1:0]                 glb_row_i,
+    input  abr_com_rep_t   [       ComCols-1:0]                 com_col_i,
     // Repair bus source
-    output abr_bus_req_t                                       bus_req_o,
-    input  logic                                               bus_gnt_i,
-    input  logic                                               bus_rsp_valid_i,
-    input  abr_bus_rsp_t                                       bus_rsp_i
+    output abr_bus_req_t                                        bus_req_o,
+    input  logic                                                bus_gnt_i,
+    input  logic                                                bus_rsp_valid_i,
+    input  abr_bus_rsp_t                                        bus_rsp_i,
+    // Run-time repair from the ECC log
+    input  logic                                                log_i,
+    output logic                                                log_o,
+    output logic                                                log_feed_o,
+    output logic                                                log_take_o,
+    input  logic                                                log_rec_done_i,
+    output abr_ecc_step_e                                       log_step_o,
+    output logic                                                log_spare_o,
+    output abr_rep_rec_t                                        log_spare_rec_o,
+    output logic           [  MemsPerGroup-1:0]                 log_unrep_o,
+    // Walker
+    output logic                                                walk_start_o,
+    output abr_walk_prog_e                                      walk_prog_o,
+    output abr_rep_rec_t                                        walk_spare_o,
+    output logic                                                walk_stop_o,
+    input  logic                                                walk_busy_i,
+    input  logic                                                walk_done_i,
+    input  logic           [  MemsPerGroup-1:0]                 walk_sel_i
 );
 
   localparam int unsigned SparesPerMem = MaxLocRows + MaxLocCols;
@@ -122,6 +141,20 @@ module abr_lane_ctrl
   logic            [  MemsPerGroup-1:0] wr_q;
   logic                                 unrep_d;
   logic                                 unrep_q;
+  logic                                 log_d;  // run-time repair of the whole group
+  logic                                 log_q;
+  abr_ecc_step_e                        step_d;
+  abr_ecc_step_e                        step_q;
+  abr_walk_prog_e                       prog_d;
+  abr_walk_prog_e                       prog_q;
+  abr_rep_rec_t                         spare_d;  // spare of the migration
+  abr_rep_rec_t                         spare_q;
+  logic                                 stopped_d;  // stop seen before the first spare
+  logic                                 stopped_q;
+  logic                                 sent_d;  // a spare went on the bus
+  logic                                 sent_q;
+  logic            [  MemsPerGroup-1:0] log_unrep_d;
+  logic            [  MemsPerGroup-1:0] log_unrep_q;
 
   // REPAIR RECORD OF THE LOWEST PENDING SPARE
   logic            [         PickW-1:0] pick;
@@ -165,7 +198,7 @@ module abr_lane_ctrl
   end
 
   assign bus_req_o = '{
-          valid: (state_q == LcSend) && pend_q != '0,
+          valid: (state_q == LcSend || state_q == LcLogSend) && pend_q != '0,
           op: BusWrite,
           fused: 1'b0,
           rec: pick_rec
@@ -182,6 +215,15 @@ module abr_lane_ctrl
 
   assign eng_end     = eng_done_i || (busy_seen_q && !eng_busy_i);
   assign early_unrep = (mode_i != ModeTest) ? an_unrep_i & an_early_i : '0;
+
+  // A stop counts in log mode until the first spare is sent, and it is kept, so a spare
+  // test that the stop has cut short is never followed by an analysis.
+  logic log_stop;
+  assign log_stop = log_q && step_q != EccStepMigrate && (stop_i || stopped_q);
+
+  // A run-time repair decides in repair mode whatever the run settings hold
+  abr_mode_e mode;
+  assign mode = log_q ? ModeRepair : mode_i;
 
   always_comb begin
     state_d     = state_q;
@@ -203,16 +245,29 @@ module abr_lane_ctrl
     info_d      = info_q;
     wr_d        = '0;
     unrep_d     = 1'b0;
+    log_d       = log_q;
+    step_d      = step_q;
+    prog_d      = prog_q;
+    spare_d     = spare_q;
+    stopped_d   = stopped_q || log_stop;
+    sent_d      = sent_q;
+    log_unrep_d = log_unrep_q;
 
     unique case (state_q)
       LcIdle: begin
         if (launch_i) begin
-          en_d    = en_i;
-          size_d  = size_i;
-          todo_d  = en_i;
-          run_d   = en_i;
-          test_d  = 1'b1;
-          round_d = '0;
+          log_d       = log_i;
+          step_d      = log_i ? EccStepSpareTest : EccStepIdle;
+          prog_d      = WalkReport;
+          stopped_d   = 1'b0;
+          sent_d      = 1'b0;
+          log_unrep_d = '0;
+          en_d        = en_i;
+          size_d      = size_i;
+          todo_d      = en_i;
+          run_d       = en_i;
+          test_d      = 1'b1;
+          round_d     = '0;
           for (int s = 0; s < MemsPerGroup; s++) begin
             info_d[s] = '0;
             if (en_i[s]) info_d[s].state = StRunning;
@@ -221,7 +276,7 @@ module abr_lane_ctrl
         end
       end
 
-      LcClear: state_d = LcLaunch;
+      LcClear: state_d = log_q ? LcLogStart : LcLaunch;
 
       LcRestart: state_d = LcLaunch;
 
@@ -269,7 +324,18 @@ module abr_lane_ctrl
       // stop, so the failure collection delivers every one of them.
       LcDrain: begin
         drain_d = drain_q - 1'b1;
-        if (drain_q == '0) state_d = stop_i ? LcAbort : LcAnalyze;
+        if (drain_q == '0) begin
+          if (!log_q) state_d = stop_i ? LcAbort : LcAnalyze;
+          else begin
+            sel_d = '0;
+            if (prog_q == WalkMigrate) state_d = (pend_q != '0) ? LcLogSend : LcFinish;
+            else if (log_stop) state_d = LcAbort;
+            else begin
+              step_d  = EccStepAnalysis;
+              state_d = LcLogFeed;
+            end
+          end
+        end
       end
 
       LcAnalyze: begin
@@ -295,7 +361,7 @@ module abr_lane_ctrl
           if (run_q[s]) begin
             wr_d[s] = 1'b1;
             if (test_q) begin
-              unique case (mode_i)
+              unique case (mode)
                 ModeTest: info_d[s].state = an_fault_i[s] ? StFail : StPass;
                 ModeAnalyze: begin
                   if (an_unrep_i[s]) info_d[s].state = StUnrepair;
@@ -352,7 +418,17 @@ module abr_lane_ctrl
         end
 
         run_d = todo_d;
-        if (todo_d == '0) state_d = LcFinish;
+        if (log_q) begin
+          // Every memory stays in the analysis, and the spares go out one at a time.
+          run_d       = run_q;
+          log_unrep_d = run_q & an_unrep_i;
+          if (log_stop) state_d = LcAbort;
+          else if (pend_d == '0) state_d = LcFinish;
+          else begin
+            step_d  = EccStepMigrate;
+            state_d = LcLogSend;
+          end
+        end else if (todo_d == '0) state_d = LcFinish;
         else if (stop_i) state_d = LcAbort;
         else begin
           round_d = round_q + 1'b1;
@@ -378,8 +454,57 @@ module abr_lane_ctrl
 
       LcAbort: state_d = LcIdle;
 
+      // RUN-TIME REPAIR
+      LcLogStart: state_d = LcLogWalk;
+
+      // The select follows the walker and is kept through the drain, so the last command
+      // reaches the collars with it.
+      LcLogWalk: begin
+        if (walk_busy_i) sel_d = walk_sel_i;
+        if (walk_done_i) begin
+          if (prog_q == WalkReport && !log_stop) begin
+            prog_d  = WalkSpareTest;
+            state_d = LcLogStart;
+          end else begin
+            drain_d = DrainW'(RecLat);
+            state_d = LcDrain;
+          end
+        end
+      end
+
+      LcLogFeed: state_d = LcLogTake;
+
+      LcLogTake: if (log_rec_done_i) state_d = LcAnalyze;
+
+      LcLogSend: begin
+        if (bus_gnt_i) begin
+          pend_d[pick] = 1'b0;
+          spare_d      = pick_rec;
+          sent_d       = 1'b1;
+          state_d      = LcLogAnswer;
+        end
+      end
+
+      LcLogAnswer: begin
+        if (bus_rsp_valid_i) begin
+          prog_d  = WalkMigrate;
+          state_d = LcLogStart;
+        end
+      end
+
       default: state_d = LcIdle;
     endcase
+
+    // A run-time repair leaves the status of the last run as it was.
+    if (log_d) begin
+      info_d  = info_q;
+      wr_d    = '0;
+      unrep_d = 1'b0;
+    end
+    if (state_q == LcFinish || state_q == LcAbort) begin
+      log_d  = 1'b0;
+      step_d = EccStepIdle;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -403,6 +528,13 @@ module abr_lane_ctrl
       info_q      <= '0;
       wr_q        <= '0;
       unrep_q     <= 1'b0;
+      log_q       <= 1'b0;
+      step_q      <= EccStepIdle;
+      prog_q      <= WalkReport;
+      spare_q     <= '0;
+      stopped_q   <= 1'b0;
+      sent_q      <= 1'b0;
+      log_unrep_q <= '0;
     end else begin
       state_q     <= state_d;
       en_q        <= en_d;
@@ -423,33 +555,53 @@ module abr_lane_ctrl
       info_q      <= info_d;
       wr_q        <= wr_d;
       unrep_q     <= unrep_d;
+      log_q       <= log_d;
+      step_q      <= step_d;
+      prog_q      <= prog_d;
+      spare_q     <= spare_d;
+      stopped_q   <= stopped_d;
+      sent_q      <= sent_d;
+      log_unrep_q <= log_unrep_d;
     end
   end
 
   // OUTPUTS
-  assign busy_o        = state_q != LcIdle;
-  assign finish_o      = state_q == LcFinish;
-  assign abort_o       = state_q == LcAbort;
-  assign sel_o         = sel_q;
-  assign wr_o          = wr_q;
-  assign info_o        = info_q;
-  assign unrep_o       = unrep_q;
-  assign ana_valid_o   = ana_valid_q;
-  assign ana_cycles_o  = ana_cnt_q;
+  assign busy_o          = state_q != LcIdle;
+  assign finish_o        = state_q == LcFinish;
+  assign abort_o         = state_q == LcAbort;
+  assign sel_o           = sel_q;
+  assign wr_o            = wr_q;
+  assign info_o          = info_q;
+  assign unrep_o         = unrep_q;
+  assign ana_valid_o     = ana_valid_q;
+  assign ana_cycles_o    = ana_cnt_q;
 
-  assign eng_start_o   = state_q == LcLaunch && !stop_i;
-  assign eng_test_o    = test_q;
-  assign eng_report_o  = test_q;
-  assign eng_stop_o    = eng_stop_q;
+  assign eng_start_o     = state_q == LcLaunch && !stop_i;
+  assign eng_test_o      = test_q;
+  assign eng_report_o    = test_q;
+  assign eng_stop_o      = eng_stop_q;
 
-  assign an_clear_o    = (state_q == LcClear) ? '1 : '0;
-  assign an_restart_o  = (state_q == LcRestart) ? run_q : '0;
-  assign an_analyze_o  = (state_q == LcAnalyze) ? run_q : '0;
-  assign an_commit_o   = (state_q == LcCommit) ? run_q : '0;
+  assign an_clear_o      = (state_q == LcClear) ? '1 : '0;
+  assign an_restart_o    = (state_q == LcRestart) ? run_q : '0;
+  assign an_analyze_o    = (state_q == LcAnalyze) ? run_q : '0;
+  assign an_commit_o     = (state_q == LcCommit) ? run_q : '0;
 
-  assign group_o       = is_tag;
-  assign whole_o       = run_q == '1;
-  assign alloc_start_o = state_q == LcAnalyze;
+  assign group_o         = is_tag;
+  assign whole_o         = run_q == '1;
+  assign alloc_start_o   = state_q == LcAnalyze;
+
+  assign log_o           = log_q;
+  assign log_feed_o      = state_q == LcLogFeed;
+  assign log_take_o      = state_q == LcLogTake;
+  assign log_step_o      = step_q;
+  assign log_spare_o     = state_q == LcLogSend && bus_req_o.valid && bus_gnt_i;
+  assign log_spare_rec_o = pick_rec;
+  assign log_unrep_o     = (state_q == LcFinish && log_q) ? log_unrep_q : '0;
+
+  assign walk_start_o    = state_q == LcLogStart;
+  assign walk_prog_o     = prog_q;
+  assign walk_spare_o    = spare_q;
+  assign walk_stop_o     = log_stop;
 
   /* verilator lint_off UNUSED */
   // Query fields of the bus answer, which only the register block uses, and
@@ -469,7 +621,8 @@ module abr_lane_ctrl
   `ABR_ASSERT(ReqHeld_A, bus_req_o.valid && !bus_gnt_i |=> bus_req_o.valid && $stable(bus_req_o.rec
                                                                                          ))
   `ABR_ASSERT(RepairAccepted_A, bus_rsp_valid_i |-> !bus_rsp_i.refuse)
-  `ABR_ASSERT(AnswerExpected_A, bus_rsp_valid_i |-> state_q == LcSend && out_q != '0)
+  `ABR_ASSERT(AnswerExpected_A,
+              bus_rsp_valid_i |-> (state_q == LcSend && out_q != '0) || state_q == LcLogAnswer)
   `ABR_ASSERT(SelWithinGroup_A, (sel_q & ~en_q) == '0)
   `ABR_ASSERT(PassNotEmpty_A, state_q == LcLaunch |-> todo_q != '0)
   `ABR_ASSERT(StartIdleEngine_A, eng_start_o |-> !eng_busy_i)
@@ -478,6 +631,19 @@ module abr_lane_ctrl
   // Repair records and retest
   `ABR_ASSERT(RetestAfterAnswers_A, state_q == LcCommit |-> pend_q == '0 && out_q == '0)
   `ABR_ASSERT(TwoAnswersOutstanding_A, out_q <= OutW'(2))
-  `ABR_ASSERT(SelectOnlyInMarch_A, sel_q != '0 |-> state_q == LcMarch)
+  `ABR_ASSERT(
+      SelectOnlyInMarch_A,
+      sel_q != '0 |-> state_q == LcMarch || (log_q && (state_q == LcLogStart || state_q == LcLogWalk || state_q == LcDrain)))
+
+  // Run-time repair
+  `ABR_ASSERT(LogWholeGroup_A, launch_i && log_i |-> en_i == '1)
+  `ABR_ASSERT(LogNoEngine_A, log_q |-> !eng_start_o)
+  `ABR_ASSERT(LogQuiet_A, log_q |-> wr_o == '0 && !unrep_o)
+  `ABR_ASSERT(LogNoSendAfterStop_A, log_q && bus_req_o.valid |-> !stopped_q)
+  `ABR_ASSERT(LogOneSpareAtATime_A, log_spare_o |-> !walk_busy_i)
+  `ABR_ASSERT(WalkStartIdle_A, walk_start_o |-> !walk_busy_i)
+  `ABR_ASSERT(LogAbandonBeforeSpare_A, abort_o && log_q |-> !sent_q)
+  `ABR_ASSERT(LogStepWhileBusy_A, log_q == (step_q != EccStepIdle) && (!log_q || busy_o))
+  `ABR_ASSERT(LogFeedOnce_A, log_feed_o |=> !log_feed_o)
 
 endmodule
