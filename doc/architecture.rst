@@ -285,6 +285,116 @@ entry does not touch it. The 48 per-memory spare counts are 3 bits each. The
 location fields and the registered record carry no reset, since a state or
 valid bit qualifies them.
 
+Lane log mode
+~~~~~~~~~~~~~
+
+A run-time repair runs in one lane like a test group, in a log mode that
+reuses the slots, the search, the allocator and the repair-bus source. The
+scheduler launches it with ``log_i``, always on the whole group. The March
+engine stays idle. A walker, ``abr_log_walk``, issues the report, the spare
+test and each migration, and the lane passes its command to the group command
+register for the whole repair. The lane's select follows the walker's select
+and is kept for ``RecLat`` cycles after each walk, so the last command reaches
+the collars with it and its records reach the slots. In log mode the lane
+decides in repair mode whatever ``cfg_i`` holds, never retests, and leaves
+``wr_o``, ``info_o`` and ``unrep_o`` low, so the status of the last run stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``log_i``
+     - in
+     - 1
+     - With ``launch_i``: a run-time repair of the whole group, ``en_i`` all
+       ones
+   * - ``log_feed_o``
+     - out
+     - 1
+     - One cycle, the ECC log's ``feed_start_i``
+   * - ``log_rec_i``
+     - in
+     - ``abr_fail_rec_t``
+     - The ECC log's ``feed_o``, taken into the slot of ``mem[1:0]``
+   * - ``log_rec_done_i``
+     - in
+     - 1
+     - The ECC log's ``feed_done_o``
+   * - ``log_step_o``
+     - out
+     - ``abr_ecc_step_e``
+     - Step of the repair while it runs (3, 4 or 5), 0 otherwise
+   * - ``log_spare_o``, ``log_spare_rec_o``
+     - out
+     - 1, ``abr_rep_rec_t``
+     - A new spare, high in the cycle whose closing edge grants its bus write
+   * - ``log_unrep_o``
+     - out
+     - 4
+     - With ``finish_o``: the blocks found unrepairable
+
+The lane control runs these states in log mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - States
+     - Work
+   * - 3
+     - ``LcClear``, ``LcLogStart``, ``LcLogWalk``, ``LcDrain``
+     - Clear the four slots, walk the report and then the spare test, and
+       drain the records for ``RecLat`` + 1 cycles
+   * - 4
+     - ``LcLogFeed``, ``LcLogTake``
+     - Pulse ``log_feed_o`` and route the fed records into the slots until
+       ``log_rec_done_i``, in place of the failure collection
+   * - 4
+     - ``LcAnalyze``, ``LcWait``, ``LcDecide``
+     - Analysis as after a March, under the same deadline, then the decision
+   * - 5
+     - ``LcLogSend``, ``LcLogAnswer``, ``LcLogStart``, ``LcLogWalk``,
+       ``LcDrain``
+     - For each new spare: its bus write, its answer, the migration walk with
+       that record, and the drain
+   * - 3 to 5
+     - ``LcFinish`` or ``LcAbort``
+     - One cycle, as in a run
+
+A memory that the analysis finds unrepairable gets no spare, and a tag group
+gets group spares only when the allocator solved the whole group. The spares
+go out one at a time in the order of the normal sequence (local spares of
+blocks 0 to 3, then global rows, then common columns). The migration of a
+spare starts only after the answer to its write, so the new steering is in
+place, and the next write waits for the drain of that migration, so the last
+copy write has reached the macro before the steering changes again.
+
+Timing that the sequencer sees, with the repair launched at edge L:
+
+* ``log_step_o`` comes from a flop. It is 3 from L, 4 from the edge that
+  starts the ``log_feed_o`` cycle, and 5 from the edge that ends the
+  decision, which is also the first cycle of the first bus request. In the
+  ``finish_o`` or ``abort_o`` cycle it still shows the step in which the
+  repair ended, and it is 0 from the edge that ends that cycle.
+* ``log_feed_o`` is high for one cycle, ``RecLat`` + 1 cycles after the
+  walker's ``done_o`` of the spare test. With the ECC log's timing the
+  records arrive in the 8 cycles after it, ``log_rec_done_i`` in the ninth,
+  and the analysis starts in the cycle after ``log_rec_done_i``.
+* A stop (``stop_i``) is kept from the edge that sees it until the first
+  spare is granted, so a pulse counts as well as a level. During the report
+  it leaves out the spare test. During the spare test it is passed to the
+  walker, which ends after the current address. Either way the lane drains
+  and aborts. In step 4 the analysis runs to its end and the lane aborts in
+  place of its first bus request. From the decision that sends a spare on,
+  the stop is ignored.
+* ``abort_o`` in log mode is only ever seen before any spare was granted, so
+  an abort is always an abandon. ``finish_o`` ends every repair that reached
+  the decision without a stop, whether it sent spares or not, and carries
+  ``log_unrep_o``.
+
 Lanes and the fabric
 --------------------
 
