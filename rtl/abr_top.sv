@@ -251,6 +251,14 @@ module abr_top
   logic                                                 log_spare;
   abr_rep_rec_t                                         log_spare_rec;
   logic            [MemsPerGroup-1:0]                   log_unrep;
+  logic            [    NumLanes-1:0]                   lane_log_in;
+  abr_fail_rec_t   [    NumLanes-1:0]                   lane_log_rec;
+  logic            [    NumLanes-1:0]                   lane_log_rec_done;
+  logic            [    NumLanes-1:0]                   lane_log_feed;
+  abr_ecc_step_e   [    NumLanes-1:0]                   lane_log_step;
+  logic            [    NumLanes-1:0]                   lane_log_spare;
+  abr_rep_rec_t    [    NumLanes-1:0]                   lane_log_spare_rec;
+  logic            [    NumLanes-1:0][MemsPerGroup-1:0] lane_log_unrep;
 
   // REGISTER BLOCK
   abr_apb_regs #(
@@ -429,18 +437,6 @@ module abr_top
   end
 
   // ECC LOG AND RUN-TIME REPAIR
-  // Lane 0 side held at its reset values until its ports are connected
-  assign log_feed      = 1'b0;
-  assign log_step      = EccStepIdle;
-  assign log_spare     = 1'b0;
-  assign log_spare_rec = '0;
-  assign log_unrep     = '0;
-
-  /* verilator lint_off UNUSED */
-  logic unused_ecc_sides;
-  assign unused_ecc_sides = ^{log_rec, log_rec_done, lane_log};
-  /* verilator lint_on UNUSED */
-
   // A repair starts only when nothing else owns the lanes, the repair bus or
   // the quiesce handshake.
   assign ecc_free = !run_busy && !seq_busy && !dump_busy && !chain_busy && !fuse_busy && !swq &&
@@ -621,10 +617,12 @@ module abr_top
   );
 
   /* verilator lint_off UNUSED */
-  // Pins that no unit uses, the end of the repair chain, and the records of
-  // the lanes that never run a dump
+  // Pins that no unit uses, the end of the repair chain, the records of the
+  // lanes that never run a dump and the log outputs of those that never run
+  // a run-time repair
   logic unused;
-  assign unused = ^{pprot_i, chain[NumTargets], lane_rec};
+  assign unused = ^{pprot_i, chain[NumTargets], lane_rec, lane_log_feed, lane_log_step,
+                    lane_log_spare, lane_log_spare_rec, lane_log_unrep};
   /* verilator lint_on UNUSED */
 
   // FUSE CONTROLLER
@@ -781,9 +779,33 @@ module abr_top
         .bus_req_o      (src_req[l]),
         .bus_gnt_i      (src_gnt[l]),
         .bus_rsp_valid_i(src_rsp_valid[l]),
-        .bus_rsp_i      (bus_rsp)
+        .bus_rsp_i      (bus_rsp),
+        .log_i          (lane_log_in[l]),
+        .log_feed_o     (lane_log_feed[l]),
+        .log_rec_i      (lane_log_rec[l]),
+        .log_rec_done_i (lane_log_rec_done[l]),
+        .log_step_o     (lane_log_step[l]),
+        .log_spare_o    (lane_log_spare[l]),
+        .log_spare_rec_o(lane_log_spare_rec[l]),
+        .log_unrep_o    (lane_log_unrep[l])
     );
   end
+
+  // Only lane 0 runs a run-time repair
+  always_comb begin
+    lane_log_in          = '0;
+    lane_log_rec         = '0;
+    lane_log_rec_done    = '0;
+    lane_log_in[0]       = lane_log;
+    lane_log_rec[0]      = log_rec;
+    lane_log_rec_done[0] = log_rec_done;
+  end
+
+  assign log_feed      = lane_log_feed[0];
+  assign log_step      = lane_log_step[0];
+  assign log_spare     = lane_log_spare[0];
+  assign log_spare_rec = lane_log_spare_rec[0];
+  assign log_unrep     = lane_log_unrep[0];
 
   // GROUP COMMAND REGISTERS
   abr_group_cmd #(
