@@ -506,6 +506,13 @@ module abr_top
         .lane_abort_i (lane_log && lane_abort[0]),
         .lane_unrep_i (log_unrep)
     );
+
+    // A run-time repair owns the lanes, the bus and the handshake alone
+    /* verilator lint_off SYNCASYNCNET */
+    `ABR_ASSERT_CLK(EccRepairAlone_A, clk_i, rst_n,
+                    ecc_busy |-> !run_busy && !seq_busy && !dump_busy && !chain_busy && !fuse_busy)
+    `ABR_ASSERT_CLK(EccGrantFree_A, clk_i, rst_n, rep_gnt |-> !ecc_busy && !quiesce_req_o)
+    /* verilator lint_on SYNCASYNCNET */
   end else begin : g_no_ecc_log
     // The port takes every record and discards it
     logic ready_q;
