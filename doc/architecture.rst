@@ -410,6 +410,277 @@ Without ``HasEccLog`` neither unit is built. ``ecc_ready_o`` comes from a
 flop that is low in reset and high after it, records are discarded, and the
 scheduler's run-time repair inputs are tied low.
 
+Lane log mode
+~~~~~~~~~~~~~
+
+A run-time repair runs in one lane like a test group, in a log mode that
+reuses the slots, the search, the allocator and the repair-bus source. The
+scheduler launches it with ``log_i``, always on the whole group. The March
+engine stays idle. A walker, ``abr_log_walk``, issues the report, the spare
+test and each migration, and the lane passes its command to the group command
+register for the whole repair. The lane's select follows the walker's select
+and is kept for ``RecLat`` cycles after each walk, so the last command reaches
+the collars with it and its records reach the slots. In log mode the lane
+decides in repair mode whatever ``cfg_i`` holds, never retests, and leaves
+``wr_o``, ``info_o`` and ``unrep_o`` low, so the status of the last run stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``log_i``
+     - in
+     - 1
+     - With ``launch_i``: a run-time repair of the whole group, ``en_i`` all
+       ones
+   * - ``log_feed_o``
+     - out
+     - 1
+     - One cycle, the ECC log's ``feed_start_i``
+   * - ``log_rec_i``
+     - in
+     - ``abr_fail_rec_t``
+     - The ECC log's ``feed_o``, taken into the slot of ``mem[1:0]``
+   * - ``log_rec_done_i``
+     - in
+     - 1
+     - The ECC log's ``feed_done_o``
+   * - ``log_step_o``
+     - out
+     - ``abr_ecc_step_e``
+     - Step of the repair while it runs (3, 4 or 5), 0 otherwise
+   * - ``log_spare_o``, ``log_spare_rec_o``
+     - out
+     - 1, ``abr_rep_rec_t``
+     - A new spare, high in the cycle whose closing edge grants its bus write
+   * - ``log_unrep_o``
+     - out
+     - 4
+     - With ``finish_o``: the blocks found unrepairable
+
+The lane control runs these states in log mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - States
+     - Work
+   * - 3
+     - ``LcClear``, ``LcLogStart``, ``LcLogWalk``, ``LcDrain``
+     - Clear the four slots, walk the report and then the spare test, and
+       drain the records for ``RecLat`` + 1 cycles
+   * - 4
+     - ``LcLogFeed``, ``LcLogTake``
+     - Pulse ``log_feed_o`` and route the fed records into the slots until
+       ``log_rec_done_i``, in place of the failure collection
+   * - 4
+     - ``LcAnalyze``, ``LcWait``, ``LcDecide``
+     - Analysis as after a March, under the same deadline, then the decision
+   * - 5
+     - ``LcLogSend``, ``LcLogAnswer``, ``LcLogStart``, ``LcLogWalk``,
+       ``LcDrain``
+     - For each new spare: its bus write, its answer, the migration walk with
+       that record, and the drain
+   * - 3 to 5
+     - ``LcFinish`` or ``LcAbort``
+     - One cycle, as in a run
+
+A memory that the analysis finds unrepairable gets no spare, and a tag group
+gets group spares only when the allocator solved the whole group. The spares
+go out one at a time in the order of the normal sequence (local spares of
+blocks 0 to 3, then global rows, then common columns). The migration of a
+spare starts only after the answer to its write, so the new steering is in
+place, and the next write waits for the drain of that migration, so the last
+copy write has reached the macro before the steering changes again.
+
+Timing that the sequencer sees, with the repair launched at edge L:
+
+* ``log_step_o`` comes from a flop. It is 3 from L, 4 from the edge that
+  starts the ``log_feed_o`` cycle, and 5 from the edge that ends the
+  decision, which is also the first cycle of the first bus request. In the
+  ``finish_o`` or ``abort_o`` cycle it still shows the step in which the
+  repair ended, and it is 0 from the edge that ends that cycle.
+* ``log_feed_o`` is high for one cycle, ``RecLat`` + 1 cycles after the
+  walker's ``done_o`` of the spare test. With the ECC log's timing the
+  records arrive in the 8 cycles after it, ``log_rec_done_i`` in the ninth,
+  and the analysis starts in the cycle after ``log_rec_done_i``.
+* A stop (``stop_i``) is kept from the edge that sees it until the first
+  spare is granted, so a pulse counts as well as a level. During the report
+  it leaves out the spare test. During the spare test it is passed to the
+  walker, which ends after the current address. Either way the lane drains
+  and aborts. In step 4 the analysis runs to its end and the lane aborts in
+  place of its first bus request. From the decision that sends a spare on,
+  the stop is ignored.
+* ``abort_o`` in log mode is only ever seen before any spare was granted, so
+  an abort is always an abandon. ``finish_o`` ends every repair that reached
+  the decision without a stop, whether it sent spares or not, and carries
+  ``log_unrep_o``.
+
+Collar copy operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+A run-time repair must keep the data of the memories, so the collar has two
+test operations that move a word without the lane ever holding it. Both are
+marked by ``copy`` in ``abr_cmd_t`` and name a logical row.
+
+* A copy read reads the word through the steering. With ``skip`` set, the
+  spare named by ``skip_spare`` is left out of the read steering: a spare row
+  is left out of the row steering in the access cycle, and a column slot is
+  left out of slot serving in the read-data stage, where a flop per slot
+  carries it. A skip of a spare that is not enabled changes nothing. The
+  logical bits are never compared. With ``test`` set the unused slots are
+  compared with the background of ``bg`` and ``pol`` as in a test pass, and
+  with ``test`` clear the summary is zero.
+* A copy write is the next command at the collar, for the same word. In its
+  access cycle the macro output still holds the copy read's word, and the
+  steered read data becomes the write data of the logical bits. The write
+  goes through the full steering and write gather, so every enabled slot
+  naming a bit gets it, and the unused slots take the background of the
+  write.
+
+A migration is therefore a copy read that skips the new spare and reads the
+word where it was stored before (the normal cells, or the older spare of a
+re-repair), and a copy write that puts it into the new spare. The copy
+repeats what was read, so a faulty cell that read wrong stays wrong in the
+spare.
+
+The copy write's data path runs from the macro output through the read
+steering and the write gather into the macro's write-data pins within one
+cycle, so this path must be timed as a whole. No data register is added. The
+copy read's summary comes from a small encoder of the slot failures, selected
+into the summary register, so the compare tree needs no mask on the logical
+bits and the only logic per logical bit is the write-data select. The
+command register gains the copy flag, the skip flag and the 3-bit spare code
+(data flops), and the read-data stage gains the copy flag and one skip flop
+per slot (reset).
+
+Assertions in the collar check that a copy command names a logical row, that
+a copy write follows a copy read at the same collar, that its write data is
+the steered read data, that a copy read reports slot positions only (nothing
+with ``test`` clear), and that a skip of a free spare leaves the row steering
+and slot serving as they were.
+
+Log walker
+~~~~~~~~~~
+
+``abr_log_walk`` forms the commands of a lane's run-time repair, one walk
+program at a time, and the lane puts its ``cmd_o`` on the command path in
+place of the March engine's. It issues one command per cycle with no bubble
+from the first command of a walk to its last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - Core clock and synchronized core reset
+   * - ``shape_i``, ``mem_base_i``
+     - in
+     - ``abr_shape_e``, 6
+     - Shape and first memory of the group, taken at the start
+   * - ``start_i``, ``prog_i``
+     - in
+     - 1, ``abr_walk_prog_e``
+     - Start pulse while idle, and the program
+   * - ``spare_i``
+     - in
+     - ``abr_rep_rec_t``
+     - The new spare of a migration, taken with ``start_i``
+   * - ``stop_i``
+     - in
+     - 1
+     - Spare test only: end after the address in progress
+   * - ``busy_o``, ``done_o``
+     - out
+     - 1, 1
+     - Walk in progress, and one cycle at its end
+   * - ``cmd_o``
+     - out
+     - ``abr_cmd_t``
+     - Registered command
+   * - ``sel_o``
+     - out
+     - 4
+     - Memories of the group that the walk selects
+
+The programs and their commands:
+
+* ``WalkReport``: the eight report commands, codes 0 to 7, ``test`` set.
+* ``WalkSpareTest``: March C- on the solid background over the spare rows
+  only (rows ``Rows`` to ``PhysRows`` - 1, every column select) in fast-row
+  order, ``test`` set, then three sweeps of a copy read and a copy write over
+  every logical word in word-address order (column select fastest). The copy
+  reads have ``test`` clear, set and set, expecting polarity 0 and 1 in the
+  last two, and the copy writes write polarity 0, 1 and 0.
+* ``WalkMigrate``: per word a copy read that skips the new spare and a copy
+  write, ``test`` clear. A local or global row moves its four words, a local
+  or common column every word of the memory. The report code of the skipped
+  spare is the record's kind and spare index.
+
+Copy writes carry ``test`` clear and no skip. ``sel_o`` is every memory for
+the report and the spare test. For a migration it is the memory of a local
+spare (``target`` - ``mem_base_i``), every memory for a global row and the
+block of a common column, and zero for a record of another group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Walk
+     - Tag bank
+     - Data buffer
+     - Tracker
+   * - ``WalkReport``
+     - 8
+     - 8
+     - 8
+   * - ``WalkSpareTest``, March on the spare rows
+     - 160
+     - 80
+     - 80
+   * - ``WalkSpareTest``, sweeps
+     - 12,288
+     - 3,072
+     - 1,536
+   * - ``WalkMigrate``, local or global row
+     - 8
+     - 8
+     - 8
+   * - ``WalkMigrate``, local or common column
+     - 4,096
+     - 1,024
+     - 512
+
+The figures are commands, one per cycle. The walker's timing, which the lane
+follows:
+
+* ``start_i`` in cycle S gives the first command on ``cmd_o`` and ``busy_o``
+  high in cycle S + 1. The first command is formed in the start cycle from
+  the inputs, so there is no load cycle.
+* With the last command on ``cmd_o`` in cycle L, ``done_o`` is high and
+  ``busy_o`` low in cycle L + 1. A walk takes its command count plus one
+  cycle from the start edge to ``done_o``. ``busy_o`` is high exactly while
+  ``cmd_o`` holds a command.
+* A new start is taken in the ``done_o`` cycle, so back-to-back walks leave
+  one cycle without a command.
+* ``sel_o`` is loaded at the start edge and held until the next start, so it
+  still holds the walk's select while the last command crosses the group
+  command register. It is zero after reset.
+* ``stop_i`` is a level or a pulse and is kept until the walk ends. High in a
+  cycle, it ends the spare test with the last command of the address whose
+  command is registered at the end of that cycle. A March address ends with
+  its element's last operation, a sweep address with its copy write, so a
+  copy read and its copy write are never split. The report and the migration
+  ignore it.
+
 Lanes and the fabric
 --------------------
 
