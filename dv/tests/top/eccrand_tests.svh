@@ -781,7 +781,7 @@ task automatic eccrand_control(input eccrand_cfg_t cfg);
   auto_on   = ($urandom % 100) < cfg.auto_rate;
   log_on    = ($urandom % 10) != 0;
   reg_write(RegEccCtrl, (32'(threshold) << 8) | (32'(auto_on) << 1) | 32'(log_on));
-  tb_idle(2);
+  tb_idle(4);
 endtask
 
 task automatic eccrand_command();
@@ -795,6 +795,13 @@ task automatic eccrand_command();
     if ((pick < 45 && state == EntScrub) || (pick >= 45 && pick < 60 && state == EntUnrep))
       index = i;
   end
+  // The outcome of a repair in progress reaches the model only at its end, so
+  // no release or unblock may then name an entry of the group under repair
+  if (pick < 60 && eccrand_dpi_busy() != 0) begin
+    int state, kind, count, mem, addr, bit_pos;
+    eccrand_dpi_entry(index, state, kind, count, mem, addr, bit_pos);
+    if (state != EntFree && mem / 4 == eccrand_dpi_group()) return;
+  end
   if (pick < 45) begin
     ecc_cmd(EccCmdReleaseBit, index);
     eccrand_count_releases++;
@@ -806,7 +813,8 @@ task automatic eccrand_command();
     ecc_cmd(EccCmdClearBit);
     eccrand_count_clears++;
   end
-  tb_idle(2);
+  // Applied to the model two edges after the access phase
+  tb_idle(4);
 endtask
 
 // Wait while a repair is due and has not started, so no record meets a start
