@@ -15,7 +15,8 @@ extern "C" {
  * line (rows: local 0, local 1, global 0, global 1; tag columns: local,
  * common 0, common 1; data-buffer and tracker columns: local 0, local 1).
  * A tag group is allocated as a whole, so it is repaired or every block with
- * a location is unrepairable. A data buffer or tracker stands alone. */
+ * a failure is unrepairable: a block with a location, or with a spare that
+ * fails the spare test. A data buffer or tracker stands alone. */
 
 enum { TAG_GROUPS = 8, MAX_OPTS = ABR_ECCREP_MAX_FAILS, MAX_SLOTS = 16, NO_LINE = -1 };
 
@@ -132,6 +133,21 @@ static void slot_options(const ctx_t *c, slot_t *slot) {
 }
 
 static int spare_usable(const abr_eccrep_spare_t *spare) { return !spare->en && !spare->bad; }
+
+/* Blocks in which the spare test fails an unused spare */
+static int defect_blocks(const abr_eccrep_group_t *s) {
+  int blocks = 0, block, i;
+  for (block = 0; block < ABR_ECCREP_BLOCKS; block++)
+    for (i = 0; i < 2; i++)
+      if ((s->loc_row[block][i].bad && !s->loc_row[block][i].en) ||
+          (s->loc_col[block][i].bad && !s->loc_col[block][i].en))
+        blocks |= 1 << block;
+  for (i = 0; i < 2; i++) {
+    if (!s->glb_row[i].en) blocks |= s->glb_bad[i];
+    blocks |= s->com_bad[i] & ~(s->com_col[i].en ? 1 << s->com_col[i].block : 0);
+  }
+  return blocks & ((1 << ABR_ECCREP_BLOCKS) - 1);
+}
 
 /* Shared slots of a tag group (global rows, then common columns) */
 static int shared_slots(const ctx_t *c, slot_t *slot) {
@@ -321,7 +337,7 @@ void abr_eccrep_solve(const abr_eccrep_group_t *state, abr_eccrep_result_t *res)
     g.best_cost = -1;
     shared_search(&g, 0, 0, 0);
     if (g.best_cost < 0) {
-      res->unrep = res->failing;
+      res->unrep = res->failing | defect_blocks(state);
       return;
     }
     res->min_spares = g.best_cost;
@@ -582,7 +598,8 @@ int abr_eccrep_defect(int kind, int target, int index, int block) {
   abr_eccrep_spare_t *spare = dpi_spare(kind, target, index, block);
   if (!spare) return -1;
   if (kind == ABR_ECCLOG_SPARE_COM_COL) state[target].com_bad[index] |= 1 << block;
-  else spare->bad = 1;
+  if (kind == ABR_ECCLOG_SPARE_GLB_ROW) state[target].glb_bad[index] |= 1 << block;
+  if (kind != ABR_ECCLOG_SPARE_COM_COL) spare->bad = 1;
   return 0;
 }
 
@@ -598,7 +615,7 @@ int abr_eccrep_predict(int group) {
   return result.unrep;
 }
 
-int abr_eccrep_predicted_spares(void) { return result.unrep == result.failing ? 0 : result.min_spares; }
+int abr_eccrep_predicted_spares(void) { return result.unrep != 0 && result.tag ? 0 : result.min_spares; }
 
 int abr_eccrep_failing(void) { return result.failing; }
 

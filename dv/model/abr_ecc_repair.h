@@ -43,6 +43,7 @@ typedef struct {
   abr_eccrep_spare_t glb_row[2];
   abr_eccrep_spare_t com_col[2];
   int com_bad[2]; /* blocks in which common slot s fails, one bit per block */
+  int glb_bad[2]; /* blocks in which global row s fails, one bit per block */
 } abr_eccrep_group_t;
 
 /* A location fed to the analysis: a cell, or a word (all bits, must-repair) */

@@ -65,7 +65,7 @@ static void solve_expect(int unrep, int min_spares, const char *what) {
   snprintf(text, sizeof(text), "%s: unrepairable blocks 0x%x, expected 0x%x", what, res.unrep,
            unrep);
   expect(res.unrep == unrep, text);
-  if (unrep == res.failing) return;
+  if (res.tag ? unrep != 0 : unrep == res.failing) return;
   snprintf(text, sizeof(text), "%s: %d spares, expected %d", what, res.min_spares, min_spares);
   expect(res.min_spares == min_spares && res.spares == min_spares, text);
   {
@@ -219,6 +219,14 @@ static void solver_cases(void) {
   word(0, 5);
   cell(1, 8, 8);
   solve_expect(0x3, 0, "tag group unrepairable as a whole");
+
+  // A block whose unused spare fails the spare test has failures too
+  spares.loc_row[3][1].bad = 1;
+  spares.com_bad[1] = 1 << 2;
+  solve_expect(0xF, 0, "unrepairable tag group with spare defects in blocks 2 and 3");
+  used(&spares.com_col[1], 9);
+  spares.com_col[1].block = 2;
+  solve_expect(0xB, 0, "a defective slot in use for its block is not tested");
 
   // Data buffers stand alone: three words fail block 1 only
   start_case(8);

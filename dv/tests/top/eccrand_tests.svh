@@ -158,6 +158,9 @@ longint unsigned        eccrand_stop_cycle = 0;
 int                     eccrand_group = -1;
 int                     eccrand_unrep_predicted = 0;
 int                     eccrand_abandon = 0;  // 0 none, 1 by time-out, 2 by CMD.STOP
+int                     eccrand_abandoned = 0;  // the kind of an abandon whose checks are due
+longint unsigned        eccrand_abandon_held = 0;
+longint unsigned        eccrand_abandon_stop = 0;
 int                     eccrand_due_cycles = 0;
 bit                     eccrand_due_reported = 1'b0;
 logic            [31:0] eccrand_irq_expect = '0;
@@ -302,9 +305,23 @@ always @(posedge clk) begin
         eccrand_apply(step);
       end
       if (qreq_before && !qreq_after && eccrand_active && !step.start) begin
-        eccrand_active      = 1'b0;
-        eccrand_end_pending = 1'b1;
-        eccrand_end_cycle   = cycle;
+        eccrand_active    = 1'b0;
+        eccrand_end_cycle = cycle;
+        if (eccrand_abandon != 0) begin
+          // An abandon has its outcome at once, and the next repair may start
+          // in the following cycles, so the acknowledge returns now
+          eccrand_dpi_edge(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0);
+          eccrand_irq_expect |= 32'(eccrand_dpi_events()) << IrqEccConfirmed;
+          eccrand_abandoned    = eccrand_abandon;
+          eccrand_abandon      = 0;
+          eccrand_abandon_held = eccrand_end_cycle - eccrand_start_cycle;
+          eccrand_abandon_stop = eccrand_stop_cycle;
+          eccrand_stop_cycle   = 0;
+          hn_ack_mode          = HnAckNormal;
+          hn_ack_enable        = 1'b1;
+        end else begin
+          eccrand_end_pending = 1'b1;
+        end
       end
     end
     eccrand_cap_d2    = eccrand_cap_d1;
@@ -543,48 +560,34 @@ task automatic eccrand_arm_abandon(input int unsigned rate);
           ));
 endtask
 
+// END OF AN ABANDONED REPAIR
+function automatic void eccrand_abandon_check(input string what);
+  if (eccrand_abandoned == 1) begin
+    eccrand_count_timeout++;
+    tb_check(eccrand_abandon_held == EccQuiesceTimeout, $sformatf(
+             "%s: quiesce request held %0d cycles without acknowledge, expected %0d",
+             what,
+             eccrand_abandon_held,
+             EccQuiesceTimeout
+             ));
+  end else begin
+    eccrand_count_stop++;
+    tb_check(eccrand_abandon_stop != 0 && eccrand_end_cycle - eccrand_abandon_stop <= 2, $sformatf(
+             "%s: request fell %0d cycles after CMD.STOP in the quiesce step",
+             what,
+             eccrand_end_cycle - eccrand_abandon_stop
+             ));
+  end
+  tb_info($sformatf("%s: repair abandoned after %0d cycles", what, eccrand_abandon_held));
+  eccrand_abandoned = 0;
+endfunction
+
 // END OF A REPAIR
 task automatic eccrand_finish(input string what, input int unsigned abandon_rate);
   int rc, news, events;
   string text;
   text = $sformatf("%s: repair %0d of group %0d", what, eccrand_count_repairs + 1, eccrand_group);
   tb_info($sformatf("%s ended after %0d cycles", text, eccrand_end_cycle - eccrand_start_cycle));
-
-  if (eccrand_abandon != 0) begin
-    longint unsigned held;
-    held = eccrand_end_cycle - eccrand_start_cycle;
-    if (eccrand_abandon == 1) begin
-      eccrand_count_timeout++;
-      tb_check(held == EccQuiesceTimeout, $sformatf(
-               "%s: quiesce request held %0d cycles without acknowledge, expected %0d",
-               text,
-               held,
-               EccQuiesceTimeout
-               ));
-    end else begin
-      eccrand_count_stop++;
-      tb_check(eccrand_stop_cycle != 0 && eccrand_end_cycle - eccrand_stop_cycle <= 2, $sformatf(
-               "%s: request fell %0d cycles after CMD.STOP in the quiesce step",
-               text,
-               eccrand_end_cycle - eccrand_stop_cycle
-               ));
-    end
-    eccrand_dpi_edge(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0);
-    eccrand_irq_expect |= 32'(eccrand_dpi_events()) << IrqEccConfirmed;
-    eccrand_end_pending = 1'b0;
-    eccrand_abandon     = 0;
-    eccrand_stop_cycle  = 0;
-    hn_set_ack(HnAckNormal);
-    hn_ack_hold = 1'b1;
-    tb_idle(4);
-    quiesce(1'b1);
-    eccrand_compare({text, " abandoned"});
-    hn_ack_hold = 1'b0;
-    quiesce(1'b0);
-    hn_ack_hold = 1'b1;
-    eccrand_arm_abandon(abandon_rate);
-    return;
-  end
 
   // The acknowledge is held, so nothing starts while the spares are read
   quiesce(1'b1);
@@ -731,7 +734,15 @@ task automatic eccrand_defect(input int group);
   rc = eccrand_dpi_defect(kind, (kind == RepGlbRow || kind == RepComCol) ? group : mem, index,
                           block);
   tb_check(rc == 0, "eccrand: the model refused a spare defect");
-  tb_info($sformatf("eccrand: defect kind %0d index %0d in mem %0d", kind, index, mem));
+  tb_info($sformatf(
+          "eccrand: defect kind %0d index %0d of mem %0d at row %0d col %0d bit %0d",
+          kind,
+          index,
+          mem,
+          prow,
+          col,
+          pbit
+          ));
 endtask
 
 // A spare in use before the log starts, on a hot line so that records land
@@ -873,6 +884,7 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
   actions     = 0;
   while (eccrand_count_repairs < cfg.repairs && cycle < limit && error_count < 20) begin
     int pick;
+    if (eccrand_abandoned != 0) eccrand_abandon_check(what);
     if (eccrand_end_pending) begin
       eccrand_finish(what, cfg.abandon_rate);
       if (($urandom % 4) == 0)
@@ -923,9 +935,11 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
   while ((eccrand_active || eccrand_end_pending || eccrand_dpi_due(
       1
   ) != 0) && cycle < limit + 400_000 && error_count < 20) begin
+    if (eccrand_abandoned != 0) eccrand_abandon_check(what);
     if (eccrand_end_pending) eccrand_finish(what, 0);
     else tb_idle(50);
   end
+  if (eccrand_abandoned != 0) eccrand_abandon_check(what);
   hn_ack_hold = 1'b0;
   quiesce(1'b1);
   tb_idle(4);
