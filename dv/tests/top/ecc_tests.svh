@@ -242,9 +242,9 @@ function automatic longint unsigned ecc_last_hold();
   return hn_qreq_holds[$];
 endfunction
 
-function automatic void ecc_figure(input int unsigned mem, input string kind);
-  longint unsigned hold;
-  hold = ecc_last_hold();
+// The hold of the last quiesce request, so called before any CTRL.SWQ use
+function automatic void ecc_figure(input int unsigned mem, input string kind,
+                                   input longint unsigned hold);
   $display("QUIESCE_HOLD %s %s: %0d cycles, %0.1f us at 400 MHz", ecc_shape_name(mem), kind, hold,
            real'(hold) * 2.5 / 1000.0);
 endfunction
@@ -307,7 +307,7 @@ task automatic ecc_cell(input int unsigned mem);
   int unsigned row, col, addr, bit_pos, scrubbed;
   logic [31:0] data;
   string what, text, as_row, as_col;
-  hn_entry_t entry;
+  longint unsigned hold;
   mems    = ecc_group_mems(mem);
   row     = mem_rows(mem) / 2 + 3;
   col     = 2;
@@ -339,6 +339,7 @@ task automatic ecc_cell(input int unsigned mem);
   // Repair by command
   ecc_mark_quiesce();
   ecc_repair_done(what);
+  hold = ecc_last_hold();
   tb_check(ecc_new_requests() == 1, $sformatf(
            "%s: %0d quiesce requests for one repair", what, ecc_new_requests()));
   ecc_expect_counts(2, 0, 1, 1, 0, {what, ", repaired"});
@@ -348,10 +349,10 @@ task automatic ecc_cell(input int unsigned mem);
   as_col = $sformatf("L0c=%0d", bit_pos);
   if (text == as_row) begin
     ecc_expect_entry(0, EntScrub, LocLocalRow, 0, mem, ColMux * row, 0, {what, ", row spare"});
-    ecc_figure(mem, "local row");
+    ecc_figure(mem, "local row", hold);
   end else if (text == as_col) begin
     ecc_expect_entry(0, EntScrub, LocColumn, 0, mem, 0, bit_pos, {what, ", column spare"});
-    ecc_figure(mem, "local column");
+    ecc_figure(mem, "local column", hold);
   end else begin
     tb_error($sformatf("%s: spares '%s', expected '%s' or '%s'", what, text, as_row, as_col));
   end
@@ -385,7 +386,7 @@ task automatic ecc_row(input int unsigned mem);
   ecc_expect_entry(0, EntConfirmed, LocWord, 1, mem, addr, 0, {what, ", record"});
   ecc_expect_counts(1, 0, 1, 0, 0, {what, ", confirmed"});
   ecc_repair_done(what);
-  ecc_figure(mem, "local row");
+  ecc_figure(mem, "local row", ecc_last_hold());
   ecc_expect_spares(mem, $sformatf("L0r=%0d", row), what);
   ecc_expect_entry(0, EntScrub, LocLocalRow, 0, mem, ColMux * row, 0, {what, ", repaired"});
   ecc_expect_free_from(1, {what, ", repaired"});
@@ -417,7 +418,7 @@ task automatic ecc_column(input int unsigned mem);
     ecc_expect_entry(i, EntConfirmed, LocCell, 1, mem, ecc_word(rows[i], i % ColMux), bit_pos, {
                      what, ", records"});
   ecc_repair_done(what);
-  ecc_figure(mem, mem < NumTagMems ? "column" : "local column");
+  ecc_figure(mem, mem < NumTagMems ? "column" : "local column", ecc_last_hold());
   ecc_spare_text(mem, text);
   if (mem < NumTagMems)
     tb_check(text == $sformatf("L0c=%0d", bit_pos) || text == $sformatf("C0c=%0d", bit_pos),
@@ -614,7 +615,7 @@ task automatic ecc_tag_wordline();
     ecc_expect_entry(b, EntConfirmed, LocWord, 1, MemsPerGroup * group + b, addr, 0, {
                      what, ", records"});
   ecc_repair_done(what);
-  ecc_figure(MemsPerGroup * group, "global row");
+  ecc_figure(MemsPerGroup * group, "global row", ecc_last_hold());
   for (int b = 0; b < MemsPerGroup; b++) begin
     ecc_expect_spares(MemsPerGroup * group + b, $sformatf("G0r=%0d", row), what);
     ecc_expect_mem_spares(MemsPerGroup * group + b, 1, what);
@@ -652,7 +653,7 @@ task automatic ecc_common_column();
   ecc_ctrl(1'b0, 1);
   ecc_bitline_fault(mem, bit_pos, rows, what);
   ecc_repair_done(what);
-  ecc_figure(mem, "common column");
+  ecc_figure(mem, "common column", ecc_last_hold());
   ecc_expect_spares(mem, $sformatf("L0c=70 C0c=%0d", bit_pos), what);
   ecc_expect_entry(0, EntScrub, LocColumn, 0, mem, 0, bit_pos, {what, ", repaired"});
   ecc_expect_free_from(1, {what, ", repaired"});
