@@ -158,6 +158,11 @@ task automatic ecc_expect_mem_spares(input int unsigned mem, input int unsigned 
            "%s: ECC_MEM.SPARES of memory %0d is %0d, expected %0d", what, mem, spares, expected));
 endtask
 
+function automatic string fused_mark(input logic [31:0] status);
+  if (status[RepStFused]) return "f";
+  return "";
+endfunction
+
 // The spares that serve mem, read with REP_SEL queries under CTRL.SWQ, as
 // text in the order local rows, local columns, global rows, common columns.
 // A fused spare carries an f. Common columns of other blocks are left out.
@@ -168,23 +173,23 @@ task automatic ecc_spare_text(input int unsigned mem, output string text);
   for (int s = 0; s < MaxLocRows; s++) begin
     repair_query(repair_rec(RepLocRow, mem, s, 0, 0), status);
     if (status[RepStValid] && status[RepStEn])
-      text = {text, $sformatf(" L%0dr=%0d%s", s, status[24:16], status[RepStFused] ? "f" : "")};
+      text = {text, $sformatf(" L%0dr=%0d%s", s, status[24:16], fused_mark(status))};
   end
   for (int s = 0; s < (mem < NumTagMems ? TagLocCols : MaxLocCols); s++) begin
     repair_query(repair_rec(RepLocCol, mem, s, 0, 0), status);
     if (status[RepStValid] && status[RepStEn])
-      text = {text, $sformatf(" L%0dc=%0d%s", s, status[24:16], status[RepStFused] ? "f" : "")};
+      text = {text, $sformatf(" L%0dc=%0d%s", s, status[24:16], fused_mark(status))};
   end
   if (mem < NumTagMems) begin
     for (int s = 0; s < GlbRows; s++) begin
       repair_query(repair_rec(RepGlbRow, mem / MemsPerGroup, s, 0, 0), status);
       if (status[RepStValid] && status[RepStEn])
-        text = {text, $sformatf(" G%0dr=%0d%s", s, status[24:16], status[RepStFused] ? "f" : "")};
+        text = {text, $sformatf(" G%0dr=%0d%s", s, status[24:16], fused_mark(status))};
     end
     for (int s = 0; s < ComCols; s++) begin
       repair_query(repair_rec(RepComCol, mem / MemsPerGroup, s, 0, 0), status);
       if (status[RepStValid] && status[RepStEn] && int'(status[5:4]) == int'(mem % MemsPerGroup))
-        text = {text, $sformatf(" C%0dc=%0d%s", s, status[24:16], status[RepStFused] ? "f" : "")};
+        text = {text, $sformatf(" C%0dc=%0d%s", s, status[24:16], fused_mark(status))};
     end
   end
   quiesce(1'b0);
@@ -212,7 +217,13 @@ task automatic ecc_wait_end(output logic [31:0] irq_status, input string what,
     reg_read(RegIrqStatus, irq_status);
     if (irq_status[IrqEccDone] || irq_status[IrqEccAbandoned]) break;
     if (cycle - start > limit) begin
-      tb_fatal($sformatf("%s: run-time repair did not end within %0d cycles", what, limit));
+      reg_read(RegEccStatus, status);
+      tb_fatal($sformatf(
+               "%s: run-time repair did not end within %0d cycles, ECC_STATUS 0x%08h",
+               what,
+               limit,
+               status
+               ));
       break;
     end
   end
@@ -898,6 +909,7 @@ task automatic ecc_records_after_reset();
   ecc_expect_free_from(1, {what, ", nothing else kept"});
   tb_check(ecc_new_requests() == 0, $sformatf("%s: quiesce requested during the broadcast", what));
   fuse_broadcast_check({what, ", fused repairs"});
+  quiesce(1'b0);
 
   // The run-time repair after ready_o avoids the fused spare
   if (late == 0) begin
