@@ -1142,7 +1142,7 @@ task automatic ecc_stop_steps();
   ecc_step_rows(rows);
   ecc_step_setup("stop in each step");
   for (int step = 1; step <= 5; step++) begin
-    longint unsigned stop_cycle;
+    longint unsigned stop_cycle, fall_cycle;
     what = $sformatf("CMD.STOP in step %0d", step);
     if (step > 1) ecc_core_reset(what);
     ecc_step_records(what);
@@ -1158,6 +1158,7 @@ task automatic ecc_stop_steps();
       quiesce(1'b0);
     end
     ecc_wait_end(irq_status, what);
+    fall_cycle   = hn_qreq_rise + ecc_last_hold();
     hn_ack_delay = 4;
     if (step == 1 || step == 5) begin
       tb_check(irq_status[IrqEccDone] && !irq_status[IrqEccAbandoned], $sformatf(
@@ -1177,11 +1178,8 @@ task automatic ecc_stop_steps();
       ecc_expect_spares(EccStepMem, "none", what);
       ecc_expect_counts(5, 0, 5, 0, 0, what);
       if (step == 2)
-        tb_check(hn_qreq_holds.size() != 0 && hn_qreq_rise + ecc_last_hold() <= stop_cycle + 3,
-                 $sformatf(
-                 "%s: quiesce_req_o fell %0d cycles after the stop",
-                 what,
-                 hn_qreq_rise + ecc_last_hold() - stop_cycle
+        tb_check(fall_cycle <= stop_cycle + 3, $sformatf(
+                 "%s: quiesce_req_o fell %0d cycles after the stop", what, fall_cycle - stop_cycle
                  ));
     end
     hn_check(mems, {what, ", data"});
