@@ -329,6 +329,24 @@ the steered read data, that a copy read reports slot positions only (nothing
 with ``test`` clear), and that a skip of a free spare leaves the row steering
 and slot serving as they were.
 
+The collar parameter ``HasCopy`` (default 1) builds the copy path, and
+``abr_top`` sets it from ``HasEccLog``. Without the option no unit issues copy
+commands, so the collar ignores ``copy``, ``skip`` and ``skip_spare`` and
+generates none of the copy logic:
+
+* no copy, skip and spare-code flops in the command register, and no copy or
+  skip flops in the read-data stage;
+* no skip decode, so the row steering and slot serving are those of a plain
+  read;
+* no copy write-data select on the logical bits;
+* no slot-failure encoder, so every read summary comes from the compare tree.
+
+Such a collar would carry out a copy read as a plain read and a copy write as
+a plain write of the background, which loses the word. No copy command may
+therefore arrive, and the assertion ``NoCopyCommand_A`` checks that none does.
+Synthesis keeps each collar as its own module, so the collar area with and
+without the option gives the cost of the copy path.
+
 Log walker
 ~~~~~~~~~~
 
@@ -817,15 +835,15 @@ at most one bit set per cycle.
 ``abr_group_cmd``: takes every lane's command and a lane select and active
 flag per group, and registers one command per group (T1).
 
-``abr_collar`` (parameter ``Shape``): functional port, ``mem_i`` (memory
-identifier, a constant), ``test_mode_i`` (blocks the functional port),
-``sel_i`` (the memory executes commands in this pass), ``cmd_i`` (T1),
-``sum_o`` (T4), repair-bus broadcast ``bus_i`` and answer ``rsp_o``, group
-repair state ``glb_row_i`` and ``com_col_i`` from its group repair register
-(tag banks only), chain ``chain_en_i``, ``chain_si_i``, ``chain_so_o``. A
-report command (``OpReport``, spare selected by ``row[2:0]`` as in
-``abr_report_e``) returns the spare's state in the summary: ``fail`` is the
-enable, {``hi[0]``, ``lo``} the address, ``hi[2:1]`` the block of a common
+``abr_collar`` (parameters ``Shape`` and ``HasCopy``): functional port,
+``mem_i`` (memory identifier, a constant), ``test_mode_i`` (blocks the
+functional port), ``sel_i`` (the memory executes commands in this pass),
+``cmd_i`` (T1), ``sum_o`` (T4), repair-bus broadcast ``bus_i`` and answer
+``rsp_o``, group repair state ``glb_row_i`` and ``com_col_i`` from its group
+repair register (tag banks only), chain ``chain_en_i``, ``chain_si_i``,
+``chain_so_o``. A report command (``OpReport``, spare selected by ``row[2:0]``
+as in ``abr_report_e``) returns the spare's state in the summary: ``fail`` is
+the enable, {``hi[0]``, ``lo``} the address, ``hi[2:1]`` the block of a common
 column.
 
 ``abr_fail_collect``: ``group_i``, the engine command ``cmd_i`` at T0, every

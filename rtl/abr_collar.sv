@@ -5,6 +5,7 @@ module abr_collar
   import abr_pkg::*;
 #(
     parameter abr_shape_e Shape = ShapeTag,
+    parameter bit HasCopy = 1'b1,  // copy read and copy write of the run-time repair
     localparam int unsigned Rows = int'(shape_rows(Shape)),
     localparam int unsigned PhysRows = int'(shape_phys_rows(Shape)),
     localparam int unsigned Bits = int'(shape_bits(Shape)),
@@ -88,7 +89,7 @@ module abr_collar
   logic                          stg_read_q;
   logic                          stg_report_q;
   logic [        2:0]            stg_arg_q;  // {test, odd, even expected bits}, or the report code
-  logic                          stg_copy_q;
+  logic                          stg_copy_q;  // copy read, 0 without HasCopy
   logic [  Slots-1:0]            stg_skip_q;  // slot a copy read leaves out
 
   // REPAIR REGISTER
@@ -321,16 +322,13 @@ module abr_collar
     return ({Bits{exp[0]}} & EvenBits) | ({Bits{exp[1]}} & ~EvenBits);
   endfunction
 
-  logic                   acc_q;  // read or write of a selected memory
-  logic                   rpt_q;  // report of a selected memory
-  logic                   we_q;
-  logic                   test_q;
-  logic                   copy_q;
-  logic                   skip_q;  // copy read only
-  abr_report_e            skip_spare_q;
-  logic        [RowW-1:0] row_q;
-  logic        [ColW-1:0] col_q;
-  logic        [     1:0] exp_q;  // odd and even expected bit
+  logic            acc_q;  // read or write of a selected memory
+  logic            rpt_q;  // report of a selected memory
+  logic            we_q;
+  logic            test_q;
+  logic [RowW-1:0] row_q;
+  logic [ColW-1:0] col_q;
+  logic [     1:0] exp_q;  // odd and even expected bit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,15 +342,12 @@ module abr_collar
 
   // Operation fields, qualified by acc_q and rpt_q
   always_ff @(posedge clk_i) begin
-    we_q         <= cmd_i.op == OpWrite;
-    test_q       <= cmd_i.test;
-    copy_q       <= cmd_i.copy;
-    skip_q       <= cmd_i.skip;
-    skip_spare_q <= cmd_i.skip_spare;
-    row_q        <= cmd_i.row;
-    col_q        <= cmd_i.col;
-    exp_q[0]     <= bg_value(cmd_i.bg, cmd_i.row, cmd_i.col, BitW'(0)) ^ cmd_i.pol;
-    exp_q[1]     <= bg_value(cmd_i.bg, cmd_i.row, cmd_i.col, BitW'(1)) ^ cmd_i.pol;
+    we_q     <= cmd_i.op == OpWrite;
+    test_q   <= cmd_i.test;
+    row_q    <= cmd_i.row;
+    col_q    <= cmd_i.col;
+    exp_q[0] <= bg_value(cmd_i.bg, cmd_i.row, cmd_i.col, BitW'(0)) ^ cmd_i.pol;
+    exp_q[1] <= bg_value(cmd_i.bg, cmd_i.row, cmd_i.col, BitW'(1)) ^ cmd_i.pol;
   end
 
   logic cmd_spare_row;
@@ -377,29 +372,67 @@ module abr_collar
   // COPY OPERATIONS
   // A copy read leaves the named spare out of the read steering. Its spare row
   // is left out here, its slot in the read-data stage.
-  logic                 copy_read;
+  logic                 copy_data;  // copy write data in a write
   logic [SpareRows-1:0] skip_row;
-  logic [    Slots-1:0] skip_slot;
 
-  assign copy_read = cmd_run && !we_q && copy_q;
+  if (HasCopy) begin : g_copy
+    logic                    copy_q;
+    logic                    skip_q;  // copy read only
+    abr_report_e             skip_spare_q;
+    logic                    copy_read;
+    logic        [Slots-1:0] skip_slot;
 
-  always_comb begin
-    skip_row  = '0;
-    skip_slot = '0;
-    for (int i = 0; i < LocRows; i++) begin
-      skip_row[i] = skip_spare_q == abr_report_e'(int'(RptLocRow0) + i);
+    // Qualified by acc_q
+    always_ff @(posedge clk_i) begin
+      copy_q       <= cmd_i.copy;
+      skip_q       <= cmd_i.skip;
+      skip_spare_q <= cmd_i.skip_spare;
     end
-    for (int c = 0; c < LocCols; c++) begin
-      skip_slot[c] = skip_spare_q == abr_report_e'(int'(RptLocCol0) + c);
+
+    assign copy_read = cmd_run && !we_q && copy_q;
+    assign copy_data = test_mode_i && copy_q;
+
+    always_comb begin
+      skip_row  = '0;
+      skip_slot = '0;
+      for (int i = 0; i < LocRows; i++) begin
+        skip_row[i] = skip_spare_q == abr_report_e'(int'(RptLocRow0) + i);
+      end
+      for (int c = 0; c < LocCols; c++) begin
+        skip_slot[c] = skip_spare_q == abr_report_e'(int'(RptLocCol0) + c);
+      end
+      if (IsTag) begin
+        for (int j = 0; j < GlbRows; j++) begin
+          skip_row[LocRows+j]  = skip_spare_q == abr_report_e'(int'(RptGlbRow0) + j);
+          skip_slot[LocCols+j] = skip_spare_q == abr_report_e'(int'(RptComCol0) + j);
+        end
+      end
+      skip_row  = skip_row & {SpareRows{copy_read && skip_q}};
+      skip_slot = skip_slot & {Slots{copy_read && skip_q}};
     end
-    if (IsTag) begin
-      for (int j = 0; j < GlbRows; j++) begin
-        skip_row[LocRows+j]  = skip_spare_q == abr_report_e'(int'(RptGlbRow0) + j);
-        skip_slot[LocCols+j] = skip_spare_q == abr_report_e'(int'(RptComCol0) + j);
+
+    // Read-data stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stg_copy_q <= 1'b0;
+        stg_skip_q <= '0;
+      end else begin
+        stg_copy_q <= copy_read;
+        stg_skip_q <= skip_slot;
       end
     end
-    skip_row  = skip_row & {SpareRows{copy_read && skip_q}};
-    skip_slot = skip_slot & {Slots{copy_read && skip_q}};
+  end else begin : g_no_copy
+    // Without the option no unit issues a copy command, so the copy fields are
+    // unused by design. An assertion below checks that none arrives.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_copy;
+    assign unused_copy = ^{cmd_i.copy, cmd_i.skip, cmd_i.skip_spare};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign copy_data   = 1'b0;
+    assign skip_row    = '0;
+    assign stg_copy_q  = 1'b0;
+    assign stg_skip_q  = '0;
   end
 
   // ROW STEERING
@@ -424,24 +457,28 @@ module abr_collar
   logic [    ColW-1:0]      ram_col;
   logic [    Bits-1:0]      word_wdata;
   logic [    Bits-1:0]      word_rdata;
-  logic                     copy_data;
   logic [    Bits-1:0]      test_wdata;
+  logic [    Bits-1:0]      copy_wdata;
   logic [   Slots-1:0][7:0] lane_wdata;
   logic [   Slots-1:0]      slot_wdata;
   logic [PhysBits-1:0]      ram_rdata;
 
-  assign ram_en = test_mode_i ? cmd_run : fn_en_i && rst_ni;
-  assign ram_we = test_mode_i ? we_q : fn_we_i;
+  assign ram_en  = test_mode_i ? cmd_run : fn_en_i && rst_ni;
+  assign ram_we  = test_mode_i ? we_q : fn_we_i;
   assign ram_row = test_mode_i && cmd_spare_row ? row_q : steered_row;
   assign ram_col = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
 
   // A copy write takes the steered read data of the copy read before it,
   // straight from the macro output. Write data counts only in a write, so the
   // copy flag alone selects it.
-  assign copy_data = test_mode_i && copy_q;
-  assign test_wdata = exp_word(exp_q & {2{test_mode_i && !copy_q}});
-  assign word_wdata = (fn_wdata_i & {Bits{!test_mode_i}}) | test_wdata |
-      (word_rdata & {Bits{copy_data}});
+  if (HasCopy) begin : g_copy_data
+    assign copy_wdata = word_rdata & {Bits{copy_data}};
+  end else begin : g_no_copy_data
+    assign copy_wdata = '0;
+  end
+
+  assign test_wdata = exp_word(exp_q & {2{test_mode_i && !copy_data}});
+  assign word_wdata = (fn_wdata_i & {Bits{!test_mode_i}}) | test_wdata | copy_wdata;
 
   // Write gather
   // An enabled slot takes the bit it names, gathered per lane over the bytes
@@ -507,13 +544,9 @@ module abr_collar
     if (!rst_ni) begin
       stg_read_q   <= 1'b0;
       stg_report_q <= 1'b0;
-      stg_copy_q   <= 1'b0;
-      stg_skip_q   <= '0;
     end else begin
       stg_read_q   <= cmd_run && !we_q;
       stg_report_q <= rpt_q;
-      stg_copy_q   <= copy_read;
-      stg_skip_q   <= skip_slot;
     end
   end
 
@@ -534,16 +567,20 @@ module abr_collar
   // logical bits of the tree.
   abr_fail_sum_t slot_sum;
 
-  always_comb begin
-    slot_sum       = '0;
-    slot_sum.fail  = |slot_fail;
-    slot_sum.multi = Slots > 2 && &slot_fail;
-    for (int s = Slots - 1; s >= 0; s--) begin
-      if (slot_fail[s]) slot_sum.lo = BitW'(Bits + s);
+  if (HasCopy) begin : g_copy_sum
+    always_comb begin
+      slot_sum       = '0;
+      slot_sum.fail  = |slot_fail;
+      slot_sum.multi = Slots > 2 && &slot_fail;
+      for (int s = Slots - 1; s >= 0; s--) begin
+        if (slot_fail[s]) slot_sum.lo = BitW'(Bits + s);
+      end
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_fail[s]) slot_sum.hi = BitW'(Bits + s);
+      end
     end
-    for (int s = 0; s < Slots; s++) begin
-      if (slot_fail[s]) slot_sum.hi = BitW'(Bits + s);
-    end
+  end else begin : g_no_copy_sum
+    assign slot_sum = '0;
   end
 
   abr_fail_sum_t cmp_sum;
@@ -692,38 +729,43 @@ module abr_collar
   end
 
   // Copy operations
-  `ABR_ASSERT(CopyReadOrWrite_A, cmd_i.valid && cmd_i.copy |-> cmd_i.op inside {OpRead, OpWrite})
-  `ABR_ASSERT(CopyLogicalRow_A, cmd_i.valid && sel_i && cmd_i.copy |-> cmd_i.row < RowW'(Rows))
-  `ABR_ASSERT(CopyWriteFollowsRead_A,
-              cmd_i.valid && sel_i && cmd_i.op == OpWrite && cmd_i.copy |-> $past
-              (cmd_i.valid && sel_i && cmd_i.op == OpRead && cmd_i.copy))
-  `ABR_ASSERT(CopyWriteAfterRun_A, cmd_run && we_q && copy_q |-> stg_copy_q)
-  `ABR_ASSERT(CopyWriteData_A, cmd_run && we_q && copy_q |-> word_wdata == word_rdata)
-  `ABR_ASSERT(CopyReadSlotsOnly_A, stg_copy_q && sum_d.fail |-> sum_d.lo >= BitW'(Bits))
-  `ABR_ASSERT(CopyReadRetestQuiet_A, stg_copy_q && !stg_arg_q[2] |-> sum_d == '0)
-  `ABR_ASSERT(SkipOnCopyRead_A, stg_skip_q != '0 |-> stg_copy_q && $onehot(stg_skip_q))
+  if (HasCopy) begin : g_copy_check
+    `ABR_ASSERT(CopyReadOrWrite_A, cmd_i.valid && cmd_i.copy |-> cmd_i.op inside {OpRead, OpWrite})
+    `ABR_ASSERT(CopyLogicalRow_A, cmd_i.valid && sel_i && cmd_i.copy |-> cmd_i.row < RowW'(Rows))
+    `ABR_ASSERT(CopyWriteFollowsRead_A,
+                cmd_i.valid && sel_i && cmd_i.op == OpWrite && cmd_i.copy |-> $past(
+                    cmd_i.valid && sel_i && cmd_i.op == OpRead && cmd_i.copy
+                ))
+    `ABR_ASSERT(CopyWriteAfterRun_A, cmd_run && we_q && copy_data |-> stg_copy_q)
+    `ABR_ASSERT(CopyWriteData_A, cmd_run && we_q && copy_data |-> word_wdata == word_rdata)
+    `ABR_ASSERT(CopyReadSlotsOnly_A, stg_copy_q && sum_d.fail |-> sum_d.lo >= BitW'(Bits))
+    `ABR_ASSERT(CopyReadRetestQuiet_A, stg_copy_q && !stg_arg_q[2] |-> sum_d == '0)
+    `ABR_ASSERT(SkipOnCopyRead_A, stg_skip_q != '0 |-> stg_copy_q && $onehot(stg_skip_q))
 
-  // A skip of a free spare changes nothing
+    // A skip of a free spare changes nothing
 `ifndef ABR_SYNTH
-  logic [ RowW-1:0] full_row;
-  logic [Slots-1:0] full_serve;
+    logic [ RowW-1:0] full_row;
+    logic [Slots-1:0] full_serve;
 
-  always_comb begin
-    full_row = RowW'(log_row);
-    for (int i = 0; i < SpareRows; i++) begin
-      if (row_en[i] && row_addr[i] == log_row) full_row = RowW'(Rows + i);
-    end
-    for (int s = 0; s < Slots; s++) begin
-      full_serve[s] = slot_en[s];
-      for (int t = s + 1; t < Slots; t++) begin
-        if (slot_en[t] && slot_bit[t] == slot_bit[s]) full_serve[s] = 1'b0;
+    always_comb begin
+      full_row = RowW'(log_row);
+      for (int i = 0; i < SpareRows; i++) begin
+        if (row_en[i] && row_addr[i] == log_row) full_row = RowW'(Rows + i);
+      end
+      for (int s = 0; s < Slots; s++) begin
+        full_serve[s] = slot_en[s];
+        for (int t = s + 1; t < Slots; t++) begin
+          if (slot_en[t] && slot_bit[t] == slot_bit[s]) full_serve[s] = 1'b0;
+        end
       end
     end
-  end
 `endif
 
-  `ABR_ASSERT(SkipFreeRowNoEffect_A, (skip_row & row_en) == '0 |-> steered_row == full_row)
-  `ABR_ASSERT(SkipFreeSlotNoEffect_A, (stg_skip_q & slot_en) == '0 |-> slot_serve == full_serve)
+    `ABR_ASSERT(SkipFreeRowNoEffect_A, (skip_row & row_en) == '0 |-> steered_row == full_row)
+    `ABR_ASSERT(SkipFreeSlotNoEffect_A, (stg_skip_q & slot_en) == '0 |-> slot_serve == full_serve)
+  end else begin : g_no_copy_check
+    `ABR_ASSERT(NoCopyCommand_A, cmd_i.valid |-> !cmd_i.copy)
+  end
 
   // Compare tree
   // The tree is combinational, so its summary is checked against the failing

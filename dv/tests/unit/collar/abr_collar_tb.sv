@@ -1,5 +1,7 @@
 // Unit testbench of the collar, the group repair register and the repair chain through them.
-module abr_collar_tb;
+module abr_collar_tb #(
+    parameter bit HasCopy = 1'b1  // collars with the copy path
+);
   import abr_pkg::*;
 
   import "DPI-C" function void abr_dpi_mem_fill(
@@ -72,7 +74,8 @@ module abr_collar_tb;
   logic          [        2:0] chain_so;
 
   abr_collar #(
-      .Shape(ShapeTag)
+      .Shape  (ShapeTag),
+      .HasCopy(HasCopy)
   ) u_tag (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -96,7 +99,8 @@ module abr_collar_tb;
   );
 
   abr_collar #(
-      .Shape(ShapeDbuf)
+      .Shape  (ShapeDbuf),
+      .HasCopy(HasCopy)
   ) u_dbuf (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -1418,6 +1422,18 @@ module abr_collar_tb;
   endtask
 
   // HARNESS
+  // Collars without the copy path run every other test, listed with the
+  // prefix collar_nocopy_ in place of collar_.
+  localparam string NoCopyPrefix = "collar_nocopy_";
+
+  function automatic string bench_test(string test_name);
+    int n = NoCopyPrefix.len();
+    if (HasCopy) return test_name;
+    if (test_name.len() <= n || test_name.substr(0, n - 1) != NoCopyPrefix) return "";
+    test_name = {"collar_", test_name.substr(n, test_name.len() - 1)};
+    return test_name.substr(0, 11) == "collar_copy_" ? "" : test_name;
+  endfunction
+
   initial begin
     string test_name;
     idle_inputs();
@@ -1430,7 +1446,9 @@ module abr_collar_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "collar_march";
     reset_all();
     @(negedge clk);
-    case (test_name)
+    case (bench_test(
+        test_name
+    ))
       "collar_refuse": test_refuse();
       "collar_functional": test_functional();
       "collar_march": test_march(1'b0);
