@@ -336,8 +336,8 @@ The sequence, counted from the grant in cycle G:
 * The scheduler registers the launch, so lane 0 sees ``launch_i`` and
   ``log_i`` one cycle after the acknowledge. ``step_o`` shows 3 until the
   lane is busy and then the lane's ``log_step_o``.
-* Once the lane runs, a stop or a low acknowledge raises ``lane_stop_o`` in
-  the same cycle and holds it until the end. The lane acts on it or ignores
+* From the cycle after the acknowledge, a stop or a low acknowledge raises
+  ``lane_stop_o`` in the same cycle and holds it until the end. The lane acts on it or ignores
   it by its own step, so the sequencer makes no decision there.
 * A lane finish ends the repair with its outcome and ``end_unrep_o`` taken
   from ``log_unrep_o``, and a lane abort ends it abandoned. The request
