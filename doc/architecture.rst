@@ -294,7 +294,7 @@ scheduler launches it with ``log_i``, always on the whole group. The March
 engine stays idle. A walker, ``abr_log_walk``, issues the report, the spare
 test and each migration, and the lane passes its command to the group command
 register for the whole repair. The lane's select follows the walker's select
-and is kept for ``RecLat`` cycles after each walk, so the last command reaches
+and is kept through the drain after each walk, so the last command reaches
 the collars with it and its records reach the slots. In log mode the lane
 decides in repair mode whatever ``cfg_i`` holds, never retests, and leaves
 ``wr_o``, ``info_o`` and ``unrep_o`` low, so the status of the last run stands.
@@ -379,12 +379,18 @@ Timing that the sequencer sees, with the repair launched at edge L:
   decision, which is also the first cycle of the first bus request. In the
   ``finish_o`` or ``abort_o`` cycle it still shows the step in which the
   repair ended, and it is 0 from the edge that ends that cycle.
-* ``log_feed_o`` is high for one cycle, ``RecLat`` + 1 cycles after the
+* The walker's ``start_i`` for the report is high in the second cycle after
+  L, and each later walk starts in the cycle after the previous walk's
+  ``done_o``.
+* ``log_feed_o`` is high for one cycle, ``RecLat`` + 2 cycles after the
   walker's ``done_o`` of the spare test. With the ECC log's timing the
   records arrive in the 8 cycles after it, ``log_rec_done_i`` in the ninth,
   and the analysis starts in the cycle after ``log_rec_done_i``.
-* A stop (``stop_i``) is kept from the edge that sees it until the first
-  spare is granted, so a pulse counts as well as a level. During the report
+* A bus write is requested in the cycle after the decision or after the
+  drain of the previous migration, its answer comes two cycles after the
+  grant, and the migration starts in the cycle after the answer.
+* A stop (``stop_i``) seen up to the decision is kept, so a pulse counts
+  as well as a level. During the report
   it leaves out the spare test. During the spare test it is passed to the
   walker, which ends after the current address. Either way the lane drains
   and aborts. In step 4 the analysis runs to its end and the lane aborts in
@@ -394,6 +400,32 @@ Timing that the sequencer sees, with the repair launched at edge L:
   an abort is always an abandon. ``finish_o`` ends every repair that reached
   the decision without a stop, whether it sent spares or not, and carries
   ``log_unrep_o``.
+
+The lane bench (``dv/tests/unit/lane``) runs the lane with the walker, a
+group command register, the repair bus and real collars of a tracker group
+and a tag group, and feeds the log records with the ECC log's timing. It
+measured these repairs, counted in cycles after the launch edge (the first
+cycle after it is 1). The end is the ``finish_o`` cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Repair
+     - Feed pulse
+     - End
+   * - Tracker
+     - one local row and one local column
+     - 1,636
+     - 2,327
+   * - Tracker
+     - one local row, one memory unrepairable
+     - 1,636
+     - 1,771
+   * - Tag
+     - one global row
+     - 12,468
+     - 12,708
 
 Collar copy operations
 ~~~~~~~~~~~~~~~~~~~~~~
