@@ -336,8 +336,8 @@ The sequence, counted from the grant in cycle G:
 * The scheduler registers the launch, so lane 0 sees ``launch_i`` and
   ``log_i`` one cycle after the acknowledge. ``step_o`` shows 3 until the
   lane is busy and then the lane's ``log_step_o``.
-* Once the lane runs, a stop or a low acknowledge raises ``lane_stop_o`` in
-  the same cycle and holds it until the end. The lane acts on it or ignores
+* From the cycle after the acknowledge, a stop or a low acknowledge raises
+  ``lane_stop_o`` in the same cycle and holds it until the end. The lane acts on it or ignores
   it by its own step, so the sequencer makes no decision there.
 * A lane finish ends the repair with its outcome and ``end_unrep_o`` taken
   from ``log_unrep_o``, and a lane abort ends it abandoned. The request
@@ -419,7 +419,7 @@ scheduler launches it with ``log_i``, always on the whole group. The March
 engine stays idle. A walker, ``abr_log_walk``, issues the report, the spare
 test and each migration, and the lane passes its command to the group command
 register for the whole repair. The lane's select follows the walker's select
-and is kept for ``RecLat`` cycles after each walk, so the last command reaches
+and is kept through the drain after each walk, so the last command reaches
 the collars with it and its records reach the slots. In log mode the lane
 decides in repair mode whatever ``cfg_i`` holds, never retests, and leaves
 ``wr_o``, ``info_o`` and ``unrep_o`` low, so the status of the last run stands.
@@ -504,12 +504,18 @@ Timing that the sequencer sees, with the repair launched at edge L:
   decision, which is also the first cycle of the first bus request. In the
   ``finish_o`` or ``abort_o`` cycle it still shows the step in which the
   repair ended, and it is 0 from the edge that ends that cycle.
-* ``log_feed_o`` is high for one cycle, ``RecLat`` + 1 cycles after the
+* The walker's ``start_i`` for the report is high in the second cycle after
+  L, and each later walk starts in the cycle after the previous walk's
+  ``done_o``.
+* ``log_feed_o`` is high for one cycle, ``RecLat`` + 2 cycles after the
   walker's ``done_o`` of the spare test. With the ECC log's timing the
   records arrive in the 8 cycles after it, ``log_rec_done_i`` in the ninth,
   and the analysis starts in the cycle after ``log_rec_done_i``.
-* A stop (``stop_i``) is kept from the edge that sees it until the first
-  spare is granted, so a pulse counts as well as a level. During the report
+* A bus write is requested in the cycle after the decision or after the
+  drain of the previous migration, its answer comes two cycles after the
+  grant, and the migration starts in the cycle after the answer.
+* A stop (``stop_i``) seen up to the decision is kept, so a pulse counts
+  as well as a level. During the report
   it leaves out the spare test. During the spare test it is passed to the
   walker, which ends after the current address. Either way the lane drains
   and aborts. In step 4 the analysis runs to its end and the lane aborts in
@@ -519,6 +525,32 @@ Timing that the sequencer sees, with the repair launched at edge L:
   an abort is always an abandon. ``finish_o`` ends every repair that reached
   the decision without a stop, whether it sent spares or not, and carries
   ``log_unrep_o``.
+
+The lane bench (``dv/tests/unit/lane``) runs the lane with the walker, a
+group command register, the repair bus and real collars of a tracker group
+and a tag group, and feeds the log records with the ECC log's timing. It
+measured these repairs, counted in cycles after the launch edge (the first
+cycle after it is 1). The end is the ``finish_o`` cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Repair
+     - Feed pulse
+     - End
+   * - Tracker
+     - one local row and one local column
+     - 1,636
+     - 2,327
+   * - Tracker
+     - one local row, one memory unrepairable
+     - 1,636
+     - 1,771
+   * - Tag
+     - one global row
+     - 12,468
+     - 12,708
 
 Collar copy operations
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -563,6 +595,24 @@ a copy write follows a copy read at the same collar, that its write data is
 the steered read data, that a copy read reports slot positions only (nothing
 with ``test`` clear), and that a skip of a free spare leaves the row steering
 and slot serving as they were.
+
+The collar parameter ``HasCopy`` (default 1) builds the copy path, and
+``abr_top`` sets it from ``HasEccLog``. Without the option no unit issues copy
+commands, so the collar ignores ``copy``, ``skip`` and ``skip_spare`` and
+generates none of the copy logic:
+
+* no copy, skip and spare-code flops in the command register, and no copy or
+  skip flops in the read-data stage;
+* no skip decode, so the row steering and slot serving are those of a plain
+  read;
+* no copy write-data select on the logical bits;
+* no slot-failure encoder, so every read summary comes from the compare tree.
+
+Such a collar would carry out a copy read as a plain read and a copy write as
+a plain write of the background, which loses the word. No copy command may
+therefore arrive, and the assertion ``NoCopyCommand_A`` checks that none does.
+Synthesis keeps each collar as its own module, so the collar area with and
+without the option gives the cost of the copy path.
 
 Log walker
 ~~~~~~~~~~
@@ -1052,15 +1102,15 @@ at most one bit set per cycle.
 ``abr_group_cmd``: takes every lane's command and a lane select and active
 flag per group, and registers one command per group (T1).
 
-``abr_collar`` (parameter ``Shape``): functional port, ``mem_i`` (memory
-identifier, a constant), ``test_mode_i`` (blocks the functional port),
-``sel_i`` (the memory executes commands in this pass), ``cmd_i`` (T1),
-``sum_o`` (T4), repair-bus broadcast ``bus_i`` and answer ``rsp_o``, group
-repair state ``glb_row_i`` and ``com_col_i`` from its group repair register
-(tag banks only), chain ``chain_en_i``, ``chain_si_i``, ``chain_so_o``. A
-report command (``OpReport``, spare selected by ``row[2:0]`` as in
-``abr_report_e``) returns the spare's state in the summary: ``fail`` is the
-enable, {``hi[0]``, ``lo``} the address, ``hi[2:1]`` the block of a common
+``abr_collar`` (parameters ``Shape`` and ``HasCopy``): functional port,
+``mem_i`` (memory identifier, a constant), ``test_mode_i`` (blocks the
+functional port), ``sel_i`` (the memory executes commands in this pass),
+``cmd_i`` (T1), ``sum_o`` (T4), repair-bus broadcast ``bus_i`` and answer
+``rsp_o``, group repair state ``glb_row_i`` and ``com_col_i`` from its group
+repair register (tag banks only), chain ``chain_en_i``, ``chain_si_i``,
+``chain_so_o``. A report command (``OpReport``, spare selected by ``row[2:0]``
+as in ``abr_report_e``) returns the spare's state in the summary: ``fail`` is
+the enable, {``hi[0]``, ``lo``} the address, ``hi[2:1]`` the block of a common
 column.
 
 ``abr_fail_collect``: ``group_i``, the engine command ``cmd_i`` at T0, every

@@ -158,6 +158,11 @@ task automatic ecc_expect_mem_spares(input int unsigned mem, input int unsigned 
            "%s: ECC_MEM.SPARES of memory %0d is %0d, expected %0d", what, mem, spares, expected));
 endtask
 
+function automatic string fused_mark(input logic [31:0] status);
+  if (status[RepStFused]) return "f";
+  return "";
+endfunction
+
 // The spares that serve mem, read with REP_SEL queries under CTRL.SWQ, as
 // text in the order local rows, local columns, global rows, common columns.
 // A fused spare carries an f. Common columns of other blocks are left out.
@@ -168,23 +173,23 @@ task automatic ecc_spare_text(input int unsigned mem, output string text);
   for (int s = 0; s < MaxLocRows; s++) begin
     repair_query(repair_rec(RepLocRow, mem, s, 0, 0), status);
     if (status[RepStValid] && status[RepStEn])
-      text = {text, $sformatf(" L%0dr=%0d%s", s, status[24:16], status[RepStFused] ? "f" : "")};
+      text = {text, $sformatf(" L%0dr=%0d%s", s, status[24:16], fused_mark(status))};
   end
   for (int s = 0; s < (mem < NumTagMems ? TagLocCols : MaxLocCols); s++) begin
     repair_query(repair_rec(RepLocCol, mem, s, 0, 0), status);
     if (status[RepStValid] && status[RepStEn])
-      text = {text, $sformatf(" L%0dc=%0d%s", s, status[24:16], status[RepStFused] ? "f" : "")};
+      text = {text, $sformatf(" L%0dc=%0d%s", s, status[24:16], fused_mark(status))};
   end
   if (mem < NumTagMems) begin
     for (int s = 0; s < GlbRows; s++) begin
       repair_query(repair_rec(RepGlbRow, mem / MemsPerGroup, s, 0, 0), status);
       if (status[RepStValid] && status[RepStEn])
-        text = {text, $sformatf(" G%0dr=%0d%s", s, status[24:16], status[RepStFused] ? "f" : "")};
+        text = {text, $sformatf(" G%0dr=%0d%s", s, status[24:16], fused_mark(status))};
     end
     for (int s = 0; s < ComCols; s++) begin
       repair_query(repair_rec(RepComCol, mem / MemsPerGroup, s, 0, 0), status);
       if (status[RepStValid] && status[RepStEn] && int'(status[5:4]) == int'(mem % MemsPerGroup))
-        text = {text, $sformatf(" C%0dc=%0d%s", s, status[24:16], status[RepStFused] ? "f" : "")};
+        text = {text, $sformatf(" C%0dc=%0d%s", s, status[24:16], fused_mark(status))};
     end
   end
   quiesce(1'b0);
@@ -212,7 +217,13 @@ task automatic ecc_wait_end(output logic [31:0] irq_status, input string what,
     reg_read(RegIrqStatus, irq_status);
     if (irq_status[IrqEccDone] || irq_status[IrqEccAbandoned]) break;
     if (cycle - start > limit) begin
-      tb_fatal($sformatf("%s: run-time repair did not end within %0d cycles", what, limit));
+      reg_read(RegEccStatus, status);
+      tb_fatal($sformatf(
+               "%s: run-time repair did not end within %0d cycles, ECC_STATUS 0x%08h",
+               what,
+               limit,
+               status
+               ));
       break;
     end
   end
@@ -242,9 +253,9 @@ function automatic longint unsigned ecc_last_hold();
   return hn_qreq_holds[$];
 endfunction
 
-function automatic void ecc_figure(input int unsigned mem, input string kind);
-  longint unsigned hold;
-  hold = ecc_last_hold();
+// The hold of the last quiesce request, so called before any CTRL.SWQ use
+function automatic void ecc_figure(input int unsigned mem, input string kind,
+                                   input longint unsigned hold);
   $display("QUIESCE_HOLD %s %s: %0d cycles, %0.1f us at 400 MHz", ecc_shape_name(mem), kind, hold,
            real'(hold) * 2.5 / 1000.0);
 endfunction
@@ -307,7 +318,7 @@ task automatic ecc_cell(input int unsigned mem);
   int unsigned row, col, addr, bit_pos, scrubbed;
   logic [31:0] data;
   string what, text, as_row, as_col;
-  hn_entry_t entry;
+  longint unsigned hold;
   mems    = ecc_group_mems(mem);
   row     = mem_rows(mem) / 2 + 3;
   col     = 2;
@@ -339,6 +350,7 @@ task automatic ecc_cell(input int unsigned mem);
   // Repair by command
   ecc_mark_quiesce();
   ecc_repair_done(what);
+  hold = ecc_last_hold();
   tb_check(ecc_new_requests() == 1, $sformatf(
            "%s: %0d quiesce requests for one repair", what, ecc_new_requests()));
   ecc_expect_counts(2, 0, 1, 1, 0, {what, ", repaired"});
@@ -348,10 +360,10 @@ task automatic ecc_cell(input int unsigned mem);
   as_col = $sformatf("L0c=%0d", bit_pos);
   if (text == as_row) begin
     ecc_expect_entry(0, EntScrub, LocLocalRow, 0, mem, ColMux * row, 0, {what, ", row spare"});
-    ecc_figure(mem, "local row");
+    ecc_figure(mem, "local row", hold);
   end else if (text == as_col) begin
     ecc_expect_entry(0, EntScrub, LocColumn, 0, mem, 0, bit_pos, {what, ", column spare"});
-    ecc_figure(mem, "local column");
+    ecc_figure(mem, "local column", hold);
   end else begin
     tb_error($sformatf("%s: spares '%s', expected '%s' or '%s'", what, text, as_row, as_col));
   end
@@ -385,7 +397,7 @@ task automatic ecc_row(input int unsigned mem);
   ecc_expect_entry(0, EntConfirmed, LocWord, 1, mem, addr, 0, {what, ", record"});
   ecc_expect_counts(1, 0, 1, 0, 0, {what, ", confirmed"});
   ecc_repair_done(what);
-  ecc_figure(mem, "local row");
+  ecc_figure(mem, "local row", ecc_last_hold());
   ecc_expect_spares(mem, $sformatf("L0r=%0d", row), what);
   ecc_expect_entry(0, EntScrub, LocLocalRow, 0, mem, ColMux * row, 0, {what, ", repaired"});
   ecc_expect_free_from(1, {what, ", repaired"});
@@ -417,7 +429,7 @@ task automatic ecc_column(input int unsigned mem);
     ecc_expect_entry(i, EntConfirmed, LocCell, 1, mem, ecc_word(rows[i], i % ColMux), bit_pos, {
                      what, ", records"});
   ecc_repair_done(what);
-  ecc_figure(mem, mem < NumTagMems ? "column" : "local column");
+  ecc_figure(mem, mem < NumTagMems ? "column" : "local column", ecc_last_hold());
   ecc_spare_text(mem, text);
   if (mem < NumTagMems)
     tb_check(text == $sformatf("L0c=%0d", bit_pos) || text == $sformatf("C0c=%0d", bit_pos),
@@ -614,7 +626,7 @@ task automatic ecc_tag_wordline();
     ecc_expect_entry(b, EntConfirmed, LocWord, 1, MemsPerGroup * group + b, addr, 0, {
                      what, ", records"});
   ecc_repair_done(what);
-  ecc_figure(MemsPerGroup * group, "global row");
+  ecc_figure(MemsPerGroup * group, "global row", ecc_last_hold());
   for (int b = 0; b < MemsPerGroup; b++) begin
     ecc_expect_spares(MemsPerGroup * group + b, $sformatf("G0r=%0d", row), what);
     ecc_expect_mem_spares(MemsPerGroup * group + b, 1, what);
@@ -652,7 +664,7 @@ task automatic ecc_common_column();
   ecc_ctrl(1'b0, 1);
   ecc_bitline_fault(mem, bit_pos, rows, what);
   ecc_repair_done(what);
-  ecc_figure(mem, "common column");
+  ecc_figure(mem, "common column", ecc_last_hold());
   ecc_expect_spares(mem, $sformatf("L0c=70 C0c=%0d", bit_pos), what);
   ecc_expect_entry(0, EntScrub, LocColumn, 0, mem, 0, bit_pos, {what, ", repaired"});
   ecc_expect_free_from(1, {what, ", repaired"});
@@ -897,6 +909,7 @@ task automatic ecc_records_after_reset();
   ecc_expect_free_from(1, {what, ", nothing else kept"});
   tb_check(ecc_new_requests() == 0, $sformatf("%s: quiesce requested during the broadcast", what));
   fuse_broadcast_check({what, ", fused repairs"});
+  quiesce(1'b0);
 
   // The run-time repair after ready_o avoids the fused spare
   if (late == 0) begin
@@ -1129,7 +1142,7 @@ task automatic ecc_stop_steps();
   ecc_step_rows(rows);
   ecc_step_setup("stop in each step");
   for (int step = 1; step <= 5; step++) begin
-    longint unsigned stop_cycle;
+    longint unsigned stop_cycle, fall_cycle;
     what = $sformatf("CMD.STOP in step %0d", step);
     if (step > 1) ecc_core_reset(what);
     ecc_step_records(what);
@@ -1145,6 +1158,7 @@ task automatic ecc_stop_steps();
       quiesce(1'b0);
     end
     ecc_wait_end(irq_status, what);
+    fall_cycle   = hn_qreq_rise + ecc_last_hold();
     hn_ack_delay = 4;
     if (step == 1 || step == 5) begin
       tb_check(irq_status[IrqEccDone] && !irq_status[IrqEccAbandoned], $sformatf(
@@ -1164,11 +1178,8 @@ task automatic ecc_stop_steps();
       ecc_expect_spares(EccStepMem, "none", what);
       ecc_expect_counts(5, 0, 5, 0, 0, what);
       if (step == 2)
-        tb_check(hn_qreq_holds.size() != 0 && hn_qreq_rise + ecc_last_hold() <= stop_cycle + 3,
-                 $sformatf(
-                 "%s: quiesce_req_o fell %0d cycles after the stop",
-                 what,
-                 hn_qreq_rise + ecc_last_hold() - stop_cycle
+        tb_check(fall_cycle <= stop_cycle + 3, $sformatf(
+                 "%s: quiesce_req_o fell %0d cycles after the stop", what, fall_cycle - stop_cycle
                  ));
     end
     hn_check(mems, {what, ", data"});
