@@ -273,13 +273,10 @@ module abr_lane
   `ABR_ASSERT(LogRecordWhenTaken_A, log_rec_i.valid |-> log_take)
   `ABR_ASSERT(LogRecordOfGroup_A, log_rec_i.valid |-> log_rec_i.mem[MemW-1:BlockW] == group_i)
   `ABR_ASSERT(LogRecordFails_A, log_rec_i.valid |-> log_rec_i.sum.fail && !log_rec_i.report)
-  logic [MemsPerGroup-1:0] rec_valid;
-  always_comb begin
-    for (int s = 0; s < MemsPerGroup; s++) rec_valid[s] = rec[s].valid;
-  end
-
   `ABR_ASSERT(EngineIdleInLog_A, log |-> !eng_busy && !eng_cmd.valid)
   `ABR_ASSERT(WalkOnlyInLog_A, walk_busy || walk_cmd.valid |-> log)
-  `ABR_ASSERT(NoCollectionWhileFed_A, log_take |-> rec_valid == '0)
+  for (genvar s = 0; s < MemsPerGroup; s++) begin : g_check
+    `ABR_ASSERT(NoCollectionWhileFed_A, log_take |-> !rec[s].valid)
+  end
 
 endmodule
