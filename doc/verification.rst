@@ -912,8 +912,9 @@ the repair, and a record of another group only when it is absorbed, hits an
 entry or takes a free entry below every live entry of the group. A release
 or unblock during a repair names no entry of that group. The home node holds
 its acknowledge after each repair, so no other repair starts while the
-spares are read, and after one repair in eight it withholds the acknowledge
-of the next, which is then abandoned by the time-out or by ``CMD.STOP``. After each repair, and at random moments under
+spares are read. After the second repair, the fourth and one repair in eight
+at random it withholds the acknowledge of the next, which is then abandoned
+by the time-out or by ``CMD.STOP``. After each repair, and at random moments under
 ``CTRL.SWQ``, the tests compare the eight entries, ``ECC_COUNT0``,
 ``ECC_COUNT1``, ``ECC_STATUS``, ``ECC_MEM`` of all 48 memories and the ECC
 causes of ``IRQ_STATUS`` with the model, and read back every word written in

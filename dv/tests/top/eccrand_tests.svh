@@ -551,8 +551,12 @@ endtask
 // The next repair sees no acknowledge, and is abandoned by the time-out or
 // by CMD.STOP in its quiesce step
 task automatic eccrand_arm_abandon(input int unsigned rate);
-  if (eccrand_abandon != 0 || ($urandom % 100) >= rate) return;
-  eccrand_abandon = 1 + int'($urandom % 2);
+  if (eccrand_abandon != 0 || rate == 0) return;
+  // The second and fourth repairs are followed by one of each kind
+  if (eccrand_count_repairs == 2 && eccrand_count_timeout == 0) eccrand_abandon = 1;
+  else if (eccrand_count_repairs == 4 && eccrand_count_stop == 0) eccrand_abandon = 2;
+  else if (($urandom % 100) < rate) eccrand_abandon = 1 + int'($urandom % 2);
+  else return;
   hn_set_ack(HnAckNever);
   tb_info($sformatf(
           "eccrand: the next repair is abandoned by %s",
