@@ -627,6 +627,22 @@ module abr_lane_tb;
     check_logical(TrkGroup);
   endtask
 
+  // A one-cycle stop during the report abandons the repair as well, with every word kept
+  task automatic test_stop_report();
+    feed_entry[0] = word_rec(41, 20, 2);
+    launch_repair(TrkGroup);
+    repeat (4) @(negedge clk);
+    stop = 1'b1;
+    @(negedge clk);
+    stop = 1'b0;
+    wait_end(20000);
+    check(aborts == 1 && finishes == 0, "repair not abandoned once");
+    check(feeds == 0, "records fed after a stop in the report");
+    check(bus_requests == 0, "bus request after a stop");
+    check_steps('{0, 3, 0});
+    check_logical(TrkGroup);
+  endtask
+
   // A stop during the analysis lets it end and abandons the repair before any record
   task automatic test_stop_analysis();
     feed_entry[0] = word_rec(41, 20, 2);
@@ -691,6 +707,7 @@ module abr_lane_tb;
       "lane_log_unrep": test_unrep();
       "lane_log_nothing": test_nothing();
       "lane_log_stop_spare_test": test_stop_spare_test();
+      "lane_log_stop_report": test_stop_report();
       "lane_log_stop_analysis": test_stop_analysis();
       "lane_log_stop_migrate": test_stop_migrate();
       "lane_log_tag_global": test_tag_global();
