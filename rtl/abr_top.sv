@@ -861,7 +861,8 @@ module abr_top
   // TAG BANKS
   for (genvar i = 0; i < NumTagMems; i++) begin : g_tag
     abr_collar #(
-        .Shape(ShapeTag)
+        .Shape  (ShapeTag),
+        .HasCopy(HasEccLog)
     ) u_collar (
         .clk_i      (clk_i),
         .rst_ni     (rst_n),
@@ -890,7 +891,8 @@ module abr_top
     localparam int unsigned Mem = FirstDbufMem + i;
 
     abr_collar #(
-        .Shape(ShapeDbuf)
+        .Shape  (ShapeDbuf),
+        .HasCopy(HasEccLog)
     ) u_collar (
         .clk_i      (clk_i),
         .rst_ni     (rst_n),
@@ -919,7 +921,8 @@ module abr_top
     localparam int unsigned Mem = FirstTrkMem + i;
 
     abr_collar #(
-        .Shape(ShapeTrk)
+        .Shape  (ShapeTrk),
+        .HasCopy(HasEccLog)
     ) u_collar (
         .clk_i      (clk_i),
         .rst_ni     (rst_n),
