@@ -850,3 +850,56 @@ tests print the quiesce hold of a run-time repair per shape and kind as
        discarded, no request, ECC control writes refused, the other ECC
        registers and causes zero, ``ecc_ready_o`` high before the broadcast
        ends
+
+The quiesce hold of one run-time repair, from the rise of ``quiesce_req_o``
+to its fall, with the acknowledge 4 cycles after the request and one spare
+enabled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - Spare
+     - Cycles
+     - At 400 MHz
+     - Test
+   * - Tag bank
+     - local row
+     - 12,710
+     - 31.8 us
+     - ``ecc_row_tag``
+   * - Tag bank
+     - global row
+     - 12,717
+     - 31.8 us
+     - ``ecc_tag_wordline``
+   * - Tag bank
+     - local column
+     - 16,795
+     - 42.0 us
+     - ``ecc_column_tag``
+   * - Tag bank
+     - common column
+     - 16,795
+     - 42.0 us
+     - ``ecc_common_column``
+   * - Data buffer
+     - local row
+     - 3,349
+     - 8.4 us
+     - ``ecc_row_dbuf``
+   * - Data buffer
+     - local column
+     - 4,365
+     - 10.9 us
+     - ``ecc_column_dbuf``
+   * - Tracker
+     - local row
+     - 1,813
+     - 4.5 us
+     - ``ecc_row_trk``
+   * - Tracker
+     - local column
+     - 2,317
+     - 5.8 us
+     - ``ecc_column_trk``
