@@ -1232,6 +1232,7 @@ task automatic ecc_fuse_powerup();
   mems = ecc_group_mems(42) | ecc_group_mems(35);
   repair_clear_faults();
   fuse_start({what, ", empty store"});
+  quiesce(1'b0);
   hn_fill(mems);
   ecc_ctrl(1'b0, 1);
   ecc_word_fault(42, ecc_word(33, 2), 8, 80, what);
