@@ -930,8 +930,10 @@ line when it is free, when the spare test passes it (the test knows the
 defects it placed in spare rows and column slots) and when it outranks the
 spare that already serves the line, by the re-repair table of the
 specification. The fewest spares win. A tag group is allocated as a whole, so
-when no assignment covers it every block with a location is unrepairable. A
-data buffer or tracker stands alone.
+when no assignment covers it every block with a failure is unrepairable. We
+read a failure as a location or a failing unused spare, since the spare test
+gives failure records of the block as a test pass does. A data buffer or
+tracker stands alone.
 
 ``model_ecc_repair`` checks the model on its own, outside the simulator. It
 runs hand-worked cases of every line of the re-repair table, defective local
