@@ -987,3 +987,51 @@ tests measure it with a probe of lane 0: from the last valid log record at
 the lane's ``log_rec_i`` to its ``ana_valid_o``. They print the worst case
 beside the 2,000-cycle deadline as a ``FIGURE`` line, with the lane's own
 ``ana_cycles_o``, and fail above 2,000.
+
+The last run of the family on fixed seeds gave the following. The analysis
+figure is the probe's, and every repair's analysis ended far inside the
+deadline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Records
+     - Repairs
+     - New spares
+     - Unrepairable memories
+     - Abandons
+     - Worst analysis (cycles)
+     - Result
+   * - ``eccrand_mixed``
+     - 5,161
+     - 24
+     - 27
+     - 7
+     - 5
+     - 219
+     - fails
+   * - ``eccrand_command``
+     - 4,251
+     - 20
+     - 24
+     - 2
+     - 3
+     - 213
+     - passes
+   * - ``eccrand_tag``
+     - 4,737
+     - 16
+     - 21
+     - 8
+     - 5
+     - 216
+     - passes
+
+``eccrand_mixed`` fails on a spare-row defect. Tracker 45 holds a stuck cell
+in its unused local row 0 (physical row 64, bit 10) and local row 1 is in
+use, so a confirmed uncorrectable word of the tracker leaves it
+unrepairable. The repair enabled local row 0 for the word and local column 0
+for bit 10 instead, and the migrated word then read bit 10 wrong. Earlier
+runs showed the same on tag bank 14, whose defective local rows got common
+columns at their failing bits.
