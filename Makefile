@@ -15,7 +15,7 @@ SIM_MODEL  := dv/tb/abr_array_model.sv
 MACRO_MDL  := syn/fakeram7_models.v
 MIN_PARAMS := -GNumLanes=1 -GHasSelftest=0 -GHasFuseProg=0 -GHasDump=0
 # Builds with one option left out, besides the default and the minimal build
-OPTION_OFF := HasSelftest HasFuseProg HasDump
+OPTION_OFF := HasSelftest HasFuseProg HasDump HasEccLog
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
