@@ -851,6 +851,11 @@ tests print the quiesce hold of a run-time repair per shape and kind as
        registers and causes zero, ``ecc_ready_o`` high before the broadcast
        ends
 
+All 25 tests pass on the family's own builds (``top_ecc`` and
+``top_ecc_HasEccLog0``). The shared build of every family compiles them too,
+and it was linted with Verilator but its tests were not run for this
+landing.
+
 The quiesce hold of one run-time repair, from the rise of ``quiesce_req_o``
 to its fall, with the acknowledge 4 cycles after the request and one spare
 enabled:
