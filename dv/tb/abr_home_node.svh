@@ -27,8 +27,8 @@
 //                                      opposite of its shadow value
 //   hn_break_phys(mem, prow, col, pbit, addr, bit)  the same on any physical cell,
 //                                      with the logical word and bit it serves
-//   hn_allow(mem, addr, bit)           a cell the next hn_check lets differ
-//   hn_allow_clear()                   empty that list
+//   hn_allow(mem, addr, bit)           a cell that hn_check lets differ
+//   hn_allow_clear()                   empty the list of such cells
 //   hn_check(mems, what)               read every shadowed word of the memories
 //                                      and compare it with the shadow
 //   hn_entry(index, entry)             ECC_SEL and ECC_ENTRY0/1 of one entry
@@ -38,6 +38,10 @@
 //
 // Monitors: hn_rec_log holds every record taken, with ready_o at the edge that
 // took it. hn_qreq_holds holds the length in cycles of every quiesce request.
+//
+// The model's accesses go through the bench's direct access path, outside
+// fn_shadow, so the bench's random traffic (fn_enable) must stay off or away
+// from the memories the model uses.
 
 typedef enum int {
   HnAckNormal,
