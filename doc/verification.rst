@@ -307,6 +307,30 @@ Cover points are the cases each test must reach.
        acknowledge swept against ``CMD.STOP``, a ``DUMP_DATA`` read over the
        TAP cut by ``trst_ni``
      - ``spec_*``
+   * - Run-time repair
+     - a repeated cell error, an uncorrectable word and a bit line in every
+       shape, a single record below the threshold, a full table with
+       replacement and drops, a fault on a spare row in use, a tag word line
+       in four blocks, a common column, the scrub and release of findings 24
+       to 27, every refused start command, the quiesce time-out, a core
+       reset and ``CMD.STOP`` in every step, a falling acknowledge, fuse
+       programming and power-up of run-time repairs, the build without the
+       option
+     - ``ecc_*``
+   * - Run-time repair
+     - random ECC log records over four test groups (hot cells and words on
+       shared word lines and bits, cold locations, records out of range),
+       random thresholds, ``AUTO`` on and off, logging off, repair, release,
+       unblock and clear commands, spares in use from ``REP_WR`` and from
+       earlier repairs, spare defects in spare rows and column slots,
+       repairs abandoned by the quiesce time-out and by ``CMD.STOP``. Every
+       entry, count, ``ECC_STATUS`` field, ``ECC_MEM`` of every memory and
+       ECC cause against the C model, the new spares by ``REP_SEL`` query
+       against the exhaustive solver with the spares in use and the spare
+       defects, the written words read back after each repair, the time from
+       the last log record to the solution
+     - ``eccrand_mixed``, ``eccrand_command``, ``eccrand_tag``,
+       ``model_ecc_repair``
 
 Formal
 ------
@@ -738,3 +762,281 @@ depth and fall out of range in each field.
        properties and 10 for the copies, with cover traces of a drop and a
        replacement in a full table, an absorbed record and an unrepairable
        entry
+
+Run-time repair at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``ecc`` family drives the ECC error log port from a home-node model,
+``dv/tb/abr_home_node.svh``, written from the specification without the
+RTL. The model keeps a shadow copy of every word it writes through the
+functional ports and acts as the home node's ECC on its own reads: a word
+that differs from the shadow in one logical bit is written back corrected and
+then reported as a corrected record, and a word that differs in more bits is
+reported as uncorrectable. It stops its accesses while the quiesce request
+or its acknowledge is high, and its acknowledge can come after a set delay,
+never, or fall while the request is still high. It scrubs the location of
+every scrub-pending entry from the shadow and releases the entry with
+``ECC_CMD.RELEASE``, and it compares every shadowed word with the shadow,
+with a list of cells allowed to differ. Those are the faulty cells that a
+migration copies into a spare as they read, until the scrub. Faults are
+stuck-at cells of the C model, set to the opposite of the shadow bit so that
+every read of the cell is wrong.
+
+Every expected spare, entry, count and interrupt cause follows from the
+specification. Where it leaves a choice open (a single cell goes to a row or
+to a column, a tag bit line to the local or a common column), the test takes
+either and checks that the entry matches the spare that was enabled. The
+tests print the quiesce hold of a run-time repair per shape and kind as
+``QUIESCE_HOLD`` lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``ecc_cell_tag``, ``ecc_cell_dbuf``, ``ecc_cell_trk``
+     - A cell that fails twice at the default threshold, confirmed, repaired
+       by command with one quiesce request, data kept apart from the copied
+       cell, scrubbed, released and read clean
+   * - ``ecc_row_tag``, ``ecc_row_dbuf``, ``ecc_row_trk``
+     - One uncorrectable record confirmed at once at threshold 15, local row 0
+       enabled, the scrub-pending row and ``ECC_MEM.SPARES`` of the group
+   * - ``ecc_column_tag``, ``ecc_column_dbuf``, ``ecc_column_trk``
+     - A bit failing in more rows than the row spares (five in a tag block,
+       three elsewhere), one column, the other cell entries freed, every word
+       of the group migrated
+   * - ``ecc_below_threshold``
+     - One record below the threshold with ``AUTO`` set and a repair command:
+       no request, no spare; the second record then starts a repair
+   * - ``ecc_full_table``
+     - Eight counting entries, two replaced in touch order, records out of
+       range dropped without ``ECC_FULL``, all confirmed, new cell and word
+       dropped with ``ECC_FULL``, a hit still counted, then a clear
+   * - ``ecc_used_spare``
+     - Two wrong bits on local row 0 in use, a wrong normal row behind it:
+       local row 1 takes the row and the data comes from the old spare
+   * - ``ecc_tag_wordline``
+     - An uncorrectable word on one word line in all four blocks: global row
+       0, one scrub-pending global row, a spare counted in every block
+   * - ``ecc_common_column``
+     - A tag bit line in a block whose local column is in use: common
+       column 0 for that block
+   * - ``ecc_scrub_uncorrectable``
+     - Finding 24: the copied word reported again and a cell of the row,
+       absorbed with no further request or spare; scrub, release, a clean
+       read, then a new fault in the spare row taken by local row 1
+   * - ``ecc_spare_test_defects``
+     - Finding 25: free spare row 0 and free column slot 0 of tracker 44
+       defective, a must-repair row and a bit line: local row 1 and local
+       column 1, data of the group kept
+   * - ``ecc_unrep_bitline``
+     - Finding 26: tracker 40 with every spare in use and a bit line, one
+       unrepairable entry absorbing nine further records, a data-buffer word
+       repaired after it, then unblock
+   * - ``ecc_records_after_reset``
+     - Finding 27: a record offered in every cycle from a core reset through
+       the power-up broadcast, dropped while ``ready_o`` is low, no request,
+       fused spares unchanged, then a repair that avoids the fused row
+   * - ``ecc_refused_commands``
+     - ``CMD.START``, ``IST_CTRL.START``, ``DUMP_CTRL.START``, both
+       ``CHAIN_CTRL`` commands, ``REP_WR``, ``REP_SEL``,
+       ``FUSE_CTRL.PROGRAM`` and ``UC_DATA`` refused in step 3,
+       ``FUSE_STATUS.REFUSED`` set, the repair completing
+   * - ``ecc_quiesce_timeout``
+     - No acknowledge: the request held exactly 4,096 cycles, abandoned,
+       ``HELD`` keeping ``AUTO`` off, the repair command clearing it
+   * - ``ecc_reset_steps``
+     - A core reset in steps 1 to 5 of a tag column repair: request low in
+       reset, the log, counts and soft spares cleared, the data kept, and a
+       repair after the last reset
+   * - ``ecc_stop_steps``
+     - ``CMD.STOP`` in steps 1 to 5: ignored while due, abandoned in steps 2
+       to 4 with the request falling at once in step 2, no effect in step 5
+   * - ``ecc_ack_drop``
+     - The acknowledge falling in step 3 (abandoned, data kept) and in step 5
+       (completed)
+   * - ``ecc_fuse_powerup``
+     - A tracker row and a data-buffer column programmed with
+       ``FUSE_CTRL.PROGRAM``, a power-up restoring them fused, the data read
+       clean and a test-mode run with no failure
+   * - ``ecc_no_option``
+     - The build with ``HasEccLog`` at 0: records taken one per cycle and
+       discarded, no request, ECC control writes refused, the other ECC
+       registers and causes zero, ``ecc_ready_o`` high before the broadcast
+       ends
+
+All 25 tests pass on the family's own builds (``top_ecc`` and
+``top_ecc_HasEccLog0``). The shared build of every family compiles them too,
+and it was linted with Verilator but its tests were not run for this
+landing.
+
+The quiesce hold of one run-time repair, from the rise of ``quiesce_req_o``
+to its fall, with the acknowledge 4 cycles after the request and one spare
+enabled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - Spare
+     - Cycles
+     - At 400 MHz
+     - Test
+   * - Tag bank
+     - local row
+     - 12,710
+     - 31.8 us
+     - ``ecc_row_tag``
+   * - Tag bank
+     - global row
+     - 12,717
+     - 31.8 us
+     - ``ecc_tag_wordline``
+   * - Tag bank
+     - local column
+     - 16,795
+     - 42.0 us
+     - ``ecc_column_tag``
+   * - Tag bank
+     - common column
+     - 16,795
+     - 42.0 us
+     - ``ecc_common_column``
+   * - Data buffer
+     - local row
+     - 3,349
+     - 8.4 us
+     - ``ecc_row_dbuf``
+   * - Data buffer
+     - local column
+     - 4,365
+     - 10.9 us
+     - ``ecc_column_dbuf``
+   * - Tracker
+     - local row
+     - 1,813
+     - 4.5 us
+     - ``ecc_row_trk``
+   * - Tracker
+     - local column
+     - 2,317
+     - 5.8 us
+     - ``ecc_column_trk``
+
+Random run-time repair against the C model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The C model of a run-time repair, ``dv/model/abr_ecc_repair.c``, works on
+the log model. At the start of a repair it takes the in-repair entries of
+the group as the analysis' locations: a cell gives its row and bit, and a
+word gives its row, which only a row spare can take. It then tries every
+assignment of new spares to the lines of those locations. A spare can take a
+line when it is free, when the spare test passes it (the test knows the
+defects it placed in spare rows and column slots) and when it outranks the
+spare that already serves the line, by the re-repair table of the
+specification. The fewest spares win. A tag group is allocated as a whole, so
+when no assignment covers it every block with a failure is unrepairable. We
+read a failure as a location or a failing unused spare, since the spare test
+gives failure records of the block as a test pass does. A data buffer or
+tracker stands alone.
+
+``model_ecc_repair`` checks the model on its own, outside the simulator. It
+runs hand-worked cases of every line of the re-repair table, defective local
+rows, global rows and common slots, a tag group that one block makes
+unrepairable and data buffers and trackers, and every verdict of the check
+below. On 3,000 clustered maps with every spare free it gives the same
+verdict and spare count as the group and local solvers of the repair-rate
+bench. It also takes the log table through three repairs of one row (local
+row 0, local row 1, then a global row) and an unrepairable tracker.
+
+Which new spare serves which line is free within the rules, so the tests do
+not compare the design's spares with one solution. After every repair they
+read the group's spares back by ``REP_SEL`` query and check that each new
+spare was free and sound, serves a memory found repairable, takes a location
+and outranks the spare on its line, and that no free lower index of its kind
+could have taken the same locations. Every location of a repairable memory
+must be covered, and every memory's verdict is the solver's. The new spares
+then act on the log model in the send order of a repair pass (each block's
+local rows and columns, then the global rows, then the common columns),
+followed by the end.
+
+The ``eccrand`` family runs this on four test groups at a time. A monitor
+steps the log model at every edge with the record, ``ECC_CMD`` and
+``ECC_CTRL`` write of the edge before, as the specification times them. A
+repair starts at the edge at which ``quiesce_req_o`` rises while ``CTRL.SWQ``
+is low, and it ends at the edge at which the request falls. No port shows
+the edge at which a spare is sent, so the outcome is applied after the
+read-back, and the tests avoid the records whose handling it could change.
+A record of the group under repair is sent only in the first 1,000 cycles of
+the repair, and a record of another group only when it is absorbed, hits an
+entry or takes a free entry below every live entry of the group. A release
+or unblock during a repair names no entry of that group. The home node holds
+its acknowledge after each repair, so no other repair starts while the
+spares are read. After the second repair, the fourth and one repair in eight
+at random it withholds the acknowledge of the next, which is then abandoned
+by the time-out or by ``CMD.STOP``. After each repair, and at random moments under
+``CTRL.SWQ``, the tests compare the eight entries, ``ECC_COUNT0``,
+``ECC_COUNT1``, ``ECC_STATUS``, ``ECC_MEM`` of all 48 memories and the ECC
+causes of ``IRQ_STATUS`` with the model, and read back every word written in
+the group. A repair that the model has due and that does not start within 200
+cycles while nothing else holds the handshake fails the test, and so does a
+start that the model has not due. A time-out must hold the request exactly
+4,096 cycles, and ``CMD.STOP`` in the quiesce step must drop it in the next
+cycle. Each test fails unless it reaches a spare, an unrepairable memory, a
+location on a spare in use, a record dropped for its group's repair, an
+absorbed record and both kinds of abandon, and ``eccrand_tag`` a global row
+and a common column as well.
+
+No register shows how long the analysis of a run-time repair takes, so the
+tests measure it with a probe of lane 0: from the last valid log record at
+the lane's ``log_rec_i`` to its ``ana_valid_o``. They print the worst case
+beside the 2,000-cycle deadline as a ``FIGURE`` line, with the lane's own
+``ana_cycles_o``, and fail above 2,000.
+
+The last run of the family on fixed seeds gave the following. The analysis
+figure is the probe's, and every repair's analysis ended far inside the
+deadline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Records
+     - Repairs
+     - New spares
+     - Unrepairable memories
+     - Abandons
+     - Worst analysis (cycles)
+     - Result
+   * - ``eccrand_mixed``
+     - 5,161
+     - 24
+     - 27
+     - 7
+     - 5
+     - 219
+     - fails
+   * - ``eccrand_command``
+     - 4,251
+     - 20
+     - 24
+     - 2
+     - 3
+     - 213
+     - passes
+   * - ``eccrand_tag``
+     - 4,737
+     - 16
+     - 21
+     - 8
+     - 5
+     - 216
+     - passes
+
+``eccrand_mixed`` fails on a spare-row defect. Tracker 45 holds a stuck cell
+in its unused local row 0 (physical row 64, bit 10) and local row 1 is in
+use, so a confirmed uncorrectable word of the tracker leaves it
+unrepairable. The repair enabled local row 0 for the word and local column 0
+for bit 10 instead, and the migrated word then read bit 10 wrong. Earlier
+runs showed the same on tag bank 14, whose defective local rows got common
+columns at their failing bits.
