@@ -30,13 +30,17 @@ Parameters
    * - ``HasDump``
      - 1
      - Diagnostic bitmap dump
-
+   * - ``HasEccLog``
+     - 1
+     - ECC error log and run-time repair
    * - ``GroupCap``
      - 2000
      - Cycle cap of the tag-group allocation, counted from the end of the
        group's last March element
 
-The minimal build sets ``NumLanes`` to 1 and the three options to 0.
+The minimal build sets ``NumLanes`` to 1 and ``HasSelftest``, ``HasFuseProg`` and
+``HasDump`` to 0. It keeps ``HasEccLog`` at 1, and the build without the ECC
+log is linted and elaborated on its own.
 
 Ports
 -----
@@ -144,6 +148,11 @@ rising edge of ``clk_i``. TAP inputs are sampled on the rising edge of
      - out
      - 1
      - Level interrupt, OR of the enabled causes in ``IRQ_STATUS``
+   * - ``ecc_valid_i``, ``ecc_ready_o``, ``ecc_mem_i``, ``ecc_addr_i``,
+       ``ecc_bit_i``, ``ecc_uncorr_i``
+     - in, out, in, in, in, in
+     - 1, 1, 6, 11, 8, 1
+     - ECC error log port, see "Run-time repair from the ECC error log"
    * - ``tag_en_i``, ``tag_we_i``
      - in
      - 32
@@ -1378,8 +1387,8 @@ Build options
 -------------
 
 ``FEATURE`` reports what was built: ``LANES`` is ``NumLanes``, ``SELFTEST`` is
-``HasSelftest``, ``FUSE_PROG`` is ``HasFuseProg`` and ``DUMP`` is ``HasDump``.
-A build without a unit behaves as follows.
+``HasSelftest``, ``FUSE_PROG`` is ``HasFuseProg``, ``DUMP`` is ``HasDump`` and
+``ECC`` is ``HasEccLog``. A build without a unit behaves as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1397,14 +1406,15 @@ A build without a unit behaves as follows.
    * - ``HasDump``
      - ``DUMP_CTRL`` writes are refused, ``DUMP_DATA`` and ``DUMP_STATUS``
        read zero, and the engines are never held.
+   * - ``HasEccLog``
+     - See the build option of the run-time repair below.
 
 Every other port, register and behaviour is the same in every build.
 
 Run-time repair from the ECC error log
 --------------------------------------
 
-``abr_top`` does not yet have the ECC error log port group below. The
-registers of this section are in the register map, ``doc/registers.rst``, at
+The registers of this section are in the register map, ``doc/registers.rst``, at
 offsets 0x0C0 to 0x0E0, with their interrupt causes in ``IRQ_STATUS`` bits 4
 to 8 and the build option in ``FEATURE.ECC``.
 

@@ -480,7 +480,9 @@ module abr_apb_regs
       end
       EccCmdAddr: begin
         wr_mask = EccCmdWrMask;
-        refuse  = ~EccOn | ~$onehot0(acc_wdata[EccCmdBits-1:0]);
+        // More than one command bit: a bit stays set after the lowest is cleared
+        refuse  = ~EccOn |
+            (|(acc_wdata[EccCmdBits-1:0] & (acc_wdata[EccCmdBits-1:0] - EccCmdBits'(1))));
       end
       EccStatusAddr: begin
         if (EccOn) begin
@@ -876,7 +878,9 @@ abr_ecc_ctrl_t
       IstStartWhenIdle_A,
       ist_start_d |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i && (!qack_i || swq_q))
   `ABR_ASSERT(ChainWordWhenWaiting_A, chain_data_wr_o |-> chain_word_i && chain_loading_i)
-  `ABR_ASSERT(EccCommandBuilt_A, ecc_cmd_o.valid |-> EccOn)
+  if (!EccOn) begin : g_no_ecc_check
+    `ABR_ASSERT(EccCommandBuilt_A, !ecc_cmd_o.valid)
+  end
   `ABR_ASSERT(EccThresholdNonZero_A, ecc_ctrl_o.threshold != '0)
 
 endmodule
