@@ -485,6 +485,19 @@ it is hit in any test.
    * - Repair chain
      - ``cover_chain_readout_abandon``, ``cover_chain_load_abandon``,
        ``cover_chain_rebroadcast``
+   * - ECC log
+     - ``cover_ecc_absorb`` (a record absorbed by a scrub-pending or
+       unrepairable entry), ``cover_ecc_replace`` (a counting entry
+       replaced), ``cover_ecc_full`` (a record dropped with no entry to take
+       it), ``cover_ecc_scrub`` (a new spare makes a scrub-pending entry),
+       ``cover_ecc_unrep`` (a repair makes an unrepairable entry),
+       ``cover_ecc_abandon``
+   * - Run-time repair
+     - ``cover_ecc_seq_timeout`` (the quiesce time-out), ``cover_ecc_seq_stop_quiesce``
+       and ``cover_ecc_seq_stop_run`` (``CMD.STOP`` while waiting for the
+       acknowledge and after it), ``cover_walk_migrate_row``,
+       ``cover_walk_migrate_col`` (a migration of each kind),
+       ``cover_walk_stop_sweep`` (a stop taken in a read-and-write-back sweep)
 
 The cases of the test plan that compare results with the C model (records,
 store words, chain images, solver outcomes) are checked by the tests

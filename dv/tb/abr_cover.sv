@@ -379,5 +379,77 @@ bind abr_repair_chain abr_chain_cover u_cover (
     .hand  (state_q == ChainHand)
 );
 
+// ECC LOG AND RUN-TIME REPAIR
+module abr_ecc_log_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic absorb,
+    input logic replace,
+    input logic full,
+    input logic scrub,
+    input logic unrep,
+    input logic abandon
+);
+  `ABR_COVER(cover_ecc_absorb, absorb)
+  `ABR_COVER(cover_ecc_replace, replace)
+  `ABR_COVER(cover_ecc_full, full)
+  `ABR_COVER(cover_ecc_scrub, scrub)
+  `ABR_COVER(cover_ecc_unrep, unrep)
+  `ABR_COVER(cover_ecc_abandon, abandon)
+endmodule
+
+bind abr_ecc_log abr_ecc_log_cover u_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .absorb (rec_absorb),
+    .replace(rec_alloc && free == '0),
+    .full   (rec_full),
+    .scrub  (spare_taker != '0),
+    .unrep  (end_outcome && end_keep != '0),
+    .abandon(end_abandon)
+);
+
+module abr_ecc_seq_cover (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic timeout,
+    input logic stop_quiesce,
+    input logic stop_run
+);
+  `ABR_COVER(cover_ecc_seq_timeout, timeout)
+  `ABR_COVER(cover_ecc_seq_stop_quiesce, stop_quiesce)
+  `ABR_COVER(cover_ecc_seq_stop_run, stop_run)
+endmodule
+
+bind abr_ecc_seq abr_ecc_seq_cover u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .timeout     (quiescing && timeout && !qack_i && !stop_i),
+    .stop_quiesce(quiescing && stop_i),
+    .stop_run    (run_q && stop_i)
+);
+
+module abr_walk_cover
+  import abr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic migrate_row,
+    input logic migrate_col,
+    input logic stop_sweep
+);
+  `ABR_COVER(cover_walk_migrate_row, migrate_row)
+  `ABR_COVER(cover_walk_migrate_col, migrate_col)
+  `ABR_COVER(cover_walk_stop_sweep, stop_sweep)
+endmodule
+
+bind abr_log_walk abr_walk_cover u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .migrate_row(start_i && prog_i == WalkMigrate && spare_i.kind inside {RepLocRow, RepGlbRow}),
+    .migrate_col(start_i && prog_i == WalkMigrate && spare_i.kind inside {RepLocCol, RepComCol}),
+    .stop_sweep (state_q == WalkerSweep && stop_seen)
+);
+
 `undef ABR_COVER
 `undef ABR_COVER_RESET
