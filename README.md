@@ -2,7 +2,8 @@
 
 Memory built-in self-test and self-repair for the 48 SRAMs of a directory home
 node: March tests at speed, failure collection at full rate, redundancy
-analysis and soft repair with retest, in SystemVerilog for ASAP7 at 400 MHz.
+analysis and soft repair with retest, and run-time repair from the home
+node's ECC error log, in SystemVerilog for ASAP7 at 400 MHz.
 
 ```
         APB4                         TAP
@@ -11,7 +12,8 @@ analysis and soft repair with retest, in SystemVerilog for ASAP7 at 400 MHz.
           |                             |
     abr_apb_regs <------------- abr_tap_bridge (TCK to core clock)
           |
-    abr_scheduler ----------------------------+
+    abr_scheduler <-- abr_ecc_seq <-- abr_ecc_log <-- ECC error log
+     |          |  ---------------------------+
      |          |                              |
   lane 0 ... lane N-1                          |
   +------------------------+                   |
@@ -22,6 +24,7 @@ analysis and soft repair with retest, in SystemVerilog for ASAP7 at 400 MHz.
   |  abr_local_analyzer x 4|                   |
   |  abr_analyzer_search   |                   |
   |  abr_group_allocator   |                   |
+  |  abr_log_walk          |                   |
   +------------------------+                   |
      | commands     ^ failure summaries        |
   abr_group_cmd     |                          v
@@ -88,8 +91,17 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
   scheduler through a start multiplexer.
 - Bitmap dump of one memory into a two-record FIFO read through `DUMP_DATA`,
   with the March engine held so that no record is lost.
-- Build options without the self-test sequencer, fuse programming or the dump,
-  each linted and elaborated alone and all together.
+- Run-time repair from the home node's ECC error log: a table of 8 fault
+  locations with counts, a threshold, confirmation, least-recently-hit
+  replacement, scrub-pending and unrepairable entries; a repair of the oldest
+  confirmed entry's test group under quiesce (with the in-system test's
+  time-out) that tests the unused spares while keeping the data, feeds the
+  confirmed locations to the lane's analysis and migrates the data of every
+  new spare by copy reads and copy writes in the collars. The spares it
+  enables can be programmed into the fuses with the existing command.
+- Build options without the self-test sequencer, fuse programming, the dump
+  or the ECC log, each linted and elaborated alone, and the first three all
+  together.
 
 ## Test command
 
@@ -117,8 +129,10 @@ files as `make synth`: one collar of each shape with its macros, the
 scheduler with the microcode store, the register block with the TAP and
 bridge, the fuse controller with the repair bus, chain, self-test and dump,
 and one lane. No unit needs a reduced size. The results are in
-`doc/layout.rst`: every unit meets every criterion at both corners, so this
-state of the design is release 1.0.
+`doc/layout.rst`: every unit met every criterion at both corners on the RTL
+of release 1.0 (commit 8b79a87). The run-time repair came after it and
+changes the collars, the lane, the scheduler unit and the register unit,
+which have not been laid out again (see Known issues).
 
 ## Measured results
 
@@ -134,7 +148,9 @@ state of the design is release 1.0.
 | Power-up with a full store | 8,000 cycles | 5,480 cycles from reset release, 245 records in two insertions filling the store | `make test` (`fuse_powerup_full`) |
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
-| ECC log table: a handled record counted exactly once, no two live entries on one location | proof | bounded proof to depth 11 on a table of three entries, not unbounded | `make formal` |
+| ECC log table: a handled record counted exactly once, no two live entries on one location | proof | proved by k-induction at depth 3 on the full table of eight entries, with five helper invariants | `make formal` |
+| Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 219 cycles over 60 random repairs, measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
+| Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
 | Core clock at the slow corner | 2,500 ps | worst setup slack +421.0 ps, no failing endpoint of 26,148, before placement; no path within 100 ps of the period | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units: the three collars, the scheduler, the register unit, the fuse unit and the lane (worst setup slack +25.4 ps, the scheduler at WC; worst hold +19.4 ps, the register unit at WC; the lane +263.5 ps and +25.6 ps) | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 177 passed, 0 failed on the netlist before this release's review changes (21,714 cycles, 32 minutes in Icarus): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair and a second power-up that restores it, each against the C model | `make gate` |
@@ -184,16 +200,29 @@ Figures missed and weaknesses:
   before the review changes to names and declarations, which are meant to
   change no logic. Only the register and fuse units were laid out again
   after them (`doc/layout.rst`).
-- Run-time repair from the ECC error log (the first later feature): the
-  specification (`doc/interface.rst`, last section) and the log unit
-  `abr_ecc_log` with its unit bench (17 tests against the C model) and a
-  bounded proof are built. The lane's log mode, the collar copy path, the
-  scheduler's ownership, the registers and the top-level port group are
-  not, so `abr_top` has no ECC log port and does not instantiate the unit,
-  and review findings 24 to 28 have no top-level test yet
-  (`doc/design_review.rst`). The unit takes an abandoned end to mean that
-  no spare was enabled, as its port table says, and no assertion checks
-  that contract of its future owner yet.
+- Run-time repair from the ECC error log: the feature is built, linted and
+  elaborated with and without the option and tested at the top level
+  (`ecc`, 25 tests, and `eccrand`, 3 random tests against the C model), but
+  its closure is not complete:
+  - Layout: the collars (copy path), the lane (log mode, walker), the
+    scheduler unit and the register unit changed and were not laid out
+    again; `abr_ecc_log` and `abr_ecc_seq` belong to no layout unit yet.
+  - `make gate` was not run with a run-time repair; the gate bench ties the
+    ECC log port low.
+  - The ECC log alone (`make synth-unit UNIT=abr_ecc_log`) is 773.7 um2
+    against its budget line of 250 um2, and its unit run has one failing
+    endpoint at -128.9 ps (`ctrl_i.auto_repair` to `event_o.confirmed`, 32
+    levels, with 30% of the period taken by each port); the figure inside the
+    whole design comes from `make synth`.
+  - The analysis figure of a run-time repair is measured by a testbench probe
+    of lane 0, since no register shows it.
+  - A spare row with a single failing cell at a logical bit is usable in a
+    test pass when a spare column covers that bit. The migration of a
+    run-time repair would then copy the wrong bit, so in the lane's log mode
+    every failure of a free spare rejects it outright, as the specification
+    says; the two rules differ on purpose.
+  - The minimal build keeps `HasEccLog` at 1; the build without the option is
+    linted and elaborated on its own.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
