@@ -11,6 +11,7 @@ module abr_analyzer_merge
     /* verilator lint_on SYNCASYNCNET */
     input logic clear_i,
     input logic restart_i,
+    input logic strict_i,  // run-time repair, every failure of a free spare rejects it
     input logic [SpareCountW-1:0] loc_cols_i,  // local spare columns of the shape
     input logic [SpareCountW-1:0] grp_rows_i,  // free global rows this block may use
     input logic [SpareCountW-1:0] grp_cols_i,  // free common columns
@@ -212,14 +213,15 @@ module abr_analyzer_merge
         cur_prio = ent_q[e].prio;
       end
     end
-    cur_live  = ent_found;
-    was_must  = cur_live && cur_must;
-    old_cols  = cur_live ? cur_cols : '0;
+    cur_live = ent_found;
+    was_must = cur_live && cur_must;
+    old_cols = cur_live ? cur_cols : '0;
 
     // Column identifiers, allocating new ones in the table
-    want_cols = rec.valid && !rec.multi && (rec.spare ? !defect_q.row_bad[spare_idx] : !was_must);
-    lo_known  = lo_hit;
-    hi_known  = hi_hit;
+    want_cols = rec.valid && !rec.multi &&
+                (rec.spare ? !defect_q.row_bad[spare_idx] && !strict_i : !was_must);
+    lo_known = lo_hit;
+    hi_known = hi_hit;
     for (int unsigned k = 0; k < ColTableDepth; k++) begin
       col_free[k]   = !col_q[k].valid;
       col_must_q[k] = col_q[k].valid && col_q[k].must;
@@ -330,10 +332,14 @@ module abr_analyzer_merge
       defect_d.col_bad |= slot_reject;
 
       if (spare_rec && !defect_q.row_bad[spare_idx]) begin
-        if (rec.multi || col_full) defect_d.row_bad[spare_idx] = 1'b1;
+        if (rec.multi || col_full || strict_i) defect_d.row_bad[spare_idx] = 1'b1;
         defect_d.row_cols[spare_idx] = defect_q.row_cols[spare_idx] | rec_cols;
         defect_d.row_slot[spare_idx] = defect_q.row_slot[spare_idx] | rec.slot;
       end
+
+      // A run-time repair migrates data into its spares, so a free spare that failed is
+      // rejected outright. No spare column or spare row excuses its failures.
+      if (strict_i) defect_d.col_bad |= rec.slot;
       if (overflow) early_d = 1'b1;
     end
     defect_d.col_bad |= slot_reject_i;
@@ -503,6 +509,11 @@ module abr_analyzer_merge
   `ABR_ASSERT(OneHotEntryTarget_A, $onehot0(ent_target))
   `ABR_ASSERT(OneHotColumnIds_A, $onehot0(lo_id) && $onehot0(hi_id))
   `ABR_ASSERT(DistinctColumnsOfRecord_A, !(lo_ok && hi_ok && (lo_id == hi_id)))
+
+  // Strict rule of a run-time repair
+  `ABR_ASSERT(StrictSpareRowRejected_A, strict_i && spare_rec |-> defect_d.row_bad[spare_idx])
+  `ABR_ASSERT(StrictSlotRejected_A, strict_i && rec.valid |-> (rec.slot & ~defect_d.col_bad) == '0)
+  `ABR_ASSERT(StrictNoSpareColumns_A, strict_i && spare_rec |-> col_alloc == '0 && rec_cols == '0)
 `endif
 
 endmodule

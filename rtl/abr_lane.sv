@@ -246,6 +246,7 @@ module abr_lane
       .shape_i       (shape),
       .group_i       (group),
       .whole_i       (whole),
+      .strict_i      (log),
       .clear_i       (an_clear),
       .restart_i     (an_restart),
       .rec_i         (slot_rec),

@@ -12,6 +12,7 @@ module abr_lane_analysis
     input abr_shape_e shape_i,
     input logic group_i,  // tag group with group spares
     input logic whole_i,  // all four blocks are in the analysis
+    input logic strict_i,  // run-time repair, steady through it
     // Bitmap slots
     input logic [MemsPerGroup-1:0] clear_i,
     input logic [MemsPerGroup-1:0] restart_i,
@@ -57,6 +58,7 @@ module abr_lane_analysis
         .clear_i    (clear_i[s]),
         .shape_i    (shape_i),
         .restart_i  (restart_i[s]),
+        .strict_i   (strict_i),
         .rec_i      (rec_i[s]),
         .analyze_i  (analyze_i[s]),
         .busy_o     (busy_o[s]),

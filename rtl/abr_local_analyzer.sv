@@ -12,6 +12,7 @@ module abr_local_analyzer
     input  logic                               clear_i,
     input  abr_shape_e                         shape_i,
     input  logic                               restart_i,
+    input  logic                               strict_i,     // run-time repair rules
     /* verilator lint_off UNUSEDSIGNAL */  // spares cover all four words, so col is not needed
     input  abr_fail_rec_t                      rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -225,7 +226,9 @@ module abr_local_analyzer
     merge_rec.spare_idx = spare_idx;
     merge_rec.row       = rec_i.row[LogRowW-1:0];
     merge_rec.row_prio  = row_prio(rec_i.row[LogRowW-1:0]);
-    merge_rec.multi     = rec_sum.multi;
+    // A copy read of the spare test compares only the slots, so in a run-time repair a
+    // test record of a logical row with more than two failing bits has every slot failing.
+    merge_rec.multi     = rec_sum.multi && !(strict_i && rec_i.test && row_normal);
     merge_rec.lo_fail   = lo_logical;
     merge_rec.hi_fail   = hi_logical && (rec_sum.hi != rec_sum.lo);
     merge_rec.lo        = rec_sum.lo;
@@ -233,8 +236,9 @@ module abr_local_analyzer
     merge_rec.lo_prio   = col_prio(rec_sum.lo);
     merge_rec.hi_prio   = col_prio(rec_sum.hi);
     for (int unsigned j = 0; j < SlotW; j++) begin
-      merge_rec.slot[j] = rec_i.test && !rec_sum.multi && (2'(j) < slots) &&
-                          ((lo_off == (BitW + 1)'(j)) || (hi_off == (BitW + 1)'(j)));
+      merge_rec.slot[j] = rec_i.test && (2'(j) < slots) &&
+                          (rec_sum.multi ? (strict_i && row_normal) :
+                           ((lo_off == (BitW + 1)'(j)) || (hi_off == (BitW + 1)'(j))));
     end
   end
 
@@ -248,7 +252,8 @@ module abr_local_analyzer
   // GLOBAL SPARE ROWS
   // A direct read of an unused global row that fails at a logical bit makes the row unusable
   // in the group. Failures at slots only reject those slots, so a bad slot column does not
-  // take both global rows with it.
+  // take both global rows with it. A run-time repair rejects the row and its failing slots
+  // on any failure.
   logic              [      GlbRows-1:0] glb_bad_d;
   logic              [      GlbRows-1:0] glb_bad_q;
   logic              [        SlotW-1:0] glb_slot_bad;
@@ -262,12 +267,13 @@ module abr_local_analyzer
                    !spare_q.glb_used[glb_idx];
     glb_bad_d = glb_bad_q;
     glb_slot_bad = '0;
-    if (glb_read && lo_logical) glb_bad_d[glb_idx] = 1'b1;
+    if (glb_read && (lo_logical || strict_i)) glb_bad_d[glb_idx] = 1'b1;
     if (glb_read && !lo_logical) begin
       for (int unsigned j = 0; j < SlotW; j++) begin
         glb_slot_bad[j] = (lo_off <= (BitW + 1)'(j)) && !hi_logical && (hi_off >= (BitW + 1)'(j));
       end
     end
+    if (glb_read && strict_i) glb_slot_bad |= merge_rec.slot;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,6 +304,7 @@ module abr_local_analyzer
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
       .restart_i    (restart_i),
+      .strict_i     (strict_i),
       .loc_cols_i   (loc_cols),
       .grp_rows_i   (grp_rows),
       .grp_cols_i   (grp_cols),
@@ -455,6 +462,8 @@ module abr_local_analyzer
   `ABR_ASSERT(
       NoSpareTakenTwice_A,
       done_o && !unrep_o |-> (({result_row[1].en, result_row[0].en} & spare_q.row_used) == '0) && (({result_col[1].en, result_col[0].en} & spare_q.col_used) == '0))
+
+  `ABR_ASSERT(StrictGlobalRowRejected_A, strict_i && glb_read |-> glb_bad_d[glb_idx])
 
   // Analysis handshake
   `ABR_ASSERT(DonePulse_A, done_o |=> !done_o)

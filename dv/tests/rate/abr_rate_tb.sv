@@ -106,6 +106,7 @@ module abr_rate_tb
       .shape_i       (shape),
       .group_i       (group_mode),
       .whole_i       (group_mode),
+      .strict_i      (1'b0),
       .clear_i       ({MemsPerGroup{clear}}),
       .restart_i     ({MemsPerGroup{restart}}),
       .rec_i         (slot_rec),

@@ -137,6 +137,7 @@ module abr_analyzer_tb
         .shape_i       (lane_shape),
         .group_i       (lane_group),
         .whole_i       (lane_whole),
+        .strict_i      (1'b0),
         .clear_i       ({MemsPerGroup{lane_clear}}),
         .restart_i     ({MemsPerGroup{lane_restart}}),
         .rec_i         (lane_rec),
