@@ -674,6 +674,28 @@ module abr_lane_tb;
     check_row_copy(43, 64, 40);
   endtask
 
+  // Tracker group: the first spare row of blocks 2 and 3 holds one stuck cell, which makes
+  // it defective for a run-time repair even where a spare column could cover the cell. Block
+  // 2 has two must-repair words for its one sound spare row and is unrepairable. In block 3
+  // three cells of one word make a must-repair row, which the second spare row takes.
+  task automatic test_defective_spare_row();
+    void'(abr_dpi_fault_stuck(42, 64, 2, 10, 1));
+    void'(abr_dpi_fault_stuck(43, 64, 0, 30, 0));
+    feed_entry[0] = word_rec(42, 13, 1);
+    feed_entry[2] = word_rec(42, 14, 3);
+    feed_entry[3] = cell_rec(43, 40, 1, 50);
+    feed_entry[5] = cell_rec(43, 40, 1, 51);
+    feed_entry[6] = cell_rec(43, 40, 1, 52);
+    launch_repair(TrkGroup);
+    wait_end(20000);
+    check(finishes == 1 && aborts == 0, "repair did not finish once");
+    check(unrep_at_finish == 4'b0100, $sformatf("unrepairable %b, expected 0100", unrep_at_finish));
+    check_steps('{0, 3, 4, 5, 0});
+    check_sent('{rep(RepLocRow, 43, 1, 0, 40)});
+    check_logical(TrkGroup);
+    check_row_copy(43, 65, 40);
+  endtask
+
   // Tag group: one word line fails in all four blocks, whose local spare rows are all
   // defective, so the first global row takes it and receives the line of every block.
   task automatic test_tag_global();
@@ -711,6 +733,7 @@ module abr_lane_tb;
       "lane_log_stop_analysis": test_stop_analysis();
       "lane_log_stop_migrate": test_stop_migrate();
       "lane_log_tag_global": test_tag_global();
+      "lane_log_defective_spare_row": test_defective_spare_row();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);
