@@ -461,6 +461,12 @@ decides in repair mode whatever ``cfg_i`` holds, never retests, and leaves
      - 4
      - With ``finish_o``: the blocks found unrepairable
 
+In log mode the lane passes its log flag to the analysis as ``strict_i``.
+Every bitmap slot then rejects a free spare row at its first failure instead
+of keeping its failing columns, rejects every slot that fails, also on a row
+that goes to a spare row, and rejects a free global row at any failure. The
+normal test pass keeps its rules.
+
 The lane control runs these states in log mode.
 
 .. list-table::

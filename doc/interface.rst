@@ -1722,10 +1722,14 @@ through the scheduler in these steps, which ``ECC_STATUS.STEP`` shows.
    data. Unused spare column slots are tested by read-and-write-back sweeps
    over every word: each word is read through the steering and written back
    as it was read, with the unused slots taking the test background, so the
-   logical bits keep their values. Only unused spares are compared. Their
-   failures mark them defective by the rules of a test pass, so a spare that
-   production test found defective (defects are not kept in the fuses), or
-   that has failed since, is never allocated.
+   logical bits keep their values. Only unused spares are compared. Any
+   failure of an unused spare makes it defective, so a spare that production
+   test found defective (defects are not kept in the fuses), or that has
+   failed since, is never allocated. This is stricter than a test pass, which
+   may use a spare row with a failing bit when a spare column covers that
+   bit, or excuse a slot failure on a row that goes to a spare row. The
+   migration copies each spare's words one spare after the other, so such a
+   pair would copy the failing bit.
 4. Log records (``STEP`` 4). Every in-repair entry is fed into the lane's
    record path as one failure record of a logical row: the row and column
    select of its word address and, for a cell, ``lo`` and ``hi`` both its bit,

@@ -1022,13 +1022,13 @@ deadline.
      - Worst analysis (cycles)
      - Result
    * - ``eccrand_mixed``
-     - 5,161
+     - 4,418
      - 24
-     - 27
-     - 7
+     - 26
+     - 4
      - 5
      - 219
-     - fails
+     - passes
    * - ``eccrand_command``
      - 4,251
      - 20
@@ -1046,10 +1046,12 @@ deadline.
      - 216
      - passes
 
-``eccrand_mixed`` fails on a spare-row defect. Tracker 45 holds a stuck cell
-in its unused local row 0 (physical row 64, bit 10) and local row 1 is in
-use, so a confirmed uncorrectable word of the tracker leaves it
-unrepairable. The repair enabled local row 0 for the word and local column 0
-for bit 10 instead, and the migrated word then read bit 10 wrong. Earlier
-runs showed the same on tag bank 14, whose defective local rows got common
-columns at their failing bits.
+``eccrand_mixed`` failed on a spare-row defect before the lane's strict
+spare rule. Tracker 45 holds a stuck cell in its unused local row 0 (physical
+row 64, bit 10) and local row 1 is in use, so a confirmed uncorrectable word
+of the tracker leaves it unrepairable. The repair enabled local row 0 for the
+word and local column 0 for bit 10 instead, by the rules of a test pass, and
+the migrated word then read bit 10 wrong. In log mode every failure of a free
+spare now rejects it, and the figures above are from the run after that
+change. The abandon count is from the earlier run; the rerun printed the
+other columns.
