@@ -9,10 +9,11 @@ collars included, is standard cells. The run is::
 
    make synth BUILD=build
 
-It needs ``$FLOW_HOME`` to point at OpenROAD-flow-scripts. Our last run took
-36 minutes with ``NUM_CORES=2`` on a machine shared with layout runs and
-other builds, most of it in ABC (an earlier run took 21 minutes on four
-cores). The flow works
+It needs ``$FLOW_HOME`` to point at OpenROAD-flow-scripts. It synthesizes
+the default build and then, for its area only, the build without the ECC log
+(``HasEccLog=0``), and reports the option against its two budget lines. Our
+last run took 49 minutes for both with ``NUM_CORES=2`` beside test builds,
+most of it in ABC. The flow works
 in ``$(BUILD)/synth``, and the summary printed at the end is also written to
 ``synth_summary.txt`` there.
 
@@ -78,6 +79,65 @@ The exceptions are:
 
 Results
 -------
+
+Run-time repair run
+~~~~~~~~~~~~~~~~~~~
+
+``make synth`` ran on the design with the run-time repair from the ECC error
+log, before the lane's strict spare rule of a run-time repair was added (one
+input into the bitmap slots, a few gates). It synthesizes the default build
+and, for area only, the build with ``HasEccLog`` at 0. It took 49 minutes
+with ``NUM_CORES=2`` beside test builds. The default build misses the core
+clock, and the area target stays missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Default build
+     - ``HasEccLog=0``
+   * - Standard-cell area, macros excluded
+     - 27,245.5 um2
+     - 22,613.6 um2
+   * - Ratio to the served arrays (target under 4%)
+     - 10.31%
+     - 8.55%
+   * - Worst setup slack at WC, 2,500 ps
+     - -165.6 ps, 68 of 27,454 endpoints failing (TNS -3,555.1 ps)
+     - not timed
+
+The option adds 4,631.8 um2, against its two budget lines:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Budget (um2)
+     - Area (um2)
+   * - Collar copy path, 48 collars (collar area against the build without
+       the option)
+     - 450
+     - 3,864.6
+   * - ECC log and run-time repair sequence (the rest of the difference)
+     - 250
+     - 767.3, of which ``abr_ecc_log`` 764.4
+
+Both lines are over. The copy path costs about 73 um2 in each tag collar
+(349.1 um2 against 276 in the release run), mostly the write-data select of
+every logical bit and the copy read's slot-failure encoder. The walker (60.9
+um2 per lane) and the lane's log mode are built in both builds, since the
+lane does not take the option.
+
+The failing endpoints all start at the APB inputs. The worst path runs from
+``paddr_i[0]`` through the register block's write decode to ``claim_o``, the
+sequencer's grant, the ECC log's repair start, which decides whether the
+record of that cycle is dropped, and on to the interrupt cause register
+``irq_status_q[4]`` (50 levels, -165.6 ps). The other 67 end in the ECC log's
+state and counts (48 levels, -137.6 ps). The grant depends on the access in
+the same cycle because a start command accepted in that cycle must win over
+the repair. Registering the grant, with ``STATUS.BUSY`` raised one cycle
+earlier, would cut the path and move a repair's start by one cycle; it is
+not built. Every other unit keeps more than 380 ps.
 
 Release run
 ~~~~~~~~~~~
@@ -266,16 +326,6 @@ larger). Against the budget lines, every instance summed:
      - 100 for the self-test sequencer and dump
      - 730.7
      -
-   * - ECC log and run-time repair sequence (what the option adds outside
-       the collars, against the build with ``HasEccLog=0``)
-     - 250
-     - not yet run
-     -
-   * - Collar copy path, 48 collars (collar area against the build with
-       ``HasEccLog=0``)
-     - 450
-     - not yet run
-     - not yet run
 
 A search with its evaluation stage is 461.9 um2, against 472.0 um2 in the
 shared-engine run below, where it had no such stage. The collars are 59% of
