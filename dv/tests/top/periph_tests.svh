@@ -165,7 +165,16 @@ function automatic void periph_map(output logic [11:0] addrs[$]);
       RegDumpData,
       RegDumpStatus,
       RegIstCtrl,
-      RegIstStatus
+      RegIstStatus,
+      RegEccCtrl,
+      RegEccCmd,
+      RegEccStatus,
+      RegEccCount0,
+      RegEccCount1,
+      RegEccSel,
+      RegEccEntry0,
+      RegEccEntry1,
+      RegEccMem
   };
 endfunction
 

@@ -213,6 +213,14 @@ Figures missed and weaknesses:
   before the review changes to names and declarations, which are meant to
   change no logic. Only the register and fuse units were laid out again
   after them (`doc/layout.rst`).
+- `eccrand_mixed` fails in the shared build of every family, the one that
+  `make test` runs: its random stream there reaches no memory found
+  unrepairable, and the test requires one among its goals (24 repairs with
+  27 new spares, every check against the C model passing up to that point).
+  Its stream depends on the build, since the functional traffic and the
+  test draw from one `$urandom`; in the family's own build it passed with
+  four unrepairable memories. The test should steer one memory to
+  exhaustion instead of waiting for it.
 - Run-time repair from the ECC error log: the feature is built, linted and
   elaborated with and without the option and tested at the top level
   (`ecc`, 25 tests, and `eccrand`, 3 random tests against the C model), but
