@@ -1006,9 +1006,9 @@ the lane's ``log_rec_i`` to its ``ana_valid_o``. They print the worst case
 beside the 2,000-cycle deadline as a ``FIGURE`` line, with the lane's own
 ``ana_cycles_o``, and fail above 2,000.
 
-The last run of the family on fixed seeds gave the following. The analysis
-figure is the probe's, and every repair's analysis ended far inside the
-deadline.
+The run of ``make test`` (the shared build of every family, fixed seeds)
+gave the following. The analysis figure is the probe's, and every repair's
+analysis ended far inside the deadline.
 
 .. list-table::
    :header-rows: 1
@@ -1022,36 +1022,38 @@ deadline.
      - Worst analysis (cycles)
      - Result
    * - ``eccrand_mixed``
-     - 4,418
+     - 5,428
      - 24
-     - 26
-     - 4
+     - 27
+     - 0
      - 5
-     - 219
-     - passes
+     - 214
+     - fails, no unrepairable memory reached
    * - ``eccrand_command``
-     - 4,251
-     - 20
-     - 24
-     - 2
-     - 3
+     - 4,826
+     - 21
+     - 22
+     - 7
+     - 4
      - 213
      - passes
    * - ``eccrand_tag``
-     - 4,737
+     - 4,427
      - 16
-     - 21
-     - 8
-     - 5
-     - 216
+     - 16
+     - 10
+     - 3
+     - 213
      - passes
 
 ``eccrand_mixed`` failed on a spare-row defect before the lane's strict
-spare rule. Tracker 45 holds a stuck cell in its unused local row 0 (physical
-row 64, bit 10) and local row 1 is in use, so a confirmed uncorrectable word
-of the tracker leaves it unrepairable. The repair enabled local row 0 for the
+spare rule. Tracker 45 held a stuck cell in its unused local row 0 (physical
+row 64, bit 10) and local row 1 was in use, so a confirmed uncorrectable word
+of the tracker left it unrepairable. The repair enabled local row 0 for the
 word and local column 0 for bit 10 instead, by the rules of a test pass, and
 the migrated word then read bit 10 wrong. In log mode every failure of a free
-spare now rejects it, and the figures above are from the run after that
-change. The abandon count is from the earlier run; the rerun printed the
-other columns.
+spare now rejects it. After that change the test passed in the family's own
+build with four unrepairable memories. In the shared build its random stream
+differs, since the functional traffic and the test draw from one
+``$urandom``, and reaches no unrepairable memory, which the test requires. It
+is listed in the README's known issues.

@@ -149,7 +149,7 @@ which have not been laid out again (see Known issues).
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
 | ECC log table: a handled record counted exactly once, no two live entries on one location | proof | proved by k-induction at depth 3 on the full table of eight entries, with five helper invariants | `make formal` |
-| Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 219 cycles over 60 random repairs, measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
+| Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 214 cycles over 61 random repairs, measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
 | Core clock at the slow corner | 2,500 ps | missed with the run-time repair: worst setup slack -165.6 ps, 68 of 27,454 endpoints failing, all from the APB inputs through the run-time repair's grant into the ECC log; release 1.0 met it with +421.0 ps | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units: the three collars, the scheduler, the register unit, the fuse unit and the lane (worst setup slack +25.4 ps, the scheduler at WC; worst hold +19.4 ps, the register unit at WC; the lane +263.5 ps and +25.6 ps) | `make pnr` |
