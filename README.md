@@ -154,8 +154,8 @@ which have not been laid out again (see Known issues).
 | Core clock at the slow corner | 2,500 ps | missed with the run-time repair: worst setup slack -165.6 ps, 68 of 27,454 endpoints failing, all from the APB inputs through the run-time repair's grant into the ECC log; release 1.0 met it with +421.0 ps | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units: the three collars, the scheduler, the register unit, the fuse unit and the lane (worst setup slack +25.4 ps, the scheduler at WC; worst hold +19.4 ps, the register unit at WC; the lane +263.5 ps and +25.6 ps) | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 177 passed, 0 failed on the netlist before this release's review changes (21,714 cycles, 32 minutes in Icarus): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair and a second power-up that restores it, each against the C model | `make gate` |
-| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.8% (3,494 of 3,500), branches 98.8% (1,325 of 1,341), each point counted once per source location over every build, 52 of 52 cover points hit | `make coverage` |
-| CI time | half an hour | 24 minutes (1,445 s), 385 passed, 0 failed, on a clean clone with an empty HOME on eight cores with nothing else running | `bash .ci/run` |
+| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (3,884 of 3,888), branches 99.0% (1,505 of 1,520), each point counted once per source location over every build, 64 of 64 cover points hit (the data of the CI run below, with `tap_all_registers` run again after its fix) | `make coverage` |
+| CI time | half an hour | 38 minutes (2,277 s) on a clean clone with an empty HOME on eight cores, missed; 24 minutes at release 1.0. That run ended "463 passed, 4 failed": `tap_all_registers` still took the ECC offsets for unmapped, `eccrand_mixed` (listed below) failed, and two coverage exclusions named old lines of `abr_top`. The test and the exclusions were fixed after it and checked by running `tap_all_registers` and `make coverage` again on that run's data | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 10.31% (27,245.5 um2 of 264,385 um2) with the run-time repair, 8.55% (22,613.6 um2) without it (`HasEccLog=0`); release 1.0 8.39%, 9.03% before the shared search engine | `make synth` |
 
 ## Known issues
