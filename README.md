@@ -213,6 +213,11 @@ Figures missed and weaknesses:
   before the review changes to names and declarations, which are meant to
   change no logic. Only the register and fuse units were laid out again
   after them (`doc/layout.rst`).
+- CI time: 38 minutes on eight cores against the aim of half an hour
+  (`bash .ci/run`). The run-time repair added two top-level builds (the
+  `ecc` family's build without the option among them) and about 30 tests,
+  some of them holding a tag group's spare test of 12,448 cycles with
+  functional traffic around it.
 - `eccrand_mixed` fails in the shared build of every family, the one that
   `make test` runs: its random stream there reaches no memory found
   unrepairable, and the test requires one among its goals (24 repairs with
