@@ -296,18 +296,25 @@ Run-time repair sequencer
 ``abr_ecc_seq`` owns a run-time repair from the grant to the end. It grants
 the log's request, raises the quiesce request, launches the group in lane 0
 through the scheduler once the home node acknowledges, passes a stop on to
-the lane and ends the repair when the lane is done. Its state is three
-flops (request, lane running, stop held), a 12-bit wait timer and the group.
+the lane and ends the repair when the lane is done. Its state is four
+flops (grant pending, request, lane running, stop held), a 12-bit wait timer
+and the group.
 
-The grant is combinational: ``rep_gnt_o`` is high in a cycle in which the
-log requests, the sequencer is idle and ``free_i`` is high. The top level
-computes ``free_i`` from the units that can own the lanes, the repair bus or
-the handshake.
+The grant takes two cycles. In a cycle in which the log requests, the
+sequencer is idle, ``free_i`` is high and ``claim_i`` is low, the pending flop
+rises. In the next cycle ``rep_gnt_o`` is high if the log still requests and
+``free_i`` still holds, and the log starts the repair at the edge that ends
+it. ``pend_o`` goes into the register block's ``busy_i``, so every start-type
+write of the pending cycle is refused and ``claim_i`` stays low in it. The
+flop keeps the register block's access decode, which ``claim_i`` comes from,
+out of the log's start and table update, where a combinational grant gave
+the longest paths of the core clock. The top level computes ``free_i`` from
+the units that can own the lanes, the repair bus or the handshake.
 
 .. list-table::
    :header-rows: 1
 
-   * - Term of ``free_i``
+   * - Term of ``free_i`` or ``claim_i``
      - Blocks a grant while
    * - scheduler, self-test and dump busy
      - a run, self-test, in-system test or dump is in progress
@@ -315,7 +322,7 @@ the handshake.
      - a chain operation or a fuse operation runs
    * - ``CTRL.SWQ``, synchronized acknowledge
      - software holds the handshake, or the home node still acknowledges
-   * - register block ``claim_o``
+   * - register block ``claim_o`` (``claim_i``, pending cycle only)
      - a start, chain, record or program write is accepted, a start pulse
        leaves the register block, or a record is in flight
 
@@ -324,7 +331,7 @@ write, one cycle before the scheduler, the self-test sequencer or the dump
 reports busy. The claim covers that cycle too, so a repair is never granted
 in the gap.
 
-The sequence, counted from the grant in cycle G:
+The sequence, counted from the cycle G in which ``rep_gnt_o`` is high:
 
 * The request flop rises at the edge that ends G, and ``step_o`` is 2 from
   cycle G + 1. In cycle G + 1 + k of the wait, the timer holds k.

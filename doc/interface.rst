@@ -1692,7 +1692,7 @@ Run-time repair
 A run-time repair is due when ``ready_o`` is high, no run-time repair is in
 progress, a confirmed entry exists, and either ``ECC_CTRL.AUTO`` is 1 with
 ``ECC_STATUS.HELD`` at 0 or a repair command is pending
-(``ECC_STATUS.PENDING``). A due repair starts in the first cycle in which
+(``ECC_STATUS.PENDING``). A due repair is granted in the first cycle in which
 nothing else owns the lanes, the repair bus or the quiesce handshake:
 
 * ``STATUS.BUSY`` is low, so no run, self-test, in-system test or dump is in
@@ -1704,11 +1704,17 @@ nothing else owns the lanes, the repair bus or the quiesce handshake:
   ``REP_WR``, ``REP_SEL`` or ``FUSE_CTRL.PROGRAM`` write is accepted in that
   cycle.
 
-Until then it waits, and ``ECC_STATUS.DUE`` is set. At the start the repair
-takes the test group of the oldest confirmed entry, every confirmed entry of
+Until then it waits, and ``ECC_STATUS.DUE`` is set. The repair starts in the
+cycle after the grant if it is still due and the first four conditions still
+hold. Otherwise it is not started and waits for the next grant. In the cycle
+after the grant ``STATUS.BUSY`` is already high and ``STATUS.OPEN`` low, so
+every start-type write in it is refused. The grant is registered because the
+bus access decode would otherwise sit in front of the table's update. At the
+start the repair takes the test group of the oldest confirmed entry, every confirmed entry of
 the group's four memories goes into the repair, and a pending repair command
-is cleared. From the start to the end ``ECC_STATUS.BUSY`` and ``STATUS.BUSY``
-are high and ``STATUS.OPEN`` is low. The repair runs the group in one lane
+is cleared. From the start to the end ``ECC_STATUS.BUSY`` is high, and from
+the cycle after the grant to the end ``STATUS.BUSY`` is high and
+``STATUS.OPEN`` is low. The repair runs the group in one lane
 through the scheduler in these steps, which ``ECC_STATUS.STEP`` shows.
 
 1. Quiesce (``STEP`` 2). ``quiesce_req_o`` rises in the cycle after the start,
@@ -2086,10 +2092,20 @@ one entry.
      - It waits with ``STEP`` 1 and starts in the first cycle in which all of
        them are clear
    * - One of the start commands above accepted in the cycle in which a due
-       repair would start
+       repair would be granted
      - The command wins and the repair waits
-   * - ``CMD.STOP`` while a repair is due and has not started
+   * - One of the start commands above in the cycle after the grant
+     - Refused with ``pslverr_o``, since ``STATUS.BUSY`` is high. The repair
+       starts
+   * - ``ECC_CTRL.AUTO`` cleared or ``CTRL.SWQ`` set by a write in the cycle
+       of the grant
+     - The repair does not start. ``STATUS.BUSY`` is high for the one cycle
+       after the grant
+   * - ``CMD.STOP`` while a repair is due and has not been granted
      - Ignored as a stop while idle, and the repair stays due
+   * - ``CMD.STOP`` in the cycle after the grant
+     - Taken as a stop, which the repair sees in its first cycle of step 1,
+       so it is abandoned
    * - ``CMD.STOP`` in step 1 (quiesce)
      - Abandoned, ``quiesce_req_o`` falls in the next cycle
    * - ``CMD.STOP`` and the acknowledge seen in the same cycle of step 1

@@ -17,7 +17,9 @@ module abr_ecc_seq
     output logic          [MemsPerGroup-1:0] end_unrep_o,
     // Top level and register block
     input  logic                             free_i,
+    input  logic                             claim_i,
     input  logic                             stop_i,
+    output logic                             pend_o,
     // Home node
     output logic                             qreq_o,
     input  logic                             qack_i,
@@ -36,12 +38,14 @@ module abr_ecc_seq
   // SEQUENCE STATE
   // The request is high from the grant to the end. The lane runs from the
   // acknowledge to the end.
+  logic              pend_q;  // granted, the log starts in this cycle
   logic              qreq_q;
   logic              run_q;
   logic              stop_q;
   logic [TimerW-1:0] timer_q;
   logic [GroupW-1:0] group_q;
 
+  logic              grant;
   logic              quiescing;
   logic              timeout;
   logic              quiesce_end;
@@ -61,16 +65,24 @@ module abr_ecc_seq
   // ignores it by its own step.
   assign stop_seen   = run_q && (stop_i || !qack_i);
 
-  assign rep_gnt_o   = rep_req_i && free_i && !qreq_q;
+  // The grant is registered to keep the bus access decode behind the claim
+  // out of the log's start. The pending cycle counts as busy, so the register
+  // block refuses every start-type write in it, and the log starts only if
+  // its request and the free terms still hold.
+  assign grant       = rep_req_i && free_i && !claim_i && !qreq_q && !pend_q;
+  assign rep_gnt_o   = pend_q && rep_req_i && free_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pend_q  <= 1'b0;
       qreq_q  <= 1'b0;
       run_q   <= 1'b0;
       stop_q  <= 1'b0;
       timer_q <= '0;
       group_q <= '0;
     end else begin
+      pend_q <= grant;
+
       if (rep_gnt_o) begin
         qreq_q  <= 1'b1;
         timer_q <= '0;
@@ -106,6 +118,7 @@ module abr_ecc_seq
   end
 
   // OUTPUTS
+  assign pend_o        = pend_q;
   assign qreq_o        = qreq_q;
   assign group_o       = group_q;
   assign lane_stop_o   = stop_q || stop_seen;
@@ -124,7 +137,9 @@ module abr_ecc_seq
   end
 `endif
 
-  `ABR_ASSERT(GrantWhenIdle_A, rep_gnt_o |-> rep_req_i && free_i && !qreq_o)
+  `ABR_ASSERT(GrantWhenIdle_A, rep_gnt_o |-> pend_q && rep_req_i && free_i && !qreq_o)
+  `ABR_ASSERT(PendOneCycle_A, pend_q |=> !pend_q)
+  `ABR_ASSERT(PendAfterFreeCycle_A, pend_q |-> $past(rep_req_i && free_i && !claim_i && !qreq_q))
   `ABR_ASSERT(RunInsideRequest_A, run_q |-> qreq_q)
   `ABR_ASSERT(LaneEndOnlyRunning_A, lane_finish_i || lane_abort_i |-> run_q)
   `ABR_ASSERT(LaneEndOnce_A, !(lane_finish_i && lane_abort_i))

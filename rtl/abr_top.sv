@@ -239,6 +239,7 @@ module abr_top
   logic                                                 reg_claim;
   logic                                                 ecc_free;
   logic                                                 ecc_busy;
+  logic                                                 ecc_pend;
   logic                                                 ecc_qreq;
   logic                                                 ecc_launch;
   logic            [      GroupW-1:0]                   ecc_group;
@@ -290,7 +291,7 @@ module abr_top
       .stop_o           (reg_stop),
       .cfg_o            (reg_cfg),
       .swq_o            (swq),
-      .busy_i           (run_busy | seq_busy | dump_busy | ecc_busy),
+      .busy_i           (run_busy | seq_busy | dump_busy | ecc_busy | ecc_pend),
       .stopped_i        (run_stopped),
       .run_done_i       (run_done | seq_event),
       .unrep_i          (run_unrep),
@@ -440,7 +441,7 @@ module abr_top
   // A repair starts only when nothing else owns the lanes, the repair bus or
   // the quiesce handshake.
   assign ecc_free = !run_busy && !seq_busy && !dump_busy && !chain_busy && !fuse_busy && !swq &&
-      !quiesce_ack && !reg_claim;
+      !quiesce_ack;
 
   if (HasEccLog) begin : g_ecc_log
     logic                             rep_req;
@@ -495,7 +496,9 @@ module abr_top
         .end_abandon_o(repair_abandon),
         .end_unrep_o  (repair_unrep),
         .free_i       (ecc_free),
+        .claim_i      (reg_claim),
         .stop_i       (reg_stop),
+        .pend_o       (ecc_pend),
         .qreq_o       (ecc_qreq),
         .qack_i       (quiesce_ack),
         .launch_o     (ecc_launch),
@@ -528,6 +531,7 @@ module abr_top
     assign ecc_status     = '0;
     assign ecc_event      = '0;
     assign ecc_busy       = 1'b0;
+    assign ecc_pend       = 1'b0;
     assign ecc_qreq       = 1'b0;
     assign ecc_launch     = 1'b0;
     assign ecc_group      = '0;
@@ -539,8 +543,8 @@ module abr_top
     // Record fields, log controls and lane 0's log outputs have no reader
     logic unused_ecc;
     assign unused_ecc = ^{ecc_valid_i, ecc_mem_i, ecc_addr_i, ecc_bit_i, ecc_uncorr_i, ecc_ctrl,
-                          ecc_cmd, ecc_sel, ecc_free, log_feed, log_step, log_spare, log_spare_rec,
-                          log_unrep};
+                          ecc_cmd, ecc_sel, ecc_free, reg_claim, log_feed, log_step, log_spare,
+                          log_spare_rec, log_unrep};
     /* verilator lint_on UNUSED */
   end
 
