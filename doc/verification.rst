@@ -107,8 +107,14 @@ The gate-level bench takes its expected values from the specification and the
 C model. ``dv/gate/abr_gate_fuse.c`` writes the fuse image with the model's
 encoder and the spare state after the model's power-up walk. It solves the
 bench's stuck bit with the model's local allocator, and from the repaired
-state it builds the chain image, programs the store and walks it again. The
-bench checks in this order:
+state it builds the chain image, programs the store and walks it again. For
+the run-time repair it feeds the bench's records to the log model, starts the
+repair on the spare state of the second power-up, and lists every set of new
+spares that the run-time repair model's check accepts with the fewest spares.
+For a single cell of a tracker with every spare free these are local row 0 and
+local column 0, since the specification leaves the choice free. For each it
+writes the spares, the table, the counts and the causes after the end and
+after the release. The bench checks in this order:
 
 * every control output known in reset and at every falling edge after the
   release
@@ -126,6 +132,19 @@ bench checks in this order:
 * a second core reset with the stuck bit in place, with ``FUSE_STATUS`` and
   every spare after the walk, the stuck bit repaired at the functional port,
   and a March C- retest that passes
+* a run-time repair: the stuck bit is moved under a known word of tracker 40,
+  two corrected records leave its entry counting at a threshold of 3, the
+  third confirms it, and ``ECC_CTRL.AUTO`` starts the repair, which the bench
+  acknowledges one cycle after the request. A record for tracker 41 during the
+  repair must be dropped, ``CMD.START`` refused and ``ECC_STATUS`` busy on
+  group 10. After the interrupt the bench checks one quiesce request,
+  ``ecc_ready_o`` high and every control output known throughout, the new
+  spare against the model's outcomes by ``REP_SEL`` query, every other spare
+  unchanged, the eight entries, the counts, ``ECC_MEM`` and the causes against
+  that outcome, the run results unchanged, and the words of the row and of
+  another row as written (the stuck bit copied as it was read). A corrected
+  write then reads back through the new spare, and ``ECC_CMD.RELEASE`` frees
+  the scrub-pending entry
 
 The dump, the self-test and the in-system test do not run on the netlist.
 

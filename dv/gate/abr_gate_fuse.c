@@ -1,12 +1,14 @@
 /* Fuse image and expected results for the gate-level test. The image is
  * written with the reference model's encoder, the spare state comes from the
- * model's power-up walk, the bench's repair from the model's allocator, and the
- * programmed store from the model's programming. Every file is read by
+ * model's power-up walk, the bench's repair from the model's allocator, the
+ * programmed store from the model's programming, and the run-time repair from
+ * the models of the ECC log and of a run-time repair. Every file is read by
  * $readmemh. */
 #include <stdio.h>
 #include <string.h>
 
 #include "abr_alloc.h"
+#include "abr_ecc_repair.h"
 #include "abr_fuse.h"
 
 /* FIRST INSERTION */
@@ -100,8 +102,9 @@ static void put_status(FILE *out, abr_spares_t *spares, const abr_rep_t *query) 
  * then per query the REP_SEL record and three REP_STATUS values with their
  * masks: after the repair, after programming, after the second power-up. The
  * file is padded to the queries the bench has room for. */
-static int write_repair(const char *name, uint32_t *store, int append, abr_spares_t *spares) {
-  abr_spares_t repaired, programmed, second;
+static int write_repair(const char *name, uint32_t *store, int append, abr_spares_t *spares,
+                        abr_spares_t *second) {
+  abr_spares_t repaired, programmed;
   abr_fm_map_t map;
   abr_alloc_local_t sol;
   abr_fuse_prog_t prog;
@@ -147,8 +150,8 @@ static int write_repair(const char *name, uint32_t *store, int append, abr_spare
 
   /* SECOND POWER-UP */
   abr_fuse_walk(store, &walk);
-  memset(&second, 0, sizeof(second));
-  for (i = 0; i < walk.num_recs; i++) abr_spare_write(&second, &walk.rec[i], 1);
+  memset(second, 0, sizeof(*second));
+  for (i = 0; i < walk.num_recs; i++) abr_spare_write(second, &walk.rec[i], 1);
 
   out = fopen(name, "w");
   if (out == NULL) return 1;
@@ -166,7 +169,7 @@ static int write_repair(const char *name, uint32_t *store, int append, abr_spare
     fprintf(out, "%08x\n", abr_rep_pack(query));
     put_status(out, &repaired, query);
     put_status(out, &programmed, query);
-    put_status(out, &second, query);
+    put_status(out, second, query);
   }
   for (; i < MAX_QUERIES; i++) fprintf(out, "0\n0\n0\n0\n0\n0\n0\n");
   fclose(out);
@@ -175,17 +178,250 @@ static int write_repair(const char *name, uint32_t *store, int append, abr_spare
   return 0;
 }
 
+/* RUN-TIME REPAIR
+ * Corrected records for one cell of tracker 40 until the threshold confirms
+ * it, then automatic repair on the spare state of the second power-up. One
+ * record for tracker 41 arrives during the repair. */
+enum {
+  ECC_CELL_MEM = 40,
+  ECC_CELL_ROW = 37,
+  ECC_CELL_COL = 3,
+  ECC_CELL_BIT = 61,
+  ECC_THRESHOLD = 3,
+  ECC_BUSY_MEM = 41,
+  ECC_BUSY_ADDR = 4 * 12 + 1,
+  ECC_BUSY_BIT = 7
+};
+
+/* Outcomes the bench has room for, the words of each, and the spares tried */
+enum { MAX_OUTCOMES = 4, MAX_OPTIONS = 16, OUTCOME_WORDS = 53 };
+
+static unsigned entry0(const abr_ecclog_entry_t *e) {
+  return (unsigned)e->state | ((unsigned)e->kind << 4) | ((unsigned)e->count << 8) |
+         ((unsigned)e->mem << 16);
+}
+
+static unsigned entry1(const abr_ecclog_entry_t *e) {
+  return (unsigned)e->addr | ((unsigned)e->bit << 16);
+}
+
+static unsigned count0(const abr_ecclog_t *log) {
+  return (unsigned)log->taken | ((unsigned)log->dropped << 16);
+}
+
+static unsigned count1(const abr_ecclog_t *log) {
+  return (unsigned)log->confirmed | ((unsigned)log->repairs << 8) | ((unsigned)log->unrep << 16);
+}
+
+/* ECC_STATUS with STEP 0 while busy, since the model has no steps */
+static unsigned ecc_status(const abr_ecclog_t *log) {
+  int due = abr_ecclog_model_due(log, 1), oldest = abr_ecclog_model_oldest(log), group = 0;
+  if (log->busy) group = log->group;
+  else if (oldest >= 0) group = log->entry[oldest].mem >> 2;
+  return (unsigned)log->busy | ((unsigned)due << 1) | ((unsigned)log->held << 2) |
+         ((unsigned)log->pending << 3) | ((unsigned)(due && !log->busy) << 4) |
+         ((unsigned)group << 8);
+}
+
+static void ecc_record(abr_ecclog_t *log, int mem, int addr, int bit) {
+  abr_ecclog_edge_t edge;
+  memset(&edge, 0, sizeof(edge));
+  edge.rec_valid = 1;
+  edge.rec_ready = 1;
+  edge.mem = mem;
+  edge.addr = addr;
+  edge.bit = bit;
+  abr_ecclog_model_edge(log, &edge);
+}
+
+/* Spare state of one test group as the run-time repair model holds it, with
+ * no defect since the bench places none in a spare */
+static void group_state(const abr_spares_t *spares, int group, abr_eccrep_group_t *state) {
+  int block, i;
+  memset(state, 0, sizeof(*state));
+  for (block = 0; block < ABR_ECCREP_BLOCKS; block++)
+    for (i = 0; i < 2; i++) {
+      const abr_spare_t *row = &spares->loc_row[4 * group + block][i];
+      const abr_spare_t *col = &spares->loc_col[4 * group + block][i];
+      state->loc_row[block][i].en = row->en;
+      state->loc_row[block][i].addr = row->addr;
+      state->loc_col[block][i].en = col->en;
+      state->loc_col[block][i].addr = col->addr;
+    }
+  if (group >= ABR_TAG_GROUPS) return;
+  for (i = 0; i < 2; i++) {
+    state->glb_row[i].en = spares->glb_row[group][i].en;
+    state->glb_row[i].addr = spares->glb_row[group][i].addr;
+    state->com_col[i].en = spares->com_col[group][i].en;
+    state->com_col[i].addr = spares->com_col[group][i].addr;
+    state->com_col[i].block = spares->com_col[group][i].block;
+  }
+}
+
+static void put_entries(FILE *out, const abr_ecclog_t *log) {
+  int i;
+  for (i = 0; i < ABR_ECCLOG_MAX_ENTRIES; i++)
+    fprintf(out, "%08x\n%08x\n", entry0(&log->entry[i]), entry1(&log->entry[i]));
+}
+
+/* One outcome that the model accepts: its new spares act on a copy of the log
+ * at the end of the repair, and the scrub-pending entry is then released */
+static int put_outcome(FILE *out, const abr_ecclog_t *log, const abr_spares_t *powerup,
+                       abr_eccrep_new_t *spare, int num, int unrep, int events) {
+  abr_ecclog_t done = *log;
+  abr_spares_t repaired = *powerup;
+  abr_ecclog_edge_t edge;
+  int i, scrub = -1, group = log->group;
+
+  abr_eccrep_sort(spare, num);
+  events |= abr_eccrep_apply(&done, spare, num, unrep);
+  for (i = 0; i < num; i++) {
+    abr_rep_t rec = {spare[i].kind, spare[i].target, spare[i].index, spare[i].block,
+                     spare[i].addr};
+    if (abr_spare_write(&repaired, &rec, 0) != 0) return 1;
+    printf("ecc: outcome with %s %d of memory %d at %d\n",
+           spare[i].kind == ABR_ECCLOG_SPARE_LOC_ROW ? "local row" : "local column",
+           spare[i].index, spare[i].target, spare[i].addr);
+  }
+  for (i = 0; i < 4; i++) {
+    abr_rep_t query = {i < 2 ? ABR_REP_LOC_ROW : ABR_REP_LOC_COL, ECC_CELL_MEM, i % 2, 0, 0};
+    fprintf(out, "%08x\n", abr_rep_pack(&query));
+    put_status(out, &repaired, &query);
+  }
+  put_entries(out, &done);
+  fprintf(out, "%08x\n%08x\n%08x\n%08x\n", count0(&done), count1(&done), ecc_status(&done),
+          (unsigned)events << 4);
+  for (i = 0; i < 4; i++) fprintf(out, "%08x\n", done.mem_spares[4 * group + i]);
+
+  for (i = ABR_ECCLOG_MAX_ENTRIES - 1; i >= 0; i--)
+    if (done.entry[i].state == ABR_ECCLOG_SCRUB) scrub = i;
+  if (scrub < 0) return 1;
+  memset(&edge, 0, sizeof(edge));
+  edge.cmd_valid = 1;
+  edge.cmd = ABR_ECCLOG_CMD_RELEASE;
+  edge.cmd_index = scrub;
+  abr_ecclog_model_edge(&done, &edge);
+  fprintf(out, "%08x\n", scrub);
+  put_entries(out, &done);
+  return 0;
+}
+
+/* ECC FILE
+ * Words 0 to 4 the cell (memory, word address, bit), the threshold and the
+ * records that reach it. 5 to 9 after every record but the last: entry 0
+ * (ECC_ENTRY0 and ECC_ENTRY1), ECC_COUNT0, ECC_COUNT1 and ECC_STATUS. 10 to
+ * 15 the same after the last record, then the ECC causes of IRQ_STATUS. 16
+ * and 17 ECC_STATUS during the repair and its mask. 18 to 20 the record sent
+ * during the repair (memory, word address, bit). 21 the fewest new spares, 22
+ * the outcomes the model accepts. Then per outcome: the four spares of the
+ * cell's memory (REP_SEL record, REP_STATUS value and mask), the eight entries
+ * after the end, ECC_COUNT0, ECC_COUNT1, ECC_STATUS, the ECC causes, ECC_MEM
+ * of the group's four memories, the scrub-pending entry and the eight entries
+ * after its ECC_CMD.RELEASE. The file is padded to the outcomes the bench has
+ * room for. */
+static int write_ecc(const char *name, const abr_spares_t *powerup) {
+  static abr_eccrep_result_t res;
+  abr_eccrep_group_t before;
+  abr_eccrep_new_t option[MAX_OPTIONS], chosen[MAX_OPTIONS];
+  abr_ecclog_t log;
+  abr_ecclog_edge_t edge;
+  int addr = 4 * ECC_CELL_ROW + ECC_CELL_COL;
+  int options = 0, outcomes = 0, events = 0, set, kind, index, i, detail;
+  FILE *out;
+
+  out = fopen(name, "w");
+  if (out == NULL) return 1;
+  abr_ecclog_model_reset(&log, ABR_ECCLOG_MAX_ENTRIES);
+  log.threshold = ECC_THRESHOLD;
+  fprintf(out, "%08x\n%08x\n%08x\n%08x\n%08x\n", ECC_CELL_MEM, addr, ECC_CELL_BIT, ECC_THRESHOLD,
+          ECC_THRESHOLD);
+
+  /* RECORDS, automatic repair off */
+  for (i = 0; i < ECC_THRESHOLD - 1; i++) {
+    ecc_record(&log, ECC_CELL_MEM, addr, ECC_CELL_BIT);
+    events |= log.events;
+  }
+  fprintf(out, "%08x\n%08x\n%08x\n%08x\n%08x\n", entry0(&log.entry[0]), entry1(&log.entry[0]),
+          count0(&log), count1(&log), ecc_status(&log));
+  ecc_record(&log, ECC_CELL_MEM, addr, ECC_CELL_BIT);
+  events |= log.events;
+  if (log.entry[0].state != ABR_ECCLOG_CONFIRMED) return 1;
+  fprintf(out, "%08x\n%08x\n%08x\n%08x\n%08x\n%08x\n", entry0(&log.entry[0]),
+          entry1(&log.entry[0]), count0(&log), count1(&log), ecc_status(&log),
+          (unsigned)events << 4);
+
+  /* START
+   * Automatic repair on, then a record of the group under repair */
+  log.auto_en = 1;
+  if (!abr_ecclog_model_due(&log, 1)) return 1;
+  memset(&edge, 0, sizeof(edge));
+  edge.start = 1;
+  abr_ecclog_model_edge(&log, &edge);
+  events |= log.events;
+  ecc_record(&log, ECC_BUSY_MEM, ECC_BUSY_ADDR, ECC_BUSY_BIT);
+  events |= log.events;
+  if (log.rec_outcome != ABR_ECCLOG_REC_IN_REPAIR) return 1;
+  fprintf(out, "%08x\n%08x\n", ecc_status(&log), ~(unsigned)(0x7 << 4) & 0xFFFu);
+  fprintf(out, "%08x\n%08x\n%08x\n", ECC_BUSY_MEM, ECC_BUSY_ADDR, ECC_BUSY_BIT);
+
+  /* ANALYSIS
+   * Every set of the memory's free local spares on the lines of the repair's
+   * locations, with the fewest spares, that the model's check accepts */
+  abr_eccrep_fails_from_log(&log, log.group, &res);
+  group_state(powerup, log.group, &before);
+  abr_eccrep_solve(&before, &res);
+  if (res.unrep != 0 || res.min_spares < 1) return 1;
+  for (kind = ABR_ECCLOG_SPARE_LOC_ROW; kind <= ABR_ECCLOG_SPARE_LOC_COL; kind++)
+    for (index = 0; index < 2; index++)
+      for (i = 0; i < res.fails; i++) {
+        abr_eccrep_new_t *n;
+        if (res.fail[i].block != (ECC_CELL_MEM & 3)) continue;
+        if (kind == ABR_ECCLOG_SPARE_LOC_COL && res.fail[i].word) continue;
+        if (options == MAX_OPTIONS) return 1;
+        n = &option[options++];
+        n->kind = kind;
+        n->target = ECC_CELL_MEM;
+        n->index = index;
+        n->block = 0;
+        n->addr = kind == ABR_ECCLOG_SPARE_LOC_ROW ? res.fail[i].row : res.fail[i].bit;
+      }
+  fprintf(out, "%08x\n", res.min_spares);
+  for (set = 1; set < (1 << options); set++) {
+    int num = 0;
+    for (i = 0; i < options; i++)
+      if ((set >> i) & 1) chosen[num++] = option[i];
+    if (num != res.min_spares) continue;
+    if (abr_eccrep_model_check(&before, &res, chosen, num, &detail) != ABR_ECCREP_OK) continue;
+    outcomes++;
+  }
+  if (outcomes == 0 || outcomes > MAX_OUTCOMES) return 1;
+  fprintf(out, "%08x\n", outcomes);
+  for (set = 1; set < (1 << options); set++) {
+    int num = 0;
+    for (i = 0; i < options; i++)
+      if ((set >> i) & 1) chosen[num++] = option[i];
+    if (num != res.min_spares) continue;
+    if (abr_eccrep_model_check(&before, &res, chosen, num, &detail) != ABR_ECCREP_OK) continue;
+    if (put_outcome(out, &log, powerup, chosen, num, res.unrep, events) != 0) return 1;
+  }
+  for (i = outcomes * OUTCOME_WORDS; i < MAX_OUTCOMES * OUTCOME_WORDS; i++) fprintf(out, "0\n");
+  fclose(out);
+  printf("ecc: cell of memory %d word %d bit %d, %d records, %d spare, %d outcomes\n", ECC_CELL_MEM,
+         addr, ECC_CELL_BIT, ECC_THRESHOLD, res.min_spares, outcomes);
+  return 0;
+}
+
 int main(int argc, char **argv) {
   uint32_t store[ABR_FUSE_WORDS];
   abr_fuse_walk_t walk;
-  abr_spares_t spares;
+  abr_spares_t spares, second;
   FILE *out;
   int pos, len, i;
 
   if (COUNT(queries) > MAX_QUERIES) return 1;
   if (COUNT(queries) + COUNT(fault_queries) > MAX_QUERIES) return 1;
-  if (argc != 4) {
-    fprintf(stderr, "usage: %s FUSE_HEX EXPECT_HEX REPAIR_HEX\n", argv[0]);
+  if (argc != 5) {
+    fprintf(stderr, "usage: %s FUSE_HEX EXPECT_HEX REPAIR_HEX ECC_HEX\n", argv[0]);
     return 2;
   }
 
@@ -227,5 +463,6 @@ int main(int argc, char **argv) {
   fclose(out);
   printf("fuse image: %d insertions, %d records, append %d\n", walk.num_ins, walk.num_recs,
          walk.append);
-  return write_repair(argv[3], store, walk.append, &spares);
+  if (write_repair(argv[3], store, walk.append, &spares, &second) != 0) return 1;
+  return write_ecc(argv[4], &second);
 }

@@ -5,6 +5,7 @@ module abr_gate_tb #(
     parameter FuseHex   = "fuse.hex",
     parameter ExpectHex = "expect.hex",
     parameter RepairHex = "repair.hex",
+    parameter EccHex    = "ecc.hex",
     parameter MaxCycles = 200000
 );
   timeunit 1ns; timeprecision 1ps;
@@ -78,6 +79,46 @@ module abr_gate_tb #(
   localparam int FaultBit = 50;
   localparam int ProbeBit = 51;
 
+  // RUN-TIME REPAIR
+  // The home node's ECC corrects a stuck-at-1 cell of tracker 40 and reports
+  // it. The other row's word moves only when a column takes the cell.
+  localparam int CellMem = 40;
+  localparam int CellRow = 37;
+  localparam int CellCol = 3;
+  localparam int CellBit = 61;
+  localparam int CellProbeBit = 62;
+  localparam int OtherRow = 12;
+  localparam int CellGroupBase = CellMem / 4 * 4;
+  localparam int RepairStartLimit = 200;  // cycles from AUTO to the quiesce request
+  localparam int RepairTimeout = 20000;
+
+  // ECC FILE
+  // Word offsets in the file that the C model writes for the run-time repair
+  localparam int EccCell = 0;
+  localparam int EccThreshold = 3;
+  localparam int EccRecords = 4;
+  localparam int EccCounting = 5;
+  localparam int EccConfirmed = 10;
+  localparam int EccCauses = 15;
+  localparam int EccBusyStatus = 16;
+  localparam int EccBusyRecord = 18;
+  localparam int EccMinSpares = 21;
+  localparam int EccNumOutcomes = 22;
+  localparam int EccOutcomes = 23;
+  localparam int MaxOutcomes = 4;
+  localparam int OutcomeWords = 53;
+  localparam int EccWords = EccOutcomes + OutcomeWords * MaxOutcomes;
+
+  // Word offsets inside one outcome
+  localparam int OutQueries = 0;
+  localparam int OutEntries = 12;
+  localparam int OutCounts = 28;  // ECC_COUNT0, ECC_COUNT1, ECC_STATUS, causes
+  localparam int OutMemSpares = 32;
+  localparam int OutScrub = 36;
+  localparam int OutReleased = 37;
+  localparam int NumEntries = 8;
+  localparam logic [31:0] IrqAll = 32'h1FF;
+
   // PORTS
   // No port or bench variable that reaches the design has an initial value.
   logic                         clk_i;
@@ -109,6 +150,12 @@ module abr_gate_tb #(
   wire                          ready_o;
   wire                          repair_loaded_o;
   wire                          irq_o;
+  logic                         ecc_valid_i;
+  wire                          ecc_ready_o;
+  logic [                  5:0] ecc_mem_i;
+  logic [                 10:0] ecc_addr_i;
+  logic [                  7:0] ecc_bit_i;
+  logic                         ecc_uncorr_i;
   logic [           NumTag-1:0] tag_en_i;
   logic [           NumTag-1:0] tag_we_i;
   logic [  NumTag*TagAddrW-1:0] tag_addr_i;
@@ -155,12 +202,12 @@ module abr_gate_tb #(
       .ready_o         (ready_o),
       .repair_loaded_o (repair_loaded_o),
       .irq_o           (irq_o),
-      .ecc_valid_i     (1'b0),
-      .ecc_ready_o     (),
-      .ecc_mem_i       ('0),
-      .ecc_addr_i      ('0),
-      .ecc_bit_i       ('0),
-      .ecc_uncorr_i    (1'b0),
+      .ecc_valid_i     (ecc_valid_i),
+      .ecc_ready_o     (ecc_ready_o),
+      .ecc_mem_i       (ecc_mem_i),
+      .ecc_addr_i      (ecc_addr_i),
+      .ecc_bit_i       (ecc_bit_i),
+      .ecc_uncorr_i    (ecc_uncorr_i),
       .tag_en_i        (tag_en_i),
       .tag_we_i        (tag_we_i),
       .tag_addr_i      (tag_addr_i),
@@ -180,6 +227,7 @@ module abr_gate_tb #(
 
   // C MODEL EXPECTATIONS
   logic [31:0] repair_words[RepWords];
+  logic [31:0] ecc_words   [EccWords];
 
   // CHECK TALLY
   int          passed;
@@ -282,13 +330,22 @@ module abr_gate_tb #(
   // UNKNOWN OUTPUT MONITOR
   // From the reset release on, every control output is known at every
   // falling edge of the core clock, the TAP outputs included.
-  localparam int NumCtrl = 11;
+  localparam int NumCtrl = 12;
   string ctrl_name      [NumCtrl];
   int    ctrl_unknown   [NumCtrl];
   int    ctrl_first     [NumCtrl];
   bit    monitor_on;
   int    ready_mismatch;
   int    tdo_mismatch;
+
+  // Run-time repair window: quiesce requests, their cycles, and samples with
+  // ecc_ready_o low or any control output unknown
+  bit    repair_window;
+  logic  qreq_last;
+  int    qreq_rises;
+  int    qreq_cycles;
+  int    ecc_stalls;
+  int    window_unknown;
 
   initial begin
     ctrl_name[0]  = "pready_o";
@@ -302,6 +359,7 @@ module abr_gate_tb #(
     ctrl_name[8]  = "irq_o";
     ctrl_name[9]  = "tdo_en_o";
     ctrl_name[10] = "tdo_o";
+    ctrl_name[11] = "ecc_ready_o";
   end
 
   function automatic bit unknown_ctrl(input int index);
@@ -316,7 +374,8 @@ module abr_gate_tb #(
       7: return $isunknown(repair_loaded_o);
       8: return $isunknown(irq_o);
       9: return $isunknown(tdo_en_o);
-      default: return $isunknown(tdo_o);
+      10: return $isunknown(tdo_o);
+      default: return $isunknown(ecc_ready_o);
     endcase
   endfunction
 
@@ -332,6 +391,13 @@ module abr_gate_tb #(
       if (ready_o !== repair_loaded_o) ready_mismatch++;
       if (tdo_en_o === 1'b0 && tdo_o !== 1'b0) tdo_mismatch++;
     end
+    if (repair_window) begin
+      for (int i = 0; i < NumCtrl; i++) if (unknown_ctrl(i)) window_unknown++;
+      if (ecc_ready_o !== 1'b1) ecc_stalls++;
+      if (quiesce_req_o === 1'b1 && qreq_last !== 1'b1) qreq_rises++;
+      if (quiesce_req_o === 1'b1) qreq_cycles++;
+    end
+    qreq_last = quiesce_req_o;
   end
 
   // RAM HOOKS
@@ -466,16 +532,18 @@ module abr_gate_tb #(
     check({name, " irq_o falls on the clear"}, irq_o === 1'b0, $sformatf("irq_o %b", irq_o));
   endtask
 
-  // Spares of the repair file against one of its spare states, the fault
-  // memory's alone or every one
-  task automatic check_queries(input string name, input int state, input bit fault_only);
+  // Spares of the repair file against one of its spare states: one target's
+  // alone, or every one but a target's (-1 names none)
+  task automatic check_queries(input string name, input int state, input int only_target,
+                               input int skip_target);
     for (int q = 0; q < repair_words[RepNumQueries]; q++) begin
       logic [31:0] status, value, mask;
       logic [19:0] rec;
       rec   = repair_words[RepQueries+RepQueryWords*q][19:0];
       value = repair_words[RepQueries+RepQueryWords*q+1+2*state];
       mask  = repair_words[RepQueries+RepQueryWords*q+2+2*state];
-      if (fault_only && rec[17:12] != FaultMem) continue;
+      if (only_target >= 0 && int'(rec[17:12]) != only_target) continue;
+      if (int'(rec[17:12]) == skip_target) continue;
       query(rec, status);
       check($sformatf("REP_SEL query 0x%05h %s", rec, name), (status & mask) === (value & mask),
             $sformatf("REP_STATUS 0x%08h, expected 0x%08h under mask 0x%08h", status, value, mask));
@@ -715,21 +783,87 @@ module abr_gate_tb #(
     data = trk_rdata_o[(mem-FirstTrk)*TrkBits+:TrkBits];
   endtask
 
+  // ECC LOG PORT
+  // The fields are unknown whenever no record is offered
+  task automatic ecc_idle;
+    ecc_valid_i  = 1'b0;
+    ecc_mem_i    = 'x;
+    ecc_addr_i   = 'x;
+    ecc_bit_i    = 'x;
+    ecc_uncorr_i = 'x;
+  endtask
+
+  // Corrected records for one cell, one a cycle, each taken at the edge that
+  // ends its cycle
+  task automatic ecc_send(input string name, input int mem, input int addr, input int bit_pos,
+                          input int count);
+    int stalls;
+    stalls = 0;
+    for (int i = 0; i < count; i++) begin
+      @(posedge clk_i);
+      #0.5;
+      ecc_valid_i  = 1'b1;
+      ecc_mem_i    = 6'(mem);
+      ecc_addr_i   = 11'(addr);
+      ecc_bit_i    = 8'(bit_pos);
+      ecc_uncorr_i = 1'b0;
+      #1.8;
+      if (ecc_ready_o !== 1'b1) stalls++;
+    end
+    @(posedge clk_i);
+    #0.5;
+    ecc_idle();
+    check({name, " taken with ecc_ready_o high"}, stalls == 0, $sformatf(
+          "ecc_ready_o not high at %0d of %0d records", stalls, count));
+  endtask
+
+  task automatic expect_entry(input string name, input int index, input logic [31:0] word0,
+                              input logic [31:0] word1);
+    logic [31:0] seen0, seen1;
+    apb_write(`ABR_ECC_SEL_OFFSET, index, 1'b0);
+    apb_read(`ABR_ECC_ENTRY0_OFFSET, seen0);
+    apb_read(`ABR_ECC_ENTRY1_OFFSET, seen1);
+    check($sformatf("%s ECC entry %0d", name, index), seen0 === word0 && seen1 === word1, $sformatf(
+          "ECC_ENTRY0 0x%08h ECC_ENTRY1 0x%08h, expected 0x%08h 0x%08h", seen0, seen1, word0, word1
+          ));
+  endtask
+
+  task automatic expect_ecc_counts(input string name, input logic [31:0] count0,
+                                   input logic [31:0] count1, input logic [31:0] status);
+    expect_reg({name, " ECC_COUNT0"}, `ABR_ECC_COUNT0_OFFSET, count0, '1);
+    expect_reg({name, " ECC_COUNT1"}, `ABR_ECC_COUNT1_OFFSET, count1, '1);
+    expect_reg({name, " ECC_STATUS"}, `ABR_ECC_STATUS_OFFSET, status, '1);
+  endtask
+
+  // The words of the cell's row and one word of another row, as written
+  function automatic logic [TrkBits-1:0] cell_word(input int col);
+    logic [TrkBits-1:0] value;
+    value = TrkBits'(pattern(CellMem, 10 + col));
+    if (col == CellCol) value[CellBit] = 1'b0;
+    return value;
+  endfunction
+
+  function automatic logic [TrkBits-1:0] other_word();
+    return TrkBits'(pattern(CellMem, 20));
+  endfunction
+
   // FAULT PLACEMENT
-  // The macro cell of one logical bit is found through the functional port:
-  // the word is written with the bit alone set, then with its neighbour alone
-  // set, and the one macro bit that follows the first write only is the cell.
-  task automatic find_cell(output bit found);
-    int addr, count;
-    addr = FaultRow * 4 + FaultCol;
-    trk_access(FaultMem, 1'b1, addr, '0);
+  // The macro cell of one logical bit of a tracker is found through the
+  // functional port: the word is written with the bit alone set, then with
+  // another bit alone set, and the one macro bit that follows the first write
+  // only is the cell.
+  task automatic find_cell(input int mem, input int addr, input int bit_pos, input int probe_bit,
+                           output bit found, output int ram, output int ram_addr,
+                           output int ram_bit);
+    int count;
+    trk_access(mem, 1'b1, addr, '0);
     hit_count[0] = 0;
     hit_count[1] = 0;
     probe_on     = 1'b1;
     probe_phase  = 0;
-    trk_access(FaultMem, 1'b1, addr, TrkBits'(1) << FaultBit);
+    trk_access(mem, 1'b1, addr, TrkBits'(1) << bit_pos);
     probe_phase = 1;
-    trk_access(FaultMem, 1'b1, addr, TrkBits'(1) << ProbeBit);
+    trk_access(mem, 1'b1, addr, TrkBits'(1) << probe_bit);
     @(posedge clk_i);
     probe_on = 1'b0;
     count    = 0;
@@ -743,9 +877,9 @@ module abr_gate_tb #(
                 hit_data[1][g][b] === 1'b1)
             also = 1'b1;
           if (!also) begin
-            fault_ram  = hit_ram[0][h];
-            fault_addr = hit_addr[0][h];
-            fault_bit  = b;
+            ram      = hit_ram[0][h];
+            ram_addr = hit_addr[0][h];
+            ram_bit  = b;
             count++;
           end
         end
@@ -753,7 +887,7 @@ module abr_gate_tb #(
     end
     $display(
         "gate: logical bit %0d of memory %0d word %0d is macro %0d word %0d bit %0d (%0d candidates, %0d macro writes)",
-        FaultBit, FaultMem, addr, fault_ram, fault_addr, fault_bit, count, hit_count[0]);
+        bit_pos, mem, addr, ram, ram_addr, ram_bit, count, hit_count[0]);
     found = count == 1;
   endtask
 
@@ -780,10 +914,12 @@ module abr_gate_tb #(
     fault_on       = 1'b0;
     ready_mismatch = 0;
     tdo_mismatch   = 0;
+    repair_window  = 1'b0;
     for (int i = 0; i < NumCtrl; i++) ctrl_unknown[i] = 0;
     $readmemh(FuseHex, fuse_mem);
     $readmemh(ExpectHex, expect_words);
     $readmemh(RepairHex, repair_words);
+    $readmemh(EccHex, ecc_words);
     check("repair file names the bench's fault",
           repair_words[RepFault] == FaultMem && repair_words[RepFault+1] == FaultRow &&
               repair_words[RepFault+2] == FaultBit && repair_words[RepNumQueries] <= MaxQueries,
@@ -793,6 +929,17 @@ module abr_gate_tb #(
           repair_words[RepFault+1],
           repair_words[RepFault+2],
           repair_words[RepNumQueries]
+          ));
+    check("ECC file names the bench's cell",
+          ecc_words[EccCell] == CellMem && ecc_words[EccCell+1] == CellRow * 4 + CellCol &&
+              ecc_words[EccCell+2] == CellBit && ecc_words[EccNumOutcomes] >= 1 &&
+              ecc_words[EccNumOutcomes] <= MaxOutcomes,
+          $sformatf(
+          "memory %0d word %0d bit %0d, %0d outcomes",
+          ecc_words[EccCell],
+          ecc_words[EccCell+1],
+          ecc_words[EccCell+2],
+          ecc_words[EccNumOutcomes]
           ));
 
     // RESET FROM UNKNOWN STATE
@@ -805,6 +952,7 @@ module abr_gate_tb #(
     penable_i        = 1'b0;
     selftest_strap_i = 1'b0;
     func_idle();
+    ecc_idle();
     repeat (20) @(posedge clk_i);
     @(negedge clk_i);
     note($sformatf("%0d fakeram7 instances", NumRams));
@@ -824,6 +972,8 @@ module abr_gate_tb #(
           "a functional read-data port is not zero");
     check("repair_loaded_o and ready_o low in reset", repair_loaded_o === 1'b0 && ready_o === 1'b0,
           $sformatf("repair_loaded_o %b ready_o %b", repair_loaded_o, ready_o));
+    check("ecc_ready_o low in reset", ecc_ready_o === 1'b0, $sformatf("ecc_ready_o %b", ecc_ready_o
+          ));
 
     // RELEASE
     @(posedge clk_i);
@@ -862,7 +1012,7 @@ module abr_gate_tb #(
     expect_reg("ID", `ABR_ID_OFFSET, `ABR_ID_RESET, '1);
     expect_reg("FEATURE", `ABR_FEATURE_OFFSET,
                `ABR_FEATURE_RESET | 2 | `ABR_FEATURE_SELFTEST_MASK | `ABR_FEATURE_FUSE_PROG_MASK |
-                   `ABR_FEATURE_DUMP_MASK,
+                   `ABR_FEATURE_DUMP_MASK | `ABR_FEATURE_ECC_MASK,
                '1);
     expect_reg("STATUS loaded and ready", `ABR_STATUS_OFFSET,
                `ABR_STATUS_LOADED_MASK | `ABR_STATUS_READY_MASK, '1);
@@ -942,7 +1092,8 @@ module abr_gate_tb #(
     begin
       bit                 found;
       logic [TrkBits-1:0] seen;
-      find_cell(found);
+      find_cell(FaultMem, FaultRow * 4 + FaultCol, FaultBit, ProbeBit, found, fault_ram, fault_addr,
+                fault_bit);
       check("macro cell of the fault bit found", found, "no single macro bit follows the bit");
       if (found) begin
         fault_on = 1'b1;
@@ -1020,7 +1171,7 @@ module abr_gate_tb #(
     end
 
     // The fault memory's spares as the model allocates them
-    check_queries("after the repair", AfterRepair, 1'b1);
+    check_queries("after the repair", AfterRepair, FaultMem, -1);
 
     // RETEST
     begin
@@ -1145,7 +1296,7 @@ module abr_gate_tb #(
       end
       check("fuse store after programming", bad == 0, $sformatf(
             "%0d words differ, first %s", bad, first));
-      check_queries("after programming", AfterProgram, 1'b1);
+      check_queries("after programming", AfterProgram, FaultMem, -1);
     end
 
     // SECOND POWER-UP
@@ -1155,9 +1306,9 @@ module abr_gate_tb #(
     #0.5;
     rst_ni = 1'b0;
     repeat (ResetCycles) @(negedge clk_i);
-    check("repair_loaded_o and ready_o low in the second reset",
-          repair_loaded_o === 1'b0 && ready_o === 1'b0, $sformatf(
-          "repair_loaded_o %b ready_o %b", repair_loaded_o, ready_o));
+    check("repair_loaded_o, ready_o and ecc_ready_o low in the second reset",
+          repair_loaded_o === 1'b0 && ready_o === 1'b0 && ecc_ready_o === 1'b0, $sformatf(
+          "repair_loaded_o %b ready_o %b ecc_ready_o %b", repair_loaded_o, ready_o, ecc_ready_o));
     @(posedge clk_i);
     #0.7;
     rst_ni        = 1'b1;
@@ -1170,7 +1321,7 @@ module abr_gate_tb #(
                repair_words[RepWalkStatus], '1);
     apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT), 1'b0);
     repeat (4) @(negedge clk_i);
-    check_queries("after the second power-up", AfterPowerup, 1'b0);
+    check_queries("after the second power-up", AfterPowerup, -1, -1);
     begin
       logic [TrkBits-1:0] seen;
       trk_access(FaultMem, 1'b1, FaultRow * 4 + FaultCol, '0);
@@ -1185,6 +1336,242 @@ module abr_gate_tb #(
     expect_reg("March C- after the second power-up DONE1", `ABR_DONE1_OFFSET, FaultEn1, '1);
     expect_reg("March C- after the second power-up FAIL1", `ABR_FAIL1_OFFSET, 0, '1);
     expect_state("March C- after the second power-up", FaultMem, StatePass);
+
+    // RUN-TIME REPAIR FROM THE ECC LOG
+    // The home node takes the memories back. Its ECC corrects a stuck-at-1
+    // cell of tracker 40 and reports it until the threshold confirms the cell,
+    // and automatic repair then takes test group 10 under quiesce.
+    begin
+      logic [TrkBits-1:0] seen, want;
+      logic [31:0] status, causes, threshold, value, mask, done_before, fail_before, status_before;
+      logic [31:0] mem_before  [4];
+      logic [31:0] spare_status[4];
+      logic [19:0] rec;
+      logic        err;
+      bit          found;
+      int ram, ram_addr, ram_bit, addr, location, outcome, base, bad;
+      string first;
+      addr      = CellRow * 4 + CellCol;
+      threshold = ecc_words[EccThreshold];
+      apb_write(`ABR_CTRL_OFFSET, 1 << `ABR_CTRL_PASSES_SHIFT, 1'b0);
+      poll_clear(`ABR_STATUS_OFFSET, `ABR_STATUS_QACK_MASK, 16, status);
+      check("STATUS.QACK falls after the quiesce", (status & `ABR_STATUS_QACK_MASK) === 0,
+            $sformatf("STATUS 0x%08h", status));
+      expect_reg("ECC_CTRL after the second power-up", `ABR_ECC_CTRL_OFFSET, `ABR_ECC_CTRL_RESET,
+                 '1);
+      expect_ecc_counts("ECC log after the second power-up", 0, 0, 0);
+
+      // Stuck cell under known words
+      find_cell(CellMem, addr, CellBit, CellProbeBit, found, ram, ram_addr, ram_bit);
+      check("macro cell of the reported bit found", found, "no single macro bit follows the bit");
+      for (int col = 0; col < 4; col++)
+      trk_access(CellMem, 1'b1, CellRow * 4 + col, cell_word(col));
+      trk_access(CellMem, 1'b1, OtherRow * 4 + 1, other_word());
+      if (found) begin
+        fault_ram  = ram;
+        fault_addr = ram_addr;
+        fault_bit  = ram_bit;
+      end
+      @(posedge clk_i);
+      want          = cell_word(CellCol);
+      want[CellBit] = 1'b1;
+      trk_read(CellMem, addr, seen);
+      check("stuck cell of tracker 40 seen at the functional port", seen === want, $sformatf(
+            "read %h, expected %h", seen, want));
+
+      // Records below the threshold, then the one that confirms
+      apb_write(`ABR_IRQ_STATUS_OFFSET, IrqAll, 1'b0);
+      apb_write(`ABR_IRQ_ENABLE_OFFSET, 0, 1'b0);
+      apb_write(`ABR_ECC_CTRL_OFFSET,
+                `ABR_ECC_CTRL_LOG_EN_MASK | (threshold << `ABR_ECC_CTRL_THRESHOLD_SHIFT), 1'b0);
+      ecc_send("records below the threshold", CellMem, addr, CellBit, ecc_words[EccRecords] - 1);
+      repeat (4) @(negedge clk_i);
+      expect_entry("below the threshold", 0, ecc_words[EccCounting], ecc_words[EccCounting+1]);
+      expect_ecc_counts("below the threshold", ecc_words[EccCounting+2], ecc_words[EccCounting+3],
+                        ecc_words[EccCounting+4]);
+      ecc_send("confirming record", CellMem, addr, CellBit, 1);
+      repeat (4) @(negedge clk_i);
+      expect_entry("confirmed", 0, ecc_words[EccConfirmed], ecc_words[EccConfirmed+1]);
+      expect_ecc_counts("confirmed", ecc_words[EccConfirmed+2], ecc_words[EccConfirmed+3],
+                        ecc_words[EccConfirmed+4]);
+      expect_reg("IRQ_STATUS after the confirmation", `ABR_IRQ_STATUS_OFFSET, ecc_words[EccCauses],
+                 IrqAll);
+      check("no quiesce request with automatic repair off", quiesce_req_o === 1'b0, $sformatf(
+            "quiesce_req_o %b", quiesce_req_o));
+
+      // A run-time repair keeps every run result
+      for (int m = 0; m < 4; m++) mem_status(CellGroupBase + m, mem_before[m]);
+      apb_read(`ABR_DONE1_OFFSET, done_before);
+      apb_read(`ABR_FAIL1_OFFSET, fail_before);
+      apb_read(`ABR_STATUS_OFFSET, status_before);
+
+      // AUTOMATIC REPAIR
+      apb_write(`ABR_IRQ_ENABLE_OFFSET,
+                `ABR_IRQ_STATUS_ECC_DONE_MASK | `ABR_IRQ_STATUS_ECC_UNREP_MASK |
+                    `ABR_IRQ_STATUS_ECC_ABANDONED_MASK,
+                1'b0);
+      @(negedge clk_i);
+      check("irq_o low before the run-time repair", irq_o === 1'b0, $sformatf("irq_o %b", irq_o));
+      qreq_rises     = 0;
+      qreq_cycles    = 0;
+      ecc_stalls     = 0;
+      window_unknown = 0;
+      repair_window  = 1'b1;
+      apb_write(`ABR_ECC_CTRL_OFFSET,
+                `ABR_ECC_CTRL_LOG_EN_MASK | `ABR_ECC_CTRL_AUTO_MASK |
+                    (threshold << `ABR_ECC_CTRL_THRESHOLD_SHIFT),
+                1'b0);
+      start_cycle = cycle;
+      while (quiesce_req_o !== 1'b1 && cycle - start_cycle < RepairStartLimit) @(negedge clk_i);
+      check("quiesce_req_o rises for the run-time repair", quiesce_req_o === 1'b1, $sformatf(
+            "low %0d cycles after ECC_CTRL.AUTO was set", cycle - start_cycle));
+      note($sformatf(
+           "quiesce_req_o rose %0d cycles after ECC_CTRL.AUTO was set", cycle - start_cycle));
+
+      // During the repair
+      ecc_send("record of the group under repair", ecc_words[EccBusyRecord],
+               ecc_words[EccBusyRecord+1], ecc_words[EccBusyRecord+2], 1);
+      expect_reg("STATUS busy and not open during the run-time repair", `ABR_STATUS_OFFSET,
+                 `ABR_STATUS_BUSY_MASK | `ABR_STATUS_QREQ_MASK,
+                 `ABR_STATUS_BUSY_MASK | `ABR_STATUS_QREQ_MASK | `ABR_STATUS_OPEN_MASK);
+      apb_read(`ABR_ECC_STATUS_OFFSET, status);
+      value = ecc_words[EccBusyStatus];
+      mask  = ecc_words[EccBusyStatus+1];
+      check("ECC_STATUS during the run-time repair",
+            (status & mask) === (value & mask) && status[`ABR_ECC_STATUS_STEP_SHIFT+:3] >= 3'd2 &&
+                status[`ABR_ECC_STATUS_STEP_SHIFT+:3] <= 3'd5,
+            $sformatf(
+            "0x%08h, expected 0x%08h under mask 0x%08h and STEP 2 to 5", status, value, mask));
+      apb(1'b1, `ABR_CMD_OFFSET, `ABR_CMD_START_MASK, 1'b0, status, err);
+      check("CMD.START refused during the run-time repair", err === 1'b1, $sformatf(
+            "pslverr_o %b", err));
+
+      // End
+      while (irq_o !== 1'b1 && cycle - start_cycle < RepairTimeout) @(negedge clk_i);
+      check("run-time repair ends with the interrupt", irq_o === 1'b1, $sformatf(
+            "no interrupt %0d cycles after ECC_CTRL.AUTO was set", RepairTimeout));
+      check("quiesce_req_o low at the end of the run-time repair", quiesce_req_o === 1'b0,
+            $sformatf("quiesce_req_o %b", quiesce_req_o));
+      note($sformatf(
+           "run-time repair took %0d cycles from ECC_CTRL.AUTO to the interrupt, quiesce_req_o high for %0d",
+           cycle - start_cycle,
+           qreq_cycles
+           ));
+      repeat (4) @(negedge clk_i);
+      repair_window = 1'b0;
+      check("one quiesce request for the run-time repair", qreq_rises == 1, $sformatf(
+            "%0d rising edges", qreq_rises));
+      check("ecc_ready_o high through the run-time repair", ecc_stalls == 0, $sformatf(
+            "low or unknown at %0d falling edges", ecc_stalls));
+      check("control outputs known through the run-time repair", window_unknown == 0, $sformatf(
+            "%0d unknown samples", window_unknown));
+      apb_read(`ABR_IRQ_STATUS_OFFSET, causes);
+      apb_write(`ABR_IRQ_STATUS_OFFSET, IrqAll, 1'b0);
+      @(negedge clk_i);
+      check("irq_o falls on the clear of the ECC causes", irq_o === 1'b0, $sformatf(
+            "irq_o %b", irq_o));
+
+      // New spare against the outcomes that the model accepts
+      poll_clear(`ABR_STATUS_OFFSET, `ABR_STATUS_QACK_MASK, 16, status);
+      apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT), 1'b0);
+      repeat (4) @(negedge clk_i);
+      for (int q = 0; q < 4; q++) begin
+        value = ecc_words[EccOutcomes+OutQueries+3*q];
+        rec   = value[19:0];
+        query(rec, spare_status[q]);
+      end
+      outcome = -1;
+      for (int o = 0; o < ecc_words[EccNumOutcomes]; o++) begin
+        bit match;
+        match = 1'b1;
+        base  = EccOutcomes + OutcomeWords * o;
+        for (int q = 0; q < 4; q++) begin
+          value = ecc_words[base+OutQueries+3*q+1];
+          mask  = ecc_words[base+OutQueries+3*q+2];
+          if ((spare_status[q] & mask) !== (value & mask)) match = 1'b0;
+        end
+        if (match && outcome < 0) outcome = o;
+      end
+      check("new spare of tracker 40 is one that the model accepts", outcome >= 0, $sformatf(
+            "REP_STATUS of local rows 0 and 1 and local columns 0 and 1: 0x%08h 0x%08h 0x%08h 0x%08h",
+            spare_status[0],
+            spare_status[1],
+            spare_status[2],
+            spare_status[3]
+            ));
+      for (int q = 0; q < 4; q++) begin
+        status = spare_status[q];
+        if ((status & (`ABR_REP_STATUS_EN_MASK | `ABR_REP_STATUS_FUSED_MASK)) ===
+            `ABR_REP_STATUS_EN_MASK)
+          note($sformatf(
+               "memory %0d %s spare %0d serves %0d, not fused",
+               CellMem,
+               q < 2 ? "row" : "column",
+               q % 2,
+               status[`ABR_REP_STATUS_ADDR_SHIFT+:9]
+               ));
+      end
+      note($sformatf(
+           "the model takes %0d new spare in each of %0d outcomes",
+           ecc_words[EccMinSpares],
+           ecc_words[EccNumOutcomes]
+           ));
+      if (outcome < 0) outcome = 0;
+      base = EccOutcomes + OutcomeWords * outcome;
+      check_queries("after the run-time repair", AfterPowerup, -1, CellMem);
+      apb_write(`ABR_CTRL_OFFSET, 1 << `ABR_CTRL_PASSES_SHIFT, 1'b0);
+
+      // Log, counts and causes of that outcome
+      for (int i = 0; i < NumEntries; i++)
+      expect_entry("after the run-time repair", i, ecc_words[base+OutEntries+2*i],
+                   ecc_words[base+OutEntries+2*i+1]);
+      expect_ecc_counts("after the run-time repair", ecc_words[base+OutCounts],
+                        ecc_words[base+OutCounts+1], ecc_words[base+OutCounts+2]);
+      check("IRQ_STATUS after the run-time repair",
+            (causes & IrqAll) === ecc_words[base+OutCounts+3], $sformatf(
+            "0x%08h, expected 0x%08h", causes, ecc_words[base+OutCounts+3]));
+      for (int m = 0; m < 4; m++) begin
+        apb_write(`ABR_MEM_SEL_OFFSET, CellGroupBase + m, 1'b0);
+        expect_reg($sformatf("ECC_MEM of memory %0d", CellGroupBase + m), `ABR_ECC_MEM_OFFSET,
+                   ecc_words[base+OutMemSpares+m], '1);
+        apb_read(`ABR_MEM_STATUS_OFFSET, status);
+        check($sformatf("MEM_STATUS of memory %0d kept", CellGroupBase + m),
+              status === mem_before[m], $sformatf("0x%08h, 0x%08h before", status, mem_before[m]));
+      end
+      expect_reg("DONE1 kept", `ABR_DONE1_OFFSET, done_before, '1);
+      expect_reg("FAIL1 kept", `ABR_FAIL1_OFFSET, fail_before, '1);
+      expect_reg("STATUS.STOPPED kept", `ABR_STATUS_OFFSET, status_before,
+                 `ABR_STATUS_STOPPED_MASK);
+
+      // Words after the migration, the stuck bit copied as it was read
+      bad   = 0;
+      first = "";
+      for (int word = 0; word < 5; word++) begin
+        location = word < 4 ? CellRow * 4 + word : OtherRow * 4 + 1;
+        want     = word < 4 ? cell_word(word) : other_word();
+        if (word == CellCol) want[CellBit] = 1'b1;
+        trk_read(CellMem, location, seen);
+        if (seen !== want) begin
+          if (bad == 0) first = $sformatf("word %0d reads %h, expected %h", location, seen, want);
+          bad++;
+        end
+      end
+      check("tracker 40 words kept through the run-time repair", bad == 0, $sformatf(
+            "%0d words differ, first %s", bad, first));
+
+      // Scrub and release
+      trk_access(CellMem, 1'b1, addr, cell_word(CellCol));
+      trk_read(CellMem, addr, seen);
+      check("reported cell served by the new spare after the scrub", seen === cell_word(CellCol),
+            $sformatf("read %h, expected %h", seen, cell_word(CellCol)));
+      value = ecc_words[base+OutScrub];
+      apb_write(`ABR_ECC_CMD_OFFSET,
+                `ABR_ECC_CMD_RELEASE_MASK | (value << `ABR_ECC_CMD_INDEX_SHIFT), 1'b0);
+      repeat (2) @(negedge clk_i);
+      for (int i = 0; i < NumEntries; i++)
+      expect_entry("after the release", i, ecc_words[base+OutReleased+2*i],
+                   ecc_words[base+OutReleased+2*i+1]);
+    end
 
     // OUTPUTS OVER THE WHOLE TEST
     apb_write(`ABR_CTRL_OFFSET, 1 << `ABR_CTRL_PASSES_SHIFT, 1'b0);

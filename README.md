@@ -233,8 +233,10 @@ Figures missed and weaknesses:
   - Layout: the collars (copy path), the lane (log mode, walker), the
     scheduler unit and the register unit changed and were not laid out
     again; `abr_ecc_log` and `abr_ecc_seq` belong to no layout unit yet.
-  - `make gate` was not run with a run-time repair; the gate bench ties the
-    ECC log port low.
+  - `make gate` was not run with a run-time repair. The gate bench now
+    drives one (a cell of tracker 40 confirmed through the ECC log port and
+    repaired under quiesce, checked against the C model), but it has not
+    run on a netlist yet.
   - The analysis figure of a run-time repair is measured by a testbench probe
     of lane 0, since no register shows it.
   - A spare row with a single failing cell at a logical bit is usable in a
