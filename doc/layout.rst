@@ -52,7 +52,8 @@ Units
      - 40% utilization
    * - ``regs``
      - ``syn/abr_pnr_regs.sv``
-     - register block, TAP, bridge and both reset synchronizers
+     - register block, TAP, bridge, ECC log, run-time repair sequencer and
+       both reset synchronizers
      - none
      - 40% utilization
    * - ``fuse``
@@ -67,12 +68,18 @@ Units
      - none
      - 40% utilization
 
-The wrappers under ``syn/`` only connect the modules of a unit as
-``abr_top`` does and bring every other net out to a port. The collars place
-their macros with ``syn/macro_place.tcl``: the fakeram7 pins all sit on the
-left edge, so the tall macros stand in a row, each facing a 12 um routing
-channel, and the tag bank's spare-row macros sit in a row above them. The
-other units have no macro.
+The wrappers under ``syn/`` connect the modules of a unit as ``abr_top``
+does and bring every other net out to a port. The register unit also forms
+the glue that ``abr_top`` has around its modules: the register block's busy
+input, the free term of the run-time repair and lane 0's end in log mode,
+each from the same terms. The path from the APB inputs through the register
+decode and the claim to the sequencer's grant register, and the log's start
+from that register, are therefore inside the unit.
+
+The collars place their macros with ``syn/macro_place.tcl``: the fakeram7
+pins all sit on the left edge, so the tall macros stand in a row, each
+facing a 12 um routing channel, and the tag bank's spare-row macros sit in a
+row above them. The other units have no macro.
 
 Constraints
 -----------
@@ -258,10 +265,11 @@ are ports of the unit with 750 ps of the period each, so inside the chip the
 same path is a register-to-register path with 1,500 ps more. Hold repair
 added 1,369 buffers.
 
-The register unit ran again on the register block as it stands, with the
-quiesce acknowledge counted only while the request is high. Its worst setup
-path runs from ``psel_i`` to ``prdata_o`` (10 levels, +199.0 ps at WC), its
-worst hold path is +19.4 ps at WC, and it ran in 24 minutes.
+The register unit ran again before the ECC log and the run-time repair
+sequencer joined it, with the quiesce acknowledge counted only while the
+request is high. Its worst setup path runs from ``psel_i`` to ``prdata_o``
+(10 levels, +199.0 ps at WC), its worst hold path is +19.4 ps at WC, and it
+ran in 24 minutes.
 
 The fuse unit ran again on the RTL with the review changes (the repair bus
 wrap by subtraction among them). Its worst setup path is the repair bus
@@ -363,6 +371,12 @@ What was not run
   and the repair bus by bounded SAT miters of 8 and 20 cycles from reset.
   Only the register and fuse units' layout and the lane's synthesis were run
   again after them.
+* The register unit has not been laid out with the ECC log and the run-time
+  repair sequencer. After synthesis alone (``make synth-unit
+  UNIT=abr_pnr_regs``) it has 8,671 cells and 1,106.2 um2, and its worst
+  setup slack at WC is +343.2 ps, from ``ready_i`` into the log's confirmed
+  counter (37 levels). The path from ``psel_i`` through the claim to the
+  grant register has +1,117.3 ps.
 * The tag collar's layout is older than the other units' and was not
   repeated. Its collar differs from the present one only by the assertion
   include, which synthesis leaves out.

@@ -1,89 +1,113 @@
-// Layout unit of the register block, the TAP and its bridge, with both reset synchronizers.
+// Layout unit of the register block, TAP, bridge, ECC log, repair sequencer and synchronizers.
 module abr_pnr_regs
   import abr_pkg::*;
+  import abr_ecc_pkg::*;
 #(
     parameter int unsigned NumLanes = 2
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // APB4
-    input  logic                              psel_i,
-    input  logic                              penable_i,
-    input  logic                              pwrite_i,
-    input  logic            [   ApbAddrW-1:0] paddr_i,
-    input  logic            [   ApbDataW-1:0] pwdata_i,
-    input  logic            [   ApbStrbW-1:0] pstrb_i,
+    input  logic                               psel_i,
+    input  logic                               penable_i,
+    input  logic                               pwrite_i,
+    input  logic            [    ApbAddrW-1:0] paddr_i,
+    input  logic            [    ApbDataW-1:0] pwdata_i,
+    input  logic            [    ApbStrbW-1:0] pstrb_i,
     // The core reset is also the ready of the APB slave
     /* verilator lint_off SYNCASYNCNET */
-    output logic                              pready_o,
+    output logic                               pready_o,
     /* verilator lint_on SYNCASYNCNET */
-    output logic            [   ApbDataW-1:0] prdata_o,
-    output logic                              pslverr_o,
+    output logic            [    ApbDataW-1:0] prdata_o,
+    output logic                               pslverr_o,
     // TAP
-    input  logic                              tck_i,
-    input  logic                              trst_ni,
-    input  logic                              tms_i,
-    input  logic                              tdi_i,
-    output logic                              tdo_o,
-    output logic                              tdo_en_o,
+    input  logic                               tck_i,
+    input  logic                               trst_ni,
+    input  logic                               tms_i,
+    input  logic                               tdi_i,
+    output logic                               tdo_o,
+    output logic                               tdo_en_o,
     // Run control and status
-    output logic                              start_o,
-    output logic                              stop_o,
-    output abr_run_cfg_t                      cfg_o,
-    output logic                              swq_o,
-    input  logic                              busy_i,
-    input  logic                              stopped_i,
-    input  logic                              run_done_i,
-    input  logic                              unrep_i,
-    input  logic            [    NumMems-1:0] done_i,
-    input  logic            [    NumMems-1:0] fail_i,
-    output logic            [       MemW-1:0] mem_sel_o,
-    input  abr_mem_info_t                     mem_info_i,
-    input  logic            [CycleCountW-1:0] analysis_cycles_i,
+    output logic                               start_o,
+    output logic                               stop_o,
+    output abr_run_cfg_t                       cfg_o,
+    output logic                               swq_o,
+    input  logic                               run_busy_i,
+    input  logic                               stopped_i,
+    input  logic                               run_done_i,
+    input  logic                               unrep_i,
+    input  logic            [     NumMems-1:0] done_i,
+    input  logic            [     NumMems-1:0] fail_i,
+    output logic            [        MemW-1:0] mem_sel_o,
+    input  abr_mem_info_t                      mem_info_i,
+    input  logic            [ CycleCountW-1:0] analysis_cycles_i,
     // Microcode store
-    output logic                              uc_we_o,
-    output logic            [ UcodeAddrW-1:0] uc_addr_o,
-    output abr_elem_t                         uc_wdata_o,
-    input  abr_elem_t                         uc_rdata_i,
+    output logic                               uc_we_o,
+    output logic            [  UcodeAddrW-1:0] uc_addr_o,
+    output abr_elem_t                          uc_wdata_o,
+    input  abr_elem_t                          uc_rdata_i,
     // Repair bus
-    output abr_bus_req_t                      rep_req_o,
-    input  logic                              rep_gnt_i,
-    input  logic                              rep_rsp_valid_i,
-    input  abr_bus_rsp_t                      rep_rsp_i,
+    output abr_bus_req_t                       rep_req_o,
+    input  logic                               rep_gnt_i,
+    input  logic                               rep_rsp_valid_i,
+    input  abr_bus_rsp_t                       rep_rsp_i,
     // Home node, fuses, self-test and dump
-    input  logic                              loaded_i,
-    input  logic                              ready_i,
-    input  logic                              qreq_i,
-    input  logic                              qack_i,
-    input  logic            [CycleCountW-1:0] powerup_cycles_i,
-    input  logic                              chain_busy_i,
-    input  logic                              fuse_busy_i,
-    output logic                              ist_start_o,
-    input  abr_ist_status_t                   ist_status_i,
-    output logic                              dump_start_o,
-    output logic            [       MemW-1:0] dump_index_o,
-    output logic                              dump_pop_o,
-    input  abr_dump_rec_t                     dump_head_i,
-    input  logic            [ DumpLevelW-1:0] dump_level_i,
-    input  logic                              dump_busy_i,
-    output logic                              fuse_program_o,
-    output logic            [CycleCountW-1:0] fuse_pulse_o,
-    input  logic                              fuse_full_i,
-    input  logic                              fuse_retry_i,
-    input  logic                              fuse_vfail_i,
-    input  logic            [ FuseCountW-1:0] fuse_append_i,
-    input  logic            [ FuseCountW-1:0] fuse_records_i,
+    input  logic                               loaded_i,
+    input  logic                               ready_i,
+    input  logic                               qreq_i,
+    input  logic                               qack_i,
+    output logic                               ecc_qreq_o,
+    input  logic            [ CycleCountW-1:0] powerup_cycles_i,
+    input  logic                               chain_busy_i,
+    input  logic                               fuse_busy_i,
+    input  logic                               seq_busy_i,
+    output logic                               ist_start_o,
+    input  abr_ist_status_t                    ist_status_i,
+    output logic                               dump_start_o,
+    output logic            [        MemW-1:0] dump_index_o,
+    output logic                               dump_pop_o,
+    input  abr_dump_rec_t                      dump_head_i,
+    input  logic            [  DumpLevelW-1:0] dump_level_i,
+    input  logic                               dump_busy_i,
+    output logic                               fuse_program_o,
+    output logic            [ CycleCountW-1:0] fuse_pulse_o,
+    input  logic                               fuse_full_i,
+    input  logic                               fuse_retry_i,
+    input  logic                               fuse_vfail_i,
+    input  logic            [  FuseCountW-1:0] fuse_append_i,
+    input  logic            [  FuseCountW-1:0] fuse_records_i,
     // Repair chain
-    output logic                              chain_read_o,
-    output logic                              chain_load_o,
-    output logic                              chain_data_rd_o,
-    output logic                              chain_data_wr_o,
-    output logic            [ ChainWordW-1:0] chain_wdata_o,
-    input  logic            [ ChainWordW-1:0] chain_data_i,
-    input  logic                              chain_word_i,
-    input  logic                              chain_loading_i,
-    input  logic                              chain_failed_i,
-    output logic                              irq_o
+    output logic                               chain_read_o,
+    output logic                               chain_load_o,
+    output logic                               chain_data_rd_o,
+    output logic                               chain_data_wr_o,
+    output logic            [  ChainWordW-1:0] chain_wdata_o,
+    input  logic            [  ChainWordW-1:0] chain_data_i,
+    input  logic                               chain_word_i,
+    input  logic                               chain_loading_i,
+    input  logic                               chain_failed_i,
+    output logic                               irq_o,
+    // ECC error log
+    input  logic                               ecc_valid_i,
+    output logic                               ecc_ready_o,
+    input  logic            [        MemW-1:0] ecc_mem_i,
+    input  logic            [    EccAddrW-1:0] ecc_addr_i,
+    input  logic            [        BitW-1:0] ecc_bit_i,
+    input  logic                               ecc_uncorr_i,
+    // Scheduler and lane 0
+    output logic                               ecc_launch_o,
+    output logic            [      GroupW-1:0] ecc_group_o,
+    output logic                               ecc_stop_o,
+    input  logic                               lane_log_i,
+    input  logic                               lane_finish_i,
+    input  logic                               lane_abort_i,
+    input  logic                               log_feed_i,
+    output abr_fail_rec_t                      log_rec_o,
+    output logic                               log_rec_done_o,
+    input  abr_ecc_step_e                      log_step_i,
+    input  logic                               log_spare_i,
+    input  abr_rep_rec_t                       log_spare_rec_i,
+    input  logic            [MemsPerGroup-1:0] log_unrep_i
 );
 
   // RESETS
@@ -103,13 +127,23 @@ module abr_pnr_regs
   );
 
   // REGISTER BLOCK
-  logic                tap_req;
-  logic                tap_we;
-  logic [ApbAddrW-1:0] tap_addr;
-  logic [ApbDataW-1:0] tap_wdata;
-  logic                tap_done;
-  logic [ApbDataW-1:0] tap_rdata;
-  logic                tap_err;
+  logic                               tap_req;
+  logic                               tap_we;
+  logic            [    ApbAddrW-1:0] tap_addr;
+  logic            [    ApbDataW-1:0] tap_wdata;
+  logic                               tap_done;
+  logic            [    ApbDataW-1:0] tap_rdata;
+  logic                               tap_err;
+  abr_ecc_ctrl_t                      ecc_ctrl;
+  abr_ecc_cmd_t                       ecc_cmd;
+  logic            [   EccIndexW-1:0] ecc_sel;
+  abr_ecc_entry_t                     ecc_entry;
+  logic            [EccMemSpareW-1:0] ecc_mem_spares;
+  abr_ecc_status_t                    ecc_status;
+  abr_ecc_event_t                     ecc_event;
+  logic                               claim;
+  logic                               ecc_busy;
+  logic                               ecc_pend;
 
   abr_apb_regs #(
       .NumLanes(NumLanes)
@@ -136,7 +170,7 @@ module abr_pnr_regs
       .stop_o           (stop_o),
       .cfg_o            (cfg_o),
       .swq_o            (swq_o),
-      .busy_i           (busy_i),
+      .busy_i           (run_busy_i | seq_busy_i | dump_busy_i | ecc_busy | ecc_pend),
       .stopped_i        (stopped_i),
       .run_done_i       (run_done_i),
       .unrep_i          (unrep_i),
@@ -184,7 +218,87 @@ module abr_pnr_regs
       .chain_word_i     (chain_word_i),
       .chain_loading_i  (chain_loading_i),
       .chain_failed_i   (chain_failed_i),
+      .ecc_ctrl_o       (ecc_ctrl),
+      .ecc_cmd_o        (ecc_cmd),
+      .ecc_sel_o        (ecc_sel),
+      .ecc_entry_i      (ecc_entry),
+      .ecc_mem_spares_i (ecc_mem_spares),
+      .ecc_status_i     (ecc_status),
+      .ecc_event_i      (ecc_event),
+      .claim_o          (claim),
       .irq_o            (irq_o)
+  );
+
+  // ECC LOG AND RUN-TIME REPAIR
+  logic                             ecc_free;
+  logic                             rep_req;
+  logic          [      GroupW-1:0] rep_group;
+  logic                             rep_gnt;
+  abr_ecc_step_e                    step;
+  logic                             repair_end;
+  logic                             repair_abandon;
+  logic          [MemsPerGroup-1:0] repair_unrep;
+  abr_ecc_rec_t                     rec;
+
+  // Free term as in abr_top
+  assign ecc_free = !run_busy_i && !seq_busy_i && !dump_busy_i && !chain_busy_i && !fuse_busy_i &&
+      !swq_o && !qack_i;
+
+  assign rec = '{mem: ecc_mem_i, addr: ecc_addr_i, bit_pos: ecc_bit_i, uncorr: ecc_uncorr_i};
+
+  abr_ecc_log u_ecc_log (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .rec_valid_i  (ecc_valid_i),
+      .rec_ready_o  (ecc_ready_o),
+      .rec_i        (rec),
+      .ready_i      (ready_i),
+      .ctrl_i       (ecc_ctrl),
+      .cmd_i        (ecc_cmd),
+      .entry_sel_i  (ecc_sel),
+      .entry_o      (ecc_entry),
+      .mem_sel_i    (mem_sel_o),
+      .mem_spares_o (ecc_mem_spares),
+      .status_o     (ecc_status),
+      .event_o      (ecc_event),
+      .rep_req_o    (rep_req),
+      .rep_group_o  (rep_group),
+      .rep_gnt_i    (rep_gnt),
+      .busy_o       (ecc_busy),
+      .step_i       (step),
+      .feed_start_i (log_feed_i),
+      .feed_o       (log_rec_o),
+      .feed_done_o  (log_rec_done_o),
+      .spare_valid_i(log_spare_i),
+      .spare_i      (log_spare_rec_i),
+      .end_i        (repair_end),
+      .end_abandon_i(repair_abandon),
+      .end_unrep_i  (repair_unrep)
+  );
+
+  abr_ecc_seq u_ecc_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .rep_req_i    (rep_req),
+      .rep_group_i  (rep_group),
+      .rep_gnt_o    (rep_gnt),
+      .step_o       (step),
+      .end_o        (repair_end),
+      .end_abandon_o(repair_abandon),
+      .end_unrep_o  (repair_unrep),
+      .free_i       (ecc_free),
+      .claim_i      (claim),
+      .stop_i       (stop_o),
+      .pend_o       (ecc_pend),
+      .qreq_o       (ecc_qreq_o),
+      .qack_i       (qack_i),
+      .launch_o     (ecc_launch_o),
+      .group_o      (ecc_group_o),
+      .lane_stop_o  (ecc_stop_o),
+      .lane_step_i  (log_step_i),
+      .lane_finish_i(lane_log_i && lane_finish_i),
+      .lane_abort_i (lane_log_i && lane_abort_i),
+      .lane_unrep_i (log_unrep_i)
   );
 
   // TAP

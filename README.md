@@ -126,9 +126,10 @@ The whole design is far past the specification's 40,000 cells for one layout
 run and holds 248 fakeram7 macros, so `make pnr` takes it unit by unit at
 full size, each unit from `syn/config.mk` and `syn/constraint.sdc`, the same
 files as `make synth`: one collar of each shape with its macros, the
-scheduler with the microcode store, the register block with the TAP and
-bridge, the fuse controller with the repair bus, chain, self-test and dump,
-and one lane. No unit needs a reduced size. The results are in
+scheduler with the microcode store, the register block with the TAP,
+bridge, ECC log and run-time repair sequencer, the fuse controller with the
+repair bus, chain, self-test and dump, and one lane. No unit needs a reduced
+size. The results are in
 `doc/layout.rst`: every unit met every criterion at both corners on the RTL
 of release 1.0 (commit 8b79a87). The run-time repair came after it and
 changes the collars, the lane, the scheduler unit and the register unit,
@@ -231,8 +232,8 @@ Figures missed and weaknesses:
   (`ecc`, 25 tests, and `eccrand`, 3 random tests against the C model), but
   its closure is not complete:
   - Layout: the collars (copy path), the lane (log mode, walker), the
-    scheduler unit and the register unit changed and were not laid out
-    again; `abr_ecc_log` and `abr_ecc_seq` belong to no layout unit yet.
+    scheduler unit and the register unit, which now holds `abr_ecc_log`
+    and `abr_ecc_seq`, changed and were not laid out again.
   - `make gate` was not run with a run-time repair; the gate bench ties the
     ECC log port low.
   - The analysis figure of a run-time repair is measured by a testbench probe
