@@ -79,6 +79,13 @@ Benches
      - ``dv/tests/unit/tap/abr_tap_tb.sv``
      - TAP controller and bridge driven at 50 MHz TCK against a 400 MHz
        register-block stand-in at a random clock phase
+   * - Run-time repair sequencer
+     - ``dv/tests/unit/eccseq/abr_eccseq_tb.sv``
+     - Every output of ``abr_ecc_seq`` in every cycle against a cycle model
+       written from the specification: the two-cycle grant and its losses,
+       the 4,096-cycle quiesce time-out, stop against acknowledge, the launch,
+       the lane's stop, step and end, and core resets in each step; directed
+       tests and 40,000 random cycles within the input contract
    * - Gate level
      - ``dv/gate/abr_gate_tb.sv``
      - The synthesized netlist of ``abr_top`` with the ASAP7 cell models and
