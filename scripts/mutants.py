@@ -34,11 +34,11 @@ UNITS = {
     "ecclog": (["rtl/abr_ecc_log.sv"], "ecclog"),
     "walk": (["rtl/abr_log_walk.sv"], "walk"),
     "lanelog": (["rtl/abr_lane_ctrl.sv", "rtl/abr_lane.sv"], "lane"),
+    "eccseq": (["rtl/abr_ecc_seq.sv"], "eccseq"),
     # No unit bench for these, so one top-level test catches them
     "lane": (["rtl/abr_scheduler.sv", "rtl/abr_lane_ctrl.sv"], "opt_no_dump"),
     "selftest": (["rtl/abr_selftest.sv"], "selftest_strap_faults"),
     "dump": (["rtl/abr_dump.sv"], "dump_records"),
-    "eccseq": (["rtl/abr_ecc_seq.sv"], "ecc_stop_steps"),
 }
 
 # Fixed operator list: (pattern, replacement)
