@@ -80,8 +80,55 @@ The exceptions are:
 Results
 -------
 
-Run-time repair run
-~~~~~~~~~~~~~~~~~~~
+Registered grant run
+~~~~~~~~~~~~~~~~~~~~
+
+The last ``make synth`` ran on the design with the run-time repair, the
+lane's strict spare rule and the sequencer's registered grant. It took 85
+minutes with ``NUM_CORES=2`` beside four layout runs. The default build meets
+the core clock again, and the area target stays missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Default build
+     - ``HasEccLog=0``
+   * - Standard-cell area, macros excluded
+     - 27,215.6 um2
+     - 22,608.0 um2
+   * - Ratio to the served arrays (target under 4%)
+     - 10.29%
+     - 8.55%
+   * - Worst setup slack at WC, 2,500 ps
+     - +387.7 ps, 0 of 27,455 endpoints failing
+     - not timed
+
+The option adds 4,607.6 um2. Both budget lines stay over:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Budget (um2)
+     - Area (um2)
+   * - Collar copy path, 48 collars
+     - 450
+     - 3,826.4
+   * - ECC log and run-time repair sequence
+     - 250
+     - 781.2, of which ``abr_ecc_log`` 764.4
+
+The worst path is now the APB read path from ``penable_i`` to ``prdata_o``
+(14 levels, +387.7 ps), as at release 1.0. The paths of the first run end
+at the sequencer's pending flop instead (``paddr_i[0]`` to ``pend_o``, 16
+levels, +1,093.1 ps). Inside the ECC log the worst path runs from its busy
+flop to the confirmed count (52 levels, +597.1 ps), and in the register
+block from the log's busy flop to ``irq_status_q[4]`` (54 levels,
++569.2 ps).
+
+First run-time repair run
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` ran on the design with the run-time repair from the ECC error
 log, before the lane's strict spare rule of a run-time repair was added (one
@@ -135,14 +182,13 @@ record of that cycle is dropped, and on to the interrupt cause register
 ``irq_status_q[4]`` (50 levels, -165.6 ps). The other 67 end in the ECC log's
 state and counts (48 levels, -137.6 ps). The grant depends on the access in
 the same cycle because a start command accepted in that cycle must win over
-the repair. Registering the grant, with ``STATUS.BUSY`` raised one cycle
-earlier, would cut the path and move a repair's start by one cycle; it is
-not built. Every other unit keeps more than 380 ps.
+the repair. Every other unit kept more than 380 ps. The registered grant
+of the run above cuts these paths and moves a repair's start by one cycle.
 
 Release run
 ~~~~~~~~~~~
 
-The last ``make synth`` ran on release 1.0: one search engine per lane with
+``make synth`` ran on release 1.0 with one search engine per lane and
 the register stage of its candidate evaluation, the allocator's staged
 global-row assignment, resets on the March engine's run registers, the fuse
 controller's word, CRC, record and strobe counters and the self-test timer,
