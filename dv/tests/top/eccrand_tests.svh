@@ -98,6 +98,35 @@ localparam int unsigned EccrandRecDisabled = 2;
 localparam int unsigned EccrandGroupRecWindow = 1000;
 localparam int unsigned EccrandDueLimit = 200;
 
+// RANDOM STREAM
+// The test draws from a generator of its own, seeded from its name or from
+// +ECCRAND_SEED, so that its stream does not depend on what else the build
+// draws from $urandom.
+int unsigned eccrand_rng = 1;
+
+function automatic void eccrand_seed(input string name);
+  int unsigned seed;
+  seed = 32'h811C_9DC5;
+  foreach (name[i]) seed = (seed ^ 32'(name[i])) * 32'h0100_0193;
+  void'($value$plusargs("ECCRAND_SEED=%d", seed));
+  eccrand_rng = seed == 0 ? 1 : seed;
+  tb_info($sformatf("eccrand: seed %0d", seed));
+endfunction
+
+// Xorshift, 32 bits
+function automatic int unsigned eccrand_random();
+  eccrand_rng ^= eccrand_rng << 13;
+  eccrand_rng ^= eccrand_rng >> 17;
+  eccrand_rng ^= eccrand_rng << 5;
+  return eccrand_rng;
+endfunction
+
+function automatic logic [MaxLogBits-1:0] eccrand_word(input int mem);
+  logic [MaxLogBits-1:0] word;
+  for (int k = 0; k < MaxLogBits; k += 32) word[k+:32] = eccrand_random();
+  return word & mem_mask(mem);
+endfunction
+
 // SPARE SLOTS OF A GROUP
 // Tag group: per block local rows 0 and 1 and the local column, then global
 // rows 0 and 1 and common columns 0 and 1. Data-buffer and tracker group: per
@@ -169,6 +198,7 @@ logic            [31:0] eccrand_irq_expect = '0;
 int unsigned            eccrand_count_repairs = 0;
 int unsigned            eccrand_count_spares = 0;
 int unsigned            eccrand_count_unrep = 0;
+int unsigned            eccrand_count_steered = 0;
 int unsigned            eccrand_count_on_used = 0;
 int unsigned            eccrand_count_timeout = 0;
 int unsigned            eccrand_count_stop = 0;
@@ -555,7 +585,7 @@ task automatic eccrand_arm_abandon(input int unsigned rate);
   // The second and fourth repairs are followed by one of each kind
   if (eccrand_count_repairs == 2 && eccrand_count_timeout == 0) eccrand_abandon = 1;
   else if (eccrand_count_repairs == 4 && eccrand_count_stop == 0) eccrand_abandon = 2;
-  else if (($urandom % 100) < rate) eccrand_abandon = 1 + int'($urandom % 2);
+  else if ((eccrand_random() % 100) < rate) eccrand_abandon = 1 + int'(eccrand_random() % 2);
   else return;
   hn_set_ack(HnAckNever);
   tb_info($sformatf(
@@ -634,8 +664,8 @@ int eccrand_group_list[        $];
 
 function automatic int eccrand_pick_mem();
   int group;
-  group = eccrand_group_list[$urandom%eccrand_group_list.size()];
-  return group * 4 + int'($urandom % 4);
+  group = eccrand_group_list[eccrand_random()%eccrand_group_list.size()];
+  return group * 4 + int'(eccrand_random() % 4);
 endfunction
 
 function automatic eccrand_loc_t eccrand_hot(input int uncorr_rate);
@@ -643,34 +673,34 @@ function automatic eccrand_loc_t eccrand_hot(input int uncorr_rate);
   int           group;
   loc.mem = eccrand_pick_mem();
   group = loc.mem / 4;
-  loc.addr    = eccrand_rows_of[group][$urandom%eccrand_rows_of[group].size()] * 4 +
-      int'($urandom % 4);
-  loc.bit_pos = eccrand_bits_of[loc.mem][$urandom%eccrand_bits_of[loc.mem].size()];
-  loc.uncorr = ($urandom % 100) < uncorr_rate;
+  loc.addr    = eccrand_rows_of[group][eccrand_random()%eccrand_rows_of[group].size()] * 4 +
+      int'(eccrand_random() % 4);
+  loc.bit_pos = eccrand_bits_of[loc.mem][eccrand_random()%eccrand_bits_of[loc.mem].size()];
+  loc.uncorr = (eccrand_random() % 100) < uncorr_rate;
   return loc;
 endfunction
 
 function automatic eccrand_loc_t eccrand_cold();
   eccrand_loc_t loc;
-  loc.mem     = int'($urandom % NumMems);
-  loc.addr    = int'($urandom % (mem_rows(loc.mem) - 1)) * 4 + int'($urandom % 4);
-  loc.bit_pos = int'($urandom % mem_bits(loc.mem));
-  loc.uncorr  = ($urandom % 8) == 0;
+  loc.mem     = int'(eccrand_random() % NumMems);
+  loc.addr    = int'(eccrand_random() % (mem_rows(loc.mem) - 1)) * 4 + int'(eccrand_random() % 4);
+  loc.bit_pos = int'(eccrand_random() % mem_bits(loc.mem));
+  loc.uncorr  = (eccrand_random() % 8) == 0;
   return loc;
 endfunction
 
 function automatic eccrand_loc_t eccrand_out_of_range();
   eccrand_loc_t loc;
   loc = eccrand_cold();
-  case ($urandom % 3)
-    0: loc.mem = int'(NumMems) + int'($urandom % 16);
+  case (eccrand_random() % 3)
+    0: loc.mem = int'(NumMems) + int'(eccrand_random() % 16);
     1: begin
-      loc.mem  = int'(FirstDbufMem) + int'($urandom % (NumDbufMems + NumTrkMems));
-      loc.addr = int'($urandom % 2048);
+      loc.mem  = int'(FirstDbufMem) + int'(eccrand_random() % (NumDbufMems + NumTrkMems));
+      loc.addr = int'(eccrand_random() % 2048);
       if (loc.addr < int'(mem_words(loc.mem))) loc.addr += int'(mem_words(loc.mem));
     end
     default: begin
-      loc.bit_pos = int'(mem_bits(loc.mem)) + int'($urandom % (256 - mem_bits(loc.mem)));
+      loc.bit_pos = int'(mem_bits(loc.mem)) + int'(eccrand_random() % (256 - mem_bits(loc.mem)));
       loc.uncorr  = 1'b0;
     end
   endcase
@@ -682,10 +712,10 @@ function automatic void eccrand_choose_lines(input int group);
   int rows;
   rows = eccrand_rows(group * 4);
   eccrand_rows_of[group].delete();
-  for (int i = 0; i < 4; i++) eccrand_rows_of[group].push_back(int'($urandom % (rows - 1)));
+  for (int i = 0; i < 4; i++) eccrand_rows_of[group].push_back(int'(eccrand_random() % (rows - 1)));
   for (int m = group * 4; m < group * 4 + 4; m++) begin
     eccrand_bits_of[m].delete();
-    for (int i = 0; i < 3; i++) eccrand_bits_of[m].push_back(int'($urandom % mem_bits(m)));
+    for (int i = 0; i < 3; i++) eccrand_bits_of[m].push_back(int'(eccrand_random() % mem_bits(m)));
   end
 endfunction
 
@@ -705,23 +735,23 @@ endfunction
 // repair covers them. A spare in use gets no defect, since it holds data.
 task automatic eccrand_defect(input int group);
   int block, mem, rows, bits, kind, index, prow, pbit, col, rc;
-  block = int'($urandom % 4);
+  block = int'(eccrand_random() % 4);
   mem   = group * 4 + block;
   rows  = eccrand_rows(mem);
   bits  = int'(mem_bits(mem));
-  col   = int'($urandom % 4);
-  kind  = int'($urandom % (eccrand_is_tag(group) ? 4 : 2));
-  index = int'($urandom % 2);
+  col   = int'(eccrand_random() % 4);
+  kind  = int'(eccrand_random() % (eccrand_is_tag(group) ? 4 : 2));
+  index = int'(eccrand_random() % 2);
   if (eccrand_is_tag(group) && kind == RepLocCol) index = 0;
   if (eccrand_known[group][eccrand_slot_of(group, kind, index, block)].en) return;
   case (kind)
     RepLocRow: begin
       prow = rows + index;
-      pbit = int'($urandom % bits);
+      pbit = int'(eccrand_random() % bits);
     end
     RepGlbRow: begin
       prow = rows + 2 + index;
-      pbit = int'($urandom % bits);
+      pbit = int'(eccrand_random() % bits);
     end
     RepLocCol: begin
       prow = rows - 1;
@@ -732,7 +762,7 @@ task automatic eccrand_defect(input int group);
       pbit = bits + 1 + index;
     end
   endcase
-  rc = tb_dpi_fault_stuck(mem, prow, col, pbit, int'($urandom % 2));
+  rc = tb_dpi_fault_stuck(mem, prow, col, pbit, int'(eccrand_random() % 2));
   tb_check(rc == 0, $sformatf("eccrand: defect at mem %0d row %0d bit %0d refused", mem, prow, pbit
            ));
   rc = eccrand_dpi_defect(kind, (kind == RepGlbRow || kind == RepComCol) ? group : mem, index,
@@ -755,15 +785,16 @@ task automatic eccrand_use_spare(input int group);
   int slot, block, addr, news;
   abr_rep_rec_t        rec;
   logic         [31:0] status;
-  slot = int'($urandom % EccrandSlots);
+  slot = int'(eccrand_random() % EccrandSlots);
   if (eccrand_known[group][slot].en) return;
-  if (eccrand_is_tag(group) && slot >= 14) block = int'($urandom % 4);
+  if (eccrand_is_tag(group) && slot >= 14) block = int'(eccrand_random() % 4);
   else if (eccrand_is_tag(group)) block = slot < 12 ? slot / 3 : 0;
   else block = slot / 4;
   rec = eccrand_slot_rec(group, slot, block, 0);
   if (rec.kind == RepLocRow || rec.kind == RepGlbRow)
-    addr = eccrand_rows_of[group][$urandom%eccrand_rows_of[group].size()];
-  else addr = eccrand_bits_of[group*4+block][$urandom%eccrand_bits_of[group*4+block].size()];
+    addr = eccrand_rows_of[group][eccrand_random()%eccrand_rows_of[group].size()];
+  else
+    addr = eccrand_bits_of[group*4+block][eccrand_random()%eccrand_bits_of[group*4+block].size()];
   rec.addr = LogRowW'(addr);
   repair_write_record(rec, status);
   if (status[1]) begin
@@ -781,7 +812,7 @@ endtask
 task automatic eccrand_record(input eccrand_cfg_t cfg);
   eccrand_loc_t loc;
   int           pick;
-  pick = int'($urandom % 100);
+  pick = int'(eccrand_random() % 100);
   if (pick < 80) loc = eccrand_hot(cfg.uncorr_rate);
   else if (pick < 96) loc = eccrand_cold();
   else loc = eccrand_out_of_range();
@@ -792,19 +823,20 @@ endtask
 task automatic eccrand_control(input eccrand_cfg_t cfg);
   int threshold;
   bit auto_on, log_on;
-  threshold = ($urandom % 8 == 0) ? 1 + int'($urandom % 15) : 1 + int'($urandom % 3);
-  auto_on   = ($urandom % 100) < cfg.auto_rate;
-  log_on    = ($urandom % 10) != 0;
+  if (eccrand_random() % 8 == 0) threshold = 1 + int'(eccrand_random() % 15);
+  else threshold = 1 + int'(eccrand_random() % 3);
+  auto_on = (eccrand_random() % 100) < cfg.auto_rate;
+  log_on  = (eccrand_random() % 10) != 0;
   reg_write(RegEccCtrl, (32'(threshold) << 8) | (32'(auto_on) << 1) | 32'(log_on));
   tb_idle(4);
 endtask
 
 task automatic eccrand_command();
   int pick, index;
-  pick  = int'($urandom % 100);
-  index = int'($urandom % HnEntries);
+  pick  = int'(eccrand_random() % 100);
+  index = int'(eccrand_random() % HnEntries);
   // A release or unblock mostly names an entry that it frees
-  for (int i = 0; i < int'(HnEntries) && ($urandom % 4) != 0; i++) begin
+  for (int i = 0; i < int'(HnEntries) && (eccrand_random() % 4) != 0; i++) begin
     int state, kind, count, mem, addr, bit_pos;
     eccrand_dpi_entry(i, state, kind, count, mem, addr, bit_pos);
     if ((pick < 45 && state == EntScrub) || (pick >= 45 && pick < 60 && state == EntUnrep))
@@ -844,6 +876,135 @@ task automatic eccrand_settle();
   end
 endtask
 
+// Let every repair in progress or due end
+task automatic eccrand_drain(input string what, input longint unsigned limit);
+  while ((eccrand_active || eccrand_end_pending || eccrand_dpi_due(
+      1
+  ) != 0) && cycle < limit && error_count < 20) begin
+    if (eccrand_abandoned != 0) eccrand_abandon_check(what);
+    if (eccrand_end_pending) eccrand_finish(what, 0);
+    else tb_idle(50);
+  end
+  if (eccrand_abandoned != 0) eccrand_abandon_check(what);
+endtask
+
+function automatic int eccrand_entries_in(input int state_wanted);
+  int found;
+  found = 0;
+  for (int i = 0; i < int'(HnEntries); i++) begin
+    int state, kind, count, mem, addr, bit_pos;
+    eccrand_dpi_entry(i, state, kind, count, mem, addr, bit_pos);
+    if (state == state_wanted) found++;
+  end
+  return found;
+endfunction
+
+// STEERED EXHAUSTION
+// One memory is run out of row spares on purpose: uncorrectable words on
+// more distinct rows than it has row spares (two in a data buffer or
+// tracker, two local and two global rows for a tag block). The confirmed
+// entries left by the random phase are repaired first and the scrub-pending
+// entries released, so the words take entries of their own and the repair by
+// command takes their group alone.
+task automatic eccrand_exhaust(input string what);
+  int groups   [$];
+  int rows_used[$];
+  int group, block, mem, words, tries, confirmed;
+  longint unsigned limit;
+  string           text;
+
+  // Target, a data buffer or tracker where the test has one
+  foreach (eccrand_group_list[i])
+    if (!eccrand_is_tag(eccrand_group_list[i])) groups.push_back(eccrand_group_list[i]);
+  if (groups.size() == 0) groups = eccrand_group_list;
+  group = groups[eccrand_random()%groups.size()];
+  block = int'(eccrand_random() % 4);
+  mem   = group * 4 + block;
+  words = eccrand_is_tag(group) ? 5 : 3;
+  text  = $sformatf("%s: exhaustion of memory %0d", what, mem);
+  limit = cycle + 400_000;
+
+  // Logging on, automatic repair off
+  reg_write(RegEccCtrl, (32'(2) << 8) | 32'h1);
+  tb_idle(4);
+
+  // Confirmed entries repaired by command
+  while (eccrand_entries_in(
+      EntConfirmed
+  ) != 0 && cycle < limit && error_count < 20) begin
+    ecc_cmd(EccCmdRepairBit);
+    tb_idle(4);
+    eccrand_drain(text, limit);
+  end
+
+  // Scrub-pending entries released, the memory unblocked
+  for (int i = 0; i < int'(HnEntries); i++) begin
+    int state, kind, count, emem, addr, bit_pos;
+    eccrand_dpi_entry(i, state, kind, count, emem, addr, bit_pos);
+    if (state == EntScrub) begin
+      ecc_cmd(EccCmdReleaseBit, i);
+      tb_idle(4);
+    end else if (state == EntUnrep && emem == mem) begin
+      ecc_cmd(EccCmdUnblockBit, i);
+      tb_idle(4);
+    end
+  end
+
+  // Room for the words among free and counting entries
+  for (int i = 0; i < int'(HnEntries); i++) begin
+    int state, kind, count, emem, addr, bit_pos;
+    if (eccrand_entries_in(EntFree) + eccrand_entries_in(EntCounting) >= words) break;
+    eccrand_dpi_entry(i, state, kind, count, emem, addr, bit_pos);
+    if (state == EntUnrep) begin
+      ecc_cmd(EccCmdUnblockBit, i);
+      tb_idle(4);
+    end
+  end
+
+  // Each word a new confirmed entry on a row of its own
+  tries = 0;
+  while (rows_used.size() < words && tries < 1000) begin
+    int row, addr, outcome, entry;
+    tries++;
+    row = int'(eccrand_random() % (eccrand_rows(mem) - 1));
+    if (row inside {rows_used}) continue;
+    addr    = row * 4 + int'(eccrand_random() % 4);
+    outcome = eccrand_dpi_probe(1, mem, addr, 0, 1, entry);
+    if (outcome != EccrandRecNew && outcome != EccrandRecReplaced) continue;
+    eccrand_send(mem, addr, 0, 1'b1);
+    rows_used.push_back(row);
+  end
+  confirmed = 0;
+  for (int i = 0; i < int'(HnEntries); i++) begin
+    int state, kind, count, emem, addr, bit_pos;
+    eccrand_dpi_entry(i, state, kind, count, emem, addr, bit_pos);
+    if (state == EntConfirmed && kind == LocWord && emem == mem) confirmed++;
+  end
+  tb_check(confirmed == words && eccrand_entries_in(EntConfirmed) == words, $sformatf(
+           "%s: %0d confirmed words of the memory and %0d confirmed entries, %0d wanted",
+           text,
+           confirmed,
+           eccrand_entries_in(
+               EntConfirmed
+           ),
+           words
+           ));
+
+  // The repair, whose verdict comes from the model and must match the design's
+  eccrand_group           = -1;
+  eccrand_unrep_predicted = 0;
+  ecc_cmd(EccCmdRepairBit);
+  tb_idle(4);
+  eccrand_drain(text, limit);
+  tb_check(eccrand_group == group && eccrand_unrep_predicted[block], $sformatf(
+           "%s: the repair took group %0d with unrepairable blocks 0x%0h",
+           text,
+           eccrand_group,
+           eccrand_unrep_predicted
+           ));
+  eccrand_count_steered = $countones(eccrand_unrep_predicted);
+endtask
+
 // THE TEST
 task automatic eccrand_test(input eccrand_cfg_t cfg);
   longint unsigned limit;
@@ -851,6 +1012,7 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
   string           what;
   what = cfg.what;
 
+  eccrand_seed(what);
   wait_loaded();
   eccrand_dpi_log_reset(int'(HnEntries));
   eccrand_dpi_rep_reset();
@@ -865,17 +1027,18 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
   // Spares in use and spare defects, then the words the home node keeps
   quiesce(1'b1);
   for (int i = 0; i < int'(cfg.used); i++)
-    eccrand_use_spare(eccrand_group_list[$urandom%eccrand_group_list.size()]);
+    eccrand_use_spare(eccrand_group_list[eccrand_random()%eccrand_group_list.size()]);
   for (int i = 0; i < int'(cfg.defects); i++)
-    eccrand_defect(eccrand_group_list[$urandom%eccrand_group_list.size()]);
+    eccrand_defect(eccrand_group_list[eccrand_random()%eccrand_group_list.size()]);
   quiesce(1'b0);
   foreach (eccrand_group_list[i]) begin
     int g;
     g = eccrand_group_list[i];
     for (int m = g * 4; m < g * 4 + 4; m++) begin
       foreach (eccrand_rows_of[g][r])
-      for (int c = 0; c < 4; c++) hn_write(m, eccrand_rows_of[g][r] * 4 + c, hn_random_word(m));
-      for (int k = 0; k < 6; k++) hn_write(m, int'($urandom % mem_words(m)), hn_random_word(m));
+      for (int c = 0; c < 4; c++) hn_write(m, eccrand_rows_of[g][r] * 4 + c, eccrand_word(m));
+      for (int k = 0; k < 6; k++)
+      hn_write(m, int'(eccrand_random() % mem_words(m)), eccrand_word(m));
     end
   end
 
@@ -891,8 +1054,8 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
     if (eccrand_abandoned != 0) eccrand_abandon_check(what);
     if (eccrand_end_pending) begin
       eccrand_finish(what, cfg.abandon_rate);
-      if (($urandom % 4) == 0)
-        eccrand_choose_lines(eccrand_group_list[$urandom%eccrand_group_list.size()]);
+      if ((eccrand_random() % 4) == 0)
+        eccrand_choose_lines(eccrand_group_list[eccrand_random()%eccrand_group_list.size()]);
       continue;
     end
     eccrand_settle();
@@ -900,13 +1063,13 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
 
     // CMD.STOP in the quiesce step of a repair chosen to be abandoned
     if (eccrand_active && eccrand_abandon == 2 && eccrand_stop_cycle == 0 &&
-        cycle - eccrand_start_cycle > 20 + ($urandom % 200)) begin
+        cycle - eccrand_start_cycle > 20 + (eccrand_random() % 200)) begin
       reg_write(RegCmd, 32'h2);
       eccrand_stop_cycle = apb_rsp_cycle;
       continue;
     end
 
-    pick = int'($urandom % 100);
+    pick = int'(eccrand_random() % 100);
     actions++;
     if (pick < 70) begin
       eccrand_record(cfg);
@@ -927,7 +1090,7 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
         hn_ack_hold = 1'b1;
       end
     end else begin
-      tb_idle(1 + ($urandom % 60));
+      tb_idle(1 + (eccrand_random() % 60));
     end
   end
 
@@ -936,14 +1099,8 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
     eccrand_abandon = 0;
     hn_set_ack(HnAckNormal);
   end
-  while ((eccrand_active || eccrand_end_pending || eccrand_dpi_due(
-      1
-  ) != 0) && cycle < limit + 400_000 && error_count < 20) begin
-    if (eccrand_abandoned != 0) eccrand_abandon_check(what);
-    if (eccrand_end_pending) eccrand_finish(what, 0);
-    else tb_idle(50);
-  end
-  if (eccrand_abandoned != 0) eccrand_abandon_check(what);
+  eccrand_drain(what, limit + 400_000);
+  eccrand_exhaust(what);
   hn_ack_hold = 1'b0;
   quiesce(1'b1);
   tb_idle(4);
@@ -954,9 +1111,9 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
 
   // REACHED CASES AND FIGURES
   $display(
-      "eccrand %s: %0d records, %0d repairs with %0d new spares (%0d global rows, %0d common columns), %0d unrepairable memories, %0d locations on spares in use",
+      "eccrand %s: %0d records, %0d repairs with %0d new spares (%0d global rows, %0d common columns), %0d unrepairable memories (%0d of them in the steered repair), %0d locations on spares in use",
       what, eccrand_count_records, eccrand_count_repairs, eccrand_count_spares, eccrand_count_glb,
-      eccrand_count_com, eccrand_count_unrep, eccrand_count_on_used);
+      eccrand_count_com, eccrand_count_unrep, eccrand_count_steered, eccrand_count_on_used);
   $display(
       "eccrand %s: abandoned %0d by time-out and %0d by CMD.STOP; records dropped in a repair %0d, full %0d, absorbed %0d, replaced %0d; %0d releases, %0d clears; %0d compares, %0d words read back",
       what, eccrand_count_timeout, eccrand_count_stop, eccrand_count_group_drops,
