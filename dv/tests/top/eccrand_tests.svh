@@ -899,33 +899,15 @@ function automatic int eccrand_entries_in(input int state_wanted);
   return found;
 endfunction
 
-// STEERED EXHAUSTION
-// One memory is run out of row spares on purpose: uncorrectable words on
-// more distinct rows than it has row spares (two in a data buffer or
-// tracker, two local and two global rows for a tag block). The confirmed
-// entries left by the random phase are repaired first and the scrub-pending
-// entries released, so the words take entries of their own and the repair by
-// command takes their group alone.
-task automatic eccrand_exhaust(input string what);
-  int groups   [$];
-  int rows_used[$];
-  int group, block, mem, words, tries, confirmed;
-  longint unsigned limit;
-  string           text;
-
-  // Target, a data buffer or tracker where the test has one
-  foreach (eccrand_group_list[i])
-    if (!eccrand_is_tag(eccrand_group_list[i])) groups.push_back(eccrand_group_list[i]);
-  if (groups.size() == 0) groups = eccrand_group_list;
-  group = groups[eccrand_random()%groups.size()];
-  block = int'(eccrand_random() % 4);
-  mem   = group * 4 + block;
-  words = eccrand_is_tag(group) ? 5 : 3;
-  text  = $sformatf("%s: exhaustion of memory %0d", what, mem);
-  limit = cycle + 400_000;
-
+// STEERED REPAIRS
+// After the random phase the tests steer repairs by command instead of
+// waiting for chance. The confirmed entries left by the random phase are
+// repaired first and the scrub-pending entries released, so the steered
+// records take entries of their own and the repair takes their group alone.
+task automatic eccrand_steer_prepare(input string text, input int mem, input int need,
+                                     input int threshold, input longint unsigned limit);
   // Logging on, automatic repair off
-  reg_write(RegEccCtrl, (32'(2) << 8) | 32'h1);
+  reg_write(RegEccCtrl, (32'(threshold) << 8) | 32'h1);
   tb_idle(4);
 
   // Confirmed entries repaired by command
@@ -950,59 +932,129 @@ task automatic eccrand_exhaust(input string what);
     end
   end
 
-  // Room for the words among free and counting entries
+  // Room for the records among free and counting entries
   for (int i = 0; i < int'(HnEntries); i++) begin
     int state, kind, count, emem, addr, bit_pos;
-    if (eccrand_entries_in(EntFree) + eccrand_entries_in(EntCounting) >= words) break;
+    if (eccrand_entries_in(EntFree) + eccrand_entries_in(EntCounting) >= need) break;
     eccrand_dpi_entry(i, state, kind, count, emem, addr, bit_pos);
     if (state == EntUnrep) begin
       ecc_cmd(EccCmdUnblockBit, i);
       tb_idle(4);
     end
   end
+endtask
 
-  // Each word a new confirmed entry on a row of its own
+// Records on distinct rows of one memory, each a new confirmed entry: words
+// for a negative bit, else cells at that bit
+task automatic eccrand_steer_send(input string text, input int mem, input int lines,
+                                  input int bit_pos);
+  int rows_used[$];
+  int tries, confirmed;
   tries = 0;
-  while (rows_used.size() < words && tries < 1000) begin
+  while (rows_used.size() < lines && tries < 1000) begin
     int row, addr, outcome, entry;
     tries++;
     row = int'(eccrand_random() % (eccrand_rows(mem) - 1));
     if (row inside {rows_used}) continue;
     addr    = row * 4 + int'(eccrand_random() % 4);
-    outcome = eccrand_dpi_probe(1, mem, addr, 0, 1, entry);
+    outcome = eccrand_dpi_probe(1, mem, addr, bit_pos < 0 ? 0 : bit_pos, int'(bit_pos < 0), entry);
     if (outcome != EccrandRecNew && outcome != EccrandRecReplaced) continue;
-    eccrand_send(mem, addr, 0, 1'b1);
+    eccrand_send(mem, addr, bit_pos < 0 ? 0 : bit_pos, bit_pos < 0);
     rows_used.push_back(row);
   end
   confirmed = 0;
   for (int i = 0; i < int'(HnEntries); i++) begin
-    int state, kind, count, emem, addr, bit_pos;
-    eccrand_dpi_entry(i, state, kind, count, emem, addr, bit_pos);
-    if (state == EntConfirmed && kind == LocWord && emem == mem) confirmed++;
+    int state, kind, count, emem, addr, ebit;
+    eccrand_dpi_entry(i, state, kind, count, emem, addr, ebit);
+    if (state == EntConfirmed && emem == mem &&
+        (bit_pos < 0 ? kind == LocWord : kind == LocCell && ebit == bit_pos))
+      confirmed++;
   end
-  tb_check(confirmed == words && eccrand_entries_in(EntConfirmed) == words, $sformatf(
-           "%s: %0d confirmed words of the memory and %0d confirmed entries, %0d wanted",
+  tb_check(confirmed == lines && eccrand_entries_in(EntConfirmed) == lines, $sformatf(
+           "%s: %0d confirmed entries of the memory and %0d in all, %0d wanted",
            text,
            confirmed,
            eccrand_entries_in(
                EntConfirmed
            ),
-           words
+           lines
            ));
+endtask
 
-  // The repair, whose verdict comes from the model and must match the design's
+task automatic eccrand_steer_repair(input string text, input int group,
+                                    input longint unsigned limit);
   eccrand_group           = -1;
   eccrand_unrep_predicted = 0;
   ecc_cmd(EccCmdRepairBit);
   tb_idle(4);
   eccrand_drain(text, limit);
-  tb_check(eccrand_group == group && eccrand_unrep_predicted[block], $sformatf(
-           "%s: the repair took group %0d with unrepairable blocks 0x%0h",
-           text,
-           eccrand_group,
-           eccrand_unrep_predicted
-           ));
+  tb_check(eccrand_group == group, $sformatf("%s: the repair took group %0d", text, eccrand_group));
+endtask
+
+// One memory run out of row spares: uncorrectable words on more distinct
+// rows than it has row spares (two in a data buffer or tracker, two local and
+// two global rows for a tag block). Its verdict comes from the model, and the
+// design must agree.
+task automatic eccrand_exhaust(input string what);
+  int groups[$];
+  int group, block, mem, words;
+  longint unsigned limit;
+  string           text;
+  foreach (eccrand_group_list[i])
+    if (!eccrand_is_tag(eccrand_group_list[i])) groups.push_back(eccrand_group_list[i]);
+  if (groups.size() == 0) groups = eccrand_group_list;
+  group = groups[eccrand_random()%groups.size()];
+  block = int'(eccrand_random() % 4);
+  mem   = group * 4 + block;
+  words = eccrand_is_tag(group) ? 5 : 3;
+  text  = $sformatf("%s: exhaustion of memory %0d", what, mem);
+  limit = cycle + 400_000;
+
+  eccrand_steer_prepare(text, mem, words, 2, limit);
+  eccrand_steer_send(text, mem, words, -1);
+  eccrand_steer_repair(text, group, limit);
+  tb_check(eccrand_unrep_predicted[block], $sformatf(
+           "%s: the model finds blocks 0x%0h unrepairable", text, eccrand_unrep_predicted));
   eccrand_count_steered = $countones(eccrand_unrep_predicted);
+endtask
+
+// A global row and a common column of a tag group, where the random phase
+// reached none. Three words on distinct rows of one block take both local
+// rows and a global row while they are free. Five cells at one bit on
+// distinct rows need a column: the local column takes the bit first, and the
+// same cells again need a spare that outranks it, a common column. A target
+// whose spares are in use or defective gives another outcome, so the next
+// attempt takes another.
+task automatic eccrand_steer_shared(input string what);
+  int groups[$];
+  int group, block, mem, bit_pos;
+  longint unsigned limit;
+  string           text;
+  foreach (eccrand_group_list[i])
+    if (eccrand_is_tag(eccrand_group_list[i])) groups.push_back(eccrand_group_list[i]);
+  if (groups.size() == 0) return;
+  limit = cycle + 800_000;
+
+  for (int attempt = 0; attempt < 4 && eccrand_count_glb == 0 && error_count < 20; attempt++) begin
+    group = groups[eccrand_random()%groups.size()];
+    mem   = group * 4 + int'(eccrand_random() % 4);
+    text  = $sformatf("%s: global row for memory %0d", what, mem);
+    eccrand_steer_prepare(text, mem, 3, 2, limit);
+    eccrand_steer_send(text, mem, 3, -1);
+    eccrand_steer_repair(text, group, limit);
+  end
+
+  for (int attempt = 0; attempt < 6 && eccrand_count_com == 0 && error_count < 20; attempt++) begin
+    if (attempt % 2 == 0) begin
+      group   = groups[eccrand_random()%groups.size()];
+      mem     = group * 4 + int'(eccrand_random() % 4);
+      bit_pos = int'(eccrand_random() % mem_bits(mem));
+    end
+    text = $sformatf("%s: common column for memory %0d at bit %0d", what, mem, bit_pos);
+    eccrand_steer_prepare(text, mem, 5, 1, limit);
+    eccrand_steer_send(text, mem, 5, bit_pos);
+    eccrand_steer_repair(text, group, limit);
+  end
 endtask
 
 // THE TEST
@@ -1100,6 +1152,7 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
     hn_set_ack(HnAckNormal);
   end
   eccrand_drain(what, limit + 400_000);
+  if (cfg.need_shared) eccrand_steer_shared(what);
   eccrand_exhaust(what);
   hn_ack_hold = 1'b0;
   quiesce(1'b1);
@@ -1111,7 +1164,7 @@ task automatic eccrand_test(input eccrand_cfg_t cfg);
 
   // REACHED CASES AND FIGURES
   $display(
-      "eccrand %s: %0d records, %0d repairs with %0d new spares (%0d global rows, %0d common columns), %0d unrepairable memories (%0d of them in the steered repair), %0d locations on spares in use",
+      "eccrand %s: %0d records, %0d repairs with %0d new spares (%0d global rows, %0d common columns), %0d unrepairable memories (%0d of them in the steered exhaustion), %0d locations on spares in use",
       what, eccrand_count_records, eccrand_count_repairs, eccrand_count_spares, eccrand_count_glb,
       eccrand_count_com, eccrand_count_unrep, eccrand_count_steered, eccrand_count_on_used);
   $display(
