@@ -323,7 +323,8 @@ Cover points are the cases each test must reach.
        random thresholds, ``AUTO`` on and off, logging off, repair, release,
        unblock and clear commands, spares in use from ``REP_WR`` and from
        earlier repairs, spare defects in spare rows and column slots,
-       repairs abandoned by the quiesce time-out and by ``CMD.STOP``. Every
+       repairs abandoned by the quiesce time-out and by ``CMD.STOP``, one
+       memory steered out of row spares by words on distinct rows. Every
        entry, count, ``ECC_STATUS`` field, ``ECC_MEM`` of every memory and
        ECC cause against the C model, the new spares by ``REP_SEL`` query
        against the exhaustive solver with the spares in use and the spare
@@ -995,10 +996,39 @@ the group. A repair that the model has due and that does not start within 200
 cycles while nothing else holds the handshake fails the test, and so does a
 start that the model has not due. A time-out must hold the request exactly
 4,096 cycles, and ``CMD.STOP`` in the quiesce step must drop it in the next
-cycle. Each test fails unless it reaches a spare, an unrepairable memory, a
+cycle.
+
+An unrepairable memory is not left to chance. Once the random phase has
+reached its repairs, each test steers repairs by command. Before each one
+it turns ``AUTO`` off, repairs every confirmed entry by command and releases
+every scrub-pending entry, so that the table holds only free, counting and
+unrepairable entries. It unblocks the target memory's unrepairable entry and
+as many others as its records need room for, and a ``REPAIR`` command then
+takes the target's group alone. The last steered repair exhausts one
+memory, a data buffer or tracker where the test has one, with uncorrectable
+words on more distinct rows than the memory has row spares: three for a
+data buffer or tracker and five for a tag block, which has two local and two
+global rows. The test fails unless the model finds the memory unrepairable,
+and the design must agree in the entries, ``ECC_COUNT1.UNREP`` and
+``ECC_MEM`` and enable no spare for it.
+
+A test that needs the shared spares and whose random phase reached no global
+row or no common column steers them in the same way, before the exhaustion.
+Three words on distinct rows of one tag block take a global row once the
+local rows are used. Five cells at one bit on distinct rows, sent with a
+threshold of 1, need a column, since a block has only four row spares. The local column takes the bit
+first, and the same cells again need a spare that outranks it, a common
+column. A target whose spares are in use or defective gives another
+outcome, so the next attempt takes another memory (four attempts for the
+global row, three targets for the common column).
+
+Each test fails unless it reaches a spare, an unrepairable memory, a
 location on a spare in use, a record dropped for its group's repair, an
 absorbed record and both kinds of abandon, and ``eccrand_tag`` a global row
-and a common column as well.
+and a common column as well. The tests draw from a generator of their own,
+a 32-bit xorshift seeded from the test name (or from ``+ECCRAND_SEED``), so
+their stream does not depend on what else the build draws from
+``$urandom``.
 
 No register shows how long the analysis of a run-time repair takes, so the
 tests measure it with a probe of lane 0: from the last valid log record at
@@ -1006,9 +1036,12 @@ the lane's ``log_rec_i`` to its ``ana_valid_o``. They print the worst case
 beside the 2,000-cycle deadline as a ``FIGURE`` line, with the lane's own
 ``ana_cycles_o``, and fail above 2,000.
 
-The run of ``make test`` (the shared build of every family, fixed seeds)
-gave the following. The analysis figure is the probe's, and every repair's
-analysis ended far inside the deadline.
+The three tests were run in the shared build of every family, the one that
+``make test`` builds with its coverage counters, and in the family's own
+build (``python3 scripts/run_tests.py --bench top_eccrand``). Both builds
+gave the same figures, listed below. The unrepairable memories include
+those of the steered exhaustion, given in parentheses. The analysis figure
+is the probe's, and every repair's analysis ended far inside the deadline.
 
 .. list-table::
    :header-rows: 1
@@ -1017,43 +1050,49 @@ analysis ended far inside the deadline.
      - Records
      - Repairs
      - New spares
+     - Global rows, common columns
      - Unrepairable memories
      - Abandons
      - Worst analysis (cycles)
      - Result
    * - ``eccrand_mixed``
-     - 5,428
-     - 24
-     - 27
-     - 0
+     - 4,035
+     - 26
+     - 31
+     - 3, 0
+     - 4 (1)
      - 5
-     - 214
-     - fails, no unrepairable memory reached
+     - 219
+     - passes
    * - ``eccrand_command``
-     - 4,826
+     - 3,615
      - 21
-     - 22
-     - 7
+     - 24
+     - 0, 0
+     - 7 (1)
      - 4
-     - 213
+     - 214
      - passes
    * - ``eccrand_tag``
-     - 4,427
-     - 16
-     - 16
-     - 10
-     - 3
-     - 213
+     - 4,608
+     - 19
+     - 21
+     - 3, 1
+     - 9 (2)
+     - 4
+     - 216
      - passes
 
-``eccrand_mixed`` failed on a spare-row defect before the lane's strict
+In ``eccrand_tag`` the random phase reached no common column, and one
+steered repair took one.
+
+``eccrand_mixed`` once failed on a spare-row defect before the lane's strict
 spare rule. Tracker 45 held a stuck cell in its unused local row 0 (physical
 row 64, bit 10) and local row 1 was in use, so a confirmed uncorrectable word
 of the tracker left it unrepairable. The repair enabled local row 0 for the
 word and local column 0 for bit 10 instead, by the rules of a test pass, and
 the migrated word then read bit 10 wrong. In log mode every failure of a free
-spare now rejects it. After that change the test passed in the family's own
-build with four unrepairable memories. In the shared build its random stream
-differs, since the functional traffic and the test draw from one
-``$urandom``, and reaches no unrepairable memory, which the test requires. It
-is listed in the README's known issues.
+spare now rejects it. The test then passed in the family's own build but
+failed in the shared build, where its random stream, drawn from the one
+``$urandom`` of the bench, reached no unrepairable memory. Its own generator
+and the steered exhaustion have closed that.

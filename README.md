@@ -149,13 +149,13 @@ which have not been laid out again (see Known issues).
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
 | ECC log table: a handled record counted exactly once, no two live entries on one location | proof | proved by k-induction at depth 3 on the full table of eight entries, with five helper invariants | `make formal` |
-| Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 214 cycles over 61 random repairs, measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
+| Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 219 cycles over 66 repairs (random and steered), measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
 | Core clock at the slow corner | 2,500 ps | missed with the run-time repair: worst setup slack -165.6 ps, 68 of 27,454 endpoints failing, all from the APB inputs through the run-time repair's grant into the ECC log; release 1.0 met it with +421.0 ps | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units: the three collars, the scheduler, the register unit, the fuse unit and the lane (worst setup slack +25.4 ps, the scheduler at WC; worst hold +19.4 ps, the register unit at WC; the lane +263.5 ps and +25.6 ps) | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 177 passed, 0 failed on the netlist before this release's review changes (21,714 cycles, 32 minutes in Icarus): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair and a second power-up that restores it, each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (3,884 of 3,888), branches 99.0% (1,505 of 1,520), each point counted once per source location over every build, 64 of 64 cover points hit (the data of the CI run below, with `tap_all_registers` run again after its fix) | `make coverage` |
-| CI time | half an hour | 38 minutes (2,277 s) on a clean clone with an empty HOME on eight cores, missed; 24 minutes at release 1.0. That run ended "463 passed, 4 failed": `tap_all_registers` still took the ECC offsets for unmapped, `eccrand_mixed` (listed below) failed, and two coverage exclusions named old lines of `abr_top`. The test and the exclusions were fixed after it and checked by running `tap_all_registers` and `make coverage` again on that run's data | `bash .ci/run` |
+| CI time | half an hour | 38 minutes (2,277 s) on a clean clone with an empty HOME on eight cores, missed; 24 minutes at release 1.0. That run ended "463 passed, 4 failed": `tap_all_registers` still took the ECC offsets for unmapped, `eccrand_mixed` reached no unrepairable memory, and two coverage exclusions named old lines of `abr_top`. The tests and the exclusions were fixed after it. `tap_all_registers` and `make coverage` were run again on that run's data, and the three `eccrand` tests, which now steer a memory to exhaustion, in the shared build | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 10.31% (27,245.5 um2 of 264,385 um2) with the run-time repair, 8.55% (22,613.6 um2) without it (`HasEccLog=0`); release 1.0 8.39%, 9.03% before the shared search engine | `make synth` |
 
 ## Known issues
@@ -218,14 +218,6 @@ Figures missed and weaknesses:
   `ecc` family's build without the option among them) and about 30 tests,
   some of them holding a tag group's spare test of 12,448 cycles with
   functional traffic around it.
-- `eccrand_mixed` fails in the shared build of every family, the one that
-  `make test` runs: its random stream there reaches no memory found
-  unrepairable, and the test requires one among its goals (24 repairs with
-  27 new spares, every check against the C model passing up to that point).
-  Its stream depends on the build, since the functional traffic and the
-  test draw from one `$urandom`; in the family's own build it passed with
-  four unrepairable memories. The test should steer one memory to
-  exhaustion instead of waiting for it.
 - Run-time repair from the ECC error log: the feature is built, linted and
   elaborated with and without the option and tested at the top level
   (`ecc`, 25 tests, and `eccrand`, 3 random tests against the C model), but
