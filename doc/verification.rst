@@ -155,6 +155,13 @@ after the release. The bench checks in this order:
 
 The dump, the self-test and the in-system test do not run on the netlist.
 
+``make gate`` ran this bench on the netlist of the registered-grant synthesis
+run (``doc/synthesis.rst``): 263 passed, 0 failed in 24,604 cycles, about 55
+minutes in Icarus beside layout runs. The model's outcome that the netlist
+took is local column 0 at bit 61 of tracker 40. The run-time repair held
+``quiesce_req_o`` for 2,313 cycles, and ``quiesce_req_o`` rose 2 cycles after
+the write of ``ECC_CTRL.AUTO``.
+
 Targets
 -------
 

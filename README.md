@@ -117,7 +117,7 @@ installs what these use and calls it. `make mutant-proofs` (the proofs of
 the mutant table alone and the slot-reject check that kills mutant 10),
 `make sweep` (bitmap sizing), `make synth`, `make synth-unit UNIT=<module>`,
 `make pnr` (layout unit by unit, `doc/layout.rst`) and `make gate` (the
-synthesized netlist in Icarus, which takes about 32 minutes) run outside CI.
+synthesized netlist in Icarus, which takes about 55 minutes) run outside CI.
 The last four need `$FLOW_HOME`.
 
 ## Layout
@@ -154,7 +154,7 @@ which have not been laid out again (see Known issues).
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
 | Core clock at the slow corner | 2,500 ps | met with the run-time repair: worst setup slack +387.7 ps, 0 of 27,455 endpoints failing (APB read path), after the sequencer's grant was registered; the first synthesis of the run-time repair missed by 165.6 ps through the combinational grant | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units: the three collars, the scheduler, the register unit, the fuse unit and the lane (worst setup slack +25.4 ps, the scheduler at WC; worst hold +19.4 ps, the register unit at WC; the lane +263.5 ps and +25.6 ps) | `make pnr` |
-| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 177 passed, 0 failed on the netlist before this release's review changes (21,714 cycles, 32 minutes in Icarus): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair and a second power-up that restores it, each against the C model | `make gate` |
+| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 263 passed, 0 failed on the netlist of the registered-grant synthesis (24,604 cycles, about 55 minutes in Icarus beside layout runs): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, and one run-time repair of a tracker cell through the ECC log port with its spare, table, counts and data, each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (3,884 of 3,888), branches 99.0% (1,505 of 1,520), each point counted once per source location over every build, 64 of 64 cover points hit (the data of the CI run below, with `tap_all_registers` run again after its fix) | `make coverage` |
 | CI time | half an hour | 38 minutes (2,277 s) on a clean clone with an empty HOME on eight cores, missed; 24 minutes at release 1.0. That run ended "463 passed, 4 failed": `tap_all_registers` still took the ECC offsets for unmapped, `eccrand_mixed` reached no unrepairable memory, and two coverage exclusions named old lines of `abr_top`. The tests and the exclusions were fixed after it. `tap_all_registers` and `make coverage` were run again on that run's data, and the three `eccrand` tests, which now steer a memory to exhaustion, in the shared build | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 10.29% (27,215.6 um2 of 264,385 um2) with the run-time repair, 8.55% (22,608.0 um2) without it (`HasEccLog=0`); release 1.0 8.39%, 9.03% before the shared search engine | `make synth` |
@@ -184,9 +184,8 @@ Figures missed and weaknesses:
   (`uc_addr_i` to `fetch_elem_o`, 750 ps of input and of output delay);
   inside the chip the path has 1,500 ps more.
 - Gate-level (`make gate`): the dump, self-test and in-system test are not
-  run on the netlist, and no routed unit is simulated. The run in the table
-  is on the netlist before the review changes of this release, and was not
-  repeated after them. The first gate-level run of the final netlist found
+  run on the netlist, and no routed unit is simulated. At release 1.0 the
+  first gate-level run of the final netlist found
   that registers which the RTL loads before every use still let unknowns
   through the netlist from an unknown start (an idle lane's fetch address,
   the engine's pause counter, the fuse strobe counter); they now reset.
@@ -217,10 +216,6 @@ Figures missed and weaknesses:
   - Layout: the collars (copy path), the lane (log mode, walker), the
     scheduler unit and the register unit, which now holds `abr_ecc_log`
     and `abr_ecc_seq`, changed and were not laid out again.
-  - `make gate` was not run with a run-time repair. The gate bench now
-    drives one (a cell of tracker 40 confirmed through the ECC log port and
-    repaired under quiesce, checked against the C model), but it has not
-    run on a netlist yet.
   - The analysis figure of a run-time repair is measured by a testbench probe
     of lane 0, since no register shows it.
   - A spare row with a single failing cell at a logical bit is usable in a
