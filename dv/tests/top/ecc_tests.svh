@@ -23,6 +23,23 @@ localparam int unsigned EccTrkMem = 41;
 
 int unsigned ecc_qreq_seen = 0;  // quiesce requests since the last ecc_mark_quiesce
 
+// Access phases counted from the cycle whose closing edge takes a confirming
+// record, with automatic repair on and nothing else busy. The table shows the
+// record from the second edge, so the repair is due and granted in cycle
+// c + 2, the cycle after the grant is c + 3 and the request rises in c + 4.
+localparam int unsigned EccGrantOffset = 2;
+localparam int unsigned EccPendingOffset = 3;
+localparam int unsigned EccRequestOffset = 4;
+
+// STATUS.BUSY is sampled from the register block's busy input, because no APB
+// access phase can fall in the cycle right after another one
+bit              ecc_busy_watch = 1'b0;
+longint unsigned ecc_busy_cycles       [$];
+
+always @(negedge clk)
+  if (ecc_busy_watch && dut.u_regs.busy_i === 1'b1)
+    ecc_busy_cycles.push_back(cycle);
+
 // HELPERS
 function automatic int unsigned ecc_group(input int unsigned mem);
   return mem / MemsPerGroup;
@@ -308,6 +325,53 @@ task automatic ecc_bitline_fault(input int unsigned mem, input int unsigned bit_
   end
   hn_flush();
 endtask
+
+// One uncorrectable record, then an APB write whose access phase is offset
+// cycles after the cycle that takes the record. The record is queued at a
+// falling edge, goes out at the next rising edge and is taken at the one
+// after, and the APB driver starts the setup phase at the first rising edge
+// after the request.
+task automatic ecc_record_and_write(input int unsigned mem, input int unsigned addr,
+                                    input int unsigned offset, input logic [11:0] reg_addr,
+                                    input logic [31:0] data, output bit err,
+                                    output longint unsigned taken, input string what);
+  int unsigned logged;
+  hn_flush();
+  logged = hn_rec_log.size();
+  @(negedge clk);
+  hn_report(mem, addr, 0, 1'b1);
+  repeat (offset - 1) @(negedge clk);
+  apb_write(reg_addr, data, err);
+  taken = hn_rec_log.size() > logged ? hn_rec_log[logged].cycle : 0;
+  tb_check(hn_rec_log.size() == logged + 1 && apb_rsp_cycle == taken + offset, $sformatf(
+           "%s: access phase in cycle %0d and record taken in cycle %0d, wanted %0d apart",
+           what,
+           apb_rsp_cycle,
+           taken,
+           offset
+           ));
+endtask
+
+// STATUS.BUSY high in the one cycle expected since the watch started
+function automatic void ecc_expect_busy_once(input longint unsigned expected, input string what);
+  string seen;
+  seen = "";
+  foreach (ecc_busy_cycles[i]) seen = {seen, $sformatf(" %0d", ecc_busy_cycles[i])};
+  if (seen == "") seen = " none";
+  tb_check(ecc_busy_cycles.size() == 1 && ecc_busy_cycles[0] == expected, $sformatf(
+           "%s: STATUS.BUSY high in cycles%s, expected in %0d alone", what, seen, expected));
+endfunction
+
+// The last quiesce request rose in cycle first and was the only one
+function automatic void ecc_expect_request(input longint unsigned first, input string what);
+  tb_check(ecc_new_requests() == 1 && hn_qreq_rise == first, $sformatf(
+           "%s: %0d quiesce requests, the last rising in cycle %0d, expected one in %0d",
+           what,
+           ecc_new_requests(),
+           hn_qreq_rise,
+           first
+           ));
+endfunction
 
 // TESTS
 
@@ -1221,6 +1285,298 @@ task automatic ecc_ack_drop();
   hn_check(mems, {what, ", data"});
 endtask
 
+// Records taken in consecutive cycles around the start: the one handled in
+// the grant cycle is kept, the one handled in the cycle after it, where the
+// repair starts, is dropped as during the repair, and a record of another
+// group is kept
+task automatic ecc_start_records();
+  logic [NumMems-1:0] mems;
+  logic [       31:0] irq_status;
+  int unsigned mem, other, outside, row, addr, cell_addr, outside_addr;
+  longint unsigned taken;
+  string           what;
+  mem          = 41;
+  other        = 42;
+  outside      = EccDbufMem;
+  row          = 30;
+  addr         = ecc_word(row, 1);
+  cell_addr    = ecc_word(90, 2);
+  outside_addr = ecc_word(7, 0);
+  what         = "records at the start";
+  mems         = ecc_group_mems(mem);
+  ecc_setup(mems);
+  ecc_ctrl(1'b1, 2);
+  reg_write(RegIrqStatus, IrqEccAll);
+  ecc_mark_quiesce();
+
+  // The word confirms at once, the same cell follows twice, then another group
+  hn_rec_log.delete();
+  @(negedge clk);
+  hn_report(mem, addr, 0, 1'b1);
+  hn_report(other, cell_addr, 17, 1'b0);
+  hn_report(other, cell_addr, 17, 1'b0);
+  hn_report(outside, outside_addr, 3, 1'b0);
+  hn_flush();
+  tb_check(hn_rec_log.size() == 4, $sformatf("%s: %0d records taken", what, hn_rec_log.size()));
+  foreach (hn_rec_log[i])
+    if (hn_rec_log[i].cycle != hn_rec_log[0].cycle + i)
+      tb_error($sformatf(
+               "%s: record %0d taken in cycle %0d, the first in %0d",
+               what,
+               i,
+               hn_rec_log[i].cycle,
+               hn_rec_log[0].cycle
+               ));
+  taken = hn_rec_log[0].cycle;
+
+  ecc_wait_end(irq_status, what);
+  tb_check(irq_status[IrqEccDone] && !irq_status[IrqEccAbandoned] && !irq_status[IrqEccFull],
+           $sformatf("%s: IRQ_STATUS 0x%08h, expected ECC_DONE alone", what, irq_status));
+  ecc_expect_request(taken + EccRequestOffset, what);
+  ecc_expect_counts(4, 1, 1, 1, 0, what);
+  ecc_expect_entry(0, EntScrub, LocLocalRow, 0, mem, ColMux * row, 0, {what, ", repaired word"});
+  ecc_expect_entry(1, EntCounting, LocCell, 1, other, cell_addr, 17, {
+                   what, ", record of the grant cycle"});
+  ecc_expect_entry(2, EntCounting, LocCell, 1, outside, outside_addr, 3, {
+                   what, ", record of another group"});
+  ecc_expect_free_from(3, what);
+  ecc_expect_spares(mem, $sformatf("L0r=%0d", row), what);
+  ecc_expect_spares(other, "none", what);
+  hn_check(mems, {what, ", after the repair"});
+endtask
+
+// FUSE_CTRL.PROGRAM accepted in the grant cycle wins: the repair waits with
+// STEP 1 while the fuse controller is busy and starts after it
+task automatic ecc_grant_command();
+  logic [NumMems-1:0] mems;
+  logic [31:0] data, irq_status;
+  int unsigned mem, row, addr, busy_polls;
+  longint unsigned taken, last_busy;
+  bit    err;
+  string what;
+  mem  = 43;
+  row  = 77;
+  addr = ecc_word(row, 3);
+  what = "FUSE_CTRL.PROGRAM in the grant cycle";
+  mems = ecc_group_mems(mem);
+  ecc_setup(mems);
+  ecc_ctrl(1'b1, 2);
+  reg_write(RegIrqStatus, IrqEccAll);
+  ecc_mark_quiesce();
+  ecc_busy_cycles.delete();
+  ecc_busy_watch = 1'b1;
+  ecc_record_and_write(mem, addr, EccGrantOffset, RegFuseCtrl, 32'h1, err, taken, what);
+  tb_check(!err, {what, ": refused"});
+
+  // Due and waiting while the program command runs
+  busy_polls = 0;
+  last_busy  = 0;
+  forever begin
+    reg_read(RegFuseStatus, data);
+    if (!data[FuseStBusy]) break;
+    busy_polls++;
+    last_busy = apb_rsp_cycle;
+    if (busy_polls == 1) begin
+      reg_expect(RegEccStatus, (32'h1 << EccStDue) | (32'h1 << 4), 32'h0000_007F, {
+                 what, ": ECC_STATUS while the fuse controller is busy"});
+      tb_check(quiesce_req === 1'b0, {what, ": quiesce_req_o high while the fuse controller is busy"
+               });
+    end
+    if (busy_polls > 20_000) begin
+      tb_error({what, ": FUSE_STATUS.BUSY did not fall"});
+      break;
+    end
+  end
+  tb_check(busy_polls != 0, {what, ": FUSE_STATUS.BUSY never read high"});
+  tb_check(!data[FuseStRefused], $sformatf("%s: FUSE_STATUS 0x%08h after the command", what, data));
+
+  ecc_wait_end(irq_status, what);
+  ecc_busy_watch = 1'b0;
+  tb_check(irq_status[IrqEccDone] && !irq_status[IrqEccAbandoned], $sformatf(
+           "%s: IRQ_STATUS 0x%08h, expected ECC_DONE", what, irq_status));
+  tb_check(ecc_new_requests() == 1 && hn_qreq_rise > last_busy, $sformatf(
+           "%s: %0d requests, the last rising in cycle %0d, the fuse controller busy until %0d",
+           what,
+           ecc_new_requests(),
+           hn_qreq_rise,
+           last_busy
+           ));
+  tb_check(ecc_busy_cycles.size() != 0 && ecc_busy_cycles[0] == hn_qreq_rise - 1, $sformatf(
+           "%s: STATUS.BUSY first high in cycle %0d, the request rising in %0d",
+           what,
+           ecc_busy_cycles.size() != 0 ? ecc_busy_cycles[0] : 0,
+           hn_qreq_rise
+           ));
+  ecc_expect_spares(mem, $sformatf("L0r=%0d", row), what);
+  hn_check(mems, {what, ", after the repair"});
+endtask
+
+// Start commands in the cycle after the grant are refused and the repair
+// starts on time. CMD.START is also refused by the handshake rules, while
+// IST_CTRL.START and FUSE_CTRL.PROGRAM do not depend on the handshake.
+task automatic ecc_pending_commands();
+  logic [NumMems-1:0] mems;
+  logic [31:0] irq_status, ist_before, data;
+  logic        [11:0] cmd_addr[$];
+  string              cmd_name[$];
+  int unsigned        mem_of  [$];
+  int unsigned row, addr;
+  longint unsigned taken;
+  bit              err;
+  string           what;
+  cmd_addr = '{RegCmd, RegIstCtrl, RegFuseCtrl};
+  cmd_name = '{"CMD.START", "IST_CTRL.START", "FUSE_CTRL.PROGRAM"};
+  mem_of   = '{44, 45, 47};
+  mems     = ecc_group_mems(44);
+  ecc_setup(mems);
+  ecc_ctrl(1'b1, 2);
+  reg_read(RegIstStatus, ist_before);
+  foreach (cmd_addr[i]) begin
+    what = $sformatf("%s in the cycle after the grant", cmd_name[i]);
+    row  = 12 + i;
+    addr = ecc_word(row, 2);
+    reg_write(RegIrqStatus, 32'h1FF);
+    ecc_mark_quiesce();
+    ecc_record_and_write(mem_of[i], addr, EccPendingOffset, cmd_addr[i], 32'h1, err, taken, what);
+    tb_check(err, {what, ": accepted"});
+    ecc_wait_end(irq_status, what);
+    tb_check(
+        irq_status[IrqEccDone] && !irq_status[IrqEccAbandoned] && !irq_status[IrqDone] &&
+             !irq_status[IrqRefused],
+        $sformatf("%s: IRQ_STATUS 0x%08h, expected ECC_DONE alone", what, irq_status));
+    ecc_expect_request(taken + EccRequestOffset, what);
+    reg_expect(RegIstStatus, ist_before, 32'hFFFF_FFFF, {what, ": IST_STATUS"});
+    if (cmd_addr[i] == RegFuseCtrl) begin
+      reg_read(RegFuseStatus, data);
+      tb_check(data[FuseStRefused] && !data[FuseStBusy], $sformatf(
+               "%s: FUSE_STATUS 0x%08h, expected REFUSED", what, data));
+    end
+    ecc_expect_spares(mem_of[i], $sformatf("L0r=%0d", row), what);
+  end
+  ecc_expect_counts(3, 0, 3, 3, 0, "start commands in the cycle after the grant");
+  hn_check(mems, "start commands in the cycle after the grant, data");
+endtask
+
+// ECC_CTRL.AUTO cleared or CTRL.SWQ set by a write in the grant cycle: no
+// start, and STATUS.BUSY high in the cycle after the grant alone. Without
+// AUTO the entry waits for a command, and under CTRL.SWQ the repair stays
+// due and starts once the handshake is free.
+task automatic ecc_grant_control();
+  logic [NumMems-1:0] mems;
+  logic [31:0] irq_status, ctrl;
+  int unsigned group, mem, row, addr;
+  longint unsigned taken;
+  bit              err;
+  string           what;
+  mem   = 40;
+  group = ecc_group(mem);
+  mems  = ecc_group_mems(mem);
+  ecc_setup(mems);
+
+  // AUTO cleared
+  what = "ECC_CTRL.AUTO cleared in the grant cycle";
+  row  = 50;
+  addr = ecc_word(row, 0);
+  ecc_ctrl(1'b1, 2);
+  reg_write(RegIrqStatus, IrqEccAll);
+  ecc_mark_quiesce();
+  ecc_busy_cycles.delete();
+  ecc_busy_watch = 1'b1;
+  ecc_record_and_write(mem, addr, EccGrantOffset, RegEccCtrl, EccCtrlReset, err, taken, what);
+  tb_check(!err, {what, ": refused"});
+  tb_idle(3000);
+  ecc_busy_watch = 1'b0;
+  ecc_expect_busy_once(taken + EccPendingOffset, what);
+  tb_check(ecc_new_requests() == 0, $sformatf("%s: quiesce requested", what));
+  reg_expect(RegEccStatus, 32'(group) << 8, 32'h0000_0F7F, {what, ": ECC_STATUS"});
+  reg_expect(RegStatus, 32'h0, 32'h1 << StatusBusy, {what, ": STATUS.BUSY"});
+  ecc_expect_entry(0, EntConfirmed, LocWord, 1, mem, addr, 0, what);
+  ecc_expect_counts(1, 0, 1, 0, 0, what);
+  ecc_expect_spares(mem, "none", what);
+  ecc_repair_done({what, ", repair command"});
+  ecc_expect_spares(mem, $sformatf("L0r=%0d", row), {what, ", repair command"});
+
+  // CTRL.SWQ set
+  what = "CTRL.SWQ set in the grant cycle";
+  mem  = 42;
+  row  = 60;
+  addr = ecc_word(row, 3);
+  ecc_ctrl(1'b1, 2);
+  reg_read(RegCtrl, ctrl);
+  reg_write(RegIrqStatus, IrqEccAll);
+  ecc_mark_quiesce();
+  ecc_busy_cycles.delete();
+  ecc_busy_watch = 1'b1;
+  tb_swq         = 1'b1;
+  ecc_record_and_write(mem, addr, EccGrantOffset, RegCtrl, ctrl | 32'h100, err, taken, what);
+  tb_check(!err, {what, ": refused"});
+  tb_idle(200);
+  ecc_busy_watch = 1'b0;
+  ecc_expect_busy_once(taken + EccPendingOffset, what);
+  reg_expect(RegEccStatus, (32'(group) << 8) | (32'h1 << EccStDue) | (32'h1 << 4), 32'h0000_0F7F, {
+             what, ": ECC_STATUS due under CTRL.SWQ"});
+  reg_expect(RegStatus, (32'h1 << StatusQreq) | (32'h1 << StatusQack),
+             (32'h1 << StatusBusy) | (32'h1 << StatusQreq) | (32'h1 << StatusQack), {
+             what, ": STATUS under CTRL.SWQ"});
+  tb_check(ecc_new_requests() == 1, $sformatf(
+           "%s: %0d quiesce requests under CTRL.SWQ, expected its own", what, ecc_new_requests()));
+  ecc_expect_entry(1, EntConfirmed, LocWord, 1, mem, addr, 0, what);
+  quiesce(1'b0);
+  ecc_wait_end(irq_status, what);
+  tb_check(irq_status[IrqEccDone] && !irq_status[IrqEccAbandoned], $sformatf(
+           "%s: IRQ_STATUS 0x%08h, expected ECC_DONE", what, irq_status));
+  tb_check(ecc_new_requests() == 2, $sformatf(
+           "%s: %0d quiesce requests, expected CTRL.SWQ and the repair", what, ecc_new_requests()));
+  ecc_expect_spares(mem, $sformatf("L0r=%0d", row), what);
+  ecc_expect_counts(2, 0, 2, 2, 0, what);
+  hn_check(mems, {what, ", data"});
+endtask
+
+// CMD.STOP in the cycle after the grant: the repair starts, sees the stop in
+// its first cycle of step 1 and is abandoned, so the request is high for one
+// cycle
+task automatic ecc_pending_stop();
+  logic [NumMems-1:0] mems;
+  logic [       31:0] irq_status;
+  int unsigned mem, row, addr;
+  longint unsigned taken;
+  bit              err;
+  string           what;
+  mem  = 42;
+  row  = 99;
+  addr = ecc_word(row, 1);
+  what = "CMD.STOP in the cycle after the grant";
+  mems = ecc_group_mems(mem);
+  ecc_setup(mems);
+  ecc_ctrl(1'b1, 2);
+  reg_write(RegIrqStatus, 32'h1FF);
+  ecc_mark_quiesce();
+  ecc_record_and_write(mem, addr, EccPendingOffset, RegCmd, 32'h2, err, taken, what);
+  tb_check(!err, {what, ": refused"});
+  ecc_wait_end(irq_status, what);
+  tb_check(irq_status[IrqEccAbandoned] && !irq_status[IrqEccDone] && !irq_status[IrqDone],
+           $sformatf("%s: IRQ_STATUS 0x%08h, expected ECC_ABANDONED", what, irq_status));
+  ecc_expect_request(taken + EccRequestOffset, what);
+  tb_check(ecc_last_hold() == 1, $sformatf(
+           "%s: quiesce_req_o high for %0d cycles, expected 1", what, ecc_last_hold()));
+  reg_expect(RegEccStatus, (32'(ecc_group(mem)) << 8) | (32'h1 << EccStHeld), 32'h0000_0F7F, {
+             what, ": ECC_STATUS.HELD"});
+  reg_expect(RegStatus, 32'h0, (32'h1 << StatusBusy) | (32'h1 << StatusStopped), {what, ": STATUS"
+             });
+  ecc_expect_entry(0, EntConfirmed, LocWord, 1, mem, addr, 0, {what, ", entry back"});
+  ecc_expect_free_from(1, what);
+  ecc_expect_counts(1, 0, 1, 0, 0, what);
+  ecc_expect_mem_spares(mem, 0, what);
+  ecc_expect_spares(mem, "none", what);
+  hn_check(mems, {what, ", data"});
+
+  // The command clears HELD and repairs
+  ecc_repair_done({what, ", repair command"});
+  reg_expect(RegEccStatus, 32'h0, 32'h0000_007F, {what, ": ECC_STATUS after the command"});
+  ecc_expect_spares(mem, $sformatf("L0r=%0d", row), {what, ", repair command"});
+  ecc_expect_counts(1, 0, 1, 1, 0, {what, ", repair command"});
+endtask
+
 // Run-time repairs programmed with FUSE_CTRL.PROGRAM come back at power-up,
 // and a test-mode run then finds no failure
 task automatic ecc_fuse_powerup();
@@ -1359,6 +1715,11 @@ task automatic ecc_dispatch(input string name, output bit found);
     "ecc_reset_steps":         ecc_reset_steps();
     "ecc_stop_steps":          ecc_stop_steps();
     "ecc_ack_drop":            ecc_ack_drop();
+    "ecc_start_records":       ecc_start_records();
+    "ecc_grant_command":       ecc_grant_command();
+    "ecc_pending_commands":    ecc_pending_commands();
+    "ecc_grant_control":       ecc_grant_control();
+    "ecc_pending_stop":        ecc_pending_stop();
     "ecc_fuse_powerup":        ecc_fuse_powerup();
     "ecc_no_option":           ecc_no_option();
     default:                   found = 1'b0;
