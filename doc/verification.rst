@@ -802,6 +802,15 @@ either and checks that the entry matches the spare that was enabled. The
 tests print the quiesce hold of a run-time repair per shape and kind as
 ``QUIESCE_HOLD`` lines.
 
+The tests of requests that meet the grant place their APB access phases by
+counting from the cycle whose closing edge takes a confirming record. With
+automatic repair on and nothing else busy, the table shows the record from
+the second edge, so the repair is granted two cycles after that cycle, the
+cycle after the grant is the third, and ``quiesce_req_o`` rises in the
+fourth, which ``ecc_start_records`` checks. A single cycle of
+``STATUS.BUSY`` cannot be read over APB right after another access phase, so
+those tests sample it at the register block's busy input.
+
 .. list-table::
    :header-rows: 1
 
@@ -868,6 +877,32 @@ tests print the quiesce hold of a run-time repair per shape and kind as
    * - ``ecc_ack_drop``
      - The acknowledge falling in step 3 (abandoned, data kept) and in step 5
        (completed)
+   * - ``ecc_start_records``
+     - Records in consecutive cycles after an uncorrectable word with
+       ``AUTO`` set. A cell record handled in the grant cycle makes a counting
+       entry, the same cell handled in the cycle after the grant is dropped as
+       during the repair, and a record of another group is kept
+   * - ``ecc_grant_command``
+     - ``FUSE_CTRL.PROGRAM`` accepted in the grant cycle. The repair waits
+       with ``STEP`` 1 while the fuse controller is busy, then starts with
+       ``STATUS.BUSY`` first high in the cycle before the request
+   * - ``ecc_pending_commands``
+     - ``CMD.START``, ``IST_CTRL.START`` and ``FUSE_CTRL.PROGRAM`` in the
+       cycle after the grant, each refused with ``pslverr_o``. The repair
+       starts on time, ``FUSE_STATUS.REFUSED`` is set and ``IST_STATUS``
+       keeps its value. Only the last two would be accepted outside a
+       repair, because ``CMD.START`` also needs the handshake
+   * - ``ecc_grant_control``
+     - ``ECC_CTRL.AUTO`` cleared, then ``CTRL.SWQ`` set, by a write in the
+       grant cycle. Neither repair starts and ``STATUS.BUSY`` is high in the
+       cycle after the grant alone. Without ``AUTO`` the entry stays
+       confirmed until a repair command, and under ``CTRL.SWQ`` the repair
+       stays due with ``STEP`` 1 and completes once the handshake is free
+   * - ``ecc_pending_stop``
+     - ``CMD.STOP`` in the cycle after the grant. ``quiesce_req_o`` is high
+       for one cycle, the repair is abandoned with ``HELD`` set, the entry
+       returns to confirmed and no spare is enabled. A repair command then
+       completes
    * - ``ecc_fuse_powerup``
      - A tracker row and a data-buffer column programmed with
        ``FUSE_CTRL.PROGRAM``, a power-up restoring them fused, the data read
@@ -878,7 +913,7 @@ tests print the quiesce hold of a run-time repair per shape and kind as
        registers and causes zero, ``ecc_ready_o`` high before the broadcast
        ends
 
-All 25 tests pass on the family's own builds (``top_ecc`` and
+All 30 tests pass on the family's own builds (``top_ecc`` and
 ``top_ecc_HasEccLog0``). The shared build of every family compiles them too,
 and it was linted with Verilator but its tests were not run for this
 landing.

@@ -228,7 +228,7 @@ Figures missed and weaknesses:
   exhaustion instead of waiting for it.
 - Run-time repair from the ECC error log: the feature is built, linted and
   elaborated with and without the option and tested at the top level
-  (`ecc`, 25 tests, and `eccrand`, 3 random tests against the C model), but
+  (`ecc`, 30 tests, and `eccrand`, 3 random tests against the C model), but
   its closure is not complete:
   - Layout: the collars (copy path), the lane (log mode, walker), the
     scheduler unit and the register unit changed and were not laid out
