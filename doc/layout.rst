@@ -109,6 +109,178 @@ setup or hold slack is negative at either corner. The parasitics are those
 that the flow extracts after the detailed route. ``--paths`` adds the five
 worst paths of each check and corner.
 
+Run-time repair run
+~~~~~~~~~~~~~~~~~~~
+
+The units that the run-time repair changed ran again on its RTL with the
+registered grant: the three collars (copy path), the scheduler unit (log-mode
+launch), the register unit (now with the ECC log and the sequencer) and the
+lane (log mode and walker). The fuse unit's modules did not change, but its
+dump port carries the wider lane command, so it ran again too. The table
+holds the six units whose runs ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Routed nets
+     - DRC
+     - Setup WNS / TNS (ps)
+     - Hold WNS / TNS (ps)
+     - Cells
+     - Utilization
+     - Verdict
+   * - ``tag_collar``
+     - WC
+     - 4,522 of 4,522
+     - 0
+     - +145.4 / 0
+     - +79.6 / 0
+     - 4,170 and 6 macros
+     - 55.1%
+     - met
+   * - ``tag_collar``
+     - BC
+     - 4,522 of 4,522
+     - 0
+     - +604.0 / 0
+     - +27.4 / 0
+     - 4,170 and 6 macros
+     - 55.1%
+     - met
+   * - ``trk_collar``
+     - WC
+     - 4,221 of 4,221
+     - 0
+     - +371.9 / 0
+     - +83.4 / 0
+     - 3,967 and 3 macros
+     - 53.6%
+     - met
+   * - ``trk_collar``
+     - BC
+     - 4,221 of 4,221
+     - 0
+     - +690.6 / 0
+     - +18.9 / 0
+     - 3,967 and 3 macros
+     - 53.6%
+     - met
+   * - ``sched``
+     - WC
+     - 13,045 of 13,045
+     - 0
+     - +118.2 / 0
+     - +71.9 / 0
+     - 12,808
+     - 46.0%
+     - met
+   * - ``sched``
+     - BC
+     - 13,045 of 13,045
+     - 0
+     - +586.8 / 0
+     - +37.5 / 0
+     - 12,808
+     - 46.0%
+     - met
+   * - ``regs``
+     - WC
+     - 10,217 of 10,217
+     - 0
+     - +35.9 / 0
+     - +60.1 / 0
+     - 9,878
+     - 43.7%
+     - met
+   * - ``regs``
+     - BC
+     - 10,217 of 10,217
+     - 0
+     - +572.9 / 0
+     - +30.8 / 0
+     - 9,878
+     - 43.7%
+     - met
+   * - ``fuse``
+     - WC
+     - 7,156 of 7,156
+     - 0
+     - +551.8 / 0
+     - +40.6 / 0
+     - 6,030
+     - 27.4%
+     - met
+   * - ``fuse``
+     - BC
+     - 7,156 of 7,156
+     - 0
+     - +789.6 / 0
+     - +29.6 / 0
+     - 6,030
+     - 27.4%
+     - met
+   * - ``lane``
+     - WC
+     - 32,398 of 32,398
+     - 0
+     - +318.4 / 0
+     - +61.2 / 0
+     - 31,569
+     - 44.0%
+     - met
+   * - ``lane``
+     - BC
+     - 32,398 of 32,398
+     - 0
+     - +751.6 / 0
+     - +24.7 / 0
+     - 31,569
+     - 44.0%
+     - met
+
+The copy path adds 648 cells to the tag collar. Its worst setup path at WC
+still runs from ``com_col_i`` through the read steering to ``fn_rdata_o``
+(10 levels, +145.4 ps, +245.4 ps at release 1.0), and its worst hold path at
+WC ends at the copy path's ``skip_spare_q`` register (+79.6 ps). The tracker
+collar grows by 538 cells. Its worst setup path at WC runs from
+``test_mode_i`` to ``fn_rdata_o`` (8 levels, +371.9 ps), and its worst hold
+path at BC ends at a macro's address pin (+18.9 ps).
+The data-buffer collar had not finished its detailed route when these
+results were written: 2,099 violations after the first pass, 456 after the
+second and 446 after the third.
+
+The scheduler unit's worst setup path is still the port-to-port path from
+``uc_addr_i`` through the store's read multiplexer to ``fetch_elem_o`` (17
+levels, +118.2 ps at WC).
+
+The register unit has 9,878 cells, 3.4 times its release size, most of them
+the ECC log. Its worst setup path at WC runs from ``penable_i`` to
+``uc_we_o`` (10 levels, +35.9 ps), a port-to-port path with 750 ps of input
+and output delay, so inside the chip it has 1,500 ps more. The worst hold
+path at WC ends in the log's spare register (+60.1 ps), and at BC in the TAP
+bridge's synchronizer (+30.8 ps).
+
+The lane has 31,569 cells after placement and repair, under the
+specification's limit. It ran with ``NUM_CORES=6`` beside the other layout
+runs and ``make synth`` and took 2 h 1 min, 90 minutes of it in the detailed
+route with a peak of 10.6 GB. The router's violations went from 8,976 after
+its first pass to 1,434, 1,229, 75, 5, 4, 4 and none. The worst setup path at
+WC runs from the group allocator's state into the search's candidate
+registers (26 levels, +318.4 ps), and the worst hold paths at both corners
+are one-level paths in the failure collection's alignment delay line
+(+24.7 ps at BC).
+
+Run times with ``NUM_CORES=2`` on the shared machine (load average 9 to 15 on
+eight cores): tag collar 1 h 34 min, scheduler unit 1 h 51 min, register
+unit 1 h 41 min, tracker collar 58 min, fuse unit 37 min.
+
+Release 1.0 run
+~~~~~~~~~~~~~~~
+
+Release 1.0 (commit 8b79a87) ran every unit before the run-time repair.
+
 .. list-table::
    :header-rows: 1
 
@@ -281,8 +453,8 @@ synthesis and test builds (load average 12 to 20 on eight cores): tracker
 collar 1 h 35 min, data-buffer collar 1 h 13 min, scheduler unit 1 h 47 min,
 fuse unit 43 min, register unit 24 min. The tag collar ran in 1 h 37 min with ``NUM_CORES=4``.
 
-Lane
-----
+Lane at release 1.0
+-------------------
 
 The lane (``abr_lane``, 26,558 cells after synthesis and 30,353 after
 placement and repair, under the specification's limit, so at full size) ran
@@ -363,23 +535,13 @@ after these changes.
 What was not run
 ----------------
 
-* The collars, the scheduler unit and the lane ran on the RTL before the
-  review changes of named widths, one signal per declaration, states in the
-  packages and the engine's helper functions with one return. These are
-  meant to change no logic. Outside make, the lane before and after was
-  compared by eqy (all 12,865 partitions equivalent), and the register block
-  and the repair bus by bounded SAT miters of 8 and 20 cycles from reset.
-  Only the register and fuse units' layout and the lane's synthesis were run
-  again after them.
-* The register unit has not been laid out with the ECC log and the run-time
-  repair sequencer. After synthesis alone (``make synth-unit
-  UNIT=abr_pnr_regs``) it has 8,671 cells and 1,106.2 um2, and its worst
-  setup slack at WC is +343.2 ps, from ``ready_i`` into the log's confirmed
-  counter (37 levels). The path from ``psel_i`` through the claim to the
-  grant register has +1,117.3 ps.
-* The tag collar's layout is older than the other units' and was not
-  repeated. Its collar differs from the present one only by the assertion
-  include, which synthesis leaves out.
+* At release 1.0 the collars, the scheduler unit and the lane ran on the RTL
+  before the review changes of named widths, one signal per declaration,
+  states in the packages and the engine's helper functions with one return.
+  These are meant to change no logic. Outside make, the lane before and
+  after was compared by eqy (all 12,865 partitions equivalent), and the
+  register block and the repair bus by bounded SAT miters of 8 and 20 cycles
+  from reset. The run-time repair run took every unit on the present RTL.
 * The whole design in one layout, which is far past the specification's
   40,000 cells.
 * Gate-level simulation of the routed units.

@@ -131,9 +131,11 @@ bridge, ECC log and run-time repair sequencer, the fuse controller with the
 repair bus, chain, self-test and dump, and one lane. No unit needs a reduced
 size. The results are in
 `doc/layout.rst`: every unit met every criterion at both corners on the RTL
-of release 1.0 (commit 8b79a87). The run-time repair came after it and
-changes the collars, the lane, the scheduler unit and the register unit,
-which have not been laid out again (see Known issues).
+of release 1.0 (commit 8b79a87), and on the RTL with the run-time repair
+the tag and tracker collars, the scheduler, register, fuse and lane units
+met them again. The data-buffer collar's run with the run-time repair had
+not finished its detailed route when these results were written (see Known
+issues).
 
 ## Measured results
 
@@ -153,7 +155,7 @@ which have not been laid out again (see Known issues).
 | Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 219 cycles over 66 repairs (random and steered), measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
 | Core clock at the slow corner | 2,500 ps | met with the run-time repair: worst setup slack +387.7 ps, 0 of 27,455 endpoints failing (APB read path), after the sequencer's grant was registered; the first synthesis of the run-time repair missed by 165.6 ps through the combinational grant | `make synth` |
-| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units: the three collars, the scheduler, the register unit, the fuse unit and the lane (worst setup slack +25.4 ps, the scheduler at WC; worst hold +19.4 ps, the register unit at WC; the lane +263.5 ps and +25.6 ps) | `make pnr` |
+| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | with the run-time repair, met by six of the seven units: the tag and tracker collars, the scheduler, the register unit (now with the ECC log and the sequencer), the fuse unit and the lane (worst setup slack +35.9 ps, the register unit at WC on a port-to-port path; worst hold +18.9 ps, the tracker collar at BC; the lane +318.4 ps and +24.7 ps); the data-buffer collar's run had not finished. At release 1.0 all seven met them | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 263 passed, 0 failed on the netlist of the registered-grant synthesis (24,604 cycles, about 55 minutes in Icarus beside layout runs): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, and one run-time repair of a tracker cell through the ECC log port with its spare, table, counts and data, each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (3,884 of 3,888), branches 99.0% (1,505 of 1,520), each point counted once per source location over every build, 64 of 64 cover points hit (the data of the CI run below, with `tap_all_registers` run again after its fix) | `make coverage` |
 | CI time | half an hour | 38 minutes (2,277 s) on a clean clone with an empty HOME on eight cores, missed; 24 minutes at release 1.0. That run ended "463 passed, 4 failed": `tap_all_registers` still took the ECC offsets for unmapped, `eccrand_mixed` reached no unrepairable memory, and two coverage exclusions named old lines of `abr_top`. The tests and the exclusions were fixed after it. `tap_all_registers` and `make coverage` were run again on that run's data, and the three `eccrand` tests, which now steer a memory to exhaustion, in the shared build | `bash .ci/run` |
@@ -180,9 +182,10 @@ Figures missed and weaknesses:
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
   line numbers. Draws now find earlier rows by their text.
-- The scheduler unit meets setup at WC by 25.4 ps on a port-to-port path
-  (`uc_addr_i` to `fetch_elem_o`, 750 ps of input and of output delay);
-  inside the chip the path has 1,500 ps more.
+- The register unit meets setup at WC by 35.9 ps on a port-to-port path
+  (`penable_i` to `uc_we_o`, 750 ps of input and of output delay), and the
+  scheduler unit by 118.2 ps on another (`uc_addr_i` to `fetch_elem_o`);
+  inside the chip each has 1,500 ps more.
 - Gate-level (`make gate`): the dump, self-test and in-system test are not
   run on the netlist, and no routed unit is simulated. At release 1.0 the
   first gate-level run of the final netlist found
@@ -200,22 +203,23 @@ Figures missed and weaknesses:
   probe of the March engine's busy signal, which the specification does not
   define as an outcome. The flow-edge tests find the end of a pass by its
   specified number of array accesses instead.
-- Layout: the collars, the scheduler unit and the lane were laid out
-  before the review changes to names and declarations, which are meant to
-  change no logic. Only the register and fuse units were laid out again
-  after them (`doc/layout.rst`).
+- Layout at release 1.0: the collars, the scheduler unit and the lane were
+  laid out before the review changes to names and declarations, which are
+  meant to change no logic. The run with the run-time repair took every
+  unit on the present RTL (`doc/layout.rst`).
 - CI time: 38 minutes on eight cores against the aim of half an hour
   (`bash .ci/run`). The run-time repair added two top-level builds (the
   `ecc` family's build without the option among them) and about 30 tests,
   some of them holding a tag group's spare test of 12,448 cycles with
   functional traffic around it.
 - Run-time repair from the ECC error log: the feature is built, linted and
-  elaborated with and without the option and tested at the top level
-  (`ecc`, 30 tests, and `eccrand`, 3 random tests against the C model), but
-  its closure is not complete:
-  - Layout: the collars (copy path), the lane (log mode, walker), the
-    scheduler unit and the register unit, which now holds `abr_ecc_log`
-    and `abr_ecc_seq`, changed and were not laid out again.
+  elaborated with and without the option, tested at the top level (`ecc`,
+  30 tests, and `eccrand`, 3 random tests against the C model), synthesized
+  at the core clock and run at gate level with one repair. Left open:
+  - Layout: the data-buffer collar's run on the RTL with the run-time
+    repair had not finished its detailed route (446 violations after its
+    third pass) when these results were written. The other six units met
+    every criterion (`doc/layout.rst`).
   - The analysis figure of a run-time repair is measured by a testbench probe
     of lane 0, since no register shows it.
   - A spare row with a single failing cell at a logical bit is usable in a
