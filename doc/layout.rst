@@ -247,6 +247,7 @@ WC ends at the copy path's ``skip_spare_q`` register (+79.6 ps). The tracker
 collar grows by 538 cells. Its worst setup path at WC runs from
 ``test_mode_i`` to ``fn_rdata_o`` (8 levels, +371.9 ps), and its worst hold
 path at BC ends at a macro's address pin (+18.9 ps).
+
 The data-buffer collar had not finished its detailed route when these
 results were written: 2,099 violations after the first pass, 456 after the
 second and 446 after the third.
