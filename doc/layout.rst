@@ -116,8 +116,8 @@ The units that the run-time repair changed ran again on its RTL with the
 registered grant: the three collars (copy path), the scheduler unit (log-mode
 launch), the register unit (now with the ECC log and the sequencer) and the
 lane (log mode and walker). The fuse unit's modules did not change, but its
-dump port carries the wider lane command, so it ran again too. The table
-holds the six units whose runs ended.
+dump port carries the wider lane command, so it ran again too. Every unit
+meets every criterion at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -148,6 +148,24 @@ holds the six units whose runs ended.
      - +27.4 / 0
      - 4,170 and 6 macros
      - 55.1%
+     - met
+   * - ``dbuf_collar``
+     - WC
+     - 6,440 of 6,440
+     - 0
+     - +229.7 / 0
+     - +101.5 / 0
+     - 6,088 and 4 macros
+     - 54.0%
+     - met
+   * - ``dbuf_collar``
+     - BC
+     - 6,440 of 6,440
+     - 0
+     - +610.9 / 0
+     - +36.4 / 0
+     - 6,088 and 4 macros
+     - 54.0%
      - met
    * - ``trk_collar``
      - WC
@@ -248,9 +266,11 @@ collar grows by 538 cells. Its worst setup path at WC runs from
 ``test_mode_i`` to ``fn_rdata_o`` (8 levels, +371.9 ps), and its worst hold
 path at BC ends at a macro's address pin (+18.9 ps).
 
-The data-buffer collar had not finished its detailed route when these
-results were written: 2,099 violations after the first pass, 456 after the
-second and 446 after the third.
+The data-buffer collar grows by 1,509 cells, the most of the three. Its worst setup
+path at WC runs from ``rst_ni`` to ``fn_rdata_o`` (16 levels, +229.7 ps, port
+to port), and its worst hold path at BC ends at a macro's data pin
+(+36.4 ps). The router needed seven passes (2,099 violations after the first,
+then 456, 446, 12, 4, 4 and none).
 
 The scheduler unit's worst setup path is still the port-to-port path from
 ``uc_addr_i`` through the store's read multiplexer to ``fetch_elem_o`` (17
@@ -275,7 +295,8 @@ are one-level paths in the failure collection's alignment delay line
 
 Run times with ``NUM_CORES=2`` on the shared machine (load average 9 to 15 on
 eight cores): tag collar 1 h 34 min, scheduler unit 1 h 51 min, register
-unit 1 h 41 min, tracker collar 58 min, fuse unit 37 min.
+unit 1 h 41 min, data-buffer collar 2 h 0 min, tracker collar 58 min, fuse
+unit 37 min.
 
 Release 1.0 run
 ~~~~~~~~~~~~~~~

@@ -131,11 +131,8 @@ bridge, ECC log and run-time repair sequencer, the fuse controller with the
 repair bus, chain, self-test and dump, and one lane. No unit needs a reduced
 size. The results are in
 `doc/layout.rst`: every unit met every criterion at both corners on the RTL
-of release 1.0 (commit 8b79a87), and on the RTL with the run-time repair
-the tag and tracker collars, the scheduler, register, fuse and lane units
-met them again. The data-buffer collar's run with the run-time repair had
-not finished its detailed route when these results were written (see Known
-issues).
+of release 1.0 (commit 8b79a87), and every unit met them again on the RTL
+with the run-time repair.
 
 ## Measured results
 
@@ -155,7 +152,7 @@ issues).
 | Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 219 cycles over 66 repairs (random and steered), measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
 | Core clock at the slow corner | 2,500 ps | met with the run-time repair: worst setup slack +387.7 ps, 0 of 27,455 endpoints failing (APB read path), after the sequencer's grant was registered; the first synthesis of the run-time repair missed by 165.6 ps through the combinational grant | `make synth` |
-| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | with the run-time repair, met by six of the seven units: the tag and tracker collars, the scheduler, the register unit (now with the ECC log and the sequencer), the fuse unit and the lane (worst setup slack +35.9 ps, the register unit at WC on a port-to-port path; worst hold +18.9 ps, the tracker collar at BC; the lane +318.4 ps and +24.7 ps); the data-buffer collar's run had not finished. At release 1.0 all seven met them | `make pnr` |
+| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units on the RTL with the run-time repair: the three collars, the scheduler, the register unit (now with the ECC log and the sequencer), the fuse unit and the lane (worst setup slack +35.9 ps, the register unit at WC on a port-to-port path; worst hold +18.9 ps, the tracker collar at BC; the lane +318.4 ps and +24.7 ps). At release 1.0 all seven met them too | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 263 passed, 0 failed on the netlist of the registered-grant synthesis (24,604 cycles, about 55 minutes in Icarus beside layout runs): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, and one run-time repair of a tracker cell through the ECC log port with its spare, table, counts and data, each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (3,884 of 3,888), branches 99.0% (1,505 of 1,520), each point counted once per source location over every build, 64 of 64 cover points hit (the data of the CI run below, with `tap_all_registers` run again after its fix) | `make coverage` |
 | CI time | half an hour | 38 minutes (2,277 s) on a clean clone with an empty HOME on eight cores, missed; 24 minutes at release 1.0. That run ended "463 passed, 4 failed": `tap_all_registers` still took the ECC offsets for unmapped, `eccrand_mixed` reached no unrepairable memory, and two coverage exclusions named old lines of `abr_top`. The tests and the exclusions were fixed after it. `tap_all_registers` and `make coverage` were run again on that run's data, and the three `eccrand` tests, which now steer a memory to exhaustion, in the shared build | `bash .ci/run` |
@@ -215,11 +212,8 @@ Figures missed and weaknesses:
 - Run-time repair from the ECC error log: the feature is built, linted and
   elaborated with and without the option, tested at the top level (`ecc`,
   30 tests, and `eccrand`, 3 random tests against the C model), synthesized
-  at the core clock and run at gate level with one repair. Left open:
-  - Layout: the data-buffer collar's run on the RTL with the run-time
-    repair had not finished its detailed route (446 violations after its
-    third pass) when these results were written. The other six units met
-    every criterion (`doc/layout.rst`).
+  at the core clock, laid out unit by unit and run at gate level with one
+  repair. What remains:
   - The analysis figure of a run-time repair is measured by a testbench probe
     of lane 0, since no register shows it.
   - A spare row with a single failing cell at a logical bit is usable in a
@@ -229,6 +223,11 @@ Figures missed and weaknesses:
     says; the two rules differ on purpose.
   - The minimal build keeps `HasEccLog` at 1; the build without the option is
     linted and elaborated on its own.
+  - Read but not restructured, so that the laid-out lane stays the one in
+    the repository: the lane control's log-mode send step repeats the
+    bookkeeping of its test-pass send, its decision step computes
+    per-memory status that log mode then discards, and the walker repeats
+    its stop handling in the March and sweep states.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
