@@ -135,8 +135,8 @@ module abr_apb_regs
       PowerupCyclesCyclesWidth != CycleCountW || AnalysisCyclesCyclesWidth != CycleCountW ||
       FusePulseCyclesWidth != CycleCountW || FuseStatusAppendWidth != FuseCountW ||
       FuseStatusRecordsWidth != FuseCountW || ChainDataDataWidth != ChainWordW ||
-      NumCauses != IrqStatusEccConfirmedLsb + NumEccCauses ||
-      IrqStatusEccAbandonedLsb != NumCauses - 1 || EccCtrlThresholdWidth != EccCountW ||
+      NumCauses != IrqStatusEccConfirmedLsb + NumEccCauses + 1 ||
+      IrqStatusVminDoneLsb != NumCauses - 1 || EccCtrlThresholdWidth != EccCountW ||
       EccCmdIndexWidth != EccIndexW || EccSelIndexWidth != EccIndexW ||
       EccCmdUnblockLsb != EccCmdBits - 1 || EccStatusStepWidth != EccStepW ||
       EccStatusGroupWidth != GroupW || EccCount0TakenWidth != EccRecordCountW ||
@@ -788,6 +788,7 @@ module abr_apb_regs
   assign cfg_o.bg_mask = bg_mask_q;
   assign cfg_o.retention = retention_q;
   assign cfg_o.mem_en = mem_en_q;
+  assign cfg_o.logical = 1'b0;
 
   assign start_o = start_q;
   assign stop_o = stop_q;

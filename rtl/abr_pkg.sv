@@ -295,6 +295,7 @@ package abr_pkg;
     logic [3:0]            bg_mask;
     logic [RetentionW-1:0] retention;
     logic [NumMems-1:0]    mem_en;
+    logic                  logical;     // test only over the logical space, a Vmin sweep level
   } abr_run_cfg_t;
 
   // Per-memory status readout

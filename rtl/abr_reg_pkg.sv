@@ -4,7 +4,7 @@ package abr_reg_pkg;
   // Each user reads only the constants it needs, so most go unused in any one unit.
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned RegAddrW = 12;
-  localparam int unsigned NumRegs = 46;
+  localparam int unsigned NumRegs = 49;
 
   // ID
   localparam logic [RegAddrW-1:0] IdAddr = 12'h000;
@@ -25,7 +25,7 @@ package abr_reg_pkg;
   // FEATURE
   localparam logic [RegAddrW-1:0] FeatureAddr = 12'h004;
   localparam logic [31:0] FeatureReset = 32'h000c3000;
-  localparam logic [31:0] FeatureRdMask = 32'h000ffff7;
+  localparam logic [31:0] FeatureRdMask = 32'h001ffff7;
   localparam logic [31:0] FeatureWrMask = 32'h00000000;
   localparam logic [31:0] FeatureClrMask = 32'h00000000;
   localparam int unsigned FeatureLanesLsb = 0;
@@ -49,6 +49,9 @@ package abr_reg_pkg;
   localparam int unsigned FeatureGroupsLsb = 16;
   localparam int unsigned FeatureGroupsWidth = 4;
   localparam logic [31:0] FeatureGroupsMask = 32'h000f0000;
+  localparam int unsigned FeatureVminLsb = 20;
+  localparam int unsigned FeatureVminWidth = 1;
+  localparam logic [31:0] FeatureVminMask = 32'h00100000;
 
   // CMD
   localparam logic [RegAddrW-1:0] CmdAddr = 12'h008;
@@ -346,9 +349,9 @@ package abr_reg_pkg;
   // IRQ_STATUS
   localparam logic [RegAddrW-1:0] IrqStatusAddr = 12'h070;
   localparam logic [31:0] IrqStatusReset = 32'h00000000;
-  localparam logic [31:0] IrqStatusRdMask = 32'h000001ff;
-  localparam logic [31:0] IrqStatusWrMask = 32'h000001ff;
-  localparam logic [31:0] IrqStatusClrMask = 32'h000001ff;
+  localparam logic [31:0] IrqStatusRdMask = 32'h000003ff;
+  localparam logic [31:0] IrqStatusWrMask = 32'h000003ff;
+  localparam logic [31:0] IrqStatusClrMask = 32'h000003ff;
   localparam int unsigned IrqStatusDoneLsb = 0;
   localparam int unsigned IrqStatusDoneWidth = 1;
   localparam logic [31:0] IrqStatusDoneMask = 32'h00000001;
@@ -376,16 +379,19 @@ package abr_reg_pkg;
   localparam int unsigned IrqStatusEccAbandonedLsb = 8;
   localparam int unsigned IrqStatusEccAbandonedWidth = 1;
   localparam logic [31:0] IrqStatusEccAbandonedMask = 32'h00000100;
+  localparam int unsigned IrqStatusVminDoneLsb = 9;
+  localparam int unsigned IrqStatusVminDoneWidth = 1;
+  localparam logic [31:0] IrqStatusVminDoneMask = 32'h00000200;
 
   // IRQ_ENABLE
   localparam logic [RegAddrW-1:0] IrqEnableAddr = 12'h074;
   localparam logic [31:0] IrqEnableReset = 32'h00000000;
-  localparam logic [31:0] IrqEnableRdMask = 32'h000001ff;
-  localparam logic [31:0] IrqEnableWrMask = 32'h000001ff;
+  localparam logic [31:0] IrqEnableRdMask = 32'h000003ff;
+  localparam logic [31:0] IrqEnableWrMask = 32'h000003ff;
   localparam logic [31:0] IrqEnableClrMask = 32'h00000000;
   localparam int unsigned IrqEnableEnLsb = 0;
-  localparam int unsigned IrqEnableEnWidth = 9;
-  localparam logic [31:0] IrqEnableEnMask = 32'h000001ff;
+  localparam int unsigned IrqEnableEnWidth = 10;
+  localparam logic [31:0] IrqEnableEnMask = 32'h000003ff;
 
   // POWERUP_CYCLES
   localparam logic [RegAddrW-1:0] PowerupCyclesAddr = 12'h078;
@@ -736,6 +742,70 @@ package abr_reg_pkg;
   localparam int unsigned EccMemSparesWidth = 3;
   localparam logic [31:0] EccMemSparesMask = 32'h00000007;
 
+  // VMIN_CTRL
+  localparam logic [RegAddrW-1:0] VminCtrlAddr = 12'h100;
+  localparam logic [31:0] VminCtrlReset = 32'h1001003f;
+  localparam logic [31:0] VminCtrlRdMask = 32'h1f3f3f3f;
+  localparam logic [31:0] VminCtrlWrMask = 32'h9f3f3f3f;
+  localparam logic [31:0] VminCtrlClrMask = 32'h00000000;
+  localparam int unsigned VminCtrlFirstLsb = 0;
+  localparam int unsigned VminCtrlFirstWidth = 6;
+  localparam logic [31:0] VminCtrlFirstMask = 32'h0000003f;
+  localparam int unsigned VminCtrlLastLsb = 8;
+  localparam int unsigned VminCtrlLastWidth = 6;
+  localparam logic [31:0] VminCtrlLastMask = 32'h00003f00;
+  localparam int unsigned VminCtrlStepLsb = 16;
+  localparam int unsigned VminCtrlStepWidth = 6;
+  localparam logic [31:0] VminCtrlStepMask = 32'h003f0000;
+  localparam int unsigned VminCtrlStepMin = 1;
+  localparam int unsigned VminCtrlStepMax = 63;
+  localparam int unsigned VminCtrlTimeoutLsb = 24;
+  localparam int unsigned VminCtrlTimeoutWidth = 5;
+  localparam logic [31:0] VminCtrlTimeoutMask = 32'h1f000000;
+  localparam int unsigned VminCtrlTimeoutMin = 4;
+  localparam int unsigned VminCtrlTimeoutMax = 25;
+  localparam int unsigned VminCtrlStartLsb = 31;
+  localparam int unsigned VminCtrlStartWidth = 1;
+  localparam logic [31:0] VminCtrlStartMask = 32'h80000000;
+
+  // VMIN_STATUS
+  localparam logic [RegAddrW-1:0] VminStatusAddr = 12'h104;
+  localparam logic [31:0] VminStatusReset = 32'h00000000;
+  localparam logic [31:0] VminStatusRdMask = 32'h7f3f0773;
+  localparam logic [31:0] VminStatusWrMask = 32'h00000000;
+  localparam logic [31:0] VminStatusClrMask = 32'h00000000;
+  localparam int unsigned VminStatusBusyLsb = 0;
+  localparam int unsigned VminStatusBusyWidth = 1;
+  localparam logic [31:0] VminStatusBusyMask = 32'h00000001;
+  localparam int unsigned VminStatusNominalLsb = 1;
+  localparam int unsigned VminStatusNominalWidth = 1;
+  localparam logic [31:0] VminStatusNominalMask = 32'h00000002;
+  localparam int unsigned VminStatusStepLsb = 4;
+  localparam int unsigned VminStatusStepWidth = 3;
+  localparam logic [31:0] VminStatusStepMask = 32'h00000070;
+  localparam int unsigned VminStatusOutcomeLsb = 8;
+  localparam int unsigned VminStatusOutcomeWidth = 3;
+  localparam logic [31:0] VminStatusOutcomeMask = 32'h00000700;
+  localparam int unsigned VminStatusLevelLsb = 16;
+  localparam int unsigned VminStatusLevelWidth = 6;
+  localparam logic [31:0] VminStatusLevelMask = 32'h003f0000;
+  localparam int unsigned VminStatusCountLsb = 24;
+  localparam int unsigned VminStatusCountWidth = 7;
+  localparam logic [31:0] VminStatusCountMask = 32'h7f000000;
+
+  // VMIN_LOG
+  localparam logic [RegAddrW-1:0] VminLogAddr = 12'h108;
+  localparam logic [31:0] VminLogReset = 32'h00000000;
+  localparam logic [31:0] VminLogRdMask = 32'h00003f03;
+  localparam logic [31:0] VminLogWrMask = 32'h00000000;
+  localparam logic [31:0] VminLogClrMask = 32'h00000000;
+  localparam int unsigned VminLogStateLsb = 0;
+  localparam int unsigned VminLogStateWidth = 2;
+  localparam logic [31:0] VminLogStateMask = 32'h00000003;
+  localparam int unsigned VminLogLevelLsb = 8;
+  localparam int unsigned VminLogLevelWidth = 6;
+  localparam logic [31:0] VminLogLevelMask = 32'h00003f00;
+
   localparam logic [RegAddrW-1:0] RegAddrs[NumRegs] = '{
       12'h000,
       12'h004,
@@ -782,7 +852,10 @@ package abr_reg_pkg;
       12'h0d4,
       12'h0d8,
       12'h0dc,
-      12'h0e0
+      12'h0e0,
+      12'h100,
+      12'h104,
+      12'h108
   };
   localparam logic [31:0] RegResets[NumRegs] = '{
       32'hab150100,
@@ -830,11 +903,14 @@ package abr_reg_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h1001003f,
+      32'h00000000,
       32'h00000000
   };
   localparam logic [31:0] RegRdMasks[NumRegs] = '{
       32'hffffffff,
-      32'h000ffff7,
+      32'h001ffff7,
       32'h00000000,
       32'h00000133,
       32'h000000ff,
@@ -855,8 +931,8 @@ package abr_reg_pkg;
       32'h00000000,
       32'h000fffff,
       32'h01ff007f,
-      32'h000001ff,
-      32'h000001ff,
+      32'h000003ff,
+      32'h000003ff,
       32'h0000ffff,
       32'h0000ffff,
       32'h00000000,
@@ -878,7 +954,10 @@ package abr_reg_pkg;
       32'h00000007,
       32'h003f0f77,
       32'h00ff07ff,
-      32'h00000007
+      32'h00000007,
+      32'h1f3f3f3f,
+      32'h7f3f0773,
+      32'h00003f03
   };
   localparam logic [31:0] RegWrMasks[NumRegs] = '{
       32'h00000000,
@@ -903,8 +982,8 @@ package abr_reg_pkg;
       32'h000fffff,
       32'h000fffff,
       32'h00000000,
-      32'h000001ff,
-      32'h000001ff,
+      32'h000003ff,
+      32'h000003ff,
       32'h00000000,
       32'h00000000,
       32'h00000001,
@@ -925,6 +1004,9 @@ package abr_reg_pkg;
       32'h00000000,
       32'h00000007,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h9f3f3f3f,
       32'h00000000,
       32'h00000000
   };
@@ -951,7 +1033,10 @@ package abr_reg_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h000001ff,
+      32'h000003ff,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,

@@ -4,12 +4,14 @@
 module abr_top
   import abr_pkg::*;
   import abr_ecc_pkg::*;
+  import abr_vmin_pkg::*;
 #(
     parameter int unsigned NumLanes    = 2,
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1,
     parameter bit          HasEccLog   = 1'b1,
+    parameter bit          HasVmin     = 1'b1,
     parameter int unsigned GroupCap    = AnalysisCap
 ) (
     input  logic                                     clk_i,
@@ -56,6 +58,10 @@ module abr_top
     input  logic [      EccAddrW-1:0]                ecc_addr_i,
     input  logic [          BitW-1:0]                ecc_bit_i,
     input  logic                                     ecc_uncorr_i,
+    // Supply regulator
+    output logic                                     supply_req_o,
+    output logic [    VminLevelW-1:0]                supply_level_o,
+    input  logic                                     supply_ack_i,
     // Tag banks
     input  logic [    NumTagMems-1:0]                tag_en_i,
     input  logic [    NumTagMems-1:0]                tag_we_i,
@@ -634,6 +640,15 @@ module abr_top
   logic unused;
   assign unused = ^{pprot_i, chain[NumTargets], lane_rec, lane_log_feed, lane_log_step,
                     lane_log_spare, lane_log_spare_rec, lane_log_unrep};
+  /* verilator lint_on UNUSED */
+
+  // VMIN SWEEP
+  assign supply_req_o = 1'b0;
+  assign supply_level_o = '0;
+
+  /* verilator lint_off UNUSED */
+  logic unused_vmin;
+  assign unused_vmin = ^{supply_ack_i, HasVmin};
   /* verilator lint_on UNUSED */
 
   // FUSE CONTROLLER

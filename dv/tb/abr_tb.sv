@@ -7,6 +7,7 @@ module abr_tb
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1,
     parameter bit          HasEccLog   = 1'b1,
+    parameter bit          HasVmin     = 1'b1,
     parameter int unsigned GroupCap    = 2000
 );
   timeunit 1ns; timeprecision 1ps;
@@ -108,6 +109,9 @@ module abr_tb
   logic [10:0]        ecc_addr = '0;
   logic [ 7:0]        ecc_bit = '0;
   logic               ecc_uncorr = 1'b0;
+  logic               supply_req;
+  logic [ 5:0]        supply_level;
+  logic               supply_ack = 1'b0;
 
   logic [31:0]        tag_en;
   logic [31:0]        tag_we;
@@ -131,6 +135,7 @@ module abr_tb
       .HasFuseProg(HasFuseProg),
       .HasDump    (HasDump),
       .HasEccLog  (HasEccLog),
+      .HasVmin    (HasVmin),
       .GroupCap   (GroupCap)
   ) dut (
       .clk_i           (clk),
@@ -168,6 +173,9 @@ module abr_tb
       .ecc_addr_i      (ecc_addr),
       .ecc_bit_i       (ecc_bit),
       .ecc_uncorr_i    (ecc_uncorr),
+      .supply_req_o    (supply_req),
+      .supply_level_o  (supply_level),
+      .supply_ack_i    (supply_ack),
       .tag_en_i        (tag_en),
       .tag_we_i        (tag_we),
       .tag_addr_i      (tag_addr),
