@@ -33,14 +33,18 @@ Parameters
    * - ``HasEccLog``
      - 1
      - ECC error log and run-time repair
+   * - ``HasVmin``
+     - 1
+     - Vmin sweep and its log
    * - ``GroupCap``
      - 2000
      - Cycle cap of the tag-group allocation, counted from the end of the
        group's last March element
 
 The minimal build sets ``NumLanes`` to 1 and ``HasSelftest``, ``HasFuseProg`` and
-``HasDump`` to 0. It keeps ``HasEccLog`` at 1, and the build without the ECC
-log is linted and elaborated on its own.
+``HasDump`` to 0. It keeps ``HasEccLog`` and ``HasVmin`` at 1, and the builds
+without the ECC log and without the sweep are linted and elaborated on their
+own.
 
 Ports
 -----
@@ -153,6 +157,10 @@ rising edge of ``clk_i``. TAP inputs are sampled on the rising edge of
      - in, out, in, in, in, in
      - 1, 1, 6, 11, 8, 1
      - ECC error log port, see "Run-time repair from the ECC error log"
+   * - ``supply_req_o``, ``supply_level_o``, ``supply_ack_i``
+     - out, out, in
+     - 1, 6, 1
+     - Supply regulator port, see "Vmin sweep"
    * - ``tag_en_i``, ``tag_we_i``
      - in
      - 32
@@ -2156,3 +2164,293 @@ taken and discarded without being counted, no run-time repair ever starts,
 ``ECC_CTRL`` and ``ECC_CMD`` writes are refused with ``pslverr_o``, every other
 ECC register and the five ECC causes of ``IRQ_STATUS`` read zero, and the
 home node never stalls on the port.
+
+Vmin sweep
+----------
+
+The registers of this section are ``VMIN_CTRL``, ``VMIN_STATUS`` and
+``VMIN_LOG`` at offsets 0x100 to 0x108 of the register map,
+``doc/registers.rst``, with the interrupt cause ``IRQ_STATUS.VMIN_DONE`` and
+the build option in ``FEATURE.VMIN``.
+
+A Vmin sweep finds, for every enabled memory, the lowest supply level at which
+it still passes a March. The supply belongs to a regulator outside the block.
+The sweep asks the regulator for one level after another, from a first level
+down towards a last level, runs one test-only March on the memories at each
+level and keeps a log of each memory's lowest passing level. It is meant for
+characterization on the tester or on a quiesced home node, and it never
+changes a repair register.
+
+Regulator port
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``supply_req_o``
+     - out
+     - 1
+     - Level request, low in core reset
+   * - ``supply_level_o``
+     - out
+     - 6
+     - Requested level code, a higher code meaning a higher voltage. Valid
+       while ``supply_req_o`` is high
+   * - ``supply_ack_i``
+     - in
+     - 1
+     - The supply has settled at the requested level. Asynchronous to
+       ``clk_i``
+
+The handshake is four-phase, and a low request with a low acknowledge always
+means a nominal supply:
+
+- The regulator samples ``supply_level_o`` when ``supply_req_o`` rises and
+  ignores it at every other time. We hold the code stable while the request
+  is high. A core reset can change the code, but it drops the request first.
+- The regulator raises ``supply_ack_i`` once the supply has settled at the
+  requested level and holds it while the request is high.
+- After the request falls, the regulator returns the supply to nominal and
+  drops the acknowledge once it is there.
+- A request can fall before its acknowledge has risen (a withdrawn request).
+  A regulator that has already left nominal then raises the acknowledge
+  within its response bound of 16 core cycles after the fall and drops it at
+  nominal. A regulator that never left nominal leaves the acknowledge low.
+
+The acknowledge passes through a two-flop synchronizer whose flops reset to
+one, so after a core reset it reads high until two edges have sampled the
+port.
+
+The supply is nominal when ``supply_req_o`` is low, the synchronized
+acknowledge is low, and at least 19 core cycles (the response bound, the
+synchronizer and one cycle of margin) have passed since the request last
+fell or since the core reset was released. ``VMIN_STATUS.NOMINAL`` shows this
+status. A request rises only while the supply is nominal.
+
+Settings and start
+~~~~~~~~~~~~~~~~~~
+
+``VMIN_CTRL`` holds the first level ``FIRST``, the last level ``LAST``, the
+step ``STEP`` and the settle time-out exponent ``TIMEOUT``, and its bit
+``START`` starts a sweep with the settings of the same write. A write is
+checked and takes effect as a whole. It is refused with ``pslverr_o`` and
+changes nothing when:
+
+- ``STEP`` is 0, or ``TIMEOUT`` is outside 4 to 25;
+- ``LAST`` is above ``FIRST``;
+- a sweep is in progress (``VMIN_STATUS.BUSY``);
+- ``START`` is set and ``STATUS.OPEN`` is low, or the supply is not nominal;
+- the build has no sweep.
+
+So ``START`` is accepted under the conditions of ``CMD.START`` and only while
+the supply is nominal. ``VMIN_STATUS.BUSY`` reads 1 from the access after the
+accepted write until the sweep ends, whatever its outcome, and
+``STATUS.BUSY`` is high over the same time.
+
+The run of each level uses ``ALGO``, ``RUNOPT`` and ``RETENTION`` as they
+stand when that run starts, and ``BUDGET`` at every group launch as any run
+does. ``CTRL.MODE`` and ``CTRL.PASSES`` are not used. ``MEM_EN0`` and
+``MEM_EN1`` writes are refused while a sweep is in progress, so the memories
+of the sweep are those of ``MEM_EN`` at its start.
+
+Sweep
+~~~~~
+
+The sweep visits the levels ``FIRST``, ``FIRST - STEP``, ``FIRST - 2 STEP``
+and so on, while the level is not below ``LAST``. The next level is computed
+with a borrow, and a borrow ends the sweep, so a 6-bit code never wraps to a
+high level. With ``FIRST`` = 5, ``LAST`` = 0 and ``STEP`` = 2 the levels are
+5, 3 and 1. With ``STEP`` larger than ``FIRST - LAST`` only ``FIRST`` is run,
+as it is when ``FIRST`` equals ``LAST``.
+
+A memory is in the sweep while it is enabled in ``MEM_EN`` and has not failed
+at a committed level. A sweep that starts with no memory enabled requests no
+level and ends at once with the done outcome. Otherwise each level runs these
+steps, which ``VMIN_STATUS.STEP`` shows:
+
+1. Request and settle (``STEP`` 1). ``supply_level_o`` takes the level and
+   ``supply_req_o`` rises. The step ends when the synchronized acknowledge
+   reads high. If 2^``TIMEOUT`` core cycles pass from the rise of the request
+   without that, the request is withdrawn and the sweep ends with the
+   time-out outcome after step 4.
+2. Level run (``STEP`` 2). In the next cycle a run starts through the
+   scheduler's start multiplexer on the memories in the sweep, in test-only
+   mode over the logical space, as a retest covers it: the normal rows and the
+   logical bits through the steering in place, with no spare report and no
+   compare of unused spare rows or spare column slots. A weak cell in a spare
+   that serves nothing therefore never sets a memory's level, a weak cell in a
+   spare in use is tested as the row or bit it serves, and a weak cell in a
+   normal row or bit that a spare replaces is not seen. No repair record is
+   sent and no repair register is written. The run clears ``MEM_STATUS``,
+   ``DONE`` and ``FAIL`` at its start like any run, leaves each memory of the
+   run in pass or fail, sets ``IRQ_STATUS.DONE`` at its end and shows in
+   ``STATUS.STOPPED``. The step ends with the run.
+3. Commit wait (``STEP`` 3). After a run that ended normally the sweep waits
+   two cycles, the synchronizer's depth, and commits the level in the second
+   cycle if the synchronized acknowledge has been high in every cycle of
+   steps 2 and 3. The commit writes the log from ``DONE`` and ``FAIL``, which
+   hold until the next run starts, and counts the level in
+   ``VMIN_STATUS.COUNT``.
+4. Return to nominal (``STEP`` 4). ``supply_req_o`` falls. The step ends when
+   the supply is nominal again. If 2^``TIMEOUT`` core cycles pass from the
+   fall without that, the sweep ends at once with the time-out outcome.
+
+After step 4 the sweep goes on with the next level, or it ends. It ends with
+the done outcome after the last level, and after a level at which every memory
+still in the sweep failed. A sweep that ends sets ``VMIN_STATUS.OUTCOME``,
+drops ``VMIN_STATUS.BUSY`` and sets ``IRQ_STATUS.VMIN_DONE``. Afterwards
+``MEM_STATUS``, ``DONE`` and ``FAIL`` show the last level's run, and
+``VMIN_STATUS.LEVEL`` the last level requested.
+
+Log
+~~~
+
+The log keeps one entry per memory, read in ``VMIN_LOG`` for the memory at
+``MEM_SEL`` as ``MEM_STATUS`` is. An accepted start and a core reset clear
+every entry to not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``STATE``
+     - Meaning
+     - ``LEVEL``
+   * - 0, not run
+     - Not in ``MEM_EN``, or the sweep ended before its first level was
+       committed
+     - 0
+   * - 1, passed
+     - Passed every committed level
+     - The lowest committed level
+   * - 2, failed
+     - Passed at least one level and failed at the next committed level, and
+       was left out of the later levels
+     - The lowest passing level
+   * - 3, failed at the first level
+     - Failed at the first level
+     - The first level
+
+At a commit, every memory in the sweep that passed (done and not failing)
+takes state 1 and the level. A memory in the sweep that failed moves from
+state 1 to 2 and keeps its level, or from state 0 to 3 and takes the level.
+Entries of memories outside the sweep do not change. A level that is not
+committed is never logged, and a committed level is never taken back.
+
+Stop, supply loss and time-out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Step
+     - Outcome
+   * - ``CMD.STOP`` (APB or TAP)
+     - 1
+     - The request falls at once, step 4 follows and the sweep ends stopped
+   * - ``CMD.STOP``
+     - 2
+     - The run stops at the next element boundary as ``CMD.STOP`` stops any
+       run, the level is discarded, step 4 follows and the sweep ends stopped
+   * - ``CMD.STOP``
+     - 3, up to and including the commit cycle
+     - The level is discarded, step 4 follows and the sweep ends stopped
+   * - ``CMD.STOP``
+     - 4, after a commit
+     - The committed level stays, step 4 completes and the sweep ends stopped
+       instead of going on
+   * - Synchronized acknowledge low
+     - 2 or 3
+     - The supply is no longer known. The run stops as on ``CMD.STOP``, the
+       level is discarded, step 4 follows and the sweep ends with supply lost
+   * - No acknowledge within 2^``TIMEOUT`` cycles of the rise
+     - 1
+     - The request is withdrawn, step 4 follows and the sweep ends with the
+       time-out outcome
+   * - Supply not nominal within 2^``TIMEOUT`` cycles of the fall
+     - 4
+     - The sweep ends at once with the time-out outcome. The supply stays not
+       nominal until the acknowledge falls and the wait has passed
+
+When several events arrive in one cycle, a stop wins over a supply loss and a
+time-out. ``CMD.STOP`` is ignored while no sweep is in progress. A stop or a
+supply loss in step 2 keeps the sweep busy until the stopped run has ended.
+
+Requests that meet the sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request that runs a March or copies data could repair or log cells that
+fail only below nominal, so it is refused or held while the supply is not
+nominal. A request that only moves repair records is not, because software
+chooses those records. Every request of the first group is also refused while
+a sweep is in progress, because ``STATUS.BUSY`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - During a sweep
+     - No sweep, supply not nominal
+   * - ``VMIN_CTRL`` write
+     - Refused
+     - Settings accepted, a write with ``START`` refused
+   * - ``CMD.START``, ``DUMP_CTRL.START``, ``IST_CTRL.START``
+     - Refused
+     - Refused
+   * - Power-on self-test after a core reset
+     - Not possible, a core reset ends the sweep
+     - Waits until the supply is nominal, and ``ready_o`` waits with it
+   * - Run-time repair of the ECC log, due or commanded
+     - Waits for the sweep's end
+     - Waits until the supply is nominal
+   * - ECC log records
+     - Taken
+     - Taken
+   * - ``REP_WR``, ``REP_SEL``, ``CHAIN_CTRL.READ``, ``CHAIN_CTRL.LOAD``
+     - Refused, ``STATUS.OPEN`` is low
+     - Accepted under their usual conditions
+   * - ``FUSE_CTRL.PROGRAM``
+     - Refused
+     - Accepted under its usual conditions
+   * - ``UC_DATA`` write
+     - Refused
+     - Accepted
+   * - ``MEM_EN0``, ``MEM_EN1`` write
+     - Refused
+     - Accepted
+   * - ``BUDGET`` write
+     - Accepted, used from the next group launch
+     - Accepted
+   * - ``CTRL.SWQ`` write
+     - Accepted. Software sets it before the start on a running home node
+     - Accepted
+
+``ready_o`` does not depend on the sweep, because the block does not own the
+home node's supply.
+
+Resets
+~~~~~~
+
+A core reset drops ``supply_req_o`` as it is asserted, clears the log, the
+sweep state, ``VMIN_STATUS.COUNT`` and the outcome, and loads the
+synchronizer with one. The regulator ignores the level code as the reset
+changes it, because the code counts only at a rising request. The supply is
+not nominal until the synchronized acknowledge reads low and 19 cycles have
+passed since the release, so no start, power-on self-test or run-time repair
+runs on a supply that is still returning from a low level. A TAP reset does
+not touch the sweep, and a TAP access during a sweep is served as an APB
+access is.
+
+Build option
+~~~~~~~~~~~~
+
+The top-level parameter ``HasVmin`` (default 1) builds the sweep, and
+``FEATURE.VMIN`` reports it. With ``HasVmin`` at 0, ``supply_req_o`` is low,
+``supply_level_o`` is zero, ``supply_ack_i`` is ignored, the supply is taken as
+nominal, ``VMIN_CTRL`` writes are refused, ``VMIN_STATUS``, ``VMIN_LOG`` and
+``IRQ_STATUS.VMIN_DONE`` read zero and ``MEM_EN`` writes are never refused for
+a sweep.
