@@ -866,13 +866,15 @@ module abr_tb
   `include "spec_tests.svh"
   `include "ecc_tests.svh"
   `include "eccrand_tests.svh"
+  `include "vmin_tests.svh"
+  `include "vminrand_tests.svh"
 
 `ifndef ABR_TB_FAMILY_DISPATCH
   // FAMILY PROCESSES
   // Every task a test calls is inlined into the process that calls it, so each
   // family is asked from a process of its own, in turn. Its code then lands in
   // a generated file of its own, and the files compile in parallel.
-  localparam int unsigned NumFamilies = 10;
+  localparam int unsigned NumFamilies = 12;
   int unsigned family_turn = 0;
   bit          family_found = 1'b0;
 
@@ -895,6 +897,8 @@ module abr_tb
   `ABR_TB_FAMILY(8, spec_dispatch)
   `ABR_TB_FAMILY(9, ecc_dispatch)
   `ABR_TB_FAMILY(10, eccrand_dispatch)
+  `ABR_TB_FAMILY(11, vmin_dispatch)
+  `ABR_TB_FAMILY(12, vminrand_dispatch)
   `undef ABR_TB_FAMILY
 `endif
 
