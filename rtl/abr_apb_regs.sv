@@ -5,116 +5,127 @@ module abr_apb_regs
   import abr_pkg::*;
   import abr_reg_pkg::*;
   import abr_ecc_pkg::*;
+  import abr_vmin_pkg::*;
 #(
     parameter int unsigned NumLanes    = 2,
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1,
-    parameter bit          HasEccLog   = 1'b1
+    parameter bit          HasEccLog   = 1'b1,
+    parameter bit          HasVmin     = 1'b1
 ) (
-    input  logic                               clk_i,
+    input  logic                                clk_i,
     // The assertions sample the reset in disable iff, which Verilator counts as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                               rst_ni,
+    input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // APB4
-    input  logic                               psel_i,
-    input  logic                               penable_i,
-    input  logic                               pwrite_i,
-    input  logic            [    ApbAddrW-1:0] paddr_i,
-    input  logic            [    ApbDataW-1:0] pwdata_i,
-    input  logic            [    ApbStrbW-1:0] pstrb_i,
-    output logic                               pready_o,
-    output logic            [    ApbDataW-1:0] prdata_o,
-    output logic                               pslverr_o,
+    input  logic                                psel_i,
+    input  logic                                penable_i,
+    input  logic                                pwrite_i,
+    input  logic             [    ApbAddrW-1:0] paddr_i,
+    input  logic             [    ApbDataW-1:0] pwdata_i,
+    input  logic             [    ApbStrbW-1:0] pstrb_i,
+    output logic                                pready_o,
+    output logic             [    ApbDataW-1:0] prdata_o,
+    output logic                                pslverr_o,
     // TAP bridge
-    input  logic                               tap_req_i,
-    input  logic                               tap_we_i,
-    input  logic            [    ApbAddrW-1:0] tap_addr_i,
-    input  logic            [    ApbDataW-1:0] tap_wdata_i,
-    output logic                               tap_done_o,
-    output logic            [    ApbDataW-1:0] tap_rdata_o,
-    output logic                               tap_err_o,
+    input  logic                                tap_req_i,
+    input  logic                                tap_we_i,
+    input  logic             [    ApbAddrW-1:0] tap_addr_i,
+    input  logic             [    ApbDataW-1:0] tap_wdata_i,
+    output logic                                tap_done_o,
+    output logic             [    ApbDataW-1:0] tap_rdata_o,
+    output logic                                tap_err_o,
     // Run control
-    output logic                               start_o,
-    output logic                               stop_o,
-    output abr_run_cfg_t                       cfg_o,
-    output logic                               swq_o,
-    input  logic                               busy_i,
-    input  logic                               stopped_i,
-    input  logic                               run_done_i,
-    input  logic                               unrep_i,
-    input  logic            [     NumMems-1:0] done_i,
-    input  logic            [     NumMems-1:0] fail_i,
-    output logic            [        MemW-1:0] mem_sel_o,
-    input  abr_mem_info_t                      mem_info_i,
-    input  logic            [ CycleCountW-1:0] analysis_cycles_i,
+    output logic                                start_o,
+    output logic                                stop_o,
+    output abr_run_cfg_t                        cfg_o,
+    output logic                                swq_o,
+    input  logic                                busy_i,
+    input  logic                                stopped_i,
+    input  logic                                run_done_i,
+    input  logic                                unrep_i,
+    input  logic             [     NumMems-1:0] done_i,
+    input  logic             [     NumMems-1:0] fail_i,
+    output logic             [        MemW-1:0] mem_sel_o,
+    input  abr_mem_info_t                       mem_info_i,
+    input  logic             [ CycleCountW-1:0] analysis_cycles_i,
     // Microcode store
-    output logic                               uc_we_o,
-    output logic            [  UcodeAddrW-1:0] uc_addr_o,
-    output abr_elem_t                          uc_wdata_o,
-    input  abr_elem_t                          uc_rdata_i,
+    output logic                                uc_we_o,
+    output logic             [  UcodeAddrW-1:0] uc_addr_o,
+    output abr_elem_t                           uc_wdata_o,
+    input  abr_elem_t                           uc_rdata_i,
     // Repair bus
-    output abr_bus_req_t                       rep_req_o,
-    input  logic                               rep_gnt_i,
-    input  logic                               rep_rsp_valid_i,
+    output abr_bus_req_t                        rep_req_o,
+    input  logic                                rep_gnt_i,
+    input  logic                                rep_rsp_valid_i,
     // The bus refuses a query that hits no register, so hit adds nothing here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  abr_bus_rsp_t                       rep_rsp_i,
+    input  abr_bus_rsp_t                        rep_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Subsystem state
-    input  logic                               loaded_i,
-    input  logic                               ready_i,
-    input  logic                               qreq_i,
-    input  logic                               qack_i,
-    input  logic            [ CycleCountW-1:0] powerup_cycles_i,
-    input  logic                               chain_busy_i,
-    input  logic                               fuse_busy_i,
+    input  logic                                loaded_i,
+    input  logic                                ready_i,
+    input  logic                                qreq_i,
+    input  logic                                qack_i,
+    output logic                                qack_ok_o,
+    input  logic             [ CycleCountW-1:0] powerup_cycles_i,
+    input  logic                                chain_busy_i,
+    input  logic                                fuse_busy_i,
     // Self-test sequencer
-    output logic                               ist_start_o,
-    input  abr_ist_status_t                    ist_status_i,
+    output logic                                ist_start_o,
+    input  abr_ist_status_t                     ist_status_i,
     // Bitmap dump
-    output logic                               dump_start_o,
-    output logic            [        MemW-1:0] dump_index_o,
-    output logic                               dump_pop_o,
-    input  abr_dump_rec_t                      dump_head_i,
-    input  logic            [  DumpLevelW-1:0] dump_level_i,
-    input  logic                               dump_busy_i,
+    output logic                                dump_start_o,
+    output logic             [        MemW-1:0] dump_index_o,
+    output logic                                dump_pop_o,
+    input  abr_dump_rec_t                       dump_head_i,
+    input  logic             [  DumpLevelW-1:0] dump_level_i,
+    input  logic                                dump_busy_i,
     // Fuse controller
-    output logic                               fuse_program_o,
-    output logic            [ CycleCountW-1:0] fuse_pulse_o,
-    input  logic                               fuse_full_i,
-    input  logic                               fuse_retry_i,
-    input  logic                               fuse_vfail_i,
-    input  logic            [  FuseCountW-1:0] fuse_append_i,
-    input  logic            [  FuseCountW-1:0] fuse_records_i,
+    output logic                                fuse_program_o,
+    output logic             [ CycleCountW-1:0] fuse_pulse_o,
+    input  logic                                fuse_full_i,
+    input  logic                                fuse_retry_i,
+    input  logic                                fuse_vfail_i,
+    input  logic             [  FuseCountW-1:0] fuse_append_i,
+    input  logic             [  FuseCountW-1:0] fuse_records_i,
     // Repair chain
-    output logic                               chain_read_o,
-    output logic                               chain_load_o,
-    output logic                               chain_data_rd_o,
-    output logic                               chain_data_wr_o,
-    output logic            [  ChainWordW-1:0] chain_wdata_o,
-    input  logic            [  ChainWordW-1:0] chain_data_i,
-    input  logic                               chain_word_i,
-    input  logic                               chain_loading_i,
-    input  logic                               chain_failed_i,
+    output logic                                chain_read_o,
+    output logic                                chain_load_o,
+    output logic                                chain_data_rd_o,
+    output logic                                chain_data_wr_o,
+    output logic             [  ChainWordW-1:0] chain_wdata_o,
+    input  logic             [  ChainWordW-1:0] chain_data_i,
+    input  logic                                chain_word_i,
+    input  logic                                chain_loading_i,
+    input  logic                                chain_failed_i,
     // ECC log
-    output abr_ecc_ctrl_t                      ecc_ctrl_o,
-    output abr_ecc_cmd_t                       ecc_cmd_o,
-    output logic            [   EccIndexW-1:0] ecc_sel_o,
-    input  abr_ecc_entry_t                     ecc_entry_i,
-    input  logic            [EccMemSpareW-1:0] ecc_mem_spares_i,
-    input  abr_ecc_status_t                    ecc_status_i,
-    input  abr_ecc_event_t                     ecc_event_i,
-    output logic                               claim_o,
-    output logic                               irq_o
+    output abr_ecc_ctrl_t                       ecc_ctrl_o,
+    output abr_ecc_cmd_t                        ecc_cmd_o,
+    output logic             [   EccIndexW-1:0] ecc_sel_o,
+    input  abr_ecc_entry_t                      ecc_entry_i,
+    input  logic             [EccMemSpareW-1:0] ecc_mem_spares_i,
+    input  abr_ecc_status_t                     ecc_status_i,
+    input  abr_ecc_event_t                      ecc_event_i,
+    // Vmin sweep
+    output abr_vmin_ctrl_t                      vmin_ctrl_o,
+    output logic                                vmin_start_o,
+    input  abr_vmin_status_t                    vmin_status_i,
+    input  abr_vmin_entry_t                     vmin_entry_i,
+    input  logic                                vmin_done_i,
+    input  logic                                nominal_i,
+    output logic                                claim_o,
+    output logic                                irq_o
 );
 
   localparam bit SelftestOn = HasSelftest;
   localparam bit FuseProgOn = HasFuseProg;
   localparam bit DumpOn = HasDump;
   localparam bit EccOn = HasEccLog;
+  localparam bit VminOn = HasVmin;
 
   localparam int unsigned NumCauses = IrqEnableEnWidth;
   localparam int unsigned NumEccCauses = $bits(abr_ecc_event_t);
@@ -122,6 +133,12 @@ module abr_apb_regs
   localparam int unsigned EccStepW = $bits(abr_ecc_step_e);
   localparam int unsigned EccStateW = $bits(abr_ecc_state_e);
   localparam int unsigned EccKindW = $bits(abr_ecc_kind_e);
+  localparam int unsigned VminStepW = $bits(abr_vmin_step_e);
+  localparam int unsigned VminOutcomeW = $bits(abr_vmin_outcome_e);
+  localparam int unsigned VminStateW = $bits(abr_vmin_state_e);
+  localparam int unsigned RunCfgW = $bits(abr_run_cfg_t);
+  localparam int unsigned EccCtrlW = $bits(abr_ecc_ctrl_t);
+  localparam int unsigned VminCtrlW = $bits(abr_vmin_ctrl_t);
 
   // TABLE AGAINST SHARED TYPES
   if (BudgetMemsWidth != MemW || MemSelIndexWidth != MemW || UcAddrAddrWidth != UcodeAddrW ||
@@ -145,7 +162,13 @@ module abr_apb_regs
       EccEntry0StateWidth != EccStateW || EccEntry0KindWidth != EccKindW ||
       EccEntry0CountWidth != EccCountW || EccEntry0MemWidth != MemW ||
       EccEntry1AddrWidth != EccAddrW || EccEntry1BitWidth != BitW ||
-      EccMemSparesWidth != EccMemSpareW) begin : g_table_mismatch
+      EccMemSparesWidth != EccMemSpareW || VminCtrlFirstWidth != VminLevelW ||
+      VminCtrlLastWidth != VminLevelW || VminCtrlStepWidth != VminLevelW ||
+      VminCtrlTimeoutWidth != VminExpW || VminCtrlTimeoutMax != VminExpMax ||
+      VminStatusStepWidth != VminStepW || VminStatusOutcomeWidth != VminOutcomeW ||
+      VminStatusLevelWidth != VminLevelW || VminStatusCountWidth != VminCountW ||
+      VminLogStateWidth != VminStateW || VminLogLevelWidth != VminLevelW ||
+      IrqStatusVminDoneLsb != IrqStatusEccConfirmedLsb + NumEccCauses) begin : g_table_mismatch
     $error("register table does not match abr_pkg");
   end
 
@@ -163,51 +186,54 @@ module abr_apb_regs
   endfunction
 
   // STATE
-  abr_mode_e                                mode_q;
-  logic          [     CtrlPassesWidth-1:0] passes_q;
-  logic                                     swq_q;
-  logic          [                MemW-1:0] budget_q;
-  abr_algo_e                                algo_q;
-  logic                                     fast_col_q;
-  logic                                     complement_q;
-  logic          [       RunoptBgWidth-1:0] bg_mask_q;
-  logic          [          RetentionW-1:0] retention_q;
-  logic          [          UcodeAddrW-1:0] uc_addr_q;
-  logic          [             NumMems-1:0] mem_en_q;
-  logic          [                MemW-1:0] mem_sel_q;
-  abr_rep_rec_t                             rep_sel_q;
-  abr_bus_req_t                             rep_req_q;
-  logic                                     rec_busy_q;  // record sent, answer not back
-  logic                                     rep_refused_q;
-  logic                                     rep_valid_q;
-  logic                                     rep_en_q;
-  logic                                     rep_fused_q;
-  logic          [              BlockW-1:0] rep_block_q;
-  logic          [             LogRowW-1:0] rep_addr_q;
-  logic          [           NumCauses-1:0] irq_status_q;
-  logic          [           NumCauses-1:0] irq_enable_q;
-  logic                                     loaded_q;
-  logic          [FusePulseCyclesWidth-1:0] fuse_pulse_q;
-  logic                                     fuse_refused_q;  // last program command refused
-  logic                                     start_q;
-  logic                                     stop_q;
-  logic                                     ist_start_q;
-  logic                                     dump_start_q;
-  logic          [                MemW-1:0] dump_index_q;
-  abr_ecc_ctrl_t                            ecc_ctrl_q;
-  logic          [           EccIndexW-1:0] ecc_sel_q;
+  abr_mode_e                                 mode_q;
+  logic           [     CtrlPassesWidth-1:0] passes_q;
+  logic                                      swq_q;
+  logic           [                MemW-1:0] budget_q;
+  abr_algo_e                                 algo_q;
+  logic                                      fast_col_q;
+  logic                                      complement_q;
+  logic           [       RunoptBgWidth-1:0] bg_mask_q;
+  logic           [          RetentionW-1:0] retention_q;
+  logic           [          UcodeAddrW-1:0] uc_addr_q;
+  logic           [             NumMems-1:0] mem_en_q;
+  logic           [                MemW-1:0] mem_sel_q;
+  abr_rep_rec_t                              rep_sel_q;
+  abr_bus_req_t                              rep_req_q;
+  logic                                      rec_busy_q;  // record sent, answer not back
+  logic                                      rep_refused_q;
+  logic                                      rep_valid_q;
+  logic                                      rep_en_q;
+  logic                                      rep_fused_q;
+  logic           [              BlockW-1:0] rep_block_q;
+  logic           [             LogRowW-1:0] rep_addr_q;
+  logic           [           NumCauses-1:0] irq_status_q;
+  logic           [           NumCauses-1:0] irq_enable_q;
+  logic                                      loaded_q;
+  logic           [FusePulseCyclesWidth-1:0] fuse_pulse_q;
+  logic                                      fuse_refused_q;  // last program command refused
+  logic                                      start_q;
+  logic                                      stop_q;
+  logic                                      ist_start_q;
+  logic                                      dump_start_q;
+  logic           [                MemW-1:0] dump_index_q;
+  abr_ecc_ctrl_t                             ecc_ctrl_q;
+  logic           [           EccIndexW-1:0] ecc_sel_q;
+  abr_vmin_ctrl_t                            vmin_ctrl_q;
+  logic                                      vmin_start_q;
+  logic                                      qack_armed_q;
 
   // ACCESS SELECT
   // The bridge holds a TAP request and its fields until they are answered. The
   // request is served in its first cycle unless an APB access phase takes that
   // cycle, and then in the next one, which can never be another access phase.
-  logic                                     apb_access;
-  logic                                     tap_take;
-  logic                                     acc_valid;
-  logic                                     acc_write;
-  logic          [            RegAddrW-1:0] acc_addr;
-  logic          [            ApbDataW-1:0] acc_wdata;
-  logic                                     acc_strobes;
+  logic                                      apb_access;
+  logic                                      tap_take;
+  logic                                      acc_valid;
+  logic                                      acc_write;
+  logic           [            RegAddrW-1:0] acc_addr;
+  logic           [            ApbDataW-1:0] acc_wdata;
+  logic                                      acc_strobes;
 
   assign apb_access = psel_i & penable_i;
   assign tap_take   = tap_req_i & ~apb_access;
@@ -227,23 +253,35 @@ module abr_apb_regs
     end
   end
 
+  // QUIESCE ACKNOWLEDGE
+  // An acknowledge still high after the request fell belongs to the quiesce
+  // that is ending. It counts again only after it has been seen low, so a
+  // request raised again before the home node dropped it is not granted by it.
+  logic qack_armed_d;
+  logic qack_ok;
+
+  assign qack_armed_d = ~qack_i | (qack_armed_q & qreq_i);
+  assign qack_ok      = qack_i & qack_armed_q;
+
   // OPEN AND BUSY
   // A start is counted as busy in the cycle it leaves, before the scheduler
   // answers, so a TAP access in that cycle cannot start twice.
   logic run_busy;
+  logic vmin_busy;
   logic idle;
   logic quiesced;
   logic open;
   logic prog_open;
   logic ist_open;
 
-  assign run_busy  = busy_i | start_q | ist_start_q | dump_start_q;
+  assign run_busy  = busy_i | start_q | ist_start_q | dump_start_q | vmin_start_q;
+  assign vmin_busy = VminOn & (vmin_status_i.busy | vmin_start_q);
   assign idle      = loaded_i & ~run_busy & ~rec_busy_q & ~chain_busy_i & ~fuse_busy_i;
 
   // The acknowledge counts only while the request is high. Once the request
   // falls, the home node is leaving quiesce and may use the memories before
   // its acknowledge has come through the synchronizer.
-  assign quiesced  = qreq_i & qack_i;
+  assign quiesced  = qreq_i & qack_ok;
   assign open      = idle & (~ready_i | quiesced);
 
   // Fuse programming leaves the memories alone, so it needs no quiesce.
@@ -275,10 +313,11 @@ module abr_apb_regs
         rdata[FeatureFuseProgLsb]                 = FuseProgOn;
         rdata[FeatureDumpLsb]                     = DumpOn;
         rdata[FeatureEccLsb]                      = EccOn;
+        rdata[FeatureVminLsb]                     = VminOn;
       end
       CmdAddr: begin
         wr_mask = CmdWrMask;
-        refuse  = acc_wdata[CmdStartLsb] & (acc_wdata[CmdStopLsb] | ~open);
+        refuse  = acc_wdata[CmdStartLsb] & (acc_wdata[CmdStopLsb] | ~open | ~nominal_i);
       end
       CtrlAddr: begin
         rdata[CtrlModeLsb+:CtrlModeWidth] = mode_q;
@@ -336,10 +375,12 @@ module abr_apb_regs
       MemEn0Addr: begin
         rdata[MemEn0EnLsb+:MemEn0EnWidth] = mem_en_q[MemEn0EnWidth-1:0];
         wr_mask                           = MemEn0WrMask;
+        refuse                            = vmin_busy;
       end
       MemEn1Addr: begin
         rdata[MemEn1EnLsb+:MemEn1EnWidth] = mem_en_q[NumMems-1-:MemEn1EnWidth];
         wr_mask                           = MemEn1WrMask;
+        refuse                            = vmin_busy;
       end
       Done0Addr: rdata[Done0DoneLsb+:Done0DoneWidth] = done_i[Done0DoneWidth-1:0];
       Done1Addr: rdata[Done1DoneLsb+:Done1DoneWidth] = done_i[NumMems-1-:Done1DoneWidth];
@@ -430,7 +471,7 @@ module abr_apb_regs
       DumpCtrlAddr: begin
         rdata[DumpCtrlIndexLsb+:DumpCtrlIndexWidth] = dump_index_q;
         wr_mask = DumpCtrlWrMask;
-        refuse = ~DumpOn | run_busy | (acc_wdata[DumpCtrlStartLsb] & ~open) | outside(
+        refuse = ~DumpOn | run_busy | (acc_wdata[DumpCtrlStartLsb] & (~open | ~nominal_i)) | outside(
             acc_wdata, DumpCtrlIndexLsb, DumpCtrlIndexWidth, DumpCtrlIndexMin, DumpCtrlIndexMax);
       end
       DumpDataAddr: begin
@@ -452,7 +493,7 @@ module abr_apb_regs
       end
       IstCtrlAddr: begin
         wr_mask = IstCtrlWrMask;
-        refuse  = ~SelftestOn | (acc_wdata[IstCtrlStartLsb] & ~ist_open);
+        refuse  = ~SelftestOn | (acc_wdata[IstCtrlStartLsb] & (~ist_open | ~nominal_i));
       end
       IstStatusAddr: begin
         if (SelftestOn) begin
@@ -528,6 +569,43 @@ module abr_apb_regs
       EccMemAddr: begin
         if (EccOn) rdata[EccMemSparesLsb+:EccMemSparesWidth] = ecc_mem_spares_i;
       end
+      // Limits are those of the written word, so a refused write changes no field
+      VminCtrlAddr: begin
+        if (VminOn) begin
+          rdata[VminCtrlFirstLsb+:VminCtrlFirstWidth]     = vmin_ctrl_q.first;
+          rdata[VminCtrlLastLsb+:VminCtrlLastWidth]       = vmin_ctrl_q.last;
+          rdata[VminCtrlStepLsb+:VminCtrlStepWidth]       = vmin_ctrl_q.step;
+          rdata[VminCtrlTimeoutLsb+:VminCtrlTimeoutWidth] = vmin_ctrl_q.timeout;
+        end
+        wr_mask = VminCtrlWrMask;
+        refuse = ~VminOn | vmin_busy | outside(
+          acc_wdata, VminCtrlStepLsb, VminCtrlStepWidth, VminCtrlStepMin, VminCtrlStepMax
+        ) | outside(
+          acc_wdata,
+          VminCtrlTimeoutLsb,
+          VminCtrlTimeoutWidth,
+          VminCtrlTimeoutMin,
+          VminCtrlTimeoutMax
+        ) | (acc_wdata[VminCtrlLastLsb+:VminCtrlLastWidth] >
+             acc_wdata[VminCtrlFirstLsb+:VminCtrlFirstWidth]) |
+            (acc_wdata[VminCtrlStartLsb] & (~open | ~nominal_i));
+      end
+      VminStatusAddr: begin
+        if (VminOn) begin
+          rdata[VminStatusBusyLsb]                            = vmin_busy;
+          rdata[VminStatusNominalLsb]                         = vmin_status_i.nominal;
+          rdata[VminStatusStepLsb+:VminStatusStepWidth]       = vmin_status_i.step;
+          rdata[VminStatusOutcomeLsb+:VminStatusOutcomeWidth] = vmin_status_i.outcome;
+          rdata[VminStatusLevelLsb+:VminStatusLevelWidth]     = vmin_status_i.level;
+          rdata[VminStatusCountLsb+:VminStatusCountWidth]     = vmin_status_i.count;
+        end
+      end
+      VminLogAddr: begin
+        if (VminOn) begin
+          rdata[VminLogStateLsb+:VminLogStateWidth] = vmin_entry_i.state;
+          rdata[VminLogLevelLsb+:VminLogLevelWidth] = vmin_entry_i.level;
+        end
+      end
       default: mapped = 1'b0;
     endcase
   end
@@ -547,6 +625,7 @@ module abr_apb_regs
   logic                         stop_d;
   logic                         ist_start_d;
   logic                         dump_start_d;
+  logic                         vmin_start_d;
   logic                         rep_send;
   abr_bus_req_t                 rep_req_d;
   logic         [NumCauses-1:0] irq_set;
@@ -557,6 +636,7 @@ module abr_apb_regs
   assign start_d = wr_to(wr_ok, acc_addr, CmdAddr) & acc_wdata[CmdStartLsb];
   assign ist_start_d = wr_to(wr_ok, acc_addr, IstCtrlAddr) & acc_wdata[IstCtrlStartLsb];
   assign dump_start_d = wr_to(wr_ok, acc_addr, DumpCtrlAddr) & acc_wdata[DumpCtrlStartLsb];
+  assign vmin_start_d = wr_to(wr_ok, acc_addr, VminCtrlAddr) & acc_wdata[VminCtrlStartLsb];
   assign stop_d = wr_to(wr_ok, acc_addr, CmdAddr) & acc_wdata[CmdStopLsb] & run_busy;
   assign rep_send = wr_to(wr_ok, acc_addr, RepWrAddr) | wr_to(wr_ok, acc_addr, RepSelAddr);
   assign bus_refusal = rep_rsp_valid_i & rec_busy_q & (rep_req_q.op == BusWrite) & rep_rsp_i.refuse;
@@ -588,7 +668,8 @@ module abr_apb_regs
     irq_set[IrqStatusUnrepLsb]   = unrep_i;
     irq_set[IrqStatusLoadedLsb]  = loaded_i & ~loaded_q;
     if (EccOn) irq_set[IrqStatusEccConfirmedLsb+:NumEccCauses] = ecc_event_i;
-    irq_clear = '0;
+    irq_set[IrqStatusVminDoneLsb] = VminOn & vmin_done_i;
+    irq_clear                     = '0;
     if (wr_to(wr_ok, acc_addr, IrqStatusAddr)) begin
       irq_clear = acc_wdata[NumCauses-1:0] & IrqStatusClrMask[NumCauses-1:0];
     end
@@ -634,11 +715,19 @@ module abr_apb_regs
       ecc_ctrl_q.auto_repair <= EccCtrlReset[EccCtrlAutoLsb];
       ecc_ctrl_q.threshold <= EccCtrlReset[EccCtrlThresholdLsb+:EccCtrlThresholdWidth];
       ecc_sel_q <= EccSelReset[EccSelIndexLsb+:EccSelIndexWidth];
+      vmin_ctrl_q.first <= VminCtrlReset[VminCtrlFirstLsb+:VminCtrlFirstWidth];
+      vmin_ctrl_q.last <= VminCtrlReset[VminCtrlLastLsb+:VminCtrlLastWidth];
+      vmin_ctrl_q.step <= VminCtrlReset[VminCtrlStepLsb+:VminCtrlStepWidth];
+      vmin_ctrl_q.timeout <= VminCtrlReset[VminCtrlTimeoutLsb+:VminCtrlTimeoutWidth];
+      vmin_start_q <= 1'b0;
+      qack_armed_q <= 1'b0;
     end else begin
       start_q      <= start_d;
       stop_q       <= stop_d;
       ist_start_q  <= ist_start_d;
       dump_start_q <= dump_start_d;
+      vmin_start_q <= vmin_start_d;
+      qack_armed_q <= qack_armed_d;
       loaded_q     <= loaded_i;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       rep_req_q    <= rep_req_d;
@@ -724,6 +813,12 @@ module abr_apb_regs
       if (EccOn && wr_to(wr_ok, acc_addr, EccSelAddr)) begin
         ecc_sel_q <= acc_wdata[EccSelIndexLsb+:EccSelIndexWidth];
       end
+      if (wr_to(wr_ok, acc_addr, VminCtrlAddr)) begin
+        vmin_ctrl_q.first   <= acc_wdata[VminCtrlFirstLsb+:VminCtrlFirstWidth];
+        vmin_ctrl_q.last    <= acc_wdata[VminCtrlLastLsb+:VminCtrlLastWidth];
+        vmin_ctrl_q.step    <= acc_wdata[VminCtrlStepLsb+:VminCtrlStepWidth];
+        vmin_ctrl_q.timeout <= acc_wdata[VminCtrlTimeoutLsb+:VminCtrlTimeoutWidth];
+      end
     end
   end
 
@@ -774,9 +869,9 @@ module abr_apb_regs
   // Lanes, bus and quiesce claimed against a run-time repair start. A start
   // pulse is claimed again in the cycle it leaves, because the run, in-system
   // test or dump that it starts is busy only from the cycle after.
-  assign claim_o = start_d | ist_start_d | dump_start_d | wr_to(
+  assign claim_o = start_d | ist_start_d | dump_start_d | vmin_start_d | wr_to(
       wr_ok, acc_addr, ChainCtrlAddr
-  ) | rep_send | fuse_program_o | start_q | ist_start_q | dump_start_q | rec_busy_q;
+  ) | rep_send | fuse_program_o | start_q | ist_start_q | dump_start_q | vmin_start_q | rec_busy_q;
 
   // OUTPUTS
   assign cfg_o.mode = mode_q;
@@ -795,6 +890,9 @@ module abr_apb_regs
   assign ist_start_o = ist_start_q;
   assign dump_start_o = dump_start_q;
   assign dump_index_o = dump_index_q;
+  assign vmin_ctrl_o = vmin_ctrl_q;
+  assign vmin_start_o = vmin_start_q;
+  assign qack_ok_o = qack_ok;
 
   // A read of DUMP_DATA removes the word it returns, and one of an empty FIFO
   // removes nothing.
@@ -836,18 +934,17 @@ module abr_apb_regs
   `ABR_ASSERT(RepAnswerExpected_A, rep_rsp_valid_i |-> rec_busy_q && !rep_req_o.valid)
   `ABR_ASSERT(TapHeldBehindApb_A, tap_req_i && apb_access |=> tap_req_i && $stable(tap_request))
   `ABR_ASSERT(StartStopApart_A, !(start_o && stop_o))
-  `ABR_ASSERT(OneStart_A, $onehot0({start_o, ist_start_o, dump_start_o}))
+  `ABR_ASSERT(OneStart_A, $onehot0({start_o, ist_start_o, dump_start_o, vmin_start_o}))
   `ABR_ASSERT(ProgramClearsRefused_A, fuse_program_o |=> !fuse_refused_q)
 
   // Refusals and acceptance
   // A refused access changes no setting, and every accepted command meets
   // the conditions of its register.
 `ifndef ABR_SYNTH
-  logic [$bits(
-abr_run_cfg_t
-)+UcodeAddrW+MemW+RepRecW+NumCauses+FusePulseCyclesWidth+MemW+$bits(
-abr_ecc_ctrl_t
-)+EccIndexW-1:0] settings;
+  localparam int unsigned SettingsW = RunCfgW + UcodeAddrW + MemW + RepRecW + NumCauses +
+      FusePulseCyclesWidth + MemW + EccCtrlW + EccIndexW + VminCtrlW;
+
+  logic [SettingsW-1:0] settings;
 
   assign settings = {
     cfg_o,
@@ -858,7 +955,8 @@ abr_ecc_ctrl_t
     fuse_pulse_q,
     dump_index_q,
     ecc_ctrl_q,
-    ecc_sel_q
+    ecc_sel_q,
+    vmin_ctrl_q
   };
 `endif
 
@@ -866,22 +964,36 @@ abr_ecc_ctrl_t
   `ABR_ASSERT(OneRecordInFlight_A, rep_send |-> !rec_busy_q && !rep_req_q.valid)
   `ABR_ASSERT(
       StartWhenOpen_A,
-      start_d || dump_start_d |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i && (!ready_i || qreq_i && qack_i))
+      start_d || dump_start_d || vmin_start_d |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i && (!ready_i || qreq_i && qack_ok) && nominal_i)
+  `ABR_ASSERT(VminStartAccepted_A, vmin_start_o |-> $past(vmin_start_d && open && nominal_i))
   `ABR_ASSERT(RecordWhenOpen_A,
-              rep_send |-> loaded_i && !run_busy && (!ready_i || qreq_i && qack_i))
+              rep_send |-> loaded_i && !run_busy && (!ready_i || qreq_i && qack_ok))
   `ABR_ASSERT(
       ChainWhenOpen_A,
-      chain_read_o || chain_load_o |-> loaded_i && !run_busy && !rec_busy_q && !fuse_busy_i && !chain_busy_i && (!ready_i || qreq_i && qack_i) && !(chain_read_o && chain_load_o))
+      chain_read_o || chain_load_o |-> loaded_i && !run_busy && !rec_busy_q && !fuse_busy_i && !chain_busy_i && (!ready_i || qreq_i && qack_ok) && !(chain_read_o && chain_load_o))
   `ABR_ASSERT(
       ProgramWhenIdle_A,
       fuse_program_o |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i)
   `ABR_ASSERT(
       IstStartWhenIdle_A,
-      ist_start_d |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i && (!qack_i || swq_q))
+      ist_start_d |-> loaded_i && !run_busy && !rec_busy_q && !chain_busy_i && !fuse_busy_i && (!qack_i || swq_q) && nominal_i)
   `ABR_ASSERT(ChainWordWhenWaiting_A, chain_data_wr_o |-> chain_word_i && chain_loading_i)
   if (!EccOn) begin : g_no_ecc_check
     `ABR_ASSERT(EccCommandBuilt_A, !ecc_cmd_o.valid)
   end
   `ABR_ASSERT(EccThresholdNonZero_A, ecc_ctrl_o.threshold != '0)
+
+  // Sweep settings
+  `ABR_ASSERT(VminSettingsHeld_A, vmin_busy |=> $stable({vmin_ctrl_o, cfg_o.mem_en}))
+  `ABR_ASSERT(
+      VminSettingsValid_A,
+      vmin_ctrl_o.step != '0 && vmin_ctrl_o.last <= vmin_ctrl_o.first && 32'(vmin_ctrl_o.timeout) >= VminCtrlTimeoutMin && 32'(vmin_ctrl_o.timeout) <= VminCtrlTimeoutMax)
+  if (!VminOn) begin : g_no_vmin_check
+    `ABR_ASSERT(VminStartBuilt_A, !vmin_start_o)
+  end
+
+  // Quiesce acknowledge
+  `ABR_ASSERT(QackOkFollowsRaw_A, qack_ok_o |-> qack_i)
+  `ABR_ASSERT(QackOldNotCounted_A, !qreq_i && qack_i ##1 qack_i |-> !qack_ok_o)
 
 endmodule
