@@ -647,45 +647,74 @@ Quiesce handshake
 ~~~~~~~~~~~~~~~~~
 
 The home node gives up the memories with a four-phase handshake.
-``quiesce_req_o`` is the OR of ``CTRL.SWQ`` and the request of an in-system
-test. The home node raises ``quiesce_ack_i`` once it has stopped using the
+``quiesce_req_o`` is the OR of ``CTRL.SWQ`` and the requests of an in-system
+test and of a run-time repair. The home node raises ``quiesce_ack_i`` once it has stopped using the
 memories and holds it until the request falls. After the request falls it may
 use the memories again, and it drops the acknowledge.
 
-The acknowledge counts only while the request is high. The home node is
-quiesced in a cycle where ``quiesce_req_o`` and the synchronized acknowledge
-are both high. An acknowledge that is still high after the request has fallen
-belongs to a quiesce that is ending, so it grants nothing, because the home
-node may already be using the memories.
+The acknowledge counts only while the request is high, and only once it has
+been seen low since the request last fell. An acknowledge that is still high
+after the request has fallen belongs to a quiesce that is ending, because the
+home node may already be using the memories. It grants nothing, and it does
+not grant a request that rises again before the home node has dropped it.
 
 The acknowledge passes through a two-flop synchronizer. An access whose access
 phase ends at a rising edge of ``clk_i`` is judged with ``quiesce_req_o`` as
 it is in that access phase and with ``quiesce_ack_i`` as sampled at the second
 rising edge before. ``STATUS.QREQ`` and ``STATUS.QACK`` read these two values.
 A TAP access is judged the same way in the cycle the register block serves it.
-The register block uses the acknowledge as follows.
+
+The register block keeps one bit of state for the rule, the armed flag. It is
+set at the end of every cycle in which the synchronized acknowledge is low,
+cleared at the end of every cycle in which the request is low and the
+synchronized acknowledge is high, and held otherwise. A core reset clears it,
+and because the synchronizer resets to 0 the flag is set again at the end of
+the first cycle after the release. The home node is quiesced in a cycle where
+``quiesce_req_o``, the synchronized acknowledge and the armed flag are all
+high. This gives the following cycle behaviour:
+
+* An acknowledge that rises while the request is high counts from the first
+  cycle in which it is seen high.
+* If the request falls in cycle N with the synchronized acknowledge high, the
+  acknowledge does not count from cycle N + 1 on. A request that rises again
+  is quiesced only in the first cycle in which the acknowledge is seen high
+  after at least one cycle seen low.
+* An acknowledge that is seen low in the same cycle as the request rises has
+  armed the flag, so it counts in the first cycle it is seen high again.
+* An acknowledge that falls while the request is high stops counting in the
+  cycle it is seen low, and counts again once it is seen high.
+
+The in-system test and the run-time repair wait for their acknowledge under
+the same rule. The register block uses the acknowledge as follows.
 
 .. list-table::
    :header-rows: 1
 
    * - Use
-     - Request high, acknowledge high
+     - Request high, acknowledge high and armed
+     - Request high, acknowledge high, not seen low since the request fell
      - Request low, acknowledge high
      - Acknowledge low
    * - ``STATUS.OPEN`` with ``ready_o`` high
      - 1 if nothing is busy
      - 0
      - 0
-   * - ``CMD.START``, ``DUMP_CTRL.START``, ``REP_WR``, ``REP_SEL``,
-       ``CHAIN_CTRL.READ`` and ``CHAIN_CTRL.LOAD`` with ``ready_o`` high
-     - Accepted if nothing is busy
+     - 0
+   * - ``CMD.START``, ``DUMP_CTRL.START``, ``VMIN_CTRL.START``, ``REP_WR``,
+       ``REP_SEL``, ``CHAIN_CTRL.READ`` and ``CHAIN_CTRL.LOAD`` with
+       ``ready_o`` high
+     - Accepted under their other conditions
+     - Refused with ``pslverr_o``, nothing starts and no record is sent
      - Refused with ``pslverr_o``, nothing starts and no record is sent
      - Refused with ``pslverr_o``, nothing starts and no record is sent
    * - ``IST_CTRL.START``, whatever ``ready_o``
-     - Accepted if nothing is busy
+     - Accepted under its other conditions
+     - Accepted with ``CTRL.SWQ`` set under its other conditions. The test
+       waits for the acknowledge to be seen low and then high
      - Refused with ``pslverr_o``
-     - Accepted if nothing is busy
+     - Accepted under its other conditions
    * - ``STATUS.QACK``
+     - 1
      - 1
      - 1
      - 0
@@ -695,10 +724,13 @@ depend on the handshake. ``FUSE_CTRL.PROGRAM`` never depends on it. While
 nothing is busy the request is high exactly when ``CTRL.SWQ`` is set, so
 `In-system test`_ states its start condition with ``CTRL.SWQ``.
 
-A request that rises again before the synchronized acknowledge of the last
-quiesce has fallen finds that acknowledge high, and it counts. After the
-request falls, software therefore waits for ``STATUS.QACK`` to read 0 before
-it sets ``CTRL.SWQ`` again.
+Software can clear ``CTRL.SWQ`` and set it again at any time. The new request
+is granted by a new acknowledge only, so the home node must drop its
+acknowledge after every fall of the request, also after one that it sees for
+a single cycle. A home node that keeps the acknowledge high through a short
+low request leaves the new request waiting with ``STATUS.OPEN`` low until
+``CTRL.SWQ`` is cleared, and an in-system test started behind it ends with its
+time-out.
 
 Test access port
 ----------------
