@@ -197,8 +197,15 @@ module abr_lane_ctrl
     end
   end
 
+  // A run-time repair migrates each spare before it sends the next, so its window is
+  // one record.
+  logic send_open;
+  logic granted;
+
+  assign send_open = !log_q || out_q == '0;
+  assign granted = bus_req_o.valid && bus_gnt_i;
   assign bus_req_o = '{
-          valid: (state_q == LcSend || state_q == LcLogSend) && pend_q != '0,
+          valid: state_q == LcSend && send_open && pend_q != '0,
           op: BusWrite,
           fused: 1'b0,
           rec: pick_rec
@@ -220,10 +227,6 @@ module abr_lane_ctrl
   // test that the stop has cut short is never followed by an analysis.
   logic log_stop;
   assign log_stop = log_q && step_q != EccStepMigrate && (stop_i || stopped_q);
-
-  // A run-time repair decides in repair mode whatever the run settings hold
-  abr_mode_e mode;
-  assign mode = log_q ? ModeRepair : mode_i;
 
   always_comb begin
     state_d     = state_q;
@@ -268,9 +271,11 @@ module abr_lane_ctrl
           run_d       = en_i;
           test_d      = 1'b1;
           round_d     = '0;
-          for (int s = 0; s < MemsPerGroup; s++) begin
-            info_d[s] = '0;
-            if (en_i[s]) info_d[s].state = StRunning;
+          if (!log_i) begin
+            for (int s = 0; s < MemsPerGroup; s++) begin
+              info_d[s] = '0;
+              if (en_i[s]) info_d[s].state = StRunning;
+            end
           end
           state_d = LcClear;
         end
@@ -328,7 +333,7 @@ module abr_lane_ctrl
           if (!log_q) state_d = stop_i ? LcAbort : LcAnalyze;
           else begin
             sel_d = '0;
-            if (prog_q == WalkMigrate) state_d = (pend_q != '0) ? LcLogSend : LcFinish;
+            if (prog_q == WalkMigrate) state_d = (pend_q != '0) ? LcSend : LcFinish;
             else if (log_stop) state_d = LcAbort;
             else begin
               step_d  = EccStepAnalysis;
@@ -354,26 +359,24 @@ module abr_lane_ctrl
         end
       end
 
+      // A run-time repair keeps the status of the last run and decides in repair mode,
+      // whatever the run settings hold.
       LcDecide: begin
         todo_d = '0;
         pend_d = '0;
+        out_d  = '0;
         for (int s = 0; s < MemsPerGroup; s++) begin
-          if (run_q[s]) begin
+          if (run_q[s] && log_q) begin
+            todo_d[s] = an_fault_i[s] && !an_unrep_i[s];
+          end else if (run_q[s]) begin
             wr_d[s] = 1'b1;
-            if (test_q) begin
-              unique case (mode)
-                ModeTest: info_d[s].state = an_fault_i[s] ? StFail : StPass;
-                ModeAnalyze: begin
-                  if (an_unrep_i[s]) info_d[s].state = StUnrepair;
-                  else if (an_fault_i[s]) info_d[s].state = StRepairable;
-                  else info_d[s].state = StPass;
-                end
-                default: begin
-                  if (an_unrep_i[s]) info_d[s].state = StUnrepair;
-                  else if (!an_fault_i[s]) info_d[s].state = StPass;
-                  else todo_d[s] = 1'b1;
-                end
-              endcase
+            if (mode_i == ModeTest) begin
+              info_d[s].state = an_fault_i[s] ? StFail : StPass;
+            end else if (test_q) begin
+              if (an_unrep_i[s]) info_d[s].state = StUnrepair;
+              else if (!an_fault_i[s]) info_d[s].state = StPass;
+              else if (mode_i == ModeAnalyze) info_d[s].state = StRepairable;
+              else todo_d[s] = 1'b1;
             end else begin
               info_d[s].passes = round_q;
               if (!an_fault_i[s]) info_d[s].state = StRepaired;
@@ -393,26 +396,36 @@ module abr_lane_ctrl
         if (is_tag && todo_d != '0) begin
           for (int g = 0; g < GlbRows; g++) pend_d[LocPend+g] = glb_row_i[g].en;
           for (int c = 0; c < ComCols; c++) pend_d[LocPend+GlbRows+c] = com_col_i[c].en;
-          for (int s = 0; s < MemsPerGroup; s++) begin
-            if (run_q[s]) info_d[s].new_rows = sat_add(info_d[s].new_rows, NewSpareW'(glb_new));
-            for (int c = 0; c < ComCols; c++) begin
-              if (todo_d[s] && com_col_i[c].en && com_col_i[c].block == BlockW'(s)) begin
-                info_d[s].new_cols = sat_add(info_d[s].new_cols, NewSpareW'(1));
-              end
-            end
-          end
         end
         for (int s = 0; s < MemsPerGroup; s++) begin
           if (todo_d[s]) begin
-            for (int r = 0; r < MaxLocRows; r++) begin
-              pend_d[s*SparesPerMem+r] = an_new_row_i[s][r].en;
-              if (an_new_row_i[s][r].en)
-                info_d[s].new_rows = sat_add(info_d[s].new_rows, NewSpareW'(1));
-            end
+            for (int r = 0; r < MaxLocRows; r++) pend_d[s*SparesPerMem+r] = an_new_row_i[s][r].en;
             for (int c = 0; c < MaxLocCols; c++) begin
               pend_d[s*SparesPerMem+MaxLocRows+c] = an_new_col_i[s][c].en;
-              if (an_new_col_i[s][c].en)
+            end
+          end
+        end
+
+        // New spare counts
+        if (!log_q) begin
+          for (int s = 0; s < MemsPerGroup; s++) begin
+            if (is_tag && todo_d != '0 && run_q[s]) begin
+              info_d[s].new_rows = sat_add(info_d[s].new_rows, NewSpareW'(glb_new));
+            end
+            for (int c = 0; c < ComCols; c++) begin
+              if (is_tag && todo_d[s] && com_col_i[c].en && com_col_i[c].block == BlockW'(s)) begin
                 info_d[s].new_cols = sat_add(info_d[s].new_cols, NewSpareW'(1));
+              end
+            end
+            for (int r = 0; r < MaxLocRows; r++) begin
+              if (todo_d[s] && an_new_row_i[s][r].en) begin
+                info_d[s].new_rows = sat_add(info_d[s].new_rows, NewSpareW'(1));
+              end
+            end
+            for (int c = 0; c < MaxLocCols; c++) begin
+              if (todo_d[s] && an_new_col_i[s][c].en) begin
+                info_d[s].new_cols = sat_add(info_d[s].new_cols, NewSpareW'(1));
+              end
             end
           end
         end
@@ -426,22 +439,31 @@ module abr_lane_ctrl
           else if (pend_d == '0) state_d = LcFinish;
           else begin
             step_d  = EccStepMigrate;
-            state_d = LcLogSend;
+            state_d = LcSend;
           end
         end else if (todo_d == '0) state_d = LcFinish;
         else if (stop_i) state_d = LcAbort;
         else begin
           round_d = round_q + 1'b1;
-          out_d   = '0;
           state_d = LcSend;
         end
       end
 
-      // Every answer is back before the retest, so the steering is settled.
+      // Every answer is back before the retest, so the steering is settled. In log mode
+      // the answer to each spare starts its migration.
       LcSend: begin
-        if (bus_req_o.valid && bus_gnt_i) pend_d[pick] = 1'b0;
-        out_d = out_q + OutW'(bus_req_o.valid && bus_gnt_i) - OutW'(bus_rsp_valid_i);
-        if (pend_q == '0 && out_d == '0) state_d = LcCommit;
+        if (granted) pend_d[pick] = 1'b0;
+        out_d = out_q + OutW'(granted) - OutW'(bus_rsp_valid_i);
+        if (log_q) begin
+          if (granted) begin
+            spare_d = pick_rec;
+            sent_d  = 1'b1;
+          end
+          if (bus_rsp_valid_i) begin
+            prog_d  = WalkMigrate;
+            state_d = LcLogStart;
+          end
+        end else if (pend_q == '0 && out_d == '0) state_d = LcCommit;
       end
 
       LcCommit: begin
@@ -476,31 +498,9 @@ module abr_lane_ctrl
 
       LcLogTake: if (log_rec_done_i) state_d = LcAnalyze;
 
-      LcLogSend: begin
-        if (bus_gnt_i) begin
-          pend_d[pick] = 1'b0;
-          spare_d      = pick_rec;
-          sent_d       = 1'b1;
-          state_d      = LcLogAnswer;
-        end
-      end
-
-      LcLogAnswer: begin
-        if (bus_rsp_valid_i) begin
-          prog_d  = WalkMigrate;
-          state_d = LcLogStart;
-        end
-      end
-
       default: state_d = LcIdle;
     endcase
 
-    // A run-time repair leaves the status of the last run as it was.
-    if (log_d) begin
-      info_d  = info_q;
-      wr_d    = '0;
-      unrep_d = 1'b0;
-    end
     if (state_q == LcFinish || state_q == LcAbort) begin
       log_d  = 1'b0;
       step_d = EccStepIdle;
@@ -594,7 +594,7 @@ module abr_lane_ctrl
   assign log_feed_o      = state_q == LcLogFeed;
   assign log_take_o      = state_q == LcLogTake;
   assign log_step_o      = step_q;
-  assign log_spare_o     = state_q == LcLogSend && bus_req_o.valid && bus_gnt_i;
+  assign log_spare_o     = log_q && granted;
   assign log_spare_rec_o = pick_rec;
   assign log_unrep_o     = (state_q == LcFinish && log_q) ? log_unrep_q : '0;
 
@@ -621,8 +621,7 @@ module abr_lane_ctrl
   `ABR_ASSERT(ReqHeld_A, bus_req_o.valid && !bus_gnt_i |=> bus_req_o.valid && $stable(bus_req_o.rec
                                                                                          ))
   `ABR_ASSERT(RepairAccepted_A, bus_rsp_valid_i |-> !bus_rsp_i.refuse)
-  `ABR_ASSERT(AnswerExpected_A,
-              bus_rsp_valid_i |-> (state_q == LcSend && out_q != '0) || state_q == LcLogAnswer)
+  `ABR_ASSERT(AnswerExpected_A, bus_rsp_valid_i |-> state_q == LcSend && out_q != '0)
   `ABR_ASSERT(SelWithinGroup_A, (sel_q & ~en_q) == '0)
   `ABR_ASSERT(PassNotEmpty_A, state_q == LcLaunch |-> todo_q != '0)
   `ABR_ASSERT(StartIdleEngine_A, eng_start_o |-> !eng_busy_i)
@@ -645,5 +644,6 @@ module abr_lane_ctrl
   `ABR_ASSERT(LogAbandonBeforeSpare_A, abort_o && log_q |-> !sent_q)
   `ABR_ASSERT(LogStepWhileBusy_A, log_q == (step_q != EccStepIdle) && (!log_q || busy_o))
   `ABR_ASSERT(LogFeedOnce_A, log_feed_o |=> !log_feed_o)
+  `ABR_ASSERT(LogOneAnswerAtATime_A, log_q |-> out_q <= OutW'(1))
 
 endmodule

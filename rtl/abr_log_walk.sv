@@ -145,9 +145,11 @@ module abr_log_walk
 
   // SEQUENCER
   logic stop_seen;
+  logic test_word_end;  // last command of a word in the spare test
 
   // A stop kept from the last walk's end cycle must not reach a new start
   assign stop_seen = stop_i || (stop_q && !idle);
+  assign test_word_end = pos == WalkerMarch && (march_single || op_q) || pos == WalkerSweep && op_q;
 
   always_comb begin
     state_d = pos;
@@ -194,11 +196,6 @@ module abr_log_walk
               phase_d = '0;
             end
           end
-          if (stop_seen) begin
-            state_d = WalkerEnd;
-            phase_d = '0;
-            word_d  = '0;
-          end
         end
       end
 
@@ -221,11 +218,6 @@ module abr_log_walk
               state_d = WalkerEnd;
               phase_d = '0;
             end
-          end
-          if (stop_seen) begin
-            state_d = WalkerEnd;
-            phase_d = '0;
-            word_d  = '0;
           end
         end
       end
@@ -256,6 +248,13 @@ module abr_log_walk
 
       default: ;
     endcase
+
+    // A stop ends the spare test at the end of a word
+    if (stop_seen && test_word_end) begin
+      state_d = WalkerEnd;
+      phase_d = '0;
+      word_d  = '0;
+    end
   end
 
   // REGISTERS
