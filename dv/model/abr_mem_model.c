@@ -20,6 +20,7 @@ const abr_geom_t *abr_mem_geom(int mem) {
 /* STORAGE */
 
 static abr_mem_t *mems[ABR_NUM_MEMS];
+static int supply_level = ABR_LEVEL_NOMINAL;
 static int bad_accesses;
 static long long access_counts[ABR_NUM_MEMS];
 
@@ -65,6 +66,7 @@ abr_mem_t *abr_mem_get(int id) {
   mem->id = id;
   mem->geom = abr_mem_geom(id);
   mem->cells = (uint8_t *)malloc(cell_count(mem->geom));
+  mem->level = supply_level;
   fill_cells(mem, 2, 1);
   mems[id] = mem;
   return mem;
@@ -236,9 +238,23 @@ void abr_mem_write(abr_mem_t *mem, int row, int col, const uint8_t *data) {
   enforce_state_coupling(mem);
 }
 
+/* Stored word as the sense amplifiers see it, weak cells below their threshold applied */
+static void sense_word(const abr_mem_t *mem, int row, int col, uint8_t *word) {
+  int i;
+
+  memcpy(word, &mem->cells[cell_index(mem, row, col, 0)], (size_t)mem->geom->phys_bits);
+  for (i = 0; i < mem->num_faults; i++) {
+    const abr_fault_t *fault = &mem->faults[i];
+    if (fault->kind == ABR_FAULT_WEAK && fault->victim.row == row && fault->victim.col == col &&
+        mem->level < fault->threshold)
+      word[fault->victim.bit] = (uint8_t)fault->value;
+  }
+}
+
 void abr_mem_read(const abr_mem_t *mem, int row, int col, uint8_t *data) {
   int bits = mem->geom->phys_bits;
   int rows[MAX_SELECT], cols[MAX_SELECT];
+  uint8_t word[ABR_MAX_PHYS_BITS];
   int fill = 0;
   int num_rows = decode(mem, row, 0, rows, &fill);
   int num_cols = decode(mem, col, 1, cols, &fill);
@@ -247,10 +263,10 @@ void abr_mem_read(const abr_mem_t *mem, int row, int col, uint8_t *data) {
   if (num_rows == 0 || num_cols == 0) {
     memset(data, fill, (size_t)bits);
   } else {
-    memcpy(data, &mem->cells[cell_index(mem, rows[0], cols[0], 0)], (size_t)bits);
+    sense_word(mem, rows[0], cols[0], data);
     for (r = 0; r < num_rows; r++) {
       for (c = 0; c < num_cols; c++) {
-        const uint8_t *word = &mem->cells[cell_index(mem, rows[r], cols[c], 0)];
+        sense_word(mem, rows[r], cols[c], word);
         for (k = 0; k < bits; k++)
           data[k] = mem->wired_or ? (data[k] | word[k]) : (data[k] & word[k]);
       }
@@ -450,3 +466,32 @@ int abr_dpi_fault_io_stuck(int id, int bit, int value) {
   fault->value = value & 1;
   return 0;
 }
+
+int abr_dpi_fault_weak(int id, int row, int col, int bit, int threshold, int value) {
+  abr_mem_t *mem = abr_mem_get(id);
+  abr_fault_t *fault;
+
+  if (mem == NULL || !cell_valid(mem, row, col, bit)) return -1;
+  if (threshold < 0 || threshold > ABR_LEVEL_NOMINAL) return -1;
+  if ((fault = new_fault(mem, ABR_FAULT_WEAK)) == NULL) return -1;
+  fault->victim = make_cell(row, col, bit);
+  fault->threshold = threshold;
+  fault->value = value & 1;
+  return 0;
+}
+
+/* DPI: SUPPLY */
+
+void abr_dpi_supply_level(int level) {
+  int i;
+
+  if (level < 0) level = 0;
+  if (level > ABR_LEVEL_NOMINAL) level = ABR_LEVEL_NOMINAL;
+  supply_level = level;
+  for (i = 0; i < ABR_NUM_MEMS; i++)
+    if (mems[i]) mems[i]->level = level;
+}
+
+int abr_mem_supply_level(void) { return supply_level; }
+
+void abr_mem_set_level(abr_mem_t *mem, int level) { mem->level = level; }

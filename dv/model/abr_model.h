@@ -16,7 +16,8 @@ enum {
   ABR_COL_MUX = 4,
   ABR_MAX_PHYS_BITS = 146,
   ABR_DATA_WORDS = 5, /* 32-bit words of a bit [145:0] DPI argument */
-  ABR_MAX_FAULTS = 64
+  ABR_MAX_FAULTS = 64,
+  ABR_LEVEL_NOMINAL = 64
 };
 
 typedef enum { ABR_SHAPE_TAG = 0, ABR_SHAPE_DBUF = 1, ABR_SHAPE_TRK = 2 } abr_shape_t;
@@ -70,6 +71,12 @@ const abr_geom_t *abr_mem_geom(int mem);
  * I/O stuck: physical bit position bit reads value in every word of every row
  * and column select, as a stuck sense amplifier would. Cells are still
  * written, so clearing the fault restores them.
+ *
+ * Weak cell: the cell reads value while the supply level of the memory is
+ * below threshold, and is a good cell otherwise. Writes store at every level,
+ * so the cell reads what was written once the supply is back above threshold.
+ * For a March at one level this is a stuck cell while the level is below the
+ * threshold.
  */
 
 typedef enum {
@@ -84,7 +91,8 @@ typedef enum {
   ABR_FAULT_COL_ALSO = 8,
   ABR_FAULT_COL_INSTEAD = 9,
   ABR_FAULT_COL_NONE = 10,
-  ABR_FAULT_IO_STUCK = 11
+  ABR_FAULT_IO_STUCK = 11,
+  ABR_FAULT_WEAK = 12
 } abr_fault_kind_t;
 
 typedef struct {
@@ -101,6 +109,7 @@ typedef struct {
   int value;            /* forced value, or read value of a NONE decoder fault */
   int from;             /* decoder faults */
   int to;
+  int threshold;        /* weak cell: reads value below this supply level */
 } abr_fault_t;
 
 typedef struct {
@@ -108,6 +117,7 @@ typedef struct {
   const abr_geom_t *geom;
   uint8_t *cells; /* [phys_rows][4][phys_bits] */
   int wired_or;
+  int level; /* supply level the cells see, ABR_LEVEL_NOMINAL above every threshold */
   int num_faults;
   abr_fault_t faults[ABR_MAX_FAULTS];
 } abr_mem_t;
@@ -147,6 +157,14 @@ int abr_dpi_fault_coupling(int mem, int kind, int aggr_row, int aggr_col, int ag
 /* kind: 0 also, 1 instead, 2 none; col_select 0 for a row decoder fault */
 int abr_dpi_fault_decoder(int mem, int col_select, int kind, int from, int to, int value);
 int abr_dpi_fault_io_stuck(int mem, int bit, int value);
+int abr_dpi_fault_weak(int mem, int row, int col, int bit, int threshold, int value);
+
+/* DPI: SUPPLY
+ * Level 0 to 63, or ABR_LEVEL_NOMINAL, seen by every memory from the call on.
+ * Nominal after start-up. */
+void abr_dpi_supply_level(int level);
+int abr_mem_supply_level(void);
+void abr_mem_set_level(abr_mem_t *mem, int level);
 
 /* DPI: MARCH PREDICTION
  *

@@ -855,6 +855,9 @@ module abr_tb
   // HOME NODE WITH ECC
   `include "abr_home_node.svh"
 
+  // SUPPLY REGULATOR
+  `include "abr_regulator.svh"
+
   // TEST FAMILIES
   `include "march_tests.svh"
   `include "regs_tests.svh"
