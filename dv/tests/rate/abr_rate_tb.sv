@@ -1,4 +1,6 @@
 // Repair-rate bench: clustered fault maps driven straight into the analyzers of a lane.
+`include "abr_verdict.svh"
+
 module abr_rate_tb
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
@@ -875,13 +877,7 @@ module abr_rate_tb
             TargetCycles
             ));
 
-    if (errors == 0) begin
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s", test_name, first_error);
-      $fatal(1);
-    end
+    `ABR_VERDICT_ERRORS
   end
 
 endmodule

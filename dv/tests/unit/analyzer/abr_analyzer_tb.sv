@@ -1,4 +1,6 @@
 // Directed testbench of the local analyzer and the failure collection unit.
+`include "abr_verdict.svh"
+
 module abr_analyzer_tb
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
@@ -2396,13 +2398,7 @@ module abr_analyzer_tb
 
     tick(4);
     $display("%s: worst analysis %0d cycles", test_name, worst_cycles);
-    if (errors == 0) begin
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s", test_name, first_error);
-      $fatal(1);
-    end
+    `ABR_VERDICT_ERRORS
   end
 
 endmodule

@@ -1,4 +1,6 @@
 // Unit testbench of the repair chain controller on a full-length chain model.
+`include "abr_verdict.svh"
+
 module abr_chain_tb;
   timeunit 1ns; timeprecision 1ps;
 
@@ -274,8 +276,7 @@ module abr_chain_tb;
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
-    $display("TEST PASSED %s", test_name);
-    $finish;
+    `ABR_TEST_PASSED
   end
 
 endmodule

@@ -1,4 +1,6 @@
 // Unit testbench of the collar, the group repair register and the repair chain through them.
+`include "abr_verdict.svh"
+
 module abr_collar_tb #(
     parameter bit HasCopy = 1'b1  // collars with the copy path
 );
@@ -1466,13 +1468,7 @@ module abr_collar_tb #(
         $fatal(1);
       end
     endcase
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s", test_name, errors == 0 ? "nothing checked" : first_error);
-      $fatal(1);
-    end
+    `ABR_VERDICT
   end
 
   initial begin

@@ -1,4 +1,6 @@
 // Unit testbench of the ECC error log table against the C model of the log.
+`include "abr_verdict.svh"
+
 module abr_ecclog_tb;
   timeunit 1ns; timeprecision 1ps;
   import abr_pkg::*;
@@ -1568,8 +1570,7 @@ module abr_ecclog_tb;
       "ecclog_random": test_random();
       default: fail("unknown test");
     endcase
-    $display("TEST PASSED %s", test_name);
-    $finish;
+    `ABR_TEST_PASSED
   end
 
 endmodule

@@ -1,4 +1,6 @@
 // Unit testbench of the run-time repair sequencer against a cycle model of its timing.
+`include "abr_verdict.svh"
+
 module abr_eccseq_tb;
   timeunit 1ns; timeprecision 1ps;
   import abr_pkg::*;
@@ -1050,13 +1052,7 @@ module abr_eccseq_tb;
       default: fail("unknown test");
     endcase
     tick(2);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s", test_name, errors == 0 ? "nothing checked" : first_error);
-      $fatal(1);
-    end
+    `ABR_VERDICT
   end
 
 endmodule

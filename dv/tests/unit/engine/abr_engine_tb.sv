@@ -1,4 +1,6 @@
 // Unit testbench of the March engine against a command generator written from the specification.
+`include "abr_verdict.svh"
+
 module abr_engine_tb;
   import abr_pkg::*;
 
@@ -771,8 +773,7 @@ module abr_engine_tb;
     end
     $display("engine bench: %0d runs, %0d commands, %0d pauses of the expected length", runs_done,
              commands_checked, pauses_measured);
-    $display("TEST PASSED %s", test_name);
-    $finish;
+    `ABR_TEST_PASSED
   end
 
 endmodule

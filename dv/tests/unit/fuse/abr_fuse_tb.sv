@@ -1,4 +1,6 @@
 // Unit testbench of the fuse controller against its own store encoder and spare table.
+`include "abr_verdict.svh"
+
 module abr_fuse_tb;
   timeunit 1ns; timeprecision 1ps;
   import abr_pkg::*;
@@ -849,8 +851,7 @@ module abr_fuse_tb;
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
-    $display("TEST PASSED %s", test_name);
-    $finish;
+    `ABR_TEST_PASSED
   end
 
 endmodule

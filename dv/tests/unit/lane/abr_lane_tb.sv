@@ -1,4 +1,6 @@
 // Unit testbench of a lane's run-time repair on real collars of a tracker group and a tag group.
+`include "abr_verdict.svh"
+
 module abr_lane_tb;
   import abr_pkg::*;
   import abr_analyzer_pkg::*;
@@ -739,13 +741,7 @@ module abr_lane_tb;
         $fatal(1);
       end
     endcase
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s", test_name, errors == 0 ? "nothing checked" : first_error);
-      $fatal(1);
-    end
+    `ABR_VERDICT
   end
 
   initial begin

@@ -1,4 +1,6 @@
 // Unit testbench of the register block, checked against the register table.
+`include "abr_verdict.svh"
+
 module abr_regs_tb;
   timeunit 1ns; timeprecision 1ps;
   import abr_pkg::*;
@@ -2435,8 +2437,7 @@ module abr_regs_tb;
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
-    $display("TEST PASSED %s", test_name);
-    $finish;
+    `ABR_TEST_PASSED
   end
 
 endmodule

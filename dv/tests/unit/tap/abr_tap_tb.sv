@@ -1,4 +1,6 @@
 // Unit testbench of the TAP and its bridge against a register-block stand-in.
+`include "abr_verdict.svh"
+
 module abr_tap_tb;
   timeunit 1ns; timeprecision 1ps;
 
@@ -800,8 +802,7 @@ module abr_tap_tb;
       default: fail("unknown test");
     endcase
     repeat (4) @(posedge tck);
-    $display("TEST PASSED %s", test_name);
-    $finish;
+    `ABR_TEST_PASSED
   end
 
 endmodule

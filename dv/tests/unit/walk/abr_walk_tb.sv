@@ -1,4 +1,6 @@
 // Unit testbench of the log walker against command lists built from the walk programs.
+`include "abr_verdict.svh"
+
 module abr_walk_tb;
   import abr_pkg::*;
 
@@ -386,13 +388,7 @@ module abr_walk_tb;
       end
     endcase
     foreach (walk_cycles[name]) $display("walk %s: %0d commands", name, walk_cycles[name]);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s", test_name, errors == 0 ? "nothing checked" : first_error);
-      $fatal(1);
-    end
+    `ABR_VERDICT
   end
 
   initial begin
