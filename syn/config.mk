@@ -21,6 +21,14 @@ unit_top.regs  := abr_pnr_regs
 unit_top.fuse  := abr_pnr_fuse
 unit_top.lane  := abr_lane
 
+# The collars without the copy path, for make synth-unit only
+unit_top.tag_collar_nocopy     := abr_collar
+unit_params.tag_collar_nocopy  := Shape ShapeTag HasCopy 0
+unit_top.dbuf_collar_nocopy    := abr_collar
+unit_params.dbuf_collar_nocopy := Shape ShapeDbuf HasCopy 0
+unit_top.trk_collar_nocopy     := abr_collar
+unit_params.trk_collar_nocopy  := Shape ShapeTrk HasCopy 0
+
 # A collar's fakeram7_2048x39 tiles are 166.6 um tall, so the collars get a
 # fixed core that holds them side by side. The other units size their core
 # from the cell area.
