@@ -106,6 +106,7 @@ module abr_lane
       .size_i         (size_i),
       .mode_i         (cfg_i.mode),
       .passes_i       (cfg_i.passes),
+      .logical_i      (cfg_i.logical),
       .stop_i         (stop_i),
       .busy_o         (busy_o),
       .finish_o       (finish_o),

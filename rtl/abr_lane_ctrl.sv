@@ -14,6 +14,7 @@ module abr_lane_ctrl
     input  logic           [     PassSizeW-1:0]                 size_i,
     input  abr_mode_e                                           mode_i,
     input  logic           [   RepairPassW-1:0]                 passes_i,
+    input  logic                                                logical_i,
     input  logic                                                stop_i,
     input  logic           [          MemW-1:0]                 mem_base_i,
     output logic                                                busy_o,
@@ -269,7 +270,7 @@ module abr_lane_ctrl
           size_d      = size_i;
           todo_d      = en_i;
           run_d       = en_i;
-          test_d      = 1'b1;
+          test_d      = !logical_i;
           round_d     = '0;
           if (!log_i) begin
             for (int s = 0; s < MemsPerGroup; s++) begin
@@ -360,7 +361,8 @@ module abr_lane_ctrl
       end
 
       // A run-time repair keeps the status of the last run and decides in repair mode,
-      // whatever the run settings hold.
+      // whatever the run settings hold. A test-only run decides on its failures alone,
+      // also when it covers the logical space only.
       LcDecide: begin
         todo_d = '0;
         pend_d = '0;
@@ -645,5 +647,10 @@ module abr_lane_ctrl
   `ABR_ASSERT(LogStepWhileBusy_A, log_q == (step_q != EccStepIdle) && (!log_q || busy_o))
   `ABR_ASSERT(LogFeedOnce_A, log_feed_o |=> !log_feed_o)
   `ABR_ASSERT(LogOneAnswerAtATime_A, log_q |-> out_q <= OutW'(1))
+
+  // Test-only run over the logical space, a Vmin sweep level
+  `ABR_ASSERT(LogicalTestOnly_A, launch_i && logical_i && !log_i |-> mode_i == ModeTest)
+  `ABR_ASSERT(LogicalNoRequest_A, logical_i && !log_q |-> !bus_req_o.valid)
+  `ABR_ASSERT(LogicalPassNoSpares_A, logical_i && eng_start_o |-> !test_q)
 
 endmodule

@@ -485,8 +485,10 @@ module abr_march_engine
   assign stopped_o = stopped_q;
 
   // Mode, passes, budget and enables belong to the scheduler, the algorithm to the store.
+  // The lane control turns a logical run into a retest pass through test_i.
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.mode, cfg_i.passes, cfg_i.budget, cfg_i.mem_en, cfg_i.algo};
+  assign unused_cfg = ^{cfg_i.mode, cfg_i.passes, cfg_i.budget, cfg_i.mem_en, cfg_i.algo,
+                        cfg_i.logical};
 
   // ASSERTIONS
   // Assertions sample the asynchronous reset in disable iff, which is not a flop.
