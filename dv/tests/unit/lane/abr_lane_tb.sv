@@ -1,4 +1,4 @@
-// Unit testbench of a lane's run-time repair on real collars of a tracker group and a tag group.
+// Unit testbench of a lane's run-time repair and logical test-only run on real collars.
 `include "abr_verdict.svh"
 
 module abr_lane_tb;
@@ -77,14 +77,20 @@ module abr_lane_tb;
   logic                               log_spare;
   abr_rep_rec_t                       log_spare_rec;
   logic          [  MemsPerGroup-1:0] log_unrep;
+  logic                               log_mode;
+  logic          [  MemsPerGroup-1:0] en;
+  logic          [     PassSizeW-1:0] size;
+  logic                               fetch_grant;
+  abr_elem_t                          fetch_elem;
+  abr_elem_t                          first_elem;
 
   abr_lane u_lane (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .group_i        (group),
       .launch_i       (launch),
-      .en_i           (4'b1111),
-      .size_i         (PassSizeW'(MemsPerGroup)),
+      .en_i           (en),
+      .size_i         (size),
       .cfg_i          (cfg),
       .stop_i         (stop),
       .busy_o         (busy),
@@ -98,9 +104,9 @@ module abr_lane_tb;
       .ana_cycles_o   (ana_cycles),
       .hold_i         (1'b0),
       .fetch_addr_o   (fetch_addr),
-      .fetch_grant_i  (1'b0),
-      .fetch_elem_i   ('0),
-      .first_elem_i   ('0),
+      .fetch_grant_i  (fetch_grant),
+      .fetch_elem_i   (fetch_elem),
+      .first_elem_i   (first_elem),
       .cmd_o          (lane_cmd),
       .sum_i          (sum),
       .rec_o          (lane_rec),
@@ -109,7 +115,7 @@ module abr_lane_tb;
       .bus_gnt_i      (bus_gnt),
       .bus_rsp_valid_i(bus_rsp_valid),
       .bus_rsp_i      (bus_rsp),
-      .log_i          (1'b1),
+      .log_i          (log_mode),
       .log_feed_o     (log_feed),
       .log_rec_i      (log_rec),
       .log_rec_done_i (log_rec_done),
@@ -117,6 +123,26 @@ module abr_lane_tb;
       .log_spare_o    (log_spare),
       .log_spare_rec_o(log_spare_rec),
       .log_unrep_o    (log_unrep)
+  );
+
+  // MICROCODE STORE
+  abr_elem_t uc_rdata;
+
+  abr_ucode_store #(
+      .NumPorts(1)
+  ) u_store (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .algo_i       (cfg.algo),
+      .lock_i       (busy),
+      .we_i         (1'b0),
+      .addr_i       ('0),
+      .wdata_i      ('0),
+      .rdata_o      (uc_rdata),
+      .first_o      (first_elem),
+      .fetch_addr_i (fetch_addr),
+      .fetch_grant_o(fetch_grant),
+      .fetch_elem_o (fetch_elem)
   );
 
   // GROUP COMMAND REGISTERS
@@ -353,8 +379,10 @@ module abr_lane_tb;
         aborts++;
         end_cycle = cycle;
       end
-      check(wr == '0 && !unrep, "status write in log mode");
-      check(!eng_busy, "March engine busy in log mode");
+      if (log_mode) begin
+        check(wr == '0 && !unrep, "status write in log mode");
+        check(!eng_busy, "March engine busy in log mode");
+      end
       if (log_feed) feed_cycle = cycle;
       if (u_lane.u_lane_ctrl.alloc_start_o) analyze_cycle = cycle;
       if (bus_req.valid) bus_requests++;
@@ -386,6 +414,41 @@ module abr_lane_tb;
         for (int s = 0; s < 4; s++) begin
           if (sel[s] && op.op == OpRead) copy_reads[s]++;
           if (sel[s] && op.op == OpWrite) copy_writes[s]++;
+        end
+      end
+    end
+  end
+
+  // LOGICAL RUN MONITORS
+  // Memories of each engine pass, the commands of the run and the status writes
+  logic          [3:0] pass_sel     [$];
+  int                  run_cmds;
+  int                  status_writes[4];
+  abr_mem_info_t       written      [4];
+  logic                eng_busy_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eng_busy_q <= 1'b0;
+    end else if (!log_mode) begin
+      eng_busy_q <= eng_busy;
+      if (eng_busy && !eng_busy_q) pass_sel.push_back(sel);
+      check(!bus_req.valid, "bus request in a logical run");
+      check(!log_feed && log_step == EccStepIdle, "log step in a logical run");
+      check(!unrep, "unrepairable verdict in a logical run");
+      if (group_cmd[group].valid && cfg.logical) begin
+        abr_cmd_t op;
+        op = group_cmd[group];
+        run_cmds++;
+        check(!op.test && !op.copy && op.op != OpReport, $sformatf(
+              "logical run command not a retest access: %p", op));
+        check(int'(op.row) < mem_rows(4 * int'(group)), $sformatf(
+              "logical run command on physical row %0d", op.row));
+      end
+      for (int s = 0; s < 4; s++) begin
+        if (wr[s]) begin
+          status_writes[s]++;
+          written[s] = info[s];
         end
       end
     end
@@ -476,12 +539,15 @@ module abr_lane_tb;
 
   // SEQUENCE
   task automatic reset_all();
-    rst_n  = 1'b0;
-    launch = 1'b0;
-    stop   = 1'b0;
-    active = '0;
-    group  = '0;
-    cfg    = '0;
+    rst_n    = 1'b0;
+    launch   = 1'b0;
+    stop     = 1'b0;
+    active   = '0;
+    group    = '0;
+    cfg      = '0;
+    log_mode = 1'b1;
+    en       = '1;
+    size     = PassSizeW'(MemsPerGroup);
     foreach (feed_entry[i]) feed_entry[i] = '0;
     for (int c = 0; c < NumColl; c++) begin
       abr_dpi_fault_clear(CollMem[c]);
@@ -520,6 +586,69 @@ module abr_lane_tb;
     @(negedge clk);
     launch = 1'b0;
   endtask
+
+  // A Vmin sweep level is a test-only run over the logical space. The same run without
+  // the logical flag covers the physical array.
+  task automatic launch_logical(int grp, logic [3:0] enabled, int pass_size, bit logical = 1'b1);
+    cycle         = 0;
+    finishes      = 0;
+    aborts        = 0;
+    bus_requests  = 0;
+    feeds         = 0;
+    run_cmds      = 0;
+    status_writes = '{default: 0};
+    written       = '{default: '0};
+    pass_sel.delete();
+    @(negedge clk);
+    group       = GroupW'(grp);
+    active[grp] = 1'b1;
+    log_mode    = 1'b0;
+    en          = enabled;
+    size        = PassSizeW'(pass_size);
+    cfg         = '0;
+    cfg.mode    = ModeTest;
+    cfg.passes  = 2'd1;
+    cfg.logical = logical;
+    launch      = 1'b1;
+    @(negedge clk);
+    launch = 1'b0;
+  endtask
+
+  // The run is split into passes of at most the pass size that cover every enabled memory
+  // once. Each enabled memory is written once with StFail when the bench put a fault into
+  // its logical cells and StPass otherwise, with no spare and no repair pass counted.
+  function automatic void check_logical_run(logic [3:0] enabled, int pass_size,
+                                            logic [3:0] failing);
+    logic [3:0] covered = '0;
+    int         count = 0;
+    for (int s = 0; s < 4; s++) count += int'(enabled[s]);
+    check(finishes == 1 && aborts == 0, "logical run did not finish once");
+    check(bus_requests == 0 && feeds == 0, "bus request or log feed in a logical run");
+    check(run_cmds > 0, "no command in the logical run");
+    check(pass_sel.size() == (count + pass_size - 1) / pass_size, $sformatf(
+          "%0d passes for %0d memories in passes of %0d", pass_sel.size(), count, pass_size));
+    foreach (pass_sel[i]) begin
+      check(pass_sel[i] != '0 && $countones(pass_sel[i]) <= pass_size, $sformatf(
+            "pass %0d selects %b", i, pass_sel[i]));
+      check((pass_sel[i] & (covered | ~enabled)) == '0, $sformatf(
+            "pass %0d selects %b again or outside %b", i, pass_sel[i], enabled));
+      covered |= pass_sel[i];
+    end
+    check(covered == enabled, $sformatf("passes cover %b, enabled %b", covered, enabled));
+    for (int s = 0; s < 4; s++) begin
+      if (enabled[s]) begin
+        abr_mem_info_t want = '0;
+        want.state = failing[s] ? StFail : StPass;
+        check(status_writes[s] == 1, $sformatf("block %0d: %0d status writes", s, status_writes[s]
+              ));
+        check(written[s] == want && info[s] == want, $sformatf(
+              "block %0d: status %p, expected %p", s, info[s], want));
+      end else begin
+        check(status_writes[s] == 0 && info[s] == '0, $sformatf(
+              "block %0d not enabled: status %p", s, info[s]));
+      end
+    end
+  endfunction
 
   task automatic wait_end(int limit);
     int waited = 0;
@@ -721,6 +850,51 @@ module abr_lane_tb;
     for (int m = 4; m < 8; m++) check_row_copy(m, 514, 100);
   endtask
 
+  // Tracker group: a stuck cell in a logical row of block 1 fails its memory
+  task automatic test_logical_fail();
+    void'(abr_dpi_fault_stuck(41, 20, 2, 11, 1));
+    launch_logical(TrkGroup, 4'b1111, 4);
+    wait_end(20000);
+    check_logical_run(4'b1111, 4, 4'b0010);
+  endtask
+
+  // Tracker group: faults only in the unused spare row of block 2 and the unused column
+  // slots of block 3 are outside a logical run, which passes. A test-only run of the
+  // physical array then finds both.
+  task automatic test_logical_spare();
+    void'(abr_dpi_fault_stuck(42, 64, 1, 30, 1));
+    void'(abr_dpi_fault_stuck(42, 65, 3, 7, 0));
+    void'(abr_dpi_fault_stuck(43, 17, 0, 96, 1));
+    void'(abr_dpi_fault_stuck(43, 50, 2, 97, 0));
+    launch_logical(TrkGroup, 4'b1111, 4);
+    wait_end(20000);
+    check_logical_run(4'b1111, 4, 4'b0000);
+    launch_logical(TrkGroup, 4'b1111, 4, 1'b0);
+    wait_end(20000);
+    check(finishes == 1 && bus_requests == 0, "test-only run did not finish alone");
+    for (int s = 0; s < 4; s++) begin
+      check(info[s].state == (s >= 2 ? StFail : StPass), $sformatf(
+            "test-only run, block %0d: %p", s, info[s]));
+    end
+  endtask
+
+  // Tag group: a clean group passes in every block
+  task automatic test_logical_clean();
+    launch_logical(TagGroup, 4'b1111, 4);
+    wait_end(60000);
+    check_logical_run(4'b1111, 4, 4'b0000);
+  endtask
+
+  // Tracker group: three memories in passes of two, one of them failing, and a fault in the
+  // memory left out
+  task automatic test_logical_budget();
+    void'(abr_dpi_fault_stuck(43, 63, 3, 95, 0));
+    void'(abr_dpi_fault_stuck(42, 5, 0, 4, 1));
+    launch_logical(TrkGroup, 4'b1011, 2);
+    wait_end(40000);
+    check_logical_run(4'b1011, 2, 4'b1000);
+  endtask
+
   // HARNESS
   initial begin
     string test_name;
@@ -736,6 +910,10 @@ module abr_lane_tb;
       "lane_log_stop_migrate": test_stop_migrate();
       "lane_log_tag_global": test_tag_global();
       "lane_log_defective_spare_row": test_defective_spare_row();
+      "lane_logical_fail": test_logical_fail();
+      "lane_logical_spare": test_logical_spare();
+      "lane_logical_clean": test_logical_clean();
+      "lane_logical_budget": test_logical_budget();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);
