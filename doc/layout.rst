@@ -554,6 +554,60 @@ The worst setup slack of the lane alone went from +761.4 ps to +733.5 ps
 (the search's candidate path, 49 levels). The lane was not laid out again
 after these changes.
 
+Lane control clean-up and the logical run
+-----------------------------------------
+
+The lane control now has one send step for the repair records of a test pass
+and the spares of a run-time repair, whose window is one record in log mode.
+Its decision no longer computes a status that log mode discards, and the
+walker ends the spare test on a stop in one place. The same change adds the
+logical test-only run of a Vmin sweep level. ``make synth-unit UNIT=abr_lane``
+before and after:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells before
+     - Cells after
+     - Area before (um2)
+     - Area after (um2)
+   * - ``abr_lane``, whole
+     - 27,467
+     - 27,699
+     - 3,482.4
+     - 3,515.9
+   * - lane control
+     - 1,836
+     - 1,791
+     - 211.4
+     - 210.8
+   * - walker
+     - 482
+     - 454
+     - 64.0
+     - 61.0
+   * - March engine
+     - 976
+     - 996
+     - 127.1
+     - 132.5
+
+The worst setup slack of the lane alone went from +784.3 ps to +707.9 ps,
+both on the allocator-to-search path of the analysis, whose RTL did not
+change. The lane control's own worst path went from +1,198.3 ps to
++1,195.1 ps. The modules whose RTL did not change account for +37.0 um2 of
+the lane's +33.5 um2, each moving by up to 19.5 um2 between the two runs (the
+first bitmap merge). The March engine's only change is one more field in its
+list of unused settings.
+
+Outside make, the lane control before and after, with the logical flag tied
+to 0, was compared by a SymbiYosys miter, proved by k-induction at depth 4
+under two assumptions on the inputs (a bus answer only to an outstanding
+write, and the mode held through the run). The walker before and after was
+compared by eqy (all 100 partitions equivalent). The lane was not laid out
+on this RTL.
+
 What was not run
 ----------------
 
