@@ -26,6 +26,7 @@ typedef struct {
   uint64_t fail; /* memories of the run that failed */
 } level_result_t;
 
+static level_result_t results[ABR_VMIN_MAX_LEVELS];
 static int levels[ABR_VMIN_MAX_LEVELS];
 static int num_levels;
 static int num_commits;
@@ -35,6 +36,7 @@ static uint64_t last_done;
 static uint64_t last_fail;
 
 static void clear_results(void) {
+  memset(results, 0, sizeof(results));
   memset(levels, 0, sizeof(levels));
   num_levels = 0;
   num_commits = 0;
@@ -135,7 +137,6 @@ static uint64_t weak_signature(int mem, int level) {
 
 int abr_vmin_model_sweep(const svBitVecVal *mem_en, int first, int last, int step, int algo,
                          int fast_col, int complement, int bg_mask, int commits, int abandon) {
-  static level_result_t results[ABR_VMIN_MAX_LEVELS];
   uint64_t known[ABR_NUM_MEMS][ABR_VMIN_MAX_LEVELS];
   int known_fail[ABR_NUM_MEMS][ABR_VMIN_MAX_LEVELS];
   int num_known[ABR_NUM_MEMS];
@@ -232,6 +233,12 @@ void abr_vmin_model_summary(svBitVecVal *done, svBitVecVal *fail) {
   done[1] = (svBitVecVal)(last_done >> 32);
   fail[0] = (svBitVecVal)(last_fail & 0xffffffffu);
   fail[1] = (svBitVecVal)(last_fail >> 32);
+}
+
+void abr_vmin_model_run_set(int index, svBitVecVal *mems) {
+  uint64_t run = (index >= 0 && index < num_levels) ? results[index].run : 0;
+  mems[0] = (svBitVecVal)(run & 0xffffffffu);
+  mems[1] = (svBitVecVal)(run >> 32);
 }
 
 int abr_vmin_model_mem_status(int mem) {

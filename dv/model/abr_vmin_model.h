@@ -57,7 +57,9 @@ int abr_vmin_model_sweep(const svBitVecVal *mem_en, int first, int last, int ste
  * sweep requests up to its natural end, whatever the abandon. last_level:
  * the last of them, -1 when none. summary: DONE and FAIL of the run of the
  * last committed level (zero when none), and mem_status its MEM_STATUS state
- * (0 not run, 1 pass, 5 fail), valid when no run started after that level. */
+ * (0 not run, 1 pass, 5 fail), valid when no run started after that level.
+ * run_set: the memories of the run of the index-th level, zero past the
+ * natural end. */
 void abr_vmin_model_entry(int mem, int *state, int *level);
 int abr_vmin_model_count(void);
 int abr_vmin_model_levels(int index);
@@ -65,6 +67,7 @@ int abr_vmin_model_level_count(void);
 int abr_vmin_model_last_level(void);
 void abr_vmin_model_summary(svBitVecVal *done, svBitVecVal *fail);
 int abr_vmin_model_mem_status(int mem);
+void abr_vmin_model_run_set(int index, svBitVecVal *mems);
 
 #ifdef __cplusplus
 }

@@ -45,7 +45,8 @@ typedef enum int {
 regulator_state_e       reg_state = RegulatorNominal;
 bit                     reg_left = 1'b0;  // the supply has left nominal for this request
 bit                     reg_req_q = 1'b0;
-logic             [5:0] reg_level_q = '0;
+logic             [5:0] reg_level_q = '0;  // sampled at the rising request
+logic             [5:0] reg_level_seen_q = '0;
 bit                     reg_release_req = 1'b0;
 bit                     reg_rst_q = 1'b0;
 longint unsigned        reg_core_release_cycle = 0;
@@ -80,14 +81,17 @@ always @(posedge clk) begin
   req_now = supply_req === 1'b1;
 
   // DESIGN SIDE
-  if (rst_n !== 1'b1 && req_now) reg_protocol_error("supply_req_o high in core reset");
+  // Flops behind the reset synchronizer can start from a random value and
+  // take the reset only at the first edge, so that edge is not checked.
+  if (rst_n !== 1'b1 && req_now && cycle != 0)
+    reg_protocol_error("supply_req_o high in core reset");
   if (rst_n === 1'b1 && !reg_rst_q) reg_core_release_cycle = cycle;
   reg_rst_q = rst_n === 1'b1;
-  if (req_now && reg_req_q && supply_level !== reg_level_q) begin
+  if (req_now && reg_req_q && supply_level !== reg_level_seen_q) begin
     reg_level_changed_high = 1'b1;
     reg_protocol_error($sformatf(
                        "supply_level_o changed from %0d to %0d while the request was high",
-                       reg_level_q,
+                       reg_level_seen_q,
                        supply_level
                        ));
   end
@@ -136,7 +140,8 @@ always @(posedge clk) begin
     reg_rise_cycles.push_back(reg_rise_cycle);
     reg_state = RegulatorSettling;
   end
-  reg_req_q = req_now;
+  reg_req_q        = req_now;
+  reg_level_seen_q = supply_level;
 
   // SUPPLY AND ACKNOWLEDGE
   case (reg_state)

@@ -73,6 +73,15 @@ static void expect_summary(uint64_t done, uint64_t fail, const char *what) {
   expect(seen_fail[0] == (svBitVecVal)fail && seen_fail[1] == (svBitVecVal)(fail >> 32), text);
 }
 
+static void expect_run(int index, uint64_t mems, const char *what) {
+  svBitVecVal seen[2];
+  char text[200];
+  abr_vmin_model_run_set(index, seen);
+  snprintf(text, sizeof(text), "%s, run 0x%x%08x expected 0x%llx", what, seen[1], seen[0],
+           (unsigned long long)mems);
+  expect(seen[0] == (svBitVecVal)mems && seen[1] == (svBitVecVal)(mems >> 32), text);
+}
+
 static int fails(int mem, int level) { return abr_vmin_model_fails(mem, level, MARCH_C, 0, 0, SOLID); }
 
 #define BIT(m) ((uint64_t)1 << (m))
@@ -269,6 +278,10 @@ static void check_sweeps(void) {
   expect_entry(1, ABR_VMIN_FAILED_FIRST, 50, "failing at the first level");
   expect_entry(2, ABR_VMIN_NOT_RUN, 0, "four memories, memory outside MEM_EN");
   expect_summary(BIT(0) | BIT(44), BIT(0), "four memories, last level's run");
+  expect_run(0, BIT(0) | BIT(1) | BIT(33) | BIT(44), "four memories, run of level 50");
+  expect_run(1, BIT(0) | BIT(33) | BIT(44), "four memories, run of level 40");
+  expect_run(3, BIT(0) | BIT(44), "four memories, run of level 20");
+  expect_run(5, 0, "four memories, past the last level");
   expect_int(abr_vmin_model_mem_status(0), 5, "memory 0 fails the last run");
   expect_int(abr_vmin_model_mem_status(44), 1, "memory 44 passes the last run");
   expect_int(abr_vmin_model_mem_status(33), 0, "memory 33 not in the last run");
