@@ -6,6 +6,7 @@ module abr_regs_tb;
   import abr_pkg::*;
   import abr_reg_pkg::*;
   import abr_ecc_pkg::*;
+  import abr_vmin_pkg::*;
 
   localparam int unsigned WatchdogCycles = 200000;
 
@@ -16,98 +17,117 @@ module abr_regs_tb;
   always #5 clk = ~clk;
 
   // DUT SIGNALS
-  logic                               psel = 1'b0;
-  logic                               penable = 1'b0;
-  logic                               pwrite = 1'b0;
-  logic            [            11:0] paddr = '0;
-  logic            [            31:0] pwdata = '0;
-  logic            [             3:0] pstrb = '0;
-  logic                               pready;
-  logic            [            31:0] prdata;
-  logic                               pslverr;
-  logic                               pready_min;
-  logic            [            31:0] prdata_min;
-  logic                               pslverr_min;
-  logic                               tap_req = 1'b0;
-  logic                               tap_we = 1'b0;
-  logic            [            11:0] tap_addr = '0;
-  logic            [            31:0] tap_wdata = '0;
-  logic                               tap_done;
-  logic            [            31:0] tap_rdata;
-  logic                               tap_err;
-  logic                               start;
-  logic                               stop;
-  abr_run_cfg_t                       cfg;
-  logic                               swq;
-  logic                               busy = 1'b0;
-  logic                               stopped = 1'b0;
-  logic                               run_done = 1'b0;
-  logic                               unrep = 1'b0;
-  logic            [     NumMems-1:0] done_bits = '0;
-  logic            [     NumMems-1:0] fail_bits = '0;
-  logic            [        MemW-1:0] mem_sel;
-  abr_mem_info_t                      mem_info = '0;
-  logic            [            15:0] analysis_cycles = '0;
-  logic                               uc_we;
-  logic            [  UcodeAddrW-1:0] uc_addr;
-  abr_elem_t                          uc_wdata;
-  abr_elem_t                          uc_rdata;
-  abr_bus_req_t                       rep_req;
-  logic                               rep_gnt;
-  logic                               rep_rsp_valid;
-  abr_bus_rsp_t                       rep_rsp;
-  logic                               loaded = 1'b0;
-  logic                               ready = 1'b0;
-  logic                               qreq = 1'b0;
-  logic                               qack = 1'b0;
-  logic            [            15:0] powerup_cycles = '0;
-  logic                               chain_busy = 1'b0;
-  logic                               fuse_busy = 1'b0;
-  logic                               irq;
-  logic                               ist_start;
-  abr_ist_status_t                    ist_status = '0;
-  logic                               dump_start;
-  logic            [        MemW-1:0] dump_index;
-  logic                               dump_pop;
-  abr_dump_rec_t                      dump_head = '0;
-  logic            [  DumpLevelW-1:0] dump_level = '0;
-  logic                               dump_busy = 1'b0;
-  logic                               dump_pop_min;
-  logic                               fuse_program;
-  logic            [            15:0] fuse_pulse;
-  logic                               fuse_full = 1'b0;
-  logic                               fuse_retry = 1'b0;
-  logic                               fuse_vfail = 1'b0;
-  logic            [             7:0] fuse_append = '0;
-  logic            [             7:0] fuse_records = '0;
-  logic                               chain_read;
-  logic                               chain_load;
-  logic                               chain_data_rd;
-  logic                               chain_data_wr;
-  logic            [            31:0] chain_wdata;
-  logic            [            31:0] chain_data = '0;
-  logic                               chain_word = 1'b0;
-  logic                               chain_loading = 1'b0;
-  logic                               chain_failed = 1'b0;
-  abr_ecc_ctrl_t                      ecc_ctrl;
-  abr_ecc_cmd_t                       ecc_cmd;
-  logic            [   EccIndexW-1:0] ecc_sel;
-  abr_ecc_entry_t                     ecc_entry;
-  logic            [EccMemSpareW-1:0] ecc_mem_spares;
-  abr_ecc_status_t                    ecc_status = '0;
-  abr_ecc_event_t                     ecc_event = '0;
-  logic                               claim;
-  logic                               pready_noecc;
-  logic            [            31:0] prdata_noecc;
-  logic                               pslverr_noecc;
-  abr_ecc_ctrl_t                      ecc_ctrl_noecc;
-  abr_ecc_cmd_t                       ecc_cmd_noecc;
-  logic                               irq_noecc;
+  logic                                psel = 1'b0;
+  logic                                penable = 1'b0;
+  logic                                pwrite = 1'b0;
+  logic             [            11:0] paddr = '0;
+  logic             [            31:0] pwdata = '0;
+  logic             [             3:0] pstrb = '0;
+  logic                                pready;
+  logic             [            31:0] prdata;
+  logic                                pslverr;
+  logic                                pready_min;
+  logic             [            31:0] prdata_min;
+  logic                                pslverr_min;
+  logic                                tap_req = 1'b0;
+  logic                                tap_we = 1'b0;
+  logic             [            11:0] tap_addr = '0;
+  logic             [            31:0] tap_wdata = '0;
+  logic                                tap_done;
+  logic             [            31:0] tap_rdata;
+  logic                                tap_err;
+  logic                                start;
+  logic                                stop;
+  abr_run_cfg_t                        cfg;
+  logic                                swq;
+  logic                                busy = 1'b0;
+  logic                                stopped = 1'b0;
+  logic                                run_done = 1'b0;
+  logic                                unrep = 1'b0;
+  logic             [     NumMems-1:0] done_bits = '0;
+  logic             [     NumMems-1:0] fail_bits = '0;
+  logic             [        MemW-1:0] mem_sel;
+  abr_mem_info_t                       mem_info = '0;
+  logic             [            15:0] analysis_cycles = '0;
+  logic                                uc_we;
+  logic             [  UcodeAddrW-1:0] uc_addr;
+  abr_elem_t                           uc_wdata;
+  abr_elem_t                           uc_rdata;
+  abr_bus_req_t                        rep_req;
+  logic                                rep_gnt;
+  logic                                rep_rsp_valid;
+  abr_bus_rsp_t                        rep_rsp;
+  logic                                loaded = 1'b0;
+  logic                                ready = 1'b0;
+  logic                                qreq = 1'b0;
+  logic                                qack = 1'b0;
+  logic             [            15:0] powerup_cycles = '0;
+  logic                                chain_busy = 1'b0;
+  logic                                fuse_busy = 1'b0;
+  logic                                irq;
+  logic                                ist_start;
+  abr_ist_status_t                     ist_status = '0;
+  logic                                dump_start;
+  logic             [        MemW-1:0] dump_index;
+  logic                                dump_pop;
+  abr_dump_rec_t                       dump_head = '0;
+  logic             [  DumpLevelW-1:0] dump_level = '0;
+  logic                                dump_busy = 1'b0;
+  logic                                dump_pop_min;
+  logic                                fuse_program;
+  logic             [            15:0] fuse_pulse;
+  logic                                fuse_full = 1'b0;
+  logic                                fuse_retry = 1'b0;
+  logic                                fuse_vfail = 1'b0;
+  logic             [             7:0] fuse_append = '0;
+  logic             [             7:0] fuse_records = '0;
+  logic                                chain_read;
+  logic                                chain_load;
+  logic                                chain_data_rd;
+  logic                                chain_data_wr;
+  logic             [            31:0] chain_wdata;
+  logic             [            31:0] chain_data = '0;
+  logic                                chain_word = 1'b0;
+  logic                                chain_loading = 1'b0;
+  logic                                chain_failed = 1'b0;
+  abr_ecc_ctrl_t                       ecc_ctrl;
+  abr_ecc_cmd_t                        ecc_cmd;
+  logic             [   EccIndexW-1:0] ecc_sel;
+  abr_ecc_entry_t                      ecc_entry;
+  logic             [EccMemSpareW-1:0] ecc_mem_spares;
+  abr_ecc_status_t                     ecc_status = '0;
+  abr_ecc_event_t                      ecc_event = '0;
+  logic                                claim;
+  logic                                pready_noecc;
+  logic             [            31:0] prdata_noecc;
+  logic                                pslverr_noecc;
+  abr_ecc_ctrl_t                       ecc_ctrl_noecc;
+  abr_ecc_cmd_t                        ecc_cmd_noecc;
+  logic                                irq_noecc;
+  abr_vmin_ctrl_t                      vmin_ctrl;
+  logic                                vmin_start;
+  abr_vmin_status_t                    vmin_status;
+  abr_vmin_status_t                    vmin_status_drv = '0;
+  abr_vmin_entry_t                     vmin_entry = '0;
+  logic                                vmin_done = 1'b0;
+  logic                                nominal = 1'b1;
+  logic                                qack_ok;
+  logic                                pready_novmin;
+  logic             [            31:0] prdata_novmin;
+  logic                                pslverr_novmin;
+  logic                                irq_novmin;
+  logic                                vmin_start_novmin;
+
+  // The sweep shows its supply-nominal status in VMIN_STATUS and on nominal_o
+  always_comb begin
+    vmin_status         = vmin_status_drv;
+    vmin_status.nominal = nominal;
+  end
 
   // ECC log readout model: the entry and the spare count follow their selects
   // combinationally, as the log's readout does.
-  abr_ecc_entry_t                     entry_table          [EccEntries];
-  logic            [EccMemSpareW-1:0] spares_table         [   NumMems];
+  abr_ecc_entry_t                    entry_table [EccEntries];
+  logic           [EccMemSpareW-1:0] spares_table[   NumMems];
 
   assign ecc_entry      = entry_table[ecc_sel];
   assign ecc_mem_spares = spares_table[mem_sel];
@@ -162,6 +182,7 @@ module abr_regs_tb;
       .ready_i          (ready),
       .qreq_i           (qreq),
       .qack_i           (qack),
+      .qack_ok_o        (qack_ok),
       .powerup_cycles_i (powerup_cycles),
       .chain_busy_i     (chain_busy),
       .fuse_busy_i      (fuse_busy),
@@ -196,6 +217,12 @@ module abr_regs_tb;
       .ecc_mem_spares_i (ecc_mem_spares),
       .ecc_status_i     (ecc_status),
       .ecc_event_i      (ecc_event),
+      .vmin_ctrl_o      (vmin_ctrl),
+      .vmin_start_o     (vmin_start),
+      .vmin_status_i    (vmin_status),
+      .vmin_entry_i     (vmin_entry),
+      .vmin_done_i      (vmin_done),
+      .nominal_i        (nominal),
       .claim_o          (claim),
       .irq_o            (irq)
   );
@@ -252,6 +279,7 @@ module abr_regs_tb;
       .ready_i          (ready),
       .qreq_i           (qreq),
       .qack_i           (qack),
+      .qack_ok_o        (),
       .powerup_cycles_i (powerup_cycles),
       .chain_busy_i     (chain_busy),
       .fuse_busy_i      (fuse_busy),
@@ -286,6 +314,12 @@ module abr_regs_tb;
       .ecc_mem_spares_i (ecc_mem_spares),
       .ecc_status_i     (ecc_status),
       .ecc_event_i      (ecc_event),
+      .vmin_ctrl_o      (),
+      .vmin_start_o     (),
+      .vmin_status_i    (vmin_status),
+      .vmin_entry_i     (vmin_entry),
+      .vmin_done_i      (vmin_done),
+      .nominal_i        (nominal),
       .claim_o          (),
       .irq_o            ()
   );
@@ -342,6 +376,7 @@ module abr_regs_tb;
       .ready_i          (ready),
       .qreq_i           (qreq),
       .qack_i           (qack),
+      .qack_ok_o        (),
       .powerup_cycles_i (powerup_cycles),
       .chain_busy_i     (chain_busy),
       .fuse_busy_i      (fuse_busy),
@@ -376,8 +411,114 @@ module abr_regs_tb;
       .ecc_mem_spares_i (ecc_mem_spares),
       .ecc_status_i     (ecc_status),
       .ecc_event_i      (ecc_event),
+      .vmin_ctrl_o      (),
+      .vmin_start_o     (),
+      .vmin_status_i    (vmin_status),
+      .vmin_entry_i     (vmin_entry),
+      .vmin_done_i      (vmin_done),
+      .nominal_i        (nominal),
       .claim_o          (),
       .irq_o            (irq_noecc)
+  );
+
+  // BUILD WITHOUT THE SWEEP
+  // Every other option as the default build and no TAP. The top ties nominal_i
+  // high in this build. The other sweep inputs are shared, so a live status,
+  // log entry or done pulse must not show through.
+  abr_apb_regs #(
+      .NumLanes   (2),
+      .HasSelftest(1'b1),
+      .HasFuseProg(1'b1),
+      .HasDump    (1'b1),
+      .HasEccLog  (1'b1),
+      .HasVmin    (1'b0)
+  ) u_dut_novmin (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pready_o         (pready_novmin),
+      .prdata_o         (prdata_novmin),
+      .pslverr_o        (pslverr_novmin),
+      .tap_req_i        (1'b0),
+      .tap_we_i         (1'b0),
+      .tap_addr_i       ('0),
+      .tap_wdata_i      ('0),
+      .tap_done_o       (),
+      .tap_rdata_o      (),
+      .tap_err_o        (),
+      .start_o          (),
+      .stop_o           (),
+      .cfg_o            (),
+      .swq_o            (),
+      .busy_i           (busy),
+      .stopped_i        (stopped),
+      .run_done_i       (run_done),
+      .unrep_i          (unrep),
+      .done_i           (done_bits),
+      .fail_i           (fail_bits),
+      .mem_sel_o        (),
+      .mem_info_i       (mem_info),
+      .analysis_cycles_i(analysis_cycles),
+      .uc_we_o          (),
+      .uc_addr_o        (),
+      .uc_wdata_o       (),
+      .uc_rdata_i       ('0),
+      .rep_req_o        (),
+      .rep_gnt_i        (rep_gnt),
+      .rep_rsp_valid_i  (rep_rsp_valid),
+      .rep_rsp_i        (rep_rsp),
+      .loaded_i         (loaded),
+      .ready_i          (ready),
+      .qreq_i           (qreq),
+      .qack_i           (qack),
+      .qack_ok_o        (),
+      .powerup_cycles_i (powerup_cycles),
+      .chain_busy_i     (chain_busy),
+      .fuse_busy_i      (fuse_busy),
+      .ist_start_o      (),
+      .ist_status_i     (ist_status),
+      .dump_start_o     (),
+      .dump_index_o     (),
+      .dump_pop_o       (),
+      .dump_head_i      (dump_head),
+      .dump_level_i     (dump_level),
+      .dump_busy_i      (dump_busy),
+      .fuse_program_o   (),
+      .fuse_pulse_o     (),
+      .fuse_full_i      (fuse_full),
+      .fuse_retry_i     (fuse_retry),
+      .fuse_vfail_i     (fuse_vfail),
+      .fuse_append_i    (fuse_append),
+      .fuse_records_i   (fuse_records),
+      .chain_read_o     (),
+      .chain_load_o     (),
+      .chain_data_rd_o  (),
+      .chain_data_wr_o  (),
+      .chain_wdata_o    (),
+      .chain_data_i     (chain_data),
+      .chain_word_i     (chain_word),
+      .chain_loading_i  (chain_loading),
+      .chain_failed_i   (chain_failed),
+      .ecc_ctrl_o       (),
+      .ecc_cmd_o        (),
+      .ecc_sel_o        (),
+      .ecc_entry_i      (ecc_entry),
+      .ecc_mem_spares_i (ecc_mem_spares),
+      .ecc_status_i     (ecc_status),
+      .ecc_event_i      (ecc_event),
+      .vmin_ctrl_o      (),
+      .vmin_start_o     (vmin_start_novmin),
+      .vmin_status_i    (vmin_status),
+      .vmin_entry_i     (vmin_entry),
+      .vmin_done_i      (vmin_done),
+      .nominal_i        (1'b1),
+      .claim_o          (),
+      .irq_o            (irq_novmin)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -398,7 +539,8 @@ module abr_regs_tb;
 
   // pready must follow reset exactly, with no wait state out of reset.
   always @(negedge clk) begin
-    if (rst_n !== pready || rst_n !== pready_min || rst_n !== pready_noecc) begin
+    if (rst_n !== pready || rst_n !== pready_min || rst_n !== pready_noecc ||
+        rst_n !== pready_novmin) begin
       fail($sformatf("pready %b with reset %b at cycle %0d", pready, rst_n, cycle));
     end
   end
@@ -425,6 +567,7 @@ module abr_regs_tb;
   int          stops = 0;
   int          ist_starts = 0;
   int          dump_starts = 0;
+  int          vmin_starts = 0;
   int          pops = 0;
   int          programs = 0;
   int          chain_reads = 0;
@@ -438,6 +581,8 @@ module abr_regs_tb;
     if (rst_n && stop === 1'b1) stops <= stops + 1;
     if (rst_n && ist_start === 1'b1) ist_starts <= ist_starts + 1;
     if (rst_n && dump_start === 1'b1) dump_starts <= dump_starts + 1;
+    if (rst_n && vmin_start === 1'b1) vmin_starts <= vmin_starts + 1;
+    if (rst_n && vmin_start_novmin !== 1'b0) fail("build without the sweep started a sweep");
     if (rst_n && dump_pop === 1'b1) pops <= pops + 1;
     if (rst_n && dump_pop_min !== 1'b0) fail("minimal build popped the dump FIFO");
     if (rst_n && fuse_program === 1'b1) programs <= programs + 1;
@@ -451,7 +596,8 @@ module abr_regs_tb;
   end
 
   function automatic int commands_sent();
-    return starts + stops + programs + chain_reads + chain_loads + data_writes + ecc_cmds;
+    return starts + stops + programs + chain_reads + chain_loads + data_writes + ecc_cmds +
+        vmin_starts;
   endfunction
 
   // ECC REGISTER LAYOUT
@@ -460,6 +606,40 @@ module abr_regs_tb;
   localparam logic [31:0] EccCtrlAtReset = 32'h0000_0201;  // LOG_EN 1, AUTO 0, THRESHOLD 2
   localparam logic [31:0] FeatureEccBit = 32'h0000_0080;
   localparam logic [31:0] IrqEccBits = 32'h0000_01f0;
+
+  // VMIN REGISTER LAYOUT
+  // Typed in from the register table of the sweep, as the ECC layout is.
+  localparam logic [31:0] VminCtrlAtReset = 32'h1001_003f;  // FIRST 63, LAST 0, STEP 1, TIMEOUT 16
+  localparam logic [31:0] VminStartBit = 32'h8000_0000;
+  localparam logic [31:0] FeatureVminBit = 32'h0010_0000;
+  localparam logic [31:0] IrqVminBit = 32'h0000_0200;
+
+  function automatic logic [31:0] vmin_ctrl_word(input int first, input int last, input int step,
+                                                 input int timeout, input bit start = 1'b0);
+    return (32'(first) & 32'h3f) | ((32'(last) & 32'h3f) << 8) | ((32'(step) & 32'h3f) << 16) |
+        ((32'(timeout) & 32'h1f) << 24) | (start ? VminStartBit : 32'h0);
+  endfunction
+
+  // Fields a VMIN_CTRL word sets on vmin_ctrl_o
+  function automatic abr_vmin_ctrl_t vmin_ctrl_of(input logic [31:0] word);
+    return '{first: word[5:0], last: word[13:8], step: word[21:16], timeout: word[28:24]};
+  endfunction
+
+  function automatic logic [31:0] vmin_status_word(input abr_vmin_status_t status);
+    return 32'(status.busy) | (32'(status.nominal) << 1) | (32'(status.step) << 4) |
+        (32'(status.outcome) << 8) | (32'(status.level) << 16) | (32'(status.count) << 24);
+  endfunction
+
+  // The status input as the bench drives it, ahead of the combinational copy
+  function automatic abr_vmin_status_t vmin_status_now();
+    abr_vmin_status_t status = vmin_status_drv;
+    status.nominal = nominal;
+    return status;
+  endfunction
+
+  function automatic logic [31:0] vmin_log_word(input abr_vmin_entry_t entry);
+    return 32'(entry.state) | (32'(entry.level) << 8);
+  endfunction
 
   function automatic logic [31:0] ecc_ctrl_word(input abr_ecc_ctrl_t ctrl);
     return 32'(ctrl.log_en) | (32'(ctrl.auto_repair) << 1) | (32'(ctrl.threshold) << 8);
@@ -511,31 +691,38 @@ module abr_regs_tb;
     abr_ecc_cmd_t cmd;
   } ecc_cmd_seen_t;
 
-  ecc_cmd_seen_t        ecc_cmds_seen           [$];
-  int                   ecc_cmds = 0;
-  bit                   claim_start_prev = 1'b0;
-  bit                   claim_rec_busy = 1'b0;
-  int                   claim_cycles            [9];  // by cause, see claim_cause
-  int                   access_cycle = -1;
-  logic                 access_claim;
-  logic                 served;
-  logic                 served_write;
-  logic          [11:0] served_addr;
-  logic          [31:0] served_data;
-  logic                 listed_now;
-  logic                 start_now;
-  logic                 claim_expected;
+  ecc_cmd_seen_t         ecc_cmds_seen           [ $];
+  int                    ecc_cmds = 0;
+  bit                    claim_start_prev = 1'b0;
+  bit                    claim_rec_busy = 1'b0;
+  int                    claim_cycles            [10];  // by cause, see claim_cause
+  int                    access_cycle = -1;
+  logic                  access_claim;
+  logic                  served;
+  logic                  served_write;
+  logic           [11:0] served_addr;
+  logic           [31:0] served_data;
+  logic                  listed_now;
+  logic                  start_now;
+  logic                  claim_expected;
+  bit                    vmin_start_next = 1'b0;
+  abr_vmin_ctrl_t        vmin_ctrl_model;
 
-  // Claim causes: 0 CMD.START, 1 IST_CTRL.START, 2 DUMP_CTRL.START, 3 CHAIN_CTRL,
-  // 4 REP_WR, 5 REP_SEL, 6 FUSE_CTRL.PROGRAM, 7 start pulse, 8 REP_STATUS.BUSY
+  // Claim causes: 0 CMD.START, 1 IST_CTRL.START, 2 DUMP_CTRL.START,
+  // 3 VMIN_CTRL.START, 4 CHAIN_CTRL, 5 REP_WR, 6 REP_SEL, 7 FUSE_CTRL.PROGRAM,
+  // 8 start pulse, 9 REP_STATUS.BUSY
+  localparam int ClaimStartPulse = 8;
+  localparam int ClaimRecord = 9;
+
   function automatic int claim_cause(input logic [11:0] addr, input logic [31:0] data);
     if (addr == CmdAddr && data[0]) return 0;
     if (addr == IstCtrlAddr && data[0]) return 1;
     if (addr == DumpCtrlAddr && data[0]) return 2;
-    if (addr == ChainCtrlAddr) return 3;
-    if (addr == RepWrAddr) return 4;
-    if (addr == RepSelAddr) return 5;
-    if (addr == FuseCtrlAddr && data[0]) return 6;
+    if (addr == VminCtrlAddr && data[31]) return 3;
+    if (addr == ChainCtrlAddr) return 4;
+    if (addr == RepWrAddr) return 5;
+    if (addr == RepSelAddr) return 6;
+    if (addr == FuseCtrlAddr && data[0]) return 7;
     return -1;
   endfunction
 
@@ -543,6 +730,8 @@ module abr_regs_tb;
     if (!rst_n) begin
       claim_start_prev = 1'b0;
       claim_rec_busy   = 1'b0;
+      vmin_start_next  = 1'b0;
+      vmin_ctrl_model  = vmin_ctrl_of(VminCtrlAtReset);
     end else begin
       served       = 1'b0;
       served_write = 1'b0;
@@ -586,7 +775,7 @@ module abr_regs_tb;
       // accepted start (its unit is busy only from the cycle after the start
       // pulse), and every cycle with a record in flight
       listed_now     = served_write && claim_cause(served_addr, served_data) >= 0;
-      start_now      = listed_now && claim_cause(served_addr, served_data) <= 2;
+      start_now      = listed_now && claim_cause(served_addr, served_data) <= 3;
       claim_expected = listed_now || claim_start_prev || claim_rec_busy;
       if (claim !== claim_expected) begin
         fail($sformatf(
@@ -601,14 +790,28 @@ module abr_regs_tb;
              ));
       end
       if (listed_now) claim_cycles[claim_cause(served_addr, served_data)]++;
-      if (claim_start_prev) claim_cycles[7]++;
-      if (claim_rec_busy) claim_cycles[8]++;
+      if (claim_start_prev) claim_cycles[ClaimStartPulse]++;
+      if (claim_rec_busy) claim_cycles[ClaimRecord]++;
       claim_start_prev = start_now;
       if (listed_now && (served_addr == RepWrAddr || served_addr == RepSelAddr)) begin
         claim_rec_busy = 1'b1;
       end else if (rep_rsp_valid) begin
         claim_rec_busy = 1'b0;
       end
+
+      // VMIN_CTRL: the fields of an accepted write on vmin_ctrl_o from the next
+      // cycle, and a one-cycle start pulse in that same cycle
+      if (vmin_start !== vmin_start_next) begin
+        fail($sformatf(
+             "vmin_start_o %b at cycle %0d, expected %b", vmin_start, cycle, vmin_start_next));
+      end
+      if (vmin_ctrl !== vmin_ctrl_model) begin
+        fail($sformatf(
+             "vmin_ctrl_o 0x%06x at cycle %0d, expected 0x%06x", vmin_ctrl, cycle, vmin_ctrl_model
+             ));
+      end
+      vmin_start_next = served_write && served_addr == VminCtrlAddr && served_data[31];
+      if (served_write && served_addr == VminCtrlAddr) vmin_ctrl_model = vmin_ctrl_of(served_data);
     end
   end
 
@@ -656,6 +859,14 @@ module abr_regs_tb;
 
   always @(negedge rst_n) min_prog_refused = 1'b0;
 
+  // BUILD WITHOUT THE SWEEP
+  // Its supply is always nominal and it has no sweep to be busy, so its
+  // refusals match the default build only while the default build's supply is
+  // nominal and no sweep runs. The sweep tests read its answer to the last
+  // write from novmin_write_err.
+  logic novmin_write_err;
+  bit   sweep_quiet;
+
   // APB AND TAP DRIVERS
   // Inputs change 1 time unit after the rising edge, outputs are sampled 4 units
   // after it, inside the access phase.
@@ -678,6 +889,24 @@ module abr_regs_tb;
     err          = pslverr;
     access_cycle = cycle;
     access_claim = claim;
+    if (write) novmin_write_err = pslverr_novmin;
+    // Without the sweep, VMIN_CTRL refuses every write, the sweep registers and
+    // IRQ_STATUS.VMIN_DONE read zero and FEATURE.VMIN is clear.
+    sweep_quiet = nominal && !vmin_status_drv.busy;
+    if (write && addr == VminCtrlAddr) begin
+      if (pslverr_novmin !== 1'b1) fail("build without the sweep accepted a VMIN_CTRL write");
+    end else if (sweep_quiet && pslverr_novmin !== pslverr) begin
+      fail($sformatf(
+           "build without the sweep pslverr %b, default %b at 0x%03x", pslverr_novmin, pslverr, addr
+           ));
+    end
+    if (!write) begin
+      if (addr inside {VminCtrlAddr, VminStatusAddr, VminLogAddr} && prdata_novmin !== 32'h0 ||
+          addr == FeatureAddr && prdata_novmin !== (prdata & ~FeatureVminBit) ||
+          addr == IrqStatusAddr && (prdata_novmin & IrqVminBit) !== 32'h0) begin
+        fail($sformatf("build without the sweep reads 0x%08x at 0x%03x", prdata_novmin, addr));
+      end
+    end
     // Without the ECC log, ECC_CTRL and ECC_CMD refuse every write, the other
     // ECC registers and causes read zero and ECC_CTRL keeps its reset value.
     if (write && (addr == EccCtrlAddr || addr == EccCmdAddr)) begin
@@ -794,13 +1023,16 @@ module abr_regs_tb;
   // FEATURE values from the interface: lanes, and the self-test, fuse
   // programming and the dump as built.
   function automatic logic [31:0] feature_value(input int unsigned lanes, input bit options);
-    return FeatureReset | (32'(lanes) << FeatureLanesLsb) | FeatureEccBit |
+    return FeatureReset | (32'(lanes) << FeatureLanesLsb) | FeatureEccBit | FeatureVminBit |
         (options ? FeatureSelftestMask | FeatureFuseProgMask | FeatureDumpMask : 32'h0);
   endfunction
 
   function automatic logic [31:0] expected_reset(input int i);
     if (RegAddrs[i] == FeatureAddr) return feature_value(2, 1'b1);
     if (RegAddrs[i] == EccCtrlAddr) return EccCtrlAtReset;
+    if (RegAddrs[i] == VminCtrlAddr) return VminCtrlAtReset;
+    // VMIN_STATUS shows the sweep's status input, whose NOMINAL the bench drives
+    if (RegAddrs[i] == VminStatusAddr) return vmin_status_word(vmin_status_now());
     return RegResets[i] & RegRdMasks[i];
   endfunction
 
@@ -823,39 +1055,44 @@ module abr_regs_tb;
   // a refused program command sets FUSE_STATUS.REFUSED.
   task automatic expect_refused(input logic [11:0] addr, input logic [31:0] data, input string what,
                                 input logic [3:0] strobes = 4'hf);
-    logic          [         31:0] prior     [NumRegs];
-    int                            starts0;
-    int                            stops0;
-    int                            ucw0;
-    int                            bus0;
-    int                            ist0;
-    int                            dump0;
-    int                            commands0;
-    abr_run_cfg_t                  cfg0;
-    abr_bus_req_t                  req0;
-    abr_ecc_ctrl_t                 ecc_ctrl0;
-    logic          [EccIndexW-1:0] ecc_sel0;
+    logic           [         31:0] prior      [NumRegs];
+    int                             starts0;
+    int                             stops0;
+    int                             ucw0;
+    int                             bus0;
+    int                             ist0;
+    int                             dump0;
+    int                             vmin0;
+    abr_vmin_ctrl_t                 vmin_ctrl0;
+    int                             commands0;
+    abr_run_cfg_t                   cfg0;
+    abr_bus_req_t                   req0;
+    abr_ecc_ctrl_t                  ecc_ctrl0;
+    logic           [EccIndexW-1:0] ecc_sel0;
     take_snapshot(prior);
-    ecc_ctrl0 = ecc_ctrl;
-    ecc_sel0  = ecc_sel;
-    starts0   = starts;
-    stops0    = stops;
-    ist0      = ist_starts;
-    dump0     = dump_starts;
-    commands0 = commands_sent();
-    ucw0      = uc_writes;
-    bus0      = bus_seen.size();
-    cfg0      = cfg;
-    req0      = rep_req;
+    ecc_ctrl0  = ecc_ctrl;
+    ecc_sel0   = ecc_sel;
+    starts0    = starts;
+    stops0     = stops;
+    ist0       = ist_starts;
+    dump0      = dump_starts;
+    vmin0      = vmin_starts;
+    vmin_ctrl0 = vmin_ctrl;
+    commands0  = commands_sent();
+    ucw0       = uc_writes;
+    bus0       = bus_seen.size();
+    cfg0       = cfg;
+    req0       = rep_req;
     apb_write(addr, data, 1'b1, strobes);
     repeat (4) @(posedge clk);
     if (starts != starts0 || stops != stops0 || ist_starts != ist0 || dump_starts != dump0 ||
-        commands_sent() != commands0) begin
+        vmin_starts != vmin0 || commands_sent() != commands0) begin
       fail({what, ": refused write sent a command"});
     end
     if (uc_writes != ucw0) fail({what, ": refused write reached the microcode store"});
     if (bus_seen.size() != bus0 || rep_req !== req0) fail({what, ": refused write sent a record"});
     if (cfg !== cfg0) fail({what, ": refused write changed the run settings"});
+    if (vmin_ctrl !== vmin_ctrl0) fail({what, ": refused write changed the sweep settings"});
     if (ecc_ctrl !== ecc_ctrl0 || ecc_sel !== ecc_sel0) begin
       fail({what, ": refused write changed an ECC log output"});
     end
@@ -875,13 +1112,15 @@ module abr_regs_tb;
   endtask
 
   task automatic set_open();
-    busy       = 1'b0;
-    chain_busy = 1'b0;
-    fuse_busy  = 1'b0;
-    loaded     = 1'b1;
-    ready      = 1'b0;
-    qreq       = 1'b0;
-    qack       = 1'b0;
+    vmin_status_drv.busy = 1'b0;
+    nominal              = 1'b1;
+    busy                 = 1'b0;
+    chain_busy           = 1'b0;
+    fuse_busy            = 1'b0;
+    loaded               = 1'b1;
+    ready                = 1'b0;
+    qreq                 = 1'b0;
+    qack                 = 1'b0;
     @(posedge clk);
   endtask
 
@@ -920,7 +1159,9 @@ module abr_regs_tb;
     end
     if (start || stop || swq || rep_req.valid || irq || uc_we || mem_sel != 0 || ist_start ||
         dump_start || dump_pop || dump_index != 0 || ecc_cmd.valid || ecc_sel != 0 || claim ||
-        ecc_ctrl_word(
+        vmin_start || vmin_ctrl !== vmin_ctrl_of(
+            VminCtrlAtReset
+        ) || irq_novmin || qack_ok || ecc_ctrl_word(
             ecc_ctrl
         ) !== EccCtrlAtReset || irq_noecc) begin
       fail("an output is active at reset");
@@ -1272,17 +1513,43 @@ module abr_regs_tb;
     wait_record_done();
   endtask
 
-  // OPEN for every combination of its inputs, from the interface definition.
-  // The acknowledge counts only while the request is high.
+  // One cycle that leaves the armed flag set (acknowledge seen low) or clear
+  // (request low with the acknowledge high)
+  task automatic quiesce_history(input bit seen_low);
+    @(posedge clk);
+    #1;
+    qreq = seen_low;
+    qack = !seen_low;
+    @(posedge clk);
+    #1;
+  endtask
+
+  // OPEN for every combination of its inputs, from the interface definition,
+  // after each history of the acknowledge. The acknowledge counts only while
+  // the request is high, and only once seen low since the request last fell.
   task automatic test_open();
     logic [31:0] data;
     logic        expected;
-    for (int mask = 0; mask < 128; mask++) begin
-      {loaded, busy, chain_busy, fuse_busy, ready, qreq, qack} = 7'(mask);
-      expected = loaded & ~busy & ~chain_busy & ~fuse_busy & (~ready | (qreq & qack));
-      apb_read(StatusAddr, data);
-      if (data[StatusOpenLsb] !== expected) begin
-        fail($sformatf("OPEN %b for inputs %07b", data[StatusOpenLsb], mask[6:0]));
+    logic        counted;
+    for (int history = 0; history < 2; history++) begin
+      for (int mask = 0; mask < 128; mask++) begin
+        quiesce_history(history[0]);
+        {loaded, busy, chain_busy, fuse_busy, ready, qreq, qack} = 7'(mask);
+        counted = qreq & qack & history[0];
+        expected = loaded & ~busy & ~chain_busy & ~fuse_busy & (~ready | counted);
+        apb_read(StatusAddr, data);
+        if (data[StatusOpenLsb] !== expected || data[StatusQackLsb] !== qack ||
+            data[StatusQreqLsb] !== qreq) begin
+          fail($sformatf(
+               "STATUS 0x%08x for inputs %07b after the acknowledge was %s",
+               data,
+               mask[6:0],
+               history[0] ? "seen low" : "high with the request low"
+               ));
+        end
+        if (qack_ok !== counted) begin
+          fail($sformatf("qack_ok_o %b for inputs %07b, history %0d", qack_ok, mask[6:0], history));
+        end
       end
     end
     set_open();
@@ -1321,8 +1588,15 @@ module abr_regs_tb;
     repeat (2) @(posedge clk);
     if (programs != 1) fail("FUSE_CTRL.PROGRAM refused while quiesce ends");
 
-    // Request and acknowledge high: one pulse per accepted command
+    // The home node drops the acknowledge and acknowledges the new request:
+    // one pulse per accepted command
+    qack = 1'b0;
+    @(posedge clk);
+    #1;
     qreq = 1'b1;
+    @(posedge clk);
+    #1;
+    qack = 1'b1;
     expect_read(
         StatusAddr,
         StatusLoadedMask | StatusReadyMask | StatusQreqMask | StatusQackMask | StatusOpenMask,
@@ -2098,9 +2372,9 @@ module abr_regs_tb;
     apb_write(IrqStatusAddr, 32'hffff_ffff);
     expect_read(IrqStatusAddr, 32'h0, "IRQ_STATUS cleared");
 
-    // IRQ_ENABLE.EN is bits 8:0
+    // IRQ_ENABLE.EN is bits 9:0
     apb_write(IrqEnableAddr, 32'hffff_ffff);
-    expect_read(IrqEnableAddr, 32'h0000_01ff, "IRQ_ENABLE with every bit written");
+    expect_read(IrqEnableAddr, 32'h0000_03ff, "IRQ_ENABLE with every bit written");
     apb_write(IrqEnableAddr, 32'h0);
 
     // Each cause alone at its bit, then its enable alone
@@ -2251,7 +2525,7 @@ module abr_regs_tb;
   // claim_o for each listed write, for a start pulse and for a record in
   // flight. The access monitor checks it in every cycle of every test.
   task automatic test_claim();
-    int          claims_before[9];
+    int          claims_before[10];
     logic [31:0] data;
     logic        err;
     claims_before = claim_cycles;
@@ -2266,6 +2540,10 @@ module abr_regs_tb;
     if (!access_claim) fail("claim_o low in the access cycle of IST_CTRL.START");
     apb_write(DumpCtrlAddr, 32'h0000_0501);
     if (!access_claim) fail("claim_o low in the access cycle of DUMP_CTRL.START");
+    apb_write(VminCtrlAddr, vmin_ctrl_word(40, 20, 2, 10, 1'b1));
+    if (!access_claim) fail("claim_o low in the access cycle of VMIN_CTRL.START");
+    #3;
+    if (!claim) fail("claim_o low in the cycle of the sweep start pulse");
     apb_write(ChainCtrlAddr, ChainCtrlReadMask);
     if (!access_claim) fail("claim_o low in the access cycle of CHAIN_CTRL.READ");
     #3;
@@ -2302,6 +2580,8 @@ module abr_regs_tb;
     if (access_claim) fail("claim_o with an IST_CTRL write without START");
     apb_write(DumpCtrlAddr, 32'h0000_0300);
     if (access_claim) fail("claim_o with a DUMP_CTRL write without START");
+    apb_write(VminCtrlAddr, vmin_ctrl_word(40, 20, 2, 10));
+    if (access_claim) fail("claim_o with a VMIN_CTRL write without START");
     apb_write(FuseCtrlAddr, 32'h0);
     if (access_claim) fail("claim_o with a FUSE_CTRL write without PROGRAM");
     apb_write(EccCmdAddr, 32'h1);
@@ -2325,6 +2605,8 @@ module abr_regs_tb;
     if (access_claim) fail("claim_o with a refused CHAIN_CTRL");
     expect_refused(FuseCtrlAddr, FuseCtrlProgramMask, "FUSE_CTRL.PROGRAM while busy");
     if (access_claim) fail("claim_o with a refused FUSE_CTRL.PROGRAM");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(40, 20, 2, 10, 1'b1), "VMIN_CTRL.START while busy");
+    if (access_claim) fail("claim_o with a refused VMIN_CTRL.START");
     set_open();
 
     // A record in flight claims until its answer
@@ -2342,7 +2624,7 @@ module abr_regs_tb;
     if (data[0] || access_claim) fail("claim_o with REP_STATUS.BUSY low");
 
     // Every cause seen
-    for (int cause = 0; cause < 9; cause++) begin
+    for (int cause = 0; cause < 10; cause++) begin
       if (claim_cycles[cause] == claims_before[cause])
         fail($sformatf("claim cause %0d never seen", cause));
     end
@@ -2403,6 +2685,693 @@ module abr_regs_tb;
     set_open();
   endtask
 
+  // VMIN SWEEP TESTS
+  // Refusal of a VMIN_CTRL word from the register table: the written fields,
+  // a sweep in progress, and a start while the access is closed or the supply
+  // is not nominal
+  function automatic bit vmin_ctrl_refused(input logic [31:0] word, input bit sweep_busy,
+                                           input bit access_open, input bit supply_nominal);
+    return word[21:16] == 0 || word[28:24] < 4 || word[28:24] > 25 || word[13:8] > word[5:0] ||
+        sweep_busy || word[31] && (!access_open || !supply_nominal);
+  endfunction
+
+  // VMIN_CTRL fields, the refusal of each, and a refused write changing nothing
+  task automatic test_vmin_ctrl();
+    logic [31:0] word;
+    logic [31:0] current;
+    logic [31:0] data;
+    logic [31:0] limits   [6];
+    int          prior;
+    int          accepted;
+    bit          refused;
+    limits = '{
+        vmin_ctrl_word(63, 0, 63, 25),
+        vmin_ctrl_word(0, 0, 1, 4),
+        vmin_ctrl_word(5, 5, 1, 25),
+        vmin_ctrl_word(40, 39, 2, 4),
+        vmin_ctrl_word(17, 3, 7, 16),
+        vmin_ctrl_word(1, 0, 63, 5)
+    };
+    set_open();
+    expect_read(VminCtrlAddr, VminCtrlAtReset, "VMIN_CTRL at reset");
+    current = VminCtrlAtReset;
+
+    // Limits and ordinary values, every unmapped bit set
+    foreach (limits[i]) begin
+      apb_write(VminCtrlAddr, limits[i] | 32'h60c0_c0c0);
+      current = limits[i];
+      expect_read(VminCtrlAddr, current, "VMIN_CTRL written");
+    end
+    if (vmin_starts != 0) fail("VMIN_CTRL write without START started a sweep");
+
+    // Each field alone, beside fields that differ from the stored ones
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 0, 12), "VMIN_CTRL.STEP 0");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 0, 12, 1'b1),
+                   "VMIN_CTRL.STEP 0 with START");
+    for (int timeout = 0; timeout < 32; timeout++) begin
+      if (timeout < 4 || timeout > 25) begin
+        expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, timeout), $sformatf(
+                       "VMIN_CTRL.TIMEOUT %0d", timeout));
+      end
+    end
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 3, 1'b1),
+                   "VMIN_CTRL.TIMEOUT 3 with START");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(10, 11, 3, 12), "VMIN_CTRL.LAST one above FIRST");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(0, 63, 3, 12), "VMIN_CTRL.LAST 63 above FIRST 0");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(0, 1, 1, 4, 1'b1),
+                   "VMIN_CTRL.LAST above FIRST with START");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12), "VMIN_CTRL with a strobe cleared",
+                   4'hd);
+
+    // A sweep in progress refuses settings and start alike
+    vmin_status_drv.busy = 1'b1;
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12), "VMIN_CTRL during a sweep");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12, 1'b1),
+                   "VMIN_CTRL.START during a sweep");
+    set_open();
+
+    // START with the access closed, each cause alone; the settings of the
+    // same write are not taken either
+    loaded = 1'b0;
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12, 1'b1),
+                   "VMIN_CTRL.START before the broadcast");
+    set_open();
+    busy = 1'b1;
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12, 1'b1),
+                   "VMIN_CTRL.START while a run is busy");
+    set_open();
+    chain_busy = 1'b1;
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12, 1'b1),
+                   "VMIN_CTRL.START while the chain shifts");
+    set_open();
+    fuse_busy = 1'b1;
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12, 1'b1),
+                   "VMIN_CTRL.START while the fuses are read");
+    set_open();
+    ready = 1'b1;
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12, 1'b1),
+                   "VMIN_CTRL.START with the home node released");
+    set_open();
+    nominal = 1'b0;
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12, 1'b1),
+                   "VMIN_CTRL.START with the supply not nominal");
+    set_open();
+    bus_enable = 1'b0;
+    apb_write(RepWrAddr, 32'h0_1005);
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12, 1'b1),
+                   "VMIN_CTRL.START with a record in flight");
+    bus_enable = 1'b1;
+    wait_record_done();
+    expect_read(VminCtrlAddr, current, "VMIN_CTRL after the refused writes");
+
+    // The same settings are taken without START while the access is closed or
+    // the supply is not nominal
+    loaded  = 1'b0;
+    nominal = 1'b0;
+    apb_write(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12));
+    current = vmin_ctrl_word(50, 10, 3, 12);
+    expect_read(VminCtrlAddr, current, "VMIN_CTRL settings with the access closed");
+    set_open();
+
+    // Random words against the table, the supply nominal or not
+    prior    = vmin_starts;
+    accepted = 0;
+    for (int i = 0; i < 400; i++) begin
+      word = $urandom;
+      if (i % 4 == 0) word[28:24] = 5'($urandom_range(4, 25));
+      if (i % 3 == 0) word[13:8] = word[5:0] >> 1;
+      nominal = (i % 5) != 0;
+      refused = vmin_ctrl_refused(word, 1'b0, 1'b1, nominal);
+      apb_write(VminCtrlAddr, word, refused);
+      if (!refused) begin
+        current = word & 32'h1f3f_3f3f;
+        accepted++;
+        if (word[31]) prior++;
+      end
+      apb_read(VminCtrlAddr, data);
+      if (data !== current) begin
+        fail($sformatf("VMIN_CTRL 0x%08x after writing 0x%08x, expected 0x%08x", data, word, current
+             ));
+      end
+    end
+    if (vmin_starts != prior) fail($sformatf("%0d sweep starts, expected %0d", vmin_starts, prior));
+    if (accepted < 40) fail($sformatf("only %0d random VMIN_CTRL words accepted", accepted));
+    set_open();
+  endtask
+
+  // The start pulse, the settings it carries, claim_o, and the start counted
+  // as busy in the cycle it leaves
+  task automatic test_vmin_start();
+    logic           [31:0] word;
+    logic           [31:0] data;
+    logic                  err;
+    abr_vmin_ctrl_t        prior;
+    set_open();
+
+    // One registered pulse in the cycle after the access phase, with the
+    // settings of the write already out
+    word  = vmin_ctrl_word(45, 12, 3, 20, 1'b1);
+    prior = vmin_ctrl;
+    fork
+      apb_write(VminCtrlAddr, word);
+      begin
+        do @(negedge clk); while (!(psel && penable));
+        if (vmin_start !== 1'b0 || vmin_ctrl !== prior || !claim) begin
+          fail("sweep start or settings out in the access cycle");
+        end
+        @(negedge clk);
+        if (vmin_start !== 1'b1 || vmin_ctrl !== vmin_ctrl_of(word) || !claim) begin
+          fail("sweep start pulse, its settings or claim_o missing in the cycle after the access");
+        end
+        @(negedge clk);
+        if (vmin_start !== 1'b0) fail("sweep start pulse longer than one cycle");
+      end
+    join
+    repeat (3) @(posedge clk);
+    if (vmin_starts != 1 || starts != 0 || ist_starts != 0 || dump_starts != 0) begin
+      fail($sformatf(
+           "%0d sweep starts and %0d other starts", vmin_starts, starts + ist_starts + dump_starts
+           ));
+    end
+    expect_read(VminCtrlAddr, word & ~VminStartBit, "VMIN_CTRL after a start, START reads 0");
+
+    // The TAP access in the cycle of the pulse sees the sweep busy: a write is
+    // refused, and a read (err set when it shows the sweep busy) reads BUSY
+    for (int round = 0; round < 8; round++) begin
+      fork
+        apb_write(VminCtrlAddr, vmin_ctrl_word(30 + round, 2, 1, 8, 1'b1));
+        begin
+          @(posedge clk);
+          @(posedge clk);
+          case (round)
+            0: tap_access(1'b1, VminCtrlAddr, vmin_ctrl_word(20, 2, 1, 8, 1'b1), data, err);
+            1: tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
+            2: tap_access(1'b1, IstCtrlAddr, IstCtrlStartMask, data, err);
+            3: tap_access(1'b1, DumpCtrlAddr, 32'h0000_0101, data, err);
+            4: tap_access(1'b1, MemEn0Addr, 32'h0000_ffff, data, err);
+            5: tap_access(1'b1, VminCtrlAddr, vmin_ctrl_word(20, 2, 1, 8), data, err);
+            6: begin
+              tap_access(1'b0, StatusAddr, '0, data, err);
+              err = data[StatusBusyLsb] && !data[StatusOpenLsb];
+            end
+            default: begin
+              tap_access(1'b0, VminStatusAddr, '0, data, err);
+              err = data[0];
+            end
+          endcase
+          if (!err) fail($sformatf("TAP access %0d in the cycle of the sweep start pulse", round));
+        end
+      join
+      repeat (3) @(posedge clk);
+      if (vmin_starts != round + 2 || starts != 0 || ist_starts != 0 || dump_starts != 0) begin
+        fail($sformatf("start counts after TAP access %0d", round));
+      end
+    end
+    expect_read(MemEn0Addr, MemEn0Reset, "MEM_EN0 after the TAP write behind a start");
+    expect_read(VminCtrlAddr, vmin_ctrl_word(37, 2, 1, 8), "VMIN_CTRL after the TAP writes");
+
+    // Over the TAP, with the pulse one cycle after the access
+    tap_access(1'b1, VminCtrlAddr, vmin_ctrl_word(9, 9, 9, 9, 1'b1), data, err);
+    if (err || !access_claim) fail("TAP VMIN_CTRL.START refused or not claimed");
+    repeat (3) @(posedge clk);
+    if (vmin_starts != 10) fail("TAP VMIN_CTRL.START gave no pulse");
+  endtask
+
+  // A sweep in progress: the interface table of requests that meet the sweep
+  task automatic test_vmin_busy();
+    logic [31:0] data;
+    int          prior;
+    set_open();
+    apb_write(MemEn0Addr, 32'h0f0f_0f0f);
+    apb_write(MemEn1Addr, 32'h0000_a5a5);
+    apb_write(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12, 1'b1));
+
+    // The top ORs the sweep's busy into busy_i
+    vmin_status_drv.busy = 1'b1;
+    busy                 = 1'b1;
+    expect_read(VminStatusAddr, 32'h3, "VMIN_STATUS during a sweep");
+    expect_read(StatusAddr, StatusBusyMask | StatusLoadedMask, "STATUS during a sweep");
+    expect_refused(MemEn0Addr, 32'h1234_5678, "MEM_EN0 during a sweep");
+    if (novmin_write_err !== 1'b0) fail("build without the sweep refused MEM_EN0");
+    expect_refused(MemEn1Addr, 32'h0000_5678, "MEM_EN1 during a sweep");
+    if (novmin_write_err !== 1'b0) fail("build without the sweep refused MEM_EN1");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(20, 10, 5, 12),
+                   "VMIN_CTRL settings during a sweep");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(20, 10, 5, 12, 1'b1),
+                   "VMIN_CTRL.START during a sweep");
+    expect_refused(CmdAddr, CmdStartMask, "CMD.START during a sweep");
+    expect_refused(DumpCtrlAddr, 32'h0000_0101, "DUMP_CTRL.START during a sweep");
+    expect_refused(IstCtrlAddr, IstCtrlStartMask, "IST_CTRL.START during a sweep");
+    expect_refused(RepWrAddr, 32'h0_1005, "REP_WR during a sweep");
+    expect_refused(ChainCtrlAddr, ChainCtrlReadMask, "CHAIN_CTRL.READ during a sweep");
+    expect_refused(UcDataAddr, 32'h0000_2001, "UC_DATA during a sweep");
+    expect_refused(FuseCtrlAddr, FuseCtrlProgramMask, "FUSE_CTRL.PROGRAM during a sweep");
+    apb_write(BudgetAddr, 32'd7);
+    apb_write(CtrlAddr, 32'h12 | CtrlSwqMask);
+    apb_write(CtrlAddr, 32'h12);
+    prior = stops;
+    apb_write(CmdAddr, CmdStopMask);
+    repeat (2) @(posedge clk);
+    if (stops != prior + 1) fail("CMD.STOP not passed on during a sweep");
+
+    // The sweep's busy alone refuses the enables and the settings
+    busy = 1'b0;
+    expect_refused(MemEn0Addr, 32'h1234_5678, "MEM_EN0 with the sweep busy alone");
+    expect_refused(MemEn1Addr, 32'h0000_5678, "MEM_EN1 with the sweep busy alone");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(20, 10, 5, 12),
+                   "VMIN_CTRL with the sweep busy alone");
+    if (cfg.mem_en !== 48'ha5a5_0f0f_0f0f) fail("MEM_EN changed during a sweep");
+
+    // After the sweep every one of them is taken
+    vmin_status_drv.busy = 1'b0;
+    apb_write(MemEn0Addr, 32'h1234_5678);
+    apb_write(MemEn1Addr, 32'h0000_5678);
+    if (cfg.mem_en !== 48'h5678_1234_5678) fail("MEM_EN after the sweep");
+    apb_write(VminCtrlAddr, vmin_ctrl_word(20, 10, 5, 12));
+    expect_read(VminCtrlAddr, vmin_ctrl_word(20, 10, 5, 12), "VMIN_CTRL after the sweep");
+    set_open();
+  endtask
+
+  // The start commands wait for a nominal supply; nothing else does
+  task automatic test_nominal();
+    logic [31:0] data;
+    logic        err;
+    int          prior;
+    set_open();
+    nominal = 1'b0;
+    expect_read(VminStatusAddr, 32'h0, "VMIN_STATUS with the supply not nominal");
+    expect_read(StatusAddr, StatusLoadedMask | StatusOpenMask,
+                "STATUS with the supply not nominal");
+    expect_refused(CmdAddr, CmdStartMask, "CMD.START with the supply not nominal");
+    if (novmin_write_err !== 1'b0) fail("build without the sweep refused CMD.START");
+    expect_refused(DumpCtrlAddr, 32'h0000_0701, "DUMP_CTRL.START with the supply not nominal");
+    if (novmin_write_err !== 1'b0) fail("build without the sweep refused DUMP_CTRL.START");
+    expect_refused(IstCtrlAddr, IstCtrlStartMask, "IST_CTRL.START with the supply not nominal");
+    if (novmin_write_err !== 1'b0) fail("build without the sweep refused IST_CTRL.START");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12, 1'b1),
+                   "VMIN_CTRL.START with the supply not nominal");
+    prior = starts;
+    tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
+    repeat (2) @(posedge clk);
+    if (!err || starts != prior) fail("TAP CMD.START accepted with the supply not nominal");
+    tap_access(1'b1, IstCtrlAddr, IstCtrlStartMask, data, err);
+    if (!err) fail("TAP IST_CTRL.START accepted with the supply not nominal");
+    // The start is refused whatever the handshake does
+    ready = 1'b1;
+    qreq  = 1'b1;
+    qack  = 1'b1;
+    expect_refused(CmdAddr, CmdStartMask, "CMD.START quiesced, supply not nominal");
+    apb_write(CtrlAddr, 32'h12 | CtrlSwqMask);
+    expect_refused(IstCtrlAddr, IstCtrlStartMask, "IST_CTRL.START with SWQ, supply not nominal");
+    apb_write(CtrlAddr, 32'h12);
+    set_open();
+    nominal = 1'b0;
+
+    // Requests that move no data or copy records are taken
+    apb_write(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12));
+    apb_write(DumpCtrlAddr, 32'h0000_0700);
+    apb_write(MemEn0Addr, 32'hffff_0000);
+    apb_write(MemEn1Addr, 32'h0000_ffff);
+    apb_write(UcDataAddr, 32'h0000_2001);
+    apb_write(BudgetAddr, 32'd9);
+    apb_write(RepWrAddr, 32'h0_1005);
+    wait_record_done();
+    apb_write(RepSelAddr, 32'h0_1005);
+    wait_record_done();
+    prior = chain_reads;
+    apb_write(ChainCtrlAddr, ChainCtrlReadMask);
+    apb_write(FuseCtrlAddr, FuseCtrlProgramMask);
+    repeat (2) @(posedge clk);
+    if (chain_reads != prior + 1 || programs != 1) fail("chain or program command lost");
+    busy  = 1'b1;
+    prior = stops;
+    apb_write(CmdAddr, CmdStopMask);
+    repeat (2) @(posedge clk);
+    if (stops != prior + 1) fail("CMD.STOP not passed on with the supply not nominal");
+    busy = 1'b0;
+    if (starts != 0 || dump_starts != 0 || ist_starts != 0 || vmin_starts != 0) begin
+      fail("a start left with the supply not nominal");
+    end
+
+    // Once the supply is nominal each start is taken
+    nominal = 1'b1;
+    expect_read(VminStatusAddr, 32'h2, "VMIN_STATUS with the supply nominal");
+    apb_write(CmdAddr, CmdStartMask);
+    apb_write(DumpCtrlAddr, 32'h0000_0701);
+    apb_write(IstCtrlAddr, IstCtrlStartMask);
+    apb_write(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12, 1'b1));
+    tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
+    if (err) fail("TAP CMD.START refused with the supply nominal");
+    repeat (3) @(posedge clk);
+    if (starts != 2 || dump_starts != 1 || ist_starts != 1 || vmin_starts != 1) begin
+      fail($sformatf(
+           "starts %0d, dumps %0d, in-system tests %0d, sweeps %0d",
+           starts,
+           dump_starts,
+           ist_starts,
+           vmin_starts
+           ));
+    end
+  endtask
+
+  // VMIN_STATUS, VMIN_LOG, FEATURE.VMIN and IRQ_STATUS.VMIN_DONE
+  task automatic test_vmin_readout();
+    logic [31:0] data;
+    logic        err;
+    set_open();
+    expect_read(FeatureAddr, feature_value(2, 1'b1), "FEATURE");
+    apb_read(FeatureAddr, data);
+    if ((data & FeatureVminBit) == 0) fail("FEATURE.VMIN clear in the default build");
+
+    // Status and log entries, random and with every bit set, over APB and TAP
+    for (int i = 0; i < 41; i++) begin
+      if (i < 40) begin
+        vmin_status_drv         = abr_vmin_status_t'({$urandom, $urandom});
+        vmin_status_drv.step    = abr_vmin_step_e'($urandom_range(0, 4));
+        vmin_status_drv.outcome = abr_vmin_outcome_e'($urandom_range(0, 4));
+        vmin_entry              = abr_vmin_entry_t'($urandom);
+      end else begin
+        vmin_status_drv = '1;
+        vmin_entry      = '1;
+      end
+      nominal = 1'($urandom);
+      if (i % 2 == 0) begin
+        expect_read(VminStatusAddr, vmin_status_word(vmin_status_now()), "VMIN_STATUS");
+        expect_read(VminLogAddr, vmin_log_word(vmin_entry), "VMIN_LOG");
+      end else begin
+        tap_access(1'b0, VminStatusAddr, '0, data, err);
+        if (err || data !== vmin_status_word(vmin_status_now())) begin
+          fail($sformatf("TAP VMIN_STATUS 0x%08x", data));
+        end
+        tap_access(1'b0, VminLogAddr, '0, data, err);
+        if (err || data !== vmin_log_word(vmin_entry)) fail($sformatf("TAP VMIN_LOG 0x%08x", data));
+      end
+    end
+    nominal = 1'b1;
+    expect_read(VminStatusAddr, 32'h7f3f_0773, "VMIN_STATUS with every field set");
+    expect_read(VminLogAddr, 32'h0000_3f03, "VMIN_LOG with every field set");
+    vmin_status_drv = '0;
+    vmin_entry      = '0;
+    set_open();
+
+    // The done cause at bit 9, its enable and its clear
+    apb_write(IrqEnableAddr, 32'h0);
+    apb_write(IrqStatusAddr, 32'hffff_ffff);
+    pulse(vmin_done);
+    expect_read(IrqStatusAddr, IrqVminBit, "IRQ_STATUS after the sweep ended");
+    if (irq) fail("interrupt with VMIN_DONE disabled");
+    apb_write(IrqEnableAddr, IrqVminBit);
+    if (!irq) fail("no interrupt with VMIN_DONE enabled");
+    apb_write(IrqEnableAddr, 32'h0000_01ff);
+    if (irq) fail("interrupt with every enable but VMIN_DONE");
+    apb_write(IrqEnableAddr, 32'h0000_03ff);
+    if (irq_novmin) fail("interrupt from VMIN_DONE in the build without the sweep");
+    apb_write(IrqStatusAddr, 32'h0000_01ff);
+    expect_read(IrqStatusAddr, IrqVminBit, "VMIN_DONE kept by a clear of the other causes");
+    apb_write(IrqStatusAddr, IrqVminBit);
+    expect_read(IrqStatusAddr, 32'h0, "VMIN_DONE cleared");
+    if (irq) fail("interrupt after VMIN_DONE was cleared");
+
+    // A done pulse in the cycle of the clear stays set
+    pulse(vmin_done);
+    fork
+      apb_write(IrqStatusAddr, IrqVminBit);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #1;
+        vmin_done = 1'b1;
+        @(posedge clk);
+        #1;
+        vmin_done = 1'b0;
+      end
+    join
+    expect_read(IrqStatusAddr, IrqVminBit, "VMIN_DONE set in the cycle of its clear");
+    pulse(run_done);
+    expect_read(IrqStatusAddr, IrqVminBit | IrqStatusDoneMask, "VMIN_DONE beside DONE");
+    apb_write(IrqStatusAddr, 32'hffff_ffff);
+    apb_write(IrqEnableAddr, 32'h0);
+  endtask
+
+  // The build without the sweep, with every sweep input live
+  task automatic test_vmin_off();
+    logic [31:0] data;
+    set_open();
+    vmin_status_drv = '1;
+    vmin_entry      = '1;
+
+    // Reads: the default build shows the inputs, the other build zero
+    apb_read(VminStatusAddr, data);
+    if (data == 32'h0) fail("default build VMIN_STATUS zero");
+    apb_read(VminLogAddr, data);
+    if (data == 32'h0) fail("default build VMIN_LOG zero");
+    apb_read(VminCtrlAddr, data);
+    if (data != VminCtrlAtReset) fail("default build VMIN_CTRL");
+    apb_read(FeatureAddr, data);
+
+    // VMIN_CTRL refuses every write; MEM_EN is never refused for a sweep
+    vmin_status_drv.busy = 1'b0;
+    apb_write(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12));
+    apb_write(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12, 1'b1));
+    repeat (3) @(posedge clk);
+    if (vmin_starts != 1) fail("default build sweep start");
+    vmin_status_drv.busy = 1'b1;
+    apb_write(MemEn0Addr, 32'h0000_0001, 1'b1);
+    if (novmin_write_err !== 1'b0)
+      fail("build without the sweep refused MEM_EN0 with a busy input");
+    apb_write(MemEn1Addr, 32'h0000_0001, 1'b1);
+    if (novmin_write_err !== 1'b0)
+      fail("build without the sweep refused MEM_EN1 with a busy input");
+    apb_write(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12), 1'b1);
+
+    // Its supply is nominal: the starts the default build refuses are taken
+    vmin_status_drv.busy = 1'b0;
+    nominal              = 1'b0;
+    apb_write(CmdAddr, CmdStartMask, 1'b1);
+    if (novmin_write_err !== 1'b0) fail("build without the sweep refused CMD.START");
+    nominal = 1'b1;
+
+    // Causes: never set, never an interrupt
+    apb_write(IrqStatusAddr, 32'hffff_ffff);
+    apb_write(IrqEnableAddr, 32'h0000_03ff);
+    pulse(vmin_done);
+    expect_read(IrqStatusAddr, IrqVminBit, "default build VMIN_DONE");
+    if (!irq || irq_novmin) fail("VMIN_DONE interrupt in the default build only");
+    apb_write(IrqStatusAddr, 32'hffff_ffff);
+    apb_write(IrqEnableAddr, 32'h0);
+    vmin_status_drv = '0;
+    vmin_entry      = '0;
+    set_open();
+  endtask
+
+  // QUIESCE RE-REQUEST TESTS
+  // qack_ok_o at the next falling edge, against its expected value
+  task automatic expect_qack_ok(input logic expected, input string what);
+    @(negedge clk);
+    if (qack_ok !== expected)
+      fail($sformatf("qack_ok_o %b, expected %b: %s", qack_ok, expected, what));
+  endtask
+
+  task automatic set_swq(input bit on);
+    apb_write(CtrlAddr, 32'h12 | (on ? CtrlSwqMask : 32'h0));
+    qreq = on;
+  endtask
+
+  // CTRL.SWQ set again while the acknowledge of the last quiesce is still high:
+  // nothing is granted until that acknowledge has fallen and risen again
+  task automatic test_quiesce_rerequest();
+    logic [31:0] data;
+    logic        err;
+    int          prior;
+    set_open();
+    ready = 1'b1;
+    set_swq(1'b1);
+    @(posedge clk);
+    #1;
+    qack = 1'b1;
+    expect_qack_ok(1'b1, "acknowledge of the first request");
+    expect_read(
+        StatusAddr,
+        StatusLoadedMask | StatusReadyMask | StatusQreqMask | StatusQackMask | StatusOpenMask,
+        "STATUS quiesced");
+
+    // Request cleared and set again, the home node still acknowledging
+    set_swq(1'b0);
+    @(posedge clk);
+    expect_qack_ok(1'b0, "acknowledge after the request fell");
+    set_swq(1'b1);
+    for (int i = 0; i < 40; i++) expect_qack_ok(1'b0, "old acknowledge with the new request");
+    expect_read(StatusAddr, StatusLoadedMask | StatusReadyMask | StatusQreqMask | StatusQackMask,
+                "STATUS with the old acknowledge");
+    expect_refused(CmdAddr, CmdStartMask, "CMD.START on the old acknowledge");
+    expect_refused(DumpCtrlAddr, 32'h0000_0101, "DUMP_CTRL.START on the old acknowledge");
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12, 1'b1),
+                   "VMIN_CTRL.START on the old acknowledge");
+    expect_refused(RepWrAddr, 32'h0_1005, "REP_WR on the old acknowledge");
+    expect_refused(RepSelAddr, 32'h0_1005, "REP_SEL on the old acknowledge");
+    expect_refused(ChainCtrlAddr, ChainCtrlReadMask, "CHAIN_CTRL.READ on the old acknowledge");
+    expect_refused(ChainCtrlAddr, ChainCtrlLoadMask, "CHAIN_CTRL.LOAD on the old acknowledge");
+    tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
+    if (!err) fail("TAP CMD.START accepted on the old acknowledge");
+    tap_access(1'b0, StatusAddr, '0, data, err);
+    if (err || data[StatusOpenLsb]) fail("TAP STATUS.OPEN high on the old acknowledge");
+
+    // The in-system test keeps its start rule on the raw acknowledge, and its
+    // sequencer is given no acknowledge yet
+    prior = ist_starts;
+    apb_write(IstCtrlAddr, IstCtrlStartMask);
+    repeat (2) @(posedge clk);
+    if (ist_starts != prior + 1) fail("IST_CTRL.START with SWQ set refused on the old acknowledge");
+    expect_qack_ok(1'b0, "old acknowledge after the in-system test start");
+
+    // The home node drops the acknowledge, then acknowledges the new request
+    @(posedge clk);
+    #1;
+    qack = 1'b0;
+    expect_qack_ok(1'b0, "acknowledge low");
+    expect_read(StatusAddr, StatusLoadedMask | StatusReadyMask | StatusQreqMask,
+                "STATUS with the acknowledge low");
+    @(posedge clk);
+    #1;
+    qack = 1'b1;
+    expect_qack_ok(1'b1, "new acknowledge in the cycle it is seen");
+    expect_read(
+        StatusAddr,
+        StatusLoadedMask | StatusReadyMask | StatusQreqMask | StatusQackMask | StatusOpenMask,
+        "STATUS with the new acknowledge");
+    prior = starts;
+    apb_write(CmdAddr, CmdStartMask);
+    repeat (2) @(posedge clk);
+    if (starts != prior + 1) fail("CMD.START refused on the new acknowledge");
+
+    // A request low for a single cycle, as an APB write clearing CTRL.SWQ and a
+    // TAP write right behind it setting it give: the acknowledge stops
+    // counting from the cycle after the fall
+    @(posedge clk);
+    #1;
+    qreq = 1'b0;
+    @(posedge clk);
+    #1;
+    qreq = 1'b1;
+    expect_qack_ok(1'b0, "request back after a single low cycle");
+    for (int i = 0; i < 10; i++)
+      expect_qack_ok(1'b0, "acknowledge held through a short low request");
+    tap_access(1'b0, StatusAddr, '0, data, err);
+    if (err || data[StatusOpenLsb]) fail("STATUS.OPEN after a short low request");
+
+    // A one-cycle drop of the acknowledge counts as seen low
+    @(posedge clk);
+    #1;
+    qack = 1'b0;
+    @(posedge clk);
+    #1;
+    qack = 1'b1;
+    expect_qack_ok(1'b1, "acknowledge after a one-cycle drop");
+    set_swq(1'b0);
+    qack = 1'b0;
+    set_open();
+  endtask
+
+  // The acknowledge falling in the same cycle as the new request rises, and
+  // the other meetings of the two edges
+  task automatic test_quiesce_same_cycle();
+    logic [31:0] data;
+    logic        err;
+    int          prior;
+    set_open();
+    ready = 1'b1;
+    qreq  = 1'b1;
+    @(posedge clk);
+    #1;
+    qack = 1'b1;
+    expect_qack_ok(1'b1, "first acknowledge");
+
+    // Request falls with the acknowledge high, then the acknowledge falls in
+    // the cycle the request rises again
+    @(posedge clk);
+    #1;
+    qreq = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    qreq = 1'b1;
+    qack = 1'b0;
+    expect_qack_ok(1'b0, "cycle of the rising request and the falling acknowledge");
+    expect_read(StatusAddr, StatusLoadedMask | StatusReadyMask | StatusQreqMask,
+                "STATUS after the acknowledge fell with the rising request");
+    @(posedge clk);
+    #1;
+    qack = 1'b1;
+    expect_qack_ok(1'b1, "acknowledge seen again after falling with the rising request");
+    tap_access(1'b0, StatusAddr, '0, data, err);
+    if (err || !data[StatusOpenLsb]) fail("STATUS.OPEN low on the new acknowledge");
+    prior = starts;
+    apb_write(CmdAddr, CmdStartMask);
+    repeat (2) @(posedge clk);
+    if (starts != prior + 1) fail("CMD.START refused on the new acknowledge");
+
+    // Acknowledge and request fall together, then rise together: the
+    // acknowledge was seen low, so it counts in the cycle both are high
+    @(posedge clk);
+    #1;
+    qreq = 1'b0;
+    qack = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    qreq = 1'b1;
+    qack = 1'b1;
+    expect_qack_ok(1'b1, "request and acknowledge rising together");
+
+    // Request falls in the cycle the acknowledge rises: that acknowledge
+    // belongs to the request that fell
+    @(posedge clk);
+    #1;
+    qreq = 1'b0;
+    qack = 1'b0;
+    @(posedge clk);
+    #1;
+    qreq = 1'b1;
+    @(posedge clk);
+    #1;
+    qreq = 1'b0;
+    qack = 1'b1;
+    @(posedge clk);
+    #1;
+    qreq = 1'b1;
+    for (int i = 0; i < 5; i++) expect_qack_ok(1'b0, "acknowledge that rose as the request fell");
+    expect_read(StatusAddr, StatusLoadedMask | StatusReadyMask | StatusQreqMask | StatusQackMask,
+                "STATUS on an acknowledge that rose as the request fell");
+
+    // A core reset clears the flag: an acknowledge held through the reset
+    // counts only once seen low
+    reset_dut();
+    loaded = 1'b1;
+    ready  = 1'b1;
+    for (int i = 0; i < 5; i++) expect_qack_ok(1'b0, "acknowledge held through a reset");
+    expect_read(StatusAddr, StatusLoadedMask | StatusReadyMask | StatusQreqMask | StatusQackMask,
+                "STATUS after a reset with the acknowledge held");
+    @(posedge clk);
+    #1;
+    qack = 1'b0;
+    @(posedge clk);
+    #1;
+    qack = 1'b1;
+    expect_qack_ok(1'b1, "acknowledge after a reset, once seen low");
+
+    // As the synchronizer shows it: low in the first cycle after the release
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    qack  = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    qack = 1'b1;
+    expect_qack_ok(1'b1, "acknowledge in the second cycle after the release");
+    set_open();
+  endtask
+
   // SEQUENCE
   initial begin
     for (int i = 0; i < UcodeProgDepth; i++) uc_store[i] = '0;
@@ -2434,6 +3403,14 @@ module abr_regs_tb;
       "regs_ecc_off": test_ecc_off();
       "regs_ecc_busy": test_ecc_busy();
       "regs_claim": test_claim();
+      "regs_vmin_ctrl": test_vmin_ctrl();
+      "regs_vmin_start": test_vmin_start();
+      "regs_vmin_busy": test_vmin_busy();
+      "regs_nominal": test_nominal();
+      "regs_vmin_readout": test_vmin_readout();
+      "regs_vmin_off": test_vmin_off();
+      "regs_quiesce_rerequest": test_quiesce_rerequest();
+      "regs_quiesce_same_cycle": test_quiesce_same_cycle();
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
