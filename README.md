@@ -189,13 +189,6 @@ Figures missed and weaknesses:
   that registers which the RTL loads before every use still let unknowns
   through the netlist from an unknown start (an idle lane's fetch address,
   the engine's pause counter, the fuse strobe counter); they now reset.
-- Leaving quiesce: the acknowledge counts only while the request is high,
-  from a copy of `quiesce_ack_i` two edges old. If software clears
-  `CTRL.SWQ` and sets it again before the home node has dropped its
-  acknowledge, the old acknowledge counts for the new request, so software
-  must read `STATUS.QACK` as 0 before it sets `SWQ` again
-  (`doc/interface.rst`). A register that counts the acknowledge only after
-  it has been seen low would close this in hardware and is not built.
 - Some repair and March tests place a fault or a stop by the testbench's
   probe of the March engine's busy signal, which the specification does not
   define as an outcome. The flow-edge tests find the end of a pass by its
