@@ -270,13 +270,27 @@ module abr_vmin
   end
 
   // OUTPUTS
+  // The read select is an AND-OR of the decoded memory select, which comes
+  // out smaller than an indexed select. A select past the last memory reads
+  // zero.
+  logic [           1:0] read_state;
+  logic [VminLevelW-1:0] read_level;
+
   always_comb begin
-    entry_o = '0;
-    if (mem_sel_i < MemW'(NumMems)) begin
-      entry_o.state = log_state_q[mem_sel_i];
-      if (entry_o.state != VminNotRun) entry_o.level = log_level_q[mem_sel_i];
+    read_state = '0;
+    read_level = '0;
+    for (int m = 0; m < NumMems; m++) begin
+      if (mem_sel_i == MemW'(m)) begin
+        read_state = read_state | log_state_q[m];
+        read_level = read_level | log_level_q[m];
+      end
     end
   end
+
+  assign entry_o = '{
+          state: abr_vmin_state_e'(read_state),
+          level: read_state == VminNotRun ? '0 : read_level
+      };
 
   assign busy_o = step_q != VminStepIdle;
   assign nominal_o = nominal;
