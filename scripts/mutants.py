@@ -35,6 +35,7 @@ UNITS = {
     "walk": (["rtl/abr_log_walk.sv"], "walk"),
     "lanelog": (["rtl/abr_lane_ctrl.sv", "rtl/abr_lane.sv"], "lane"),
     "eccseq": (["rtl/abr_ecc_seq.sv"], "eccseq"),
+    "vmin": (["rtl/abr_vmin.sv"], "vmin"),
     # No unit bench for these, so one top-level test catches them
     "lane": (["rtl/abr_scheduler.sv", "rtl/abr_lane_ctrl.sv"], "opt_no_dump"),
     "selftest": (["rtl/abr_selftest.sv"], "selftest_strap_faults"),
