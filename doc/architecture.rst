@@ -744,6 +744,103 @@ follows:
   copy read and its copy write are never split. The report and the migration
   ignore it.
 
+Vmin sweep sequencer
+~~~~~~~~~~~~~~~~~~~~
+
+``abr_vmin`` holds the sweep, the regulator handshake, the supply-nominal
+status and the log. Its control state is the step, the outcome, the request,
+a flag for the level's run in the scheduler, the done pulse, the level, the
+7-bit count, a 26-bit timer and the 5-bit nominal wait. While the sweep is
+busy the outcome flop holds the cause of an early end (stop, loss or
+time-out) as soon as it is seen, and ``VMIN_STATUS.OUTCOME`` masks it to zero
+until the sweep ends.
+
+The log is 48 entries of a 2-bit state, which is reset, and a 6-bit level,
+which is not. A level is written whenever its state takes 1 or 3 and is read
+only behind a state other than not run, so an accepted start clears the
+states alone. Bit 1 of the state marks a memory that failed, so
+``run_mem_en_o`` is ``MEM_EN`` with those memories masked. The read select is
+an AND-OR of the decoded ``MEM_SEL``, which synthesis made about 40 um2
+smaller than an indexed select.
+
+The timer is loaded with one at the entry of steps 1, 3 and 4 and counts
+every cycle. Bit ``TIMEOUT`` of it rises in the 2^``TIMEOUT``-th cycle of the
+step, so the time-out is a bit select and needs no compare. In step 3 its two
+low bits count the commit wait. The nominal wait is held at 19 while the
+request is high and after a reset, and counts down to zero once the request
+is low.
+
+Timing, from the cycle S of ``start_i``:
+
+* The step is 1 from S + 1. The request rises at the closing edge of S if the
+  supply is nominal in S. Otherwise it rises at the edge after the first
+  nominal cycle of step 1, which happens only if the regulator raised its
+  acknowledge after the register block checked the supply. The step-1 timer
+  counts from the step's entry in both cases.
+* In the cycle the synchronized acknowledge reads high, step 2 follows. Its
+  first cycle carries ``run_start_o``. A stop or a low acknowledge in that
+  cycle starts no run and goes to step 4. Later ones raise ``run_stop_o`` in
+  the same cycle and hold it until ``run_done_i``.
+* A normal run end (``run_done_i`` without ``run_stopped_i``, with no stop or
+  loss seen) gives step 3 for two cycles and the commit at the edge that ends
+  the second. The commit moves the states, loads the levels and counts.
+* Step 4 drops the request. In its first nominal cycle the next level's
+  request rises at once, with the new level code at the same edge, or the
+  sweep ends. ``done_o`` is high in the first idle cycle.
+* With no memory enabled the start leaves the step at idle, sets the done
+  outcome and gives ``done_o`` in S + 1. The count and the log are cleared and
+  ``VMIN_STATUS.LEVEL`` keeps its value, since no level is requested.
+
+We settled three cases that the specification leaves open. The first cause
+seen in a sweep is its outcome, so a stop or a loss followed by a step-4
+time-out ends stopped or lost, and only a stop in the same cycle beats a
+time-out. A run that reports ``run_stopped_i`` without a stop of the sweep is
+treated as stopped. A memory in the sweep that a normal run leaves neither
+done nor failing keeps its entry and stays in the sweep.
+
+Note that ``TIMEOUT`` 4 gives a step-4 limit of 16 cycles, below the 19-cycle
+nominal wait, so such a sweep always ends with the time-out outcome after its
+first committed level.
+
+``make synth-unit UNIT=abr_vmin`` gives 344 um2 with a worst slack of 527 ps
+at 2,500 ps, over the unit's 300 um2 line. The 384 log flops are 161 um2 of
+it, since the flow maps an unreset flop to DFFHQx4 (0.36 um2), and the write
+and read selects of the levels make up most of the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``ctrl_i``, ``start_i``, ``stop_i``
+     - in
+     - 23, 1, 1
+     - ``VMIN_CTRL`` fields, the accepted start and ``CMD.STOP``
+   * - ``mem_en_i``, ``mem_sel_i``, ``entry_o``
+     - in, in, out
+     - 48, 6, 8
+     - Memories of the sweep, the memory select and its log entry
+   * - ``status_o``, ``done_o``, ``busy_o``, ``nominal_o``
+     - out
+     - 21, 1, 1, 1
+     - ``VMIN_STATUS`` fields and the interrupt cause
+   * - ``run_start_o``, ``run_stop_o``, ``run_mem_en_o``
+     - out
+     - 1, 1, 48
+     - Start of a level's run through the start multiplexer, its stop and
+       its memories
+   * - ``run_done_i``, ``run_stopped_i``, ``mem_done_i``, ``mem_fail_i``
+     - in
+     - 1, 1, 48, 48
+     - The scheduler's run end and its done and fail summaries
+   * - ``req_o``, ``level_o``, ``ack_i``
+     - out, out, in
+     - 1, 6, 1
+     - Regulator request and level code from flops, and the acknowledge
+       after the synchronizer
+
 Lanes and the fabric
 --------------------
 
