@@ -31,6 +31,7 @@ rtl/abr_selftest.sv
 rtl/abr_dump.sv
 rtl/abr_ecc_log.sv
 rtl/abr_ecc_seq.sv
+rtl/abr_ecc_unit.sv
 rtl/abr_vmin.sv
 rtl/abr_repair_chain.sv
 rtl/abr_apb_regs.sv

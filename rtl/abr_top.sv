@@ -243,9 +243,7 @@ module abr_top
   abr_ecc_status_t                                      ecc_status;
   abr_ecc_event_t                                       ecc_event;
   logic                                                 reg_claim;
-  logic                                                 ecc_free;
-  logic                                                 ecc_busy;
-  logic                                                 ecc_pend;
+  logic                                                 regs_busy;
   logic                                                 ecc_qreq;
   logic                                                 ecc_launch;
   logic            [      GroupW-1:0]                   ecc_group;
@@ -297,7 +295,7 @@ module abr_top
       .stop_o           (reg_stop),
       .cfg_o            (reg_cfg),
       .swq_o            (swq),
-      .busy_i           (run_busy | seq_busy | dump_busy | ecc_busy | ecc_pend),
+      .busy_i           (regs_busy),
       .stopped_i        (run_stopped),
       .run_done_i       (run_done | seq_event),
       .unrep_i          (run_unrep),
@@ -444,115 +442,51 @@ module abr_top
   end
 
   // ECC LOG AND RUN-TIME REPAIR
-  // A repair starts only when nothing else owns the lanes, the repair bus or
-  // the quiesce handshake.
-  assign ecc_free = !run_busy && !seq_busy && !dump_busy && !chain_busy && !fuse_busy && !swq &&
-      !quiesce_ack;
-
-  if (HasEccLog) begin : g_ecc_log
-    logic                             rep_req;
-    logic          [      GroupW-1:0] rep_group;
-    logic                             rep_gnt;
-    abr_ecc_step_e                    step;
-    logic                             repair_end;
-    logic                             repair_abandon;
-    logic          [MemsPerGroup-1:0] repair_unrep;
-    abr_ecc_rec_t                     rec;
-
-    assign rec = '{mem: ecc_mem_i, addr: ecc_addr_i, bit_pos: ecc_bit_i, uncorr: ecc_uncorr_i};
-
-    abr_ecc_log u_ecc_log (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .rec_valid_i  (ecc_valid_i),
-        .rec_ready_o  (ecc_ready_o),
-        .rec_i        (rec),
-        .ready_i      (ready_o),
-        .ctrl_i       (ecc_ctrl),
-        .cmd_i        (ecc_cmd),
-        .entry_sel_i  (ecc_sel),
-        .entry_o      (ecc_entry),
-        .mem_sel_i    (mem_sel),
-        .mem_spares_o (ecc_mem_spares),
-        .status_o     (ecc_status),
-        .event_o      (ecc_event),
-        .rep_req_o    (rep_req),
-        .rep_group_o  (rep_group),
-        .rep_gnt_i    (rep_gnt),
-        .busy_o       (ecc_busy),
-        .step_i       (step),
-        .feed_start_i (log_feed),
-        .feed_o       (log_rec),
-        .feed_done_o  (log_rec_done),
-        .spare_valid_i(log_spare),
-        .spare_i      (log_spare_rec),
-        .end_i        (repair_end),
-        .end_abandon_i(repair_abandon),
-        .end_unrep_i  (repair_unrep)
-    );
-
-    abr_ecc_seq u_ecc_seq (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .rep_req_i    (rep_req),
-        .rep_group_i  (rep_group),
-        .rep_gnt_o    (rep_gnt),
-        .step_o       (step),
-        .end_o        (repair_end),
-        .end_abandon_o(repair_abandon),
-        .end_unrep_o  (repair_unrep),
-        .free_i       (ecc_free),
-        .claim_i      (reg_claim),
-        .stop_i       (reg_stop),
-        .pend_o       (ecc_pend),
-        .qreq_o       (ecc_qreq),
-        .qack_i       (quiesce_ack),
-        .launch_o     (ecc_launch),
-        .group_o      (ecc_group),
-        .lane_stop_o  (ecc_stop),
-        .lane_step_i  (log_step),
-        .lane_finish_i(lane_log && lane_finish[0]),
-        .lane_abort_i (lane_log && lane_abort[0]),
-        .lane_unrep_i (log_unrep)
-    );
-
-    // A run-time repair owns the lanes, the bus and the handshake alone
-    /* verilator lint_off SYNCASYNCNET */
-    `ABR_ASSERT_CLK(EccRepairAlone_A, clk_i, rst_n,
-                    ecc_busy |-> !run_busy && !seq_busy && !dump_busy && !chain_busy && !fuse_busy)
-    `ABR_ASSERT_CLK(EccGrantFree_A, clk_i, rst_n, rep_gnt |-> !ecc_busy && !quiesce_req_o)
-    /* verilator lint_on SYNCASYNCNET */
-  end else begin : g_no_ecc_log
-    // The port takes every record and discards it
-    logic ready_q;
-
-    always_ff @(posedge clk_i or negedge rst_n) begin
-      if (!rst_n) ready_q <= 1'b0;
-      else ready_q <= 1'b1;
-    end
-
-    assign ecc_ready_o    = ready_q;
-    assign ecc_entry      = '0;
-    assign ecc_mem_spares = '0;
-    assign ecc_status     = '0;
-    assign ecc_event      = '0;
-    assign ecc_busy       = 1'b0;
-    assign ecc_pend       = 1'b0;
-    assign ecc_qreq       = 1'b0;
-    assign ecc_launch     = 1'b0;
-    assign ecc_group      = '0;
-    assign ecc_stop       = 1'b0;
-    assign log_rec        = '0;
-    assign log_rec_done   = 1'b0;
-
-    /* verilator lint_off UNUSED */
-    // Record fields, log controls and lane 0's log outputs have no reader
-    logic unused_ecc;
-    assign unused_ecc = ^{ecc_valid_i, ecc_mem_i, ecc_addr_i, ecc_bit_i, ecc_uncorr_i, ecc_ctrl,
-                          ecc_cmd, ecc_sel, ecc_free, reg_claim, log_feed, log_step, log_spare,
-                          log_spare_rec, log_unrep};
-    /* verilator lint_on UNUSED */
-  end
+  abr_ecc_unit #(
+      .HasEccLog(HasEccLog)
+  ) u_ecc_unit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .ecc_valid_i    (ecc_valid_i),
+      .ecc_ready_o    (ecc_ready_o),
+      .ecc_mem_i      (ecc_mem_i),
+      .ecc_addr_i     (ecc_addr_i),
+      .ecc_bit_i      (ecc_bit_i),
+      .ecc_uncorr_i   (ecc_uncorr_i),
+      .ready_i        (ready_o),
+      .ctrl_i         (ecc_ctrl),
+      .cmd_i          (ecc_cmd),
+      .entry_sel_i    (ecc_sel),
+      .entry_o        (ecc_entry),
+      .mem_sel_i      (mem_sel),
+      .mem_spares_o   (ecc_mem_spares),
+      .status_o       (ecc_status),
+      .event_o        (ecc_event),
+      .claim_i        (reg_claim),
+      .stop_i         (reg_stop),
+      .swq_i          (swq),
+      .busy_o         (regs_busy),
+      .run_busy_i     (run_busy),
+      .seq_busy_i     (seq_busy),
+      .dump_busy_i    (dump_busy),
+      .chain_busy_i   (chain_busy),
+      .fuse_busy_i    (fuse_busy),
+      .qack_i         (quiesce_ack),
+      .qreq_o         (ecc_qreq),
+      .launch_o       (ecc_launch),
+      .group_o        (ecc_group),
+      .lane_stop_o    (ecc_stop),
+      .lane_log_i     (lane_log),
+      .lane_finish_i  (lane_finish[0]),
+      .lane_abort_i   (lane_abort[0]),
+      .log_feed_i     (log_feed),
+      .log_rec_o      (log_rec),
+      .log_rec_done_o (log_rec_done),
+      .log_step_i     (log_step),
+      .log_spare_i    (log_spare),
+      .log_spare_rec_i(log_spare_rec),
+      .log_unrep_i    (log_unrep)
+  );
 
   // RUN START MULTIPLEXER
   // The scheduler samples its settings at start only, except the budget, which

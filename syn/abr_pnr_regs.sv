@@ -142,8 +142,7 @@ module abr_pnr_regs
   abr_ecc_status_t                    ecc_status;
   abr_ecc_event_t                     ecc_event;
   logic                               claim;
-  logic                               ecc_busy;
-  logic                               ecc_pend;
+  logic                               regs_busy;
 
   abr_apb_regs #(
       .NumLanes(NumLanes)
@@ -170,7 +169,7 @@ module abr_pnr_regs
       .stop_o           (stop_o),
       .cfg_o            (cfg_o),
       .swq_o            (swq_o),
-      .busy_i           (run_busy_i | seq_busy_i | dump_busy_i | ecc_busy | ecc_pend),
+      .busy_i           (regs_busy),
       .stopped_i        (stopped_i),
       .run_done_i       (run_done_i),
       .unrep_i          (unrep_i),
@@ -230,75 +229,48 @@ module abr_pnr_regs
   );
 
   // ECC LOG AND RUN-TIME REPAIR
-  logic                             ecc_free;
-  logic                             rep_req;
-  logic          [      GroupW-1:0] rep_group;
-  logic                             rep_gnt;
-  abr_ecc_step_e                    step;
-  logic                             repair_end;
-  logic                             repair_abandon;
-  logic          [MemsPerGroup-1:0] repair_unrep;
-  abr_ecc_rec_t                     rec;
-
-  // Free term as in abr_top
-  assign ecc_free = !run_busy_i && !seq_busy_i && !dump_busy_i && !chain_busy_i && !fuse_busy_i &&
-      !swq_o && !qack_i;
-
-  assign rec = '{mem: ecc_mem_i, addr: ecc_addr_i, bit_pos: ecc_bit_i, uncorr: ecc_uncorr_i};
-
-  abr_ecc_log u_ecc_log (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .rec_valid_i  (ecc_valid_i),
-      .rec_ready_o  (ecc_ready_o),
-      .rec_i        (rec),
-      .ready_i      (ready_i),
-      .ctrl_i       (ecc_ctrl),
-      .cmd_i        (ecc_cmd),
-      .entry_sel_i  (ecc_sel),
-      .entry_o      (ecc_entry),
-      .mem_sel_i    (mem_sel_o),
-      .mem_spares_o (ecc_mem_spares),
-      .status_o     (ecc_status),
-      .event_o      (ecc_event),
-      .rep_req_o    (rep_req),
-      .rep_group_o  (rep_group),
-      .rep_gnt_i    (rep_gnt),
-      .busy_o       (ecc_busy),
-      .step_i       (step),
-      .feed_start_i (log_feed_i),
-      .feed_o       (log_rec_o),
-      .feed_done_o  (log_rec_done_o),
-      .spare_valid_i(log_spare_i),
-      .spare_i      (log_spare_rec_i),
-      .end_i        (repair_end),
-      .end_abandon_i(repair_abandon),
-      .end_unrep_i  (repair_unrep)
-  );
-
-  abr_ecc_seq u_ecc_seq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .rep_req_i    (rep_req),
-      .rep_group_i  (rep_group),
-      .rep_gnt_o    (rep_gnt),
-      .step_o       (step),
-      .end_o        (repair_end),
-      .end_abandon_o(repair_abandon),
-      .end_unrep_o  (repair_unrep),
-      .free_i       (ecc_free),
-      .claim_i      (claim),
-      .stop_i       (stop_o),
-      .pend_o       (ecc_pend),
-      .qreq_o       (ecc_qreq_o),
-      .qack_i       (qack_i),
-      .launch_o     (ecc_launch_o),
-      .group_o      (ecc_group_o),
-      .lane_stop_o  (ecc_stop_o),
-      .lane_step_i  (log_step_i),
-      .lane_finish_i(lane_log_i && lane_finish_i),
-      .lane_abort_i (lane_log_i && lane_abort_i),
-      .lane_unrep_i (log_unrep_i)
+  abr_ecc_unit u_ecc_unit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .ecc_valid_i    (ecc_valid_i),
+      .ecc_ready_o    (ecc_ready_o),
+      .ecc_mem_i      (ecc_mem_i),
+      .ecc_addr_i     (ecc_addr_i),
+      .ecc_bit_i      (ecc_bit_i),
+      .ecc_uncorr_i   (ecc_uncorr_i),
+      .ready_i        (ready_i),
+      .ctrl_i         (ecc_ctrl),
+      .cmd_i          (ecc_cmd),
+      .entry_sel_i    (ecc_sel),
+      .entry_o        (ecc_entry),
+      .mem_sel_i      (mem_sel_o),
+      .mem_spares_o   (ecc_mem_spares),
+      .status_o       (ecc_status),
+      .event_o        (ecc_event),
+      .claim_i        (claim),
+      .stop_i         (stop_o),
+      .swq_i          (swq_o),
+      .busy_o         (regs_busy),
+      .run_busy_i     (run_busy_i),
+      .seq_busy_i     (seq_busy_i),
+      .dump_busy_i    (dump_busy_i),
+      .chain_busy_i   (chain_busy_i),
+      .fuse_busy_i    (fuse_busy_i),
+      .qack_i         (qack_i),
+      .qreq_o         (ecc_qreq_o),
+      .launch_o       (ecc_launch_o),
+      .group_o        (ecc_group_o),
+      .lane_stop_o    (ecc_stop_o),
+      .lane_log_i     (lane_log_i),
+      .lane_finish_i  (lane_finish_i),
+      .lane_abort_i   (lane_abort_i),
+      .log_feed_i     (log_feed_i),
+      .log_rec_o      (log_rec_o),
+      .log_rec_done_o (log_rec_done_o),
+      .log_step_i     (log_step_i),
+      .log_spare_i    (log_spare_i),
+      .log_spare_rec_i(log_spare_rec_i),
+      .log_unrep_i    (log_unrep_i)
   );
 
   // TAP
