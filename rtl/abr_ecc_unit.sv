@@ -34,10 +34,13 @@ module abr_ecc_unit
     input  logic                               run_busy_i,
     input  logic                               seq_busy_i,
     input  logic                               dump_busy_i,
+    input  logic                               vmin_busy_i,
     input  logic                               chain_busy_i,
     input  logic                               fuse_busy_i,
+    input  logic                               nominal_i,
     // Home node
     input  logic                               qack_i,
+    input  logic                               qack_ok_i,
     output logic                               qreq_o,
     // Scheduler and lane 0
     output logic                               launch_o,
@@ -58,7 +61,7 @@ module abr_ecc_unit
   logic ecc_busy;
   logic ecc_pend;
 
-  assign busy_o = run_busy_i | seq_busy_i | dump_busy_i | ecc_busy | ecc_pend;
+  assign busy_o = run_busy_i | seq_busy_i | dump_busy_i | vmin_busy_i | ecc_busy | ecc_pend;
 
   if (HasEccLog) begin : g_ecc_log
     logic                             free;
@@ -72,9 +75,10 @@ module abr_ecc_unit
     abr_ecc_rec_t                     rec;
 
     // A repair starts only when nothing else owns the lanes, the repair bus or
-    // the quiesce handshake.
-    assign free = !run_busy_i && !seq_busy_i && !dump_busy_i && !chain_busy_i && !fuse_busy_i &&
-        !swq_i && !qack_i;
+    // the quiesce handshake, and on a nominal supply. The raw acknowledge keeps
+    // a repair from starting while the home node still leaves an earlier quiesce.
+    assign free = !run_busy_i && !seq_busy_i && !dump_busy_i && !vmin_busy_i && !chain_busy_i &&
+        !fuse_busy_i && !swq_i && !qack_i && nominal_i;
 
     assign rec = '{mem: ecc_mem_i, addr: ecc_addr_i, bit_pos: ecc_bit_i, uncorr: ecc_uncorr_i};
 
@@ -126,7 +130,7 @@ module abr_ecc_unit
         .stop_i       (stop_i),
         .pend_o       (ecc_pend),
         .qreq_o       (qreq_o),
-        .qack_i       (qack_i),
+        .qack_i       (qack_ok_i),
         .launch_o     (launch_o),
         .group_o      (group_o),
         .lane_stop_o  (lane_stop_o),
@@ -138,10 +142,11 @@ module abr_ecc_unit
 
     // ASSERTIONS
     // A run-time repair owns the lanes, the bus and the handshake alone
-    `ABR_ASSERT(
-        EccRepairAlone_A,
-        ecc_busy |-> !run_busy_i && !seq_busy_i && !dump_busy_i && !chain_busy_i && !fuse_busy_i)
+    `ABR_ASSERT(EccRepairAlone_A,
+                ecc_busy |-> !run_busy_i && !seq_busy_i && !dump_busy_i && !vmin_busy_i &&
+                !chain_busy_i && !fuse_busy_i)
     `ABR_ASSERT(EccGrantFree_A, rep_gnt |-> !ecc_busy && !qreq_o && !swq_i && !seq_busy_i)
+    `ABR_ASSERT(EccGrantNominal_A, rep_gnt |-> nominal_i)
   end else begin : g_no_ecc_log
     // The port takes every record and discards it
     logic ready_q;
@@ -170,9 +175,9 @@ module abr_ecc_unit
     logic unused_ecc;
     assign unused_ecc = ^{ecc_valid_i, ecc_mem_i, ecc_addr_i, ecc_bit_i, ecc_uncorr_i, ready_i,
                           ctrl_i, cmd_i, entry_sel_i, mem_sel_i, claim_i, stop_i, swq_i,
-                          chain_busy_i, fuse_busy_i, qack_i, lane_log_i, lane_finish_i,
-                          lane_abort_i, log_feed_i, log_step_i, log_spare_i, log_spare_rec_i,
-                          log_unrep_i};
+                          chain_busy_i, fuse_busy_i, nominal_i, qack_i, qack_ok_i, lane_log_i,
+                          lane_finish_i, lane_abort_i, log_feed_i, log_step_i, log_spare_i,
+                          log_spare_rec_i, log_unrep_i};
     /* verilator lint_on UNUSED */
   end
 

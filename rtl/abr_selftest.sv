@@ -8,6 +8,7 @@ module abr_selftest
     input  logic                          rst_ni,
     input  logic                          loaded_i,
     input  logic                          strap_i,
+    input  logic                          nominal_i,
     // Register block
     input  logic                          ist_start_i,
     input  logic                          stop_i,
@@ -35,6 +36,8 @@ module abr_selftest
   abr_ist_status_t                  status_d;
   logic                [TimerW-1:0] timer_q;  // loaded on entry to SeqQuiesce
   logic                [TimerW-1:0] timer_d;
+  logic                             supply_wait_q;  // self-test due, supply not yet nominal
+  logic                             supply_wait_d;
 
   logic                             run_fail;
 
@@ -42,12 +45,13 @@ module abr_selftest
 
   // SEQUENCER
   always_comb begin
-    state_d    = state_q;
-    status_d   = status_q;
-    timer_d    = timer_q + 1'b1;
-    start_o    = 1'b0;
-    selftest_o = 1'b0;
-    event_o    = 1'b0;
+    state_d       = state_q;
+    status_d      = status_q;
+    timer_d       = timer_q + 1'b1;
+    supply_wait_d = supply_wait_q;
+    start_o       = 1'b0;
+    selftest_o    = 1'b0;
+    event_o       = 1'b0;
 
     unique case (state_q)
       // The strap is read once, when the broadcast ends. A stop while the
@@ -60,17 +64,35 @@ module abr_selftest
           event_o                = 1'b1;
         end else if (loaded_i) begin
           if (strap_i) begin
-            state_d    = SeqSelftest;
-            start_o    = 1'b1;
-            selftest_o = 1'b1;
+            state_d = SeqSelftest;
+            if (nominal_i) begin
+              start_o    = 1'b1;
+              selftest_o = 1'b1;
+            end else begin
+              supply_wait_d = 1'b1;
+            end
           end else begin
             state_d = SeqIdle;
           end
         end
       end
 
+      // A supply still returning from a sweep level holds the start, and a
+      // stop in that wait ends the self-test as one before the broadcast does.
       SeqSelftest: begin
-        if (run_done_i) begin
+        if (supply_wait_q) begin
+          if (stop_i) begin
+            state_d                = SeqIdle;
+            supply_wait_d          = 1'b0;
+            status_d.selftest_done = 1'b1;
+            status_d.selftest_fail = 1'b1;
+            event_o                = 1'b1;
+          end else if (nominal_i) begin
+            supply_wait_d = 1'b0;
+            start_o       = 1'b1;
+            selftest_o    = 1'b1;
+          end
+        end else if (run_done_i) begin
           state_d                = SeqIdle;
           status_d.selftest_done = 1'b1;
           status_d.selftest_fail = run_stopped_i || run_fail;
@@ -121,11 +143,13 @@ module abr_selftest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= SeqPowerup;
-      status_q <= '0;
+      state_q       <= SeqPowerup;
+      status_q      <= '0;
+      supply_wait_q <= 1'b0;
     end else begin
-      state_q  <= state_d;
-      status_q <= status_d;
+      state_q       <= state_d;
+      status_q      <= status_d;
+      supply_wait_q <= supply_wait_d;
     end
   end
 
@@ -159,6 +183,10 @@ module abr_selftest
   `ABR_ASSERT(RunNeedsAcknowledge_A, start_o && !selftest_o |-> qreq_o && qack_i)
   `ABR_ASSERT(StopBeatsAcknowledge_A, state_q == SeqQuiesce && stop_i |-> !start_o)
   `ABR_ASSERT(RequestFallsAtRunEnd_A, state_q == SeqRun && run_done_i |=> !qreq_o)
-  `ABR_ASSERT(SelftestAfterBroadcast_A, start_o && selftest_o |-> loaded_i && strap_i)
+  `ABR_ASSERT(SelftestAfterBroadcast_A,
+              start_o && selftest_o |-> loaded_i && (strap_i || supply_wait_q))
+  `ABR_ASSERT(SelftestNominal_A, start_o && selftest_o |-> nominal_i)
+  `ABR_ASSERT(SupplyWaitInSelftest_A, supply_wait_q |-> state_q == SeqSelftest)
+  `ABR_ASSERT(NoRunInSupplyWait_A, supply_wait_q |-> !run_done_i)
 
 endmodule

@@ -104,9 +104,22 @@ module abr_top
   localparam int unsigned ChainBits = NumTagMems * TagChainBits + NumDbufMems * DbufChainBits +
       NumTrkMems * TrkChainBits + NumTagGroups * GroupChainBits;
 
+  // VMIN SWEEP AND QUIESCE NETS
+  abr_vmin_ctrl_t                 vmin_ctrl;
+  logic                           vmin_start;
+  abr_vmin_status_t               vmin_status;
+  abr_vmin_entry_t                vmin_entry;
+  logic                           vmin_done;
+  logic                           vmin_busy;
+  logic                           nominal;
+  logic                           vmin_run_start;
+  logic                           vmin_run_stop;
+  logic             [NumMems-1:0] vmin_mem_en;
+  logic                           qack_ok;  // the acknowledge as it counts for the current request
+
   // RESET AND SYNCHRONIZERS
-  logic rst_n;
-  logic quiesce_ack;
+  logic                           rst_n;
+  logic                           quiesce_ack;
 
   abr_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -271,7 +284,8 @@ module abr_top
       .HasSelftest(HasSelftest),
       .HasFuseProg(HasFuseProg),
       .HasDump    (HasDump),
-      .HasEccLog  (HasEccLog)
+      .HasEccLog  (HasEccLog),
+      .HasVmin    (HasVmin)
   ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -316,6 +330,7 @@ module abr_top
       .ready_i          (ready_o),
       .qreq_i           (quiesce_req_o),
       .qack_i           (quiesce_ack),
+      .qack_ok_o        (qack_ok),
       .powerup_cycles_i (powerup_cycles),
       .chain_busy_i     (chain_busy),
       .fuse_busy_i      (fuse_busy),
@@ -350,6 +365,12 @@ module abr_top
       .ecc_mem_spares_i (ecc_mem_spares),
       .ecc_status_i     (ecc_status),
       .ecc_event_i      (ecc_event),
+      .vmin_ctrl_o      (vmin_ctrl),
+      .vmin_start_o     (vmin_start),
+      .vmin_status_i    (vmin_status),
+      .vmin_entry_i     (vmin_entry),
+      .vmin_done_i      (vmin_done),
+      .nominal_i        (nominal),
       .claim_o          (reg_claim),
       .irq_o            (irq_o)
   );
@@ -378,12 +399,13 @@ module abr_top
         .rst_ni       (rst_n),
         .loaded_i     (repair_loaded),
         .strap_i      (selftest_strap),
+        .nominal_i    (nominal),
         .ist_start_i  (ist_start),
         .stop_i       (reg_stop),
         .status_o     (ist_status),
         .busy_o       (seq_busy),
         .event_o      (seq_event),
-        .qack_i       (quiesce_ack),
+        .qack_i       (qack_ok),
         .qreq_o       (seq_qreq),
         .hold_ready_o (seq_hold_ready),
         .start_o      (seq_start),
@@ -406,7 +428,7 @@ module abr_top
     /* verilator lint_off UNUSED */
     // The strap and the in-system start have no function without the sequencer
     logic unused_selftest;
-    assign unused_selftest = ^{selftest_strap_i, ist_start};
+    assign unused_selftest = ^{selftest_strap_i, ist_start, nominal};
     /* verilator lint_on UNUSED */
   end
 
@@ -469,9 +491,12 @@ module abr_top
       .run_busy_i     (run_busy),
       .seq_busy_i     (seq_busy),
       .dump_busy_i    (dump_busy),
+      .vmin_busy_i    (vmin_busy),
       .chain_busy_i   (chain_busy),
       .fuse_busy_i    (fuse_busy),
+      .nominal_i      (nominal),
       .qack_i         (quiesce_ack),
+      .qack_ok_i      (qack_ok),
       .qreq_o         (ecc_qreq),
       .launch_o       (ecc_launch),
       .group_o        (ecc_group),
@@ -487,6 +512,64 @@ module abr_top
       .log_spare_rec_i(log_spare_rec),
       .log_unrep_i    (log_unrep)
   );
+
+  // VMIN SWEEP
+  if (HasVmin) begin : g_vmin
+    logic supply_ack;
+
+    // The synchronizer resets to one, so after a core reset the supply counts
+    // as not nominal until the regulator is seen to have returned.
+    abr_sync2 #(
+        .ResetValue(1'b1)
+    ) u_sync_supply_ack (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .d_i   (supply_ack_i),
+        .q_o   (supply_ack)
+    );
+
+    abr_vmin u_vmin (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .ctrl_i       (vmin_ctrl),
+        .start_i      (vmin_start),
+        .stop_i       (reg_stop),
+        .mem_en_i     (reg_cfg.mem_en),
+        .mem_sel_i    (mem_sel),
+        .entry_o      (vmin_entry),
+        .status_o     (vmin_status),
+        .done_o       (vmin_done),
+        .busy_o       (vmin_busy),
+        .nominal_o    (nominal),
+        .run_start_o  (vmin_run_start),
+        .run_stop_o   (vmin_run_stop),
+        .run_mem_en_o (vmin_mem_en),
+        .run_done_i   (run_done),
+        .run_stopped_i(run_stopped),
+        .mem_done_i   (mem_done),
+        .mem_fail_i   (mem_fail),
+        .req_o        (supply_req_o),
+        .level_o      (supply_level_o),
+        .ack_i        (supply_ack)
+    );
+  end else begin : g_no_vmin
+    assign supply_req_o   = 1'b0;
+    assign supply_level_o = '0;
+    assign nominal        = 1'b1;
+    assign vmin_status    = '0;
+    assign vmin_entry     = '0;
+    assign vmin_done      = 1'b0;
+    assign vmin_busy      = 1'b0;
+    assign vmin_run_start = 1'b0;
+    assign vmin_run_stop  = 1'b0;
+    assign vmin_mem_en    = '0;
+
+    /* verilator lint_off UNUSED */
+    // The regulator's acknowledge and the sweep settings have no reader
+    logic unused_vmin;
+    assign unused_vmin = ^{supply_ack_i, vmin_ctrl, vmin_start};
+    /* verilator lint_on UNUSED */
+  end
 
   // RUN START MULTIPLEXER
   // The scheduler samples its settings at start only, except the budget, which
@@ -506,11 +589,15 @@ module abr_top
     end else if (dump_start) begin
       sched_cfg.mode   = ModeTest;
       sched_cfg.mem_en = NumMems'(1) << dump_index;
+    end else if (vmin_run_start) begin
+      sched_cfg.mode    = ModeTest;
+      sched_cfg.logical = 1'b1;
+      sched_cfg.mem_en  = vmin_mem_en;
     end
   end
 
-  assign sched_start = reg_start | seq_start | dump_start;
-  assign sched_stop  = reg_stop | seq_stop;
+  assign sched_start = reg_start | seq_start | dump_start | vmin_run_start;
+  assign sched_stop  = reg_stop | seq_stop | vmin_run_stop;
 
   // TAP
   // The TAP has its own reset synchronizer on TCK. The bridge is the only path
@@ -574,15 +661,6 @@ module abr_top
   logic unused;
   assign unused = ^{pprot_i, chain[NumTargets], lane_rec, lane_log_feed, lane_log_step,
                     lane_log_spare, lane_log_spare_rec, lane_log_unrep};
-  /* verilator lint_on UNUSED */
-
-  // VMIN SWEEP
-  assign supply_req_o = 1'b0;
-  assign supply_level_o = '0;
-
-  /* verilator lint_off UNUSED */
-  logic unused_vmin;
-  assign unused_vmin = ^{supply_ack_i, HasVmin};
   /* verilator lint_on UNUSED */
 
   // FUSE CONTROLLER
@@ -926,9 +1004,19 @@ module abr_top
 
   // Start sources and chain operations
   /* verilator lint_off SYNCASYNCNET */
-  `ABR_ASSERT_CLK(StartsApart_A, clk_i, rst_n, $onehot0({reg_start, seq_start, dump_start}))
+  `ABR_ASSERT_CLK(StartsApart_A, clk_i, rst_n, $onehot0({reg_start, seq_start, dump_start,
+                                                         vmin_run_start}))
   `ABR_ASSERT_CLK(ChainAlone_A, clk_i, rst_n,
                   chain_busy |-> lane_busy == '0 && !run_busy && !fuse_busy)
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Supply
+  // Only a sweep level runs a March below nominal. Every other start, and the
+  // launch of a run-time repair, sees a nominal supply.
+  /* verilator lint_off SYNCASYNCNET */
+  `ABR_ASSERT_CLK(StartsNominal_A, clk_i, rst_n,
+                  reg_start || seq_start || dump_start || ecc_launch |-> nominal)
+  `ABR_ASSERT_CLK(LevelRunsInSweep_A, clk_i, rst_n, vmin_run_start |-> vmin_busy && !run_busy)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
