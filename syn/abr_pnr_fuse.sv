@@ -47,6 +47,7 @@ module abr_pnr_fuse
     input  logic                                       chain_so_i,
     // Self-test sequencer
     input  logic                                       selftest_strap_i,
+    input  logic                                       nominal_i,
     input  logic                                       ist_start_i,
     input  logic                                       seq_stop_i,
     output abr_ist_status_t                            ist_status_o,
@@ -171,6 +172,7 @@ module abr_pnr_fuse
       .rst_ni       (rst_ni),
       .loaded_i     (repair_loaded),
       .strap_i      (selftest_strap),
+      .nominal_i    (nominal_i),
       .ist_start_i  (ist_start_i),
       .stop_i       (seq_stop_i),
       .status_o     (ist_status_o),

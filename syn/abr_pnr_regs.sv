@@ -1,7 +1,8 @@
-// Layout unit of the register block, TAP, bridge, ECC log, repair sequencer and synchronizers.
+// Layout unit of the register block, TAP, bridge, ECC unit, Vmin sweep and synchronizers.
 module abr_pnr_regs
   import abr_pkg::*;
   import abr_ecc_pkg::*;
+  import abr_vmin_pkg::*;
 #(
     parameter int unsigned NumLanes = 2
 ) (
@@ -56,6 +57,7 @@ module abr_pnr_regs
     input  logic                               ready_i,
     input  logic                               qreq_i,
     input  logic                               qack_i,
+    output logic                               qack_ok_o,
     output logic                               ecc_qreq_o,
     input  logic            [ CycleCountW-1:0] powerup_cycles_i,
     input  logic                               chain_busy_i,
@@ -107,7 +109,16 @@ module abr_pnr_regs
     input  abr_ecc_step_e                      log_step_i,
     input  logic                               log_spare_i,
     input  abr_rep_rec_t                       log_spare_rec_i,
-    input  logic            [MemsPerGroup-1:0] log_unrep_i
+    input  logic            [MemsPerGroup-1:0] log_unrep_i,
+    // Vmin sweep to the start multiplexer and the self-test
+    output logic                               vmin_start_o,
+    output logic                               vmin_stop_o,
+    output logic            [     NumMems-1:0] vmin_mem_en_o,
+    output logic                               nominal_o,
+    // Supply regulator
+    output logic                               supply_req_o,
+    output logic            [  VminLevelW-1:0] supply_level_o,
+    input  logic                               supply_ack_i
 );
 
   // RESETS
@@ -127,22 +138,28 @@ module abr_pnr_regs
   );
 
   // REGISTER BLOCK
-  logic                               tap_req;
-  logic                               tap_we;
-  logic            [    ApbAddrW-1:0] tap_addr;
-  logic            [    ApbDataW-1:0] tap_wdata;
-  logic                               tap_done;
-  logic            [    ApbDataW-1:0] tap_rdata;
-  logic                               tap_err;
-  abr_ecc_ctrl_t                      ecc_ctrl;
-  abr_ecc_cmd_t                       ecc_cmd;
-  logic            [   EccIndexW-1:0] ecc_sel;
-  abr_ecc_entry_t                     ecc_entry;
-  logic            [EccMemSpareW-1:0] ecc_mem_spares;
-  abr_ecc_status_t                    ecc_status;
-  abr_ecc_event_t                     ecc_event;
-  logic                               claim;
-  logic                               regs_busy;
+  logic                                tap_req;
+  logic                                tap_we;
+  logic             [    ApbAddrW-1:0] tap_addr;
+  logic             [    ApbDataW-1:0] tap_wdata;
+  logic                                tap_done;
+  logic             [    ApbDataW-1:0] tap_rdata;
+  logic                                tap_err;
+  abr_ecc_ctrl_t                       ecc_ctrl;
+  abr_ecc_cmd_t                        ecc_cmd;
+  logic             [   EccIndexW-1:0] ecc_sel;
+  abr_ecc_entry_t                      ecc_entry;
+  logic             [EccMemSpareW-1:0] ecc_mem_spares;
+  abr_ecc_status_t                     ecc_status;
+  abr_ecc_event_t                      ecc_event;
+  logic                                claim;
+  logic                                regs_busy;
+  abr_vmin_ctrl_t                      vmin_ctrl;
+  logic                                vmin_start;
+  abr_vmin_status_t                    vmin_status;
+  abr_vmin_entry_t                     vmin_entry;
+  logic                                vmin_done;
+  logic                                vmin_busy;
 
   abr_apb_regs #(
       .NumLanes(NumLanes)
@@ -190,6 +207,7 @@ module abr_pnr_regs
       .ready_i          (ready_i),
       .qreq_i           (qreq_i),
       .qack_i           (qack_i),
+      .qack_ok_o        (qack_ok_o),
       .powerup_cycles_i (powerup_cycles_i),
       .chain_busy_i     (chain_busy_i),
       .fuse_busy_i      (fuse_busy_i),
@@ -224,6 +242,12 @@ module abr_pnr_regs
       .ecc_mem_spares_i (ecc_mem_spares),
       .ecc_status_i     (ecc_status),
       .ecc_event_i      (ecc_event),
+      .vmin_ctrl_o      (vmin_ctrl),
+      .vmin_start_o     (vmin_start),
+      .vmin_status_i    (vmin_status),
+      .vmin_entry_i     (vmin_entry),
+      .vmin_done_i      (vmin_done),
+      .nominal_i        (nominal_o),
       .claim_o          (claim),
       .irq_o            (irq_o)
   );
@@ -254,9 +278,12 @@ module abr_pnr_regs
       .run_busy_i     (run_busy_i),
       .seq_busy_i     (seq_busy_i),
       .dump_busy_i    (dump_busy_i),
+      .vmin_busy_i    (vmin_busy),
       .chain_busy_i   (chain_busy_i),
       .fuse_busy_i    (fuse_busy_i),
+      .nominal_i      (nominal_o),
       .qack_i         (qack_i),
+      .qack_ok_i      (qack_ok_o),
       .qreq_o         (ecc_qreq_o),
       .launch_o       (ecc_launch_o),
       .group_o        (ecc_group_o),
@@ -271,6 +298,43 @@ module abr_pnr_regs
       .log_spare_i    (log_spare_i),
       .log_spare_rec_i(log_spare_rec_i),
       .log_unrep_i    (log_unrep_i)
+  );
+
+  // VMIN SWEEP
+  logic supply_ack;
+
+  abr_sync2 #(
+      .ResetValue(1'b1)
+  ) u_sync_supply_ack (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .d_i   (supply_ack_i),
+      .q_o   (supply_ack)
+  );
+
+  abr_vmin u_vmin (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .ctrl_i       (vmin_ctrl),
+      .start_i      (vmin_start),
+      .stop_i       (stop_o),
+      .mem_en_i     (cfg_o.mem_en),
+      .mem_sel_i    (mem_sel_o),
+      .entry_o      (vmin_entry),
+      .status_o     (vmin_status),
+      .done_o       (vmin_done),
+      .busy_o       (vmin_busy),
+      .nominal_o    (nominal_o),
+      .run_start_o  (vmin_start_o),
+      .run_stop_o   (vmin_stop_o),
+      .run_mem_en_o (vmin_mem_en_o),
+      .run_done_i   (run_done_i),
+      .run_stopped_i(stopped_i),
+      .mem_done_i   (done_i),
+      .mem_fail_i   (fail_i),
+      .req_o        (supply_req_o),
+      .level_o      (supply_level_o),
+      .ack_i        (supply_ack)
   );
 
   // TAP

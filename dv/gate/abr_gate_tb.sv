@@ -156,6 +156,9 @@ module abr_gate_tb #(
   logic [                 10:0] ecc_addr_i;
   logic [                  7:0] ecc_bit_i;
   logic                         ecc_uncorr_i;
+  wire                          supply_req_o;
+  wire  [                  5:0] supply_level_o;
+  logic                         supply_ack_i;
   logic [           NumTag-1:0] tag_en_i;
   logic [           NumTag-1:0] tag_we_i;
   logic [  NumTag*TagAddrW-1:0] tag_addr_i;
@@ -208,6 +211,9 @@ module abr_gate_tb #(
       .ecc_addr_i      (ecc_addr_i),
       .ecc_bit_i       (ecc_bit_i),
       .ecc_uncorr_i    (ecc_uncorr_i),
+      .supply_req_o    (supply_req_o),
+      .supply_level_o  (supply_level_o),
+      .supply_ack_i    (supply_ack_i),
       .tag_en_i        (tag_en_i),
       .tag_we_i        (tag_we_i),
       .tag_addr_i      (tag_addr_i),
@@ -330,13 +336,14 @@ module abr_gate_tb #(
   // UNKNOWN OUTPUT MONITOR
   // From the reset release on, every control output is known at every
   // falling edge of the core clock, the TAP outputs included.
-  localparam int NumCtrl = 12;
+  localparam int NumCtrl = 13;
   string ctrl_name      [NumCtrl];
   int    ctrl_unknown   [NumCtrl];
   int    ctrl_first     [NumCtrl];
   bit    monitor_on;
   int    ready_mismatch;
   int    tdo_mismatch;
+  int    supply_high;
 
   // Run-time repair window: quiesce requests, their cycles, and samples with
   // ecc_ready_o low or any control output unknown
@@ -360,6 +367,7 @@ module abr_gate_tb #(
     ctrl_name[9]  = "tdo_en_o";
     ctrl_name[10] = "tdo_o";
     ctrl_name[11] = "ecc_ready_o";
+    ctrl_name[12] = "supply_req_o";
   end
 
   function automatic bit unknown_ctrl(input int index);
@@ -375,7 +383,8 @@ module abr_gate_tb #(
       8: return $isunknown(irq_o);
       9: return $isunknown(tdo_en_o);
       10: return $isunknown(tdo_o);
-      default: return $isunknown(ecc_ready_o);
+      11: return $isunknown(ecc_ready_o);
+      default: return $isunknown(supply_req_o);
     endcase
   endfunction
 
@@ -391,6 +400,7 @@ module abr_gate_tb #(
       if (ready_o !== repair_loaded_o) ready_mismatch++;
       if (tdo_en_o === 1'b0 && tdo_o !== 1'b0) tdo_mismatch++;
     end
+    if (monitor_on && supply_req_o !== 1'b0) supply_high++;
     if (repair_window) begin
       for (int i = 0; i < NumCtrl; i++) if (unknown_ctrl(i)) window_unknown++;
       if (ecc_ready_o !== 1'b1) ecc_stalls++;
@@ -914,6 +924,7 @@ module abr_gate_tb #(
     fault_on       = 1'b0;
     ready_mismatch = 0;
     tdo_mismatch   = 0;
+    supply_high    = 0;
     repair_window  = 1'b0;
     for (int i = 0; i < NumCtrl; i++) ctrl_unknown[i] = 0;
     $readmemh(FuseHex, fuse_mem);
@@ -951,6 +962,8 @@ module abr_gate_tb #(
     psel_i           = 1'b0;
     penable_i        = 1'b0;
     selftest_strap_i = 1'b0;
+    // A regulator that never leaves nominal, since no sweep runs here
+    supply_ack_i     = 1'b0;
     func_idle();
     ecc_idle();
     repeat (20) @(posedge clk_i);
@@ -1584,6 +1597,8 @@ module abr_gate_tb #(
           "differs at %0d falling edges", ready_mismatch));
     check("tdo_o low while tdo_en_o is low", tdo_mismatch == 0, $sformatf(
           "high at %0d falling edges", tdo_mismatch));
+    check("supply_req_o low without a sweep", supply_high == 0, $sformatf(
+          "high or unknown at %0d falling edges", supply_high));
     check("no fuse program strobe after programming",
           fuse_strobes == repair_words[RepPulses] && fuse_pulse == 0, $sformatf(
           "%0d strobes, %0d from programming", fuse_strobes, repair_words[RepPulses]));
