@@ -15,7 +15,7 @@ SIM_MODEL  := dv/tb/abr_array_model.sv
 MACRO_MDL  := syn/fakeram7_models.v
 MIN_PARAMS := -GNumLanes=1 -GHasSelftest=0 -GHasFuseProg=0 -GHasDump=0
 # Builds with one option left out, besides the default and the minimal build
-OPTION_OFF := HasSelftest HasFuseProg HasDump HasEccLog
+OPTION_OFF := HasSelftest HasFuseProg HasDump HasEccLog HasVmin
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
@@ -214,25 +214,38 @@ gate:
 
 # Every stage runs; lint, elab and formal count as one check each, test, coverage
 # and mutants by their own tallies. A stage whose tally is missing counts as failed.
-# Lint, elab and formal run one tool at a time, so they run at low priority
-# beside the test stage and fill the cores it leaves idle. Their output is
-# printed when they end.
+# Lint, elab and formal run one tool at a time, so each runs in a process of
+# its own beside the test stage. They keep the normal priority: at a lower one
+# they were starved until the mutants left cores idle and ended last. Their
+# output is printed when they end, and every stage's wall time after it.
+CI_CHECKS := lint elab formal
+CI_STAGES := test coverage mutants
+
 ci:
-	@mkdir -p $(BUILD); rm -f $(BUILD)/checks.out; pass=0; fail=0; \
-	( for stage in lint elab formal; do \
-	    if nice -n 10 $(MAKE) --no-print-directory $$stage > $(BUILD)/$$stage.out 2>&1; \
-	    then echo "PASS $$stage"; else echo "FAIL $$stage"; fi; \
-	  done > $(BUILD)/checks.out ) & checks=$$!; \
-	for stage in test coverage mutants; do \
-	  $(MAKE) --no-print-directory $$stage 2>&1 | tee $(BUILD)/$$stage.out; \
+	@mkdir -p $(BUILD); rm -f $(BUILD)/checks.out $(BUILD)/times.out; pass=0; fail=0; \
+	for stage in $(CI_CHECKS); do \
+	  rm -f $(BUILD)/$$stage.verdict $(BUILD)/$$stage.time; \
+	  ( start=$$(date +%s); \
+	    if $(MAKE) --no-print-directory $$stage > $(BUILD)/$$stage.out 2>&1; \
+	    then echo "PASS $$stage"; else echo "FAIL $$stage"; fi > $(BUILD)/$$stage.verdict; \
+	    echo "TIME $$stage $$(( $$(date +%s) - start )) s" > $(BUILD)/$$stage.time ) & \
 	done; \
-	wait $$checks; \
-	for stage in lint elab formal; do cat $(BUILD)/$$stage.out; done; cat $(BUILD)/checks.out; \
-	for stage in lint elab formal; do \
+	for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$stage 2>&1 | tee $(BUILD)/$$stage.out; \
+	  echo "TIME $$stage $$(( $$(date +%s) - start )) s" >> $(BUILD)/times.out; \
+	done; \
+	wait; \
+	for stage in $(CI_CHECKS); do \
+	  cat $(BUILD)/$$stage.out; cat $(BUILD)/$$stage.verdict 2>/dev/null >> $(BUILD)/checks.out; \
+	  cat $(BUILD)/$$stage.time 2>/dev/null >> $(BUILD)/times.out; \
+	done; \
+	touch $(BUILD)/checks.out; cat $(BUILD)/checks.out $(BUILD)/times.out; \
+	for stage in $(CI_CHECKS); do \
 	  if grep -qx "PASS $$stage" $(BUILD)/checks.out; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); grep -qx "FAIL $$stage" $(BUILD)/checks.out || echo "FAIL $$stage: no result"; fi; \
 	done; \
-	for stage in test coverage mutants; do \
+	for stage in $(CI_STAGES); do \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$$stage.out | tail -n 1); \
 	  if [ -z "$$line" ]; then fail=$$((fail + 1)); echo "FAIL $$stage: no tally"; continue; fi; \
 	  pass=$$((pass + $${line%% passed*})); \

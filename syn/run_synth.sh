@@ -13,11 +13,13 @@ fi
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 
 # The flow ignores a parameter override that names no parameter, which would
-# make the second build a copy of the first.
-if ! grep -Eq "parameter .*\bHasEccLog\b" "$root/rtl/abr_top.sv"; then
-  echo "run_synth: abr_top has no HasEccLog parameter" >&2
-  exit 1
-fi
+# make a build without an option a copy of the default.
+for option in HasEccLog HasVmin; do
+  if ! grep -Eq "parameter .*\b$option\b" "$root/rtl/abr_top.sv"; then
+    echo "run_synth: abr_top has no $option parameter" >&2
+    exit 1
+  fi
+done
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
 
@@ -28,11 +30,18 @@ export TERM=${TERM:-xterm}
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
   WORK_HOME="$build" NUM_CORES="${NUM_CORES:-4}")
 
-# The build without the ECC log is synthesized in a folder of its own, for
-# its area only.
-without="$build/without_ecc_log"
-flow_without=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-  WORK_HOME="$without" NUM_CORES="${NUM_CORES:-4}" TOP_PARAMS="HasEccLog 0")
+# Each build without a later option is synthesized in a folder of its own,
+# for its area only.
+without_ecc_log="$build/without_ecc_log"
+without_vmin="$build/without_vmin"
+
+synth_without() {
+  mkdir -p "$1"
+  cd "$1"
+  rm -rf results reports logs objects
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$1" \
+    NUM_CORES="${NUM_CORES:-4}" TOP_PARAMS="$2 0" synth
+}
 
 # SYNTHESIS
 cd "$build"
@@ -42,16 +51,15 @@ rm -rf results reports logs objects
 # TIMING
 "${flow[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=abr_sta
 
-# BUILD WITHOUT THE ECC LOG
-mkdir -p "$without"
-cd "$without"
-rm -rf results reports logs objects
-"${flow_without[@]}" synth
+# BUILDS WITHOUT THE LATER OPTIONS
+synth_without "$without_ecc_log" HasEccLog
+synth_without "$without_vmin" HasVmin
 
 # REPORT
 python3 "$root/syn/synth_report.py" \
   --area "$build/reports/asap7/abr_top/base/synth_stat.txt" \
-  --area-without-ecc-log "$without/reports/asap7/abr_top/base/synth_stat.txt" \
+  --area-without-ecc-log "$without_ecc_log/reports/asap7/abr_top/base/synth_stat.txt" \
+  --area-without-vmin "$without_vmin/reports/asap7/abr_top/base/synth_stat.txt" \
   --timing "$build/reports/asap7/abr_top/base/abr_sta.rpt" \
   --macro-libs "$FLOW_HOME/platforms/asap7/lib/NLDM" \
   | tee "$build/synth_summary.txt"

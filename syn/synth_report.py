@@ -16,6 +16,8 @@ MACRO_PREFIX = "fakeram7_"
 # sequence as the rest of that build's difference.
 COPY_PATH_BUDGET = 450.0
 ECC_LOG_BUDGET = 250.0
+# Budget line of the Vmin sweep, um2, measured as the option's difference
+VMIN_BUDGET = 300.0
 
 SECTION = re.compile(r"^=== (.+) ===$")
 COUNT_LINE = re.compile(r"^\s+(\d+)\s+(-|[0-9.]+(?:[eE][-+]?[0-9]+)?)\s+(\S.*?)\s*$")
@@ -214,11 +216,29 @@ def parse_timing(path):
     return values["corner"], numbers, units, paths
 
 
+def option_build(path, macro_libs, module, std):
+    # Standard-cell area of a build without one option, with its memo
+    modules, top, area = parse_stat(path)
+    attach_macro_areas(modules, macro_libs)
+    memo = {}
+    std_without, _, macro_um2 = totals(modules, top, memo)
+    if abs(std_without + sum(macro_um2.values()) - area) > 0.001 * area:
+        raise ReportError(f"{path}: module areas do not add up to the top's {area:.1f} um2")
+    if unit_area(modules, top, {module}, memo) > 0:
+        raise ReportError(f"{path}: the build without the option holds {module}")
+    if std_without >= std:
+        raise ReportError(f"{path}: the build without the option is not smaller "
+                          f"({std_without:.1f} against {std:.1f} um2)")
+    return modules, top, memo, std_without
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--area", required=True, help="synth_stat.txt of the flow")
     parser.add_argument("--area-without-ecc-log", required=True,
                         help="synth_stat.txt of the build with HasEccLog=0")
+    parser.add_argument("--area-without-vmin", required=True,
+                        help="synth_stat.txt of the build with HasVmin=0")
     parser.add_argument("--timing", required=True, help="report written by sta.tcl")
     parser.add_argument("--macro-libs", required=True, help="folder of the fakeram7 Liberty files")
     args = parser.parse_args()
@@ -228,25 +248,17 @@ def main():
         attach_macro_areas(modules, args.macro_libs)
         std, macros, macro_um2 = totals(modules, top, {})
         corner, timing, units, paths = parse_timing(args.timing)
-        without, without_top, without_area = parse_stat(args.area_without_ecc_log)
-        attach_macro_areas(without, args.macro_libs)
-        memo_without = {}
-        std_without, _, without_um2 = totals(without, without_top, memo_without)
-        if abs(std_without + sum(without_um2.values()) - without_area) > 0.001 * without_area:
-            raise ReportError(f"{args.area_without_ecc_log}: module areas do not add up to "
-                              f"the top's {without_area:.1f} um2")
+        without, without_top, memo_without, std_without = option_build(
+            args.area_without_ecc_log, args.macro_libs, "abr_ecc_log", std)
+        _, _, _, std_without_vmin = option_build(
+            args.area_without_vmin, args.macro_libs, "abr_vmin", std)
         memo_option = {}
         collars = unit_area(modules, top, {"abr_collar"}, memo_option)
         collars_without = unit_area(without, without_top, {"abr_collar"}, memo_without)
         log_alone = unit_area(modules, top, {"abr_ecc_log"}, memo_option)
-        if unit_area(without, without_top, {"abr_ecc_log"}, memo_without) > 0:
-            raise ReportError(f"{args.area_without_ecc_log}: the build without the option "
-                              "holds abr_ecc_log")
+        vmin_alone = unit_area(modules, top, {"abr_vmin"}, memo_option)
         if collars == 0 or collars_without == 0:
             raise ReportError("no abr_collar instance in one of the two builds")
-        if std_without >= std:
-            raise ReportError(f"the build without the ECC log is not smaller "
-                              f"({std_without:.1f} against {std:.1f} um2)")
     except ReportError as error:
         print(f"synth_report: {error}", file=sys.stderr)
         return 1
@@ -313,6 +325,19 @@ def main():
         print(f"    of which abr_ecc_log                {log_alone:12.1f}")
     else:
         print("    abr_ecc_log is not kept as a module of its own")
+
+    # VMIN SWEEP OPTION
+    added_vmin = std - std_without_vmin
+    verdict = "within" if added_vmin <= VMIN_BUDGET else "OVER"
+    print("Vmin sweep option against its budget line (um2)")
+    print(f"  default build                         {std:12.1f}")
+    print(f"  build without it (HasVmin=0)          {std_without_vmin:12.1f}")
+    print(f"  {'Vmin sweep sequencer and per-memory log':<37} {added_vmin:10.1f}  "
+          f"(budget {VMIN_BUDGET:.0f}: {verdict})")
+    if vmin_alone > 0:
+        print(f"    of which abr_vmin                   {vmin_alone:12.1f}")
+    else:
+        print("    abr_vmin is not kept as a module of its own")
 
     # TIMING
     period = timing["period"]
