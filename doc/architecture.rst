@@ -136,6 +136,10 @@ Units
      - ``abr_ecc_seq``
      - 0 or 1
      - Grant, quiesce request and time-out, lane launch, stop and end of a run-time repair
+   * - ECC unit
+     - ``abr_ecc_unit``
+     - 1
+     - The ECC log and the run-time repair sequencer with their glue: grant terms, busy term of the register block, record packing and lane 0's end in log mode
    * - Wrappers
      - ``abr_reset_sync``, ``abr_sync2``
      - several
@@ -308,8 +312,10 @@ it. ``pend_o`` goes into the register block's ``busy_i``, so every start-type
 write of the pending cycle is refused and ``claim_i`` stays low in it. The
 flop keeps the register block's access decode, which ``claim_i`` comes from,
 out of the log's start and table update, where a combinational grant gave
-the longest paths of the core clock. The top level computes ``free_i`` from
-the units that can own the lanes, the repair bus or the handshake.
+the longest paths of the core clock. ``abr_ecc_unit``, which holds the log and
+the sequencer for the top level and the register layout unit alike, computes
+``free_i`` from the units that can own the lanes, the repair bus or the
+handshake, and from the supply.
 
 .. list-table::
    :header-rows: 1
@@ -322,14 +328,20 @@ the units that can own the lanes, the repair bus or the handshake.
      - a chain operation or a fuse operation runs
    * - ``CTRL.SWQ``, synchronized acknowledge
      - software holds the handshake, or the home node still acknowledges
+   * - Vmin sweep busy, supply nominal
+     - a sweep is in progress, or the supply is not back at nominal
    * - register block ``claim_o`` (``claim_i``, pending cycle only)
      - a start, chain, record or program write is accepted, a start pulse
        leaves the register block, or a record is in flight
 
+The free term takes the raw synchronized acknowledge. The sequencer's
+``qack_i`` is the register block's ``qack_ok_o`` instead, which does not count
+an acknowledge left over from an earlier request until it has been seen low.
+
 A start pulse leaves the register block in the cycle after the accepted
-write, one cycle before the scheduler, the self-test sequencer or the dump
-reports busy. The claim covers that cycle too, so a repair is never granted
-in the gap.
+write, one cycle before the scheduler, the self-test sequencer, the dump or
+the sweep reports busy. The claim covers that cycle too, so a repair is never
+granted in the gap.
 
 The sequence, counted from the cycle G in which ``rep_gnt_o`` is high:
 
@@ -380,7 +392,8 @@ of the wait, so the log sees the end in the cycle the lane reports it.
    * - ``qreq_o``, ``qack_i``
      - out, in
      - 1, 1
-     - Quiesce request from a flop, synchronized acknowledge
+     - Quiesce request from a flop, synchronized acknowledge as it counts for
+       the current request
    * - ``step_o``
      - out
      - 3
@@ -903,15 +916,27 @@ element boundary.
 Self-test, in-system test and dump
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The self-test sequencer and the dump do not drive the lanes. A multiplexer in
-front of the scheduler takes the start from the register block, the sequencer
-or the dump, and overrides the run settings only in the cycle of a start,
-because the scheduler samples them then. The budget is never overridden,
-since the scheduler reads it at every launch. The self-test forces March C-,
-fast-row order, the solid background, repair mode, three passes and every
-memory. The in-system test forces repair mode, and the dump forces test-only
-mode and the one memory. Every start is refused while any of them is busy, so
-the three never meet at the scheduler.
+The self-test sequencer, the dump and the Vmin sweep do not drive the lanes.
+A multiplexer in front of the scheduler takes the start from the register
+block, the sequencer, the dump or a sweep level, and overrides the run
+settings only in the cycle of a start, because the scheduler samples them
+then. The budget is never overridden, since the scheduler reads it at every
+launch. The self-test forces March C-, fast-row order, the solid background,
+repair mode, three passes and every memory. The in-system test forces repair
+mode, and the dump forces test-only mode and the one memory. A sweep level
+forces test-only mode, the logical flag and the memories still in the sweep,
+and its stop is ORed into the scheduler's stop. Every other start leaves the
+logical flag at 0. Every start is refused while any of them is busy, so the
+four never meet at the scheduler.
+
+Only a sweep level runs a March on a supply that is not nominal. The register
+block refuses the other starts while it is not, the run-time repair waits for
+it in its free term, and the power-on self-test waits for it after the
+broadcast. In that wait the sequencer is already in its self-test state with
+a flop that marks the start as due, so ``ready_o`` stays low, the strap is
+not read again and a stop ends the self-test before it starts. A top-level
+assertion checks that no start other than a sweep level, and no launch of a
+run-time repair, comes while the supply is not nominal.
 
 A dump starts with every lane idle, and the scheduler launches on the lowest
 free lane, so the dumped group always runs in lane 0 and the dump taps only
