@@ -451,5 +451,75 @@ bind abr_log_walk abr_walk_cover u_cover (
     .stop_sweep (state_q == WalkerSweep && stop_seen)
 );
 
+// VMIN SWEEP
+module abr_vmin_cover
+  import abr_pkg::*;
+  import abr_vmin_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            busy,
+    input logic                            commit,
+    input logic                            done,
+    input abr_vmin_outcome_e               outcome,
+    input abr_vmin_step_e                  step,
+    input logic                            stop,
+    input logic                            lost,
+    input logic                            expired,
+    input logic                            nominal,
+    input logic                            run,
+    input logic                            borrow,
+    input logic                            none_left,
+    input abr_vmin_state_e   [NumMems-1:0] log_state,
+    input logic              [NumMems-1:0] failing,
+    input logic                            start_none
+);
+  logic [NumMems-1:0] was_passed;
+
+  always_comb begin
+    for (int m = 0; m < NumMems; m++) was_passed[m] = log_state[m] == VminPassed;
+  end
+
+  `ABR_COVER(cover_vmin_commit, commit)
+  `ABR_COVER(cover_vmin_done, done && outcome == VminOutDone)
+  `ABR_COVER(cover_vmin_stopped, done && outcome == VminOutStopped)
+  `ABR_COVER(cover_vmin_timeout, done && outcome == VminOutTimeout)
+  `ABR_COVER(cover_vmin_lost, done && outcome == VminOutLost)
+  `ABR_COVER(cover_vmin_stop_rise, stop && step == VminStepRise)
+  `ABR_COVER(cover_vmin_stop_run, stop && step == VminStepRun && run)
+  `ABR_COVER(cover_vmin_stop_commit, stop && step == VminStepCommit)
+  `ABR_COVER(cover_vmin_stop_fall, stop && step == VminStepFall)
+  `ABR_COVER(cover_vmin_lost_run, lost && !stop && step == VminStepRun && run)
+  `ABR_COVER(cover_vmin_lost_commit, lost && !stop && step == VminStepCommit)
+  `ABR_COVER(cover_vmin_timeout_rise, expired && step == VminStepRise)
+  `ABR_COVER(cover_vmin_timeout_fall, expired && !nominal && step == VminStepFall)
+  `ABR_COVER(cover_vmin_borrow_end, step == VminStepFall && nominal && borrow)
+  `ABR_COVER(cover_vmin_early_end, step == VminStepFall && nominal && none_left)
+  `ABR_COVER(cover_vmin_fail_later, commit && |(failing & was_passed))
+  `ABR_COVER(cover_vmin_fail_first, commit && |(failing & ~was_passed))
+  `ABR_COVER(cover_vmin_start_none, start_none)
+  `ABR_COVER_RESET(cover_vmin_reset_busy, busy)
+endmodule
+
+bind abr_vmin abr_vmin_cover u_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .busy      (busy_o),
+    .commit    (commit),
+    .done      (done_o),
+    .outcome   (outcome_q),
+    .step      (step_q),
+    .stop      (stop_i),
+    .lost      (!ack_i),
+    .expired   (expired),
+    .nominal   (nominal),
+    .run       (run_q),
+    .borrow    (borrow),
+    .none_left (mem_en_i != '0 && in_sweep == '0),
+    .log_state (log_state_q),
+    .failing   (failing),
+    .start_none(start_i && mem_en_i == '0)
+);
+
 `undef ABR_COVER
 `undef ABR_COVER_RESET
