@@ -140,6 +140,10 @@ Units
      - ``abr_ecc_unit``
      - 1
      - The ECC log and the run-time repair sequencer with their glue: grant terms, busy term of the register block, record packing and lane 0's end in log mode
+   * - Vmin sweep
+     - ``abr_vmin``
+     - 0 or 1
+     - Sweep sequencer, regulator handshake, supply-nominal status and the per-memory log
    * - Wrappers
      - ``abr_reset_sync``, ``abr_sync2``
      - several
