@@ -136,9 +136,6 @@ module abr_apb_regs
   localparam int unsigned VminStepW = $bits(abr_vmin_step_e);
   localparam int unsigned VminOutcomeW = $bits(abr_vmin_outcome_e);
   localparam int unsigned VminStateW = $bits(abr_vmin_state_e);
-  localparam int unsigned RunCfgW = $bits(abr_run_cfg_t);
-  localparam int unsigned EccCtrlW = $bits(abr_ecc_ctrl_t);
-  localparam int unsigned VminCtrlW = $bits(abr_vmin_ctrl_t);
 
   // TABLE AGAINST SHARED TYPES
   if (BudgetMemsWidth != MemW || MemSelIndexWidth != MemW || UcAddrAddrWidth != UcodeAddrW ||
@@ -941,6 +938,9 @@ module abr_apb_regs
   // A refused access changes no setting, and every accepted command meets
   // the conditions of its register.
 `ifndef ABR_SYNTH
+  localparam int unsigned RunCfgW = $bits(abr_run_cfg_t);
+  localparam int unsigned EccCtrlW = $bits(abr_ecc_ctrl_t);
+  localparam int unsigned VminCtrlW = $bits(abr_vmin_ctrl_t);
   localparam int unsigned SettingsW = RunCfgW + UcodeAddrW + MemW + RepRecW + NumCauses +
       FusePulseCyclesWidth + MemW + EccCtrlW + EccIndexW + VminCtrlW;
 
