@@ -1,5 +1,845 @@
 // Random Vmin sweeps against the C model
 
+// C MODEL
+import "DPI-C" abr_dpi_fault_weak = function int vminrand_dpi_fault_weak(
+  input int mem,
+  input int row,
+  input int col,
+  input int bit_pos,
+  input int threshold,
+  input int value);
+import "DPI-C" abr_vmin_model_reset = function void vminrand_dpi_reset();
+import "DPI-C" abr_vmin_model_spare = function int vminrand_dpi_spare(
+  input int kind,
+  input int target,
+  input int spare,
+  input int block,
+  input int addr);
+import "DPI-C" abr_vmin_model_sweep = function int vminrand_dpi_sweep(
+  input bit [NumMems-1:0] mem_en,
+  input int               first,
+  input int               last,
+  input int               step,
+  input int               algo,
+  input int               fast_col,
+  input int               complement,
+  input int               bg_mask,
+  input int               commits,
+  input int               abandon);
+import "DPI-C" abr_vmin_model_entry = function void vminrand_dpi_entry(
+  input  int mem,
+  output int state,
+  output int level);
+import "DPI-C" abr_vmin_model_count = function int vminrand_dpi_count();
+import "DPI-C" abr_vmin_model_levels = function int vminrand_dpi_levels(input int index);
+import "DPI-C" abr_vmin_model_level_count = function int vminrand_dpi_level_count();
+import "DPI-C" abr_vmin_model_last_level = function int vminrand_dpi_last_level();
+import "DPI-C" abr_vmin_model_summary = function void vminrand_dpi_summary(
+  output bit [NumMems-1:0] done,
+  output bit [NumMems-1:0] fail);
+import "DPI-C" abr_vmin_model_mem_status = function int vminrand_dpi_mem_status(input int mem);
+import "DPI-C" abr_vmin_model_run_set = function void vminrand_dpi_run_set(
+  input  int               index,
+  output bit [NumMems-1:0] mems);
+import "DPI-C" abr_dpi_access_count = function longint vminrand_dpi_access_count(input int mem);
+
+localparam int unsigned VminrandIrqVmin = abr_reg_pkg::IrqStatusVminDoneLsb;
+localparam int unsigned VminrandOutcomeDone = 1;
+
+// Cycles a level may spend beyond the regulator's settling and return and the
+// March run at the array ports. The specification's own waits are the
+// synchronizer twice (4), the run start (1), the commit wait (2) and the
+// nominal wait after the fall (19, hidden by a return of 19 or more), so the
+// rest is the run's start and end latency in the scheduler and lanes.
+localparam int unsigned VminrandOverheadBound = 200;
+// Cycles allowed for each group launch beyond its March operations: the
+// spare-state report of the group and the drain of its last records, which
+// the specification does not bound
+localparam int unsigned VminrandLaunchAllowance = 128;
+
+// RANDOM STREAM
+// A generator of the test's own, seeded from its name or from +VMINRAND_SEED,
+// so that its stream does not depend on what else the build draws.
+int unsigned vminrand_rng = 1;
+
+function automatic void vminrand_seed(input string name);
+  int unsigned seed;
+  seed = 32'h811C_9DC5;
+  foreach (name[i]) seed = (seed ^ 32'(name[i])) * 32'h0100_0193;
+  void'($value$plusargs("VMINRAND_SEED=%d", seed));
+  vminrand_rng = seed == 0 ? 1 : seed;
+  $display("vminrand: seed %0d", seed);
+endfunction
+
+// Xorshift, 32 bits
+function automatic int unsigned vminrand_random();
+  vminrand_rng ^= vminrand_rng << 13;
+  vminrand_rng ^= vminrand_rng >> 17;
+  vminrand_rng ^= vminrand_rng << 5;
+  return vminrand_rng;
+endfunction
+
+function automatic int vminrand_below(input int unsigned limit);
+  return limit == 0 ? 0 : int'(vminrand_random() % limit);
+endfunction
+
+function automatic bit vminrand_chance(input int unsigned percent);
+  return vminrand_random() % 100 < percent;
+endfunction
+
+// TEST SETTINGS
+typedef struct {
+  int unsigned     sweeps;
+  int unsigned     repairs;     // records written before the first sweep
+  int unsigned     weak_max;    // weak cells per memory at most
+  int unsigned     en_rate;     // percent of memories in MEM_EN
+  int unsigned     levels_max;
+  bit              march_ss;    // March SS as well as March C-
+  int unsigned     bg_max;      // backgrounds per run at most
+  bit              delays;      // random regulator delays
+  bit              figures;     // every memory, March C-, BUDGET 8, 4 levels
+  longint unsigned cycles;      // longest sweep drawn, as the scheduler runs it
+} vminrand_cfg_t;
+
+typedef struct {
+  int                 first;
+  int                 last;
+  int                 step;
+  int                 timeout;
+  int                 algo;
+  int                 fast_col;
+  int                 complement;
+  int                 bg_mask;
+  int                 budget;
+  int                 levels;      // levels without an early end
+  logic [NumMems-1:0] mem_en;
+} vminrand_sweep_t;
+
+// SPARES IN USE
+// Records accepted by the bus, and the logical rows and bits they replace
+typedef struct {
+  bit en;
+  int block;
+  int addr;
+} vminrand_spare_t;
+
+vminrand_spare_t vminrand_loc_rows                 [     NumMems] [2];
+vminrand_spare_t vminrand_loc_cols                 [     NumMems] [2];
+vminrand_spare_t vminrand_glb_rows                 [NumTagGroups] [2];
+vminrand_spare_t vminrand_com_cols                 [NumTagGroups] [2];
+int              vminrand_rows_replaced            [     NumMems] [$];
+int              vminrand_bits_replaced            [     NumMems] [$];
+
+// Figures and reached cases
+int unsigned     vminrand_count_records = 0;
+int unsigned     vminrand_count_refused = 0;
+int unsigned     vminrand_count_weak = 0;
+int unsigned     vminrand_count_spare_row_weak = 0;
+int unsigned     vminrand_count_slot_weak = 0;
+int unsigned     vminrand_count_replaced_weak = 0;
+int unsigned     vminrand_count_levels = 0;
+int unsigned     vminrand_count_failed = 0;
+int unsigned     vminrand_count_failed_first = 0;
+int unsigned     vminrand_count_early = 0;
+int unsigned     vminrand_overhead_max = 0;
+longint unsigned vminrand_overhead_sum = 0;
+int unsigned     vminrand_overhead_count = 0;
+int unsigned     vminrand_run_beyond_max = 0;
+
+// ARRAY ACTIVITY
+// First and last cycle of array accesses in each level, counted from the
+// rising request of the level.
+bit              vminrand_watch = 1'b0;
+int unsigned     vminrand_rise_base = 0;
+longint unsigned vminrand_first_access             [           $];
+longint unsigned vminrand_last_access              [           $];
+longint unsigned vminrand_access_total = 0;
+longint unsigned vminrand_end_cycle = 0;
+
+always @(posedge clk) begin
+  if (vminrand_watch) begin
+    longint unsigned total;
+    int              level;
+    total = 0;
+    for (int m = 0; m < tb_mems; m++) total += longint'(vminrand_dpi_access_count(m));
+    level = reg_rise_cycles.size() - vminrand_rise_base - 1;
+    if (total != vminrand_access_total && level >= 0) begin
+      while (vminrand_first_access.size() <= level) begin
+        vminrand_first_access.push_back(cycle);
+        vminrand_last_access.push_back(cycle);
+      end
+      vminrand_last_access[level] = cycle;
+    end
+    vminrand_access_total = total;
+    if (irq === 1'b1 && vminrand_end_cycle == 0) vminrand_end_cycle = cycle;
+  end
+end
+
+// REPAIRS
+function automatic abr_rep_kind_e vminrand_kind(input int kind);
+  case (kind)
+    0: return RepLocRow;
+    1: return RepLocCol;
+    2: return RepGlbRow;
+    default: return RepComCol;
+  endcase
+endfunction
+
+function automatic void vminrand_note_spare(input int kind, input int target, input int spare,
+                                            input int block, input int addr);
+  vminrand_spare_t entry;
+  entry.en    = 1'b1;
+  entry.block = block;
+  entry.addr  = addr;
+  case (kind)
+    0: begin
+      vminrand_loc_rows[target][spare] = entry;
+      vminrand_rows_replaced[target].push_back(addr);
+    end
+    1: begin
+      vminrand_loc_cols[target][spare] = entry;
+      vminrand_bits_replaced[target].push_back(addr);
+    end
+    2: begin
+      vminrand_glb_rows[target][spare] = entry;
+      for (int b = 0; b < MemsPerGroup; b++)
+      vminrand_rows_replaced[target*MemsPerGroup+b].push_back(addr);
+    end
+    default: begin
+      vminrand_com_cols[target][spare] = entry;
+      vminrand_bits_replaced[target*MemsPerGroup+block].push_back(addr);
+    end
+  endcase
+endfunction
+
+// Soft repair records over REP_WR, each told to the model. A few name a spare
+// that is in use or absent, and the bus must refuse exactly those.
+task automatic vminrand_repairs(input int unsigned count);
+  for (int i = 0; i < count; i++) begin
+    int kind, target, spare, block, addr, expected;
+    logic [31:0] status;
+    int          pick;
+    pick  = vminrand_below(100);
+    kind  = pick < 40 ? 0 : pick < 65 ? 1 : pick < 85 ? 2 : 3;
+    spare = vminrand_below(2);
+    block = vminrand_below(MemsPerGroup);
+    if (kind < 2) begin
+      target = vminrand_below(NumMems);
+      // A tag bank has one local column
+      if (kind == 1 && target < int'(NumTagMems) && !vminrand_chance(10)) spare = 0;
+      addr = vminrand_below(kind == 0 ? mem_rows(target) : mem_bits(target));
+    end else begin
+      target = vminrand_chance(5) ? int'(NumTagGroups) + vminrand_below(4) :
+          vminrand_below(NumTagGroups);
+      addr = vminrand_below(kind == 2 ? mem_rows(0) : mem_bits(0));
+    end
+    expected = vminrand_dpi_spare(kind, target, spare, block, addr);
+    repair_write_record(repair_rec(vminrand_kind(kind), target, spare, block, addr), status);
+    vminrand_count_records++;
+    if (status[1] != (expected != 0))
+      tb_error($sformatf(
+               "vminrand: record kind %0d target %0d spare %0d block %0d addr %0d %s, the model %s",
+               kind,
+               target,
+               spare,
+               block,
+               addr,
+               status[1] ? "refused" : "accepted",
+               expected != 0 ? "refuses it" : "accepts it"
+               ));
+    if (expected == 0) vminrand_note_spare(kind, target, spare, block, addr);
+    else vminrand_count_refused++;
+  end
+endtask
+
+// Every spare reads back as written, so no sweep wrote a repair register
+task automatic vminrand_check_spares();
+  for (int m = 0; m < tb_mems; m++) begin
+    for (int s = 0; s < 2; s++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        vminrand_spare_t        want;
+        logic            [31:0] status;
+        if (kind == 1 && m < int'(NumTagMems) && s == 1) continue;
+        want = kind == 0 ? vminrand_loc_rows[m][s] : vminrand_loc_cols[m][s];
+        repair_query(repair_rec(vminrand_kind(kind), m, s, 0, 0), status);
+        if (status[3] != want.en || (want.en && int'(status[24:16]) != want.addr))
+          tb_error($sformatf(
+                   "vminrand: mem %0d %s %0d reads enable %0d addr %0d, expected %0d %0d",
+                   m,
+                   kind == 0 ? "local row" : "local column",
+                   s,
+                   status[3],
+                   status[24:16],
+                   want.en,
+                   want.addr
+                   ));
+      end
+    end
+  end
+  for (int g = 0; g < int'(NumTagGroups); g++) begin
+    for (int s = 0; s < 2; s++) begin
+      for (int kind = 2; kind < 4; kind++) begin
+        vminrand_spare_t        want;
+        logic            [31:0] status;
+        want = kind == 2 ? vminrand_glb_rows[g][s] : vminrand_com_cols[g][s];
+        repair_query(repair_rec(vminrand_kind(kind), g, s, 0, 0), status);
+        if (status[3] != want.en || (want.en && (int'(status[24:16]) != want.addr ||
+                                                 (kind == 3 && int'(status[5:4]) != want.block))))
+          tb_error($sformatf(
+                   "vminrand: group %0d %s %0d reads enable %0d addr %0d, expected %0d %0d",
+                   g,
+                   kind == 2 ? "global row" : "common column",
+                   s,
+                   status[3],
+                   status[24:16],
+                   want.en,
+                   want.addr
+                   ));
+      end
+    end
+  end
+endtask
+
+// WEAK CELLS
+// Thresholds mostly fall among the levels of the sweep, a few above its first
+// level or below its last. Positions: normal cells, unused or used spare rows
+// and column slots, and normal rows and bits that a spare replaces.
+function automatic void vminrand_weak_map(input vminrand_cfg_t cfg, input vminrand_sweep_t sweep,
+                                          input bit early);
+  tb_dpi_fault_clear(-1);
+  for (int m = 0; m < tb_mems; m++) begin
+    int count;
+    count = vminrand_chance(35) ? 0 : 1 + vminrand_below(cfg.weak_max);
+    for (int i = 0; i < count; i++) begin
+      int row, col, bit_pos, threshold, place, low, high;
+      row     = vminrand_below(mem_rows(m));
+      col     = vminrand_below(ColMux);
+      bit_pos = vminrand_below(mem_bits(m));
+      place   = vminrand_below(100);
+      if (place < 15) begin
+        row = int'(mem_rows(m)) + vminrand_below(march_phys_rows(m) - int'(mem_rows(m)));
+        vminrand_count_spare_row_weak++;
+      end else if (place < 30) begin
+        bit_pos = int'(mem_bits(m)) + vminrand_below(march_phys_bits(m) - int'(mem_bits(m)));
+        vminrand_count_slot_weak++;
+      end else if (place < 40 && vminrand_rows_replaced[m].size() != 0) begin
+        row = vminrand_rows_replaced[m][vminrand_below(vminrand_rows_replaced[m].size())];
+        vminrand_count_replaced_weak++;
+      end else if (place < 50 && vminrand_bits_replaced[m].size() != 0) begin
+        bit_pos = vminrand_bits_replaced[m][vminrand_below(vminrand_bits_replaced[m].size())];
+        vminrand_count_replaced_weak++;
+      end
+      low       = sweep.last > 2 ? sweep.last - 2 : 0;
+      high      = sweep.first + 2 > 64 ? 64 : sweep.first + 2;
+      threshold = vminrand_chance(15) ? vminrand_below(65) : low + vminrand_below(high - low + 1);
+      if (vminrand_dpi_fault_weak(m, row, col, bit_pos, threshold, vminrand_below(2)) != 0)
+        tb_error($sformatf("vminrand: weak cell mem %0d row %0d bit %0d refused", m, row, bit_pos));
+      vminrand_count_weak++;
+    end
+
+    // For an early end, every memory of the sweep gets a weak normal cell,
+    // in a row and bit no spare replaces, that fails before the last level
+    if (early && sweep.mem_en[m]) begin
+      int row, bit_pos, threshold;
+      do row = vminrand_below(mem_rows(m)); while (row inside {vminrand_rows_replaced[m]});
+      do bit_pos = vminrand_below(mem_bits(m)); while (bit_pos inside {vminrand_bits_replaced[m]});
+      threshold = sweep.first - sweep.step * (sweep.levels - 2) + 1;
+      threshold += vminrand_below(sweep.first + 2 - threshold);
+      void'(vminrand_dpi_fault_weak(
+          m, row, vminrand_below(ColMux), bit_pos, threshold, vminrand_below(2)
+      ));
+    end
+  end
+endfunction
+
+// SETTINGS
+function automatic int vminrand_clog2(input longint unsigned value);
+  int bits;
+  bits = 0;
+  while ((longint'(1) << bits) < value) bits++;
+  return bits;
+endfunction
+
+function automatic vminrand_sweep_t vminrand_draw(input vminrand_cfg_t cfg, input bit early,
+                                                  output int levels);
+  vminrand_sweep_t sweep;
+  int lowest, slowest;
+  levels     = cfg.figures ? 4 : 1 + vminrand_below(cfg.levels_max);
+  sweep.step = 1 + vminrand_below(cfg.figures ? 4 : 12);
+  if (early && levels < 3) levels = 3;
+  while (sweep.step * (levels - 1) > 63) sweep.step--;
+  sweep.levels = levels;
+  sweep.first = sweep.step * (levels - 1) + vminrand_below(64 - sweep.step * (levels - 1));
+  lowest = sweep.first - sweep.step * (levels - 1);
+  // A last level below the lowest visited one, or level 0 with a borrow
+  sweep.last = lowest - vminrand_below((sweep.step - 1 < lowest ? sweep.step - 1 : lowest) + 1);
+  sweep.algo = cfg.march_ss && vminrand_chance(40) ? 1 : 0;
+  sweep.fast_col = cfg.figures ? 0 : vminrand_below(2);
+  sweep.complement = cfg.figures ? 0 : vminrand_below(2);
+  sweep.bg_mask = 0;
+  while (sweep.bg_mask == 0 || $countones(
+      sweep.bg_mask
+  ) > cfg.bg_max)
+  sweep.bg_mask = cfg.figures ? 1 : vminrand_below(16);
+  sweep.budget = cfg.figures ? 8 : 1 + vminrand_below(12);
+  sweep.mem_en = '0;
+  while (sweep.mem_en == '0)
+  for (int m = 0; m < tb_mems; m++) sweep.mem_en[m] = cfg.figures || vminrand_chance(cfg.en_rate);
+
+  // Regulator delays, and a time-out that the slowest of them never reaches
+  reg_defaults();
+  if (cfg.delays) begin
+    reg_settle = 3 + vminrand_below(300);
+    reg_leave  = vminrand_below(reg_settle < 10 ? reg_settle + 1 : 11);
+    reg_return = 1 + vminrand_below(120);
+  end
+  slowest = reg_settle > reg_return ? reg_settle : reg_return;
+  if (slowest < int'(RegNominalWait)) slowest = RegNominalWait;
+  sweep.timeout = vminrand_clog2(longint'(slowest + 16)) + (cfg.figures ? 0 : vminrand_below(3));
+  if (sweep.timeout < 4) sweep.timeout = 4;
+  return sweep;
+endfunction
+
+// March operations of one logical-space run of a memory, from the built-in
+// programs: 10 per word for March C- and 22 for March SS, per background
+function automatic longint unsigned vminrand_run_ops(input int mem, input vminrand_sweep_t sweep);
+  return longint'(mem_words(mem)) * (sweep.algo == 1 ? 22 : 10) * $countones(sweep.bg_mask);
+endfunction
+
+// Shortest level run by the scheduler's rule with no launch cost: groups in
+// ascending order, each launched when a lane is free and min(memories,
+// BUDGET) fits in what the budget leaves, in passes of at most BUDGET
+function automatic longint unsigned vminrand_ideal_run(input vminrand_sweep_t sweep,
+                                                       input logic [NumMems-1:0] mems);
+  longint unsigned lane_end [TbLanes];
+  int              lane_size[TbLanes];
+  longint unsigned now, finish;
+  foreach (lane_end[l]) begin
+    lane_end[l]  = 0;
+    lane_size[l] = 0;
+  end
+  now    = 0;
+  finish = 0;
+  for (int g = 0; g < int'(NumGroups); g++) begin
+    int count, size, passes, lane;
+    count = $countones(mems[g*MemsPerGroup+:MemsPerGroup]);
+    if (count == 0) continue;
+    size   = count < sweep.budget ? count : sweep.budget;
+    passes = (count + sweep.budget - 1) / sweep.budget;
+    forever begin
+      int              used;
+      longint unsigned next;
+      used = 0;
+      lane = -1;
+      next = '1;
+      foreach (lane_end[l]) begin
+        if (lane_size[l] != 0 && lane_end[l] <= now) lane_size[l] = 0;
+        used += lane_size[l];
+        if (lane_size[l] == 0 && lane < 0) lane = l;
+        if (lane_size[l] != 0 && lane_end[l] < next) next = lane_end[l];
+      end
+      if (lane >= 0 && used + size <= sweep.budget) break;
+      now = next;
+    end
+    lane_size[lane] = size;
+    lane_end[lane]  = now + longint'(passes) * vminrand_run_ops(g * MemsPerGroup, sweep);
+    if (lane_end[lane] > finish) finish = lane_end[lane];
+  end
+  return finish;
+endfunction
+
+// Cycles of a sweep with every level run on every memory of MEM_EN
+function automatic longint unsigned vminrand_cost(input vminrand_sweep_t sweep, input int levels);
+  int launches;
+  launches = 0;
+  for (int g = 0; g < int'(NumGroups); g++)
+  launches += ($countones(
+      sweep.mem_en[g*MemsPerGroup+:MemsPerGroup]
+  ) + sweep.budget - 1) / sweep.budget;
+  return longint'(levels) * (vminrand_ideal_run(
+      sweep, sweep.mem_en
+  ) + longint'(launches) * VminrandLaunchAllowance + reg_settle + reg_return +
+      VminrandOverheadBound);
+endfunction
+
+// A sweep over the test's cycle budget loses whole groups of MEM_EN, tag
+// groups first, and is drawn again when one group alone is still over it
+function automatic vminrand_sweep_t vminrand_settings(input vminrand_cfg_t cfg, input bit early);
+  vminrand_sweep_t sweep;
+  for (int tries = 0; tries < 1000; tries++) begin
+    int levels;
+    sweep = vminrand_draw(cfg, early, levels);
+    if (cfg.figures) break;
+    while (vminrand_cost(
+        sweep, levels
+    ) > cfg.cycles) begin
+      int groups[$], tags[$], pick;
+      for (int g = 0; g < int'(NumGroups); g++) begin
+        if (sweep.mem_en[g*MemsPerGroup+:MemsPerGroup] == '0) continue;
+        groups.push_back(g);
+        if (g < int'(NumTagGroups)) tags.push_back(g);
+      end
+      if (groups.size() < 2) break;
+      pick = tags.size() != 0 ? tags[vminrand_below(tags.size())] :
+          groups[vminrand_below(groups.size())];
+      sweep.mem_en[pick*MemsPerGroup+:MemsPerGroup] = '0;
+    end
+    if (vminrand_cost(sweep, levels) <= cfg.cycles) break;
+  end
+  return sweep;
+endfunction
+
+// ONE SWEEP
+task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t sweep,
+                              input int unsigned index);
+  logic [31:0] data, ctrl;
+  logic [NumMems-1:0] done, fail, want_done, want_fail;
+  int outcome, count, level_count, last_level, levels_seen, acks_seen;
+  int unsigned rise_base, ack_base, fall_base, nominal_base, level_base;
+  longint unsigned start_cycle, limit, waited, run_bound, ideal_total;
+  longint unsigned ideal_runs[$];
+  int              launches  [$];
+  string           what;
+  what = $sformatf(
+      "vminrand sweep %0d (%0d/%0d/%0d, algo %0d, bg %0h, budget %0d)",
+      index,
+      sweep.first,
+      sweep.last,
+      sweep.step,
+      sweep.algo,
+      sweep.bg_mask,
+      sweep.budget
+  );
+
+  // Prediction
+  outcome = vminrand_dpi_sweep(
+      sweep.mem_en,
+      sweep.first,
+      sweep.last,
+      sweep.step,
+      sweep.algo,
+      sweep.fast_col,
+      sweep.complement,
+      sweep.bg_mask,
+      -1,
+      0
+  );
+  count = vminrand_dpi_count();
+  level_count = vminrand_dpi_level_count();
+  last_level = vminrand_dpi_last_level();
+  vminrand_dpi_summary(want_done, want_fail);
+  if (outcome != int'(VminrandOutcomeDone))
+    tb_error($sformatf("%s: model outcome %0d", what, outcome));
+  $display("%s: %0d levels from %0d, %0d memories, settle %0d return %0d", what, level_count,
+           sweep.first, $countones(sweep.mem_en), reg_settle, reg_return);
+
+  // Run settings and the start
+  quiesce(1'b1);
+  run_setup(ModeTest, 1, sweep.budget, abr_algo_e'(sweep.algo), sweep.mem_en,
+            (32'(sweep.bg_mask) << 4) | (32'(sweep.complement) << 1) | 32'(sweep.fast_col));
+  reg_write(RegIrqStatus, 32'hFFFF_FFFF);
+  reg_write(RegIrqEnable, 32'h1 << VminrandIrqVmin);
+  waited = 0;
+  do begin
+    reg_read(abr_reg_pkg::VminStatusAddr, data);
+    waited++;
+  end while (!data[abr_reg_pkg::VminStatusNominalLsb] && waited < 1000);
+  if (!data[abr_reg_pkg::VminStatusNominalLsb])
+    tb_error($sformatf("%s: supply never nominal", what));
+
+  rise_base          = reg_rise_cycles.size();
+  ack_base           = reg_ack_cycles.size();
+  fall_base          = reg_fall_cycles.size();
+  nominal_base       = reg_nominal_cycles.size();
+  level_base         = reg_levels.size();
+  vminrand_rise_base = rise_base;
+  vminrand_first_access.delete();
+  vminrand_last_access.delete();
+  vminrand_end_cycle = 0;
+  vminrand_watch = 1'b1;
+  ctrl = (32'h1 << abr_reg_pkg::VminCtrlStartLsb) |
+      (32'(sweep.timeout) << abr_reg_pkg::VminCtrlTimeoutLsb) |
+      (32'(sweep.step) << abr_reg_pkg::VminCtrlStepLsb) |
+      (32'(sweep.last) << abr_reg_pkg::VminCtrlLastLsb) | 32'(sweep.first);
+  reg_write(abr_reg_pkg::VminCtrlAddr, ctrl);
+  start_cycle = apb_rsp_cycle;
+  reg_read(abr_reg_pkg::VminStatusAddr, data);
+  tb_check(data[abr_reg_pkg::VminStatusBusyLsb] === 1'b1, $sformatf(
+           "%s: VMIN_STATUS.BUSY low after the start", what));
+  reg_expect(RegStatus, 32'h1, 32'h1, $sformatf("%s: STATUS.BUSY during the sweep", what));
+
+  // End of the sweep
+  ideal_total = 0;
+  for (int i = 0; i < level_count; i++) begin
+    bit [NumMems-1:0] mems;
+    int               count;
+    vminrand_dpi_run_set(i, mems);
+    ideal_runs.push_back(vminrand_ideal_run(sweep, mems));
+    ideal_total += ideal_runs[i];
+    count = 0;
+    for (int g = 0; g < int'(NumGroups); g++) begin
+      int in_group;
+      in_group = $countones(mems[g*MemsPerGroup+:MemsPerGroup]);
+      count += (in_group + sweep.budget - 1) / sweep.budget;
+    end
+    launches.push_back(count);
+  end
+  limit = 4 * (ideal_total + longint'(level_count) * (reg_settle + reg_return + 2000)) + 20_000;
+  if (watchdog_limit < cycle + 2 * limit) watchdog_limit = cycle + 2 * limit;
+  waited = 0;
+  forever begin
+    tb_idle(200);
+    reg_read(RegIrqStatus, data);
+    if (data[VminrandIrqVmin]) break;
+    waited += 200;
+    if (waited > limit) begin
+      tb_error($sformatf("%s: IRQ_STATUS.VMIN_DONE not set within %0d cycles", what, limit));
+      break;
+    end
+  end
+  vminrand_watch = 1'b0;
+  reg_wait_nominal();
+
+  // Status and log against the model
+  reg_read(abr_reg_pkg::VminStatusAddr, data);
+  tb_check(data[abr_reg_pkg::VminStatusBusyLsb] === 1'b0, $sformatf("%s: BUSY after the end", what
+           ));
+  tb_check(data[abr_reg_pkg::VminStatusStepLsb+:abr_reg_pkg::VminStatusStepWidth] == 0, $sformatf(
+           "%s: STEP %0d after the end", what, data[6:4]));
+  tb_check(
+      int'(data[abr_reg_pkg::VminStatusOutcomeLsb+:abr_reg_pkg::VminStatusOutcomeWidth]) == outcome,
+      $sformatf("%s: OUTCOME %0d, expected %0d", what, data[10:8], outcome));
+  tb_check(int'(data[abr_reg_pkg::VminStatusCountLsb+:abr_reg_pkg::VminStatusCountWidth]) == count,
+           $sformatf("%s: COUNT %0d, expected %0d", what, data[30:24], count));
+  tb_check(
+      int'(data[abr_reg_pkg::VminStatusLevelLsb+:abr_reg_pkg::VminStatusLevelWidth]) == last_level,
+      $sformatf("%s: LEVEL %0d, expected %0d", what, data[21:16], last_level));
+  reg_expect(RegStatus, 32'h0, 32'h1, $sformatf("%s: STATUS.BUSY after the sweep", what));
+
+  levels_seen = reg_levels.size() - level_base;
+  tb_check(levels_seen == level_count, $sformatf(
+           "%s: %0d levels requested, expected %0d", what, levels_seen, level_count));
+  for (int i = 0; i < levels_seen && i < level_count; i++)
+    tb_check(reg_levels[level_base+i] == vminrand_dpi_levels(i), $sformatf(
+             "%s: level %0d requested as %0d, expected %0d",
+             what,
+             i,
+             reg_levels[level_base+i],
+             vminrand_dpi_levels(
+                 i
+             )
+             ));
+
+  for (int m = 0; m < tb_mems; m++) begin
+    int state, level;
+    abr_mem_info_t info;
+    vminrand_dpi_entry(m, state, level);
+    if (state == 2) vminrand_count_failed++;
+    if (state == 3) vminrand_count_failed_first++;
+    reg_write(RegMemSel, 32'(m));
+    reg_read(abr_reg_pkg::VminLogAddr, data);
+    if (int'(data[1:0]) != state || int'(data[13:8]) != level)
+      tb_error($sformatf(
+               "%s: VMIN_LOG of mem %0d is state %0d level %0d, expected %0d %0d",
+               what,
+               m,
+               data[1:0],
+               data[13:8],
+               state,
+               level
+               ));
+    reg_read(RegMemStatus, data);
+    if (int'(data[2:0]) != vminrand_dpi_mem_status(m))
+      tb_error($sformatf(
+               "%s: MEM_STATUS of mem %0d is %0d after the last level, expected %0d",
+               what,
+               m,
+               data[2:0],
+               vminrand_dpi_mem_status(
+                   m
+               )
+               ));
+  end
+  run_summary(done, fail);
+  tb_check(done == want_done, $sformatf("%s: DONE %012h, expected %012h", what, done, want_done));
+  tb_check(fail == want_fail, $sformatf("%s: FAIL %012h, expected %012h", what, fail, want_fail));
+  vminrand_count_levels += level_count;
+  if (level_count < int'(($unsigned(sweep.first - sweep.last)) / sweep.step) + 1)
+    vminrand_count_early++;
+
+  // Cycles of each level beyond the regulator and the March run: from the
+  // acknowledge to the first array access, from the last access to the
+  // falling request, and from the return to nominal to the next request
+  acks_seen = reg_ack_cycles.size() - ack_base;
+  if (acks_seen != level_count || reg_fall_cycles.size() - fall_base != level_count ||
+      reg_nominal_cycles.size() - nominal_base != level_count ||
+      vminrand_first_access.size() != level_count) begin
+    tb_error($sformatf(
+             "%s: %0d acknowledges, %0d falls, %0d returns and %0d runs seen for %0d levels",
+             what,
+             acks_seen,
+             reg_fall_cycles.size() - fall_base,
+             reg_nominal_cycles.size() - nominal_base,
+             vminrand_first_access.size(),
+             level_count
+             ));
+  end else begin
+    for (int i = 0; i < level_count; i++) begin
+      longint unsigned to_run, to_fall, to_rise, run, back, overhead, bound;
+      string after;
+      after = i + 1 < level_count ? "nominal to next request" : "nominal to the end";
+      to_run = vminrand_first_access[i] - reg_ack_cycles[ack_base+i];
+      to_fall = reg_fall_cycles[fall_base+i] - vminrand_last_access[i] - 1;
+      run = vminrand_last_access[i] - vminrand_first_access[i] + 1;
+      back = reg_nominal_cycles[nominal_base+i] - reg_fall_cycles[fall_base+i];
+      to_rise = i + 1 < level_count ? reg_rise_cycles[rise_base+i+1] -
+          reg_nominal_cycles[nominal_base+i] : vminrand_end_cycle - reg_nominal_cycles[nominal_base+i];
+      tb_info($sformatf(
+              "%s: level %0d acknowledge to run %0d, run %0d (March %0d), run to fall %0d, %s %0d",
+              what,
+              i,
+              to_run,
+              run,
+              ideal_runs[i],
+              to_fall,
+              after,
+              to_rise
+              ));
+      if (run - ideal_runs[i] > vminrand_run_beyond_max)
+        vminrand_run_beyond_max = int'(run - ideal_runs[i]);
+      if (run > ideal_runs[i] + longint'(launches[i]) * VminrandLaunchAllowance)
+        tb_error($sformatf(
+                 "%s: level %0d run takes %0d cycles, %0d of March and %0d launches",
+                 what,
+                 i,
+                 run,
+                 ideal_runs[i],
+                 launches[i]
+                 ));
+      if (i + 1 == level_count) continue;
+      overhead = to_run + to_fall + to_rise;
+      bound    = VminrandOverheadBound + (back < RegNominalWait ? RegNominalWait - back : 0);
+      if (overhead > bound)
+        tb_error($sformatf(
+                 "%s: level %0d spends %0d cycles beyond the regulator and its run, bound %0d",
+                 what,
+                 i,
+                 overhead,
+                 bound
+                 ));
+      if (overhead > vminrand_overhead_max) vminrand_overhead_max = int'(overhead);
+      vminrand_overhead_sum += overhead;
+      vminrand_overhead_count++;
+    end
+  end
+
+  // Length of the whole sweep, from the start write to the interrupt
+  run_bound = VminrandOverheadBound;
+  for (int i = 0; i < level_count; i++)
+    run_bound += ideal_runs[i] + longint'(launches[i]) * VminrandLaunchAllowance + reg_settle +
+      reg_return + VminrandOverheadBound + RegNominalWait;
+  if (cfg.figures)
+    $display(
+        "FIGURE vmin_sweep_cycles_%0d_levels %0d", level_count, vminrand_end_cycle - start_cycle
+    );
+  if (vminrand_end_cycle == 0 || vminrand_end_cycle - start_cycle > run_bound)
+    tb_error($sformatf(
+             "%s: the sweep took %0d cycles, bound %0d",
+             what,
+             vminrand_end_cycle - start_cycle,
+             run_bound
+             ));
+  reg_write(RegIrqStatus, 32'hFFFF_FFFF);
+  reg_write(RegIrqEnable, 32'h0);
+endtask
+
+// WHOLE TEST
+task automatic vminrand_test(input string name, input vminrand_cfg_t cfg);
+  vminrand_seed(name);
+  wait_loaded();
+  vminrand_dpi_reset();
+  tb_dpi_fault_clear(-1);
+  for (int m = 0; m < NumMems; m++) begin
+    vminrand_rows_replaced[m].delete();
+    vminrand_bits_replaced[m].delete();
+    for (int s = 0; s < 2; s++) begin
+      vminrand_loc_rows[m][s] = '{1'b0, 0, 0};
+      vminrand_loc_cols[m][s] = '{1'b0, 0, 0};
+    end
+  end
+  for (int g = 0; g < int'(NumTagGroups); g++) begin
+    for (int s = 0; s < 2; s++) begin
+      vminrand_glb_rows[g][s] = '{1'b0, 0, 0};
+      vminrand_com_cols[g][s] = '{1'b0, 0, 0};
+    end
+  end
+  quiesce(1'b1);
+  vminrand_repairs(cfg.repairs);
+
+  for (int s = 0; s < cfg.sweeps; s++) begin
+    vminrand_sweep_t sweep;
+    bit              early;
+    early = !cfg.figures && s + 1 == cfg.sweeps;
+    sweep = vminrand_settings(cfg, early);
+    vminrand_weak_map(cfg, sweep, early);
+    vminrand_sweep(cfg, sweep, s);
+    if (s + 1 < cfg.sweeps) vminrand_repairs(cfg.repairs / 2);
+  end
+
+  quiesce(1'b1);
+  vminrand_check_spares();
+  reg_defaults();
+  if (vminrand_overhead_count != 0) begin
+    $display("FIGURE vmin_level_overhead_max %0d", vminrand_overhead_max);
+    $display("FIGURE vmin_level_overhead_mean %0d",
+             vminrand_overhead_sum / vminrand_overhead_count);
+  end
+  $display("FIGURE vmin_run_beyond_march_max %0d", vminrand_run_beyond_max);
+  $display(
+      "vminrand: %0d records (%0d refused), %0d weak cells (%0d in spare rows, %0d in slots, %0d replaced)",
+      vminrand_count_records, vminrand_count_refused, vminrand_count_weak,
+      vminrand_count_spare_row_weak, vminrand_count_slot_weak, vminrand_count_replaced_weak);
+  $display("vminrand: %0d levels, %0d logged failed, %0d failed at the first level, %0d early ends",
+           vminrand_count_levels, vminrand_count_failed, vminrand_count_failed_first,
+           vminrand_count_early);
+  if (vminrand_count_failed == 0 || vminrand_count_failed_first == 0 ||
+      (!cfg.figures && vminrand_count_early == 0))
+    tb_error("vminrand: no failed memory, no memory failed at the first level or no early end");
+endtask
+
 task automatic vminrand_dispatch(input string name, output bit found);
-  found = 1'b0;
+  vminrand_cfg_t cfg;
+  found          = 1'b1;
+  cfg.sweeps     = 4;
+  cfg.repairs    = 24;
+  cfg.weak_max   = 3;
+  cfg.en_rate    = 30;
+  cfg.levels_max = 5;
+  cfg.march_ss   = 1'b1;
+  cfg.bg_max     = 2;
+  cfg.delays     = 1'b1;
+  cfg.figures    = 1'b0;
+  cfg.cycles     = 100_000;
+  case (name)
+    // Mixed settings, a third of the memories in each sweep
+    "vminrand_mixed": ;
+    // Many spares in use, weak cells in them and in what they replace
+    "vminrand_spares": begin
+      cfg.sweeps   = 3;
+      cfg.repairs  = 60;
+      cfg.weak_max = 4;
+      cfg.en_rate  = 20;
+      cfg.march_ss = 1'b0;
+      cfg.cycles   = 130_000;
+    end
+    // Every memory, March C-, BUDGET 8, 4 levels, default regulator
+    "vminrand_figures": begin
+      cfg.sweeps  = 1;
+      cfg.repairs = 16;
+      cfg.delays  = 1'b0;
+      cfg.figures = 1'b1;
+    end
+    default: found = 1'b0;
+  endcase
+  if (found) vminrand_test(name, cfg);
 endtask
