@@ -738,10 +738,12 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
   for (int i = 0; i < level_count; i++)
     run_bound += ideal_runs[i] + longint'(launches[i]) * VminrandLaunchAllowance + reg_settle +
       reg_return + VminrandOverheadBound + RegNominalWait;
-  if (cfg.figures)
-    $display(
-        "FIGURE vmin_sweep_cycles_%0d_levels %0d", level_count, vminrand_end_cycle - start_cycle
-    );
+  if (cfg.figures) begin
+    $display("FIGURE vmin_sweep_cycles_%0d_levels %0d", level_count,
+             vminrand_end_cycle - start_cycle);
+    $display("vminrand: the sweep's bound is %0d cycles, its runs' March operations %0d",
+             run_bound, ideal_total);
+  end
   if (vminrand_end_cycle == 0 || vminrand_end_cycle - start_cycle > run_bound)
     tb_error($sformatf(
              "%s: the sweep took %0d cycles, bound %0d",
