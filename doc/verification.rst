@@ -53,7 +53,8 @@ Benches
      - ``dv/tb/abr_tb.sv``
      - The whole subsystem with the 48 array models, APB master, fuse macro
        model, home-node model (quiesce and functional traffic with a shadow
-       copy), record monitor at the lane record interface
+       copy), supply regulator model, record monitor at the lane record
+       interface
    * - Repair rate
      - ``dv/tests/rate/abr_rate_tb.sv``
      - One local analyzer fed 10,000 clustered fault maps per shape, and four
@@ -365,6 +366,20 @@ Cover points are the cases each test must reach.
        the last log record to the solution
      - ``eccrand_mixed``, ``eccrand_command``, ``eccrand_tag``,
        ``model_ecc_repair``
+   * - Vmin sweep
+     - random weak-cell maps over all 48 memories (thresholds among and
+       around the levels, either value, normal cells, spare rows and column
+       slots in use and unused, rows and bits that a spare replaces), soft
+       repairs of every kind over ``REP_WR`` with the refused ones, random
+       ``MEM_EN``, levels, steps with and without a borrow, time-out, March
+       C- and March SS, orders, backgrounds and budgets, random regulator
+       delays, one early end per test; ``VMIN_STATUS``, every ``VMIN_LOG``
+       entry and ``MEM_STATUS``, ``DONE`` and ``FAIL`` of the last level and
+       the levels at the regulator port against the C sweep model, every
+       spare unchanged by ``REP_SEL`` query, the cycles of each level and of
+       a full sweep
+     - ``vminrand_mixed``, ``vminrand_spares``, ``vminrand_figures``,
+       ``model_vmin``
 
 Formal
 ------
@@ -1164,3 +1179,137 @@ spare now rejects it. The test then passed in the family's own build but
 failed in the shared build, where its random stream, drawn from the one
 ``$urandom`` of the bench, reached no unrepairable memory. Its own generator
 and the steered exhaustion have closed that.
+
+Vmin sweep models and random sweeps
+-----------------------------------
+
+The regulator model, ``dv/tb/abr_regulator.svh``, answers the regulator port
+by the protocol of the specification. It samples ``supply_level_o`` at the
+rising request only and moves the arrays to that level ``reg_leave`` cycles
+later. It raises ``supply_ack_i`` ``reg_settle`` cycles after the rise, and
+once the request falls it drops the acknowledge ``reg_return`` cycles later,
+at which point the arrays are back at nominal. A request withdrawn after the
+supply has left nominal is answered ``reg_withdraw_answer`` cycles after the
+fall (8 by default, at most the response bound of 16) and dropped after the
+return. A request withdrawn earlier gets no acknowledge. Tests can make the
+acknowledge late (a long settle) or missing (``reg_no_ack``), drop it once
+while the request is high (``reg_drop_after``), or hold it after the fall for
+a number of cycles or until ``reg_release``. A core reset needs no handling of
+its own, because it drops the request and the model takes that as a fall.
+Every stamp counts from the edge at which the port changed. The model fails
+the test on the design's side of the protocol:
+
+* a level code that changes while the request is high
+* a request that rises before the model is back at nominal, fewer than 19
+  cycles after the last fall or after the core reset release, or within three
+  edges of the falling acknowledge (the two synchronizer flops)
+* a request that is high in core reset, except at the first edge of the
+  simulation, where flops behind the reset synchronizer may still hold their
+  random start value
+
+The array model has a weak-cell fault (``abr_dpi_fault_weak``) at any physical
+position, spare rows and column slots included. The cell reads its own value
+while the supply level set by ``abr_dpi_supply_level`` is below its threshold
+and is a good cell otherwise. Writes store at every level. The level is
+nominal (64) from start-up, so a weak cell stays invisible to every test that
+leaves the regulator alone.
+
+The sweep model, ``dv/model/abr_vmin_model.c``, keeps the spares in use, told
+record by record with the fields of a repair record, and predicts a whole
+sweep: the level sequence with its borrow, the memories of each level's run,
+each memory's pass or fail, the log after every commit, the early end, and
+``MEM_STATUS``, ``DONE`` and ``FAIL`` of the last committed level. A memory
+fails a level when the March model replays a logical-space test-only run
+(``abr_dpi_march_predict`` with the test flag clear) with its spares in use
+and gives a record. The replay works on a copy of the memory taken at that
+level, where a weak cell below its threshold reads as a stuck cell would,
+while the live array keeps the level the regulator set. Levels with the same
+set of active weak cells share one replay. An abandon is predicted from the
+number of levels committed before it and its outcome.
+
+``model_vmin`` checks the model outside the simulator with hand-worked cases:
+the levels 5, 3 and 1 for 5/0/2 and 6 to 0 for 6/0/2, a step larger than the
+range and than the first level, first equal to last, 63 to 0 by one, the
+refused settings, a sweep with no memory, memories failing at the first level,
+at a later level and never, an early end, every memory passing, a time-out
+before the first commit, a stop and a supply loss after commits, a stop after
+the last commit and one after the end. It also checks the weak cell in the
+array model, and weak cells in unused and used local, global and common
+spares, in rows and bits that a spare replaces and under overriding spares
+of higher priority.
+
+The ``vminrand`` family runs random sweeps against the model. Each test
+writes random soft repair records over ``REP_WR``, a few of them for a spare
+that is in use or absent, which the bus must refuse exactly when the model
+does. Each sweep then gets random settings, ``MEM_EN``, budget and regulator
+delays, with a time-out that the slowest delay never reaches, and a new
+weak-cell map over all 48 memories. A sweep over the test's cycle budget
+loses whole groups of ``MEM_EN``, tag groups first. The last sweep of each
+test gives every memory in it a weak normal cell that fails before the last
+level, so that the sweep ends early. After each sweep the test checks
+``VMIN_STATUS`` (outcome, count, level, step, busy and the supply-nominal
+status), every ``VMIN_LOG`` entry, every ``MEM_STATUS``, ``DONE`` and
+``FAIL``, and the levels that the regulator sampled, against the model.
+After the last sweep it reads every spare back by ``REP_SEL`` query, since a
+sweep must write no repair register. Each test fails unless it reaches a
+memory that fails at a later level, one that fails at the first level and an
+early end. The tests draw from a 32-bit xorshift of their own, seeded from the
+test name (or from ``+VMINRAND_SEED``).
+
+The same tests measure the sweep's own cost. The overhead of a level is the
+time from its rising request to the next one, less the regulator's settle and
+return and less the March run as the array ports see it (first to last
+access). The specification's waits in it are the synchronizer twice, the run
+start, the commit wait and the 19-cycle nominal wait, which a return of 19
+cycles or more hides, and the rest is the start and end latency of the run.
+We bound it at 200 cycles, plus the part of the nominal wait that the return
+does not hide. The run itself is bounded by the shortest schedule of its
+groups by the scheduler's rule (10 operations per word for March C- and 22 for
+March SS, for each background) plus 128 cycles for each group launch, which
+covers the group's spare-state report and the drain of its last records. The
+specification does not bound that launch cost. The first allowance of 64
+cycles failed ``vminrand_figures`` at 362,699 cycles against a bound of
+362,628. The lanes spend about 85 cycles per launch beyond the March
+operations (1,019 cycles over the 12 launches of a level).
+
+The figures below are from ``python3 scripts/run_tests.py --only vminrand``,
+the family's own build. ``make test`` runs the same tests in the shared build,
+which we did not run for these figures. ``vminrand_figures`` sweeps all 48
+memories with March C-, ``BUDGET`` 8, the default regulator (settle 40, return
+30) and 4 levels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``vminrand_figures``
+     - ``vminrand_mixed``
+     - ``vminrand_spares``
+     - Bound
+   * - ``vmin_level_overhead_max`` (cycles)
+     - 164
+     - 107
+     - 122
+     - 200
+   * - ``vmin_level_overhead_mean`` (cycles)
+     - 128
+     - 86
+     - 80
+     -
+   * - ``vmin_run_beyond_march_max`` (cycles)
+     - 1,019
+     - 306
+     - 203
+     - 128 per launch
+   * - ``vmin_sweep_cycles_4_levels`` (cycles)
+     - 362,699
+     -
+     -
+     - 365,900
+
+In ``vminrand_figures`` every level took 14 cycles from the acknowledge to the
+first array access and 3 from the return to nominal to the next request. The
+time from the last array access to the falling request was 147, 105, 81 and
+48 cycles at the four levels, falling as memories left the sweep. The
+specification leaves that time open. Each test takes about a minute of CPU
+time (61, 34 and 71 s).
