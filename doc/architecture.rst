@@ -610,21 +610,33 @@ re-repair), and a copy write that puts it into the new spare. The copy
 repeats what was read, so a faulty cell that read wrong stays wrong in the
 spare.
 
-The copy write's data path runs from the macro output through the read
-steering and the write gather into the macro's write-data pins within one
-cycle, so this path must be timed as a whole. No data register is added. The
-copy read's summary comes from a small encoder of the slot failures, selected
-into the summary register, so the compare tree needs no mask on the logical
-bits and the only logic per logical bit is the write-data select. The
-command register gains the copy flag, the skip flag and the 3-bit spare code
-(data flops), and the read-data stage gains the copy flag and one skip flop
-per slot (reset).
+The copy write's data path runs from the macro output into the macro's
+write-data pins within one cycle, so this path must be timed as a whole. No
+data register is added. The logical bits take the steered read data through
+the test multiplexer, whose select gains the copy flag. The write gather does
+not see the steered word. With the read steering and the gather in series,
+this path was the deepest in the collar, and mapping it for delay took most
+of the copy path's area. The gather takes the unsteered read word instead, and
+a slot whose bit a serving slot names takes that slot's read bit, found with
+the slot compares that already decide which slot serves. This gives each slot
+the steered bit it names. A test write gives an enabled slot the background of
+its bit directly, so the gather chooses only between the functional word and
+the read word.
+
+The copy read's summary comes from a small encoder of the slot failures,
+selected into the summary register, so the compare tree needs no mask on the
+logical bits. The logic per logical bit is the write-data select and the
+gather's choice of word. The command register gains the copy flag, the skip
+flag and the 3-bit spare code (data flops), and the read-data stage gains the
+copy flag and one skip flop per slot (reset).
 
 Assertions in the collar check that a copy command names a logical row, that
 a copy write follows a copy read at the same collar, that its write data is
-the steered read data, that a copy read reports slot positions only (nothing
+the steered read data, that a served slot's copy data has exactly one serving
+slot as its source, that a copy read reports slot positions only (nothing
 with ``test`` clear), and that a skip of a free spare leaves the row steering
-and slot serving as they were.
+and slot serving as they were. In both builds an assertion checks that every
+enabled slot writes the bit of the write word that it names.
 
 The collar parameter ``HasCopy`` (default 1) builds the copy path, and
 ``abr_top`` sets it from ``HasEccLog``. Without the option no unit issues copy
@@ -635,7 +647,8 @@ generates none of the copy logic:
   skip flops in the read-data stage;
 * no skip decode, so the row steering and slot serving are those of a plain
   read;
-* no copy write-data select on the logical bits;
+* no copy write-data select on the logical bits, and the write gather picks
+  every slot's bit from the write word;
 * no slot-failure encoder, so every read summary comes from the compare tree.
 
 Such a collar would carry out a copy read as a plain read and a copy write as

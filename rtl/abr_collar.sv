@@ -277,16 +277,22 @@ module abr_collar
 
   // A slot further up that names the same bit takes over. The slot that a
   // copy read leaves out serves nothing in its read-data stage.
-  logic [Slots-1:0] slot_read_en;
-  logic [Slots-1:0] slot_serve;
+  logic [Slots-1:0]            slot_read_en;
+  logic [Slots-1:0][Slots-1:0] slot_same;  // slot pairs that name one bit
+  logic [Slots-1:0]            slot_serve;
 
   assign slot_read_en = slot_en & ~stg_skip_q;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
+      for (int t = 0; t < Slots; t++) begin
+        slot_same[s][t] = slot_bit[t] == slot_bit[s];
+      end
+    end
+    for (int s = 0; s < Slots; s++) begin
       slot_serve[s] = slot_read_en[s];
       for (int t = s + 1; t < Slots; t++) begin
-        if (slot_read_en[t] && slot_bit[t] == slot_bit[s]) begin
+        if (slot_read_en[t] && slot_same[s][t]) begin
           slot_serve[s] = 1'b0;
         end
       end
@@ -458,27 +464,52 @@ module abr_collar
   logic [    Bits-1:0]      word_wdata;
   logic [    Bits-1:0]      word_rdata;
   logic [    Bits-1:0]      test_wdata;
-  logic [    Bits-1:0]      copy_wdata;
+  logic [    Bits-1:0]      gather_wdata;  // word that the write gather picks from
+  logic [   Slots-1:0]      slot_fixed;  // slot data not from the gather
+  logic [   Slots-1:0]      slot_fixed_data;
   logic [   Slots-1:0][7:0] lane_wdata;
   logic [   Slots-1:0]      slot_wdata;
   logic [PhysBits-1:0]      ram_rdata;
 
-  assign ram_en  = test_mode_i ? cmd_run : fn_en_i && rst_ni;
-  assign ram_we  = test_mode_i ? we_q : fn_we_i;
-  assign ram_row = test_mode_i && cmd_spare_row ? row_q : steered_row;
-  assign ram_col = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
+  assign ram_en     = test_mode_i ? cmd_run : fn_en_i && rst_ni;
+  assign ram_we     = test_mode_i ? we_q : fn_we_i;
+  assign ram_row    = test_mode_i && cmd_spare_row ? row_q : steered_row;
+  assign ram_col    = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
 
   // A copy write takes the steered read data of the copy read before it,
   // straight from the macro output. Write data counts only in a write, so the
   // copy flag alone selects it.
-  if (HasCopy) begin : g_copy_data
-    assign copy_wdata = word_rdata & {Bits{copy_data}};
-  end else begin : g_no_copy_data
-    assign copy_wdata = '0;
-  end
-
   assign test_wdata = exp_word(exp_q & {2{test_mode_i && !copy_data}});
-  assign word_wdata = (fn_wdata_i & {Bits{!test_mode_i}}) | test_wdata | copy_wdata;
+
+  if (HasCopy) begin : g_copy_data
+    assign word_wdata = !test_mode_i ? fn_wdata_i : copy_data ? word_rdata : test_wdata;
+
+    // Gathering the steered word would put the read steering and the write
+    // gather in series between the macro's read and write pins, which the
+    // mapper pays for in area. The gather takes the unsteered word instead, and
+    // a slot whose bit is served takes the serving slot's read bit, which is
+    // what the steering would give that bit. A test write gives a slot the
+    // background of its bit directly.
+    assign gather_wdata = (fn_wdata_i & {Bits{!test_mode_i}}) |
+        (ram_rdata[Bits-1:0] & {Bits{copy_data}});
+
+    always_comb begin
+      for (int s = 0; s < Slots; s++) begin
+        if (copy_data) begin
+          slot_fixed[s]      = slot_bit[s] < BitW'(Bits) && |(slot_same[s] & slot_serve);
+          slot_fixed_data[s] = |(slot_same[s] & slot_serve & ram_rdata[PhysBits-1:Bits]);
+        end else begin
+          slot_fixed[s]      = test_mode_i;
+          slot_fixed_data[s] = slot_bit[s] < BitW'(Bits) && exp_q[slot_bit[s][0]];
+        end
+      end
+    end
+  end else begin : g_no_copy_data
+    assign word_wdata      = (fn_wdata_i & {Bits{!test_mode_i}}) | test_wdata;
+    assign gather_wdata    = word_wdata;
+    assign slot_fixed      = '0;
+    assign slot_fixed_data = '0;
+  end
 
   // Write gather
   // An enabled slot takes the bit it names, gathered per lane over the bytes
@@ -490,11 +521,17 @@ module abr_collar
       for (int h = 0; h < Bytes; h++) begin
         for (int j = 0; j < 8; j++) begin
           if (8 * h + j < Bits) begin
-            lane_wdata[s][j] = lane_wdata[s][j] | (slot_byte[s][h] & word_wdata[8*h+j]);
+            lane_wdata[s][j] = lane_wdata[s][j] | (slot_byte[s][h] & gather_wdata[8*h+j]);
           end
         end
       end
-      slot_wdata[s] = slot_en[s] ? |(slot_lane[s] & lane_wdata[s]) : exp_q[s%2];
+      if (!slot_en[s]) begin
+        slot_wdata[s] = exp_q[s%2];
+      end else if (slot_fixed[s]) begin
+        slot_wdata[s] = slot_fixed_data[s];
+      end else begin
+        slot_wdata[s] = |(slot_lane[s] & lane_wdata[s]);
+      end
     end
   end
 
@@ -665,6 +702,25 @@ module abr_collar
   `ABR_ASSERT(NoReportDuringBus_A, !(stg_report_q && bus_hit))
   `ABR_ASSERT(ServingSlotsDisjoint_A, !serve_overlap(slot_byte, serve_lane))
 
+  // Every enabled slot writes the word's bit it names, whichever path its
+  // data takes, and a slot past the logical bits writes zero.
+`ifndef ABR_SYNTH
+  logic slot_wdata_ok;
+
+  always_comb begin
+    slot_wdata_ok = 1'b1;
+    for (int s = 0; s < Slots; s++) begin
+      if (slot_en[s] && slot_bit[s] < BitW'(Bits)) begin
+        if (slot_wdata[s] != word_wdata[slot_bit[s][BitAW-1:0]]) slot_wdata_ok = 1'b0;
+      end else if (slot_en[s] && slot_wdata[s]) begin
+        slot_wdata_ok = 1'b0;
+      end
+    end
+  end
+`endif
+
+  `ABR_ASSERT(SlotWritesItsBit_A, slot_wdata_ok)
+
   for (genvar i = 0; i < LocRows; i++) begin : g_row_check
     `ABR_ASSERT(RowSpareKept_A,
                 loc_row_en[i] && !chain_en_i |=> loc_row_en[i] && $stable(loc_row_addr[i]))
@@ -741,6 +797,11 @@ module abr_collar
     `ABR_ASSERT(CopyReadSlotsOnly_A, stg_copy_q && sum_d.fail |-> sum_d.lo >= BitW'(Bits))
     `ABR_ASSERT(CopyReadRetestQuiet_A, stg_copy_q && !stg_arg_q[2] |-> sum_d == '0)
     `ABR_ASSERT(SkipOnCopyRead_A, stg_skip_q != '0 |-> stg_copy_q && $onehot(stg_skip_q))
+
+    // A copy write takes a served slot's data from exactly one serving slot
+    for (genvar s = 0; s < Slots; s++) begin : g_copy_source_check
+      `ABR_ASSERT(CopySlotOneSource_A, $onehot0(slot_same[s] & slot_serve))
+    end
 
     // A skip of a free spare changes nothing
 `ifndef ABR_SYNTH
