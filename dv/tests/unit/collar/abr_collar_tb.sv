@@ -1423,6 +1423,55 @@ module abr_collar_tb #(
     foreach (all_words[d, i]) func_read(d, all_words[d][i], 1'b0);
   endtask
 
+  // Every physical cell of the words, spare slots included, holds what the
+  // reference wrote, unless it is stuck
+  task automatic check_cells(int dev, int addrs[$], string what);
+    foreach (addrs[i]) begin
+      int phys = served_row(dev, addrs[i] / 4);
+      int col = addrs[i] % 4;
+      for (int k = 0; k < DevPhysBits[dev]; k++) begin
+        if (stuck.exists(cell_key(dev, phys, col, k))) continue;
+        check(abr_dpi_peek(DevMem[dev], phys, col, k) == int'(cell_read(dev, phys, col, k)),
+              $sformatf(
+              "%s: dev %0d cell (%0d, %0d, %0d) holds the wrong value", what, dev, phys, col, k));
+      end
+    end
+  endtask
+
+  // Spares stacked on one bit: a copy write puts the steered bit into the
+  // normal cell and into every slot that names the bit, serving or not. A
+  // migration that then leaves out the serving slot reads the slot below it.
+  task automatic test_copy_stacked();
+    int           rows [     $] = '{0, 1, 17, 64, 127};
+    int           addrs[     $];
+    logic [143:0] saved[NumDev]                        [int];
+    words_of_rows(rows, addrs);
+    for (int d = 0; d < NumDev; d++) func_fill(d, addrs);
+    bus_send(BusWrite, RepLocCol, DbufMem, 0, 0, 77);
+    bus_send(BusWrite, RepLocCol, DbufMem, 1, 0, 77);
+    bus_send(BusWrite, RepLocCol, TagMem, 0, 0, 33);
+    bus_send(BusWrite, RepComCol, TagGroup, 0, TagMem % 4, 33);
+    bus_send(BusWrite, RepComCol, TagGroup, 1, TagMem % 4, 33);
+    garbage_slot(1, 144);
+    garbage_slot(1, 145);
+    garbage_slot(0, 80);
+    garbage_slot(0, 81);
+    garbage_slot(0, 82);
+    foreach (addrs[i])
+      for (int d = 0; d < NumDev; d++) saved[d][addrs[i]] = logical_word(d, addrs[i]);
+    sel       = '1;
+    test_mode = '1;
+    copy_sweeps(addrs);
+    test_mode = '0;
+    sel       = '0;
+    for (int d = 0; d < NumDev; d++) check_cells(d, addrs, "after the sweeps");
+    migrate(1, int'(RptLocCol1), addrs);
+    check_words(1, addrs, saved[1], "local column 1 left out");
+    migrate(0, int'(RptComCol1), addrs);
+    check_words(0, addrs, saved[0], "common column 1 left out");
+    for (int d = 0; d < NumDev; d++) check_cells(d, addrs, "after the migrations");
+  endtask
+
   // HARNESS
   // Collars without the copy path run every other test, listed with the
   // prefix collar_nocopy_ in place of collar_.
@@ -1463,6 +1512,7 @@ module abr_collar_tb #(
       "collar_copy_slots": test_copy_slots();
       "collar_copy_migrate": test_copy_migrate();
       "collar_copy_rerepair": test_copy_rerepair();
+      "collar_copy_stacked": test_copy_stacked();
       default: begin
         $display("TEST FAILED %s: unknown test", test_name);
         $fatal(1);
