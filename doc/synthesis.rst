@@ -127,6 +127,108 @@ flop to the confirmed count (52 levels, +597.1 ps), and in the register
 block from the log's busy flop to ``irq_status_q[4]`` (54 levels,
 +569.2 ps).
 
+Collar copy path
+~~~~~~~~~~~~~~~~
+
+To find where the copy path's area goes, we synthesized one collar of each
+shape alone, with ``HasCopy`` at 1 and at 0, before and after restructuring
+it::
+
+   make synth-unit UNIT=tag_collar BUILD=build
+   make synth-unit UNIT=tag_collar_nocopy BUILD=build
+
+and the same for ``dbuf_collar`` and ``trk_collar``. ``syn/config.mk`` has
+the ``_nocopy`` units for these runs. Areas are the standard-cell area of
+the collar with its compare tree and RAM wrapper, macros excluded, from the
+flow's ``synth_stat.txt``. The copy path is the difference between the two
+builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Collar
+     - ``HasCopy=0`` (um2)
+     - ``HasCopy=1`` (um2)
+     - Copy path (um2)
+     - Copy path, all instances (um2)
+   * - Tag bank, before
+     - 280.2
+     - 359.4
+     - 79.2
+     - 2,534.4 (32)
+   * - Data buffer, before
+     - 318.4
+     - 433.9
+     - 115.5
+     - 924.0 (8)
+   * - Tracker, before
+     - 234.3
+     - 312.8
+     - 78.5
+     - 628.0 (8)
+   * - Tag bank, after
+     - 270.5
+     - 308.5
+     - 38.0
+     - 1,216.0 (32)
+   * - Data buffer, after
+     - 327.5
+     - 367.3
+     - 39.8
+     - 318.4 (8)
+   * - Tracker, after
+     - 232.6
+     - 266.9
+     - 34.3
+     - 274.4 (8)
+
+The 48 collars' copy path goes from 4,086.4 um2 to 1,808.8 um2, against a
+budget line of 450 um2, so the line is still missed by a factor of four.
+Every run met the core clock, with at least 445 ps of slack. The
+``HasCopy=0`` collars have the same logic before and after, yet their area
+moved by up to 9.7 um2 between the runs, because the mapper starts from a
+different structure. Each copy-path figure carries that uncertainty.
+
+Before the change, most of the cost came from the copy write data:
+
+* With only the copy write data tied off, which we tried on a copy of the
+  design, the collars came to 298.5 um2 (tag bank) and 331.1 um2 (data
+  buffer), so the write data took 60.9 and 102.8 um2 of their copy path. The
+  select itself is one gate a bit. The rest came from the steered read word
+  feeding the write gather. The read steering and the gather in series made
+  the deepest path of the collar, from the macro's read pins to its write
+  pins, and the flow's delay-driven mapping rebuilt both for it.
+* The growth was spread over the cell types of that logic, not one block.
+  In the data-buffer collar the copy path added 369 AND2, 324 AO21, 173 OA21
+  and 156 OA211 cells.
+* Feeding the gather from the unsteered read word in that experiment, which
+  is not the right data, cut the write data's share to 3.0 and 29.7 um2.
+* The remainder, 13 to 18 um2, holds the 8 or 9 copy and skip flops (about
+  3 um2), the skip decode, the slot-failure encoder and the summary select.
+  Taking out the encoder alone made the data-buffer collar larger, so the
+  mapping noise is as large as these parts and we did not split them further.
+
+The restructure, described in the architecture under Collar copy
+operations, gathers the unsteered read word and gives a slot whose bit is
+served the serving slot's read bit, using the slot compares that already
+choose the serving slot. Test writes give a slot its background bit
+directly, and the copy data joins the test multiplexer's select. What is
+left is mostly per logical bit, the write-data select and the gather's choice
+between the functional and the read word, besides the flops and the parts
+listed above.
+
+By our estimate the line cannot be met while the copy write takes its data
+from the macro output without a data register. The flops take about 3 um2,
+the third input of the write-data select at least 0.06 um2 a bit, and
+bringing the read word to the slots a further gate a bit. For a tag collar
+that is about 15 um2, against the 9.4 um2 per collar that the line allows.
+A full ``make synth`` was not run on the restructured collar.
+
+The restructured collar was proved equivalent to the one before, for every
+shape and both ``HasCopy`` settings, with the macros cut out as ports and
+the flops matched by name (Yosys ``equiv_make``, ``equiv_simple -seq 2``).
+The proof was run by hand, outside ``make``.
+
 First run-time repair run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -170,8 +272,8 @@ The option adds 4,631.8 um2, against its two budget lines:
      - 767.3, of which ``abr_ecc_log`` 764.4
 
 Both lines are over. The copy path costs about 73 um2 in each tag collar
-(349.1 um2 against 276 in the release run), mostly the write-data select of
-every logical bit and the copy read's slot-failure encoder. The walker (60.9
+(349.1 um2 against 276 in the release run). The unit runs under Collar copy
+path above show that most of it was the copy write data. The walker (60.9
 um2 per lane) and the lane's log mode are built in both builds, since the
 lane does not take the option.
 
