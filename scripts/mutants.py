@@ -261,7 +261,10 @@ def run_one(row, build_root):
             break
     else:
         return row, "test not listed"
-    ok, binary, _ = run_tests.build(bench, copy / "build", 2, root=copy)
+    # A bench that the test stage builds keeps its counters, so ccache serves
+    # every generated file the mutant leaves unchanged from that build
+    staged = bench[0] in {b[0] for b in run_tests.benches(copy)}
+    ok, binary, _ = run_tests.build(bench, copy / "build", 2, root=copy, coverage=staged)
     if not ok:
         return row, "does not build"
     for test, args in tests:
@@ -339,6 +342,27 @@ def prove(build, jobs):
     return 1 if failed else 0
 
 
+def run_row(row, build_root):
+    """Verdict of one row, and whether a survivor's equivalence proof finished."""
+    _, verdict = run_one(row, build_root)
+    # A mutant that survives its tests passes on a finished equivalence proof.
+    proved = False
+    if verdict == "survived" and proof_file(row):
+        proof = prove_one(row, build_root, 2)
+        proved = proof == "proved equivalent"
+        verdict = f"survived, {proof}"
+        if proved:
+            verdict += f" by {proof_file(row).relative_to(ROOT)}"
+    return verdict, proved
+
+
+def expected_cost(row, units):
+    """Order of a row's run time: a top-level build first, then a row expected to
+    survive (a proof or a waiver), which runs every test of its bench."""
+    top = check_file(ROOT, row) is None and row["test"] not in units
+    return top, bool(proof_file(row) or row.get("waiver"))
+
+
 def run(build, jobs, ids=None):
     rows = [r for r in read_table() if not ids or r["id"] in ids]
     if not rows:
@@ -349,18 +373,13 @@ def run(build, jobs, ids=None):
     build_root.mkdir(parents=True, exist_ok=True)
     known = run_tests.known_failures()
     passed = failed = listed = 0
-    with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-        for (row, verdict), seconds in pool.map(
-                lambda r: run_tests.timed(run_one, r, build_root), rows):
-            # A mutant that survives its tests passes on a finished equivalence proof.
-            proved = False
-            if verdict == "survived" and proof_file(row):
-                proof, proof_seconds = run_tests.timed(prove_one, row, build_root, 2)
-                seconds += proof_seconds
-                proved = proof == "proved equivalent"
-                verdict = f"survived, {proof}"
-                if proved:
-                    verdict += f" by {proof_file(row).relative_to(ROOT)}"
+    units = {bench[0] for bench in run_tests.benches() if bench[1] != "abr_tb"}
+    # Rows start longest first and report in table order
+    with cf.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        futures = {r["id"]: pool.submit(run_tests.timed, run_row, r, build_root)
+                   for r in sorted(rows, key=lambda r: expected_cost(r, units), reverse=True)}
+        for row in rows:
+            (verdict, proved), seconds = futures[row["id"]].result()
             waived = verdict == "survived" and row.get("waiver")
             ok = verdict.startswith("killed") or bool(waived) or proved
             name = f"mutant_{row['id']}"

@@ -150,8 +150,12 @@ def build(bench, build_dir, jobs, root=ROOT, coverage=False):
     out.mkdir(parents=True, exist_ok=True)
     cover = ["--coverage-line", "--coverage-user", "dv/coverage/abr_coverage.vlt"] \
         if coverage else []
+    # Verilator's gate pass spent 820 of 870 s on the ecc family's build alone,
+    # whose dispatch is one process. A build of one family carries few tests, so
+    # it skips that pass and compiles up to 15% more C++ instead.
+    gate = ["-fno-gate"] if defines else []
     cmd = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
-           "-Wno-lint", "-Wno-style"] + cover + ["--top-module", top, "-Mdir", str(out),
+           "-Wno-lint", "-Wno-style"] + cover + gate + ["--top-module", top, "-Mdir", str(out),
            "+incdir+rtl", "+incdir+dv/tb", "+incdir+dv/tests/top",
            "+incdir+" + str(pathlib.Path(srcs[0]).parent), "-Idv/model",
            "-CFLAGS", "-I" + str(root / "dv/model")] + list(params) + defines
