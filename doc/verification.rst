@@ -40,6 +40,76 @@ shared build took 11 minutes of CPU time (101 s in Verilator and 562 s in
 GCC, the largest file 65 s), each build of a parameter set about 6 minutes,
 and the whole of ``make test`` 90 minutes.
 
+A build of one family skips Verilator's gate pass (``-fno-gate``). On the
+``ecc`` family's build without the option that pass took 822 of the 870 s
+of Verilation, and without it Verilator took 35 s of CPU time instead of
+426 s. The generated C++ grows by up to 15%, which costs the build of one
+option about 20 s of CPU time, and the tests run as fast (the 18 ``minimal``
+tests took 72.7 s of CPU time, 76.6 s with the pass). The shared build keeps
+the pass, since most tests run on it. These figures were taken at the commit
+before the Vmin sweep, on a machine shared with other builds.
+
+CI time
+-------
+
+``make ci`` starts lint, elab and formal in three processes of their own,
+each running one tool at a time, and runs test, coverage and mutants in turn
+beside them, all at the normal priority. ``make test`` starts the top-level
+builds first, since they take longest, and runs a bench's tests as soon as
+its build ends. ``make mutants`` runs ``JOBS`` rows at once. The rows on a
+top-level build and the rows expected to survive (a proof or a waiver, so
+every test of the bench runs) start first, and the rows are reported in
+table order.
+
+A mutant's bench is built with the flags of the test stage's build of the
+same bench, and ``.ci/run`` has ccache hash paths relative to the clone, so
+a mutant compiles only the generated files that its line changes. Scheduler
+mutant 29 changed 2 of the 79 files of ``top_options_HasDump0``, and its
+build took 41 s of CPU time against 229 s for the clean build. Eight rows on
+the engine, chain and analyzer benches took 258 s of CPU time, with 259 of
+315 compilations served from the cache. This holds only while the mutant
+leaves the model's class layout alone. Self-test mutant 38 on the shared
+build changed 17 of its 91 files and the root header, so every file was
+compiled again (689 s against 666 s clean). A top-level mutant is therefore
+built with its family alone, as before, and without the counters where the
+test stage makes no such build.
+
+The times below are wall times of ``bash .ci/run`` on a clean clone with an
+empty HOME on eight cores. The run before the change was made at the commit
+before the Vmin sweep, beside other builds that ran at lower priority, and
+ended "481 passed, 0 failed". Its stage ends are the modification times of
+the stage outputs in the build folder. Lint, elab and formal then ran in
+turn at low priority, and that chain ended last, 14 s after the mutants.
+``make ci`` now prints the wall time of each stage on a ``TIME`` line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Before
+     - After
+   * - test
+     - 706 s
+     - not yet measured
+   * - coverage
+     - 3 s
+     - not yet measured
+   * - mutants
+     - 1,026 s
+     - not yet measured
+   * - lint
+     - 696 s
+     - not yet measured
+   * - elab
+     - 942 s
+     - not yet measured
+   * - formal
+     - 111 s
+     - not yet measured
+   * - whole run
+     - 1,749 s (29.2 minutes)
+     - not yet measured
+
 Benches
 -------
 

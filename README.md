@@ -155,7 +155,7 @@ with the run-time repair.
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units on the RTL with the run-time repair: the three collars, the scheduler, the register unit (now with the ECC log and the sequencer), the fuse unit and the lane (worst setup slack +35.9 ps, the register unit at WC on a port-to-port path; worst hold +18.9 ps, the tracker collar at BC; the lane +318.4 ps and +24.7 ps). At release 1.0 all seven met them too | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 263 passed, 0 failed on the netlist of the registered-grant synthesis (24,604 cycles, about 55 minutes in Icarus beside layout runs): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, and one run-time repair of a tracker cell through the ECC log port with its spare, table, counts and data, each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (3,886 of 3,890), branches 99.0% (1,505 of 1,520), each point counted once per source location over every build, 64 of 64 cover points hit (the CI run below) | `make coverage` |
-| CI time | half an hour | 48 minutes (2,902 s) on a clean clone with an empty HOME on eight cores, beside a layout run and test builds, missed; 38 minutes alone in the run before, 24 minutes at release 1.0. It ended "476 passed, 0 failed" on the RTL with the registered grant, before the five grant tests of the `ecc` family were added; those were run in their family's build (30 of 30 passed) | `bash .ci/run` |
+| CI time | half an hour | 29 minutes (1,749 s) on a clean clone with an empty HOME on eight cores, beside other builds at lower priority, at the commit before the Vmin sweep and on the earlier schedule, "481 passed, 0 failed"; the run on the present schedule with the Vmin sweep's tests is not yet measured (stage times in `doc/verification.rst`) | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 10.29% (27,215.6 um2 of 264,385 um2) with the run-time repair, 8.55% (22,608.0 um2) without it (`HasEccLog=0`); release 1.0 8.39%, 9.03% before the shared search engine | `make synth` |
 
 ## Known issues
@@ -197,11 +197,11 @@ Figures missed and weaknesses:
   laid out before the review changes to names and declarations, which are
   meant to change no logic. The run with the run-time repair took every
   unit on the present RTL (`doc/layout.rst`).
-- CI time: 48 minutes on eight cores beside a layout run, 38 minutes alone
-  in the run before, against the aim of half an hour (`bash .ci/run`). The run-time repair added two top-level builds (the
-  `ecc` family's build without the option among them) and about 30 tests,
-  some of them holding a tag group's spare test of 12,448 cycles with
-  functional traffic around it.
+- CI time: the last measured run, 29 minutes beside other builds, was made
+  at the commit before the Vmin sweep and on the earlier schedule. A run
+  alone with the Vmin sweep's tests on the present schedule is not yet
+  measured, so the aim of half an hour is not shown to be met
+  (`bash .ci/run`).
 - Run-time repair from the ECC error log: the feature is built, linted and
   elaborated with and without the option, tested at the top level (`ecc`,
   30 tests, and `eccrand`, 3 random tests against the C model), synthesized
