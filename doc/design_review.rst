@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who worked concrete
 cases through it: operations meeting on the same state, full tables, errors
 and resets in mid-operation, and the budgets. A second review of the plan
 added cases 15 to 18, and a review of the change to one search-and-check
-engine per lane added cases 19 to 23, and a review of the run-time repair
-from the ECC error log added cases 24 to 28. Each finding below has its failing
+engine per lane added cases 19 to 23, a review of the run-time repair
+from the ECC error log added cases 24 to 28, and a review of the Vmin sweep
+added cases 29 to 34. Each finding below has its failing
 case, its severity, the fix now in the design or the reason for none, and the
 test or run that covers it.
 
@@ -255,3 +256,66 @@ test or run that covers it.
      - ``make synth`` of the default build and of the build with
        ``HasEccLog`` at 0, per-unit table (not yet run); ``ecc_no_option``
        runs the build without the option
+   * - 29
+     - Level 30 is requested from a slow regulator and the rise time-out
+       withdraws the request while the acknowledge is still low. The sweep
+       ends at once, a new sweep at level 50 or a ``CMD.START`` is taken a
+       few cycles later, and the late answer to the old request makes that
+       run test at level 30.
+     - serious
+     - A low request with a low acknowledge means a nominal supply: a
+       regulator that has left nominal raises the acknowledge within its
+       response bound of 16 cycles after a withdrawn request and drops it at
+       nominal. The supply is nominal only 19 cycles after every falling
+       request, and starts wait for it.
+     - ``vmin_late_answer``, ``vmin_timeout_rise``
+   * - 30
+     - After level 30 the acknowledge never falls. With ``BUSY`` held every
+       start and run-time repair waits for a core reset. With ``BUSY``
+       dropped a ``CMD.START`` in repair mode spends spares on cells that
+       fail only below nominal, and fuse programming makes them permanent.
+     - serious
+     - ``BUSY`` falls when the sweep ends, whatever the outcome. The
+       supply-nominal status refuses ``CMD.START``, the in-system test, the
+       dump and a new sweep, and holds the self-test and the run-time repair,
+       while the supply is not nominal.
+     - ``vmin_ack_held``, ``vmin_timeout_fall``
+   * - 31
+     - A core reset during the run of level 20. The request and the level
+       code reset together, so the code may change while the regulator still
+       sees the request high, and after the release the self-test or a start
+       runs while the supply is still returning and repairs weak cells.
+     - serious
+     - The regulator samples the level code only at a rising request. The
+       acknowledge synchronizer resets to one, and the supply-nominal status
+       holds the self-test and every start until the acknowledge reads low
+       and the response bound has passed.
+     - ``vmin_reset_steps``
+   * - 32
+     - Level 30 overwrites the level 32 of memory 7, then a stop or a falling
+       acknowledge arrives before the request falls. The level should be
+       discarded but 32 is lost, and an acknowledge that falls in the last
+       cycles of the run is seen only after the log was written.
+     - minor
+     - A level commits two cycles after its run ends normally, and only if
+       the synchronized acknowledge was high in every cycle of the run and
+       the wait. A stop after the commit keeps the level, and a committed
+       level is never taken back.
+     - ``vmin_commit_boundary``, ``vmin_stop_steps``, ``vmin_ack_drop``
+   * - 33
+     - First level 5, last level 0, step 2. After level 1 the next level is
+       minus 1, which the 6-bit code holds as 63, not below 0, so the sweep
+       requests the highest voltage and runs on.
+     - minor
+     - The next level is computed with a borrow, and a borrow ends the sweep.
+     - ``vmin_step_borrow``, ``vmin_step_large``
+   * - 34
+     - 384 log flops, a select per field, a 48-way read select and the
+       sequencer come to at least 220 um2 and about 300 um2 with resettable
+       state, over the 200 um2 line.
+     - minor
+     - The line is 300 um2, with only the state bits reset. The 4% target
+       stands.
+     - ``make synth`` of the default build and of the build with ``HasVmin``
+       at 0, per-unit table (not yet run); ``vmin_no_option`` runs the build
+       without the option

@@ -364,6 +364,14 @@ Cover points are the cases each test must reach.
        readout and record write are taken with request and acknowledge both
        high.
      - ``spec_quiesce_leave``
+   * - Quiesce re-request
+     - ``CTRL.SWQ`` set again while the home node still holds the
+       acknowledge of the last quiesce: ``STATUS.OPEN`` low and ``CMD.START``
+       refused, with nothing started, until the acknowledge has fallen and
+       risen again; the old acknowledge dropped at the edge that raises the
+       new request and up to three edges either side, refused while low and
+       granted once it is back
+     - ``spec_quiesce_rerequest``, ``spec_quiesce_same_cycle``
    * - Group allocation
      - global rows only with the whole tag group in the run and live data
        kept in the other blocks, word line across four blocks on one global
@@ -436,6 +444,25 @@ Cover points are the cases each test must reach.
        the last log record to the solution
      - ``eccrand_mixed``, ``eccrand_command``, ``eccrand_tag``,
        ``model_ecc_repair``
+   * - Vmin sweep
+     - one weak cell in each shape; weak cells in a row and a bit that
+       spares replace, in spare rows and columns in use (an overridden spare
+       row too) and in unused spares; a tag group with a global row and a
+       common column in use; a memory failing at the first level, every
+       memory passing, an early end, a whole group failing in one cycle;
+       steps that end with a borrow or exceed the range, first level equal
+       to last; every refused setting and the whole-write rule; every
+       request of the specification's table during a sweep and with the
+       supply not nominal, and each accepted once it is; a run-time repair
+       waiting for the sweep's end and for the supply; a budget below a
+       group and one changed in mid-sweep; ``CMD.STOP`` in every step and
+       over the TAP, the acknowledge falling in mid-run, both moved cycle
+       by cycle across the commit; time-outs at the rise and the fall, a
+       late answer at the response bound; a core reset in every step with
+       an access in its first cycle and the self-test held; a TAP reset in
+       mid-sweep; the build without the option. Every log entry, outcome,
+       count, level, requested level and summary against the C sweep model
+     - ``vmin_*``
    * - Vmin sweep
      - random weak-cell maps over all 48 memories (thresholds among and
        around the levels, either value, normal cells, spare rows and column
