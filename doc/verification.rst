@@ -61,9 +61,10 @@ top-level build and the rows expected to survive (a proof or a waiver, so
 every test of the bench runs) start first, and the rows are reported in
 table order.
 
-A mutant's bench is built with the flags of the test stage's build of the
-same bench, and ``.ci/run`` has ccache hash paths relative to the clone, so
-a mutant compiles only the generated files that its line changes. Scheduler
+With ccache on, as ``.ci/run`` sets it, a mutant's bench is built with the
+flags of the test stage's build of the same bench, and ccache hashes paths
+relative to the clone, so a mutant compiles only the generated files that
+its line changes. Scheduler
 mutant 29 changed 2 of the 79 files of ``top_options_HasDump0``, and its
 build took 41 s of CPU time against 229 s for the clean build. Eight rows on
 the engine, chain and analyzer benches took 258 s of CPU time, with 259 of

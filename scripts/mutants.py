@@ -4,6 +4,7 @@ the equivalent ones with eqy."""
 import argparse
 import concurrent.futures as cf
 import hashlib
+import os
 import pathlib
 import re
 import shutil
@@ -261,9 +262,10 @@ def run_one(row, build_root):
             break
     else:
         return row, "test not listed"
-    # A bench that the test stage builds keeps its counters, so ccache serves
-    # every generated file the mutant leaves unchanged from that build
-    staged = bench[0] in {b[0] for b in run_tests.benches(copy)}
+    # With ccache on, a bench that the test stage builds keeps its counters, so
+    # the cache serves every generated file the mutant leaves unchanged
+    staged = bool(os.environ.get("OBJCACHE")) and \
+        bench[0] in {b[0] for b in run_tests.benches(copy)}
     ok, binary, _ = run_tests.build(bench, copy / "build", 2, root=copy, coverage=staged)
     if not ok:
         return row, "does not build"
