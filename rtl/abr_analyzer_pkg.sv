@@ -225,9 +225,7 @@ package abr_analyzer_pkg;
     LcLogStart,  // start a walk
     LcLogWalk,   // walk running
     LcLogFeed,   // ask the ECC log for its records
-    LcLogTake,   // log records into the slots
-    LcLogSend,   // one new spare on the bus
-    LcLogAnswer  // its answer
+    LcLogTake    // log records into the slots
   } abr_lane_state_e;
 
 endpackage

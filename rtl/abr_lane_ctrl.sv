@@ -270,7 +270,7 @@ module abr_lane_ctrl
           size_d      = size_i;
           todo_d      = en_i;
           run_d       = en_i;
-          test_d      = !logical_i;
+          test_d      = log_i || !logical_i;
           round_d     = '0;
           if (!log_i) begin
             for (int s = 0; s < MemsPerGroup; s++) begin
