@@ -511,9 +511,9 @@ The lane control runs these states in log mode.
      - ``LcAnalyze``, ``LcWait``, ``LcDecide``
      - Analysis as after a March, under the same deadline, then the decision
    * - 5
-     - ``LcLogSend``, ``LcLogAnswer``, ``LcLogStart``, ``LcLogWalk``,
-       ``LcDrain``
-     - For each new spare: its bus write, its answer, the migration walk with
+     - ``LcSend``, ``LcLogStart``, ``LcLogWalk``, ``LcDrain``
+     - For each new spare: its bus write and answer in the send step, which
+       holds one record at a time in log mode, then the migration walk with
        that record, and the drain
    * - 3 to 5
      - ``LcFinish`` or ``LcAbort``
