@@ -1485,6 +1485,12 @@ module abr_vmin_tb;
           "resets missing in some step");
   endtask
 
+  function automatic string counts(int values[5], int first);
+    string text = $sformatf("%0d", values[first]);
+    for (int i = first + 1; i < 5; i++) text = {text, $sformatf(" %0d", values[i])};
+    return text;
+  endfunction
+
   // RANDOM TEST
   // Settings, enables, fail tables, the regulator and the scheduler at random
   // within their contracts, with stops and core resets, against the model
@@ -1529,11 +1535,13 @@ module abr_vmin_tb;
     tick(30);
     $display("random: %0d starts (%0d empty, %0d waiting), %0d runs, %0d commits", seen_starts,
              seen_empty_starts, seen_waiting_starts, seen_runs, seen_commits);
-    $display("random: outcomes %p, %0d early ends", seen_outcomes, seen_early_ends);
-    $display("random: stops by step %p, losses by step %p", seen_stops, seen_losses);
+    $display("random: outcomes done, stopped, time-out, lost %s, %0d early ends", counts(
+             seen_outcomes, 1), seen_early_ends);
+    $display("random: stops in steps 1 to 4 %s, losses in steps 2 and 3 %0d %0d", counts(
+             seen_stops, 1), seen_losses[2], seen_losses[3]);
     $display("random: %0d rise and %0d fall time-outs, %0d last-cycle acks, %0d withdrawn",
              seen_rise_timeouts, seen_fall_timeouts, seen_last_acks, seen_withdrawn);
-    $display("random: resets by step %p", seen_resets);
+    $display("random: resets in steps 0 to 4 %s", counts(seen_resets, 0));
     check(seen_commits >= 300 && seen_empty_starts >= 3 && seen_waiting_starts >= 3,
           "too few commits, empty starts or waiting starts");
     check(
