@@ -121,6 +121,12 @@ def list_tests(bench):
     return tests
 
 
+def random_tests(bench):
+    """Tests of the bench's random families (lists named *rand), which run longest."""
+    return {entry[0] for lst in bench[3] if lst.stem.endswith("rand")
+            for entry in map(split_line, lst.read_text().splitlines()) if entry}
+
+
 def known_failures():
     """Tests named in the README's known-issues list."""
     text = (ROOT / "README.md").read_text()
@@ -260,7 +266,9 @@ def main():
                 for test, _ in tests:
                     results[test] = False
                 continue
-            for test, args in tests:
+            # The random families go first, so that no long run is left for the end
+            longest = random_tests(bench)
+            for test, args in sorted(tests, key=lambda entry: entry[0] not in longest):
                 if test in seen:
                     print(f"FAIL {test}: listed twice")
                     results[test + "_listed_twice"] = False
