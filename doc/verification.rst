@@ -56,7 +56,10 @@ CI time
 each running one tool at a time, and runs test, coverage and mutants in turn
 beside them, all at the normal priority. ``make test`` starts the top-level
 builds first, since they take longest, and runs a bench's tests as soon as
-its build ends. ``make mutants`` runs ``JOBS`` rows at once. The rows on a
+its build ends. In a build, the tests of the random families (``eccrand``,
+``vminrand``) are queued first, because they are among the longest runs and
+one of them left for the end would hold the stage while cores stand idle.
+``make mutants`` runs ``JOBS`` rows at once. The rows on a
 top-level build and the rows expected to survive (a proof or a waiver, so
 every test of the bench runs) start first, and the rows are reported in
 table order.
