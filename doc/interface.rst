@@ -2301,7 +2301,8 @@ as it is when ``FIRST`` equals ``LAST``.
 
 A memory is in the sweep while it is enabled in ``MEM_EN`` and has not failed
 at a committed level. A sweep that starts with no memory enabled requests no
-level and ends at once with the done outcome. Otherwise each level runs these
+level, leaves ``VMIN_STATUS.LEVEL`` as it was and ends at once with the done
+outcome. Otherwise each level runs these
 steps, which ``VMIN_STATUS.STEP`` shows:
 
 1. Request and settle (``STEP`` 1). ``supply_level_o`` takes the level and
@@ -2405,11 +2406,13 @@ Stop, supply loss and time-out
        time-out outcome
    * - Supply not nominal within 2^``TIMEOUT`` cycles of the fall
      - 4
-     - The sweep ends at once with the time-out outcome. The supply stays not
+     - The sweep ends at once, with the time-out outcome unless an earlier
+       stop, supply loss or time-out of the level set it. The supply stays not
        nominal until the acknowledge falls and the wait has passed
 
-When several events arrive in one cycle, a stop wins over a supply loss and a
-time-out. ``CMD.STOP`` is ignored while no sweep is in progress. A stop or a
+The first of these events decides the outcome, and a later one changes it no
+more. When several arrive in one cycle, a stop wins over a supply loss and a
+time-out. A stop or a supply loss in the first cycle of step 2 starts no run. ``CMD.STOP`` is ignored while no sweep is in progress. A stop or a
 supply loss in step 2 keeps the sweep busy until the stopped run has ended.
 
 Requests that meet the sweep
