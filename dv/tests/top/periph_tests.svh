@@ -115,7 +115,8 @@ end
 // HELPERS
 function automatic logic [31:0] periph_feature();
   return 32'(NumLanes) | (32'(HasSelftest) << 4) | (32'(HasFuseProg) << 5) |
-      (32'(HasDump) << 6) | (32'(HasEccLog) << 7) | (32'(NumMems) << 8) | (32'(NumGroups) << 16);
+      (32'(HasDump) << 6) | (32'(HasEccLog) << 7) | (32'(NumMems) << 8) | (32'(NumGroups) << 16) |
+      (32'(HasVmin) << 20);
 endfunction
 
 // Registers of the map, with the read-write bits the specification gives
@@ -174,7 +175,10 @@ function automatic void periph_map(output logic [11:0] addrs[$]);
       RegEccSel,
       RegEccEntry0,
       RegEccEntry1,
-      RegEccMem
+      RegEccMem,
+      RegsVminCtrl,
+      RegsVminStatus,
+      RegsVminLog
   };
 endfunction
 
@@ -196,9 +200,16 @@ function automatic void periph_rw_table(output periph_rw_t entries[$]);
       '{RegMemEn0, "MEM_EN0", '{32'h0, 32'hFFFF_FFFF, 32'h5555_AAAA}, 32'hFFFF_FFFF, 32'hFFFF_FFFF},
       '{RegMemEn1, "MEM_EN1", '{32'h0, 32'hFFFF, 32'hA5A5}, 32'hFFFF, 32'hFFFF},
       '{RegMemSel, "MEM_SEL", '{32'd47, 32'd0, 32'd21, 32'd42}, 32'h3F, 32'd0},
-      '{RegIrqEnable, "IRQ_ENABLE", '{32'h1FF, 32'h0, 32'h155, 32'h0AA}, 32'h1FF, 32'h0},
+      '{RegIrqEnable, "IRQ_ENABLE", '{32'h3FF, 32'h0, 32'h155, 32'h2AA}, 32'h3FF, 32'h0},
       '{RegFusePulse, "FUSE_PULSE", '{32'hFFFF, 32'h1, 32'h5555, 32'hAAAA}, 32'hFFFF, 32'd2000},
-      '{RegDumpCtrl, "DUMP_CTRL", '{32'd47 << 8, 32'd21 << 8, 32'd0}, 32'h3F00, 32'h0}
+      '{RegDumpCtrl, "DUMP_CTRL", '{32'd47 << 8, 32'd21 << 8, 32'd0}, 32'h3F00, 32'h0},
+      '{
+          RegsVminCtrl,
+          "VMIN_CTRL",
+          '{32'h193F_3F3F, 32'h0401_0000, 32'h1515_152A, 32'h0A2A_0A2A},
+          RegsVminCtrlRw,
+          RegsVminCtrlReset
+      }
   };
 endfunction
 
@@ -444,6 +455,9 @@ task automatic periph_tap_all_registers();
   periph_map(addrs);
   for (int a = 0; a < 'h100; a += 4) probe.push_back(12'(a));
   for (int a = 'h100; a < 'h1000; a += 'h40) probe.push_back(12'(a));
+  probe.push_back(12'h104);
+  probe.push_back(12'h108);
+  probe.push_back(12'h10C);
   probe.push_back(12'hFFC);
   probe.push_back(12'h001);
   probe.push_back(12'h002);
@@ -557,6 +571,10 @@ task automatic periph_tap_all_registers();
         '{RegFusePulse, 32'h0, "FUSE_PULSE 0"},
         '{RegChainData, 32'h5555_AAAA, "CHAIN_DATA write with no load waiting"},
         '{RegCmd, 32'h3, "CMD START with STOP"},
+        '{RegsVminCtrl, 32'h1000_003F, "VMIN_CTRL.STEP 0"},
+        '{RegsVminCtrl, 32'h0301_003F, "VMIN_CTRL.TIMEOUT 3"},
+        '{RegsVminCtrl, 32'h1001_0A05, "VMIN_CTRL.LAST above FIRST"},
+        '{RegsVminStatus, 32'h0, "write to VMIN_STATUS"},
         '{12'h0E4, 32'h1, "write outside the map"},
         '{12'h016, 32'h1, "misaligned write"}
     };

@@ -9,9 +9,16 @@ typedef struct {
   bit          ro;     // a write is refused
 } regs_entry_t;
 
-// Two lanes, self-test, fuse programming and dump built
-localparam logic [31:0] RegsFeatureDefault = 32'h000C_30F2;
+// Two lanes, self-test, fuse programming, dump, ECC log and Vmin sweep built
+localparam logic [31:0] RegsFeatureDefault = 32'h001C_30F2;
 localparam logic [31:0] RegsIdValue = 32'hAB15_0100;
+
+// Vmin sweep registers, also used by the families included after this one
+localparam logic [11:0] RegsVminCtrl = 12'h100;
+localparam logic [11:0] RegsVminStatus = 12'h104;
+localparam logic [11:0] RegsVminLog = 12'h108;
+localparam logic [31:0] RegsVminCtrlReset = 32'h1001_003F;
+localparam logic [31:0] RegsVminCtrlRw = 32'h1F3F_3F3F;
 
 function automatic void regs_table(output regs_entry_t entries[$]);
   entries = '{
@@ -38,7 +45,7 @@ function automatic void regs_table(output regs_entry_t entries[$]);
       '{RegRepSel, "REP_SEL", 32'h0, 32'hF_FFFF, 1'b0},
       '{RegRepStatus, "REP_STATUS", 32'h0, 32'h0, 1'b1},
       '{RegIrqStatus, "IRQ_STATUS", 32'h8, 32'h0, 1'b0},
-      '{RegIrqEnable, "IRQ_ENABLE", 32'h0, 32'h1FF, 1'b0},
+      '{RegIrqEnable, "IRQ_ENABLE", 32'h0, 32'h3FF, 1'b0},
       '{RegAnalysisCycles, "ANALYSIS_CYCLES", 32'h0, 32'h0, 1'b1},
       '{RegFuseCtrl, "FUSE_CTRL", 32'h0, 32'h0, 1'b0},
       '{RegFuseStatus, "FUSE_STATUS", 32'h0, 32'h0, 1'b1},
@@ -57,7 +64,17 @@ function automatic void regs_table(output regs_entry_t entries[$]);
       '{RegDumpData, "DUMP_DATA", 32'h0, 32'h0, 1'b1},
       '{RegDumpStatus, "DUMP_STATUS", 32'h0, 32'h0, 1'b1},
       '{RegIstCtrl, "IST_CTRL", 32'h0, 32'h0, 1'b0},
-      '{RegIstStatus, "IST_STATUS", 32'h0, 32'h0, 1'b1}
+      '{RegIstStatus, "IST_STATUS", 32'h0, 32'h0, 1'b1},
+      // The supply is nominal once the wait after the reset release is over
+      '{
+          RegsVminCtrl,
+          "VMIN_CTRL",
+          RegsVminCtrlReset,
+          RegsVminCtrlRw,
+          1'b0
+      },
+      '{RegsVminStatus, "VMIN_STATUS", 32'h2, 32'h0, 1'b1},
+      '{RegsVminLog, "VMIN_LOG", 32'h0, 32'h0, 1'b1}
   };
 endfunction
 
@@ -155,7 +172,7 @@ task automatic regs_access();
     rw = entries[i].rw;
     if (entries[i].ro || rw == 0) continue;
     if (entries[i].addr inside {RegCtrl, RegBudget, RegAlgo, RegRunopt, RegMemSel, RegRepSel,
-                              RegDumpCtrl, RegFusePulse})
+                              RegDumpCtrl, RegFusePulse, RegsVminCtrl})
       continue;
     patterns = '{rw, 32'h0, rw & 32'h5555_5555, rw & 32'hAAAA_AAAA};
     foreach (patterns[p]) begin
@@ -221,6 +238,18 @@ task automatic regs_access();
   end
   reg_write(RegFusePulse, 32'd2000);
 
+  // VMIN_CTRL with legal settings only, and its unnamed bits
+  foreach (patterns[p]) begin
+    logic [31:0] value;
+    value = (p == 0) ? 32'h193F_3F3F : (p == 1) ? 32'h0401_0000 : (p == 2) ? 32'h1515_152A :
+        32'h0A2A_0A2A;
+    reg_write(RegsVminCtrl, value);
+    reg_expect(RegsVminCtrl, value, 32'hFFFF_FFFF, "VMIN_CTRL read back");
+  end
+  reg_write(RegsVminCtrl, 32'h6401_C0C0);
+  reg_expect(RegsVminCtrl, 32'h0401_0000, 32'hFFFF_FFFF, "VMIN_CTRL unnamed bits");
+  reg_write(RegsVminCtrl, RegsVminCtrlReset);
+
   // Microcode store: every element keeps its own word
   for (int e = 0; e < UcodeProgDepth; e++) begin
     reg_write(RegUcAddr, 32'(e));
@@ -283,7 +312,7 @@ task automatic regs_pslverr();
     addr = (i == 0) ? 12'h02C : (i == 1) ? 12'h038 : (i == 2) ? 12'h03C : (i == 3) ? 12'h058 :
            (i == 4) ? 12'h05C : (i == 5) ? 12'h06C : (i == 6) ? 12'h08C : (i == 7) ? 12'h09C :
            (i == 8) ? 12'h0AC : (i == 9) ? 12'h0B8 : (i == 10) ? 12'h0BC : (i == 11) ? 12'h0E4 :
-           (i == 12) ? 12'h100 : (i == 13) ? 12'h800 : 12'hFFC;
+           (i == 12) ? 12'h10C : (i == 13) ? 12'h800 : 12'hFFC;
     regs_read_expect_err(addr, 1'b1, "read outside the map");
     regs_expect_err(addr, 32'h1, 1'b1, "write outside the map");
   end
