@@ -1241,8 +1241,9 @@ Power-on self-test and ready
 ``ready_o`` tells the home node that it may use the memories. With the strap
 low, or in a build without the self-test sequencer, it follows
 ``repair_loaded_o``. With the strap set, the self-test runs as soon as the
-power-up broadcast is done and ``ready_o`` rises when it ends, whatever the
-result, and stays high until the next core reset. The
+power-up broadcast is done and the supply is nominal (``VMIN_STATUS.NOMINAL``,
+always true in a build without the Vmin sweep), and ``ready_o`` rises when it
+ends, whatever the result, and stays high until the next core reset. The
 result is in the status registers and the interrupt, which the home node
 reads before it trusts a memory.
 
@@ -1280,8 +1281,8 @@ are kept until the next core reset. The run is busy from the cycle the synchroni
 strap is seen until the self-test ends, so ``CMD.START``, ``DUMP_CTRL.START``
 and ``IST_CTRL.START`` are refused all that time. ``CMD.STOP`` is accepted. It
 ends the run at the next element boundary as for any run, and a stop that
-comes before the broadcast is done ends the self-test before it starts, with
-no memory tested. ``IRQ_STATUS.DONE`` is set in both cases.
+comes before the broadcast is done, or while the self-test waits for a nominal
+supply, ends the self-test before it starts, with no memory tested. ``IRQ_STATUS.DONE`` is set in both cases.
 
 In-system test
 --------------
