@@ -905,6 +905,10 @@ Requests that meet
      - Refused with ``pslverr_o``, the run goes on
    * - ``CHAIN_CTRL``, ``CMD.START``, ``DUMP_CTRL.START``, ``REP_WR`` or ``REP_SEL`` with ``ready_o`` high, after the quiesce request has fallen and while the synchronized acknowledge is still high
      - Refused with ``pslverr_o``, nothing starts, because the acknowledge counts only while the request is high
+   * - ``CTRL.SWQ`` set again while the acknowledge of the last quiesce is still high
+     - The old acknowledge grants nothing. ``STATUS.OPEN`` stays low and the commands above are refused until the acknowledge has been seen low and rises again (see `Quiesce handshake`_)
+   * - A start-type command while the supply is not nominal, or any of them during a Vmin sweep
+     - As the table of `Requests that meet the sweep`_ gives
    * - Budget change in mid-run
      - Accepted, used from the next group launch
    * - Repair-record write for an enabled spare
