@@ -1154,7 +1154,7 @@ task automatic spec_lanes_four();
   logic [NumMems-1:0] mems;
   mems = repair_group_mask(8) | repair_group_mask(9) | repair_group_mask(10) |
       repair_group_mask(11);
-  reg_expect(RegFeature, 32'h000C_30F4, 32'hFFFF_FFFF, "FEATURE of the four-lane build");
+  reg_expect(RegFeature, 32'h001C_30F4, 32'hFFFF_FFFF, "FEATURE of the four-lane build");
   void'($urandom(31));
   repair_clear_faults();
   for (int m = FirstDbufMem; m < NumMems; m++) repair_random_faults(m);
@@ -2201,6 +2201,160 @@ task automatic spec_quiesce_leave();
   quiesce(1'b0);
 endtask
 
+// QUIESCE RE-REQUEST
+// Array accesses of the memories since the last spec_mark_accesses
+function automatic longint unsigned spec_accesses_since(input logic [NumMems-1:0] mems);
+  longint unsigned total;
+  total = 0;
+  for (int m = 0; m < NumMems; m++)
+  if (mems[m]) total += abr_dpi_access_count(m) - spec_access_base[m];
+  return total;
+endfunction
+
+// STATUS and a CMD.START that must be refused with nothing started
+task automatic spec_rerequest_refused(input logic [7:0] status_want, input string what);
+  logic [31:0] data;
+  bit          err;
+  reg_read(RegStatus, data);
+  tb_check(data[7:0] == status_want, $sformatf(
+           "%s: STATUS 0x%02h, 0x%02h expected", what, data[7:0], status_want));
+  apb_write(RegCmd, 32'h1, err);
+  tb_check(err, {what, ": CMD.START accepted"});
+  tb_idle(4);
+  reg_read(RegStatus, data);
+  tb_check(!data[StatusBusy], {what, ": STATUS.BUSY after a refused CMD.START"});
+endtask
+
+// A granted request: STATUS.OPEN high and a short run of group 10 accepted
+task automatic spec_rerequest_granted(input logic [NumMems-1:0] mems, input string what);
+  logic        [31:0] data;
+  bit                 err;
+  int unsigned        waited;
+  waited = 0;
+  do begin
+    reg_read(RegStatus, data);
+    waited++;
+  end while (!data[StatusQack] && waited < 100);
+  tb_check(data[7:0] == 8'h3E, $sformatf(
+           "%s: STATUS 0x%02h once the acknowledge is back, 0x3E expected", what, data[7:0]));
+  reg_write(RegIrqStatus, 32'hF);
+  spec_mark_accesses();
+  run_start(err);
+  tb_check(!err, {what, ": CMD.START refused once the acknowledge is back"});
+  if (err) return;
+  spec_wait_done(100_000);
+  reg_write(RegIrqStatus, 32'hF);
+  fn_forget(mems);
+  tb_check(spec_accesses_since(mems) != 0, {what, ": the accepted run accessed no array"});
+endtask
+
+// CTRL.SWQ set again while the home node still holds the acknowledge of the
+// last quiesce. That acknowledge has not been seen low since the request
+// fell, so the new request is not granted: STATUS.OPEN stays low and
+// CMD.START is refused, also while the acknowledge is low, until it has
+// fallen and risen again.
+task automatic spec_quiesce_rerequest();
+  logic [NumMems-1:0] g10;
+  logic [       31:0] data;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  quiesce(1'b1);
+  run_setup(ModeTest, 1, 8, AlgoProgram, g10);
+  reg_expect(RegStatus, 32'h3E, 32'hFF, "STATUS quiesced before the short low request");
+
+  // Short low request, then the request again with the old acknowledge
+  spec_leave_acknowledged("short low request");
+  tb_swq = 1'b1;
+  reg_read(RegCtrl, data);
+  data[8] = 1'b1;
+  reg_write(RegCtrl, data);
+  tb_idle(2);
+  tb_check(quiesce_req === 1'b1 && quiesce_ack === 1'b1, $sformatf(
+           "request %b acknowledge %b after CTRL.SWQ was set again", quiesce_req, quiesce_ack));
+  spec_mark_accesses();
+  for (int n = 0; n < 4; n++) begin
+    tb_idle(25);
+    spec_rerequest_refused(8'h1E, $sformatf("old acknowledge, check %0d", n));
+  end
+
+  // The acknowledge falls with the request high
+  hn_ack_hold   = 1'b0;
+  hn_ack_enable = 1'b0;
+  tb_idle(4);
+  tb_check(quiesce_ack === 1'b0, "quiesce_ack_i still high with the home node answering nothing");
+  spec_rerequest_refused(8'h0E, "acknowledge low");
+  tb_check(spec_accesses_since(g10) == 0, $sformatf(
+           "%0d array accesses while the request was not granted", spec_accesses_since(g10)));
+
+  // A new acknowledge grants the request
+  hn_ack_enable = 1'b1;
+  spec_rerequest_granted(g10, "new acknowledge");
+  quiesce(1'b0);
+endtask
+
+// The home node drops the acknowledge of the last quiesce at the edge at
+// which CTRL.SWQ raises the request again, and at offsets of up to three
+// edges either side. The acknowledge is seen low after the request fell, so
+// the request is refused while it is low and granted once the home node
+// acknowledges again.
+task automatic spec_quiesce_same_cycle();
+  logic [NumMems-1:0] g10;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  quiesce(1'b1);
+  run_setup(ModeTest, 1, 8, AlgoProgram, g10);
+  for (int offset = -3; offset <= 3; offset++) begin
+    string                  what;
+    logic            [31:0] data;
+    longint unsigned        rise_edge;
+    longint unsigned        fall_edge;
+    what = $sformatf("acknowledge falling at offset %0d", offset);
+    spec_leave_acknowledged(what);
+    tb_idle(4);
+    reg_read(RegCtrl, data);
+    data[8] = 1'b1;
+    tb_swq  = 1'b1;
+
+    // The write starts four edges on, so its access phase ends at the edge
+    // with index rise_edge, and the acknowledge falls at rise_edge + offset
+    @(negedge clk);
+    rise_edge = cycle + 6;
+    fork
+      begin
+        tb_idle(4);
+        @(negedge clk);
+        reg_write(RegCtrl, data);
+      end
+      begin
+        while (cycle < rise_edge + longint'(offset)) @(negedge clk);
+        hn_ack_hold   = 1'b0;
+        hn_ack_enable = 1'b0;
+        @(negedge clk);
+        fall_edge = cycle - 1;
+      end
+    join
+    tb_check(apb_rsp_cycle == rise_edge, $sformatf(
+             "%s: CTRL write ended at edge %0d, %0d planned", what, apb_rsp_cycle, rise_edge));
+    tb_check(fall_edge == rise_edge + longint'(offset) && quiesce_ack === 1'b0, $sformatf(
+             "%s: acknowledge %b, dropped at edge %0d for %0d",
+             what,
+             quiesce_ack,
+             fall_edge,
+             rise_edge + longint'(offset)
+             ));
+    spec_mark_accesses();
+    spec_rerequest_refused(8'h0E, {what, ", acknowledge low"});
+    tb_check(spec_accesses_since(g10) == 0, {what, ": array accessed before the grant"});
+    hn_ack_enable = 1'b1;
+    spec_rerequest_granted(g10, what);
+  end
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic spec_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -2234,6 +2388,8 @@ task automatic spec_dispatch(input string name, output bit found);
     "spec_ist_ack_stop_sweep":   spec_ist_ack_stop_sweep();
     "spec_dump_tap_reset":       spec_dump_tap_reset();
     "spec_quiesce_leave":        spec_quiesce_leave();
+    "spec_quiesce_rerequest":    spec_quiesce_rerequest();
+    "spec_quiesce_same_cycle":   spec_quiesce_same_cycle();
     default:                     found = 1'b0;
   endcase
 endtask
