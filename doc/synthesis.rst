@@ -80,10 +80,73 @@ The exceptions are:
 Results
 -------
 
+Vmin sweep run
+~~~~~~~~~~~~~~
+
+The last ``make synth`` ran on the design with the Vmin sweep, the
+restructured collar copy path, the ECC unit and the lane's logical run. It
+took 32 minutes with ``NUM_CORES=4`` beside two layout runs, and synthesized
+three builds: the default, ``HasEccLog=0`` and ``HasVmin=0``. The default
+build meets the core clock, and the area target stays missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Default build
+     - ``HasEccLog=0``
+     - ``HasVmin=0``
+   * - Standard-cell area, macros excluded
+     - 25,443.1 um2
+     - 22,986.0 um2
+     - 25,004.7 um2
+   * - Ratio to the served arrays (target under 4%)
+     - 9.62%
+     - 8.69%
+     - 9.46%
+   * - Worst setup slack at WC, 2,500 ps
+     - +329.1 ps, 0 of 27,930 endpoints failing
+     - not timed
+     - not timed
+
+The area fell by 1,772.5 um2 from the registered grant run although the sweep
+was added, because the collar copy path shrank (`Collar copy path`_). Every
+budget line of the two later options is still over:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Budget (um2)
+     - Area (um2)
+   * - Collar copy path, 48 collars
+     - 450
+     - 1,615.2
+   * - ECC log and run-time repair sequence
+     - 250
+     - 841.9, of which ``abr_ecc_log`` 750.1
+   * - Vmin sweep sequencer and per-memory log
+     - 300
+     - 438.3, of which ``abr_vmin`` 355.3
+
+The sweep's line is judged on everything the option adds: ``abr_vmin``, its
+acknowledge synchronizer, the register block's sweep fields and the start
+multiplexer's fourth source. About 161 um2 of ``abr_vmin`` are flops, because
+the flow maps the 288 level flops without reset to DFFHQx4 cells of
+0.36 um2 rather than the 0.29 um2 the budget assumed, and most of the rest is
+the write select of the level flops and the 48-way read select.
+``make synth-unit UNIT=abr_vmin`` gave 344.0 um2 and +526.5 ps for the unit
+alone.
+
+The worst path is the APB path from ``psel_i`` to ``pslverr_o`` (16 levels,
++329.1 ps), a port-to-port path through the register block's access decode
+and refusal logic with 750 ps of input and of output delay. Inside ``abr_vmin`` the worst
+path is the time-out counter (16 levels, +1,640.5 ps).
+
 Registered grant run
 ~~~~~~~~~~~~~~~~~~~~
 
-The last ``make synth`` ran on the design with the run-time repair, the
+This ``make synth`` ran on the design with the run-time repair, the
 lane's strict spare rule and the sequencer's registered grant. It took 85
 minutes with ``NUM_CORES=2`` beside four layout runs. The default build meets
 the core clock again, and the area target stays missed.
