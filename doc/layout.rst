@@ -109,6 +109,78 @@ setup or hold slack is negative at either corner. The parasitics are those
 that the flow extracts after the detailed route. ``--paths`` adds the five
 worst paths of each check and corner.
 
+Vmin sweep run
+~~~~~~~~~~~~~~
+
+The register unit now holds ``abr_vmin`` and its acknowledge synchronizer
+beside the register block, the TAP, the bridge and the ECC unit, with about
+60 more pins for the sweep's start, stop and memory enables, the
+supply-nominal status, the counted quiesce acknowledge and the regulator
+port. The fuse unit's self-test sequencer gained the supply-nominal input.
+Both ran on the RTL with the Vmin sweep (``make pnr-unit UNIT=regs`` with
+``NUM_CORES=3`` in 32 minutes, ``UNIT=fuse`` with ``NUM_CORES=2`` in 12
+minutes, beside synthesis and test builds), and both meet every criterion at
+both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Routed nets
+     - DRC
+     - Setup WNS / TNS (ps)
+     - Hold WNS / TNS (ps)
+     - Cells
+     - Utilization
+     - Verdict
+   * - ``regs``
+     - WC
+     - 14,069 of 14,069
+     - 0
+     - +88.5 / 0.0
+     - +63.2 / 0.0
+     - 13,751
+     - 45.2%
+     - met
+   * - ``regs``
+     - BC
+     - 14,069 of 14,069
+     - 0
+     - +587.4 / 0.0
+     - +28.0 / 0.0
+     - 13,751
+     - 45.2%
+     - met
+   * - ``fuse``
+     - WC
+     - 7,151 of 7,151
+     - 0
+     - +510.7 / 0.0
+     - +46.3 / 0.0
+     - 6,026
+     - 27.2%
+     - met
+   * - ``fuse``
+     - BC
+     - 7,151 of 7,151
+     - 0
+     - +781.2 / 0.0
+     - +30.9 / 0.0
+     - 6,026
+     - 27.2%
+     - met
+
+The register unit's worst setup path at WC runs from ``penable_i`` to
+``prdata_o[13]`` (10 levels), a port-to-port path with 750 ps of input and
+output delay, and its worst hold paths are the TAP bridge's synchronizers.
+The fuse unit's worst setup path is the repair bus arbitration from a lane
+request to a grant (10 levels).
+
+The collars (copy path restructured), the lane (control clean-up and the
+logical run) and the scheduler unit (the run settings' new bit) changed as
+well and were not laid out on this RTL (`What was not run`_).
+
 Run-time repair run
 ~~~~~~~~~~~~~~~~~~~
 
@@ -618,6 +690,9 @@ What was not run
   after was compared by eqy (all 12,865 partitions equivalent), and the
   register block and the repair bus by bounded SAT miters of 8 and 20 cycles
   from reset. The run-time repair run took every unit on the present RTL.
+* On the RTL with the Vmin sweep, the three collars, the scheduler unit and
+  the lane, whose RTL changed, were not laid out again. Their last layouts
+  are those of the run-time repair run.
 * The whole design in one layout, which is far past the specification's
   40,000 cells.
 * Gate-level simulation of the routed units.
