@@ -116,11 +116,12 @@ The register unit now holds ``abr_vmin`` and its acknowledge synchronizer
 beside the register block, the TAP, the bridge and the ECC unit, with about
 60 more pins for the sweep's start, stop and memory enables, the
 supply-nominal status, the counted quiesce acknowledge and the regulator
-port. The fuse unit's self-test sequencer gained the supply-nominal input.
-Both ran on the RTL with the Vmin sweep (``make pnr-unit UNIT=regs`` with
-``NUM_CORES=3`` in 32 minutes, ``UNIT=fuse`` with ``NUM_CORES=2`` in 12
-minutes, beside synthesis and test builds), and both meet every criterion at
-both corners.
+port. The fuse unit's self-test sequencer gained the supply-nominal input,
+and the scheduler unit keeps the run settings' new bit. The three ran on the
+RTL with the Vmin sweep (``make pnr-unit UNIT=regs`` with ``NUM_CORES=3`` in
+32 minutes, ``UNIT=sched`` with ``NUM_CORES=3`` in 20 minutes and
+``UNIT=fuse`` with ``NUM_CORES=2`` in 12 minutes, beside synthesis and test
+builds), and all three meet every criterion at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -152,6 +153,24 @@ both corners.
      - 13,751
      - 45.2%
      - met
+   * - ``sched``
+     - WC
+     - 11,641 of 11,641
+     - 0
+     - +111.3 / 0.0
+     - +61.5 / 0.0
+     - 11,399
+     - 46.2%
+     - met
+   * - ``sched``
+     - BC
+     - 11,641 of 11,641
+     - 0
+     - +585.8 / 0.0
+     - +35.9 / 0.0
+     - 11,399
+     - 46.2%
+     - met
    * - ``fuse``
      - WC
      - 7,151 of 7,151
@@ -174,12 +193,14 @@ both corners.
 The register unit's worst setup path at WC runs from ``penable_i`` to
 ``prdata_o[13]`` (10 levels), a port-to-port path with 750 ps of input and
 output delay, and its worst hold paths are the TAP bridge's synchronizers.
-The fuse unit's worst setup path is the repair bus arbitration from a lane
-request to a grant (10 levels).
+The scheduler unit's worst setup path runs from ``uc_addr_i[2]`` to
+``fetch_elem_o[1]`` through the microcode store (15 levels), also port to
+port, and the fuse unit's is the repair bus arbitration from a lane request
+to a grant (10 levels).
 
-The collars (copy path restructured), the lane (control clean-up and the
-logical run) and the scheduler unit (the run settings' new bit) changed as
-well and were not laid out on this RTL (`What was not run`_).
+The collars (copy path restructured) and the lane (control clean-up and the
+logical run) changed as well and were not laid out on this RTL
+(`What was not run`_).
 
 Run-time repair run
 ~~~~~~~~~~~~~~~~~~~
@@ -690,8 +711,8 @@ What was not run
   after was compared by eqy (all 12,865 partitions equivalent), and the
   register block and the repair bus by bounded SAT miters of 8 and 20 cycles
   from reset. The run-time repair run took every unit on the present RTL.
-* On the RTL with the Vmin sweep, the three collars, the scheduler unit and
-  the lane, whose RTL changed, were not laid out again. Their last layouts
+* On the RTL with the Vmin sweep, the three collars and the lane, whose RTL
+  changed, were not laid out again. Their last layouts
   are those of the run-time repair run.
 * The whole design in one layout, which is far past the specification's
   40,000 cells.
