@@ -970,15 +970,29 @@ endtask
 
 // A sweep with no memory enabled requests no level and ends at once
 task automatic vmin_no_memories();
-  vmin_cfg_t cfg;
+  vmin_cfg_t    cfg;
+  vmin_status_t status;
+  int           kept;
   vmin_begin();
   cfg = vmin_cfg('0, 30, 10, 10);
   vmin_start(cfg, "no memory", 1'b0);
   vmin_wait_end("no memory", 20_000);
   vmin_check(cfg, -1, 0, 0, 1'b0, "no memory");
   tb_check(vmin_dpi_level_count() == 0, "test premise: the C model requests a level");
-  cfg = vmin_cfg(vmin_mem(42), 30, 10, 10);
+  cfg = vmin_cfg(vmin_mem(42), 30, 11, 10);
   vmin_sweep(cfg, "sweep after one with no memory");
+  vmin_status(status);
+  kept = status.level;
+
+  // An empty sweep leaves VMIN_STATUS.LEVEL as the last sweep left it
+  cfg  = vmin_cfg('0, 50, 40, 5);
+  vmin_start(cfg, "second sweep with no memory", 1'b0);
+  vmin_wait_end("second sweep with no memory", 20_000);
+  vmin_check(cfg, -1, 0, 0, 1'b0, "second sweep with no memory");
+  vmin_status(status);
+  tb_check(
+      kept != 0 && status.level == kept, $sformatf(
+      "VMIN_STATUS.LEVEL %0d after a sweep with no memory, %0d kept expected", status.level, kept));
   quiesce(1'b0);
 endtask
 
@@ -993,12 +1007,12 @@ task automatic vmin_refused();
   // Each field's refused values, and the values next to them
   vmin_refused_write(RegsVminCtrl, 32'h1000_003F, "STEP 0");
   vmin_refused_write(RegsVminCtrl, 32'h0001_003F, "TIMEOUT 0");
-  vmin_refused_write(RegsVminCtrl, 32'h0301_003F, "TIMEOUT 3");
+  vmin_refused_write(RegsVminCtrl, 32'h0401_003F, "TIMEOUT 4");
   vmin_refused_write(RegsVminCtrl, 32'h1A01_003F, "TIMEOUT 26");
   vmin_refused_write(RegsVminCtrl, 32'h1F01_003F, "TIMEOUT 31");
   vmin_refused_write(RegsVminCtrl, 32'h1001_0B0A, "LAST 11 above FIRST 10");
   vmin_refused_write(RegsVminCtrl, 32'h1001_3F00, "LAST 63 above FIRST 0");
-  vmin_accepted_write(RegsVminCtrl, 32'h0401_003F, 32'h0401_003F, "TIMEOUT 4");
+  vmin_accepted_write(RegsVminCtrl, 32'h0501_003F, 32'h0501_003F, "TIMEOUT 5");
   vmin_accepted_write(RegsVminCtrl, 32'h1901_003F, 32'h1901_003F, "TIMEOUT 25");
   vmin_accepted_write(RegsVminCtrl, 32'h1001_0A0A, 32'h1001_0A0A, "FIRST equal to LAST");
   vmin_accepted_write(RegsVminCtrl, 32'h103F_0A0A, 32'h103F_0A0A, "STEP 63");
@@ -1160,12 +1174,13 @@ task automatic vmin_late_answer();
   for (int kind = 0; kind < 2; kind++) begin
     string     what;
     vmin_cfg_t next;
-    what = kind == 0 ? "VMIN_CTRL.START after the late answer" : "CMD.START after the late answer";
-    next = cfg;
-    cfg.timeout = 4;
-    reg_settle = 1000;
+    what = "CMD.START after the late answer";
+    if (kind == 0) what = "VMIN_CTRL.START after the late answer";
+    next                = cfg;
+    cfg.timeout         = 5;
+    reg_settle          = 1000;
     reg_withdraw_answer = RegResponseBound;
-    reg_return = 200;
+    reg_return          = 200;
     vmin_start(cfg, what);
     vmin_wait_falls(1, what);
     accepted = 0;
@@ -1592,19 +1607,24 @@ endtask
 // Design review finding 31: a core reset in each step with a slow regulator.
 // The request falls as the reset is asserted, the first access after it is
 // served, the log is clear, no start is taken and the self-test touches no
-// memory before the supply is nominal again, and a clean sweep follows.
+// memory before the supply is nominal again, and a clean sweep follows. A
+// fifth pass resets in step 2 again and stops the self-test while it waits
+// for the supply, so it ends with no memory tested.
 task automatic vmin_reset_steps();
   vmin_cfg_t cfg;
   vmin_begin();
   cfg = vmin_cfg(repair_group_mask(10), 30, 10, 10);
   vmin_weak(41, 9, 2, 19, 25, 1);
-  for (int step = 1; step <= 4; step++) begin
+  for (int pass = 1; pass <= 5; pass++) begin
+    int                     step;
     string                  what;
     logic            [31:0] data;
     vmin_status_t           status;
     longint unsigned        accepted;
     bit                     err;
+    step = pass == 5 ? 2 : pass;
     what = $sformatf("core reset in step %0d", step);
+    if (pass == 5) what = {what, ", self-test stopped"};
     reg_defaults();
     reg_settle = step == 1 ? 400 : 40;
     reg_return = 3000;
@@ -1648,7 +1668,23 @@ task automatic vmin_reset_steps();
              ));
     tb_check(reg_state != RegulatorNominal, {what, ": the regulator is already nominal"});
 
-    if (step == 2) begin
+    if (pass == 5) begin
+      // A stop while the self-test waits ends it with no memory tested
+      reg_read(RegStatus, data);
+      tb_check(data[StatusBusy] && ready === 1'b0, $sformatf(
+               "%s: STATUS 0x%02h ready_o %b while the self-test waits", what, data[7:0], ready));
+      apb_write(RegCmd, 32'h2, err);
+      tb_check(!err, {what, ": CMD.STOP refused while the self-test waits"});
+      reg_wait_nominal();
+      tb_idle(500);
+      for (int n = 0; n < 200 && ready !== 1'b1; n++) tb_idle(10);
+      tb_check(ready === 1'b1, {what, ": ready_o low after the stopped self-test"});
+      tb_check(vmin_first_active == 0, $sformatf(
+               "%s: a memory was tested in cycle %0d after the stop", what, vmin_first_active));
+      reg_expect(RegIstStatus, 32'h6, 32'h7F, {what, ": IST_STATUS"});
+      reg_expect(RegIrqStatus, 32'h1, 32'h1, {what, ": IRQ_STATUS.DONE"});
+      selftest_strap = 1'b0;
+    end else if (step == 2) begin
       // The self-test waits for the supply, and ready_o with it
       while (reg_state != RegulatorNominal) begin
         tb_idle(20);
