@@ -2277,7 +2277,8 @@ step ``STEP`` and the settle time-out exponent ``TIMEOUT``, and its bit
 checked and takes effect as a whole. It is refused with ``pslverr_o`` and
 changes nothing when:
 
-- ``STEP`` is 0, or ``TIMEOUT`` is outside 4 to 25;
+- ``STEP`` is 0, or ``TIMEOUT`` is outside 5 to 25 (the shortest time-out must
+  leave room for the 19-cycle wait of step 4);
 - ``LAST`` is above ``FIRST``;
 - a sweep is in progress (``VMIN_STATUS.BUSY``);
 - ``START`` is set and ``STATUS.OPEN`` is low, or the supply is not nominal;

@@ -762,7 +762,7 @@ package abr_reg_pkg;
   localparam int unsigned VminCtrlTimeoutLsb = 24;
   localparam int unsigned VminCtrlTimeoutWidth = 5;
   localparam logic [31:0] VminCtrlTimeoutMask = 32'h1f000000;
-  localparam int unsigned VminCtrlTimeoutMin = 4;
+  localparam int unsigned VminCtrlTimeoutMin = 5;
   localparam int unsigned VminCtrlTimeoutMax = 25;
   localparam int unsigned VminCtrlStartLsb = 31;
   localparam int unsigned VminCtrlStartWidth = 1;

@@ -396,7 +396,7 @@ function automatic vminrand_sweep_t vminrand_draw(input vminrand_cfg_t cfg, inpu
   slowest = reg_settle > reg_return ? reg_settle : reg_return;
   if (slowest < int'(RegNominalWait)) slowest = RegNominalWait;
   sweep.timeout = vminrand_clog2(longint'(slowest + 16)) + (cfg.figures ? 0 : vminrand_below(3));
-  if (sweep.timeout < 4) sweep.timeout = 4;
+  if (sweep.timeout < 5) sweep.timeout = 5;
   return sweep;
 endfunction
 

@@ -2691,7 +2691,7 @@ module abr_regs_tb;
   // is not nominal
   function automatic bit vmin_ctrl_refused(input logic [31:0] word, input bit sweep_busy,
                                            input bit access_open, input bit supply_nominal);
-    return word[21:16] == 0 || word[28:24] < 4 || word[28:24] > 25 || word[13:8] > word[5:0] ||
+    return word[21:16] == 0 || word[28:24] < 5 || word[28:24] > 25 || word[13:8] > word[5:0] ||
         sweep_busy || word[31] && (!access_open || !supply_nominal);
   endfunction
 
@@ -2706,11 +2706,11 @@ module abr_regs_tb;
     bit          refused;
     limits = '{
         vmin_ctrl_word(63, 0, 63, 25),
-        vmin_ctrl_word(0, 0, 1, 4),
+        vmin_ctrl_word(0, 0, 1, 5),
         vmin_ctrl_word(5, 5, 1, 25),
-        vmin_ctrl_word(40, 39, 2, 4),
+        vmin_ctrl_word(40, 39, 2, 5),
         vmin_ctrl_word(17, 3, 7, 16),
-        vmin_ctrl_word(1, 0, 63, 5)
+        vmin_ctrl_word(1, 0, 63, 6)
     };
     set_open();
     expect_read(VminCtrlAddr, VminCtrlAtReset, "VMIN_CTRL at reset");
@@ -2729,7 +2729,7 @@ module abr_regs_tb;
     expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 0, 12, 1'b1),
                    "VMIN_CTRL.STEP 0 with START");
     for (int timeout = 0; timeout < 32; timeout++) begin
-      if (timeout < 4 || timeout > 25) begin
+      if (timeout < 5 || timeout > 25) begin
         expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, timeout), $sformatf(
                        "VMIN_CTRL.TIMEOUT %0d", timeout));
       end
@@ -2738,7 +2738,7 @@ module abr_regs_tb;
                    "VMIN_CTRL.TIMEOUT 3 with START");
     expect_refused(VminCtrlAddr, vmin_ctrl_word(10, 11, 3, 12), "VMIN_CTRL.LAST one above FIRST");
     expect_refused(VminCtrlAddr, vmin_ctrl_word(0, 63, 3, 12), "VMIN_CTRL.LAST 63 above FIRST 0");
-    expect_refused(VminCtrlAddr, vmin_ctrl_word(0, 1, 1, 4, 1'b1),
+    expect_refused(VminCtrlAddr, vmin_ctrl_word(0, 1, 1, 5, 1'b1),
                    "VMIN_CTRL.LAST above FIRST with START");
     expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 3, 12), "VMIN_CTRL with a strobe cleared",
                    4'hd);

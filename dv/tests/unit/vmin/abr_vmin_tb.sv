@@ -1575,7 +1575,7 @@ module abr_vmin_tb;
     case (test_name)
       "vmin_sweep": test_sweep();
       "vmin_levels": test_levels();
-      "vmin_early_end": test_early_end();
+      "vmin_seq_early_end": test_early_end();
       "vmin_no_mem": test_no_mem();
       "vmin_stop": test_stop();
       "vmin_loss": test_loss();
