@@ -317,5 +317,6 @@ test or run that covers it.
      - The line is 300 um2, with only the state bits reset. The 4% target
        stands.
      - ``make synth`` of the default build and of the build with ``HasVmin``
-       at 0, per-unit table (not yet run); ``vmin_no_option`` runs the build
-       without the option
+       at 0, per-unit table: the option adds 438.3 um2 (``abr_vmin`` 355.3),
+       over the line and listed in the README; ``vmin_no_option`` runs the
+       build without the option
