@@ -616,6 +616,33 @@ function automatic void eccrand_abandon_check(input string what);
   eccrand_abandoned = 0;
 endfunction
 
+// QUIESCE AFTER A REPAIR
+// CTRL.SWQ rises first, so no repair can start while the home node's held
+// acknowledge falls and rises again for the software request.
+task automatic eccrand_requiesce();
+  logic        [31:0] data;
+  int unsigned        waited;
+  tb_swq = 1'b1;
+  reg_read(RegCtrl, data);
+  data[8] = 1'b1;
+  reg_write(RegCtrl, data);
+  hn_ack_enable = 1'b0;
+  hn_ack_hold   = 1'b0;
+  waited        = 0;
+  do begin
+    reg_read(RegStatus, data);
+    waited++;
+  end while (data[StatusQack] && waited < 200);
+  tb_check(!data[StatusQack], "eccrand: the held acknowledge did not fall");
+  hn_ack_enable = 1'b1;
+  waited        = 0;
+  do begin
+    reg_read(RegStatus, data);
+    waited++;
+  end while (!data[StatusOpen] && waited < 200);
+  tb_check(data[StatusOpen], "eccrand: STATUS.OPEN low after the acknowledge rose again");
+endtask
+
 // END OF A REPAIR
 task automatic eccrand_finish(input string what, input int unsigned abandon_rate);
   int rc, news, events;
@@ -623,8 +650,10 @@ task automatic eccrand_finish(input string what, input int unsigned abandon_rate
   text = $sformatf("%s: repair %0d of group %0d", what, eccrand_count_repairs + 1, eccrand_group);
   tb_info($sformatf("%s ended after %0d cycles", text, eccrand_end_cycle - eccrand_start_cycle));
 
-  // The acknowledge is held, so nothing starts while the spares are read
-  quiesce(1'b1);
+  // The acknowledge is held, so nothing starts while the spares are read.
+  // It belongs to the repair's request and counts for CTRL.SWQ only once it
+  // has been seen low, so it drops under CTRL.SWQ and rises again.
+  eccrand_requiesce();
   eccrand_read_spares(eccrand_group, text, news);
   rc = eccrand_dpi_check();
   if (rc != 0) begin
