@@ -8,7 +8,10 @@ module abr_vmin_tb;
 
   localparam int unsigned NumLevels = 2 ** VminLevelW;
   localparam int unsigned RandomCycles = 1500000;
-  localparam int unsigned WatchdogCycles = 80000000;
+  // Only the long time-out test needs more than a few million cycles, so a
+  // fault that hangs any other test ends at the short bound.
+  localparam int unsigned WatchdogCycles = 8000000;
+  localparam int unsigned LongWatchdogCycles = 80000000;
   localparam int unsigned BoundAnswer = VminResponseBound - 1;  // latest withdrawn answer
 
   // CLOCK AND RESET
@@ -95,7 +98,7 @@ module abr_vmin_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
+    if (cycle > (test_name == "vmin_timeout_long" ? LongWatchdogCycles : WatchdogCycles)) begin
       $display("TEST FAILED %s: cycle watchdog expired", test_name);
       $fatal(1);
     end
