@@ -86,6 +86,21 @@ the stage outputs in the build folder. Lint, elab and formal then ran in
 turn at low priority, and that chain ended last, 14 s after the mutants.
 ``make ci`` now prints the wall time of each stage on a ``TIME`` line.
 
+The run after the change was made alone on the machine at commit 05ed152,
+with 81 more results than the run before (the Vmin sweep's tests, cover
+points and mutant rows among them) and one more top-level build
+(``HasVmin=0``). It ended "556 passed, 6 failed": five top-level tests
+(``eccrand_command``, ``eccrand_mixed``, ``eccrand_tag``, ``regs_access``
+and ``tap_all_registers``) still expected the old quiesce rule or a settle
+time-out exponent of 4, and the coverage stage failed for their missing data
+files. The tests were brought in line with the specification after the run
+and pass in their family builds; the whole run was not repeated. The test
+stage grew by 341 s, most of it the larger shared top-level build (510 s
+against 282 s) with the two Vmin families in it. The mutant stage ended on
+row 58, whose mutant leaves the sequencer's bench waiting until its cycle
+watchdog of 80 million cycles (about 340 s). The bench now stops every test
+but the long time-out one at 8 million cycles.
+
 .. list-table::
    :header-rows: 1
 
@@ -94,25 +109,25 @@ turn at low priority, and that chain ended last, 14 s after the mutants.
      - After
    * - test
      - 706 s
-     - not yet measured
+     - 1,047 s
    * - coverage
      - 3 s
-     - not yet measured
+     - 4 s
    * - mutants
      - 1,026 s
-     - not yet measured
+     - 782 s
    * - lint
      - 696 s
-     - not yet measured
+     - 374 s
    * - elab
      - 942 s
-     - not yet measured
+     - 504 s
    * - formal
      - 111 s
-     - not yet measured
+     - 40 s
    * - whole run
      - 1,749 s (29.2 minutes)
-     - not yet measured
+     - 1,833 s (30.6 minutes)
 
 Benches
 -------
