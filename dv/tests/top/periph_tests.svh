@@ -206,7 +206,7 @@ function automatic void periph_rw_table(output periph_rw_t entries[$]);
       '{
           RegsVminCtrl,
           "VMIN_CTRL",
-          '{32'h193F_3F3F, 32'h0401_0000, 32'h1515_152A, 32'h0A2A_0A2A},
+          '{32'h193F_3F3F, 32'h0501_0000, 32'h1515_152A, 32'h0A2A_0A2A},
           RegsVminCtrlRw,
           RegsVminCtrlReset
       }

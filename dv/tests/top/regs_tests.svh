@@ -241,13 +241,13 @@ task automatic regs_access();
   // VMIN_CTRL with legal settings only, and its unnamed bits
   foreach (patterns[p]) begin
     logic [31:0] value;
-    value = (p == 0) ? 32'h193F_3F3F : (p == 1) ? 32'h0401_0000 : (p == 2) ? 32'h1515_152A :
+    value = (p == 0) ? 32'h193F_3F3F : (p == 1) ? 32'h0501_0000 : (p == 2) ? 32'h1515_152A :
         32'h0A2A_0A2A;
     reg_write(RegsVminCtrl, value);
     reg_expect(RegsVminCtrl, value, 32'hFFFF_FFFF, "VMIN_CTRL read back");
   end
-  reg_write(RegsVminCtrl, 32'h6401_C0C0);
-  reg_expect(RegsVminCtrl, 32'h0401_0000, 32'hFFFF_FFFF, "VMIN_CTRL unnamed bits");
+  reg_write(RegsVminCtrl, 32'h6501_C0C0);
+  reg_expect(RegsVminCtrl, 32'h0501_0000, 32'hFFFF_FFFF, "VMIN_CTRL unnamed bits");
   reg_write(RegsVminCtrl, RegsVminCtrlReset);
 
   // Microcode store: every element keeps its own word
