@@ -2,8 +2,9 @@
 
 Memory built-in self-test and self-repair for the 48 SRAMs of a directory home
 node: March tests at speed, failure collection at full rate, redundancy
-analysis and soft repair with retest, and run-time repair from the home
-node's ECC error log, in SystemVerilog for ASAP7 at 400 MHz.
+analysis and soft repair with retest, run-time repair from the home node's
+ECC error log, and a Vmin sweep that logs each memory's lowest passing supply
+level, in SystemVerilog for ASAP7 at 400 MHz.
 
 ```
         APB4                         TAP
@@ -12,7 +13,9 @@ node's ECC error log, in SystemVerilog for ASAP7 at 400 MHz.
           |                             |
     abr_apb_regs <------------- abr_tap_bridge (TCK to core clock)
           |
-    abr_scheduler <-- abr_ecc_seq <-- abr_ecc_log <-- ECC error log
+          +---- abr_vmin <---> supply regulator (request, level, acknowledge)
+          |
+    abr_scheduler <-- abr_ecc_unit (abr_ecc_seq, abr_ecc_log) <-- ECC error log
      |          |  ---------------------------+
      |          |                              |
   lane 0 ... lane N-1                          |
@@ -99,9 +102,22 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
   confirmed locations to the lane's analysis and migrates the data of every
   new spare by copy reads and copy writes in the collars. The spares it
   enables can be programmed into the fuses with the existing command.
-- Build options without the self-test sequencer, fuse programming, the dump
-  or the ECC log, each linted and elaborated alone, and the first three all
-  together.
+- Vmin sweep logging per memory: a four-phase regulator port (request,
+  6-bit level code, acknowledge through a synchronizer that resets to one),
+  a sweep from a first level down to a last level by a step with a borrow,
+  one test-only run of the logical space per level through the scheduler,
+  a level committed only when the acknowledge held through the run and the
+  synchronizer's depth after it, an early end when every memory has failed,
+  and a log of 48 entries (not run, passed, failed, failed at the first
+  level, with the lowest passing level) read through `MEM_SEL`. A
+  supply-nominal status refuses `CMD.START`, the in-system test, the dump
+  and a new sweep, and holds the power-on self-test and the run-time repair,
+  until the regulator is back at nominal.
+- A quiesce acknowledge counts for a new request only after it has been seen
+  low since the last request fell, for every quiesce request.
+- Build options without the self-test sequencer, fuse programming, the dump,
+  the ECC log or the Vmin sweep, each linted and elaborated alone, and the
+  first three all together.
 
 ## Test command
 
@@ -110,7 +126,8 @@ make ci
 ```
 
 It runs `make lint`, `make elab`, `make formal` (the SymbiYosys proofs of
-failure collection, the repair chain and the ECC log table), `make test` (every bench built
+failure collection, the repair chain, the ECC log table and the Vmin sweep's
+handshake and commit), `make test` (every bench built
 with line, branch and cover-point counters), `make coverage` and
 `make mutants`, and ends with one `N passed, N failed` line. `.ci/run`
 installs what these use and calls it. `make mutant-proofs` (the proofs of
@@ -127,12 +144,14 @@ run and holds 248 fakeram7 macros, so `make pnr` takes it unit by unit at
 full size, each unit from `syn/config.mk` and `syn/constraint.sdc`, the same
 files as `make synth`: one collar of each shape with its macros, the
 scheduler with the microcode store, the register block with the TAP,
-bridge, ECC log and run-time repair sequencer, the fuse controller with the
+bridge, ECC log, run-time repair sequencer and Vmin sweep, the fuse controller with the
 repair bus, chain, self-test and dump, and one lane. No unit needs a reduced
 size. The results are in
 `doc/layout.rst`: every unit met every criterion at both corners on the RTL
 of release 1.0 (commit 8b79a87), and every unit met them again on the RTL
-with the run-time repair.
+with the run-time repair. On the RTL with the Vmin sweep the register,
+scheduler and fuse units ran again and meet them; the collars and the lane
+changed and were not laid out again.
 
 ## Measured results
 
@@ -149,25 +168,31 @@ with the run-time repair.
 | Failure collection loses or duplicates no record | proof | proved by k-induction at depth 8 | `make formal` |
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
 | ECC log table: a handled record counted exactly once, no two live entries on one location | proof | proved by k-induction at depth 3 on the full table of eight entries, with five helper invariants | `make formal` |
+| Vmin sweep: no rising request unless the supply is nominal, the level held while the request is high, a commit only after the acknowledge held through the run and the commit wait | proof | proved by k-induction at depth 4 | `make formal` |
+| Vmin sweep: cycles per level beyond the regulator's settle and return | no target | worst 164 cycles, mean 80 to 128, over the random sweeps | `make test` (`vminrand_*`) |
+| Vmin sweep: a full sweep of all 48 memories with March C- at the reset budget (8) | no target | 362,699 cycles for 4 levels (about 0.91 ms at 400 MHz) | `make test` (`vminrand_figures`) |
 | Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 219 cycles over 66 repairs (random and steered), measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
-| Core clock at the slow corner | 2,500 ps | met with the run-time repair: worst setup slack +387.7 ps, 0 of 27,455 endpoints failing (APB read path), after the sequencer's grant was registered; the first synthesis of the run-time repair missed by 165.6 ps through the combinational grant | `make synth` |
-| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units on the RTL with the run-time repair: the three collars, the scheduler, the register unit (now with the ECC log and the sequencer), the fuse unit and the lane (worst setup slack +35.9 ps, the register unit at WC on a port-to-port path; worst hold +18.9 ps, the tracker collar at BC; the lane +318.4 ps and +24.7 ps). At release 1.0 all seven met them too | `make pnr` |
+| Core clock at the slow corner | 2,500 ps | met with the Vmin sweep: worst setup slack +329.1 ps, 0 of 27,930 endpoints failing (APB path `psel_i` to `pslverr_o`); +387.7 ps with the run-time repair alone | `make synth` |
+| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | on the RTL with the Vmin sweep, met by the register unit (now with `abr_vmin`, +88.5 ps setup and +28.0 ps hold worst), the scheduler unit (+111.3 ps, +35.9 ps) and the fuse unit (+510.7 ps, +30.9 ps); the collars and the lane were not laid out again. Met by all seven units on the RTL with the run-time repair: the three collars, the scheduler, the register unit (now with the ECC log and the sequencer), the fuse unit and the lane (worst setup slack +35.9 ps, the register unit at WC on a port-to-port path; worst hold +18.9 ps, the tracker collar at BC; the lane +318.4 ps and +24.7 ps). At release 1.0 all seven met them too | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 263 passed, 0 failed on the netlist of the registered-grant synthesis (24,604 cycles, about 55 minutes in Icarus beside layout runs): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, and one run-time repair of a tracker cell through the ECC log port with its spare, table, counts and data, each against the C model | `make gate` |
-| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (3,886 of 3,890), branches 99.0% (1,505 of 1,520), each point counted once per source location over every build, 64 of 64 cover points hit (the CI run below) | `make coverage` |
-| CI time | half an hour | 29 minutes (1,749 s) on a clean clone with an empty HOME on eight cores, beside other builds at lower priority, at the commit before the Vmin sweep and on the earlier schedule, "481 passed, 0 failed"; the run on the present schedule with the Vmin sweep's tests is not yet measured (stage times in `doc/verification.rst`) | `bash .ci/run` |
-| Standard-cell area | under 4% of served macro area | 10.29% (27,215.6 um2 of 264,385 um2) with the run-time repair, 8.55% (22,608.0 um2) without it (`HasEccLog=0`); release 1.0 8.39%, 9.03% before the shared search engine | `make synth` |
+| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,097 of 4,102), branches 98.9% (1,580 of 1,598), each point counted once per source location over every build, 83 of 83 cover points hit, in the CI run below; that run's coverage stage failed only on the data files of the five tests that failed | `make coverage` |
+| CI time | half an hour | 30.6 minutes (1,833 s) alone on eight cores on a clean clone with an empty HOME, missed by 33 s; it ended "556 passed, 6 failed" on five tests that still expected the old quiesce rule or the old time-out range (fixed after the run and passed in their family builds) and the coverage data they left missing; 29.2 minutes before the Vmin sweep on the earlier schedule beside other builds; stage times in `doc/verification.rst` | `bash .ci/run` |
+| Standard-cell area | under 4% of served macro area | 9.62% (25,443.1 um2 of 264,385 um2) with both later options, 9.46% without the Vmin sweep (`HasVmin=0`), 8.69% without the run-time repair (`HasEccLog=0`); 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
 
 ## Known issues
 
 Figures missed and weaknesses:
 
-- Area: 10.29% of the served macro area with the run-time repair (27,215.6
-  um2), 8.55% without it, and 8.39% (22,179.3 um2 of standard cells) at
-  release 1.0, against a target under 4% (`make synth`), missed after three
-  attempts. The run-time repair's two budget lines are over: the collar copy
-  path is 3,826.4 um2 against 450 and the ECC log with its sequencer 781.2
-  against 250.
+- Area: 9.62% of the served macro area with both later options (25,443.1
+  um2), 9.46% without the Vmin sweep, 8.69% without the run-time repair, and
+  8.39% (22,179.3 um2 of standard cells) at release 1.0, against a target
+  under 4% (`make synth`), missed after three attempts. The later options'
+  three budget lines are over: the collar copy path is 1,615.2 um2 against
+  450 (3,826.4 before its restructure, which was the one attempt the
+  finding asked for), the ECC log with its sequencer 841.9 against 250, and
+  the Vmin sweep 438.3 against 300 (`abr_vmin` alone 355.3, about 161 of it
+  flops, since the flow maps the level flops to 0.36 um2 cells).
   The first redesigned the collar data paths, the second the local analyzer
   and the microcode store, the third shared one search engine among the
   four bitmap slots of a lane (9.03% before it). Every unit but the register
@@ -179,12 +204,17 @@ Figures missed and weaknesses:
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
   line numbers. Draws now find earlier rows by their text.
-- The register unit meets setup at WC by 35.9 ps on a port-to-port path
-  (`penable_i` to `uc_we_o`, 750 ps of input and of output delay), and the
-  scheduler unit by 118.2 ps on another (`uc_addr_i` to `fetch_elem_o`);
+- The register unit meets setup at WC by 88.5 ps on a port-to-port path
+  (`penable_i` to `prdata_o`, 750 ps of input and of output delay), and the
+  scheduler unit by 111.3 ps on another (`uc_addr_i` to `fetch_elem_o`);
   inside the chip each has 1,500 ps more.
-- Gate-level (`make gate`): the dump, self-test and in-system test are not
-  run on the netlist, and no routed unit is simulated. At release 1.0 the
+- Gate-level (`make gate`): the last run used the netlist of the
+  registered-grant synthesis, before the Vmin sweep, the collar copy
+  restructure and the lane clean-up; the present netlist is not simulated
+  and no sweep runs at gate level (the gate bench only ties the regulator
+  port to a nominal supply and checks `supply_req_o` low). The dump,
+  self-test and in-system test are not run on the netlist, and no routed
+  unit is simulated. At release 1.0 the
   first gate-level run of the final netlist found
   that registers which the RTL loads before every use still let unknowns
   through the netlist from an unknown start (an idle lane's fetch address,
@@ -193,15 +223,18 @@ Figures missed and weaknesses:
   probe of the March engine's busy signal, which the specification does not
   define as an outcome. The flow-edge tests find the end of a pass by its
   specified number of array accesses instead.
-- Layout at release 1.0: the collars, the scheduler unit and the lane were
-  laid out before the review changes to names and declarations, which are
-  meant to change no logic. The run with the run-time repair took every
-  unit on the present RTL (`doc/layout.rst`).
-- CI time: the last measured run, 29 minutes beside other builds, was made
-  at the commit before the Vmin sweep and on the earlier schedule. A run
-  alone with the Vmin sweep's tests on the present schedule is not yet
-  measured, so the aim of half an hour is not shown to be met
-  (`bash .ci/run`).
+- Layout: the three collars (copy path restructured) and the lane (control
+  clean-up and the logical run) changed after their last layout, the run
+  with the run-time repair, and were not laid out again (`make pnr-unit`,
+  `doc/layout.rst`). The collars' restructure was proved equivalent at their
+  ports for each shape with and without the copy path, and the lane
+  control's clean-up by a SymbiYosys miter with the logical run tied off,
+  both outside make.
+- CI time: 30.6 minutes alone on eight cores with the Vmin sweep's tests on
+  the new schedule, against the aim of half an hour (`bash .ci/run`). The
+  run ended on a mutant that waited for the sequencer bench's long cycle
+  watchdog (about 340 s), which is shorter now for every test but one; the
+  run was not repeated after that change and after five test fixes.
 - Run-time repair from the ECC error log: the feature is built, linted and
   elaborated with and without the option, tested at the top level (`ecc`,
   30 tests, and `eccrand`, 3 random tests against the C model), synthesized
@@ -216,11 +249,28 @@ Figures missed and weaknesses:
     says; the two rules differ on purpose.
   - The minimal build keeps `HasEccLog` at 1; the build without the option is
     linted and elaborated on its own.
-  - Read but not restructured, so that the laid-out lane stays the one in
-    the repository: the lane control's log-mode send step repeats the
-    bookkeeping of its test-pass send, its decision step computes
-    per-memory status that log mode then discards, and the walker repeats
-    its stop handling in the March and sweep states.
+- Vmin sweep: built, linted and elaborated with and without the option,
+  proved (`make formal`), tested by a unit bench (11 tests against a cycle
+  model), 28 directed and 3 random top-level tests against the C model,
+  synthesized at the core clock and laid out in the register unit. What
+  remains:
+  - No gate-level sweep, and the collars and the lane not laid out again
+    (above). The budget line is over (above).
+  - The random sweeps never abandon a sweep; stops, supply loss and
+    time-outs are covered by the directed tests, the unit bench and the
+    model check.
+  - The sequencer's unit bench model was written by the unit's designer
+    after the RTL; the top-level C model is the independent check.
+  - `vmin_timeout_long` simulates time-outs of 2^25 and 2^22 cycles in the
+    unit bench and takes about 100 s of the test stage.
+- Quiesce after a core reset: the quiesce acknowledge's synchronizer resets
+  to zero, so an acknowledge that the home node holds through a core reset
+  counts for a `CTRL.SWQ` set after the release. A grant also needs the
+  power-up broadcast, so the home node would have to hold it thousands of
+  cycles past the request's fall.
+- Six unit benches (chain, ecclog, engine, fuse, regs, tap) count no checks
+  and stop at their first failure, so a bench that reaches its end with no
+  failure passes; the other benches need at least one check.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
