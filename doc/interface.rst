@@ -668,8 +668,12 @@ The register block keeps one bit of state for the rule, the armed flag. It is
 set at the end of every cycle in which the synchronized acknowledge is low,
 cleared at the end of every cycle in which the request is low and the
 synchronized acknowledge is high, and held otherwise. A core reset clears it,
-and because the synchronizer resets to 0 the flag is set again at the end of
-the first cycle after the release. The home node is quiesced in a cycle where
+and the synchronizer's flops reset to 1, so the flag stays clear after the
+release until the acknowledge has been seen low: an acknowledge that the home
+node holds through a core reset grants nothing, whenever ``CTRL.SWQ`` is set
+after the release, until it has fallen and risen again. An acknowledge that is
+low at the release is seen low once it has passed the two flops, two rising
+edges after the release, and arms the flag at the end of that cycle. The home node is quiesced in a cycle where
 ``quiesce_req_o``, the synchronized acknowledge and the armed flag are all
 high. This gives the following cycle behaviour:
 

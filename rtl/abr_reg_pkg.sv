@@ -88,7 +88,7 @@ package abr_reg_pkg;
 
   // STATUS
   localparam logic [RegAddrW-1:0] StatusAddr = 12'h010;
-  localparam logic [31:0] StatusReset = 32'h00000000;
+  localparam logic [31:0] StatusReset = 32'h00000010;
   localparam logic [31:0] StatusRdMask = 32'h000000ff;
   localparam logic [31:0] StatusWrMask = 32'h00000000;
   localparam logic [31:0] StatusClrMask = 32'h00000000;
@@ -862,7 +862,7 @@ package abr_reg_pkg;
       32'h000c3000,
       32'h00000000,
       32'h00000012,
-      32'h00000000,
+      32'h00000010,
       32'h00000008,
       32'h00000000,
       32'h00000010,

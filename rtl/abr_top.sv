@@ -127,7 +127,11 @@ module abr_top
       .rst_no(rst_n)
   );
 
-  abr_sync2 u_sync_qack (
+  // Resets high: an acknowledge held through a core reset is not counted
+  // until it has been seen low (quiesce handshake, armed flag).
+  abr_sync2 #(
+      .ResetValue(1'b1)
+  ) u_sync_qack (
       .clk_i (clk_i),
       .rst_ni(rst_n),
       .d_i   (quiesce_ack_i),

@@ -1033,6 +1033,10 @@ module abr_regs_tb;
     if (RegAddrs[i] == VminCtrlAddr) return VminCtrlAtReset;
     // VMIN_STATUS shows the sweep's status input, whose NOMINAL the bench drives
     if (RegAddrs[i] == VminStatusAddr) return vmin_status_word(vmin_status_now());
+    // STATUS.QACK shows the register block's acknowledge input as the bench
+    // drives it; its synchronizer, which resets to 1, is in the top level
+    if (RegAddrs[i] == StatusAddr)
+      return RegResets[i] & RegRdMasks[i] & ~StatusQackMask | (qack ? StatusQackMask : 32'h0);
     return RegResets[i] & RegRdMasks[i];
   endfunction
 
