@@ -391,6 +391,17 @@ Cover points are the cases each test must reach.
        new request and up to three edges either side, refused while low and
        granted once it is back
      - ``spec_quiesce_rerequest``, ``spec_quiesce_same_cycle``
+   * - Quiesce through a core reset
+     - the acknowledge of a granted quiesce held through a core reset, with
+       ``CTRL.SWQ`` set by a write served in the first cycle after the
+       release, a few cycles later or after the power-up broadcast.
+       ``STATUS.OPEN`` stays low and ``CMD.START`` is refused before and
+       after ``STATUS.LOADED``, with no array access, until the acknowledge
+       has fallen and risen again. With the acknowledge low through the reset,
+       ``STATUS.QACK`` reads 1 in the first cycle after the release and 0
+       once the acknowledge is synchronized, and the first request is
+       granted by the first acknowledge, whenever it is set.
+     - ``spec_quiesce_reset_held``, ``spec_quiesce_reset_low``
    * - Group allocation
      - global rows only with the whole tag group in the run and live data
        kept in the other blocks, word line across four blocks on one global

@@ -2355,6 +2355,245 @@ task automatic spec_quiesce_same_cycle();
   quiesce(1'b0);
 endtask
 
+// QUIESCE THROUGH A CORE RESET
+// Falls of quiesce_ack_i, counted at falling edges of clk
+int unsigned spec_ack_falls = 0;
+logic        spec_ack_q = 1'b0;
+
+always @(negedge clk) begin
+  if (spec_ack_q && quiesce_ack !== 1'b1) spec_ack_falls++;
+  spec_ack_q = quiesce_ack === 1'b1;
+end
+
+// Core reset with one APB access in its access phase from before the release,
+// so it is served in the first cycle the bus allows. first tells that the
+// access was in its access phase when pready_o first rose, ack_at_release
+// gives quiesce_ack_i as rst_ni rose.
+task automatic spec_reset_with_access(
+    input bit write, input logic [11:0] addr, input logic [31:0] wdata, output logic [31:0] rdata,
+    output bit err, output bit first, output logic ack_at_release);
+  @(posedge clk);
+  #0.6;
+  rst_n = 1'b0;
+  #0.2;
+  tb_check(quiesce_req === 1'b0, "quiesce_req_o still high as the core reset is asserted");
+  tb_swq = 1'b0;
+  tb_idle(6);
+  fork
+    begin
+      tb_idle(3);
+      @(negedge clk);
+      #0.3;
+      rst_n = 1'b1;
+    end
+    begin
+      if (write) apb_write(addr, wdata, err);
+      else apb_read(addr, rdata, err);
+    end
+    begin
+      @(posedge rst_n);
+      ack_at_release = quiesce_ack;
+      @(negedge clk);
+      while (pready !== 1'b1) @(negedge clk);
+      first = psel && penable;
+    end
+  join
+endtask
+
+// STATUS and a CMD.START while the acknowledge held through the reset is still
+// high. The exact STATUS value is checked only when repair_loaded_o did not
+// change across the two accesses.
+task automatic spec_held_refused(input string what, output bit before_loaded);
+  logic [31:0] data;
+  bit          err;
+  bit          loaded_before;
+  bit          loaded_after;
+  loaded_before = repair_loaded === 1'b1;
+  reg_read(RegStatus, data);
+  apb_write(RegCmd, 32'h1, err);
+  loaded_after = repair_loaded === 1'b1;
+  tb_check(quiesce_ack === 1'b1, {what, ": quiesce_ack_i low while the home node holds it"});
+  tb_check(err, {what, ": CMD.START accepted with the held acknowledge"});
+  if (loaded_before == loaded_after)
+    tb_check(data[7:0] == (loaded_after ? 8'h1E : 8'h18), $sformatf(
+             "%s: STATUS 0x%02h, 0x%02h expected", what, data[7:0], loaded_after ? 8'h1E : 8'h18));
+  else
+    tb_check(
+        data[7:3] == 5'b00011 && !data[StatusBusy], $sformatf(
+        "%s: STATUS 0x%02h as LOADED rose, QREQ and QACK without OPEN expected", what, data[7:0]));
+  tb_idle(4);
+  reg_read(RegStatus, data);
+  tb_check(!data[StatusBusy], {what, ": STATUS.BUSY after a refused CMD.START"});
+  if (data[StatusBusy]) spec_wait_done(100_000);
+  before_loaded = !loaded_after;
+endtask
+
+// One core reset with the acknowledge of a granted quiesce held through it.
+// CTRL.SWQ is set by a write served in the first cycle after the release
+// (delay below 0), delay cycles after a STATUS read served in that cycle, or
+// after the power-up broadcast (late).
+task automatic spec_held_round(input int delay, input bit late, input logic [NumMems-1:0] g10);
+  string              what;
+  logic        [31:0] data;
+  bit                 err;
+  bit                 first;
+  bit                 before_loaded;
+  logic               ack_at_release;
+  int unsigned        early_checks;
+  if (late) what = "CTRL.SWQ set after LOADED";
+  else if (delay < 0) what = "CTRL.SWQ set in the first cycle after the release";
+  else what = $sformatf("CTRL.SWQ set %0d cycles after the first access", delay);
+  quiesce(1'b1);
+  reg_expect(RegStatus, 32'h3E, 32'hFF, {what, ": STATUS before the reset"});
+  hn_ack_hold = 1'b1;
+
+  // Reset and the first access after it
+  if (delay < 0 && !late) begin
+    spec_reset_with_access(1'b1, RegCtrl, 32'h112, data, err, first, ack_at_release);
+    tb_check(!err, {what, ": CTRL write refused"});
+  end else begin
+    spec_reset_with_access(1'b0, RegStatus, 32'h0, data, err, first, ack_at_release);
+    tb_check(!err && data[7:0] == 8'h10, $sformatf(
+             "%s: STATUS 0x%02h err %0d in the first cycle after the release, QACK alone expected",
+             what,
+             data[7:0],
+             err
+             ));
+  end
+  tb_check(first, {what, ": the access was not in its access phase when pready_o rose"});
+  tb_check(ack_at_release === 1'b1, {what, ": quiesce_ack_i not held through the reset"});
+
+  // Request with the old acknowledge, before the broadcast ends
+  if (!late) begin
+    if (delay >= 0) begin
+      tb_idle(delay);
+      reg_write(RegCtrl, 32'h112);
+    end
+    tb_swq       = 1'b1;
+    early_checks = 0;
+    for (int n = 0; n < 2000 && repair_loaded !== 1'b1; n++) begin
+      spec_held_refused($sformatf("%s, before LOADED, check %0d", what, n), before_loaded);
+      if (before_loaded) early_checks++;
+    end
+    tb_check(early_checks != 0, {what, ": LOADED rose before a check could be made"});
+    tb_info($sformatf("%s: %0d checks before LOADED", what, early_checks));
+  end
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  run_setup(ModeTest, 1, 8, AlgoProgram, g10);
+
+  // Request set late: the old acknowledge seen with the request low first
+  if (late) begin
+    tb_idle(50);
+    reg_expect(RegStatus, 32'h16, 32'hFF, {what, ": STATUS before CTRL.SWQ"});
+    tb_swq = 1'b1;
+    reg_read(RegCtrl, data);
+    data[8] = 1'b1;
+    reg_write(RegCtrl, data);
+  end
+
+  // Refused after the broadcast for a few hundred cycles
+  spec_mark_accesses();
+  for (int n = 0; n < 8; n++) begin
+    tb_idle(25);
+    spec_held_refused($sformatf("%s, after LOADED, check %0d", what, n), before_loaded);
+  end
+  tb_check(spec_accesses_since(g10) == 0, $sformatf(
+           "%s: %0d array accesses with the held acknowledge", what, spec_accesses_since(g10)));
+
+  // The acknowledge falls, then a new one grants the request
+  hn_ack_hold   = 1'b0;
+  hn_ack_enable = 1'b0;
+  tb_idle(4);
+  tb_check(quiesce_ack === 1'b0, {what, ": quiesce_ack_i still high after the hold"});
+  spec_rerequest_refused(8'h0E, {what, ", acknowledge low"});
+  hn_ack_enable = 1'b1;
+  spec_rerequest_granted(g10, what);
+endtask
+
+// The home node holds the acknowledge of a granted quiesce through a core
+// reset. Whenever CTRL.SWQ is set after the release, STATUS.OPEN stays low
+// and CMD.START is refused, before and after the power-up broadcast, until
+// the acknowledge has fallen and risen again.
+task automatic spec_quiesce_reset_held();
+  logic [NumMems-1:0] g10;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+  spec_held_round(-1, 1'b0, g10);
+  spec_held_round(0, 1'b0, g10);
+  spec_held_round(4, 1'b0, g10);
+  spec_held_round(0, 1'b1, g10);
+  quiesce(1'b0);
+endtask
+
+// The acknowledge low through a core reset. STATUS.QACK reads 1 in the first
+// cycle after the release and 0 once the low acknowledge has passed the
+// synchronizer, and the first request after the release is granted by the
+// first acknowledge, whenever CTRL.SWQ is set.
+task automatic spec_quiesce_reset_low();
+  logic        [NumMems-1:0] g10;
+  logic        [       31:0] data;
+  bit                        err;
+  bit                        first;
+  logic                      ack_at_release;
+  int unsigned               falls;
+  g10 = repair_group_mask(10);
+  repair_clear_faults();
+  wait_loaded();
+
+  // STATUS read in the first cycle after the release, request set early
+  quiesce(1'b1);
+  spec_reset_with_access(1'b0, RegStatus, 32'h0, data, err, first, ack_at_release);
+  tb_check(first, "STATUS read not in its access phase when pready_o rose");
+  tb_check(ack_at_release === 1'b0, "quiesce_ack_i high at the release");
+  tb_check(!err && data[7:0] == 8'h10, $sformatf(
+           "STATUS 0x%02h err %0d in the first cycle after the release, QACK alone expected",
+           data[7:0],
+           err
+           ));
+  tb_idle(4);
+  reg_expect(RegStatus, 32'h00, 32'hFF, "STATUS with the low acknowledge synchronized");
+  falls  = spec_ack_falls;
+  tb_swq = 1'b1;
+  reg_write(RegCtrl, 32'h112);
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  run_setup(ModeTest, 1, 8, AlgoProgram, g10);
+  spec_rerequest_granted(g10, "first request after the release, set early");
+  tb_check(spec_ack_falls == falls, "quiesce_ack_i fell before the first request was granted");
+
+  // CTRL.SWQ set in the first cycle after the release
+  spec_reset_with_access(1'b1, RegCtrl, 32'h112, data, err, first, ack_at_release);
+  tb_check(first, "CTRL write not in its access phase when pready_o rose");
+  tb_check(ack_at_release === 1'b0, "quiesce_ack_i high at the second release");
+  tb_check(!err, "CTRL write refused in the first cycle after the release");
+  falls  = spec_ack_falls;
+  tb_swq = 1'b1;
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  run_setup(ModeTest, 1, 8, AlgoProgram, g10);
+  spec_rerequest_granted(g10, "first request after the release, set in the first cycle");
+  tb_check(spec_ack_falls == falls, "quiesce_ack_i fell before the request of the first cycle");
+
+  // CTRL.SWQ set after the broadcast
+  spec_reset_with_access(1'b0, RegStatus, 32'h0, data, err, first, ack_at_release);
+  tb_check(!err && data[7:0] == 8'h10, $sformatf(
+           "STATUS 0x%02h err %0d in the first cycle after the third release", data[7:0], err));
+  wait_loaded();
+  spec_program('{SpecElemW0, SpecElemR0Last});
+  run_setup(ModeTest, 1, 8, AlgoProgram, g10);
+  reg_expect(RegStatus, 32'h06, 32'hFF, "STATUS after the broadcast with the acknowledge low");
+  falls  = spec_ack_falls;
+  tb_swq = 1'b1;
+  reg_read(RegCtrl, data);
+  data[8] = 1'b1;
+  reg_write(RegCtrl, data);
+  spec_rerequest_granted(g10, "first request after the broadcast");
+  tb_check(spec_ack_falls == falls, "quiesce_ack_i fell before the late request was granted");
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic spec_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -2390,6 +2629,8 @@ task automatic spec_dispatch(input string name, output bit found);
     "spec_quiesce_leave":        spec_quiesce_leave();
     "spec_quiesce_rerequest":    spec_quiesce_rerequest();
     "spec_quiesce_same_cycle":   spec_quiesce_same_cycle();
+    "spec_quiesce_reset_held":   spec_quiesce_reset_held();
+    "spec_quiesce_reset_low":    spec_quiesce_reset_low();
     default:                     found = 1'b0;
   endcase
 endtask
