@@ -10,8 +10,10 @@ test and the design disagree, the specification decides which is fixed.
 
 Every test is self-checking, runs on a fixed seed from a random initial state
 (``+verilator+rand+reset+2``) with assertions on, and prints one
-``TEST PASSED`` or ``TEST FAILED`` line. A cycle watchdog in every bench fails
-a run that hangs. ``make test`` builds every bench, runs every listed test and
+``TEST PASSED`` or ``TEST FAILED`` line. A watchdog fails a run that hangs.
+It counts cycles in most benches and simulated time in the collar, lane,
+walker and TAP benches. The repair-rate bench has none and bounds each wait
+for an analysis instead. ``make test`` builds every bench, runs every listed test and
 ends with the tally.
 
 Each list in ``dv/tests/top`` is a family of top-level tests. The families
@@ -21,7 +23,8 @@ Verilator inlines every task into the process that calls it, so each family
 becomes one large generated function, and with a process per family these
 land in separate files that compile in parallel. A list line may carry
 ``-G`` parameters, and each set of them is a further build of the family that
-uses it (the build options, four lanes and the short analysis deadline), which calls only that
+uses it (the build options, one lane, four lanes and the short analysis
+deadline), which calls only that
 family's dispatch. The single-lane build without the optional units is the
 ``minimal`` family, which runs a selection of the March, register, repair and
 group tests on that build under names of its own (``minimal_*``). A run of
@@ -176,6 +179,53 @@ Benches
        the 4,096-cycle quiesce time-out, stop against acknowledge, the launch,
        the lane's stop, step and end, and core resets in each step; directed
        tests and 40,000 random cycles within the input contract
+   * - ECC log
+     - ``dv/tests/unit/ecclog/abr_ecclog_tb.sv``
+     - ``abr_ecc_log`` against the C log model, with the bench acting as
+       register block, home node and repair owner (`ECC error log`_, 17 tests)
+   * - Collar without copy path
+     - ``dv/tests/unit/collar_nocopy/abr_collar_nocopy_tb.sv``
+     - The collar bench's tests other than the copy tests, on collars built
+       with ``HasCopy`` at 0 (8 tests)
+   * - Repair chain
+     - ``dv/tests/unit/chain/abr_chain_tb.sv``
+     - ``abr_repair_chain`` on a 1,920-bit chain model with random images,
+       ``CHAIN_DATA`` reads after random waits and the repair bus busy before
+       a pass. Readouts, loads and abandoned passes are checked against the
+       image written, the number of shifts, the bus lock, the zero fill and
+       the rebroadcast (4 tests)
+   * - Fuse controller
+     - ``dv/tests/unit/fuse/abr_fuse_tb.sv``
+     - ``abr_fuse_ctrl`` with a fuse macro model that can hold bits that never
+       blow, and a spare table behind a repair bus model with the refusal
+       rules of the repair registers. Store words come from an encoder and
+       broadcast records from a power-up walk, both written from the
+       specification in the bench: good and broken insertions, a full store,
+       three program rounds, bits that fail to blow and core resets during a
+       program command (6 tests)
+   * - Lane
+     - ``dv/tests/unit/lane/abr_lane_tb.sv``
+     - One lane on a tracker group and a tag group of real collars over the C
+       array model, with an ECC log feed model and the repair bus. Run-time
+       repairs and Vmin level runs with stuck cells, defective spares and
+       stops in each step. The spares sent, the steps, the migrated words,
+       every logical cell and the contents of each new spare are checked
+       against the cases worked from the specification, and a level run's
+       passes, commands and status writes against the run settings (13 tests)
+   * - Log walker
+     - ``dv/tests/unit/walk/abr_walk_tb.sv``
+     - ``abr_log_walk`` on every shape, its command in every cycle against
+       command lists built in the bench from the walk programs (report, spare
+       test and migration), with stops at chosen commands and a core reset in
+       mid-walk (3 tests)
+   * - Vmin sweep sequencer
+     - ``dv/tests/unit/vmin/abr_vmin_tb.sv``
+     - ``abr_vmin`` behind the top level's acknowledge synchronizer, with a
+       regulator model and a scheduler model. Every output in every cycle
+       against a cycle model written from the specification: level
+       arithmetic, stops, supply losses and time-outs in every step, the
+       supply-nominal status and core resets in each step. Directed tests and
+       1.5 million random cycles (11 tests)
    * - Gate level
      - ``dv/gate/abr_gate_tb.sv``
      - The synthesized netlist of ``abr_top`` with the ASAP7 cell models and
@@ -513,9 +563,12 @@ Formal
 
 ``make formal`` runs every SymbiYosys proof in ``dv/formal`` and fails when a
 proof fails, is left undecided or cannot run. It is a stage of ``make ci``. Its output goes to
-``build/formal``. The properties of each proof are also written as concurrent
-SVA in a module bound into the unit, which the top-level bench compiles, so
-they are checked in every top-level test.
+``build/formal``. The properties of the failure-collection, ECC log and Vmin
+proofs are also written as concurrent SVA in a module bound into the unit,
+which the top-level bench compiles, so they are checked in every top-level
+test. The repair chain has no such module. Its length and zero-fill
+properties are concurrent assertions in ``abr_repair_chain`` itself, and its
+readout and load images are checked by the chain unit bench.
 
 .. list-table::
    :header-rows: 1
@@ -545,6 +598,27 @@ they are checked in every top-level test.
      - k-induction at depth 4 (not bounded) with Bitwuzla, with cover traces
        of a readout, a readout that fails, a load and a rebroadcast on a
        32-bit chain
+   * - ``abr_ecc_log``
+     - Locations unique, every handled record counted once, every taken
+       record counted in ``TAKEN`` (`ECC error log`_)
+     - Eight entries, inputs free within the unit's contract
+     - k-induction at depth 3 (not bounded) with Bitwuzla and helper
+       invariants, with cover traces at depth 11 on three entries
+   * - ``abr_vmin``
+     - The request rises only when the supply has been nominal in the cycle
+       before (request and acknowledge low for at least 19 cycles since the
+       last fall or the reset release). The level holds while the request is
+       high. A level is committed only two cycles after a run that the unit
+       started has ended normally, with the acknowledge high and no stop in
+       every cycle from the run's start to the commit. The supply-nominal
+       output and status follow the same rule.
+     - Every input is free in every cycle (settings, start, stop, enables,
+       the run's end and results, the acknowledge). The proof starts in
+       reset.
+     - k-induction at depth 4 (not bounded) with Bitwuzla and helper
+       invariants on the nominal wait, the step against the request and the
+       run in progress, with cover traces at depth 32 of a committed level
+       and of a run that ends without the acknowledge held
 
 Coverage
 --------
@@ -555,7 +629,7 @@ every test writes its own data file into ``build/coverage/data``.
 ``scripts/run_tests.py`` adds the counters with ``--coverage``, which
 ``make test`` always passes; a local run without it builds faster. With the
 counters the ``top_regs`` build took 509 s of CPU time instead of 274 s and
-its nine tests 13.7 s instead of 9.2 s, and the engine unit bench 77 s
+the nine tests it then had 13.7 s instead of 9.2 s, and the engine unit bench 77 s
 instead of 64 s to build. The
 counters are turned off in the testbench sources by
 ``dv/coverage/abr_coverage.vlt``, because in the inlined test tasks of a
@@ -674,15 +748,35 @@ it is hit in any test.
        acknowledge and after it), ``cover_walk_migrate_row``,
        ``cover_walk_migrate_col`` (a migration of each kind),
        ``cover_walk_stop_sweep`` (a stop taken in a read-and-write-back sweep)
+   * - Vmin sweep
+     - ``cover_vmin_commit`` (a level committed), ``cover_vmin_done``,
+       ``cover_vmin_stopped``, ``cover_vmin_timeout``, ``cover_vmin_lost``
+       (a sweep ending with each outcome), ``cover_vmin_stop_rise``,
+       ``cover_vmin_stop_run``, ``cover_vmin_stop_commit``,
+       ``cover_vmin_stop_fall`` (a stop in each step, in step 2 while the
+       level's run is going), ``cover_vmin_lost_run``,
+       ``cover_vmin_lost_commit`` (the acknowledge low without a stop in the
+       run and in the commit wait), ``cover_vmin_timeout_rise``,
+       ``cover_vmin_timeout_fall`` (a time-out in steps 1 and 4),
+       ``cover_vmin_borrow_end`` (the sweep ends on the borrow of the next
+       level), ``cover_vmin_early_end`` (no memory left in the sweep),
+       ``cover_vmin_fail_later``, ``cover_vmin_fail_first`` (a commit at
+       which a memory fails after passing an earlier level, and one at which
+       it fails at the first level), ``cover_vmin_start_none`` (a start
+       with no memory enabled), ``cover_vmin_reset_busy`` (core reset during
+       a sweep)
 
 The cases of the test plan that compare results with the C model (records,
 store words, chain images, solver outcomes) are checked by the tests
 themselves and have no cover point.
 
-The figures below were measured by ``make coverage`` on the data files of a
-clean run of ``.ci/run``, in which ``make test`` had run every listed test
-with the counters on, and the file of ``tap_unit_pause``, which was added
-after that run.
+The figures below are from the coverage stage of the run of ``.ci/run`` at
+commit 05ed152 (`CI time`_), in which ``make test`` had run every listed test
+with the counters on. Five of those tests (``eccrand_command``,
+``eccrand_mixed``, ``eccrand_tag``, ``regs_access`` and
+``tap_all_registers``) failed in that run and left no data file, so the stage
+itself failed and the figures count the data of every other listed test. The
+tests were fixed after the run, and the stage was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -691,18 +785,17 @@ after that run.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 99.8% (3,494 of 3,500)
+     - 99.9% (4,097 of 4,102)
      - 90%
    * - Branches of ``rtl/``
-     - 98.8% (1,325 of 1,341)
+     - 98.9% (1,580 of 1,598)
      - 90%
    * - Cover points hit
-     - 52 of 52
+     - 83 of 83
      - all
 
-The stage takes a few seconds. The figures are those of the release run,
-with the ECC log unit counted from its own bench. The lowest file is the
-group allocator (95.5% of its branches), and every other file is at 96% or
+The stage takes a few seconds. The lowest files are the collar (94.3% of its
+branches) and the group allocator (95.5%), and every other file is at 98% or
 above.
 The March engine's helper functions ``last_op`` and ``elem_op`` now assign a
 result in each case item, so Verilator counts their nine case items, which
@@ -730,14 +823,16 @@ reset branch) must be at its recorded number, or the row fails until the
 number is brought up to date, because the nearest equal line need not be the
 one drawn.
 
-A mutant that no input sequence can observe is proved equivalent instead.
-Its proof is ``dv/mutants/mutant_<id>.eqy``: eqy compares the clean RTL with
-a copy of the mutated file, which ``scripts/mutants.py prove`` writes under
-``build/mutants/proof_<id>``. ``make mutant-proofs`` runs every such proof and
-fails when one does not finish, and ``make mutants`` runs the proof of a
-mutant that survives its tests and counts the mutant as passed only when the
-proof finishes. The proofs use the ``sby`` strategy of eqy (k-induction at
-depth 4 with yices on every partition).
+A mutant that no input sequence can observe is proved equivalent instead,
+by a proof ``dv/mutants/mutant_<id>.eqy`` or ``dv/mutants/mutant_<id>.sby``
+that reads the clean RTL and a copy of the mutated file, which
+``scripts/mutants.py prove`` writes under ``build/mutants/proof_<id>``.
+``make mutant-proofs`` runs every such proof and fails when one does not
+finish, and ``make mutants`` runs the proof of a mutant that survives its
+tests and counts the mutant as passed only when the proof finishes. Rows 47,
+57 and 60 are proved by eqy miters with the ``sat`` strategy at depth 2.
+Rows 12, 41 and 55 are proved by SymbiYosys: row 12 by a check of the search
+and rows 41 and 55 by miters.
 
 Mutant 10 moves the fold loop of the merge one entry past the bitmap. The
 extra pass writes only past the packed entry array, which is dropped, but its
@@ -794,6 +889,16 @@ the table, whose extra pass only writes past the table) is proved equivalent
 by ``dv/mutants/mutant_47.eqy`` with the ``sat`` strategy at depth 2, in
 about 90 s.
 
+Rows 57 and 60 are loops of the same kind. Row 57 moves the ECC log's loop
+that looks for a confirmed entry at a repair command one entry past the
+table, and row 60 moves the level write of ``abr_vmin`` one memory past the
+log. The extra pass reads or writes only past the array, and eqy proves both
+equivalent like row 47. Row 55 (the reset value of the lane control's test
+flag) has a SymbiYosys miter, ``dv/mutants/mutant_55.sby``, built like that
+of row 41. Every register of the two copies is asserted equal except the
+test flag while the lane is idle, since every launch sets the flag, and the
+miter holds by k-induction at depth 1.
+
 The method was checked on observable changes while row 11 stood: with its
 flag matched as a cut point eqy found that partition not equivalent, and with
 the flag written as 1 instead of its next value it found the six partitions
@@ -802,11 +907,11 @@ that read the flag not equivalent.
 ECC error log
 -------------
 
-``abr_ecc_log`` is not yet in ``abr_top``, so it has a unit bench of its own,
-``dv/tests/unit/ecclog/abr_ecclog_tb.sv``, and a proof that reads the unit
-alone. Both were written from the specification (the section on run-time
-repair in ``doc/interface.rst`` and the unit's ports and timing in
-``doc/architecture.rst``) without the unit's body.
+``abr_ecc_log`` sits in ``abr_top`` inside ``abr_ecc_unit``, and it also has
+a unit bench of its own, ``dv/tests/unit/ecclog/abr_ecclog_tb.sv``, and a
+proof that reads the unit alone. Both were written from the specification
+(the section on run-time repair in ``doc/interface.rst`` and the unit's ports
+and timing in ``doc/architecture.rst``) without the unit's body.
 
 The C model in ``dv/model/abr_ecclog.c`` holds the table, the counts, the
 per-memory spare counts and the repair flags. It takes one clock edge at a
@@ -908,23 +1013,26 @@ by the rule they are about, so a test that no longer reaches its case fails.
        group, unrepairable memories and four core resets; it fails unless
        every rule of the record list and every interrupt cause is reached
 
-The bench also carries the two properties of the proof as concurrent
-assertions on the swept table (no two live entries name one location, and a
-record handled alone at an edge is counted in exactly one entry or as
-dropped), and assertions that ``rec_ready_o`` is low in reset, that
-``busy_o`` rises only after a grant and that ``feed_done_o`` lasts one cycle.
+The bench also compiles the proof's property module, and it checks two of
+the properties again as concurrent assertions on the swept table (no two live
+entries name one location, and a record handled alone at an edge is counted
+in exactly one entry or as dropped). Further assertions check that
+``rec_ready_o`` is low in reset, that ``busy_o`` rises only after a grant and
+that ``feed_done_o`` lasts one cycle.
 
-The proof ``dv/formal/abr_ecc_log.sby`` builds the unit with ``NumEntries``
-at 3. The unit shows one entry at a time, so the harness holds three copies
-that share every input but the entry select, and a task of its own asserts
-that the copies agree. The copies rule out induction, so the proof is
-bounded. Its depth is set by run time: each further step took four to five
-times as long as the one before, and the three table properties at depth 12
-did not finish in 9 minutes, while the three tasks below take about 3 minutes
-together. Records and spares take their fields from a few
-values (memories 0, 1, 4, 33 and 48, word addresses 0, 1, 4 and 0x200, bits
-0, 1 and 100), so that they meet on one cell, word, row and column within the
-depth and fall out of range in each field.
+The proof ``dv/formal/abr_ecc_log.sby`` checks the properties of
+``dv/formal/abr_ecc_log_sva.sv``, a module bound into the unit that reads the
+table directly. The prove task takes the unit with its eight entries and
+every record and spare value. Helper invariants make the properties
+inductive: each state holds only the location kinds it allows, a counting
+entry is below 15, an in-repair entry belongs to the group under repair, the
+touch order is a total order, and no counting, confirmed or in-repair entry
+lies inside a scrub-pending or unrepairable one. The cover task builds the
+unit with ``NumEntries`` at 3, and its records and spares take their fields
+from a few values (memories 0, 1, 4, 33 and 48, word addresses 0, 1, 4 and
+0x200, bits 0, 1 and 100), so that they meet on one cell, word, row and
+column within its depth and fall out of range in each field. Run with
+``sby`` alone, the two tasks took 19 s and 1 s.
 
 .. list-table::
    :header-rows: 1
@@ -939,18 +1047,17 @@ depth and fall out of range in each field.
        changes no entry, or changes exactly one entry, which holds the
        record's location with a count of 1 or covers it with its count
        raised by one (or kept at 15). Every taken record raises ``TAKEN`` by
-       one, after a clear that acts at the same edge. The copies show the
-       same status, ready, request and busy.
-     - Three entries. ``ready_i``, control, commands, grants, steps, the
-       feed start, spares, ends and core resets are free within the unit's
-       contract: a threshold of 1 to 15 and an index below 3, grants only
-       while ``rep_req_o`` is high, feed start, spares and the end only while
-       busy, spares only in the group under repair and in range, an
-       abandoning end only in a repair that sent no spare.
-     - Bounded model check from reset with Bitwuzla, depth 11 for the table
-       properties and 10 for the copies, with cover traces of a drop and a
-       replacement in a full table, an absorbed record and an unrepairable
-       entry
+       one, after a clear that acts at the same edge.
+     - Eight entries (three for the cover traces). ``ready_i``, control,
+       commands, grants, steps, the feed start, spares, ends and core resets
+       are free within the unit's contract: a threshold of 1 to 15 and an
+       existing entry index, grants only while ``rep_req_o`` is high, feed
+       start, spares and the end only while busy, spares only in the group
+       under repair and in range, an abandoning end only in a repair that
+       sent no spare.
+     - k-induction at depth 3 (not bounded) with Bitwuzla, with cover traces
+       at depth 11 of a drop and a replacement in a full table, an absorbed
+       record and an unrepairable entry
 
 Run-time repair at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1089,10 +1196,9 @@ those tests sample it at the register block's busy input.
        registers and causes zero, ``ecc_ready_o`` high before the broadcast
        ends
 
-All 30 tests pass on the family's own builds (``top_ecc`` and
-``top_ecc_HasEccLog0``). The shared build of every family compiles them too,
-and it was linted with Verilator but its tests were not run for this
-landing.
+All 30 tests passed in the run of ``.ci/run`` at commit 05ed152
+(`CI time`_), 29 of them in the shared build and ``ecc_no_option`` in
+``top_ecc_HasEccLog0``.
 
 The quiesce hold of one run-time repair, from the rise of ``quiesce_req_o``
 to its fall, with the acknowledge 4 cycles after the request and one spare
@@ -1392,12 +1498,15 @@ cycles or more hides, and the rest is the start and end latency of the run.
 We bound it at 200 cycles, plus the part of the nominal wait that the return
 does not hide. The run itself is bounded by the shortest schedule of its
 groups by the scheduler's rule (10 operations per word for March C- and 22 for
-March SS, for each background) plus 128 cycles for each group launch, which
-covers the group's spare-state report and the drain of its last records. The
-specification does not bound that launch cost. The first allowance of 64
-cycles failed ``vminrand_figures`` at 362,699 cycles against a bound of
-362,628. The lanes spend about 85 cycles per launch beyond the March
-operations (1,019 cycles over the 12 launches of a level).
+March SS, for each background) plus an allowance of 128 cycles for each
+group launch. The specification gives no cycle count for what a launch adds
+to its March operations. A level run has no spare report, and the lane's
+start, the drain of its last records and its status writes are not timed, so
+the allowance cannot be derived from the specification. It was first 64
+cycles, which failed ``vminrand_figures`` at 362,699 cycles against a bound
+of 362,628, and it was raised to 128 after that failure. It rests only on
+the measured cost of about 85 cycles per launch beyond the March operations
+(1,019 cycles over the 12 launches of a level).
 
 The figures below are from ``python3 scripts/run_tests.py --only vminrand``,
 the family's own build. ``make test`` runs the same tests in the shared build,
