@@ -982,7 +982,8 @@ about to change.
 
 A core reset during the self-test, an in-system test or a dump ends it with
 the rest of the core state. ``quiesce_req_o`` falls as the reset is asserted,
-because both of its sources are reset. After the release ``IST_STATUS`` and
+because all three of its sources (``CTRL.SWQ``, the in-system test and the
+run-time repair) are reset. After the release ``IST_STATUS`` and
 ``DUMP_STATUS`` read zero, the dump FIFO is empty, and the soft repairs of the
 interrupted sequence are gone. The fuses are broadcast again, and with the
 strap set the self-test runs again from the start. The memories keep whatever
