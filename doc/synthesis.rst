@@ -10,10 +10,10 @@ collars included, is standard cells. The run is::
    make synth BUILD=build
 
 It needs ``$FLOW_HOME`` to point at OpenROAD-flow-scripts. It synthesizes
-the default build and then, for its area only, the build without the ECC log
-(``HasEccLog=0``), and reports the option against its two budget lines. Our
-last run took 49 minutes for both with ``NUM_CORES=2`` beside test builds,
-most of it in ABC. The flow works
+the default build and then, for their area only, the builds without the ECC
+log (``HasEccLog=0``) and without the Vmin sweep (``HasVmin=0``), and reports
+each option against its budget lines. The time of each run is given with its
+results below. The flow works
 in ``$(BUILD)/synth``, and the summary printed at the end is also written to
 ``synth_summary.txt`` there.
 
@@ -285,7 +285,8 @@ from the macro output without a data register. The flops take about 3 um2,
 the third input of the write-data select at least 0.06 um2 a bit, and
 bringing the read word to the slots a further gate a bit. For a tag collar
 that is about 15 um2, against the 9.4 um2 per collar that the line allows.
-A full ``make synth`` was not run on the restructured collar.
+The per-shape figures above are from the unit runs. The first full
+``make synth`` with the restructured collar is the `Vmin sweep run`_.
 
 The restructured collar was proved equivalent to the one before, for every
 shape and both ``HasCopy`` settings, with the macros cut out as ports and
