@@ -70,23 +70,38 @@ module abr_chain_tb;
     if (rst_n && chain_en) begin
       chain  <= {chain[ChainBits-2:0], chain_si};
       shifts <= shifts + 1;
-      if (!lock) fail("chain shifts without the bus lock");
+      check(lock, "chain shifts without the bus lock");
     end
     if (rst_n && rebroadcast) rebroadcasts <= rebroadcasts + 1;
   end
 
-  // RESULT REPORTING
+  // CHECKS
   string       test_name = "";
+  string       first_error = "";
+  int          errors = 0;
+  int          checks = 0;
   int unsigned cycle = 0;
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED %s: %s", test_name, reason);
-    $fatal(1);
-  endtask
+  function automatic void fail(input string reason);
+    errors++;
+    if (first_error == "") first_error = $sformatf("%s (cycle %0d)", reason, cycle);
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, reason);
+  endfunction
+
+  function automatic void check(input bit ok, input string reason);
+    checks++;
+    if (!ok) fail(reason);
+  endfunction
+
+  // A hang or a wrong test setup ends the test at once with the first error
+  function automatic void abort(input string reason);
+    fail(reason);
+    `ABR_TEST_FAILED(first_error)
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) fail("cycle watchdog expired");
+    if (cycle > WatchdogCycles) abort("cycle watchdog expired");
   end
 
   // HELPERS
@@ -116,7 +131,7 @@ module abr_chain_tb;
     while (!word) begin
       @(posedge clk);
       #1;
-      if (++waited > 100) fail("no word within 100 cycles");
+      if (++waited > 100) abort("no word within 100 cycles");
     end
   endtask
 
@@ -125,7 +140,7 @@ module abr_chain_tb;
     while (busy) begin
       @(posedge clk);
       #1;
-      if (++waited > limit) fail("operation did not end");
+      if (++waited > limit) abort("operation did not end");
     end
   endtask
 
@@ -174,20 +189,20 @@ module abr_chain_tb;
     bus_idle = 1'b0;
     command(read_cmd);
     repeat (5) @(posedge clk);
-    if (shifts != 0) fail("shifted before the bus was idle");
+    check(shifts == 0, "shifted before the bus was idle");
     bus_idle = 1'b1;
     for (int w = 0; w < Words; w++) begin
       wait_word();
-      if (data !== image_word(image, w)) fail($sformatf("readout word %0d", w));
+      check(data === image_word(image, w), $sformatf("readout word %0d", w));
       read_strobe();
     end
     wait_idle(10);
-    if (chain !== image || shifts != ChainBits) fail("readout changed the image");
+    check(chain === image && shifts == ChainBits, "readout changed the image");
     // Again with random read gaps
     shifts = 0;
     readout(words);
-    foreach (words[w]) if (words[w] !== image_word(image, w)) fail("second readout");
-    if (chain !== image || shifts != ChainBits || failed) fail("second readout changed the image");
+    foreach (words[w]) check(words[w] === image_word(image, w), "second readout");
+    check(chain === image && shifts == ChainBits && !failed, "second readout changed the image");
   endtask
 
   task automatic test_load();
@@ -196,10 +211,10 @@ module abr_chain_tb;
     chain = random_image();
     load(image, Words);
     wait_idle(100);
-    if (chain !== image || shifts != ChainBits || failed) fail("load left another image");
+    check(chain === image && shifts == ChainBits && !failed, "load left another image");
     shifts = 0;
     readout(words);
-    foreach (words[w]) if (words[w] !== image_word(image, w)) fail("readout after a load");
+    foreach (words[w]) check(words[w] === image_word(image, w), "readout after a load");
   endtask
 
   // A load abandoned after 20 words clears the chain and asks for the broadcast
@@ -208,8 +223,8 @@ module abr_chain_tb;
     chain = random_image();
     load(image, 20);
     wait_idle(Timeout + ChainBits + 100);
-    if (chain !== '0 || !failed || rebroadcasts != 1) fail("abandoned load");
-    if (shifts != 20 * 32 + ChainBits) fail($sformatf("%0d shifts", shifts));
+    check(chain === '0 && failed && rebroadcasts == 1, "abandoned load");
+    check(shifts == 20 * 32 + ChainBits, $sformatf("%0d shifts", shifts));
     // A readout whose reader stops finishes its recirculation alone
     chain  = image;
     shifts = 0;
@@ -217,9 +232,8 @@ module abr_chain_tb;
     wait_word();
     read_strobe();
     wait_idle(Timeout + ChainBits + 100);
-    if (chain !== image || shifts != ChainBits || !failed || rebroadcasts != 1) begin
-      fail("abandoned readout");
-    end
+    check(chain === image && shifts == ChainBits && failed && rebroadcasts == 1,
+          "abandoned readout");
   endtask
 
   // A reader that stops before the last word leaves the whole image shifted
@@ -231,37 +245,36 @@ module abr_chain_tb;
     command(read_cmd);
     for (int w = 0; w < Words - 1; w++) begin
       wait_word();
-      if (data !== image_word(image, w)) fail($sformatf("readout word %0d", w));
+      check(data === image_word(image, w), $sformatf("readout word %0d", w));
       read_strobe();
     end
     wait_word();
-    if (data !== image_word(image, Words - 1)) fail("last readout word");
-    if (shifts != ChainBits) fail($sformatf("%0d shifts when the last word waits", shifts));
+    check(data === image_word(image, Words - 1), "last readout word");
+    check(shifts == ChainBits, $sformatf("%0d shifts when the last word waits", shifts));
     while (busy) begin
       @(posedge clk);
       #1;
-      if (word && waited > Timeout + 2) fail("last word still offered after the time-out");
-      if (++waited > Timeout + 100) fail("readout did not end after the time-out");
+      if (waited > Timeout + 2) check(!word, "last word still offered after the time-out");
+      if (++waited > Timeout + 100) abort("readout did not end after the time-out");
     end
-    if (waited < Timeout - 2)
-      fail($sformatf("readout ended %0d cycles after the last word", waited));
-    if (!failed) fail("FAILED clear after an abandoned readout");
-    if (word) fail("word offered after the readout ended");
-    if (chain !== image || shifts != ChainBits) fail("abandoned readout changed the image");
-    if (rebroadcasts != 0) fail("abandoned readout asked for a broadcast");
+    check(waited >= Timeout - 2, $sformatf("readout ended %0d cycles after the last word", waited));
+    check(failed, "FAILED clear after an abandoned readout");
+    check(!word, "word offered after the readout ended");
+    check(chain === image && shifts == ChainBits, "abandoned readout changed the image");
+    check(rebroadcasts == 0, "abandoned readout asked for a broadcast");
     // A read now returns zero and moves nothing
     read_strobe();
     repeat (40) @(posedge clk);
     #1;
-    if (busy || shifts != ChainBits || chain !== image)
-      fail("a read after the readout moved the chain");
+    check(!busy && shifts == ChainBits && chain === image,
+          "a read after the readout moved the chain");
   endtask
 
   // SEQUENCE
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "none";
-      fail("no +TEST given");
+      abort("no +TEST given");
     end
     #1;
     rst_n = 1'b0;
@@ -273,10 +286,11 @@ module abr_chain_tb;
       "chain_unit_load": test_load();
       "chain_unit_abandon": test_abandon();
       "chain_unit_abandon_last": test_abandon_last();
-      default: fail("unknown test");
+      default: abort("unknown test");
     endcase
     repeat (5) @(posedge clk);
-    `ABR_TEST_PASSED
+    $display("%0d checks, %0d errors", checks, errors);
+    `ABR_VERDICT
   end
 
 endmodule
