@@ -112,17 +112,32 @@ module abr_tap_tb;
       .reg_err_i  (reg_err)
   );
 
-  // RESULT REPORTING
+  // CHECKS
   string test_name = "";
+  string first_error = "";
+  int    errors = 0;
+  int    checks = 0;
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED %s: %s (at %0t)", test_name, reason, $realtime);
-    $fatal(1);
-  endtask
+  function automatic void fail(input string reason);
+    errors++;
+    if (first_error == "") first_error = $sformatf("%s (at %0t)", reason, $realtime);
+    if (errors <= 20) $display("ERROR at %0t: %s", $realtime, reason);
+  endfunction
+
+  function automatic void check(input bit ok, input string reason);
+    checks++;
+    if (!ok) fail(reason);
+  endfunction
+
+  // A hang or a wrong test setup ends the test at once with the first error
+  function automatic void abort(input string reason);
+    fail(reason);
+    `ABR_TEST_FAILED(first_error)
+  endfunction
 
   initial begin
     #(WatchdogNs * 1ns);
-    fail("watchdog expired");
+    abort("watchdog expired");
   end
 
   // REGISTER BLOCK STAND-IN
@@ -183,11 +198,12 @@ module abr_tap_tb;
       held_wdata_q <= '0;
       scratch_q    <= '0;
     end else begin
-      if (met_q && !reg_req) fail("request dropped after meeting an APB cycle");
-      if (met_q && {reg_we, reg_addr, reg_wdata} !== {held_we_q, held_addr_q, held_wdata_q}) begin
-        fail("request fields changed after meeting an APB cycle");
+      if (met_q) begin
+        check(reg_req, "request dropped after meeting an APB cycle");
+        check({reg_we, reg_addr, reg_wdata} === {held_we_q, held_addr_q, held_wdata_q},
+              "request fields changed after meeting an APB cycle");
       end
-      if (took_q && reg_req) fail("request still up after its answer");
+      if (took_q) check(!reg_req, "request still up after its answer");
       met_q        <= reg_req && apb_cycle;
       took_q       <= take;
       held_we_q    <= reg_we;
@@ -205,8 +221,9 @@ module abr_tap_tb;
 
   // Every request field is stable while the request is served
   always @(posedge clk) begin
-    if (rst_n && take && $isunknown({reg_we, reg_addr, reg_wdata})) begin
-      fail("unknown request fields at the register port");
+    if (rst_n && take) begin
+      check(!$isunknown({reg_we, reg_addr, reg_wdata}),
+            "unknown request fields at the register port");
     end
   end
 
@@ -217,10 +234,10 @@ module abr_tap_tb;
   always @(negedge tck) last_fall = $realtime;
 
   always @(tdo or tdo_en) begin
-    if ($realtime > 0 && tap_rst_n && $realtime != last_fall) begin
-      fail("tdo_o or tdo_en_o changed away from a falling edge of TCK");
+    if ($realtime > 0 && tap_rst_n) begin
+      check($realtime == last_fall, "tdo_o or tdo_en_o changed away from a falling edge of TCK");
     end
-    if (tdo_en === 1'b0 && tdo !== 1'b0) fail("tdo_o high while tdo_en_o is low");
+    if (tdo_en === 1'b0) check(tdo === 1'b0, "tdo_o high while tdo_en_o is low");
   end
 
   // COMPLETION BOUND
@@ -233,10 +250,8 @@ module abr_tap_tb;
     if (launch) begin
       edges_since_launch <= 0;
     end else if (edges_since_launch >= 0) begin
-      if (!busy) begin
-        edges_since_launch <= -1;
-      end else if (edges_since_launch == CompletionEdges) begin
-        if (check_completion) fail("access not complete by the third TCK edge");
+      if (!busy || edges_since_launch == CompletionEdges) begin
+        if (check_completion) check(!busy, "access not complete by the third TCK edge");
         edges_since_launch <= -1;
       end else begin
         edges_since_launch <= edges_since_launch + 1;
@@ -300,14 +315,14 @@ module abr_tap_tb;
     if (ir) clock_tms(1'b1);
     clock_tms(1'b0);
     clock_tap(1'b0, 1'b0, out_bit, en);
-    if (en !== 1'b0) fail("tdo_en_o high in Capture");
+    check(en === 1'b0, "tdo_en_o high in Capture");
     for (int i = 0; i < bits; i++) begin
       clock_tap(i == bits - 1, data_in[i], out_bit, en);
-      if (en !== 1'b1) fail($sformatf("tdo_en_o low at shift bit %0d", i));
+      check(en === 1'b1, $sformatf("tdo_en_o low at shift bit %0d", i));
       data_out[i] = out_bit;
     end
     clock_tap(1'b1, 1'b0, out_bit, en);
-    if (en !== 1'b0) fail("tdo_en_o high in Exit1");
+    check(en === 1'b0, "tdo_en_o high in Exit1");
     if (idle == 0) begin
       clock_tms(1'b1);
       at_select = 1'b1;
@@ -322,7 +337,7 @@ module abr_tap_tb;
   task automatic ir_scan(input logic [3:0] code);
     logic [63:0] out;
     scan(1'b1, 4, 64'(code), out, 1);
-    if (out[3:0] !== SpecIrCapture) fail($sformatf("Capture-IR gave %b", out[3:0]));
+    check(out[3:0] === SpecIrCapture, $sformatf("Capture-IR gave %b", out[3:0]));
   endtask
 
   // REGISTER ACCESS
@@ -337,7 +352,7 @@ module abr_tap_tb;
                         input int idle, output answer_t answer);
     logic [63:0] out;
     scan(1'b0, RegaccBits, 64'({data, addr, write}), out, idle);
-    if (out[12:3] !== '0) fail($sformatf("REGACC bits 12:3 captured %h", out[12:3]));
+    check(out[12:3] === '0, $sformatf("REGACC bits 12:3 captured %h", out[12:3]));
     answer.done  = out[0];
     answer.error = out[1];
     answer.busy  = out[2];
@@ -347,21 +362,21 @@ module abr_tap_tb;
   task automatic expect_answer(input answer_t answer, input logic done_value,
                                input logic error_value, input logic busy_value,
                                input logic [31:0] data_value, input string what);
-    if (answer.done !== done_value || answer.error !== error_value ||
-        answer.busy !== busy_value || answer.data !== data_value) begin
-      fail($sformatf(
-           "%s: done %b error %b busy %b data %h, expected %b %b %b %h",
-           what,
-           answer.done,
-           answer.error,
-           answer.busy,
-           answer.data,
-           done_value,
-           error_value,
-           busy_value,
-           data_value
-           ));
-    end
+    check(
+        answer.done === done_value && answer.error === error_value &&
+          answer.busy === busy_value && answer.data === data_value,
+        $sformatf(
+        "%s: done %b error %b busy %b data %h, expected %b %b %b %h",
+        what,
+        answer.done,
+        answer.error,
+        answer.busy,
+        answer.data,
+        done_value,
+        error_value,
+        busy_value,
+        data_value
+        ));
   endtask
 
   // Launches one access and returns its answer, collected by a read of ID.
@@ -369,7 +384,7 @@ module abr_tap_tb;
                          output answer_t answer);
     answer_t previous;
     regacc(write, addr, data, 2, previous);
-    if (previous.busy) fail("access still busy after two idle cycles");
+    check(!previous.busy, "access still busy after two idle cycles");
     regacc(1'b0, AddrId, '0, 2, answer);
   endtask
 
@@ -377,8 +392,8 @@ module abr_tap_tb;
     int start_count;
     start_count = executed;
     repeat (40) @(posedge clk);
-    if (executed != start_count) fail($sformatf("%s: core side served a stray access", what));
-    if (reg_req !== 1'b0) fail($sformatf("%s: core side requests while idle", what));
+    check(executed == start_count, $sformatf("%s: core side served a stray access", what));
+    check(reg_req === 1'b0, $sformatf("%s: core side requests while idle", what));
   endtask
 
   // TESTS
@@ -389,29 +404,29 @@ module abr_tap_tb;
     // Selected by trst_ni
     in = {$urandom, $urandom};
     scan(1'b0, 64, in, out, 1);
-    if (out[31:0] !== SpecIdcode) fail($sformatf("IDCODE after trst_ni %h", out[31:0]));
-    if (out[63:32] !== in[31:0]) fail("IDCODE register is not 32 bits long");
+    check(out[31:0] === SpecIdcode, $sformatf("IDCODE after trst_ni %h", out[31:0]));
+    check(out[63:32] === in[31:0], "IDCODE register is not 32 bits long");
 
     // Instruction register length and capture value
     in = 64'h0000_0000_0000_00F1;
     scan(1'b1, 8, in, out, 1);
-    if (out[3:0] !== SpecIrCapture) fail($sformatf("Capture-IR gave %b", out[3:0]));
-    if (out[7:4] !== 4'h1) fail("instruction register is not 4 bits long");
+    check(out[3:0] === SpecIrCapture, $sformatf("Capture-IR gave %b", out[3:0]));
+    check(out[7:4] === 4'h1, "instruction register is not 4 bits long");
     scan(1'b0, 32, '0, out, 1);
-    if (out[31:0] !== 32'd0) fail("BYPASS not selected by code 1111");
+    check(out[31:0] === 32'd0, "BYPASS not selected by code 1111");
 
     // Selected by the five-TMS-high reset
     tms_reset();
     scan(1'b0, 32, '0, out, 1);
-    if (out[31:0] !== SpecIdcode) fail("IDCODE after the five-TMS reset");
+    check(out[31:0] === SpecIdcode, "IDCODE after the five-TMS reset");
 
     // Selected by its code, read twice with no idle
     ir_scan(CodeBypass);
     ir_scan(CodeIdcode);
     scan(1'b0, 32, '0, out, 0);
-    if (out[31:0] !== SpecIdcode) fail("IDCODE by its code");
+    check(out[31:0] === SpecIdcode, "IDCODE by its code");
     scan(1'b0, 32, '0, out, 1);
-    if (out[31:0] !== SpecIdcode) fail("IDCODE recaptured");
+    check(out[31:0] === SpecIdcode, "IDCODE recaptured");
   endtask
 
   task automatic test_bypass();
@@ -422,8 +437,8 @@ module abr_tap_tb;
       ir_scan(codes[i]);
       in = {$urandom, $urandom};
       scan(1'b0, 24, in, out, i % 2);
-      if (out[0] !== 1'b0) fail($sformatf("BYPASS with code %h did not capture 0", codes[i]));
-      if (out[23:1] !== in[22:0]) fail($sformatf("code %h is not a one-bit BYPASS", codes[i]));
+      check(out[0] === 1'b0, $sformatf("BYPASS with code %h did not capture 0", codes[i]));
+      check(out[23:1] === in[22:0], $sformatf("code %h is not a one-bit BYPASS", codes[i]));
     end
   endtask
 
@@ -467,7 +482,7 @@ module abr_tap_tb;
     start_count = executed;
     regacc(1'b1, AddrScratch, dropped, 2, answer);
     expect_answer(answer, 1'b0, 1'b0, 1'b1, '0, "capture straight after Update-DR");
-    if (executed != start_count + 1) fail("a scan that captured busy launched its request");
+    check(executed == start_count + 1, "a scan that captured busy launched its request");
     regacc(1'b0, AddrScratch, '0, 2, answer);
     expect_answer(answer, 1'b1, 1'b0, 1'b0, '0, "answer of the write behind the dropped one");
     regacc(1'b0, AddrId, '0, 2, answer);
@@ -484,7 +499,7 @@ module abr_tap_tb;
     expect_answer(answer, 1'b0, 1'b0, 1'b1, '0, "capture straight after the polled read");
     regacc(1'b0, AddrId, '0, 2, answer);
     expect_answer(answer, 1'b1, 1'b0, 1'b0, dropped, "polled read");
-    if (executed != start_count + 6) fail($sformatf("%0d accesses served", executed - start_count));
+    check(executed == start_count + 6, $sformatf("%0d accesses served", executed - start_count));
 
     // A TAP reset clears the answer
     tms_reset();
@@ -511,24 +526,25 @@ module abr_tap_tb;
       regacc(1'b1, AddrScratch, value, -1, answer);
       if (i % 8 == 7) begin
         repeat (5) clock_tms(1'b1);
-        if (answer.busy) fail("busy before the launch");
-        if (done !== 1'b0 || busy !== 1'b0) fail("TAP side not cleared by the five-TMS reset");
+        check(!answer.busy, "busy before the launch");
+        check(done === 1'b0 && busy === 1'b0, "TAP side not cleared by the five-TMS reset");
         clock_tms(1'b0);
         at_select = 1'b0;
       end else begin
         #(delay);
         trst_ni = 1'b0;
         #3;
-        if (done !== 1'b0 || busy !== 1'b0) fail("TAP side not cleared by trst_ni");
-        if (tdo_en !== 1'b0) fail("tdo_en_o high while trst_ni is low");
+        check(done === 1'b0 && busy === 1'b0, "TAP side not cleared by trst_ni");
+        check(tdo_en === 1'b0, "tdo_en_o high while trst_ni is low");
         trst_ni = 1'b1;
         @(posedge tck);
         enter_idle();
       end
       check_idle_core("after the TAP reset");
-      if (executed > start_count + 1) fail("write served twice");
-      if (executed == start_count + 1 && (last_exec_we !== 1'b1 || last_exec_wdata !== value)) begin
-        fail("core side served something other than the write");
+      check(executed <= start_count + 1, "write served twice");
+      if (executed == start_count + 1) begin
+        check(last_exec_we === 1'b1 && last_exec_wdata === value,
+              "core side served something other than the write");
       end
       if (executed == start_count + 1) previous = value;
 
@@ -538,8 +554,8 @@ module abr_tap_tb;
       expect_answer(answer, 1'b0, 1'b0, 1'b0, '0, "capture after the TAP reset");
       regacc(1'b0, AddrId, '0, 2, answer);
       expect_answer(answer, 1'b1, 1'b0, 1'b0, previous, "register after the TAP reset");
-      if (i == 0 && executed != start_count + 2)
-        fail("write served although trst_ni met its launch");
+      if (i == 0)
+        check(executed == start_count + 2, "write served although trst_ni met its launch");
     end
   endtask
 
@@ -564,21 +580,21 @@ module abr_tap_tb;
       value       = $urandom;
       start_count = executed;
       regacc(write, AddrScratch, value, 0, answer);
-      if (answer.busy) fail("busy before the launch");
+      check(!answer.busy, "busy before the launch");
       clock_tms(1'b1);  // Select-IR-Scan
       clock_tms(1'b1);  // Test-Logic-Reset
       if (busy === 1'b1) pending_seen++;
       clock_tms(1'b1);
       clock_tms(1'b1);
-      if (done !== 1'b0 || busy !== 1'b0 || error !== 1'b0)
-        fail("TAP side not cleared by the five-TMS reset");
+      check(done === 1'b0 && busy === 1'b0 && error === 1'b0,
+            "TAP side not cleared by the five-TMS reset");
       clock_tms(1'b0);
       at_select = 1'b0;
       check_idle_core("after the five-TMS reset");
-      if (executed > start_count + 1) fail("access served twice");
-      if (executed == start_count + 1 && (last_exec_we !== write ||
-                                          (write && last_exec_wdata !== value))) begin
-        fail("core side served something other than the access");
+      check(executed <= start_count + 1, "access served twice");
+      if (executed == start_count + 1) begin
+        check(last_exec_we === write && (!write || last_exec_wdata === value),
+              "core side served something other than the access");
       end
       if (executed == start_count + 1 && write) previous = value;
 
@@ -587,7 +603,7 @@ module abr_tap_tb;
       begin
         logic [63:0] out;
         scan(1'b0, 32, '0, out, 1);
-        if (out[31:0] !== SpecIdcode) fail($sformatf("IDCODE after the reset: %h", out[31:0]));
+        check(out[31:0] === SpecIdcode, $sformatf("IDCODE after the reset: %h", out[31:0]));
       end
       ir_scan(CodeRegacc);
       regacc(1'b0, AddrScratch, '0, 2, answer);
@@ -627,18 +643,18 @@ module abr_tap_tb;
       rst_ni = 1'b1;
       repeat (6) clock_tms(1'b0);
       served = executed - start_count;
-      if (served > 1) fail("write served twice");
-      if (served == 1 && last_exec_time > reset_time) fail("write served after the core reset");
+      check(served <= 1, "write served twice");
+      if (served == 1) check(last_exec_time <= reset_time, "write served after the core reset");
       regacc(1'b0, AddrScratch, '0, 2, answer);
-      if (answer.done !== 1'b1 || answer.busy !== 1'b0) fail("write met a core reset, no answer");
-      if (answer.error && answer.data !== '0) fail("error answer with data");
-      if (!answer.error && served == 0) fail("no error although the write was not served");
-      if (answer.error && width > 100.0 && delay < 1.0 && served != 0) begin
-        fail("write served although a long core reset met its launch");
+      check(answer.done === 1'b1 && answer.busy === 1'b0, "write met a core reset, no answer");
+      if (answer.error) check(answer.data === '0, "error answer with data");
+      if (!answer.error) check(served != 0, "no error although the write was not served");
+      if (answer.error && width > 100.0 && delay < 1.0) begin
+        check(served == 0, "write served although a long core reset met its launch");
       end
       regacc(1'b0, AddrId, '0, 2, answer);
       expect_answer(answer, 1'b1, 1'b0, 1'b0, '0, "register after the core reset");
-      if (executed != start_count + served + 2) fail("accesses after the core reset not served");
+      check(executed == start_count + served + 2, "accesses after the core reset not served");
     end
 
     // A whole access while rst_ni is low
@@ -649,7 +665,7 @@ module abr_tap_tb;
     expect_answer(answer, 1'b1, 1'b1, 1'b0, '0, "write while rst_ni is low");
     regacc(1'b0, AddrId, '0, 2, answer);
     expect_answer(answer, 1'b1, 1'b1, 1'b0, '0, "read while rst_ni is low");
-    if (executed != start_count) fail("access served while rst_ni is low");
+    check(executed == start_count, "access served while rst_ni is low");
 
     // rst_ni rising just before the launch edge: the first two edges give an
     // error, the fourth and later are served
@@ -670,12 +686,12 @@ module abr_tap_tb;
       regacc(1'b0, AddrId, '0, 2, answer);
       if (edges_before <= 2) begin
         expect_answer(answer, 1'b1, 1'b1, 1'b0, '0, "launch on the first two edges after rst_ni");
-        if (executed != start_count + 1)
-          fail("access served although it was answered with an error");
+        check(executed == start_count + 1, "access served although it was answered with an error");
       end else if (edges_before >= 4) begin
         expect_answer(answer, 1'b1, 1'b0, 1'b0, ConstValue, "launch on a later edge");
-      end else if (answer.done !== 1'b1 || answer.busy !== 1'b0) begin
-        fail("launch on the third edge after rst_ni, no answer");
+      end else begin
+        check(answer.done === 1'b1 && answer.busy === 1'b0,
+              "launch on the third edge after rst_ni, no answer");
       end
     end
   endtask
@@ -700,25 +716,25 @@ module abr_tap_tb;
       last  = i == bits - 1;
       leave = last || pause_after[i];
       clock_tap(leave, data_in[i], out_bit, en);
-      if (en !== 1'b1) fail($sformatf("tdo_en_o low at shift bit %0d", i));
+      check(en === 1'b1, $sformatf("tdo_en_o low at shift bit %0d", i));
       data_out[i] = out_bit;
       if (leave && (!last || pause_at_end)) begin
         int cycles;
         cycles = 1 + (i % 4);
         clock_tap(1'b0, $urandom_range(0, 1), out_bit, en);
-        if (en !== 1'b0) fail($sformatf("tdo_en_o high in Exit1 after bit %0d", i));
+        check(en === 1'b0, $sformatf("tdo_en_o high in Exit1 after bit %0d", i));
         repeat (cycles) begin
           clock_tap(1'b0, $urandom_range(0, 1), out_bit, en);
-          if (en !== 1'b0) fail($sformatf("tdo_en_o high in Pause after bit %0d", i));
+          check(en === 1'b0, $sformatf("tdo_en_o high in Pause after bit %0d", i));
         end
         clock_tap(1'b1, $urandom_range(0, 1), out_bit, en);
-        if (en !== 1'b0) fail($sformatf("tdo_en_o high in Pause after bit %0d", i));
+        check(en === 1'b0, $sformatf("tdo_en_o high in Pause after bit %0d", i));
         // Exit2 goes back to Shift, or to Update after the last bit
         clock_tap(last, $urandom_range(0, 1), out_bit, en);
-        if (en !== 1'b0) fail($sformatf("tdo_en_o high in Exit2 after bit %0d", i));
+        check(en === 1'b0, $sformatf("tdo_en_o high in Exit2 after bit %0d", i));
       end else if (last) begin
         clock_tap(1'b1, 1'b0, out_bit, en);
-        if (en !== 1'b0) fail("tdo_en_o high in Exit1");
+        check(en === 1'b0, "tdo_en_o high in Exit1");
       end
     end
     clock_tms(1'b0);
@@ -736,19 +752,19 @@ module abr_tap_tb;
     // BYPASS, then IDCODE through an instruction scan paused in its middle
     ir_scan(CodeBypass);
     paused_scan(1'b1, 4, 64'(CodeIdcode), 64'b0010, 1'b0, out);
-    if (out[3:0] !== SpecIrCapture) fail($sformatf("paused Capture-IR gave %b", out[3:0]));
+    check(out[3:0] === SpecIrCapture, $sformatf("paused Capture-IR gave %b", out[3:0]));
     in = {$urandom, $urandom};
     paused_scan(1'b0, 40, in, 64'h0000_0000_8010_0080, 1'b1, out);
-    if (out[31:0] !== SpecIdcode) fail($sformatf("paused IDCODE scan gave %h", out[31:0]));
-    if (out[39:32] !== in[7:0]) fail("paused IDCODE scan lost or added a bit");
+    check(out[31:0] === SpecIdcode, $sformatf("paused IDCODE scan gave %h", out[31:0]));
+    check(out[39:32] === in[7:0], "paused IDCODE scan lost or added a bit");
 
     // Pauses after every instruction bit and before Update-IR
     paused_scan(1'b1, 4, 64'(CodeBypass), 64'b0111, 1'b1, out);
-    if (out[3:0] !== SpecIrCapture) fail($sformatf("paused Capture-IR gave %b", out[3:0]));
+    check(out[3:0] === SpecIrCapture, $sformatf("paused Capture-IR gave %b", out[3:0]));
     in = {$urandom, $urandom};
     paused_scan(1'b0, 16, in, 64'b0001_0000_0001, 1'b0, out);
-    if (out[0] !== 1'b0) fail("BYPASS after a paused instruction scan did not capture 0");
-    if (out[15:1] !== in[14:0]) fail("paused BYPASS scan is not one bit long");
+    check(out[0] === 1'b0, "BYPASS after a paused instruction scan did not capture 0");
+    check(out[15:1] === in[14:0], "paused BYPASS scan is not one bit long");
 
     // A REGACC write paused in its data and before Update-DR launches once, at
     // Update-DR, with the bits shifted around the pauses
@@ -758,15 +774,14 @@ module abr_tap_tb;
       start_count = executed;
       paused_scan(1'b0, RegaccBits, 64'({value, AddrScratch, 1'b1}), 64'(1) << (3 + 5 * i), 1'b1,
                   out);
-      if (executed != start_count) fail("access served before its scan ended");
+      check(executed == start_count, "access served before its scan ended");
       repeat (2) clock_tms(1'b0);
-      if (executed != start_count + 1) fail("paused write not served exactly once");
+      check(executed == start_count + 1, "paused write not served exactly once");
       regacc(1'b0, AddrConst, '0, 2, answer);
       expect_answer(answer, 1'b1, 1'b0, 1'b0, '0, "answer of the paused write");
       paused_scan(1'b0, RegaccBits, 64'({32'h0, AddrId, 1'b0}), 64'(1) << (12 + 4 * i), 1'b0, out);
-      if (out[2:0] !== 3'b001 || out[44:13] !== ConstValue) begin
-        fail($sformatf("paused capture of the read of a constant: %h", out[44:0]));
-      end
+      check(out[2:0] === 3'b001 && out[44:13] === ConstValue, $sformatf(
+            "paused capture of the read of a constant: %h", out[44:0]));
       repeat (2) clock_tms(1'b0);
       regacc(1'b0, AddrId, '0, 2, answer);
       expect_answer(answer, 1'b1, 1'b0, 1'b0, IdValue, "read of ID launched by a paused scan");
@@ -780,7 +795,7 @@ module abr_tap_tb;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "none";
-      fail("no +TEST given");
+      abort("no +TEST given");
     end
     // Resets fall after time zero so that every flop sees an edge
     #0.5;
@@ -799,10 +814,11 @@ module abr_tap_tb;
       "tap_unit_core_reset_access": test_core_reset();
       "tap_unit_tms_reset_pending": test_tms_reset_pending();
       "tap_unit_pause": test_pause();
-      default: fail("unknown test");
+      default: abort("unknown test");
     endcase
     repeat (4) @(posedge tck);
-    `ABR_TEST_PASSED
+    $display("%0d checks, %0d errors", checks, errors);
+    `ABR_VERDICT
   end
 
 endmodule
