@@ -254,8 +254,10 @@ test or run that covers it.
        default built, and ``make synth`` reports the area with and without
        it. The 4% target stands.
      - ``make synth`` of the default build and of the build with
-       ``HasEccLog`` at 0, per-unit table (not yet run); ``ecc_no_option``
-       runs the build without the option
+       ``HasEccLog`` at 0, per-unit table: the log and its sequence add
+       841.9 um2 and the collar copy path 1,615.2 um2, both over their lines
+       and listed in the README; ``ecc_no_option`` runs the build without
+       the option
    * - 29
      - Level 30 is requested from a slow regulator and the rise time-out
        withdraws the request while the acknowledge is still low. The sweep
