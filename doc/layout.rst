@@ -52,8 +52,8 @@ Units
      - 40% utilization
    * - ``regs``
      - ``syn/abr_pnr_regs.sv``
-     - register block, TAP, bridge, ECC log, run-time repair sequencer and
-       both reset synchronizers
+     - register block, TAP, bridge, ECC log, run-time repair sequencer, Vmin
+       sweep with its acknowledge synchronizer and both reset synchronizers
      - none
      - 40% utilization
    * - ``fuse``
@@ -710,7 +710,8 @@ What was not run
   These are meant to change no logic. Outside make, the lane before and
   after was compared by eqy (all 12,865 partitions equivalent), and the
   register block and the repair bus by bounded SAT miters of 8 and 20 cycles
-  from reset. The run-time repair run took every unit on the present RTL.
+  from reset. The run-time repair run laid out every unit again on RTL with
+  those changes.
 * On the RTL with the Vmin sweep, the three collars and the lane, whose RTL
   changed, were not laid out again. Their last layouts
   are those of the run-time repair run.
