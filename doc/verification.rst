@@ -606,12 +606,12 @@ readout and load images are checked by the chain unit bench.
        invariants, with cover traces at depth 11 on three entries
    * - ``abr_vmin``
      - The request rises only when the supply has been nominal in the cycle
-       before (request and acknowledge low for at least 19 cycles since the
-       last fall or the reset release). The level holds while the request is
-       high. A level is committed only two cycles after a run that the unit
-       started has ended normally, with the acknowledge high and no stop in
-       every cycle from the run's start to the commit. The supply-nominal
-       output and status follow the same rule.
+       before (the request low for at least 19 cycles since its last fall or
+       the reset release, and the acknowledge low). The level holds while the
+       request is high. A level is committed only two cycles after a run
+       that the unit started has ended normally, with the acknowledge high
+       and no stop in every cycle from the run's start to the commit. The
+       supply-nominal output and status follow the same rule.
      - Every input is free in every cycle (settings, start, stop, enables,
        the run's end and results, the acknowledge). The proof starts in
        reset.
