@@ -199,6 +199,7 @@ module abr_analyzer_tb
   // RUN STATE
   string test_name;
   int    errors;
+  int    checks;
   string first_error;
   int    cycle;
   int    worst_cycles;
@@ -207,6 +208,11 @@ module abr_analyzer_tb
     if (errors == 0) first_error = text;
     errors++;
     $display("ERROR %s", text);
+  endfunction
+
+  function automatic void check(input bit ok, input string text);
+    checks++;
+    if (!ok) error(text);
   endfunction
 
   always @(posedge clk) begin
@@ -368,8 +374,7 @@ module abr_analyzer_tb
 
   // No search runs while no analysis does
   function automatic void expect_search_idle();
-    if (search_busy_all != '0)
-      error($sformatf("search busy %b before the analysis", search_busy_all));
+    check(search_busy_all == '0, $sformatf("search busy %b before the analysis", search_busy_all));
   endfunction
 
   task automatic run_analysis();
@@ -400,7 +405,7 @@ module abr_analyzer_tb
       capped_cycles    = cycles;
     end
     if (cycles > worst_cycles) worst_cycles = cycles;
-    if (cycles > int'(AnalysisCap)) error($sformatf("analysis took %0d cycles", cycles));
+    check(cycles <= int'(AnalysisCap), $sformatf("analysis took %0d cycles", cycles));
     got_unrep = unrep;
     got_early = early;
     got_fault = fault;
@@ -411,37 +416,31 @@ module abr_analyzer_tb
 
   // CHECKS
   function automatic void expect_verdict(input bit exp_unrep, input bit exp_early);
-    if (got_unrep !== exp_unrep)
-      error($sformatf("unrep_o %0b, expected %0b", got_unrep, exp_unrep));
-    if (got_early !== exp_early)
-      error($sformatf("early_o %0b, expected %0b", got_early, exp_early));
-    if (got_unrep && (got_row != '0 || got_col != '0)) error("spares reported with a verdict");
+    check(got_unrep === exp_unrep, $sformatf("unrep_o %0b, expected %0b", got_unrep, exp_unrep));
+    check(got_early === exp_early, $sformatf("early_o %0b, expected %0b", got_early, exp_early));
+    check(!got_unrep || (got_row == '0 && got_col == '0), "spares reported with a verdict");
   endfunction
 
   function automatic void expect_row(input int spare, input bit en, input int row = 0);
-    if (got_row[spare].en !== en || (en && int'(got_row[spare].row) != row)) begin
-      error($sformatf(
-            "spare row %0d: en %0b row %0d, expected en %0b row %0d",
-            spare,
-            got_row[spare].en,
-            got_row[spare].row,
-            en,
-            row
-            ));
-    end
+    check(got_row[spare].en === en && (!en || int'(got_row[spare].row) == row), $sformatf(
+          "spare row %0d: en %0b row %0d, expected en %0b row %0d",
+          spare,
+          got_row[spare].en,
+          got_row[spare].row,
+          en,
+          row
+          ));
   endfunction
 
   function automatic void expect_col(input int spare, input bit en, input int bit_pos = 0);
-    if (got_col[spare].en !== en || (en && int'(got_col[spare].bit_pos) != bit_pos)) begin
-      error($sformatf(
-            "spare column %0d: en %0b bit %0d, expected en %0b bit %0d",
-            spare,
-            got_col[spare].en,
-            got_col[spare].bit_pos,
-            en,
-            bit_pos
-            ));
-    end
+    check(got_col[spare].en === en && (!en || int'(got_col[spare].bit_pos) == bit_pos), $sformatf(
+          "spare column %0d: en %0b bit %0d, expected en %0b bit %0d",
+          spare,
+          got_col[spare].en,
+          got_col[spare].bit_pos,
+          en,
+          bit_pos
+          ));
   endfunction
 
   // Two spare columns on bits a and b in either order
@@ -452,17 +451,15 @@ module abr_analyzer_tb
         int'(got_col[1].bit_pos) == b;
     crossed = got_col[0].en && got_col[1].en && int'(got_col[0].bit_pos) == b &&
         int'(got_col[1].bit_pos) == a;
-    if (!straight && !crossed) begin
-      error($sformatf(
-            "spare columns %0b:%0d %0b:%0d, expected bits %0d and %0d",
-            got_col[0].en,
-            got_col[0].bit_pos,
-            got_col[1].en,
-            got_col[1].bit_pos,
-            a,
-            b
-            ));
-    end
+    check(straight || crossed, $sformatf(
+          "spare columns %0b:%0d %0b:%0d, expected bits %0d and %0d",
+          got_col[0].en,
+          got_col[0].bit_pos,
+          got_col[1].en,
+          got_col[1].bit_pos,
+          a,
+          b
+          ));
   endfunction
 
   // Every logical faulty cell of the map lies on a reported spare.
@@ -476,8 +473,7 @@ module abr_analyzer_tb
       for (int s = 0; s < MaxLocCols; s++) begin
         if (got_col[s].en && int'(got_col[s].bit_pos) == cell_bit[i]) covered = 1'b1;
       end
-      if (!covered)
-        error($sformatf("cell row %0d bit %0d left uncovered", cell_row[i], cell_bit[i]));
+      check(covered, $sformatf("cell row %0d bit %0d left uncovered", cell_row[i], cell_bit[i]));
     end
   endfunction
 
@@ -530,7 +526,7 @@ module abr_analyzer_tb
     end
     map_add(50, fast_col ? 1 : 0, 100);
     read_element(fast_col, DbufPhysRows);
-    if (early) error("early verdict on a bit line and one cell");
+    check(!early, "early verdict on a bit line and one cell");
     run_analysis();
     expect_verdict(1'b0, 1'b0);
     expect_row(0, 1'b0);
@@ -568,10 +564,10 @@ module abr_analyzer_tb
     do_clear(ShapeDbuf);
     for (int r = 0; r < BitmapDepth; r++) send_rec(10 + r, 0, 10 + r, 10 + r, 1'b0);
     tick(4);
-    if (early || unrep) error("early verdict with the bitmap not yet full");
+    check(!early && !unrep, "early verdict with the bitmap not yet full");
     send_rec(10 + BitmapDepth, 0, 10 + BitmapDepth, 10 + BitmapDepth, 1'b0);
     tick(4);
-    if (!early || !unrep) error("no early verdict within four cycles of the overflowing row");
+    check(early && unrep, "no early verdict within four cycles of the overflowing row");
     run_analysis();
     expect_verdict(1'b1, 1'b1);
 
@@ -580,10 +576,10 @@ module abr_analyzer_tb
     send_rec(5, 0, 1, 9, 1'b1);
     send_rec(6, 0, 1, 9, 1'b1);
     tick(4);
-    if (early) error("early verdict with two must-repair rows");
+    check(!early, "early verdict with two must-repair rows");
     send_rec(7, 0, 1, 9, 1'b1);
     tick(4);
-    if (!early || !unrep) error("no early verdict for three must-repair rows");
+    check(early && unrep, "no early verdict for three must-repair rows");
     run_analysis();
     expect_verdict(1'b1, 1'b1);
 
@@ -592,7 +588,7 @@ module abr_analyzer_tb
     for (int r = 0; r < 3; r++) send_rec(r, 0, 9, 9, 1'b0);
     for (int r = 0; r < BitmapDepth - 2; r++) send_rec(20 + r, 0, 20 + r, 20 + r, 1'b0);
     tick(4);
-    if (early) error("early verdict although the bitmap fits after folding");
+    check(!early, "early verdict although the bitmap fits after folding");
     run_analysis();
     expect_verdict(1'b1, 1'b0);
   endtask
@@ -739,7 +735,7 @@ module abr_analyzer_tb
     expect_row(1, 1'b0);
     expect_col(0, 1'b1, 60);
     expect_col(1, 1'b0);
-    if (!got_fault) error("fault_o low after a retest failure");
+    check(got_fault, "fault_o low after a retest failure");
     do_commit();
 
     // Only higher-priority spares may re-repair row 10 and bit 60.
@@ -758,7 +754,7 @@ module abr_analyzer_tb
     do_restart();
     send_rec(10, 3, 2, 50, 1'b1, 1'b0);
     tick(4);
-    if (!early) error("no early verdict for a must-repair row on the last spare row");
+    check(early, "no early verdict for a must-repair row on the last spare row");
     run_analysis();
     expect_verdict(1'b1, 1'b1);
   endtask
@@ -774,9 +770,8 @@ module abr_analyzer_tb
     rec.sum   = '{fail: 1'b1, multi: 1'b1, hi: 30, lo: 1};
     rst_n     = 1'b0;
     tick(2);
-    if (busy || done || unrep || early || fault || new_row != '0 || new_col != '0) begin
-      error("analyzer outputs not idle in reset");
-    end
+    check(!busy && !done && !unrep && !early && !fault && new_row == '0 && new_col == '0,
+          "analyzer outputs not idle in reset");
     rec   = '0;
     rst_n = 1'b1;
 
@@ -813,18 +808,18 @@ module abr_analyzer_tb
     tick();
     clear = 1'b0;
     for (int c = 0; c < 40; c++) begin
-      if (done) error("done_o after a clear abandoned the analysis");
+      check(!done, "done_o after a clear abandoned the analysis");
       tick();
     end
-    if (busy || unrep) error("analyzer not idle after the clear");
+    check(!busy && !unrep, "analyzer not idle after the clear");
   endtask
 
   task automatic test_no_fault();
     do_clear(ShapeTrk);
     run_analysis();
     expect_verdict(1'b0, 1'b0);
-    if (got_fault) error("fault_o set without failures");
-    if (got_row != '0 || got_col != '0) error("spares reported without failures");
+    check(!got_fault, "fault_o set without failures");
+    check(got_row == '0 && got_col == '0, "spares reported without failures");
   endtask
 
   task automatic test_cap();
@@ -845,12 +840,11 @@ module abr_analyzer_tb
     expect_row(1, 1'b1, 2);
     expect_col(0, 1'b1, 14);
     expect_covered();
-    if (!capped_seen) error("capped analyzer gave no done_o");
-    else begin
-      if (!capped_got_unrep) error("capped analyzer reported a repair");
-      if (capped_cycles > int'(ShortCap)) begin
-        error($sformatf("capped analyzer took %0d cycles against %0d", capped_cycles, ShortCap));
-      end
+    check(capped_seen, "capped analyzer gave no done_o");
+    if (capped_seen) begin
+      check(capped_got_unrep, "capped analyzer reported a repair");
+      check(capped_cycles <= int'(ShortCap), $sformatf(
+            "capped analyzer took %0d cycles against %0d", capped_cycles, ShortCap));
     end
   endtask
 
@@ -910,18 +904,16 @@ module abr_analyzer_tb
           old        = items[t-Lag];
           exp_report = old.cmd.valid && old.cmd.op == OpReport;
           exp_valid  = old.summary[s].fail || exp_report;
-          if (recs[s].valid !== exp_valid) begin
-            error(
-                $sformatf(
+          check(recs[s].valid === exp_valid, $sformatf(
                 "cycle %0d slot %0d: record valid %0b, expected %0b", t, s, recs[s].valid, exp_valid
                 ));
-          end else if (exp_valid) begin
-            if (recs[s].report !== exp_report || recs[s].row !== old.cmd.row ||
-                recs[s].col !== old.cmd.col || recs[s].test !== old.cmd.test ||
-                recs[s].sum !== old.summary[s] ||
-                int'(recs[s].mem) != int'(group) * MemsPerGroup + s) begin
-              error($sformatf("cycle %0d slot %0d: record fields differ", t, s));
-            end
+          if (recs[s].valid === exp_valid && exp_valid) begin
+            check(
+                recs[s].report === exp_report && recs[s].row === old.cmd.row &&
+                  recs[s].col === old.cmd.col && recs[s].test === old.cmd.test &&
+                  recs[s].sum === old.summary[s] &&
+                  int'(recs[s].mem) == int'(group) * MemsPerGroup + s,
+                $sformatf("cycle %0d slot %0d: record fields differ", t, s));
             checked++;
           end
         end
@@ -929,7 +921,7 @@ module abr_analyzer_tb
     end
     cmd  = '0;
     sums = '0;
-    if (checked < 200) error($sformatf("only %0d records checked", checked));
+    check(checked >= 200, $sformatf("only %0d records checked", checked));
   endtask
 
   // RANDOM MAPS AGAINST AN EXHAUSTIVE ALLOCATOR
@@ -995,19 +987,17 @@ module abr_analyzer_tb
         repaired++;
         expect_covered();
         for (int j = int'(shape_loc_cols(s)); j < MaxLocCols; j++) begin
-          if (got_col[j].en) error($sformatf("map %0d: absent spare column %0d", m, j));
+          check(!got_col[j].en, $sformatf("map %0d: absent spare column %0d", m, j));
         end
       end
-      if (got_unrep == oracle) begin
-        error($sformatf(
-              "map %0d shape %0d cells %0d: unrep_o %0b, exhaustive allocator %0s",
-              m,
-              s,
-              cells,
-              got_unrep,
-              oracle ? "repairs" : "rejects"
-              ));
-      end
+      check(got_unrep != oracle, $sformatf(
+            "map %0d shape %0d cells %0d: unrep_o %0b, exhaustive allocator %0s",
+            m,
+            s,
+            cells,
+            got_unrep,
+            oracle ? "repairs" : "rejects"
+            ));
       if (errors > 10) break;
     end
     $display("random: %0d maps, %0d repairable, %0d repaired, worst analysis %0d cycles", maps,
@@ -1035,11 +1025,12 @@ module abr_analyzer_tb
             covered = 1'b0;
             for (int j = 0; j < MaxLocCols; j++) begin
               if (got_col[j].en && int'(got_col[j].bit_pos) == b) covered = 1'b1;
-              if (got_col[j].en && b == bits + j) begin
-                error($sformatf("spare row %0d and spare column %0d meet on a bad cell", i, j));
+              if (got_col[j].en) begin
+                check(b != bits + j, $sformatf(
+                      "spare row %0d and spare column %0d meet on a bad cell", i, j));
               end
             end
-            if (b < bits && !covered) error($sformatf("spare row %0d used with bad bit %0d", i, b));
+            if (b < bits) check(covered, $sformatf("spare row %0d used with bad bit %0d", i, b));
           end
         end
         // A spare column in use is read on every logical row not moved to a spare row.
@@ -1050,8 +1041,7 @@ module abr_analyzer_tb
             for (int i = 0; i < MaxLocRows; i++) begin
               if (got_row[i].en && int'(got_row[i].row) == row) moved = 1'b1;
             end
-            if (!moved)
-              error($sformatf("spare column %0d used with a bad cell on row %0d", j, row));
+            check(moved, $sformatf("spare column %0d used with a bad cell on row %0d", j, row));
           end
         end
       end
@@ -1097,14 +1087,14 @@ module abr_analyzer_tb
         expect_covered();
         expect_sound_spares(s);
         for (int j = slots; j < MaxLocCols; j++) begin
-          if (got_col[j].en) error($sformatf("map %0d: absent spare column %0d", m, j));
+          check(!got_col[j].en, $sformatf("map %0d: absent spare column %0d", m, j));
         end
       end
       if (errors > 10) break;
     end
     $display("random_spares: %0d maps, %0d repaired, worst analysis %0d cycles", maps, repaired,
              worst_cycles);
-    if (repaired < maps / 4) error($sformatf("only %0d of %0d maps repaired", repaired, maps));
+    check(repaired >= maps / 4, $sformatf("only %0d of %0d maps repaired", repaired, maps));
   endtask
 
 
@@ -1250,8 +1240,8 @@ module abr_analyzer_tb
     grp_got_col   = '0;
     while ((seen[0] & run) != run || (seen[1] & run) != run) begin
       for (int h = 0; h < 2; h++) begin
-        if ((grp_done[h] & ~run) != '0)
-          error($sformatf("slots %b outside the run %b reported done", grp_done[h], run));
+        check((grp_done[h] & ~run) == '0, $sformatf(
+              "slots %b outside the run %b reported done", grp_done[h], run));
         for (int b = 0; b < MemsPerGroup; b++) begin
           if (grp_done[h][b] && !seen[h][b]) begin
             seen[h][b]          = 1'b1;
@@ -1274,8 +1264,7 @@ module abr_analyzer_tb
       tick();
       grp_cycles++;
     end
-    if (worst_cycles > int'(AnalysisCap))
-      error($sformatf("analysis took %0d cycles", worst_cycles));
+    check(worst_cycles <= int'(AnalysisCap), $sformatf("analysis took %0d cycles", worst_cycles));
   endtask
 
   // Every faulty cell of a block in the run is on a spare the harness assigned
@@ -1300,58 +1289,58 @@ module abr_analyzer_tb
             int'(grp_got_com[h][c].bit_pos) == grp_cell_bit[i])
           covered = 1;
       end
-      if (!covered)
-        error($sformatf(
-              "block %0d cell (%0d, %0d) left uncovered", b, grp_cell_row[i], grp_cell_bit[i]));
+      check(covered, $sformatf(
+            "block %0d cell (%0d, %0d) left uncovered", b, grp_cell_row[i], grp_cell_bit[i]));
     end
   endfunction
 
   function automatic void grp_expect(input bit exp_ok, input logic [MemsPerGroup-1:0] exp_unrep,
                                      input logic [MemsPerGroup-1:0] exp_early);
-    if (grp_got_ok[0] !== exp_ok)
-      error($sformatf("allocation ok %0b, expected %0b", grp_got_ok[0], exp_ok));
-    if ((grp_got_unrep[0] & grp_run) !== exp_unrep)
-      error($sformatf("unrep_o %b, expected %b", grp_got_unrep[0] & grp_run, exp_unrep));
-    if ((grp_got_early[0] & grp_run) !== exp_early)
-      error($sformatf("early_o %b, expected %b", grp_got_early[0] & grp_run, exp_early));
+    check(grp_got_ok[0] === exp_ok, $sformatf(
+          "allocation ok %0b, expected %0b", grp_got_ok[0], exp_ok));
+    check((grp_got_unrep[0] & grp_run) === exp_unrep, $sformatf(
+          "unrep_o %b, expected %b", grp_got_unrep[0] & grp_run, exp_unrep));
+    check((grp_got_early[0] & grp_run) === exp_early, $sformatf(
+          "early_o %b, expected %b", grp_got_early[0] & grp_run, exp_early));
     if (exp_ok) grp_expect_covered(0, grp_run);
-    if (!grp_got_ok[0] && (grp_got_glb[0] != '0 || grp_got_com[0] != '0))
-      error("group spares reported without an allocation");
+    check(grp_got_ok[0] || (grp_got_glb[0] == '0 && grp_got_com[0] == '0),
+          "group spares reported without an allocation");
     // The short cap never allows an allocation of a failing group
-    if (grp_got_ok[1] && grp_fault[1] != '0) error("allocation beyond the short cycle cap");
-    if (!grp_got_ok[1] && grp_fault[1] != '0 && !grp_got_capped[1] && grp_got_early[1] == '0)
-      error("short-cap allocation failed without reaching its cap");
-    if (grp_fault[1] == '0 && (grp_got_unrep[1] & grp_run) != '0)
-      error("fault-free group refused under the short cap");
+    check(!grp_got_ok[1] || grp_fault[1] == '0, "allocation beyond the short cycle cap");
+    check(grp_got_ok[1] || grp_fault[1] == '0 || grp_got_capped[1] || grp_got_early[1] != '0,
+          "short-cap allocation failed without reaching its cap");
+    check(grp_fault[1] != '0 || (grp_got_unrep[1] & grp_run) == '0,
+          "fault-free group refused under the short cap");
   endfunction
 
   function automatic void grp_expect_glb(input int spare, input bit en, input int row = 0);
-    if (grp_got_glb[0][spare].en !== en || (en && int'(grp_got_glb[0][spare].row) != row))
-      error($sformatf(
-            "global row %0d: en %0b row %0d, expected en %0b row %0d",
-            spare,
-            grp_got_glb[0][spare].en,
-            grp_got_glb[0][spare].row,
-            en,
-            row
-            ));
+    check(grp_got_glb[0][spare].en === en && (!en || int'(grp_got_glb[0][spare].row) == row),
+          $sformatf(
+          "global row %0d: en %0b row %0d, expected en %0b row %0d",
+          spare,
+          grp_got_glb[0][spare].en,
+          grp_got_glb[0][spare].row,
+          en,
+          row
+          ));
   endfunction
 
   function automatic void grp_expect_com(input int spare, input bit en, input int block = 0,
                                          input int bit_pos = 0);
-    if (grp_got_com[0][spare].en !== en ||
-        (en && (int'(grp_got_com[0][spare].block) != block ||
-                int'(grp_got_com[0][spare].bit_pos) != bit_pos)))
-      error($sformatf(
-            "common column %0d: en %0b block %0d bit %0d, expected en %0b block %0d bit %0d",
-            spare,
-            grp_got_com[0][spare].en,
-            grp_got_com[0][spare].block,
-            grp_got_com[0][spare].bit_pos,
-            en,
-            block,
-            bit_pos
-            ));
+    check(
+        grp_got_com[0][spare].en === en &&
+          (!en || (int'(grp_got_com[0][spare].block) == block &&
+                   int'(grp_got_com[0][spare].bit_pos) == bit_pos)),
+        $sformatf(
+        "common column %0d: en %0b block %0d bit %0d, expected en %0b block %0d bit %0d",
+        spare,
+        grp_got_com[0][spare].en,
+        grp_got_com[0][spare].block,
+        grp_got_com[0][spare].bit_pos,
+        en,
+        block,
+        bit_pos
+        ));
   endfunction
 
   // Word line 77 fails in every block, and every block has two more bad word lines, so
@@ -1380,7 +1369,7 @@ module abr_analyzer_tb
     grp_expect(1'b1, '0, '0);
     grp_expect_glb(0, 1'b1, 90);
     grp_expect_glb(1, 1'b0);
-    if (grp_got_row[0][0] != '0 || grp_got_row[0][2] != '0) error("local row taken for line 90");
+    check(grp_got_row[0][0] == '0 && grp_got_row[0][2] == '0, "local row taken for line 90");
   endtask
 
   // Word lines 300 and 301 fail in every block, and every block has two bad word lines of
@@ -1397,16 +1386,17 @@ module abr_analyzer_tb
     grp_send();
     grp_analysis('1);
     grp_expect(1'b1, '0, '0);
-    if (!grp_got_glb[0][0].en || !grp_got_glb[0][1].en ||
-        (int'(grp_got_glb[0][0].row) + int'(grp_got_glb[0][1].row) != 601) ||
-        grp_got_glb[0][0].row == grp_got_glb[0][1].row)
-      error($sformatf(
-            "global rows en %0b %0b on %0d %0d, expected lines 300 and 301",
-            grp_got_glb[0][0].en,
-            grp_got_glb[0][1].en,
-            grp_got_glb[0][0].row,
-            grp_got_glb[0][1].row
-            ));
+    check(
+        grp_got_glb[0][0].en && grp_got_glb[0][1].en &&
+          (int'(grp_got_glb[0][0].row) + int'(grp_got_glb[0][1].row) == 601) &&
+          grp_got_glb[0][0].row != grp_got_glb[0][1].row,
+        $sformatf(
+        "global rows en %0b %0b on %0d %0d, expected lines 300 and 301",
+        grp_got_glb[0][0].en,
+        grp_got_glb[0][1].en,
+        grp_got_glb[0][0].row,
+        grp_got_glb[0][1].row
+        ));
     grp_expect_com(0, 1'b0);
     grp_expect_com(1, 1'b0);
   endtask
@@ -1440,8 +1430,8 @@ module abr_analyzer_tb
     grp_expect(1'b1, '0, '0);
     grp_expect_glb(0, 1'b0);
     grp_expect_glb(1, 1'b0);
-    if (!grp_got_col[0][1][0].en) error("local column of block 1 not used");
-    if (!grp_got_com[0][0].en || !grp_got_com[0][1].en) error("both common columns expected");
+    check(grp_got_col[0][1][0].en, "local column of block 1 not used");
+    check(grp_got_com[0][0].en && grp_got_com[0][1].en, "both common columns expected");
   endtask
 
   // Three bad bit lines in block 2: the local column and both common columns
@@ -1459,8 +1449,8 @@ module abr_analyzer_tb
     grp_expect_glb(1, 1'b0);
     grp_expect_com(0, 1'b1, 2, 9);
     grp_expect_com(1, 1'b1, 2, 12);
-    if (!grp_got_col[0][2][0].en || grp_got_col[0][2][0].bit_pos != BitW'(5))
-      error("local column of block 2 not on bit 5");
+    check(grp_got_col[0][2][0].en && grp_got_col[0][2][0].bit_pos == BitW'(5),
+          "local column of block 2 not on bit 5");
   endtask
 
   // A word line failing at every bit and slot in all four blocks goes to a global row, and
@@ -1481,7 +1471,7 @@ module abr_analyzer_tb
     grp_analysis('1);
     grp_expect(1'b1, '0, '0);
     grp_expect_glb(0, 1'b1, 300);
-    if (!grp_got_com[0][0].en || !grp_got_com[0][1].en) error("both common columns expected");
+    check(grp_got_com[0][0].en && grp_got_com[0][1].en, "both common columns expected");
   endtask
 
   // Word line 40 is on global row 0 and fails again in block 1: only global row 1 may
@@ -1497,7 +1487,7 @@ module abr_analyzer_tb
     grp_expect_glb(0, 1'b0);
     grp_expect_glb(1, 1'b1, 40);
     for (int r = 0; r < MaxLocRows; r++) begin
-      if (grp_got_row[0][1][r].en) error("local row taken for a line on global row 0");
+      check(!grp_got_row[0][1][r].en, "local row taken for a line on global row 0");
     end
 
     // With global row 1 in use as well, nothing may take it, which the early verdict sees
@@ -1521,7 +1511,7 @@ module abr_analyzer_tb
     grp_expect(1'b1, '0, '0);
     grp_expect_com(0, 1'b0);
     grp_expect_com(1, 1'b1, 2, 33);
-    if (grp_got_col[0][2][0].en) error("local column taken for a bit on common column 0");
+    check(!grp_got_col[0][2][0].en, "local column taken for a bit on common column 0");
   endtask
 
   // Five single-bit faults of block 0 on five rows and five bits need two local rows, the
@@ -1542,15 +1532,15 @@ module abr_analyzer_tb
     grp_send();
     grp_analysis('1);
     grp_expect(1'b1, '0, '0);
-    if (grp_got_capped[0]) error("fault-free group reached the default cap");
+    check(!grp_got_capped[0], "fault-free group reached the default cap");
     grp_clear();
     grp_add(0, 5, 0, 7);
     grp_send();
     grp_analysis('1);
     grp_expect(1'b1, '0, '0);
-    if (!grp_got_capped[1] || grp_got_unrep[1][0] !== 1'b1)
-      error("failing group under the short cap not refused at the cap");
-    if (grp_got_unrep[1][3:1] != '0) error("fault-free block refused under the short cap");
+    check(grp_got_capped[1] && grp_got_unrep[1][0] === 1'b1,
+          "failing group under the short cap not refused at the cap");
+    check(grp_got_unrep[1][3:1] == '0, "fault-free block refused under the short cap");
   endtask
 
   // Bit 5 fails on three rows, so it takes the only column spare. Rows 40, 50 and 60
@@ -1565,7 +1555,7 @@ module abr_analyzer_tb
     send_rec(50, 0, 8, 8, 1'b0);
     send_rec(60, 0, 9, 9, 1'b0);
     tick(3);
-    if (!early) error("no early verdict with three must-repair rows and two spare rows");
+    check(early, "no early verdict with three must-repair rows and two spare rows");
     run_analysis();
     expect_verdict(1'b1, 1'b1);
 
@@ -1577,7 +1567,7 @@ module abr_analyzer_tb
     send_rec(40, 0, 7, 7, 1'b0);
     send_rec(50, 0, 8, 8, 1'b0);
     tick(3);
-    if (early) error("early verdict on a repairable map");
+    check(!early, "early verdict on a repairable map");
     run_analysis();
     expect_verdict(1'b0, 1'b0);
     expect_row(0, 1'b1, 40);
@@ -1706,12 +1696,14 @@ module abr_analyzer_tb
     grp_dpi_clear();
     foreach (grp_cell_row[i]) begin
       if (!grp_run[grp_cell_block[i]]) continue;
-      if (grp_dpi_cell(grp_cell_block[i], grp_cell_row[i], grp_cell_bit[i]) != 0)
+      if (grp_dpi_cell(grp_cell_block[i], grp_cell_row[i], grp_cell_bit[i]) != 0) begin
         error("C solver refused a cell");
+      end
     end
     foreach (grp_bad_block[i]) begin
-      if (grp_dpi_com_bad(grp_bad_block[i], grp_bad_slot[i]) != 0)
+      if (grp_dpi_com_bad(grp_bad_block[i], grp_bad_slot[i]) != 0) begin
         error("C solver refused a defective slot");
+      end
     end
     return grp_dpi_solve(
         (grp_run == '1) ? grp_glb_free : 0, grp_com_free, grp_loc_rows, grp_loc_cols
@@ -1722,20 +1714,21 @@ module abr_analyzer_tb
   // short of it gives the answer of the default lane
   function automatic void grp_expect_short(input string what);
     if (grp_got_capped[1]) begin
-      if (grp_got_ok[1]) error($sformatf("%s: allocation at the short deadline", what));
-      if ((grp_got_unrep[1] & grp_run) != (grp_faulty() & grp_run))
-        error($sformatf(
-              "%s: unrep_o %b at the short deadline, failing blocks %b",
-              what,
-              grp_got_unrep[1] & grp_run,
-              grp_faulty() & grp_run
-              ));
-    end else if (grp_got_ok[1] != grp_got_ok[0] ||
-                 (grp_got_unrep[1] & grp_run) != (grp_got_unrep[0] & grp_run)) begin
-      error($sformatf("%s: the short-deadline lane differs short of its deadline", what));
+      check(!grp_got_ok[1], $sformatf("%s: allocation at the short deadline", what));
+      check((grp_got_unrep[1] & grp_run) == (grp_faulty() & grp_run), $sformatf(
+            "%s: unrep_o %b at the short deadline, failing blocks %b",
+            what,
+            grp_got_unrep[1] & grp_run,
+            grp_faulty() & grp_run
+            ));
+    end else begin
+      check(
+          grp_got_ok[1] == grp_got_ok[0] &&
+            (grp_got_unrep[1] & grp_run) == (grp_got_unrep[0] & grp_run),
+          $sformatf("%s: the short-deadline lane differs short of its deadline", what));
     end
-    if (!grp_got_ok[1] && (grp_got_glb[1] != '0 || grp_got_com[1] != '0))
-      error($sformatf("%s: group spares of the short-deadline lane without an allocation", what));
+    check(grp_got_ok[1] || (grp_got_glb[1] == '0 && grp_got_com[1] == '0), $sformatf(
+          "%s: group spares of the short-deadline lane without an allocation", what));
   endfunction
 
   // The default-deadline lane against the C model: a repair covers every listed cell with
@@ -1757,8 +1750,8 @@ module abr_analyzer_tb
     if (want >= 0 && model != want)
       error($sformatf(
             "%s: C model %0s the map, so it misses its case", what, model ? "repairs" : "rejects"));
-    if (want >= 0 && grp_got_ok[0] != want[0])
-      error($sformatf(
+    if (want >= 0)
+      check(grp_got_ok[0] == want[0], $sformatf(
             "%s: allocation ok %0b unrep %b early %b, C model %0s",
             what,
             grp_got_ok[0],
@@ -1767,9 +1760,9 @@ module abr_analyzer_tb
             model ? "repairs" : "rejects"
             ));
     for (int b = 0; b < MemsPerGroup; b++) begin
-      if (!grp_run[b] && (grp_done[0][b] || grp_unrep[0][b] || grp_row[0][b] != '0 ||
-                          grp_col[0][b] != '0))
-        error($sformatf("%s: block %0d outside the run reports a result", what, b));
+      if (!grp_run[b])
+        check((!grp_done[0][b] && !grp_unrep[0][b] && grp_row[0][b] == '0 && grp_col[0][b] == '0),
+              $sformatf("%s: block %0d outside the run reports a result", what, b));
     end
     if (grp_got_ok[0]) begin
       grp_dpi_got_clear();
@@ -1789,8 +1782,8 @@ module abr_analyzer_tb
           grp_dpi_got_com(c, int'(grp_got_com[0][c].block), int'(grp_got_com[0][c].bit_pos));
       end
       rule = grp_dpi_check(glb, grp_com_free, grp_loc_rows, grp_loc_cols);
+      check(rule == 0, $sformatf("%s: C model check of the repair gives %0d", what, rule));
       if (rule != 0) begin
-        error($sformatf("%s: C model check of the repair gives %0d", what, rule));
         $display("free: global %0d common %0d local rows %0d columns %0d run %b", glb,
                  grp_com_free, grp_loc_rows, grp_loc_cols, grp_run);
         $display("global %p common %p", grp_got_glb[0], grp_got_com[0]);
@@ -1799,15 +1792,14 @@ module abr_analyzer_tb
         foreach (grp_cell_row[i])
         $display("cell %0d %0d %0d", grp_cell_block[i], grp_cell_row[i], grp_cell_bit[i]);
       end
-      if (model == 0) error($sformatf("%s: repair of a map the C model rejects", what));
-      if ((grp_got_unrep[0] & grp_run) != '0)
-        error($sformatf("%s: unrep_o %b with the allocation ok", what, grp_got_unrep[0] & grp_run));
+      check(model != 0, $sformatf("%s: repair of a map the C model rejects", what));
+      check((grp_got_unrep[0] & grp_run) == '0, $sformatf(
+            "%s: unrep_o %b with the allocation ok", what, grp_got_unrep[0] & grp_run));
     end else begin
-      if ((grp_got_unrep[0] & grp_run) != faulty)
-        error($sformatf(
-              "%s: unrep_o %b, failing blocks %b", what, grp_got_unrep[0] & grp_run, faulty));
-      if (grp_got_glb[0] != '0 || grp_got_com[0] != '0)
-        error($sformatf("%s: group spares reported without an allocation", what));
+      check((grp_got_unrep[0] & grp_run) == faulty, $sformatf(
+            "%s: unrep_o %b, failing blocks %b", what, grp_got_unrep[0] & grp_run, faulty));
+      check(grp_got_glb[0] == '0 && grp_got_com[0] == '0, $sformatf(
+            "%s: group spares reported without an allocation", what));
     end
     grp_expect_short(what);
     return model;
@@ -1909,11 +1901,10 @@ module abr_analyzer_tb
     end
     $display("group_random: %0d maps, %0d with shared lines, %0d repairable, %0d repaired", maps,
              lines_seen, repairable, repaired);
-    if (repairable < maps / 4)
-      error($sformatf(
-            "only %0d of %0d maps repairable, the maps miss their purpose", repairable, maps));
-    if (repaired * 100 < repairable * 98)
-      error($sformatf("%0d of %0d repairable maps repaired, under 98%%", repaired, repairable));
+    check(repairable >= maps / 4, $sformatf(
+          "only %0d of %0d maps repairable, the maps miss their purpose", repairable, maps));
+    check(repaired * 100 >= repairable * 98, $sformatf(
+          "%0d of %0d repairable maps repaired, under 98%%", repaired, repairable));
   endtask
 
   // A block of the map with more failing rows outside its bit lines than bitmap entries
@@ -1979,22 +1970,24 @@ module abr_analyzer_tb
       case (c)
         0: begin
           grp_expect_com(0, 1'b0);
-          if (!grp_got_com[0][1].en || grp_got_com[0][1].block != 2)
-            error("common column 1 not with block 2");
+          check(grp_got_com[0][1].en && grp_got_com[0][1].block == 2,
+                "common column 1 not with block 2");
         end
         1: begin
-          if (!(grp_got_com[0][0].en && grp_got_com[0][0].block == 2 && grp_got_com[0][1].en &&
-                grp_got_com[0][1].block == 1))
-            error("common column 0 not with block 2 and common column 1 not with block 1");
+          check(
+              grp_got_com[0][0].en && grp_got_com[0][0].block == 2 &&
+                grp_got_com[0][1].en && grp_got_com[0][1].block == 1,
+              "common column 0 not with block 2 and common column 1 not with block 1");
         end
         3: begin
-          if (!(grp_got_com[0][0].en && grp_got_com[0][0].block == 1 && grp_got_com[0][1].en &&
-                grp_got_com[0][1].block == 1))
-            error("both common columns expected for block 1");
+          check(
+              grp_got_com[0][0].en && grp_got_com[0][0].block == 1 &&
+                grp_got_com[0][1].en && grp_got_com[0][1].block == 1,
+              "both common columns expected for block 1");
         end
         default: ;
       endcase
-      if (grp_got_glb[0] != '0) error("global row taken in a partial run");
+      check(grp_got_glb[0] == '0, "global row taken in a partial run");
     end
   endtask
 
@@ -2087,55 +2080,57 @@ module abr_analyzer_tb
       end
       grp_send();
       grp_analysis(run);
-      if (grp_got_ok != '0 || grp_got_glb != '0 || grp_got_com != '0)
-        error($sformatf("round %0d: group spares for a %0s group", n, s.name()));
+      check(grp_got_ok == '0 && grp_got_glb == '0 && grp_got_com == '0, $sformatf(
+            "round %0d: group spares for a %0s group", n, s.name()));
       for (int b = 0; b < MemsPerGroup; b++) begin
         bit faulty;
         bit want_unrep;
         if (!run[b]) continue;
         faulty     = grp_faulty() [b];
         want_unrep = early_want[b] || !grp_local_repairable(b);
-        if (grp_got_unrep[0][b] !== want_unrep || grp_got_early[0][b] !== early_want[b])
-          error($sformatf(
-                "round %0d slot %0d kind %0d: unrep %0b early %0b, expected %0b %0b",
-                n,
-                b,
-                kind[b],
-                grp_got_unrep[0][b],
-                grp_got_early[0][b],
-                want_unrep,
-                early_want[b]
-                ));
-        if (!grp_got_unrep[0][b] && !grp_local_covered(0, b))
-          error($sformatf("round %0d slot %0d: a cell left uncovered", n, b));
-        if (grp_got_unrep[0][b] && (grp_got_row[0][b] != '0 || grp_got_col[0][b] != '0))
-          error($sformatf("round %0d slot %0d: spares reported with a verdict", n, b));
+        check(grp_got_unrep[0][b] === want_unrep && grp_got_early[0][b] === early_want[b],
+              $sformatf(
+              "round %0d slot %0d kind %0d: unrep %0b early %0b, expected %0b %0b",
+              n,
+              b,
+              kind[b],
+              grp_got_unrep[0][b],
+              grp_got_early[0][b],
+              want_unrep,
+              early_want[b]
+              ));
+        check(grp_got_unrep[0][b] || grp_local_covered(0, b), $sformatf(
+              "round %0d slot %0d: a cell left uncovered", n, b));
+        check(!grp_got_unrep[0][b] || (grp_got_row[0][b] == '0 && grp_got_col[0][b] == '0),
+              $sformatf("round %0d slot %0d: spares reported with a verdict", n, b));
         for (int j = grp_loc_cols; j < MaxLocCols; j++) begin
-          if (grp_got_col[0][b][j].en)
-            error($sformatf("round %0d slot %0d: absent spare column %0d", n, b, j));
+          check(!grp_got_col[0][b][j].en, $sformatf(
+                "round %0d slot %0d: absent spare column %0d", n, b, j));
         end
 
         // The short deadline
         if (grp_got_capped[1]) begin
-          if (grp_got_unrep[1][b] !== faulty || grp_got_row[1][b] != '0 || grp_got_col[1][b] != '0)
-            error($sformatf(
-                  "round %0d slot %0d: unrep %0b after the short deadline, failing %0b",
-                  n,
-                  b,
-                  grp_got_unrep[1][b],
-                  faulty
-                  ));
-        end else if (grp_got_unrep[1][b] !== grp_got_unrep[0][b] ||
-                     grp_got_row[1][b] != grp_got_row[0][b] ||
-                     grp_got_col[1][b] != grp_got_col[0][b]) begin
-          error($sformatf("round %0d slot %0d: lanes differ below the short deadline", n, b));
+          check(
+              grp_got_unrep[1][b] === faulty && grp_got_row[1][b] == '0 && grp_got_col[1][b] == '0,
+              $sformatf(
+              "round %0d slot %0d: unrep %0b after the short deadline, failing %0b",
+              n,
+              b,
+              grp_got_unrep[1][b],
+              faulty
+              ));
+        end else begin
+          check(
+              grp_got_unrep[1][b] === grp_got_unrep[0][b] &&
+                grp_got_row[1][b] == grp_got_row[0][b] && grp_got_col[1][b] == grp_got_col[0][b],
+              $sformatf("round %0d slot %0d: lanes differ below the short deadline", n, b));
         end
       end
       if (grp_got_capped[1]) capped_rounds++;
-      if (grp_got_capped[0]) error($sformatf("round %0d: default deadline reached", n));
+      check(!grp_got_capped[0], $sformatf("round %0d: default deadline reached", n));
       if (errors > 10) break;
     end
-    if (capped_rounds == 0) error("the short deadline was never reached");
+    check(capped_rounds != 0, "the short deadline was never reached");
   endtask
 
   // DIRECTED GROUP CASES AGAINST THE C MODEL
@@ -2147,16 +2142,16 @@ module abr_analyzer_tb
     grp_send();
     grp_analysis('1);
     void'(grp_expect_model("three lines in block 1", 1));
-    if (grp_got_glb[0][0].en == grp_got_glb[0][1].en)
-      error("one global row expected for three lines of block 1");
+    check(grp_got_glb[0][0].en != grp_got_glb[0][1].en,
+          "one global row expected for three lines of block 1");
 
     grp_clear();
     for (int k = 0; k < 4; k++) grp_add_row4(2, 60 + 70 * k, 3 + k);
     grp_send();
     grp_analysis('1);
     void'(grp_expect_model("four lines in block 2", 1));
-    if (!grp_got_glb[0][0].en || !grp_got_glb[0][1].en)
-      error("both global rows expected for four lines of block 2");
+    check(grp_got_glb[0][0].en && grp_got_glb[0][1].en,
+          "both global rows expected for four lines of block 2");
 
     grp_clear();
     for (int k = 0; k < 3; k++) begin
@@ -2180,7 +2175,7 @@ module abr_analyzer_tb
     grp_send();
     grp_analysis('1);
     void'(grp_expect_model("five lines in block 2", 0));
-    if (grp_got_early[0] != 4'b0100) error("no early verdict for five must-repair rows");
+    check(grp_got_early[0] == 4'b0100, "no early verdict for five must-repair rows");
   endtask
 
   // Blocks 1 and 2 each need a common column besides the local one. With slot 0
@@ -2198,10 +2193,12 @@ module abr_analyzer_tb
       grp_send();
       grp_analysis('1);
       void'(grp_expect_model($sformatf("common slots, case %0d", c), (c == 2) ? 0 : 1));
-      if (c == 1 && !(grp_got_com[0][0].en && grp_got_com[0][0].block == 2 &&
-                      grp_got_com[0][1].en && grp_got_com[0][1].block == 1))
-        error("common column 0 not with block 2 and common column 1 not with block 1");
-      if (c == 2 && grp_got_early[0] != '0) error("early verdict although each block fits alone");
+      if (c == 1)
+        check(
+            grp_got_com[0][0].en && grp_got_com[0][0].block == 2 && grp_got_com[0][1].en &&
+              grp_got_com[0][1].block == 1,
+            "common column 0 not with block 2 and common column 1 not with block 1");
+      if (c == 2) check(grp_got_early[0] == '0, "early verdict although each block fits alone");
     end
   endtask
 
@@ -2222,7 +2219,7 @@ module abr_analyzer_tb
       grp_send();
       grp_analysis('1);
       void'(grp_expect_model($sformatf("three lines, %0d blocks need a common column", 3 - c), c));
-      if (grp_got_early[0] != '0) error("early verdict on a map the search must decide");
+      check(grp_got_early[0] == '0, "early verdict on a map the search must decide");
     end
   endtask
 
@@ -2243,9 +2240,10 @@ module abr_analyzer_tb
     grp_send();
     grp_analysis('1);
     void'(grp_expect_model("line 300 on a global row", 1));
-    if (!((grp_got_glb[0][0].en && grp_got_glb[0][0].row == 300) ||
-          (grp_got_glb[0][1].en && grp_got_glb[0][1].row == 300)))
-      error("line 300 not on a global row");
+    check(
+        (grp_got_glb[0][0].en && grp_got_glb[0][0].row == 300) ||
+              (grp_got_glb[0][1].en && grp_got_glb[0][1].row == 300),
+        "line 300 not on a global row");
   endtask
 
   // Back-to-back analyses with commits: word line 77 of every block takes global row 0,
@@ -2265,8 +2263,8 @@ module abr_analyzer_tb
     grp_expect_glb(1, 1'b0);
     grp_expect_com(1, 1'b0);
     held = int'(grp_got_com[0][0].bit_pos);
-    if (!grp_got_com[0][0].en || grp_got_com[0][0].block != 2 || !(held inside {5, 9}))
-      error("common column 0 not on bit 5 or 9 of block 2");
+    check(grp_got_com[0][0].en && grp_got_com[0][0].block == 2 && (held inside {5, 9}),
+          "common column 0 not on bit 5 or 9 of block 2");
     do_commit();
 
     do_restart();
@@ -2284,8 +2282,7 @@ module abr_analyzer_tb
     grp_expect_glb(1, 1'b1, 77);
     grp_expect_com(0, 1'b0);
     grp_expect_com(1, 1'b1, 2, held);
-    if (grp_got_row[0][1] != '0 || grp_got_col[0][2] != '0)
-      error("local spare taken for a re-repair");
+    check(grp_got_row[0][1] == '0 && grp_got_col[0][2] == '0, "local spare taken for a re-repair");
     do_commit();
 
     do_restart();
@@ -2342,6 +2339,7 @@ module abr_analyzer_tb
     cmd          = '0;
     sums         = '0;
     errors       = 0;
+    checks       = 0;
     cycle        = 0;
     worst_cycles = 0;
     rst_n        = 1'b0;
@@ -2398,7 +2396,8 @@ module abr_analyzer_tb
 
     tick(4);
     $display("%s: worst analysis %0d cycles", test_name, worst_cycles);
-    `ABR_VERDICT_ERRORS
+    $display("%s: %0d checks", test_name, checks);
+    `ABR_VERDICT
   end
 
 endmodule
