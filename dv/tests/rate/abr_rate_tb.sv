@@ -178,6 +178,7 @@ module abr_rate_tb
   bit    trace;
   int    cell_limit;
   int    errors;
+  int    checks;
   int    repairable_maps;
   int    repaired_maps;
   int    early_maps;
@@ -194,6 +195,11 @@ module abr_rate_tb
     if (errors == 0) first_error = text;
     errors++;
     if (errors <= 20) $display("ERROR %s", text);
+  endfunction
+
+  function automatic void check(input bit ok, input string text);
+    checks++;
+    if (!ok) error(text);
   endfunction
 
   function automatic abr_fail_rec_t report_rec(input int index);
@@ -250,8 +256,8 @@ module abr_rate_tb
     end
 
     // Nothing recorded yet, so no verdict may be left from the last map
-    if (fault) error($sformatf("seed %0d: fault_o set before any failure record", seed));
-    if (early) error($sformatf("seed %0d: early_o set before any failure record", seed));
+    check(!fault, $sformatf("seed %0d: fault_o set before any failure record", seed));
+    check(!early, $sformatf("seed %0d: early_o set before any failure record", seed));
 
     // Failure records back to back
     for (int k = 0; k < num_recs; k++) begin
@@ -300,8 +306,8 @@ module abr_rate_tb
     got_col    = new_col;
     @(negedge clk);
     awaiting_done = 1'b0;
-    if (unrep != got_unrep || new_row != got_row || new_col != got_col)
-      error($sformatf("seed %0d: result changed in the cycle after done_o", seed));
+    check(unrep == got_unrep && new_row == got_row && new_col == got_col, $sformatf(
+          "seed %0d: result changed in the cycle after done_o", seed));
 
     if (trace)
       $display(
@@ -335,11 +341,9 @@ module abr_rate_tb
     int col_en;
     int uncovered;
 
-    if (!got_fault)
-      error($sformatf("seed %0d: fault_o low after %0d failure records", seed, num_recs));
+    check(got_fault, $sformatf("seed %0d: fault_o low after %0d failure records", seed, num_recs));
     if (got_early) early_maps++;
-    if (got_early && !got_unrep)
-      error($sformatf("seed %0d: early_o set but a repair reported", seed));
+    if (got_early) check(got_unrep, $sformatf("seed %0d: early_o set but a repair reported", seed));
     if (exhaustive != 0) repairable_maps++;
 
     if (!got_unrep) begin
@@ -348,27 +352,25 @@ module abr_rate_tb
       for (int i = 0; i < MaxLocRows; i++) begin
         if (got_row[i].en) begin
           row_en |= 1 << i;
-          if (int'(got_row[i].row) >= int'(shape_rows(shape)))
-            error($sformatf(
-                  "seed %0d: spare row %0d given row %0d outside the logical rows",
-                  seed,
-                  i,
-                  got_row[i].row
-                  ));
+          check(int'(got_row[i].row) < int'(shape_rows(shape)), $sformatf(
+                "seed %0d: spare row %0d given row %0d outside the logical rows",
+                seed,
+                i,
+                got_row[i].row
+                ));
         end
       end
       for (int i = 0; i < MaxLocCols; i++) begin
         if (got_col[i].en) begin
           col_en |= 1 << i;
-          if (i >= int'(shape_loc_cols(shape)))
-            error($sformatf("seed %0d: absent spare column %0d enabled", seed, i));
-          if (got_col[i].bit_pos >= shape_bits(shape))
-            error($sformatf(
-                  "seed %0d: spare column %0d given bit %0d outside the logical bits",
-                  seed,
-                  i,
-                  got_col[i].bit_pos
-                  ));
+          check(i < int'(shape_loc_cols(shape)), $sformatf(
+                "seed %0d: absent spare column %0d enabled", seed, i));
+          check(got_col[i].bit_pos < shape_bits(shape), $sformatf(
+                "seed %0d: spare column %0d given bit %0d outside the logical bits",
+                seed,
+                i,
+                got_col[i].bit_pos
+                ));
         end
       end
       uncovered = abr_rate_check(
@@ -379,18 +381,18 @@ module abr_rate_tb
           int'(got_col[0].bit_pos),
           int'(got_col[1].bit_pos)
       );
+      check(uncovered == 0, $sformatf(
+            "seed %0d cells %0d: repair leaves %0d faulty cells uncovered", seed, cells, uncovered
+            ));
       if (uncovered != 0) begin
-        error($sformatf(
-              "seed %0d cells %0d: repair leaves %0d faulty cells uncovered", seed, cells, uncovered
-              ));
         $display("  rows en %b %0d %0d, columns en %b %0d %0d", row_en[1:0], got_row[0].row,
                  got_row[1].row, col_en[1:0], got_col[0].bit_pos, got_col[1].bit_pos);
         abr_rate_describe();
-      end else if (exhaustive == 0) begin
-        error($sformatf("seed %0d: covering repair on a map the exhaustive solver rejects", seed));
-        abr_rate_describe();
       end else begin
-        repaired_maps++;
+        check(exhaustive != 0, $sformatf(
+              "seed %0d: covering repair on a map the exhaustive solver rejects", seed));
+        if (exhaustive == 0) abr_rate_describe();
+        else repaired_maps++;
       end
     end else if (exhaustive != 0) begin
       missed_maps++;
@@ -471,8 +473,8 @@ module abr_rate_tb
       end
       @(negedge clk);
     end
-    if (fault) error($sformatf("seed %0d: fault_o set before any failure record", seed[0]));
-    if (early) error($sformatf("seed %0d: early_o set before any failure record", seed[0]));
+    check(!fault, $sformatf("seed %0d: fault_o set before any failure record", seed[0]));
+    check(!early, $sformatf("seed %0d: early_o set before any failure record", seed[0]));
 
     // Every map's records in its own slot, all slots in step
     for (int k = 0; k < most; k++) begin
@@ -525,8 +527,8 @@ module abr_rate_tb
     @(negedge clk);
     awaiting_done = 1'b0;
     for (int s = 0; s < MemsPerGroup; s++) begin
-      if (slot_unrep[s] != got_unrep[s] || slot_row[s] != got_row[s] || slot_col[s] != got_col[s])
-        error($sformatf("seed %0d: slot %0d result changed after its done_o", seed[s], s));
+      check(slot_unrep[s] == got_unrep[s] && slot_row[s] == got_row[s] && slot_col[s] == got_col[s],
+            $sformatf("seed %0d: slot %0d result changed after its done_o", seed[s], s));
     end
 
     if (trace)
@@ -607,8 +609,8 @@ module abr_rate_tb
       end
       @(negedge clk);
     end
-    if (fault) error($sformatf("seed %0d: fault_o set before any failure record", seed));
-    if (early) error($sformatf("seed %0d: early_o set before any failure record", seed));
+    check(!fault, $sformatf("seed %0d: fault_o set before any failure record", seed));
+    check(!early, $sformatf("seed %0d: early_o set before any failure record", seed));
 
     // Every block's records in its own slot, all slots in step
     for (int k = 0; k < most; k++) begin
@@ -676,10 +678,11 @@ module abr_rate_tb
     end
     if (got_early != '0) early_maps++;
     if (exhaustive != 0) repairable_maps++;
-    if (got_ok && got_unrep != '0)
-      error($sformatf("seed %0d: allocation ok but blocks %b unrepairable", seed, got_unrep));
-    if (!got_ok && got_unrep == '0 && slot_fault != '0)
-      error($sformatf("seed %0d: no allocation but no block unrepairable", seed));
+    if (got_ok)
+      check(got_unrep == '0, $sformatf(
+            "seed %0d: allocation ok but blocks %b unrepairable", seed, got_unrep));
+    if (!got_ok && slot_fault != '0)
+      check(got_unrep != '0, $sformatf("seed %0d: no allocation but no block unrepairable", seed));
 
     if (got_ok) begin
       for (int b = 0; b < MemsPerGroup; b++) begin
@@ -690,14 +693,15 @@ module abr_rate_tb
         for (int i = 0; i < MaxLocRows; i++) begin
           if (slot_row[b][i].en) begin
             row_en |= 1 << i;
-            if (int'(slot_row[b][i].row) >= int'(TagRows))
-              error($sformatf("seed %0d: block %0d local row %0d outside", seed, b, i));
+            check(int'(slot_row[b][i].row) < int'(TagRows), $sformatf(
+                  "seed %0d: block %0d local row %0d outside", seed, b, i));
           end
         end
         if (slot_col[b][0].en) col_en = 1;
-        if (slot_col[b][1].en) error($sformatf("seed %0d: block %0d absent column 1", seed, b));
-        if (slot_col[b][0].en && slot_col[b][0].bit_pos >= BitW'(TagBits))
-          error($sformatf("seed %0d: block %0d local column outside", seed, b));
+        check(!slot_col[b][1].en, $sformatf("seed %0d: block %0d absent column 1", seed, b));
+        if (slot_col[b][0].en)
+          check(slot_col[b][0].bit_pos < BitW'(TagBits), $sformatf(
+                "seed %0d: block %0d local column outside", seed, b));
         abr_rate_group_local(b, row_en, int'(slot_row[b][0].row), int'(slot_row[b][1].row), col_en,
                              int'(slot_col[b][0].bit_pos));
       end
@@ -706,15 +710,15 @@ module abr_rate_tb
       for (int g = 0; g < GlbRows; g++) begin
         if (glb_row[g].en) begin
           glb_en |= 1 << g;
-          if (int'(glb_row[g].row) >= int'(TagRows))
-            error($sformatf("seed %0d: global row %0d outside", seed, g));
+          check(int'(glb_row[g].row) < int'(TagRows), $sformatf(
+                "seed %0d: global row %0d outside", seed, g));
         end
       end
       for (int c = 0; c < ComCols; c++) begin
         if (com_col[c].en) begin
           com_en |= 1 << c;
-          if (com_col[c].bit_pos >= BitW'(TagBits))
-            error($sformatf("seed %0d: common column %0d outside", seed, c));
+          check(com_col[c].bit_pos < BitW'(TagBits), $sformatf(
+                "seed %0d: common column %0d outside", seed, c));
         end
       end
       uncovered = abr_rate_group_check(
@@ -727,10 +731,10 @@ module abr_rate_tb
           int'(com_col[1].block),
           int'(com_col[1].bit_pos)
       );
+      check(uncovered == 0, $sformatf(
+            "seed %0d cells %0d: repair leaves %0d faulty cells uncovered", seed, cells, uncovered
+            ));
       if (uncovered != 0) begin
-        error($sformatf(
-              "seed %0d cells %0d: repair leaves %0d faulty cells uncovered", seed, cells, uncovered
-              ));
         for (int b = 0; b < MemsPerGroup; b++) begin
           $display("  block %0d rows %0d:%0d %0d:%0d column %0d:%0d", b, slot_row[b][0].en,
                    slot_row[b][0].row, slot_row[b][1].en, slot_row[b][1].row, slot_col[b][0].en,
@@ -740,11 +744,11 @@ module abr_rate_tb
                  glb_row[0].row, glb_row[1].en, glb_row[1].row, com_col[0].en, com_col[0].block,
                  com_col[0].bit_pos, com_col[1].en, com_col[1].block, com_col[1].bit_pos);
         abr_rate_group_describe();
-      end else if (exhaustive == 0) begin
-        error($sformatf("seed %0d: covering repair on a map the exhaustive solver rejects", seed));
-        abr_rate_group_describe();
       end else begin
-        repaired_maps++;
+        check(exhaustive != 0, $sformatf(
+              "seed %0d: covering repair on a map the exhaustive solver rejects", seed));
+        if (exhaustive == 0) abr_rate_group_describe();
+        else repaired_maps++;
       end
     end else if (exhaustive != 0) begin
       missed_maps++;
@@ -776,6 +780,7 @@ module abr_rate_tb
     awaiting_done   = 1'b0;
     stray_done      = 0;
     errors          = 0;
+    checks          = 0;
     repairable_maps = 0;
     repaired_maps   = 0;
     early_maps      = 0;
@@ -864,20 +869,18 @@ module abr_rate_tb
           (maps_run != 0) ? total_cycles / maps_run + int'(RecLat) + 2 : 0);
     end
 
-    if (stray_done != 0) error($sformatf("done_o pulsed %0d times without analyze_i", stray_done));
-    if (1000 * repaired_maps < TargetPermille * repairable_maps)
-      error(
-          $sformatf(
+    check(stray_done == 0, $sformatf("done_o pulsed %0d times without analyze_i", stray_done));
+    check(1000 * repaired_maps >= TargetPermille * repairable_maps, $sformatf(
           "repair rate %0d.%0d%% below 98%% of the exhaustive repairs", permille / 10, permille % 10
           ));
-    if (worst_cycles + int'(RecLat) + 2 > int'(TargetCycles))
-      error($sformatf(
-            "analysis took %0d cycles after the last element, over %0d",
-            worst_cycles + int'(RecLat) + 2,
-            TargetCycles
-            ));
+    check(worst_cycles + int'(RecLat) + 2 <= int'(TargetCycles), $sformatf(
+          "analysis took %0d cycles after the last element, over %0d",
+          worst_cycles + int'(RecLat) + 2,
+          TargetCycles
+          ));
 
-    `ABR_VERDICT_ERRORS
+    $display("%s: %0d checks", test_name, checks);
+    `ABR_VERDICT
   end
 
 endmodule
