@@ -2263,6 +2263,10 @@ means a nominal supply:
   within its response bound of 16 core cycles after the fall and drops it at
   nominal. A regulator that never left nominal leaves the acknowledge low.
 
+``supply_level_o`` takes a new code in the same cycle as ``supply_req_o``
+rises, so the regulator must sample the code after its own synchronizer has
+seen the rise, never on the request's edge itself.
+
 The acknowledge passes through a two-flop synchronizer whose flops reset to
 one, so after a core reset it reads high until two edges have sampled the
 port.
@@ -2292,7 +2296,10 @@ changes nothing when:
 So ``START`` is accepted under the conditions of ``CMD.START`` and only while
 the supply is nominal. ``VMIN_STATUS.BUSY`` reads 1 from the access after the
 accepted write until the sweep ends, whatever its outcome, and
-``STATUS.BUSY`` is high over the same time.
+``STATUS.BUSY`` is high over the same time. From that same access on,
+``VMIN_STATUS.OUTCOME`` and ``VMIN_STATUS.COUNT`` read 0 and every
+``VMIN_LOG`` entry reads not run, also in the first cycle after the write,
+where an access from the other bus can meet the start.
 
 The run of each level uses ``ALGO``, ``RUNOPT`` and ``RETENTION`` as they
 stand when that run starts, and ``BUDGET`` at every group launch as any run
@@ -2423,7 +2430,9 @@ Stop, supply loss and time-out
 
 The first of these events decides the outcome, and a later one changes it no
 more. When several arrive in one cycle, a stop wins over a supply loss and a
-time-out. A stop or a supply loss in the first cycle of step 2 starts no run. ``CMD.STOP`` is ignored while no sweep is in progress. A stop or a
+time-out. A stop or a supply loss in the first cycle of step 2 starts no run. ``CMD.STOP`` is ignored while no sweep is in progress. A stop counts from the
+cycle after its access, so a stop written in the last cycle of a sweep's step 4
+finds the sweep ended with the outcome it already had. A stop or a
 supply loss in step 2 keeps the sweep busy until the stopped run has ended.
 
 Requests that meet the sweep

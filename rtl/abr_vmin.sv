@@ -150,7 +150,8 @@ module abr_vmin
         end else if (req_q && ack_i) begin
           step_d = VminStepRun;
         end else if (!req_q && nominal) begin
-          req_d = 1'b1;
+          req_d   = 1'b1;
+          timer_d = VminTimerW'(1);
         end
       end
 
@@ -273,8 +274,8 @@ module abr_vmin
   // The read select is an AND-OR of the decoded memory select, which comes
   // out smaller than an indexed select. A select past the last memory reads
   // zero.
-  logic [           1:0] read_state;
-  logic [VminLevelW-1:0] read_level;
+  logic [$bits(abr_vmin_state_e)-1:0] read_state;
+  logic [             VminLevelW-1:0] read_level;
 
   always_comb begin
     read_state = '0;
@@ -287,9 +288,11 @@ module abr_vmin
     end
   end
 
+  // A start in this cycle clears the log at its end, and the register block
+  // already shows the sweep busy, so the entry reads as cleared now.
   assign entry_o = '{
-          state: abr_vmin_state_e'(read_state),
-          level: read_state == VminNotRun ? '0 : read_level
+          state: start_i ? VminNotRun : abr_vmin_state_e'(read_state),
+          level: start_i || read_state == VminNotRun ? '0 : read_level
       };
 
   assign busy_o = step_q != VminStepIdle;
@@ -304,9 +307,9 @@ module abr_vmin
           busy: busy_o,
           nominal: nominal,
           step: step_q,
-          outcome: busy_o ? VminOutNone : outcome_q,
+          outcome: busy_o || start_i ? VminOutNone : outcome_q,
           level: level_q,
-          count: count_q
+          count: start_i ? '0 : count_q
       };
 
   // ASSERTIONS
@@ -368,7 +371,14 @@ module abr_vmin
                 ) && $past(
                     log_state_q[m]
                 ) == VminPassed && log_state_q[m] == VminFailed))
-    `ABR_ASSERT(LogLevelAtCommit_A, log_level_q[m] != $past(log_level_q[m]) |-> $past(commit))
+    `ABR_ASSERT(LogLevelAtCommit_A,
+                log_level_q[m] != $past(
+                    log_level_q[m]
+                ) |-> $past(
+                    commit && in_sweep[m]
+                ) && log_level_q[m] == $past(
+                    level_q
+                ))
   end
 
   // Scheduler and register block
@@ -376,7 +386,8 @@ module abr_vmin
   `ABR_ASSERT(SettingsHeldWhileBusy_A, busy_o && $past(busy_o) |-> $stable(ctrl_i) && $stable
                                        (mem_en_i))
   `ABR_ASSERT(BusyWhileRunning_A, sched_run_q |-> busy_o && run_q)
-  `ABR_ASSERT(RunStopOnlyRunning_A, run_stop_o |-> run_q)
+  `ABR_ASSERT(OutcomeFirstEventHeld_A, busy_o && $past(busy_o && outcome_q != VminOutNone)
+                                       |-> $stable(outcome_q))
   `ABR_ASSERT(DoneAtEnd_A, done_o |-> $past(busy_o) || $past(start_i && mem_en_i == '0))
   `ABR_ASSERT(DonePulse_A, done_o && !(start_i && mem_en_i == '0) |=> !done_o)
   `ABR_ASSERT(DoneWhenIdle_A, done_o |-> !busy_o)

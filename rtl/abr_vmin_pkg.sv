@@ -7,7 +7,7 @@ package abr_vmin_pkg;
   // A build without the sweep instantiates no unit that reads them
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned VminLevelW = 6;  // regulator level code
-  localparam int unsigned VminCountW = 7;  // levels committed, 0 to 64
+  localparam int unsigned VminCountW = $clog2(2 ** VminLevelW + 1);  // levels committed, 0 to 64
   localparam int unsigned VminExpW = 5;  // settle time-out exponent
   localparam int unsigned VminExpMax = 25;
   localparam int unsigned VminTimerW = VminExpMax + 1;
@@ -16,7 +16,7 @@ package abr_vmin_pkg;
   // Supply-nominal wait after a falling request or a reset release: the
   // response bound, the acknowledge synchronizer and one cycle of margin
   localparam int unsigned VminNominalWait = VminResponseBound + 3;
-  localparam int unsigned VminNominalW = 5;
+  localparam int unsigned VminNominalW = $clog2(VminNominalWait + 1);
   localparam int unsigned VminCommitWait = 2;  // acknowledge synchronizer depth
   /* verilator lint_on UNUSEDPARAM */
 

@@ -189,13 +189,13 @@ module abr_vmin_tb;
     o.busy      = m_step != 0;
     o.nominal   = model_nominal();
     o.step      = m_step;
-    o.outcome   = m_step != 0 ? VminOutNone : m_outcome;
-    o.count     = m_count;
+    o.outcome   = m_step != 0 || start ? VminOutNone : m_outcome;
+    o.count     = start ? 0 : m_count;
     o.done      = m_done;
     o.run_start = m_step == 2 && !m_run && !stop && ack;
     o.run_stop  = m_run && (m_cause != VminOutNone || stop || !ack);
     o.run_en    = o.run_start ? model_in_sweep() : '0;
-    o.entry     = model_entry(int'(mem_sel));
+    o.entry     = start ? '{state: VminNotRun, level: '0} : model_entry(int'(mem_sel));
     return o;
   endfunction
 
@@ -262,8 +262,11 @@ module abr_vmin_tb;
         else if (m_req && ack) m_step = 2;
         else if (expired) model_fall(VminOutTimeout);
         else begin
-          if (!m_req && o.nominal) m_req = 1'b1;
-          m_age++;
+          // the time-out counts from the rise of the request
+          if (!m_req && o.nominal) begin
+            m_req = 1'b1;
+            m_age = 0;
+          end else m_age++;
         end
       end
       2: begin
