@@ -128,15 +128,32 @@ module abr_engine_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED %s: %s", test_name, reason);
-    $fatal(1, "engine bench stopped on the first error");
-  endtask
+  // CHECKS
+  string  first_error = "";
+  int     errors = 0;
+  longint checks = 0;
+
+  function automatic void fail(input string reason);
+    errors++;
+    if (first_error == "") first_error = $sformatf("%s (cycle %0d)", reason, cycle);
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, reason);
+  endfunction
+
+  function automatic void check(input bit ok, input string reason);
+    checks++;
+    if (!ok) fail(reason);
+  endfunction
+
+  // A hang or a lost command stream ends the test at once with the first error
+  function automatic void abort(input string reason);
+    fail(reason);
+    `ABR_TEST_FAILED(first_error)
+  endfunction
 
   // Global cycle watchdog
   initial begin
     #(10 * 64'd40_000_000);
-    fail("watchdog, 40M cycles elapsed");
+    abort("watchdog, 40M cycles elapsed");
   end
 
   // SPECIFICATION MODEL
@@ -311,9 +328,8 @@ module abr_engine_tb;
     for (int i = 0; i < 16; i++) begin
       uc_addr = UcodeAddrW'(i);
       #1;
-      if (uc_rdata !== prog_mirror[i]) begin
-        fail($sformatf("store element %0d reads %h, wrote %h", i, uc_rdata, prog_mirror[i]));
-      end
+      check(uc_rdata === prog_mirror[i], $sformatf(
+            "store element %0d reads %h, wrote %h", i, uc_rdata, prog_mirror[i]));
     end
   endtask
 
@@ -446,41 +462,39 @@ module abr_engine_tb;
       // Outputs of this cycle
       if (cmd.valid) begin
         exp_cmd_s want;
+        bit       same;
         int       gap = int'(cycle - prev_cycle - 1);
         if (index >= expected.size()) begin
-          fail($sformatf(
-               "extra command %0d: op %0d row %0d col %0d", index, cmd.op, cmd.row, cmd.col));
+          abort($sformatf(
+                "extra command %0d: op %0d row %0d col %0d", index, cmd.op, cmd.row, cmd.col));
         end
         want = expected[index];
-        if (cmd.op !== want.op || int'(cmd.row) != want.row || cmd.test !== run.test ||
-            (want.op != OpReport && (int'(cmd.col) != want.col || cmd.pol !== want.pol ||
-             cmd.bg !== want.bg))) begin
-          fail($sformatf(
-               "command %0d is op %0d row %0d col %0d pol %0d bg %0d test %0d, expected op %0d row %0d col %0d pol %0d bg %0d",
-               index,
-               cmd.op,
-               cmd.row,
-               cmd.col,
-               cmd.pol,
-               cmd.bg,
-               cmd.test,
-               want.op,
-               want.row,
-               want.col,
-               want.pol,
-               want.bg
-               ));
-        end
-        if (gap != want.gap + held) begin
-          fail($sformatf(
-               "command %0d after %0d idle cycles, expected %0d (%0d pause, %0d held)",
-               index,
-               gap,
-               want.gap + held,
-               want.gap,
-               held
-               ));
-        end
+        same = cmd.op === want.op && int'(cmd.row) == want.row && cmd.test === run.test &&
+            (want.op == OpReport || (int'(cmd.col) == want.col && cmd.pol === want.pol &&
+            cmd.bg === want.bg));
+        check(same, $sformatf(
+              "command %0d is op %0d row %0d col %0d pol %0d bg %0d test %0d, expected op %0d row %0d col %0d pol %0d bg %0d",
+              index,
+              cmd.op,
+              cmd.row,
+              cmd.col,
+              cmd.pol,
+              cmd.bg,
+              cmd.test,
+              want.op,
+              want.row,
+              want.col,
+              want.pol,
+              want.bg
+              ));
+        check(gap == want.gap + held, $sformatf(
+              "command %0d after %0d idle cycles, expected %0d (%0d pause, %0d held)",
+              index,
+              gap,
+              want.gap + held,
+              want.gap,
+              held
+              ));
         if (want.gap > 0) pauses_measured++;
         prev_cycle = cycle;
         held       = 0;
@@ -492,9 +506,9 @@ module abr_engine_tb;
         done_cycle = cycle;
         break;
       end
-      if (busy !== 1'b1) fail($sformatf("busy low in cycle %0d of the run", cycle - start_cycle));
+      check(busy === 1'b1, $sformatf("busy low in cycle %0d of the run", cycle - start_cycle));
       if (cycle - start_cycle > limit) begin
-        fail($sformatf("run hung after %0d of %0d commands", index, expected.size()));
+        abort($sformatf("run hung after %0d of %0d commands", index, expected.size()));
       end
 
       // Inputs of this cycle
@@ -533,25 +547,20 @@ module abr_engine_tb;
     end
 
     // End of run
-    if (index != expected.size()) begin
-      fail($sformatf("done after %0d of %0d commands", index, expected.size()));
-    end
-    if (busy !== 1'b0) fail("busy high in the done cycle");
-    if (stopped !== expect_stopped) begin
-      fail($sformatf("stopped is %0d, expected %0d", stopped, expect_stopped));
-    end
+    check(index == expected.size(), $sformatf(
+          "done after %0d of %0d commands", index, expected.size()));
+    check(busy === 1'b0, "busy high in the done cycle");
+    check(stopped === expect_stopped, $sformatf(
+          "stopped is %0d, expected %0d", stopped, expect_stopped));
     if (run.stop_mode == 3) begin
-      if (done_cycle != start_cycle + 3) begin
-        fail($sformatf(
-             "stop in the load cycle gave done %0d cycles after start", done_cycle - start_cycle));
-      end
+      check(done_cycle == start_cycle + 3, $sformatf(
+            "stop in the load cycle gave done %0d cycles after start", done_cycle - start_cycle));
     end else if (stop_in_pause) begin
-      if (done_cycle != stop_cycle + 2) begin
-        fail($sformatf(
-             "stop in a pause gave done %0d cycles after the stop", done_cycle - stop_cycle));
-      end
-    end else if (done_cycle != prev_cycle + 1) begin
-      fail($sformatf("done %0d cycles after the last command", done_cycle - prev_cycle));
+      check(done_cycle == stop_cycle + 2, $sformatf(
+            "stop in a pause gave done %0d cycles after the stop", done_cycle - stop_cycle));
+    end else begin
+      check(done_cycle == prev_cycle + 1, $sformatf(
+            "done %0d cycles after the last command", done_cycle - prev_cycle));
     end
     uc_we = 1'b0;
     runs_done++;
@@ -561,7 +570,7 @@ module abr_engine_tb;
   task automatic run_and_settle(input run_s run);
     run_case(run);
     @(negedge clk);
-    if (cmd.valid || busy || done) fail("engine active in the cycle after done");
+    check(!cmd.valid && !busy && !done, "engine active in the cycle after done");
   endtask
 
   function automatic run_s default_run();
@@ -678,15 +687,14 @@ module abr_engine_tb;
     cfg      = random_cfg();
     scramble_inputs();
     repeat (3) @(negedge clk);
-    if (cmd !== '0 || busy !== 1'b0 || done !== 1'b0 || stopped !== 1'b0) begin
-      fail("outputs not idle in reset");
-    end
+    check(cmd === '0 && busy === 1'b0 && done === 1'b0 && stopped === 1'b0,
+          "outputs not idle in reset");
     rst_n = 1'b1;
     @(negedge clk);
     for (int i = 0; i < 16; i++) begin
       uc_addr = UcodeAddrW'(i);
       #1;
-      if (uc_rdata !== '0) fail($sformatf("store element %0d not cleared by reset", i));
+      check(uc_rdata === '0, $sformatf("store element %0d not cleared by reset", i));
       prog_mirror[i] = '0;
     end
 
@@ -708,9 +716,9 @@ module abr_engine_tb;
       join_any
       disable fork;
       #2;
-      if (cmd !== '0 || busy !== 1'b0 || done !== 1'b0) fail("outputs not idle in mid-run reset");
+      check(cmd === '0 && busy === 1'b0 && done === 1'b0, "outputs not idle in mid-run reset");
       repeat (2) @(negedge clk);
-      if (cmd !== '0 || busy !== 1'b0 || uc_rdata !== '0) fail("outputs not idle in reset");
+      check(cmd === '0 && busy === 1'b0 && uc_rdata === '0, "outputs not idle in reset");
       rst_n = 1'b1;
       for (int i = 0; i < 16; i++) prog_mirror[i] = '0;
       @(negedge clk);
@@ -737,7 +745,7 @@ module abr_engine_tb;
         end
       end
       @(negedge clk);
-      if (cmd.valid || busy || done) fail("engine active after the last run");
+      check(!cmd.valid && !busy && !done, "engine active after the last run");
     end else begin
       for (int shape_code = shape_first; shape_code <= shape_last; shape_code++) begin
         for (int pass = pass_first; pass <= pass_last; pass++) begin
@@ -754,9 +762,8 @@ module abr_engine_tb;
     for (int i = 0; i < 16; i++) begin
       uc_addr = UcodeAddrW'(i);
       #1;
-      if (uc_rdata !== prog_mirror[i]) begin
-        fail($sformatf("store element %0d changed to %h during the runs", i, uc_rdata));
-      end
+      check(uc_rdata === prog_mirror[i], $sformatf(
+            "store element %0d changed to %h during the runs", i, uc_rdata));
     end
 
     // Stop while idle is ignored
@@ -764,8 +771,9 @@ module abr_engine_tb;
     stop = 1'b1;
     @(negedge clk);
     stop = 1'b0;
-    if (busy || done || cmd.valid) fail("stop while idle had an effect");
+    check(!busy && !done && !cmd.valid, "stop while idle had an effect");
 
+    // Scenario checks, not counted
     if (runs_done == 0) fail("no run checked");
     if (base.algo == 3 && runs == 0 && base.retention > 0 && base.stop_mode == 0 &&
         pauses_measured == 0) begin
@@ -773,7 +781,8 @@ module abr_engine_tb;
     end
     $display("engine bench: %0d runs, %0d commands, %0d pauses of the expected length", runs_done,
              commands_checked, pauses_measured);
-    `ABR_TEST_PASSED
+    $display("%0d checks, %0d errors", checks, errors);
+    `ABR_VERDICT
   end
 
 endmodule
