@@ -149,18 +149,35 @@ module abr_ecclog_tb;
     ctrl.auto_repair = 1'b0;
   end
 
-  // RESULT REPORTING
+  // CHECKS
+  // Scenario checks on the model and the bench's own rules call fail() alone,
+  // so they fail a test but are not counted as checks of the design.
   string       test_name = "";
+  string       first_error = "";
+  int          errors = 0;
+  longint      checks = 0;
   int unsigned cycle = 0;
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED %s: %s (cycle %0d)", test_name, reason, cycle);
-    $fatal(1);
-  endtask
+  function automatic void fail(input string reason);
+    errors++;
+    if (first_error == "") first_error = $sformatf("%s (cycle %0d)", reason, cycle);
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, reason);
+  endfunction
+
+  function automatic void check(input bit ok, input string reason);
+    checks++;
+    if (!ok) fail(reason);
+  endfunction
+
+  // A hang or a wrong test setup ends the test at once with the first error
+  function automatic void abort(input string reason);
+    fail(reason);
+    `ABR_TEST_FAILED(first_error)
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) fail("cycle watchdog expired");
+    if (cycle > WatchdogCycles) abort("cycle watchdog expired");
   end
 
   // MODEL VIEW
@@ -252,16 +269,12 @@ module abr_ecclog_tb;
   task automatic check_table();
     for (int i = 0; i < int'(Entries); i++) begin
       abr_ecc_entry_t want = expected_entry(i);
-      if (seen[i] !== want) begin
-        fail($sformatf("entry %0d reads %s, expected %s", i, entry_text(seen[i]), entry_text(want)
-             ));
-      end
+      check(seen[i] === want, $sformatf(
+            "entry %0d reads %s, expected %s", i, entry_text(seen[i]), entry_text(want)));
     end
     for (int m = 0; m < int'(NumMems); m++) begin
-      if (seen_spares[m] !== EccMemSpareW'(abr_ecclog_spares(m))) begin
-        fail($sformatf(
-             "memory %0d spares %0d, expected %0d", m, seen_spares[m], abr_ecclog_spares(m)));
-      end
+      check(seen_spares[m] === EccMemSpareW'(abr_ecclog_spares(m)), $sformatf(
+            "memory %0d spares %0d, expected %0d", m, seen_spares[m], abr_ecclog_spares(m)));
     end
   endtask
 
@@ -303,13 +316,13 @@ module abr_ecclog_tb;
     want.confirmed = EccEventCountW'(confirmed);
     want.repairs   = EccEventCountW'(repairs);
     want.unrep     = EccEventCountW'(unrep);
-    if (status !== want) begin
-      fail($sformatf("status %s, expected %s", status_text(status), status_text(want)));
-    end
-    if (busy !== want.busy) fail($sformatf("busy_o %b, expected %b", busy, want.busy));
-    if (rep_req !== due) fail($sformatf("rep_req_o %b, expected %b", rep_req, due));
-    if (due && rep_group !== want.group) begin
-      fail($sformatf("rep_group_o %0d, expected %0d", rep_group, want.group));
+    check(status === want, $sformatf(
+          "status %s, expected %s", status_text(status), status_text(want)));
+    check(busy === want.busy, $sformatf("busy_o %b, expected %b", busy, want.busy));
+    check(rep_req === due, $sformatf("rep_req_o %b, expected %b", rep_req, due));
+    if (due) begin
+      check(rep_group === want.group, $sformatf(
+            "rep_group_o %0d, expected %0d", rep_group, want.group));
     end
   endtask
 
@@ -339,11 +352,9 @@ module abr_ecclog_tb;
         };
       end
     end
-    if (feed.valid !== want.valid || (want.valid && feed !== want)) begin
-      fail($sformatf("feed record 0x%0x, expected 0x%0x (feed cycle %0d)", feed, want, feed_at));
-    end
-    if (feed_done !== want_done)
-      fail($sformatf("feed_done_o %b, expected %b", feed_done, want_done));
+    check(feed.valid === want.valid && (!want.valid || feed === want), $sformatf(
+          "feed record 0x%0x, expected 0x%0x (feed cycle %0d)", feed, want, feed_at));
+    check(feed_done === want_done, $sformatf("feed_done_o %b, expected %b", feed_done, want_done));
   endtask
 
   task automatic check_events();
@@ -354,7 +365,7 @@ module abr_ecclog_tb;
     want.done      = ev[2];
     want.unrep     = ev[3];
     want.abandoned = ev[4];
-    if (events !== want) fail($sformatf("event_o %05b, expected %05b", events, want));
+    check(events === want, $sformatf("event_o %05b, expected %05b", events, want));
   endtask
 
   // Apply the coming edge to the model
@@ -391,12 +402,11 @@ module abr_ecclog_tb;
       record_alone   = 1'b0;
       record_alone_q = 1'b0;
       prev_dropped   = 0;
-      if (rec_ready !== 1'b0) fail("ecc ready high in reset");
+      check(rec_ready === 1'b0, "ecc ready high in reset");
       foreach (seen[i]) seen[i] = '0;
     end else if (model_ready) begin
-      if (rec_ready !== released_q) begin
-        fail($sformatf("ecc ready %b, expected %b after the reset release", rec_ready, released_q));
-      end
+      check(rec_ready === released_q, $sformatf(
+            "ecc ready %b, expected %b after the reset release", rec_ready, released_q));
       seen_prev = seen;
       for (int i = 0; i < int'(Entries); i++) begin
         entry_sel = EccIndexW'(i);
@@ -493,9 +503,13 @@ module abr_ecclog_tb;
     #4.5;
     if (rst_n && model_ready) begin
       dropped_now = int'(status.dropped);
-      unique_ok = table_unique(seen);
+      // Counted here, where the two properties are evaluated. A failure is
+      // recorded by the assertions below.
+      unique_ok   = table_unique(seen);
+      checks++;
       counted_ok = !record_alone_q || counted_once(
           seen_prev, seen, alone_rec_q, dropped_now - prev_dropped, prev_dropped == 65535);
+      if (record_alone_q) checks++;
       prev_dropped = dropped_now;
     end
   end
@@ -588,7 +602,7 @@ module abr_ecclog_tb;
     int waited = 0;
     while (rec_ready !== 1'b1) begin
       tick();
-      if (++waited > 10) fail("ecc ready stayed low");
+      if (++waited > 10) abort("ecc ready stayed low");
     end
   endtask
 
@@ -647,7 +661,7 @@ module abr_ecclog_tb;
     while (rep_req !== 1'b1) begin
       tick();
       #0.2;
-      if (++waited > 20) fail("no run-time repair became due");
+      if (++waited > 20) abort("no run-time repair became due");
     end
     rep_gnt = 1'b1;
     tick();
@@ -761,7 +775,7 @@ module abr_ecclog_tb;
     expect_outcome(RecNew, "uncorrectable record of the next word");
     set_ctrl(1'b1, 1'b1, 15);
     tick(3);
-    if (rep_req !== 1'b1) fail("no request for a confirmed word");
+    check(rep_req === 1'b1, "no request for a confirmed word");
     tick(3);
   endtask
 
@@ -1060,9 +1074,9 @@ module abr_ecclog_tb;
       int mem = $urandom_range(0, 11);
       put(make_rec(mem, $urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(0, 15) == 0));
       tick();
-      if (rec_ready !== 1'b1) fail("ecc ready fell between records");
+      check(rec_ready === 1'b1, "ecc ready fell between records");
     end
-    if (records_taken < 600) fail("a record offered with ready high was not taken");
+    check(records_taken >= 600, "a record offered with ready high was not taken");
     tick(4);
   endtask
 
@@ -1175,7 +1189,7 @@ module abr_ecclog_tb;
       reset_dut(point + 1);
       // A record in the first cycle after the release is not taken
       put(make_rec(3, 11'h004, 4));
-      if (rec_ready !== 1'b0) fail("ecc ready high in the first cycle after the reset");
+      check(rec_ready === 1'b0, "ecc ready high in the first cycle after the reset");
       tick();
       put(make_rec(3, 11'h004, 4));
       ready_top = point[0];
@@ -1206,7 +1220,7 @@ module abr_ecclog_tb;
     if (abr_ecclog_group() != first) fail("the abandon should keep the oldest entry");
     set_ctrl(1'b1, 1'b1, 2);
     tick(3);
-    if (rep_req !== 1'b0) fail("held automatic repair should not request");
+    check(rep_req === 1'b0, "held automatic repair should not request");
     command(EccCmdRepair);
     abandon(EccStepSpareTest);
     command(EccCmdRepair);
@@ -1541,7 +1555,7 @@ module abr_ecclog_tb;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "none";
-      fail("no +TEST given");
+      abort("no +TEST given");
     end
     foreach (outcomes[o]) outcomes[o] = 0;
     #1;
@@ -1568,9 +1582,10 @@ module abr_ecclog_tb;
       "ecclog_handoff": test_handoff();
       "ecclog_saturation": test_saturation();
       "ecclog_random": test_random();
-      default: fail("unknown test");
+      default: abort("unknown test");
     endcase
-    `ABR_TEST_PASSED
+    $display("%0d checks, %0d errors", checks, errors);
+    `ABR_VERDICT
   end
 
 endmodule
