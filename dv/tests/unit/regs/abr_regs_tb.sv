@@ -525,10 +525,28 @@ module abr_regs_tb;
   // RESULT REPORTING
   string test_name = "";
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED %s: %s", test_name, reason);
-    $fatal(1);
-  endtask
+  string first_error = "";
+  int    errors = 0;
+  int    checks = 0;
+
+  function automatic void fail(input string reason);
+    errors++;
+    if (first_error == "") first_error = reason;
+    `ABR_TEST_FAILED(reason)
+  endfunction
+
+  function automatic void check(input bit ok, input string reason);
+    checks++;
+    if (!ok) fail(reason);
+  endfunction
+
+  // Checks of the monitors below, which compare the outputs in every cycle
+  int monitor_checks = 0;
+
+  function automatic void monitor_check(input bit ok, input string reason);
+    monitor_checks++;
+    check(ok, reason);
+  endfunction
 
   int unsigned cycle = 0;
 
@@ -539,10 +557,10 @@ module abr_regs_tb;
 
   // pready must follow reset exactly, with no wait state out of reset.
   always @(negedge clk) begin
-    if (rst_n !== pready || rst_n !== pready_min || rst_n !== pready_noecc ||
-        rst_n !== pready_novmin) begin
-      fail($sformatf("pready %b with reset %b at cycle %0d", pready, rst_n, cycle));
-    end
+    monitor_check(
+        rst_n === pready && rst_n === pready_min && rst_n === pready_noecc &&
+          rst_n === pready_novmin,
+        $sformatf("pready %b with reset %b at cycle %0d", pready, rst_n, cycle));
   end
 
   // MICROCODE STORE MODEL
@@ -582,9 +600,9 @@ module abr_regs_tb;
     if (rst_n && ist_start === 1'b1) ist_starts <= ist_starts + 1;
     if (rst_n && dump_start === 1'b1) dump_starts <= dump_starts + 1;
     if (rst_n && vmin_start === 1'b1) vmin_starts <= vmin_starts + 1;
-    if (rst_n && vmin_start_novmin !== 1'b0) fail("build without the sweep started a sweep");
+    if (rst_n) monitor_check(vmin_start_novmin === 1'b0, "build without the sweep started a sweep");
     if (rst_n && dump_pop === 1'b1) pops <= pops + 1;
-    if (rst_n && dump_pop_min !== 1'b0) fail("minimal build popped the dump FIFO");
+    if (rst_n) monitor_check(dump_pop_min === 1'b0, "minimal build popped the dump FIFO");
     if (rst_n && fuse_program === 1'b1) programs <= programs + 1;
     if (rst_n && chain_read === 1'b1) chain_reads <= chain_reads + 1;
     if (rst_n && chain_load === 1'b1) chain_loads <= chain_loads + 1;
@@ -751,25 +769,22 @@ module abr_regs_tb;
 
       // ECC_CMD: on the output in the access cycle of an accepted write with a
       // command bit, and in no other cycle
-      if (ecc_cmd.valid !== (served_write && served_addr == EccCmdAddr &&
-                             served_data[3:0] != 4'h0)) begin
-        fail($sformatf("ecc_cmd_o valid %b at cycle %0d", ecc_cmd.valid, cycle));
-      end
+      monitor_check(
+          ecc_cmd.valid === (served_write && served_addr == EccCmdAddr && served_data[3:0] != 4'h0),
+          $sformatf("ecc_cmd_o valid %b at cycle %0d", ecc_cmd.valid, cycle));
       if (ecc_cmd.valid) begin
-        if (ecc_cmd.op !== ecc_op_of(served_data[3:0])) begin
-          fail($sformatf("ecc_cmd_o op %0d for write 0x%08x", ecc_cmd.op, served_data));
-        end
-        if ((ecc_cmd.op == EccCmdRelease || ecc_cmd.op == EccCmdUnblock) &&
-            ecc_cmd.index !== served_data[10:8]) begin
-          fail($sformatf("ecc_cmd_o index %0d for write 0x%08x", ecc_cmd.index, served_data));
+        monitor_check(ecc_cmd.op === ecc_op_of(served_data[3:0]), $sformatf(
+                      "ecc_cmd_o op %0d for write 0x%08x", ecc_cmd.op, served_data));
+        if (ecc_cmd.op == EccCmdRelease || ecc_cmd.op == EccCmdUnblock) begin
+          monitor_check(ecc_cmd.index === served_data[10:8], $sformatf(
+                        "ecc_cmd_o index %0d for write 0x%08x", ecc_cmd.index, served_data));
         end
         ecc_cmds_seen.push_back('{cycle: cycle, cmd: ecc_cmd});
         ecc_cmds++;
       end
-      if (ecc_cmd_noecc.valid !== 1'b0) fail("build without the log sent an ECC command");
-      if (ecc_ctrl_word(ecc_ctrl_noecc) !== EccCtrlAtReset) begin
-        fail("build without the log changed ecc_ctrl_o");
-      end
+      monitor_check(ecc_cmd_noecc.valid === 1'b0, "build without the log sent an ECC command");
+      monitor_check(ecc_ctrl_word(ecc_ctrl_noecc) === EccCtrlAtReset,
+                    "build without the log changed ecc_ctrl_o");
 
       // claim_o: a listed write accepted in this cycle, the cycle after an
       // accepted start (its unit is busy only from the cycle after the start
@@ -777,18 +792,16 @@ module abr_regs_tb;
       listed_now     = served_write && claim_cause(served_addr, served_data) >= 0;
       start_now      = listed_now && claim_cause(served_addr, served_data) <= 3;
       claim_expected = listed_now || claim_start_prev || claim_rec_busy;
-      if (claim !== claim_expected) begin
-        fail($sformatf(
-             "claim_o %b at cycle %0d, expected %b (write %b at 0x%03x, start %b, record %b)",
-             claim,
-             cycle,
-             claim_expected,
-             listed_now,
-             served_addr,
-             claim_start_prev,
-             claim_rec_busy
-             ));
-      end
+      monitor_check(claim === claim_expected, $sformatf(
+                    "claim_o %b at cycle %0d, expected %b (write %b at 0x%03x, start %b, record %b)",
+                    claim,
+                    cycle,
+                    claim_expected,
+                    listed_now,
+                    served_addr,
+                    claim_start_prev,
+                    claim_rec_busy
+                    ));
       if (listed_now) claim_cycles[claim_cause(served_addr, served_data)]++;
       if (claim_start_prev) claim_cycles[ClaimStartPulse]++;
       if (claim_rec_busy) claim_cycles[ClaimRecord]++;
@@ -801,15 +814,12 @@ module abr_regs_tb;
 
       // VMIN_CTRL: the fields of an accepted write on vmin_ctrl_o from the next
       // cycle, and a one-cycle start pulse in that same cycle
-      if (vmin_start !== vmin_start_next) begin
-        fail($sformatf(
-             "vmin_start_o %b at cycle %0d, expected %b", vmin_start, cycle, vmin_start_next));
-      end
-      if (vmin_ctrl !== vmin_ctrl_model) begin
-        fail($sformatf(
-             "vmin_ctrl_o 0x%06x at cycle %0d, expected 0x%06x", vmin_ctrl, cycle, vmin_ctrl_model
-             ));
-      end
+      monitor_check(vmin_start === vmin_start_next, $sformatf(
+                    "vmin_start_o %b at cycle %0d, expected %b", vmin_start, cycle, vmin_start_next
+                    ));
+      monitor_check(
+          vmin_ctrl === vmin_ctrl_model, $sformatf(
+          "vmin_ctrl_o 0x%06x at cycle %0d, expected 0x%06x", vmin_ctrl, cycle, vmin_ctrl_model));
       vmin_start_next = served_write && served_addr == VminCtrlAddr && served_data[31];
       if (served_write && served_addr == VminCtrlAddr) vmin_ctrl_model = vmin_ctrl_of(served_data);
     end
@@ -872,6 +882,7 @@ module abr_regs_tb;
   // after it, inside the access phase.
   task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
                             input logic [3:0] strobes, output logic [31:0] rdata, output logic err);
+    string message;
     @(posedge clk);
     #1;
     psel    = 1'b1;
@@ -884,7 +895,7 @@ module abr_regs_tb;
     #1;
     penable = 1'b1;
     #3;
-    if (pready !== 1'b1) fail($sformatf("pready low in the access phase at 0x%03x", addr));
+    check(pready === 1'b1, $sformatf("pready low in the access phase at 0x%03x", addr));
     rdata        = prdata;
     err          = pslverr;
     access_cycle = cycle;
@@ -894,59 +905,70 @@ module abr_regs_tb;
     // IRQ_STATUS.VMIN_DONE read zero and FEATURE.VMIN is clear.
     sweep_quiet = nominal && !vmin_status_drv.busy;
     if (write && addr == VminCtrlAddr) begin
-      if (pslverr_novmin !== 1'b1) fail("build without the sweep accepted a VMIN_CTRL write");
-    end else if (sweep_quiet && pslverr_novmin !== pslverr) begin
-      fail($sformatf(
-           "build without the sweep pslverr %b, default %b at 0x%03x", pslverr_novmin, pslverr, addr
-           ));
+      check(pslverr_novmin === 1'b1, "build without the sweep accepted a VMIN_CTRL write");
+    end else if (sweep_quiet) begin
+      check(
+          pslverr_novmin === pslverr, $sformatf(
+          "build without the sweep pslverr %b, default %b at 0x%03x", pslverr_novmin, pslverr, addr
+          ));
     end
     if (!write) begin
-      if (addr inside {VminCtrlAddr, VminStatusAddr, VminLogAddr} && prdata_novmin !== 32'h0 ||
-          addr == FeatureAddr && prdata_novmin !== (prdata & ~FeatureVminBit) ||
-          addr == IrqStatusAddr && (prdata_novmin & IrqVminBit) !== 32'h0) begin
-        fail($sformatf("build without the sweep reads 0x%08x at 0x%03x", prdata_novmin, addr));
+      message = $sformatf("build without the sweep reads 0x%08x at 0x%03x", prdata_novmin, addr);
+      if (addr inside {VminCtrlAddr, VminStatusAddr, VminLogAddr}) begin
+        check(prdata_novmin === 32'h0, message);
+      end else if (addr == FeatureAddr) begin
+        check(prdata_novmin === (prdata & ~FeatureVminBit), message);
+      end else if (addr == IrqStatusAddr) begin
+        check((prdata_novmin & IrqVminBit) === 32'h0, message);
       end
     end
     // Without the ECC log, ECC_CTRL and ECC_CMD refuse every write, the other
     // ECC registers and causes read zero and ECC_CTRL keeps its reset value.
     if (write && (addr == EccCtrlAddr || addr == EccCmdAddr)) begin
-      if (pslverr_noecc !== 1'b1) begin
-        fail($sformatf("build without the log accepted a write to 0x%03x", addr));
-      end
-    end else if (pslverr_noecc !== pslverr) begin
-      fail($sformatf(
-           "build without the log pslverr %b, default %b at 0x%03x", pslverr_noecc, pslverr, addr));
+      check(pslverr_noecc === 1'b1, $sformatf(
+            "build without the log accepted a write to 0x%03x", addr));
+    end else begin
+      check(pslverr_noecc === pslverr, $sformatf(
+            "build without the log pslverr %b, default %b at 0x%03x", pslverr_noecc, pslverr, addr
+            ));
     end
     if (!write) begin
-      if (addr == EccCtrlAddr && prdata_noecc !== EccCtrlAtReset ||
-          addr inside {EccCmdAddr, EccStatusAddr, EccCount0Addr, EccCount1Addr, EccSelAddr,
-                       EccEntry0Addr, EccEntry1Addr, EccMemAddr} && prdata_noecc !== 32'h0 ||
-          addr == FeatureAddr && prdata_noecc !== (prdata & ~FeatureEccBit) ||
-          addr == IrqStatusAddr && (prdata_noecc & IrqEccBits) !== 32'h0) begin
-        fail($sformatf("build without the log reads 0x%08x at 0x%03x", prdata_noecc, addr));
+      message = $sformatf("build without the log reads 0x%08x at 0x%03x", prdata_noecc, addr);
+      if (addr == EccCtrlAddr) begin
+        check(prdata_noecc === EccCtrlAtReset, message);
+      end else if (addr inside {EccCmdAddr, EccStatusAddr, EccCount0Addr, EccCount1Addr, EccSelAddr,
+                                EccEntry0Addr, EccEntry1Addr, EccMemAddr}) begin
+        check(prdata_noecc === 32'h0, message);
+      end else if (addr == FeatureAddr) begin
+        check(prdata_noecc === (prdata & ~FeatureEccBit), message);
+      end else if (addr == IrqStatusAddr) begin
+        check((prdata_noecc & IrqEccBits) === 32'h0, message);
       end
     end
     // The minimal build refuses every command to the units it leaves out and
     // reads their status as zero. Everything else answers as the default build.
     if (write && (addr == DumpCtrlAddr || addr == IstCtrlAddr || addr == FuseCtrlAddr)) begin
-      if (pslverr_min !== 1'b1) fail($sformatf("minimal build accepted a write to 0x%03x", addr));
+      check(pslverr_min === 1'b1, $sformatf("minimal build accepted a write to 0x%03x", addr));
       if (addr == FuseCtrlAddr && data[FuseCtrlProgramLsb]) min_prog_refused = 1'b1;
-    end else if (pslverr_min !== pslverr) begin
-      fail($sformatf("minimal build pslverr %b, default %b at 0x%03x", pslverr_min, pslverr, addr));
+    end else begin
+      check(pslverr_min === pslverr, $sformatf(
+            "minimal build pslverr %b, default %b at 0x%03x", pslverr_min, pslverr, addr));
     end
     if (!write && (addr == DumpDataAddr || addr == DumpStatusAddr || addr == IstStatusAddr ||
-                   addr == DumpCtrlAddr) && prdata_min !== 32'h0) begin
-      fail($sformatf("minimal build reads 0x%08x at 0x%03x", prdata_min, addr));
+                   addr == DumpCtrlAddr)) begin
+      check(prdata_min === 32'h0, $sformatf("minimal build reads 0x%08x at 0x%03x", prdata_min, addr
+            ));
     end
-    if (!write && addr == FuseStatusAddr &&
-        (prdata_min !== ((prdata & ~FuseStatusRefusedMask) |
-                         (min_prog_refused ? FuseStatusRefusedMask : 32'h0)))) begin
-      fail($sformatf(
-           "minimal build FUSE_STATUS 0x%08x, default 0x%08x, REFUSED expected %b",
-           prdata_min,
-           prdata,
-           min_prog_refused
-           ));
+    if (!write && addr == FuseStatusAddr) begin
+      check(
+          prdata_min === ((prdata & ~FuseStatusRefusedMask) |
+                            (min_prog_refused ? FuseStatusRefusedMask : 32'h0)),
+          $sformatf(
+          "minimal build FUSE_STATUS 0x%08x, default 0x%08x, REFUSED expected %b",
+          prdata_min,
+          prdata,
+          min_prog_refused
+          ));
     end
     @(posedge clk);
     #1;
@@ -959,33 +981,29 @@ module abr_regs_tb;
     logic [31:0] rdata;
     logic        err;
     apb_access(1'b1, addr, data, strobes, rdata, err);
-    if (err !== expect_err) begin
-      fail($sformatf(
-           "write 0x%08x to 0x%03x strobes %h: pslverr %b, expected %b",
-           data,
-           addr,
-           strobes,
-           err,
-           expect_err
-           ));
-    end
+    check(err === expect_err, $sformatf(
+          "write 0x%08x to 0x%03x strobes %h: pslverr %b, expected %b",
+          data,
+          addr,
+          strobes,
+          err,
+          expect_err
+          ));
   endtask
 
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
                           input logic expect_err = 1'b0);
     logic err;
     apb_access(1'b0, addr, '0, 4'h0, data, err);
-    if (err !== expect_err) begin
-      fail($sformatf("read of 0x%03x: pslverr %b, expected %b", addr, err, expect_err));
-    end
+    check(err === expect_err, $sformatf(
+          "read of 0x%03x: pslverr %b, expected %b", addr, err, expect_err));
   endtask
 
   task automatic expect_read(input logic [11:0] addr, input logic [31:0] value, input string what);
     logic [31:0] data;
     apb_read(addr, data);
-    if (data !== value) begin
-      fail($sformatf("%s: read 0x%08x at 0x%03x, expected 0x%08x", what, data, addr, value));
-    end
+    check(data === value, $sformatf(
+          "%s: read 0x%08x at 0x%03x, expected 0x%08x", what, data, addr, value));
   endtask
 
   // One TAP request, held with its fields until tap_done as the bridge holds it
@@ -1048,10 +1066,8 @@ module abr_regs_tb;
     logic [31:0] now;
     for (int i = 0; i < NumRegs; i++) begin
       apb_read(RegAddrs[i], now);
-      if (now !== prior[i]) begin
-        fail($sformatf("%s changed 0x%03x from 0x%08x to 0x%08x", what, RegAddrs[i], prior[i], now
-             ));
-      end
+      check(now === prior[i], $sformatf(
+            "%s changed 0x%03x from 0x%08x to 0x%08x", what, RegAddrs[i], prior[i], now));
     end
   endtask
 
@@ -1089,17 +1105,16 @@ module abr_regs_tb;
     req0       = rep_req;
     apb_write(addr, data, 1'b1, strobes);
     repeat (4) @(posedge clk);
-    if (starts != starts0 || stops != stops0 || ist_starts != ist0 || dump_starts != dump0 ||
-        vmin_starts != vmin0 || commands_sent() != commands0) begin
-      fail({what, ": refused write sent a command"});
-    end
-    if (uc_writes != ucw0) fail({what, ": refused write reached the microcode store"});
-    if (bus_seen.size() != bus0 || rep_req !== req0) fail({what, ": refused write sent a record"});
-    if (cfg !== cfg0) fail({what, ": refused write changed the run settings"});
-    if (vmin_ctrl !== vmin_ctrl0) fail({what, ": refused write changed the sweep settings"});
-    if (ecc_ctrl !== ecc_ctrl0 || ecc_sel !== ecc_sel0) begin
-      fail({what, ": refused write changed an ECC log output"});
-    end
+    check(
+        starts == starts0 && stops == stops0 && ist_starts == ist0 &&
+          dump_starts == dump0 && vmin_starts == vmin0 && commands_sent() == commands0,
+        {what, ": refused write sent a command"});
+    check(uc_writes == ucw0, {what, ": refused write reached the microcode store"});
+    check(bus_seen.size() == bus0 && rep_req === req0, {what, ": refused write sent a record"});
+    check(cfg === cfg0, {what, ": refused write changed the run settings"});
+    check(vmin_ctrl === vmin_ctrl0, {what, ": refused write changed the sweep settings"});
+    check(ecc_ctrl === ecc_ctrl0 && ecc_sel === ecc_sel0, {
+          what, ": refused write changed an ECC log output"});
     if (addr == FuseCtrlAddr && data[FuseCtrlProgramLsb]) begin
       prior[reg_index(FuseStatusAddr)] |= FuseStatusRefusedMask;
     end
@@ -1142,34 +1157,30 @@ module abr_regs_tb;
     logic [31:0] data;
     for (int i = 0; i < NumRegs; i++) begin
       apb_read(RegAddrs[i], data);
-      if (data !== expected_reset(i)) begin
-        fail(
-            $sformatf(
+      check(data === expected_reset(i), $sformatf(
             "reset value of 0x%03x is 0x%08x, expected 0x%08x", RegAddrs[i], data, expected_reset(i)
             ));
+      if (RegAddrs[i] == FeatureAddr) begin
+        check(prdata_min === feature_value(1, 1'b0), $sformatf(
+              "minimal build FEATURE 0x%08x", prdata_min));
       end
-      if (RegAddrs[i] == FeatureAddr && prdata_min !== feature_value(1, 1'b0)) begin
-        fail($sformatf("minimal build FEATURE 0x%08x", prdata_min));
-      end
     end
-    if (cfg.mode !== abr_mode_e'(CtrlReset[CtrlModeLsb+:CtrlModeWidth]) ||
-        cfg.passes !== CtrlReset[CtrlPassesLsb+:CtrlPassesWidth] ||
-        cfg.budget !== BudgetReset[BudgetMemsLsb+:BudgetMemsWidth] ||
-        cfg.algo !== abr_algo_e'(AlgoReset[AlgoSelLsb+:AlgoSelWidth]) ||
-        cfg.bg_mask !== RunoptReset[RunoptBgLsb+:RunoptBgWidth] ||
-        cfg.retention !== RetentionReset[RetentionCyclesLsb+:RetentionCyclesWidth] ||
-        cfg.mem_en !== {MemEn1Reset[15:0], MemEn0Reset}) begin
-      fail("run settings at reset differ from the register table");
-    end
-    if (start || stop || swq || rep_req.valid || irq || uc_we || mem_sel != 0 || ist_start ||
-        dump_start || dump_pop || dump_index != 0 || ecc_cmd.valid || ecc_sel != 0 || claim ||
-        vmin_start || vmin_ctrl !== vmin_ctrl_of(
-            VminCtrlAtReset
-        ) || irq_novmin || qack_ok || ecc_ctrl_word(
-            ecc_ctrl
-        ) !== EccCtrlAtReset || irq_noecc) begin
-      fail("an output is active at reset");
-    end
+    check(
+        cfg.mode === abr_mode_e'(CtrlReset[CtrlModeLsb+:CtrlModeWidth]) &&
+          cfg.passes === CtrlReset[CtrlPassesLsb+:CtrlPassesWidth] &&
+          cfg.budget === BudgetReset[BudgetMemsLsb+:BudgetMemsWidth] &&
+          cfg.algo === abr_algo_e'(AlgoReset[AlgoSelLsb+:AlgoSelWidth]) &&
+          cfg.bg_mask === RunoptReset[RunoptBgLsb+:RunoptBgWidth] &&
+          cfg.retention === RetentionReset[RetentionCyclesLsb+:RetentionCyclesWidth] &&
+          cfg.mem_en === {MemEn1Reset[15:0], MemEn0Reset},
+        "run settings at reset differ from the register table");
+    check(
+        !start && !stop && !swq && !rep_req.valid && !irq && !uc_we && mem_sel == 0 &&
+          !ist_start && !dump_start && !dump_pop && dump_index == 0 && !ecc_cmd.valid &&
+          ecc_sel == 0 && !claim && !vmin_start &&
+          vmin_ctrl === vmin_ctrl_of(
+        VminCtrlAtReset) && !irq_novmin && !qack_ok && ecc_ctrl_word(ecc_ctrl
+        ) === EccCtrlAtReset && !irq_noecc, "an output is active at reset");
   endtask
 
   // Write a value to a register, read it back masked by the readable bits.
@@ -1186,30 +1197,30 @@ module abr_regs_tb;
 
     // Plain settings
     write_back(CtrlAddr, 32'hffff_fe21, "CTRL");
-    if (cfg.mode !== ModeAnalyze || cfg.passes !== 2'd2 || swq !== 1'b0) fail("CTRL outputs");
+    check(cfg.mode === ModeAnalyze && cfg.passes === 2'd2 && swq === 1'b0, "CTRL outputs");
     write_back(CtrlAddr, 32'h0000_0132, "CTRL");
-    if (cfg.mode !== ModeRepair || cfg.passes !== 2'd3 || swq !== 1'b1) fail("CTRL outputs");
+    check(cfg.mode === ModeRepair && cfg.passes === 2'd3 && swq === 1'b1, "CTRL outputs");
     write_back(BudgetAddr, 32'hffff_ffc1, "BUDGET");
-    if (cfg.budget !== 6'd1) fail("BUDGET output");
+    check(cfg.budget === 6'd1, "BUDGET output");
     write_back(BudgetAddr, 32'd48, "BUDGET");
-    if (cfg.budget !== 6'd48) fail("BUDGET output");
+    check(cfg.budget === 6'd48, "BUDGET output");
     write_back(AlgoAddr, 32'hffff_fff4, "ALGO");
-    if (cfg.algo !== AlgoProgram) fail("ALGO output");
+    check(cfg.algo === AlgoProgram, "ALGO output");
     write_back(RunoptAddr, 32'hffff_ffff, "RUNOPT");
-    if (!cfg.fast_col || !cfg.complement || cfg.bg_mask !== 4'hf) fail("RUNOPT outputs");
+    check(cfg.fast_col && cfg.complement && cfg.bg_mask === 4'hf, "RUNOPT outputs");
     write_back(RunoptAddr, 32'h0000_0020, "RUNOPT");
-    if (cfg.fast_col || cfg.complement || cfg.bg_mask !== 4'h2) fail("RUNOPT outputs");
+    check(!cfg.fast_col && !cfg.complement && cfg.bg_mask === 4'h2, "RUNOPT outputs");
     write_back(RetentionAddr, 32'hffff_ffff, "RETENTION");
     write_back(RetentionAddr, 32'h00a5_5a5a, "RETENTION");
-    if (cfg.retention !== 24'ha55a5a) fail("RETENTION output");
+    check(cfg.retention === 24'ha55a5a, "RETENTION output");
     write_back(MemEn0Addr, 32'h1234_5678, "MEM_EN0");
     write_back(MemEn1Addr, 32'hffff_9abc, "MEM_EN1");
-    if (cfg.mem_en !== 48'h9abc_1234_5678) fail("MEM_EN outputs");
+    check(cfg.mem_en === 48'h9abc_1234_5678, "MEM_EN outputs");
     write_back(MemSelAddr, 32'hffff_ffef, "MEM_SEL");
-    if (mem_sel !== 6'd47) fail("MEM_SEL output");
+    check(mem_sel === 6'd47, "MEM_SEL output");
     write_back(IrqEnableAddr, 32'hffff_fff0, "IRQ_ENABLE");
     write_back(FusePulseAddr, 32'hdead_beef, "FUSE_PULSE");
-    if (fuse_pulse !== 16'hbeef) fail("FUSE_PULSE output");
+    check(fuse_pulse === 16'hbeef, "FUSE_PULSE output");
     write_back(FusePulseAddr, 32'h0000_0001, "FUSE_PULSE");
 
     // CHAIN_DATA shows a readout word only while one waits, and takes a write
@@ -1222,8 +1233,8 @@ module abr_regs_tb;
     expect_read(ChainDataAddr, 32'h0, "CHAIN_DATA during a load");
     apb_write(ChainDataAddr, 32'hdead_beef);
     @(posedge clk);
-    if (data_writes != 1 || data_written !== 32'hdead_beef) fail("CHAIN_DATA write not passed on");
-    if (data_reads != 3) fail($sformatf("%0d CHAIN_DATA read pulses, expected 3", data_reads));
+    check(data_writes == 1 && data_written === 32'hdead_beef, "CHAIN_DATA write not passed on");
+    check(data_reads == 3, $sformatf("%0d CHAIN_DATA read pulses, expected 3", data_reads));
     chain_word = 1'b0;
     expect_refused(ChainDataAddr, 32'h0123_4567, "CHAIN_DATA while the load shifts");
     chain_loading = 1'b0;
@@ -1252,7 +1263,7 @@ module abr_regs_tb;
 
     // Microcode element, with bit 12 unused in both directions
     write_back(UcAddrAddr, 32'hffff_fff5, "UC_ADDR");
-    if (uc_addr !== 4'd5) fail("UC_ADDR output");
+    check(uc_addr === 4'd5, "UC_ADDR output");
     data = (32'd1 << UcDataLastLsb) | (32'd1 << UcDataChkLsb) | (32'd2 << UcDataDirLsb) |
         (32'd5 << UcDataNumOpsLsb) | (32'ha5a << UcDataOpsLsb) | (32'd1 << 12) | 32'hffe0_0000;
     apb_write(UcDataAddr, data);
@@ -1264,14 +1275,11 @@ module abr_regs_tb;
         num_ops: 3'd5,
         ops: 12'ha5a
     };
-    if (uc_writes != 1 || uc_last_write !== element || uc_last_addr !== 4'd5) begin
-      fail(
-          $sformatf(
+    check(uc_writes == 1 && uc_last_write === element && uc_last_addr === 4'd5, $sformatf(
           "microcode write %0d times, element 0x%05x at %0d", uc_writes, uc_last_write, uc_last_addr
           ));
-    end
     expect_read(UcDataAddr, data & UcDataRdMask, "UC_DATA");
-    if (UcDataRdMask[12] !== 1'b0) fail("UC_DATA bit 12 is mapped");
+    check(UcDataRdMask[12] === 1'b0, "UC_DATA bit 12 is mapped");
     write_back(UcAddrAddr, 32'd6, "UC_ADDR");
     uc_store[6] = '{
         last: 1'b0,
@@ -1359,7 +1367,7 @@ module abr_regs_tb;
 
     // Dump index, dump status and in-system test status
     write_back(DumpCtrlAddr, 32'hffff_eefe & ~DumpCtrlStartMask, "DUMP_CTRL INDEX 46");
-    if (dump_index !== 6'd46 || dump_starts != 0) fail("DUMP_CTRL INDEX output");
+    check(dump_index === 6'd46 && dump_starts == 0, "DUMP_CTRL INDEX output");
     ist_status = '{busy: 1'b1, default: 1'b0};
     expect_read(IstStatusAddr, IstStatusBusyMask, "IST_STATUS.BUSY");
     ist_status = '{selftest_done: 1'b1, default: 1'b0};
@@ -1487,22 +1495,21 @@ module abr_regs_tb;
     expect_read(FuseStatusAddr, FuseStatusRefusedMask, "FUSE_STATUS after a write without PROGRAM");
     apb_write(FuseCtrlAddr, 32'h1);
     repeat (2) @(posedge clk);
-    if (programs != 1) fail($sformatf("%0d program pulses, expected 1", programs));
+    check(programs == 1, $sformatf("%0d program pulses, expected 1", programs));
     expect_read(FuseStatusAddr, 32'h0, "FUSE_STATUS after an accepted program command");
     expect_refused(FuseCtrlAddr, 32'h1, "FUSE_CTRL.PROGRAM with a strobe cleared", 4'hb);
     apb_write(FuseCtrlAddr, 32'h1);
     expect_read(FuseStatusAddr, 32'h0, "FUSE_STATUS after a second accepted program command");
     repeat (2) @(posedge clk);
-    if (programs != 2) fail($sformatf("%0d program pulses, expected 2", programs));
+    check(programs == 2, $sformatf("%0d program pulses, expected 2", programs));
     qreq = 1'b1;
     qack = 1'b1;
     apb_write(ChainCtrlAddr, 32'h0);
     apb_write(ChainCtrlAddr, 32'h1);
     apb_write(ChainCtrlAddr, 32'h2);
     repeat (2) @(posedge clk);
-    if (chain_reads != 1 || chain_loads != 1) begin
-      fail($sformatf("%0d readout and %0d load pulses, expected 1 each", chain_reads, chain_loads));
-    end
+    check(chain_reads == 1 && chain_loads == 1, $sformatf(
+          "%0d readout and %0d load pulses, expected 1 each", chain_reads, chain_loads));
     set_open();
 
     // A record in flight closes the access
@@ -1542,18 +1549,17 @@ module abr_regs_tb;
         counted = qreq & qack & history[0];
         expected = loaded & ~busy & ~chain_busy & ~fuse_busy & (~ready | counted);
         apb_read(StatusAddr, data);
-        if (data[StatusOpenLsb] !== expected || data[StatusQackLsb] !== qack ||
-            data[StatusQreqLsb] !== qreq) begin
-          fail($sformatf(
-               "STATUS 0x%08x for inputs %07b after the acknowledge was %s",
-               data,
-               mask[6:0],
-               history[0] ? "seen low" : "high with the request low"
-               ));
-        end
-        if (qack_ok !== counted) begin
-          fail($sformatf("qack_ok_o %b for inputs %07b, history %0d", qack_ok, mask[6:0], history));
-        end
+        check(
+            data[StatusOpenLsb] === expected && data[StatusQackLsb] === qack &&
+              data[StatusQreqLsb] === qreq,
+            $sformatf(
+            "STATUS 0x%08x for inputs %07b after the acknowledge was %s",
+            data,
+            mask[6:0],
+            history[0] ? "seen low" : "high with the request low"
+            ));
+        check(qack_ok === counted, $sformatf(
+              "qack_ok_o %b for inputs %07b, history %0d", qack_ok, mask[6:0], history));
       end
     end
     set_open();
@@ -1585,12 +1591,12 @@ module abr_regs_tb;
     prior = commands_sent();
     tap_access(1'b1, ChainCtrlAddr, ChainCtrlReadMask, data, err);
     repeat (2) @(posedge clk);
-    if (!err) fail("TAP CHAIN_CTRL.READ accepted while quiesce ends");
-    if (commands_sent() != prior) fail("TAP CHAIN_CTRL.READ sent a command while quiesce ends");
+    check(err, "TAP CHAIN_CTRL.READ accepted while quiesce ends");
+    check(commands_sent() == prior, "TAP CHAIN_CTRL.READ sent a command while quiesce ends");
     // Fuse programming does not depend on the handshake
     apb_write(FuseCtrlAddr, FuseCtrlProgramMask);
     repeat (2) @(posedge clk);
-    if (programs != 1) fail("FUSE_CTRL.PROGRAM refused while quiesce ends");
+    check(programs == 1, "FUSE_CTRL.PROGRAM refused while quiesce ends");
 
     // The home node drops the acknowledge and acknowledges the new request:
     // one pulse per accepted command
@@ -1609,14 +1615,12 @@ module abr_regs_tb;
     apb_write(ChainCtrlAddr, ChainCtrlLoadMask);
     tap_access(1'b1, ChainCtrlAddr, ChainCtrlReadMask, data, err);
     repeat (2) @(posedge clk);
-    if (err) fail("TAP CHAIN_CTRL.READ refused with request and acknowledge high");
-    if (chain_reads != 2 || chain_loads != 1) begin
-      fail($sformatf("%0d readout and %0d load pulses, expected 2 and 1", chain_reads, chain_loads
-           ));
-    end
+    check(!err, "TAP CHAIN_CTRL.READ refused with request and acknowledge high");
+    check(chain_reads == 2 && chain_loads == 1, $sformatf(
+          "%0d readout and %0d load pulses, expected 2 and 1", chain_reads, chain_loads));
     apb_write(CmdAddr, CmdStartMask);
     repeat (2) @(posedge clk);
-    if (starts != 1) fail("CMD.START refused with request and acknowledge high");
+    check(starts == 1, "CMD.START refused with request and acknowledge high");
   endtask
 
   task automatic test_commands();
@@ -1627,16 +1631,16 @@ module abr_regs_tb;
     // Start when open gives one pulse
     apb_write(CmdAddr, 32'h1);
     repeat (3) @(posedge clk);
-    if (starts != 1 || stops != 0) fail($sformatf("%0d starts, %0d stops", starts, stops));
+    check(starts == 1 && stops == 0, $sformatf("%0d starts, %0d stops", starts, stops));
 
     // Stop while idle is ignored, stop while busy gives one pulse
     apb_write(CmdAddr, 32'h2);
     repeat (3) @(posedge clk);
-    if (stops != 0) fail("stop while idle was passed on");
+    check(stops == 0, "stop while idle was passed on");
     busy = 1'b1;
     apb_write(CmdAddr, 32'h2);
     repeat (3) @(posedge clk);
-    if (stops != 1) fail("stop while busy was not passed on");
+    check(stops == 1, "stop while busy was not passed on");
     busy = 1'b0;
 
     // A TAP start right behind an APB start is refused in that cycle
@@ -1646,11 +1650,11 @@ module abr_regs_tb;
         @(posedge clk);
         @(posedge clk);
         tap_access(1'b1, CmdAddr, 32'h1, data, err);
-        if (!err) fail("second start right after the first was accepted");
+        check(err, "second start right after the first was accepted");
       end
     join
     repeat (3) @(posedge clk);
-    if (starts != 2) fail($sformatf("%0d starts after the double start", starts));
+    check(starts == 2, $sformatf("%0d starts after the double start", starts));
   endtask
 
   task automatic test_repair();
@@ -1663,13 +1667,12 @@ module abr_regs_tb;
     bus_answer = '{hit: 1'b1, refuse: 1'b0, en: 1'b0, fused: 1'b0, block: '0, addr: '0};
     apb_write(RepWrAddr, 32'hfff4_7a55);
     apb_read(StatusAddr, data);
-    if (!data[StatusRecBusyLsb] && bus_seen.size() == 0) fail("record not shown in flight");
+    check(data[StatusRecBusyLsb] || bus_seen.size() != 0, "record not shown in flight");
     wait_record_done();
-    if (bus_seen.size() != 1) fail("record not sent once");
+    check(bus_seen.size() == 1, "record not sent once");
     sent = bus_seen.pop_front();
-    if (sent.op !== BusWrite || sent.rec !== abr_rep_rec_t'(20'h4_7a55)) begin
-      fail($sformatf("record sent as op %0d rec 0x%05x", sent.op, sent.rec));
-    end
+    check(sent.op === BusWrite && sent.rec === abr_rep_rec_t'(20'h4_7a55), $sformatf(
+          "record sent as op %0d rec 0x%05x", sent.op, sent.rec));
     expect_read(RepStatusAddr, 32'h0, "REP_STATUS after an accepted write");
     expect_read(IrqStatusAddr, 32'h0, "IRQ_STATUS after an accepted write");
 
@@ -1688,7 +1691,7 @@ module abr_regs_tb;
     expect_read(RepSelAddr, 32'h000c_2600, "REP_SEL");
     wait_record_done();
     sent = bus_seen.pop_front();
-    if (sent.op !== BusQuery || sent.rec !== abr_rep_rec_t'(20'hc_2600)) fail("query sent");
+    check(sent.op === BusQuery && sent.rec === abr_rep_rec_t'(20'hc_2600), "query sent");
     expect_read(RepStatusAddr,
                 RepStatusValidMask | RepStatusEnMask |
                 (32'd3 << RepStatusBlockLsb) | (32'h14f << RepStatusAddrLsb),
@@ -1722,7 +1725,7 @@ module abr_regs_tb;
     bus_enable = 1'b0;
     apb_write(RepWrAddr, 32'h1_2345);
     repeat (10) @(posedge clk);
-    if (!rep_req.valid || rep_req.rec !== abr_rep_rec_t'(20'h1_2345)) fail("request dropped");
+    check(rep_req.valid && rep_req.rec === abr_rep_rec_t'(20'h1_2345), "request dropped");
     expect_read(StatusAddr, (32'd1 << StatusLoadedLsb) | (32'd1 << StatusRecBusyLsb),
                 "STATUS with a record in flight");
     expect_read(RepStatusAddr, RepStatusBusyMask, "REP_STATUS in flight");
@@ -1754,20 +1757,19 @@ module abr_regs_tb;
     loaded = 1'b1;
     expect_read(IrqStatusAddr, IrqStatusDoneMask | IrqStatusUnrepMask | IrqStatusLoadedMask,
                 "LOADED cause");
-    if (irq) fail("interrupt with every cause disabled");
+    check(!irq, "interrupt with every cause disabled");
     apb_write(IrqStatusAddr, IrqStatusLoadedMask);
     repeat (4) @(posedge clk);
     expect_read(IrqStatusAddr, IrqStatusDoneMask | IrqStatusUnrepMask,
                 "LOADED held high does not set the cause again");
     for (int cause = 0; cause < 4; cause++) begin
       apb_write(IrqEnableAddr, 32'd1 << cause);
-      if (irq !== (cause == IrqStatusDoneLsb || cause == IrqStatusUnrepLsb)) begin
-        fail($sformatf("irq %b with only cause %0d enabled", irq, cause));
-      end
+      check(irq === (cause == IrqStatusDoneLsb || cause == IrqStatusUnrepLsb), $sformatf(
+            "irq %b with only cause %0d enabled", irq, cause));
     end
     apb_write(IrqEnableAddr, 32'hf);
     apb_write(IrqStatusAddr, IrqStatusDoneMask | IrqStatusUnrepMask);
-    if (irq) fail("interrupt after every cause was cleared");
+    check(!irq, "interrupt after every cause was cleared");
 
     // A cause arriving with its clear stays set
     fork
@@ -1783,7 +1785,7 @@ module abr_regs_tb;
       end
     join
     expect_read(IrqStatusAddr, IrqStatusDoneMask, "cause set in the cycle of its clear");
-    if (!irq) fail("interrupt missing");
+    check(irq, "interrupt missing");
     apb_write(IrqStatusAddr, 32'hffff_ffff);
     expect_read(IrqStatusAddr, 32'h0, "clear of every cause");
     loaded = 1'b0;
@@ -1816,7 +1818,7 @@ module abr_regs_tb;
     tap_addr  = tap_address;
     tap_wdata = tap_data;
     #3;
-    if (tap_done !== 1'b0) fail("TAP access done in the APB access cycle");
+    check(tap_done === 1'b0, "TAP access done in the APB access cycle");
     apb_rdata = prdata;
     apb_err   = pslverr;
     @(posedge clk);
@@ -1824,7 +1826,7 @@ module abr_regs_tb;
     psel    = 1'b0;
     penable = 1'b0;
     #3;
-    if (tap_done !== 1'b1) fail("TAP access not done in the cycle after the clash");
+    check(tap_done === 1'b1, "TAP access not done in the cycle after the clash");
     tap_result = tap_rdata;
     tap_error  = tap_err;
     @(posedge clk);
@@ -1832,7 +1834,7 @@ module abr_regs_tb;
     tap_req  = 1'b0;
     tap_addr = ~tap_address;
     #3;
-    if (tap_done !== 1'b0) fail("TAP access done twice");
+    check(tap_done === 1'b0, "TAP access done twice");
   endtask
 
   task automatic test_tap();
@@ -1843,60 +1845,59 @@ module abr_regs_tb;
 
     // Alone: done in the request cycle, same map and errors as APB
     tap_access(1'b0, IdAddr, '0, data, err);
-    if (err || data !== IdReset) fail("TAP read of ID");
+    check(!err && data === IdReset, "TAP read of ID");
     tap_access(1'b1, BudgetAddr, 32'd17, data, err);
-    if (err) fail("TAP write of BUDGET refused");
+    check(!err, "TAP write of BUDGET refused");
     expect_read(BudgetAddr, 32'd17, "BUDGET written over the TAP");
     tap_access(1'b1, BudgetAddr, 32'd0, data, err);
-    if (!err) fail("TAP write of BUDGET 0 accepted");
+    check(err, "TAP write of BUDGET 0 accepted");
     tap_access(1'b0, 12'h02c, '0, data, err);
-    if (!err) fail("TAP read of an unmapped address");
+    check(err, "TAP read of an unmapped address");
     tap_access(1'b0, 12'h016, '0, data, err);
-    if (!err) fail("TAP read of an unaligned address");
+    check(err, "TAP read of an unaligned address");
     tap_access(1'b1, IdAddr, 32'h0, data, err);
-    if (!err) fail("TAP write to a read-only register");
+    check(err, "TAP write to a read-only register");
     tap_access(1'b1, FuseCtrlAddr, 32'h1, data, err);
-    if (!err) fail("TAP program before the broadcast");
+    check(err, "TAP program before the broadcast");
     expect_read(FuseStatusAddr, FuseStatusRefusedMask, "FUSE_STATUS after a refused TAP program");
     loaded = 1'b0;
     tap_access(1'b1, CmdAddr, 32'h1, data, err);
-    if (!err) fail("TAP start before the broadcast");
+    check(err, "TAP start before the broadcast");
     expect_read(BudgetAddr, 32'd17, "BUDGET after refused TAP writes");
 
     // APB write and TAP read of one register: the TAP sees the new value
     clash(1'b1, BudgetAddr, 32'd9, 1'b0, BudgetAddr, '0, apb_data, apb_err, data, err);
-    if (apb_err || err || data !== 32'd9) fail($sformatf("TAP read 0x%08x after APB write", data));
+    check(!apb_err && !err && data === 32'd9, $sformatf("TAP read 0x%08x after APB write", data));
 
     // APB read and TAP write: APB sees the old value, the TAP write lands
     clash(1'b0, BudgetAddr, '0, 1'b1, BudgetAddr, 32'd33, apb_data, apb_err, data, err);
-    if (apb_err || err || apb_data !== 32'd9) fail("APB read during a TAP write");
+    check(!apb_err && !err && apb_data === 32'd9, "APB read during a TAP write");
     expect_read(BudgetAddr, 32'd33, "TAP write after APB read");
 
     // Both write: the TAP value is last
     clash(1'b1, RetentionAddr, 32'h11, 1'b1, RetentionAddr, 32'h22, apb_data, apb_err, data, err);
-    if (apb_err || err) fail("double write refused");
+    check(!apb_err && !err, "double write refused");
     expect_read(RetentionAddr, 32'h22, "TAP write after APB write");
 
     // An APB error does not spill into the TAP access, and the reverse
     clash(1'b0, 12'h02c, '0, 1'b0, IdAddr, '0, apb_data, apb_err, data, err);
-    if (!apb_err || err || data !== IdReset) fail("APB error with a TAP read");
+    check(apb_err && !err && data === IdReset, "APB error with a TAP read");
     clash(1'b0, IdAddr, '0, 1'b1, IdAddr, 32'h1, apb_data, apb_err, data, err);
-    if (apb_err || !err || apb_data !== IdReset) fail("TAP error with an APB read");
+    check(!apb_err && err && apb_data === IdReset, "TAP error with an APB read");
 
     // Microcode: APB writes, the deferred TAP read sees the element
     write_back(UcAddrAddr, 32'd3, "UC_ADDR");
     clash(1'b1, UcDataAddr, 32'h0012_3456 & UcDataWrMask, 1'b0, UcDataAddr, '0, apb_data, apb_err,
           data, err);
-    if (apb_err || err || data !== (32'h0012_3456 & UcDataRdMask)) begin
-      fail($sformatf("TAP read 0x%08x of a microcode element written by APB", data));
-    end
+    check(!apb_err && !err && data === (32'h0012_3456 & UcDataRdMask), $sformatf(
+          "TAP read 0x%08x of a microcode element written by APB", data));
 
     // An accepted TAP program command clears FUSE_STATUS.REFUSED
     set_open();
     tap_access(1'b1, FuseCtrlAddr, 32'h1, data, err);
-    if (err) fail("TAP program with every unit idle refused");
+    check(!err, "TAP program with every unit idle refused");
     repeat (2) @(posedge clk);
-    if (programs != 1) fail($sformatf("%0d program pulses after a TAP program", programs));
+    check(programs == 1, $sformatf("%0d program pulses after a TAP program", programs));
     expect_read(FuseStatusAddr, 32'h0, "FUSE_STATUS after an accepted TAP program");
   endtask
 
@@ -1914,13 +1915,11 @@ module abr_regs_tb;
       prior_starts = ist_starts;
       apb_write(IstCtrlAddr, 32'h1, !expected);
       repeat (2) @(posedge clk);
-      if (ist_starts != prior_starts + int'(expected)) begin
-        fail($sformatf(
-             "IST_CTRL start gave %0d pulses for inputs %07b", ist_starts - prior_starts, mask[6:0]
-             ));
-      end
+      check(ist_starts == prior_starts + int'(expected), $sformatf(
+            "IST_CTRL start gave %0d pulses for inputs %07b", ist_starts - prior_starts, mask[6:0]
+            ));
     end
-    if (starts != 0 || dump_starts != 0) fail("IST_CTRL start reached another unit");
+    check(starts == 0 && dump_starts == 0, "IST_CTRL start reached another unit");
     apb_write(CtrlAddr, 32'h12);
     set_open();
 
@@ -1931,11 +1930,11 @@ module abr_regs_tb;
         @(posedge clk);
         @(posedge clk);
         tap_access(1'b1, CmdAddr, 32'h1, data, err);
-        if (!err) fail("CMD start right after an in-system test start was accepted");
+        check(err, "CMD start right after an in-system test start was accepted");
       end
     join
     repeat (3) @(posedge clk);
-    if (starts != 0) fail("run started behind an in-system test start");
+    check(starts == 0, "run started behind an in-system test start");
   endtask
 
   // Dump start, DUMP_DATA words and removal, from the interface word format
@@ -1949,7 +1948,7 @@ module abr_regs_tb;
     // Start with the index of the same write
     apb_write(DumpCtrlAddr, 32'h0000_2901);
     repeat (2) @(posedge clk);
-    if (dump_starts != 1 || dump_index !== 6'd41 || starts != 0) fail("dump start");
+    check(dump_starts == 1 && dump_index === 6'd41 && starts == 0, "dump start");
     expect_read(DumpCtrlAddr, 32'h0000_2900, "DUMP_CTRL after a start");
     ready = 1'b1;
     expect_refused(DumpCtrlAddr, 32'h0000_0101, "DUMP_CTRL START with the home node released");
@@ -1961,15 +1960,15 @@ module abr_regs_tb;
         @(posedge clk);
         @(posedge clk);
         tap_access(1'b1, DumpCtrlAddr, 32'h0000_0301, data, err);
-        if (!err) fail("second dump start right after the first was accepted");
+        check(err, "second dump start right after the first was accepted");
       end
     join
     repeat (3) @(posedge clk);
-    if (dump_starts != 2 || dump_index !== 6'd2) fail("dump start behind a dump start");
+    check(dump_starts == 2 && dump_index === 6'd2, "dump start behind a dump start");
 
     // Empty FIFO: zero, nothing removed, no error
     expect_read(DumpDataAddr, 32'h0, "DUMP_DATA of an empty FIFO");
-    if (pops != 0) fail("read of an empty FIFO removed a word");
+    check(pops == 0, "read of an empty FIFO removed a word");
 
     // Words in the FIFO: each read returns the head and removes it
     for (int i = 0; i < 8; i++) begin
@@ -1983,16 +1982,16 @@ module abr_regs_tb;
         apb_read(DumpDataAddr, data);
       end else begin
         tap_access(1'b0, DumpDataAddr, '0, data, err);
-        if (err) fail("TAP read of DUMP_DATA refused");
+        check(!err, "TAP read of DUMP_DATA refused");
       end
-      if (data !== word) fail($sformatf("DUMP_DATA 0x%08x, expected 0x%08x", data, word));
-      if (pops != i + 1) fail($sformatf("%0d words removed after %0d reads", pops, i + 1));
+      check(data === word, $sformatf("DUMP_DATA 0x%08x, expected 0x%08x", data, word));
+      check(pops == i + 1, $sformatf("%0d words removed after %0d reads", pops, i + 1));
     end
 
     // Status reads and writes remove nothing
     expect_read(DumpStatusAddr, 32'(dump_level) << DumpStatusLevelLsb, "DUMP_STATUS");
     apb_write(DumpDataAddr, 32'h0, 1'b1);
-    if (pops != 8) fail("a status read or a refused write removed a word");
+    check(pops == 8, "a status read or a refused write removed a word");
     dump_level = '0;
     dump_head  = '0;
   endtask
@@ -2011,7 +2010,7 @@ module abr_regs_tb;
     pulse(run_done);
     bus_enable = 1'b0;
     apb_write(RepWrAddr, 32'h0_1005);
-    if (!rep_req.valid) fail("record not requested");
+    check(rep_req.valid, "record not requested");
 
     // Reset during an access phase with a TAP request waiting behind it
     @(posedge clk);
@@ -2033,7 +2032,7 @@ module abr_regs_tb;
     rst_n  = 1'b0;
     loaded = 1'b0;
     #1;
-    if (pready !== 1'b0) fail("pready high in reset");
+    check(pready === 1'b0, "pready high in reset");
     @(posedge clk);
     #1;
     psel       = 1'b0;
@@ -2054,9 +2053,9 @@ module abr_regs_tb;
     rst_n   = 1'b1;
     penable = 1'b1;
     #3;
-    if (pready !== 1'b1 || pslverr !== 1'b0) fail("access in the first cycle after reset");
-    if (prdata !== BudgetReset) fail($sformatf("BUDGET 0x%08x after reset", prdata));
-    if (rep_req.valid) fail("record request survived the reset");
+    check(pready === 1'b1 && pslverr === 1'b0, "access in the first cycle after reset");
+    check(prdata === BudgetReset, $sformatf("BUDGET 0x%08x after reset", prdata));
+    check(!rep_req.valid, "record request survived the reset");
     @(posedge clk);
     #1;
     psel    = 1'b0;
@@ -2064,7 +2063,7 @@ module abr_regs_tb;
 
     // Every register is back at its reset value and nothing is pending
     test_reset_values();
-    if (starts != 0 || stops != 0 || bus_seen.size() != 0) fail("command left after reset");
+    check(starts == 0 && stops == 0 && bus_seen.size() == 0, "command left after reset");
 
     // Write in the first cycle after a second reset, TAP in the second
     @(posedge clk);
@@ -2084,13 +2083,13 @@ module abr_regs_tb;
     penable = 1'b1;
     tap_req = 1'b0;
     #3;
-    if (pslverr !== 1'b0) fail("write in the first cycle after reset refused");
+    check(pslverr === 1'b0, "write in the first cycle after reset refused");
     @(posedge clk);
     #1;
     psel    = 1'b0;
     penable = 1'b0;
     tap_access(1'b0, BudgetAddr, '0, data, err);
-    if (err || data !== 32'd21) fail("TAP read after a first-cycle write");
+    check(!err && data === 32'd21, "TAP read after a first-cycle write");
   endtask
 
   // ECC LOG TESTS
@@ -2112,9 +2111,8 @@ module abr_regs_tb;
 
     // Reset values of the interface table
     expect_read(EccCtrlAddr, EccCtrlAtReset, "ECC_CTRL at reset");
-    if (ecc_ctrl.log_en !== 1'b1 || ecc_ctrl.auto_repair !== 1'b0 || ecc_ctrl.threshold !== 4'd2) begin
-      fail("ecc_ctrl_o at reset");
-    end
+    check(ecc_ctrl.log_en === 1'b1 && ecc_ctrl.auto_repair === 1'b0 && ecc_ctrl.threshold === 4'd2,
+          "ecc_ctrl_o at reset");
     expect_read(EccSelAddr, 32'h0, "ECC_SEL at reset");
 
     // Every threshold, with random enables and every unmapped bit set
@@ -2122,13 +2120,13 @@ module abr_regs_tb;
       ctrl = '{log_en: 1'($urandom), auto_repair: 1'($urandom), threshold: 4'(threshold)};
       apb_write(EccCtrlAddr, ecc_ctrl_word(ctrl) | 32'hffff_f0fc);
       expect_read(EccCtrlAddr, ecc_ctrl_word(ctrl), "ECC_CTRL");
-      if (ecc_ctrl !== ctrl) fail($sformatf("ecc_ctrl_o for threshold %0d", threshold));
+      check(ecc_ctrl === ctrl, $sformatf("ecc_ctrl_o for threshold %0d", threshold));
     end
     for (int bits = 0; bits < 4; bits++) begin
       ctrl = '{log_en: bits[0], auto_repair: bits[1], threshold: 4'd7};
       apb_write(EccCtrlAddr, ecc_ctrl_word(ctrl));
       expect_read(EccCtrlAddr, ecc_ctrl_word(ctrl), "ECC_CTRL LOG_EN and AUTO");
-      if (ecc_ctrl !== ctrl) fail($sformatf("ecc_ctrl_o for LOG_EN and AUTO %02b", bits[1:0]));
+      check(ecc_ctrl === ctrl, $sformatf("ecc_ctrl_o for LOG_EN and AUTO %02b", bits[1:0]));
     end
 
     // THRESHOLD 0 is refused whatever the other bits hold
@@ -2144,9 +2142,9 @@ module abr_regs_tb;
       apb_write(EccCtrlAddr, ecc_ctrl_word(ctrl));
       begin
         do @(negedge clk); while (!(psel && penable));
-        if (ecc_ctrl !== prior) fail("ecc_ctrl_o changed before the access phase ended");
+        check(ecc_ctrl === prior, "ecc_ctrl_o changed before the access phase ended");
         @(negedge clk);
-        if (ecc_ctrl !== ctrl) fail("ecc_ctrl_o not changed in the cycle after the access phase");
+        check(ecc_ctrl === ctrl, "ecc_ctrl_o not changed in the cycle after the access phase");
       end
     join
     prior = ecc_ctrl;
@@ -2154,13 +2152,13 @@ module abr_regs_tb;
     fork
       begin
         tap_access(1'b1, EccCtrlAddr, ecc_ctrl_word(ctrl), data, err);
-        if (err) fail("TAP write of ECC_CTRL refused");
+        check(!err, "TAP write of ECC_CTRL refused");
       end
       begin
         do @(negedge clk); while (!tap_done);
-        if (ecc_ctrl !== prior) fail("ecc_ctrl_o changed before the TAP access ended");
+        check(ecc_ctrl === prior, "ecc_ctrl_o changed before the TAP access ended");
         @(negedge clk);
-        if (ecc_ctrl !== ctrl) fail("ecc_ctrl_o not changed in the cycle after the TAP access");
+        check(ecc_ctrl === ctrl, "ecc_ctrl_o not changed in the cycle after the TAP access");
       end
     join
 
@@ -2177,7 +2175,7 @@ module abr_regs_tb;
     for (int index = 0; index < 8; index++) begin
       apb_write(EccSelAddr, 32'(index) | 32'hffff_fff8);
       expect_read(EccSelAddr, 32'(index), "ECC_SEL");
-      if (ecc_sel !== 3'(index)) fail($sformatf("ecc_sel_o %0d for index %0d", ecc_sel, index));
+      check(ecc_sel === 3'(index), $sformatf("ecc_sel_o %0d for index %0d", ecc_sel, index));
     end
 
     // ECC_CMD reads zero after a write
@@ -2188,9 +2186,8 @@ module abr_regs_tb;
     reset_dut();
     expect_read(EccCtrlAddr, EccCtrlAtReset, "ECC_CTRL after a reset");
     expect_read(EccSelAddr, 32'h0, "ECC_SEL after a reset");
-    if (ecc_ctrl_word(ecc_ctrl) !== EccCtrlAtReset || ecc_sel !== '0) begin
-      fail("ECC log outputs after a reset");
-    end
+    check(ecc_ctrl_word(ecc_ctrl) === EccCtrlAtReset && ecc_sel === '0,
+          "ECC log outputs after a reset");
   endtask
 
   // ECC_CMD encodings on ecc_cmd_o, their timing and the refusals
@@ -2210,21 +2207,17 @@ module abr_regs_tb;
       for (int index = 0; index < 8; index++) begin
         ecc_cmds_seen.delete();
         apb_write(EccCmdAddr, (32'd1 << command) | (32'(index) << 8) | 32'hffff_f8f0);
-        if (ecc_cmds_seen.size() != 1) begin
-          fail($sformatf("%0d ECC commands for command bit %0d", ecc_cmds_seen.size(), command));
-        end
+        check(ecc_cmds_seen.size() == 1, $sformatf(
+              "%0d ECC commands for command bit %0d", ecc_cmds_seen.size(), command));
         seen = ecc_cmds_seen.pop_front();
-        if (seen.cycle != access_cycle) begin
-          fail($sformatf(
-               "ECC command in cycle %0d, access phase in cycle %0d", seen.cycle, access_cycle));
-        end
-        if (seen.cmd.op !== ops[command]) begin
-          fail($sformatf("command bit %0d sent as op %0d", command, seen.cmd.op));
-        end
-        if (command >= 2 && seen.cmd.index !== 3'(index)) begin
-          fail($sformatf(
-               "command bit %0d sent with index %0d, written %0d", command, seen.cmd.index, index));
-        end
+        check(seen.cycle == access_cycle, $sformatf(
+              "ECC command in cycle %0d, access phase in cycle %0d", seen.cycle, access_cycle));
+        check(seen.cmd.op === ops[command], $sformatf(
+              "command bit %0d sent as op %0d", command, seen.cmd.op));
+        if (command >= 2)
+          check(seen.cmd.index === 3'(index), $sformatf(
+                "command bit %0d sent with index %0d, written %0d", command, seen.cmd.index, index
+                ));
       end
     end
 
@@ -2233,7 +2226,7 @@ module abr_regs_tb;
     apb_write(EccCmdAddr, 32'h0000_0700);
     apb_write(EccCmdAddr, 32'hffff_fff0);
     repeat (2) @(posedge clk);
-    if (ecc_cmds != count) fail("ECC_CMD write without a command bit sent a command");
+    check(ecc_cmds == count, "ECC_CMD write without a command bit sent a command");
 
     // Two or more command bits, or a strobe cleared: refused
     for (int bits = 0; bits < 16; bits++) begin
@@ -2246,7 +2239,7 @@ module abr_regs_tb;
       expect_refused(EccCmdAddr, 32'h0000_0001, "ECC_CMD.REPAIR with a strobe cleared",
                      4'(strobes));
     end
-    if (ecc_cmds != count) fail("refused ECC_CMD write sent a command");
+    check(ecc_cmds == count, "refused ECC_CMD write sent a command");
 
     // Never refused during a run-time repair or with the access closed
     busy  = 1'b1;
@@ -2260,34 +2253,32 @@ module abr_regs_tb;
     for (int command = 0; command < 4; command++)
       apb_write(EccCmdAddr, 32'h0000_0200 | (32'd1 << command));
     repeat (2) @(posedge clk);
-    if (ecc_cmds != count + 8) fail("ECC_CMD refused while busy or closed");
+    check(ecc_cmds == count + 8, "ECC_CMD refused while busy or closed");
     set_open();
 
     // Over the TAP, in the cycle that serves it
     ecc_cmds_seen.delete();
     tap_access(1'b1, EccCmdAddr, 32'h0000_0604, data, err);
-    if (err) fail("TAP ECC_CMD.RELEASE refused");
-    if (ecc_cmds_seen.size() != 1) fail("TAP ECC_CMD.RELEASE not sent once");
+    check(!err, "TAP ECC_CMD.RELEASE refused");
+    check(ecc_cmds_seen.size() == 1, "TAP ECC_CMD.RELEASE not sent once");
     seen = ecc_cmds_seen.pop_front();
-    if (seen.cycle != access_cycle || seen.cmd.op !== EccCmdRelease || seen.cmd.index !== 3'd6) begin
-      fail("TAP ECC_CMD.RELEASE sent in another cycle or with another command");
-    end
+    check(seen.cycle == access_cycle && seen.cmd.op === EccCmdRelease && seen.cmd.index === 3'd6,
+          "TAP ECC_CMD.RELEASE sent in another cycle or with another command");
     tap_access(1'b1, EccCmdAddr, 32'h0000_0003, data, err);
-    if (!err) fail("TAP ECC_CMD with two command bits accepted");
-    if (ecc_cmds_seen.size() != 0) fail("refused TAP ECC_CMD sent a command");
+    check(err, "TAP ECC_CMD with two command bits accepted");
+    check(ecc_cmds_seen.size() == 0, "refused TAP ECC_CMD sent a command");
 
     // APB and TAP in one cycle: two commands in consecutive cycles, APB first
     clash(1'b1, EccCmdAddr, 32'h0000_0208, 1'b1, EccCmdAddr, 32'h0000_0102, apb_data, apb_err, data,
           err);
-    if (apb_err || err) fail("ECC_CMD clash refused");
-    if (ecc_cmds_seen.size() != 2)
-      fail($sformatf("%0d commands from a clash", ecc_cmds_seen.size()));
+    check(!apb_err && !err, "ECC_CMD clash refused");
+    check(ecc_cmds_seen.size() == 2, $sformatf("%0d commands from a clash", ecc_cmds_seen.size()));
     seen   = ecc_cmds_seen.pop_front();
     second = ecc_cmds_seen.pop_front();
-    if (seen.cmd.op !== EccCmdUnblock || seen.cmd.index !== 3'd2 ||
-        second.cmd.op !== EccCmdClear || second.cycle != seen.cycle + 1) begin
-      fail("ECC_CMD clash order or timing");
-    end
+    check(
+        seen.cmd.op === EccCmdUnblock && seen.cmd.index === 3'd2 &&
+          second.cmd.op === EccCmdClear && second.cycle == seen.cycle + 1,
+        "ECC_CMD clash order or timing");
     expect_read(EccCmdAddr, 32'h0, "ECC_CMD reads zero");
   endtask
 
@@ -2319,13 +2310,11 @@ module abr_regs_tb;
           expect_read(EccEntry1Addr, ecc_entry1_word(entry_table[index]), "ECC_ENTRY1");
         end else begin
           tap_access(1'b0, EccEntry0Addr, '0, data, err);
-          if (err || data !== ecc_entry0_word(entry_table[index])) begin
-            fail($sformatf("TAP ECC_ENTRY0 0x%08x of entry %0d", data, index));
-          end
+          check(!err && data === ecc_entry0_word(entry_table[index]), $sformatf(
+                "TAP ECC_ENTRY0 0x%08x of entry %0d", data, index));
           tap_access(1'b0, EccEntry1Addr, '0, data, err);
-          if (err || data !== ecc_entry1_word(entry_table[index])) begin
-            fail($sformatf("TAP ECC_ENTRY1 0x%08x of entry %0d", data, index));
-          end
+          check(!err && data === ecc_entry1_word(entry_table[index]), $sformatf(
+                "TAP ECC_ENTRY1 0x%08x of entry %0d", data, index));
         end
       end
     end
@@ -2357,9 +2346,7 @@ module abr_regs_tb;
       expect_read(EccStatusAddr, ecc_status_word(ecc_status), "ECC_STATUS");
       expect_read(EccCount0Addr, ecc_count0_word(ecc_status), "ECC_COUNT0");
       tap_access(1'b0, EccCount1Addr, '0, data, err);
-      if (err || data !== ecc_count1_word(ecc_status)) begin
-        fail($sformatf("TAP ECC_COUNT1 0x%08x", data));
-      end
+      check(!err && data === ecc_count1_word(ecc_status), $sformatf("TAP ECC_COUNT1 0x%08x", data));
     end
     ecc_status = '0;
     for (int i = 0; i < EccEntries; i++) entry_table[i] = '0;
@@ -2394,11 +2381,11 @@ module abr_regs_tb;
       bit_mask = 32'd1 << (4 + cause);
       pulse_event(one);
       expect_read(IrqStatusAddr, bit_mask, $sformatf("IRQ_STATUS after ECC cause %0d", cause));
-      if (irq) fail($sformatf("interrupt with ECC cause %0d disabled", cause));
+      check(!irq, $sformatf("interrupt with ECC cause %0d disabled", cause));
       apb_write(IrqEnableAddr, bit_mask);
-      if (!irq) fail($sformatf("no interrupt with ECC cause %0d enabled", cause));
+      check(irq, $sformatf("no interrupt with ECC cause %0d enabled", cause));
       apb_write(IrqEnableAddr, 32'h0000_01ff & ~bit_mask);
-      if (irq) fail($sformatf("interrupt with every enable but ECC cause %0d", cause));
+      check(!irq, $sformatf("interrupt with every enable but ECC cause %0d", cause));
       apb_write(IrqStatusAddr, bit_mask);
       expect_read(IrqStatusAddr, 32'h0, $sformatf("ECC cause %0d cleared", cause));
       apb_write(IrqEnableAddr, 32'h0);
@@ -2409,7 +2396,7 @@ module abr_regs_tb;
     fork
       begin
         apb_read(IrqStatusAddr, data);
-        if (data !== 32'h0) fail("ECC_DONE seen in the cycle of its event");
+        check(data === 32'h0, "ECC_DONE seen in the cycle of its event");
       end
       begin
         @(posedge clk);
@@ -2425,7 +2412,7 @@ module abr_regs_tb;
     fork
       begin
         apb_read(IrqStatusAddr, data);
-        if (data !== 32'h0000_0040) fail("ECC_DONE not seen in the cycle after its event");
+        check(data === 32'h0000_0040, "ECC_DONE not seen in the cycle after its event");
       end
       begin
         @(posedge clk);
@@ -2459,15 +2446,15 @@ module abr_regs_tb;
     ecc_event = '0;
     expect_read(IrqStatusAddr, 32'h0000_01f1, "every ECC cause and DONE");
     apb_write(IrqEnableAddr, 32'h0000_01ff);
-    if (!irq || !irq_noecc) fail("interrupt missing with every cause enabled");
+    check(irq && irq_noecc, "interrupt missing with every cause enabled");
     apb_write(IrqStatusAddr, 32'h0000_0001);
     expect_read(IrqStatusAddr, 32'h0000_01f0, "ECC causes after DONE cleared");
-    if (!irq) fail("interrupt missing with the ECC causes set");
-    if (irq_noecc) fail("interrupt from ECC causes in the build without the log");
+    check(irq, "interrupt missing with the ECC causes set");
+    check(!irq_noecc, "interrupt from ECC causes in the build without the log");
     apb_write(IrqStatusAddr, 32'h0000_00a0);
     expect_read(IrqStatusAddr, 32'h0000_0150, "ECC_FULL and ECC_UNREP cleared");
     apb_write(IrqStatusAddr, 32'h0000_01f0);
-    if (irq) fail("interrupt after every cause was cleared");
+    check(!irq, "interrupt after every cause was cleared");
     apb_write(IrqEnableAddr, 32'h0);
   endtask
 
@@ -2485,20 +2472,20 @@ module abr_regs_tb;
     for (int i = 0; i < EccEntries; i++) begin
       apb_write(EccSelAddr, 32'(i));
       apb_read(EccEntry0Addr, data);
-      if (data == 32'h0) fail("default build ECC_ENTRY0 zero with a live entry");
+      check(data != 32'h0, "default build ECC_ENTRY0 zero with a live entry");
       apb_read(EccEntry1Addr, data);
     end
     apb_read(EccStatusAddr, data);
-    if (data == 32'h0) fail("default build ECC_STATUS zero");
+    check(data != 32'h0, "default build ECC_STATUS zero");
     apb_read(EccCount0Addr, data);
     apb_read(EccCount1Addr, data);
     apb_read(EccMemAddr, data);
-    if (data != 32'h6) fail("default build ECC_MEM");
+    check(data == 32'h6, "default build ECC_MEM");
     apb_read(EccSelAddr, data);
     apb_read(EccCtrlAddr, data);
     apb_read(EccCmdAddr, data);
     apb_read(FeatureAddr, data);
-    if ((data & FeatureEccBit) == 0) fail("default build FEATURE.ECC zero");
+    check((data & FeatureEccBit) != 0, "default build FEATURE.ECC zero");
 
     // ECC_CTRL and ECC_CMD refuse every write, the default build takes them
     for (int threshold = 1; threshold < 16; threshold++) begin
@@ -2516,8 +2503,8 @@ module abr_regs_tb;
     #1;
     ecc_event = '0;
     apb_read(IrqStatusAddr, data);
-    if (data !== 32'h0000_01f0) fail("default build missed the ECC causes");
-    if (irq_noecc !== 1'b0) fail("interrupt in the build without the log");
+    check(data === 32'h0000_01f0, "default build missed the ECC causes");
+    check(irq_noecc === 1'b0, "interrupt in the build without the log");
     apb_write(IrqStatusAddr, 32'h0000_01f0);
     apb_write(IrqEnableAddr, 32'h0);
 
@@ -2537,80 +2524,80 @@ module abr_regs_tb;
 
     // Each listed write, accepted, over APB
     apb_write(CmdAddr, CmdStartMask);
-    if (!access_claim) fail("claim_o low in the access cycle of CMD.START");
+    check(access_claim, "claim_o low in the access cycle of CMD.START");
     #3;
-    if (!claim) fail("claim_o low in the cycle of the start pulse");
+    check(claim, "claim_o low in the cycle of the start pulse");
     apb_write(IstCtrlAddr, IstCtrlStartMask);
-    if (!access_claim) fail("claim_o low in the access cycle of IST_CTRL.START");
+    check(access_claim, "claim_o low in the access cycle of IST_CTRL.START");
     apb_write(DumpCtrlAddr, 32'h0000_0501);
-    if (!access_claim) fail("claim_o low in the access cycle of DUMP_CTRL.START");
+    check(access_claim, "claim_o low in the access cycle of DUMP_CTRL.START");
     apb_write(VminCtrlAddr, vmin_ctrl_word(40, 20, 2, 10, 1'b1));
-    if (!access_claim) fail("claim_o low in the access cycle of VMIN_CTRL.START");
+    check(access_claim, "claim_o low in the access cycle of VMIN_CTRL.START");
     #3;
-    if (!claim) fail("claim_o low in the cycle of the sweep start pulse");
+    check(claim, "claim_o low in the cycle of the sweep start pulse");
     apb_write(ChainCtrlAddr, ChainCtrlReadMask);
-    if (!access_claim) fail("claim_o low in the access cycle of CHAIN_CTRL.READ");
+    check(access_claim, "claim_o low in the access cycle of CHAIN_CTRL.READ");
     #3;
-    if (claim) fail("claim_o high in the cycle after CHAIN_CTRL.READ");
+    check(!claim, "claim_o high in the cycle after CHAIN_CTRL.READ");
     apb_write(ChainCtrlAddr, ChainCtrlLoadMask);
-    if (!access_claim) fail("claim_o low in the access cycle of CHAIN_CTRL.LOAD");
+    check(access_claim, "claim_o low in the access cycle of CHAIN_CTRL.LOAD");
     apb_write(ChainCtrlAddr, 32'h0);
-    if (!access_claim) fail("claim_o low in the access cycle of a CHAIN_CTRL write");
+    check(access_claim, "claim_o low in the access cycle of a CHAIN_CTRL write");
     apb_write(RepWrAddr, 32'h0_1005);
-    if (!access_claim) fail("claim_o low in the access cycle of REP_WR");
+    check(access_claim, "claim_o low in the access cycle of REP_WR");
     wait_record_done();
     apb_write(RepSelAddr, 32'h0_1005);
-    if (!access_claim) fail("claim_o low in the access cycle of REP_SEL");
+    check(access_claim, "claim_o low in the access cycle of REP_SEL");
     wait_record_done();
     apb_write(FuseCtrlAddr, FuseCtrlProgramMask);
-    if (!access_claim) fail("claim_o low in the access cycle of FUSE_CTRL.PROGRAM");
+    check(access_claim, "claim_o low in the access cycle of FUSE_CTRL.PROGRAM");
     #3;
-    if (claim) fail("claim_o high in the cycle after FUSE_CTRL.PROGRAM");
+    check(!claim, "claim_o high in the cycle after FUSE_CTRL.PROGRAM");
 
     // Over the TAP
     tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
-    if (err || !access_claim) fail("TAP CMD.START refused or not claimed");
+    check(!err && access_claim, "TAP CMD.START refused or not claimed");
     tap_access(1'b1, FuseCtrlAddr, FuseCtrlProgramMask, data, err);
-    if (err || !access_claim) fail("TAP FUSE_CTRL.PROGRAM refused or not claimed");
+    check(!err && access_claim, "TAP FUSE_CTRL.PROGRAM refused or not claimed");
 
     // Other writes and reads claim nothing
     apb_write(BudgetAddr, 32'd5);
-    if (access_claim) fail("claim_o with a BUDGET write");
+    check(!access_claim, "claim_o with a BUDGET write");
     apb_write(CmdAddr, CmdStopMask);
-    if (access_claim) fail("claim_o with CMD.STOP");
+    check(!access_claim, "claim_o with CMD.STOP");
     apb_write(CmdAddr, 32'h0);
-    if (access_claim) fail("claim_o with a CMD write without START");
+    check(!access_claim, "claim_o with a CMD write without START");
     apb_write(IstCtrlAddr, 32'h0);
-    if (access_claim) fail("claim_o with an IST_CTRL write without START");
+    check(!access_claim, "claim_o with an IST_CTRL write without START");
     apb_write(DumpCtrlAddr, 32'h0000_0300);
-    if (access_claim) fail("claim_o with a DUMP_CTRL write without START");
+    check(!access_claim, "claim_o with a DUMP_CTRL write without START");
     apb_write(VminCtrlAddr, vmin_ctrl_word(40, 20, 2, 10));
-    if (access_claim) fail("claim_o with a VMIN_CTRL write without START");
+    check(!access_claim, "claim_o with a VMIN_CTRL write without START");
     apb_write(FuseCtrlAddr, 32'h0);
-    if (access_claim) fail("claim_o with a FUSE_CTRL write without PROGRAM");
+    check(!access_claim, "claim_o with a FUSE_CTRL write without PROGRAM");
     apb_write(EccCmdAddr, 32'h1);
-    if (access_claim) fail("claim_o with ECC_CMD.REPAIR");
+    check(!access_claim, "claim_o with ECC_CMD.REPAIR");
     apb_write(EccCtrlAddr, 32'h0000_0303);
-    if (access_claim) fail("claim_o with an ECC_CTRL write");
+    check(!access_claim, "claim_o with an ECC_CTRL write");
     apb_write(UcDataAddr, 32'h0000_2001);
-    if (access_claim) fail("claim_o with a UC_DATA write");
+    check(!access_claim, "claim_o with a UC_DATA write");
     apb_read(RepWrAddr, data);
-    if (access_claim) fail("claim_o with a REP_WR read");
+    check(!access_claim, "claim_o with a REP_WR read");
     apb_read(ChainCtrlAddr, data);
-    if (access_claim) fail("claim_o with a CHAIN_CTRL read");
+    check(!access_claim, "claim_o with a CHAIN_CTRL read");
 
     // Refused listed writes claim nothing
     busy = 1'b1;
     expect_refused(CmdAddr, CmdStartMask, "CMD.START while busy");
-    if (access_claim) fail("claim_o with a refused CMD.START");
+    check(!access_claim, "claim_o with a refused CMD.START");
     expect_refused(RepWrAddr, 32'h0_1005, "REP_WR while busy");
-    if (access_claim) fail("claim_o with a refused REP_WR");
+    check(!access_claim, "claim_o with a refused REP_WR");
     expect_refused(ChainCtrlAddr, ChainCtrlLoadMask, "CHAIN_CTRL.LOAD while busy");
-    if (access_claim) fail("claim_o with a refused CHAIN_CTRL");
+    check(!access_claim, "claim_o with a refused CHAIN_CTRL");
     expect_refused(FuseCtrlAddr, FuseCtrlProgramMask, "FUSE_CTRL.PROGRAM while busy");
-    if (access_claim) fail("claim_o with a refused FUSE_CTRL.PROGRAM");
+    check(!access_claim, "claim_o with a refused FUSE_CTRL.PROGRAM");
     expect_refused(VminCtrlAddr, vmin_ctrl_word(40, 20, 2, 10, 1'b1), "VMIN_CTRL.START while busy");
-    if (access_claim) fail("claim_o with a refused VMIN_CTRL.START");
+    check(!access_claim, "claim_o with a refused VMIN_CTRL.START");
     set_open();
 
     // A record in flight claims until its answer
@@ -2618,19 +2605,19 @@ module abr_regs_tb;
     apb_write(RepSelAddr, 32'h0_2005);
     repeat (10) begin
       @(negedge clk);
-      if (!claim) fail("claim_o low with a record in flight");
+      check(claim, "claim_o low with a record in flight");
     end
     apb_read(RepStatusAddr, data);
-    if (!data[0] || !access_claim) fail("REP_STATUS.BUSY read without claim_o");
+    check(data[0] && access_claim, "REP_STATUS.BUSY read without claim_o");
     bus_enable = 1'b1;
     wait_record_done();
     apb_read(RepStatusAddr, data);
-    if (data[0] || access_claim) fail("claim_o with REP_STATUS.BUSY low");
+    check(!data[0] && !access_claim, "claim_o with REP_STATUS.BUSY low");
 
     // Every cause seen
     for (int cause = 0; cause < 10; cause++) begin
-      if (claim_cycles[cause] == claims_before[cause])
-        fail($sformatf("claim cause %0d never seen", cause));
+      check(claim_cycles[cause] != claims_before[cause], $sformatf(
+            "claim cause %0d never seen", cause));
     end
   endtask
 
@@ -2666,9 +2653,9 @@ module abr_regs_tb;
     expect_read(FuseStatusAddr, FuseStatusRefusedMask,
                 "FUSE_STATUS.REFUSED after the refused program");
     tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
-    if (!err) fail("TAP CMD.START accepted during a run-time repair");
+    check(err, "TAP CMD.START accepted during a run-time repair");
     tap_access(1'b1, RepWrAddr, 32'h0_1005, data, err);
-    if (!err) fail("TAP REP_WR accepted during a run-time repair");
+    check(err, "TAP REP_WR accepted during a run-time repair");
 
     // ECC commands and settings, and the stop, are taken
     prior = ecc_cmds;
@@ -2676,11 +2663,11 @@ module abr_regs_tb;
     apb_write(EccCmdAddr, 32'h0000_0302);
     apb_write(EccCtrlAddr, 32'h0000_0401);
     apb_write(EccSelAddr, 32'h4);
-    if (ecc_cmds != prior + 2) fail("ECC commands not sent during a run-time repair");
+    check(ecc_cmds == prior + 2, "ECC commands not sent during a run-time repair");
     prior = stops;
     apb_write(CmdAddr, CmdStopMask);
     repeat (2) @(posedge clk);
-    if (stops != prior + 1) fail("CMD.STOP not passed on during a run-time repair");
+    check(stops == prior + 1, "CMD.STOP not passed on during a run-time repair");
 
     // After the repair the program command is taken and clears the flag
     busy = 1'b0;
@@ -2726,7 +2713,7 @@ module abr_regs_tb;
       current = limits[i];
       expect_read(VminCtrlAddr, current, "VMIN_CTRL written");
     end
-    if (vmin_starts != 0) fail("VMIN_CTRL write without START started a sweep");
+    check(vmin_starts == 0, "VMIN_CTRL write without START started a sweep");
 
     // Each field alone, beside fields that differ from the stored ones
     expect_refused(VminCtrlAddr, vmin_ctrl_word(50, 10, 0, 12), "VMIN_CTRL.STEP 0");
@@ -2813,13 +2800,11 @@ module abr_regs_tb;
         if (word[31]) prior++;
       end
       apb_read(VminCtrlAddr, data);
-      if (data !== current) begin
-        fail($sformatf("VMIN_CTRL 0x%08x after writing 0x%08x, expected 0x%08x", data, word, current
-             ));
-      end
+      check(data === current, $sformatf(
+            "VMIN_CTRL 0x%08x after writing 0x%08x, expected 0x%08x", data, word, current));
     end
-    if (vmin_starts != prior) fail($sformatf("%0d sweep starts, expected %0d", vmin_starts, prior));
-    if (accepted < 40) fail($sformatf("only %0d random VMIN_CTRL words accepted", accepted));
+    check(vmin_starts == prior, $sformatf("%0d sweep starts, expected %0d", vmin_starts, prior));
+    check(accepted >= 40, $sformatf("only %0d random VMIN_CTRL words accepted", accepted));
     set_open();
   endtask
 
@@ -2840,23 +2825,18 @@ module abr_regs_tb;
       apb_write(VminCtrlAddr, word);
       begin
         do @(negedge clk); while (!(psel && penable));
-        if (vmin_start !== 1'b0 || vmin_ctrl !== prior || !claim) begin
-          fail("sweep start or settings out in the access cycle");
-        end
+        check(vmin_start === 1'b0 && vmin_ctrl === prior && claim,
+              "sweep start or settings out in the access cycle");
         @(negedge clk);
-        if (vmin_start !== 1'b1 || vmin_ctrl !== vmin_ctrl_of(word) || !claim) begin
-          fail("sweep start pulse, its settings or claim_o missing in the cycle after the access");
-        end
+        check(vmin_start === 1'b1 && vmin_ctrl === vmin_ctrl_of(word) && claim,
+              "sweep start pulse, its settings or claim_o missing in the cycle after the access");
         @(negedge clk);
-        if (vmin_start !== 1'b0) fail("sweep start pulse longer than one cycle");
+        check(vmin_start === 1'b0, "sweep start pulse longer than one cycle");
       end
     join
     repeat (3) @(posedge clk);
-    if (vmin_starts != 1 || starts != 0 || ist_starts != 0 || dump_starts != 0) begin
-      fail($sformatf(
-           "%0d sweep starts and %0d other starts", vmin_starts, starts + ist_starts + dump_starts
-           ));
-    end
+    check(vmin_starts == 1 && starts == 0 && ist_starts == 0 && dump_starts == 0, $sformatf(
+          "%0d sweep starts and %0d other starts", vmin_starts, starts + ist_starts + dump_starts));
     expect_read(VminCtrlAddr, word & ~VminStartBit, "VMIN_CTRL after a start, START reads 0");
 
     // The TAP access in the cycle of the pulse sees the sweep busy: a write is
@@ -2883,22 +2863,21 @@ module abr_regs_tb;
               err = data[0];
             end
           endcase
-          if (!err) fail($sformatf("TAP access %0d in the cycle of the sweep start pulse", round));
+          check(err, $sformatf("TAP access %0d in the cycle of the sweep start pulse", round));
         end
       join
       repeat (3) @(posedge clk);
-      if (vmin_starts != round + 2 || starts != 0 || ist_starts != 0 || dump_starts != 0) begin
-        fail($sformatf("start counts after TAP access %0d", round));
-      end
+      check(vmin_starts == round + 2 && starts == 0 && ist_starts == 0 && dump_starts == 0,
+            $sformatf("start counts after TAP access %0d", round));
     end
     expect_read(MemEn0Addr, MemEn0Reset, "MEM_EN0 after the TAP write behind a start");
     expect_read(VminCtrlAddr, vmin_ctrl_word(37, 2, 1, 8), "VMIN_CTRL after the TAP writes");
 
     // Over the TAP, with the pulse one cycle after the access
     tap_access(1'b1, VminCtrlAddr, vmin_ctrl_word(9, 9, 9, 9, 1'b1), data, err);
-    if (err || !access_claim) fail("TAP VMIN_CTRL.START refused or not claimed");
+    check(!err && access_claim, "TAP VMIN_CTRL.START refused or not claimed");
     repeat (3) @(posedge clk);
-    if (vmin_starts != 10) fail("TAP VMIN_CTRL.START gave no pulse");
+    check(vmin_starts == 10, "TAP VMIN_CTRL.START gave no pulse");
   endtask
 
   // A sweep in progress: the interface table of requests that meet the sweep
@@ -2916,9 +2895,9 @@ module abr_regs_tb;
     expect_read(VminStatusAddr, 32'h3, "VMIN_STATUS during a sweep");
     expect_read(StatusAddr, StatusBusyMask | StatusLoadedMask, "STATUS during a sweep");
     expect_refused(MemEn0Addr, 32'h1234_5678, "MEM_EN0 during a sweep");
-    if (novmin_write_err !== 1'b0) fail("build without the sweep refused MEM_EN0");
+    check(novmin_write_err === 1'b0, "build without the sweep refused MEM_EN0");
     expect_refused(MemEn1Addr, 32'h0000_5678, "MEM_EN1 during a sweep");
-    if (novmin_write_err !== 1'b0) fail("build without the sweep refused MEM_EN1");
+    check(novmin_write_err === 1'b0, "build without the sweep refused MEM_EN1");
     expect_refused(VminCtrlAddr, vmin_ctrl_word(20, 10, 5, 12),
                    "VMIN_CTRL settings during a sweep");
     expect_refused(VminCtrlAddr, vmin_ctrl_word(20, 10, 5, 12, 1'b1),
@@ -2936,7 +2915,7 @@ module abr_regs_tb;
     prior = stops;
     apb_write(CmdAddr, CmdStopMask);
     repeat (2) @(posedge clk);
-    if (stops != prior + 1) fail("CMD.STOP not passed on during a sweep");
+    check(stops == prior + 1, "CMD.STOP not passed on during a sweep");
 
     // The sweep's busy alone refuses the enables and the settings
     busy = 1'b0;
@@ -2944,13 +2923,13 @@ module abr_regs_tb;
     expect_refused(MemEn1Addr, 32'h0000_5678, "MEM_EN1 with the sweep busy alone");
     expect_refused(VminCtrlAddr, vmin_ctrl_word(20, 10, 5, 12),
                    "VMIN_CTRL with the sweep busy alone");
-    if (cfg.mem_en !== 48'ha5a5_0f0f_0f0f) fail("MEM_EN changed during a sweep");
+    check(cfg.mem_en === 48'ha5a5_0f0f_0f0f, "MEM_EN changed during a sweep");
 
     // After the sweep every one of them is taken
     vmin_status_drv.busy = 1'b0;
     apb_write(MemEn0Addr, 32'h1234_5678);
     apb_write(MemEn1Addr, 32'h0000_5678);
-    if (cfg.mem_en !== 48'h5678_1234_5678) fail("MEM_EN after the sweep");
+    check(cfg.mem_en === 48'h5678_1234_5678, "MEM_EN after the sweep");
     apb_write(VminCtrlAddr, vmin_ctrl_word(20, 10, 5, 12));
     expect_read(VminCtrlAddr, vmin_ctrl_word(20, 10, 5, 12), "VMIN_CTRL after the sweep");
     set_open();
@@ -2967,19 +2946,19 @@ module abr_regs_tb;
     expect_read(StatusAddr, StatusLoadedMask | StatusOpenMask,
                 "STATUS with the supply not nominal");
     expect_refused(CmdAddr, CmdStartMask, "CMD.START with the supply not nominal");
-    if (novmin_write_err !== 1'b0) fail("build without the sweep refused CMD.START");
+    check(novmin_write_err === 1'b0, "build without the sweep refused CMD.START");
     expect_refused(DumpCtrlAddr, 32'h0000_0701, "DUMP_CTRL.START with the supply not nominal");
-    if (novmin_write_err !== 1'b0) fail("build without the sweep refused DUMP_CTRL.START");
+    check(novmin_write_err === 1'b0, "build without the sweep refused DUMP_CTRL.START");
     expect_refused(IstCtrlAddr, IstCtrlStartMask, "IST_CTRL.START with the supply not nominal");
-    if (novmin_write_err !== 1'b0) fail("build without the sweep refused IST_CTRL.START");
+    check(novmin_write_err === 1'b0, "build without the sweep refused IST_CTRL.START");
     expect_refused(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12, 1'b1),
                    "VMIN_CTRL.START with the supply not nominal");
     prior = starts;
     tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
     repeat (2) @(posedge clk);
-    if (!err || starts != prior) fail("TAP CMD.START accepted with the supply not nominal");
+    check(err && starts == prior, "TAP CMD.START accepted with the supply not nominal");
     tap_access(1'b1, IstCtrlAddr, IstCtrlStartMask, data, err);
-    if (!err) fail("TAP IST_CTRL.START accepted with the supply not nominal");
+    check(err, "TAP IST_CTRL.START accepted with the supply not nominal");
     // The start is refused whatever the handshake does
     ready = 1'b1;
     qreq  = 1'b1;
@@ -3006,16 +2985,15 @@ module abr_regs_tb;
     apb_write(ChainCtrlAddr, ChainCtrlReadMask);
     apb_write(FuseCtrlAddr, FuseCtrlProgramMask);
     repeat (2) @(posedge clk);
-    if (chain_reads != prior + 1 || programs != 1) fail("chain or program command lost");
+    check(chain_reads == prior + 1 && programs == 1, "chain or program command lost");
     busy  = 1'b1;
     prior = stops;
     apb_write(CmdAddr, CmdStopMask);
     repeat (2) @(posedge clk);
-    if (stops != prior + 1) fail("CMD.STOP not passed on with the supply not nominal");
+    check(stops == prior + 1, "CMD.STOP not passed on with the supply not nominal");
     busy = 1'b0;
-    if (starts != 0 || dump_starts != 0 || ist_starts != 0 || vmin_starts != 0) begin
-      fail("a start left with the supply not nominal");
-    end
+    check(starts == 0 && dump_starts == 0 && ist_starts == 0 && vmin_starts == 0,
+          "a start left with the supply not nominal");
 
     // Once the supply is nominal each start is taken
     nominal = 1'b1;
@@ -3025,17 +3003,15 @@ module abr_regs_tb;
     apb_write(IstCtrlAddr, IstCtrlStartMask);
     apb_write(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12, 1'b1));
     tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
-    if (err) fail("TAP CMD.START refused with the supply nominal");
+    check(!err, "TAP CMD.START refused with the supply nominal");
     repeat (3) @(posedge clk);
-    if (starts != 2 || dump_starts != 1 || ist_starts != 1 || vmin_starts != 1) begin
-      fail($sformatf(
-           "starts %0d, dumps %0d, in-system tests %0d, sweeps %0d",
-           starts,
-           dump_starts,
-           ist_starts,
-           vmin_starts
-           ));
-    end
+    check(starts == 2 && dump_starts == 1 && ist_starts == 1 && vmin_starts == 1, $sformatf(
+          "starts %0d, dumps %0d, in-system tests %0d, sweeps %0d",
+          starts,
+          dump_starts,
+          ist_starts,
+          vmin_starts
+          ));
   endtask
 
   // VMIN_STATUS, VMIN_LOG, FEATURE.VMIN and IRQ_STATUS.VMIN_DONE
@@ -3045,7 +3021,7 @@ module abr_regs_tb;
     set_open();
     expect_read(FeatureAddr, feature_value(2, 1'b1), "FEATURE");
     apb_read(FeatureAddr, data);
-    if ((data & FeatureVminBit) == 0) fail("FEATURE.VMIN clear in the default build");
+    check((data & FeatureVminBit) != 0, "FEATURE.VMIN clear in the default build");
 
     // Status and log entries, random and with every bit set, over APB and TAP
     for (int i = 0; i < 41; i++) begin
@@ -3064,11 +3040,10 @@ module abr_regs_tb;
         expect_read(VminLogAddr, vmin_log_word(vmin_entry), "VMIN_LOG");
       end else begin
         tap_access(1'b0, VminStatusAddr, '0, data, err);
-        if (err || data !== vmin_status_word(vmin_status_now())) begin
-          fail($sformatf("TAP VMIN_STATUS 0x%08x", data));
-        end
+        check(!err && data === vmin_status_word(vmin_status_now()), $sformatf(
+              "TAP VMIN_STATUS 0x%08x", data));
         tap_access(1'b0, VminLogAddr, '0, data, err);
-        if (err || data !== vmin_log_word(vmin_entry)) fail($sformatf("TAP VMIN_LOG 0x%08x", data));
+        check(!err && data === vmin_log_word(vmin_entry), $sformatf("TAP VMIN_LOG 0x%08x", data));
       end
     end
     nominal = 1'b1;
@@ -3083,18 +3058,18 @@ module abr_regs_tb;
     apb_write(IrqStatusAddr, 32'hffff_ffff);
     pulse(vmin_done);
     expect_read(IrqStatusAddr, IrqVminBit, "IRQ_STATUS after the sweep ended");
-    if (irq) fail("interrupt with VMIN_DONE disabled");
+    check(!irq, "interrupt with VMIN_DONE disabled");
     apb_write(IrqEnableAddr, IrqVminBit);
-    if (!irq) fail("no interrupt with VMIN_DONE enabled");
+    check(irq, "no interrupt with VMIN_DONE enabled");
     apb_write(IrqEnableAddr, 32'h0000_01ff);
-    if (irq) fail("interrupt with every enable but VMIN_DONE");
+    check(!irq, "interrupt with every enable but VMIN_DONE");
     apb_write(IrqEnableAddr, 32'h0000_03ff);
-    if (irq_novmin) fail("interrupt from VMIN_DONE in the build without the sweep");
+    check(!irq_novmin, "interrupt from VMIN_DONE in the build without the sweep");
     apb_write(IrqStatusAddr, 32'h0000_01ff);
     expect_read(IrqStatusAddr, IrqVminBit, "VMIN_DONE kept by a clear of the other causes");
     apb_write(IrqStatusAddr, IrqVminBit);
     expect_read(IrqStatusAddr, 32'h0, "VMIN_DONE cleared");
-    if (irq) fail("interrupt after VMIN_DONE was cleared");
+    check(!irq, "interrupt after VMIN_DONE was cleared");
 
     // A done pulse in the cycle of the clear stays set
     pulse(vmin_done);
@@ -3126,11 +3101,11 @@ module abr_regs_tb;
 
     // Reads: the default build shows the inputs, the other build zero
     apb_read(VminStatusAddr, data);
-    if (data == 32'h0) fail("default build VMIN_STATUS zero");
+    check(data != 32'h0, "default build VMIN_STATUS zero");
     apb_read(VminLogAddr, data);
-    if (data == 32'h0) fail("default build VMIN_LOG zero");
+    check(data != 32'h0, "default build VMIN_LOG zero");
     apb_read(VminCtrlAddr, data);
-    if (data != VminCtrlAtReset) fail("default build VMIN_CTRL");
+    check(data == VminCtrlAtReset, "default build VMIN_CTRL");
     apb_read(FeatureAddr, data);
 
     // VMIN_CTRL refuses every write; MEM_EN is never refused for a sweep
@@ -3138,21 +3113,19 @@ module abr_regs_tb;
     apb_write(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12));
     apb_write(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12, 1'b1));
     repeat (3) @(posedge clk);
-    if (vmin_starts != 1) fail("default build sweep start");
+    check(vmin_starts == 1, "default build sweep start");
     vmin_status_drv.busy = 1'b1;
     apb_write(MemEn0Addr, 32'h0000_0001, 1'b1);
-    if (novmin_write_err !== 1'b0)
-      fail("build without the sweep refused MEM_EN0 with a busy input");
+    check(novmin_write_err === 1'b0, "build without the sweep refused MEM_EN0 with a busy input");
     apb_write(MemEn1Addr, 32'h0000_0001, 1'b1);
-    if (novmin_write_err !== 1'b0)
-      fail("build without the sweep refused MEM_EN1 with a busy input");
+    check(novmin_write_err === 1'b0, "build without the sweep refused MEM_EN1 with a busy input");
     apb_write(VminCtrlAddr, vmin_ctrl_word(40, 10, 5, 12), 1'b1);
 
     // Its supply is nominal: the starts the default build refuses are taken
     vmin_status_drv.busy = 1'b0;
     nominal              = 1'b0;
     apb_write(CmdAddr, CmdStartMask, 1'b1);
-    if (novmin_write_err !== 1'b0) fail("build without the sweep refused CMD.START");
+    check(novmin_write_err === 1'b0, "build without the sweep refused CMD.START");
     nominal = 1'b1;
 
     // Causes: never set, never an interrupt
@@ -3160,7 +3133,7 @@ module abr_regs_tb;
     apb_write(IrqEnableAddr, 32'h0000_03ff);
     pulse(vmin_done);
     expect_read(IrqStatusAddr, IrqVminBit, "default build VMIN_DONE");
-    if (!irq || irq_novmin) fail("VMIN_DONE interrupt in the default build only");
+    check(irq && !irq_novmin, "VMIN_DONE interrupt in the default build only");
     apb_write(IrqStatusAddr, 32'hffff_ffff);
     apb_write(IrqEnableAddr, 32'h0);
     vmin_status_drv = '0;
@@ -3172,8 +3145,8 @@ module abr_regs_tb;
   // qack_ok_o at the next falling edge, against its expected value
   task automatic expect_qack_ok(input logic expected, input string what);
     @(negedge clk);
-    if (qack_ok !== expected)
-      fail($sformatf("qack_ok_o %b, expected %b: %s", qack_ok, expected, what));
+    check(qack_ok === expected, $sformatf("qack_ok_o %b, expected %b: %s", qack_ok, expected, what
+          ));
   endtask
 
   task automatic set_swq(input bit on);
@@ -3216,16 +3189,16 @@ module abr_regs_tb;
     expect_refused(ChainCtrlAddr, ChainCtrlReadMask, "CHAIN_CTRL.READ on the old acknowledge");
     expect_refused(ChainCtrlAddr, ChainCtrlLoadMask, "CHAIN_CTRL.LOAD on the old acknowledge");
     tap_access(1'b1, CmdAddr, CmdStartMask, data, err);
-    if (!err) fail("TAP CMD.START accepted on the old acknowledge");
+    check(err, "TAP CMD.START accepted on the old acknowledge");
     tap_access(1'b0, StatusAddr, '0, data, err);
-    if (err || data[StatusOpenLsb]) fail("TAP STATUS.OPEN high on the old acknowledge");
+    check(!err && !data[StatusOpenLsb], "TAP STATUS.OPEN high on the old acknowledge");
 
     // The in-system test keeps its start rule on the raw acknowledge, and its
     // sequencer is given no acknowledge yet
     prior = ist_starts;
     apb_write(IstCtrlAddr, IstCtrlStartMask);
     repeat (2) @(posedge clk);
-    if (ist_starts != prior + 1) fail("IST_CTRL.START with SWQ set refused on the old acknowledge");
+    check(ist_starts == prior + 1, "IST_CTRL.START with SWQ set refused on the old acknowledge");
     expect_qack_ok(1'b0, "old acknowledge after the in-system test start");
 
     // The home node drops the acknowledge, then acknowledges the new request
@@ -3246,7 +3219,7 @@ module abr_regs_tb;
     prior = starts;
     apb_write(CmdAddr, CmdStartMask);
     repeat (2) @(posedge clk);
-    if (starts != prior + 1) fail("CMD.START refused on the new acknowledge");
+    check(starts == prior + 1, "CMD.START refused on the new acknowledge");
 
     // A request low for a single cycle, as an APB write clearing CTRL.SWQ and a
     // TAP write right behind it setting it give: the acknowledge stops
@@ -3261,7 +3234,7 @@ module abr_regs_tb;
     for (int i = 0; i < 10; i++)
       expect_qack_ok(1'b0, "acknowledge held through a short low request");
     tap_access(1'b0, StatusAddr, '0, data, err);
-    if (err || data[StatusOpenLsb]) fail("STATUS.OPEN after a short low request");
+    check(!err && !data[StatusOpenLsb], "STATUS.OPEN after a short low request");
 
     // A one-cycle drop of the acknowledge counts as seen low
     @(posedge clk);
@@ -3307,11 +3280,11 @@ module abr_regs_tb;
     qack = 1'b1;
     expect_qack_ok(1'b1, "acknowledge seen again after falling with the rising request");
     tap_access(1'b0, StatusAddr, '0, data, err);
-    if (err || !data[StatusOpenLsb]) fail("STATUS.OPEN low on the new acknowledge");
+    check(!err && data[StatusOpenLsb], "STATUS.OPEN low on the new acknowledge");
     prior = starts;
     apb_write(CmdAddr, CmdStartMask);
     repeat (2) @(posedge clk);
-    if (starts != prior + 1) fail("CMD.START refused on the new acknowledge");
+    check(starts == prior + 1, "CMD.START refused on the new acknowledge");
 
     // Acknowledge and request fall together, then rise together: the
     // acknowledge was seen low, so it counts in the cycle both are high
@@ -3418,7 +3391,9 @@ module abr_regs_tb;
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
-    `ABR_TEST_PASSED
+    $display("%s: %0d checks, %0d of them by the cycle monitors", test_name, checks,
+             monitor_checks);
+    `ABR_VERDICT
   end
 
 endmodule
