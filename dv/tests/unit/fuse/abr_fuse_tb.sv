@@ -66,13 +66,23 @@ module abr_fuse_tb;
   );
 
   // RESULT REPORTING
+  // A failure ends the test at once, so a later check never reads a broken state.
   string       test_name = "";
+  string       first_error = "";
+  int          errors = 0;
+  int          checks = 0;
   int unsigned cycle = 0;
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED %s: %s", test_name, reason);
-    $fatal(1);
-  endtask
+  function automatic void fail(input string reason);
+    errors++;
+    if (first_error == "") first_error = reason;
+    `ABR_TEST_FAILED(reason)
+  endfunction
+
+  function automatic void check(input bit ok, input string reason);
+    checks++;
+    if (!ok) fail(reason);
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -98,16 +108,17 @@ module abr_fuse_tb;
         fuse_rdata <= store[fuse_addr];
         reads      <= reads + 1;
       end
-      if (fuse_rd && fuse_prog) fail("read and program strobes together");
       if (fuse_prog) begin
-        if (prog_cycles != 0 && (fuse_addr !== prog_addr || fuse_wdata !== prog_data)) begin
-          fail("address or data moved under the program strobe");
+        check(!fuse_rd, "read and program strobes together");
+        if (prog_cycles != 0) begin
+          check(fuse_addr === prog_addr && fuse_wdata === prog_data,
+                "address or data moved under the program strobe");
         end
         prog_cycles <= prog_cycles + 1;
         prog_addr   <= fuse_addr;
         prog_data   <= fuse_wdata;
       end else if (prog_cycles != 0) begin
-        if (prog_cycles != Pulse) fail($sformatf("program strobe of %0d cycles", prog_cycles));
+        check(prog_cycles == Pulse, $sformatf("program strobe of %0d cycles", prog_cycles));
         store[prog_addr] <= store[prog_addr] | (prog_data & ~stuck_low[prog_addr]);
         prog_words       <= prog_words + 1;
         prog_cycles      <= 0;
@@ -318,9 +329,7 @@ module abr_fuse_tb;
       @(posedge clk);
       if (++waited > 20000) fail("repair-loaded never rose");
     end
-    if (powerup_cycles > PowerupTarget) begin
-      fail($sformatf("power-up took %0d cycles", powerup_cycles));
-    end
+    check(powerup_cycles <= PowerupTarget, $sformatf("power-up took %0d cycles", powerup_cycles));
     // Let the last broadcast land
     repeat (4) @(posedge clk);
   endtask
@@ -341,39 +350,36 @@ module abr_fuse_tb;
 
   // Every broadcast record, in order, must be the expected one, sent as a fused write
   task automatic expect_writes(input abr_rep_rec_t want[$]);
-    if (writes.size() != want.size()) begin
-      fail($sformatf("%0d records broadcast, expected %0d", writes.size(), want.size()));
-    end
+    check(writes.size() == want.size(), $sformatf(
+          "%0d records broadcast, expected %0d", writes.size(), want.size()));
     foreach (want[i]) begin
-      if (writes[i].op !== BusWrite || !writes[i].fused || writes[i].rec !== want[i]) begin
-        fail($sformatf(
-             "record %0d broadcast as op %0d fused %b rec 0x%05x, expected 0x%05x",
-             i,
-             writes[i].op,
-             writes[i].fused,
-             writes[i].rec,
-             want[i]
-             ));
-      end
+      check(writes[i].op === BusWrite && writes[i].fused && writes[i].rec === want[i], $sformatf(
+            "record %0d broadcast as op %0d fused %b rec 0x%05x, expected 0x%05x",
+            i,
+            writes[i].op,
+            writes[i].fused,
+            writes[i].rec,
+            want[i]
+            ));
     end
   endtask
 
   task automatic expect_status(input int want_append, input bit want_full, input bit want_retry,
                                input bit want_vfail);
-    if (append !== 8'(want_append) || full !== want_full || retry !== want_retry ||
-        vfail !== want_vfail) begin
-      fail($sformatf(
-           "append %0d full %b retry %b vfail %b, expected %0d %b %b %b",
-           append,
-           full,
-           retry,
-           vfail,
-           want_append,
-           want_full,
-           want_retry,
-           want_vfail
-           ));
-    end
+    check(
+        append === 8'(want_append) && full === want_full && retry === want_retry &&
+          vfail === want_vfail,
+        $sformatf(
+        "append %0d full %b retry %b vfail %b, expected %0d %b %b %b",
+        append,
+        full,
+        retry,
+        vfail,
+        want_append,
+        want_full,
+        want_retry,
+        want_vfail
+        ));
   endtask
 
   task automatic clear_store();
@@ -409,8 +415,8 @@ module abr_fuse_tb;
     power_up();
     expect_writes(want);
     expect_status(101, 1'b0, 1'b0, 1'b0);
-    if (records !== 8'(want.size())) fail($sformatf("RECORDS %0d", records));
-    if (reads < 128 - 50) fail($sformatf("only %0d words read", reads));
+    check(records === 8'(want.size()), $sformatf("RECORDS %0d", records));
+    check(reads >= 128 - 50, $sformatf("only %0d words read", reads));
   endtask
 
   // A store full of records, the most decode work there can be
@@ -484,28 +490,26 @@ module abr_fuse_tb;
       run_program();
       encode(round, words);
       foreach (words[i]) begin
-        if (store[at+i] !== words[i]) begin
-          fail($sformatf(
-               "round %0d word %0d is 0x%08x, expected 0x%08x", r, at + i, store[at+i], words[i]));
-        end
+        check(store[at+i] === words[i], $sformatf(
+              "round %0d word %0d is 0x%08x, expected 0x%08x", r, at + i, store[at+i], words[i]));
       end
       at += words.size();
       expect_status(at, 1'b0, 1'b0, 1'b0);
-      if (marks != round.size()) fail($sformatf("%0d marks for %0d records", marks, round.size()));
+      check(marks == round.size(), $sformatf("%0d marks for %0d records", marks, round.size()));
       fused_recs = {fused_recs, round};
       // Power-up brings back every round so far
       power_up();
       expect_writes(fused_recs);
       foreach (fused_recs[i]) begin
         abr_rep_rec_t rec = fused_recs[i];
-        if (!spares[rec.kind][rec.target][rec.spare].fused) fail("spare not fused after power-up");
+        check(spares[rec.kind][rec.target][rec.spare].fused, "spare not fused after power-up");
       end
     end
     // Nothing new to program writes nothing
     begin
       int words_before = prog_words;
       run_program();
-      if (prog_words != words_before) fail("programming with no new spare wrote words");
+      check(prog_words == words_before, "programming with no new spare wrote words");
     end
   endtask
 
@@ -526,7 +530,7 @@ module abr_fuse_tb;
     run_program();
     first_end = 1 + words.size();
     expect_status(first_end, 1'b0, 1'b1, 1'b0);
-    foreach (words[i]) if (store[1+i] !== words[i]) fail("insertion after a header retry");
+    foreach (words[i]) check(store[1+i] === words[i], "insertion after a header retry");
     power_up();
     expect_writes(recs);
 
@@ -539,7 +543,7 @@ module abr_fuse_tb;
     marks                  = 0;
     run_program();
     expect_status(first_end + words.size(), 1'b0, 1'b0, 1'b1);
-    if (marks != 0 || spares[RepLocCol][40][1].fused) fail("spare marked after a failed verify");
+    check(marks == 0 && !spares[RepLocCol][40][1].fused, "spare marked after a failed verify");
     power_up();
     want.push_back(make(RepLocRow, 33, 1, 0, 100));
     want.push_back(make(RepComCol, 6, 0, 2, 79));
@@ -553,7 +557,7 @@ module abr_fuse_tb;
     begin
       int words_before = prog_words;
       run_program();
-      if (prog_words != words_before) fail("a full store was written");
+      check(prog_words == words_before, "a full store was written");
       expect_status(121, 1'b1, 1'b0, 1'b0);
     end
   endtask
@@ -638,9 +642,8 @@ module abr_fuse_tb;
     power_up();
     expect_writes(want);
     expect_status(want_append, 1'b0, 1'b0, 1'b0);
-    if (records !== 8'(want.size() > 255 ? 255 : want.size())) begin
-      fail($sformatf("%s: RECORDS %0d, expected %0d", what, records, want.size()));
-    end
+    check(records === 8'(want.size() > 255 ? 255 : want.size()), $sformatf(
+          "%s: RECORDS %0d, expected %0d", what, records, want.size()));
   endtask
 
   // Headers that fail, insertions with no record, counts above and below the
@@ -757,13 +760,11 @@ module abr_fuse_tb;
       encode(recs, words);
       if (words.size() != 4) fail($sformatf("%0d words for 64 record bits", words.size()));
       foreach (words[i]) begin
-        if (store[i] !== words[i]) begin
-          fail($sformatf(
-               "boundary insertion word %0d is 0x%08x, expected 0x%08x", i, store[i], words[i]));
-        end
+        check(store[i] === words[i], $sformatf(
+              "boundary insertion word %0d is 0x%08x, expected 0x%08x", i, store[i], words[i]));
       end
       expect_status(words.size(), 1'b0, 1'b0, 1'b0);
-      if (marks != recs.size()) fail($sformatf("%0d marks for %0d records", marks, recs.size()));
+      check(marks == recs.size(), $sformatf("%0d marks for %0d records", marks, recs.size()));
     end
 
     // A bus that grants late holds the decode, and nothing is lost or reordered
@@ -819,15 +820,15 @@ module abr_fuse_tb;
       rst_n = 1'b0;
       repeat (2) @(posedge clk);
       for (int w = 0; w < words.size(); w++) begin
-        if (store[w] !== words[w]) fail($sformatf("point %0d: first insertion changed", point));
+        check(store[w] === words[w], $sformatf("point %0d: first insertion changed", point));
       end
       spec_walk(want, want_append);
       power_up();
       expect_writes(want);
-      if (append !== 8'(want_append))
-        fail($sformatf("point %0d: append %0d, expected %0d", point, append, want_append));
+      check(append === 8'(want_append), $sformatf(
+            "point %0d: append %0d, expected %0d", point, append, want_append));
       for (int i = 0; i < recs.size(); i++) begin
-        if (writes[i].rec !== recs[i]) fail($sformatf("point %0d: first insertion lost", point));
+        check(writes[i].rec === recs[i], $sformatf("point %0d: first insertion lost", point));
       end
     end
   endtask
@@ -851,7 +852,8 @@ module abr_fuse_tb;
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
-    `ABR_TEST_PASSED
+    $display("%s: %0d checks", test_name, checks);
+    `ABR_VERDICT
   end
 
 endmodule
