@@ -554,9 +554,18 @@ Cover points are the cases each test must reach.
        entry and ``MEM_STATUS``, ``DONE`` and ``FAIL`` of the last level and
        the levels at the regulator port against the C sweep model, every
        spare unchanged by ``REP_SEL`` query, the cycles of each level and of
-       a full sweep
+       a full sweep. About half the sweeps of the two abandon tests end by
+       one random event at a random level: ``CMD.STOP`` in the request, the
+       run, at its end or after the commit, an acknowledge that falls in the
+       run or at its end, no acknowledge, or an acknowledge held past a
+       small time-out after the fall. The test places the event and
+       derives the committed levels from the regulator's stamps and the
+       array activity, then checks the outcome, the log, the summaries (as
+       before the sweep, the last committed run, or whole groups of a
+       stopped run), ``VMIN_STATUS.NOMINAL`` against the supply's return,
+       and that the next sweep runs to its end
      - ``vminrand_mixed``, ``vminrand_spares``, ``vminrand_figures``,
-       ``model_vmin``
+       ``vminrand_abandon``, ``vminrand_abandon_mixed``, ``model_vmin``
 
 Formal
 ------

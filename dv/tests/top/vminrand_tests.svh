@@ -99,6 +99,7 @@ typedef struct {
   bit              delays;      // random regulator delays
   bit              figures;     // every memory, March C-, BUDGET 8, 4 levels
   longint unsigned cycles;      // longest sweep drawn, as the scheduler runs it
+  int unsigned     abandons;    // 0 none, 1 half the sweeps from a deck of kinds, 2 each by chance
 } vminrand_cfg_t;
 
 typedef struct {
@@ -755,9 +756,699 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
   reg_write(RegIrqEnable, 32'h0);
 endtask
 
+// ABANDONED SWEEPS
+// One event per sweep, placed by the regulator's stamps and the array
+// activity of the level, and the expected commits taken from the
+// specification's table for the step it hit.
+typedef enum int {
+  AbandonStopRise,
+  AbandonStopRun,
+  AbandonStopCommit,
+  AbandonStopReturn,
+  AbandonDropRun,
+  AbandonDropCommit,
+  AbandonNoAck,
+  AbandonHeld,
+  AbandonKinds
+} vminrand_abandon_e;
+
+// Where the DONE and FAIL summaries come from after the sweep
+typedef enum int {
+  SummaryCommitted,  // run of the last committed level, from the model
+  SummaryBefore,     // no run in the sweep, as before its start
+  SummaryStopped     // whole groups of the stopped level run
+} vminrand_summary_e;
+
+localparam int VminrandStopped = 2;
+localparam int VminrandTimeout = 3;
+localparam int VminrandLost = 4;
+// An event this close to the falling request may meet the commit itself
+localparam int unsigned VminrandCommitMargin = 6;
+// Cycles from the supply becoming nominal to VMIN_STATUS.NOMINAL read high
+localparam int unsigned VminrandNominalSlack = 8;
+
+int unsigned       vminrand_abandon_seen        [AbandonKinds];
+int unsigned       vminrand_count_abandoned = 0;
+int unsigned       vminrand_count_missed = 0;
+int unsigned       vminrand_count_boundary = 0;
+int unsigned       vminrand_count_after = 0;
+vminrand_abandon_e vminrand_deck                [           $];
+
+function automatic vminrand_abandon_e vminrand_deal();
+  if (vminrand_deck.size() == 0) begin
+    for (int k = 0; k < int'(AbandonKinds); k++) vminrand_deck.push_back(vminrand_abandon_e'(k));
+    for (int i = vminrand_deck.size() - 1; i > 0; i--) begin
+      int                j;
+      vminrand_abandon_e held;
+      j                = vminrand_below(i + 1);
+      held             = vminrand_deck[i];
+      vminrand_deck[i] = vminrand_deck[j];
+      vminrand_deck[j] = held;
+    end
+  end
+  return vminrand_deck.pop_front();
+endfunction
+
+// Regulator delays that leave room for the event, and a time-out that still
+// covers every level the event does not hit
+function automatic void vminrand_abandon_regulator(input vminrand_abandon_e kind,
+                                                   inout vminrand_sweep_t sweep);
+  int slowest, exponent;
+  if (kind == AbandonStopRise && reg_settle < 80) begin
+    reg_settle = 80 + vminrand_below(200);
+    reg_leave  = vminrand_below(11);
+  end
+  if (kind == AbandonHeld) begin
+    reg_settle = 3 + vminrand_below(40);
+    reg_leave  = vminrand_below(reg_settle < 10 ? reg_settle + 1 : 11);
+    reg_return = 1 + vminrand_below(40);
+  end
+  slowest = reg_settle > reg_return ? reg_settle : reg_return;
+  if (slowest < int'(RegNominalWait)) slowest = RegNominalWait;
+  exponent = vminrand_clog2(longint'(slowest + 16));
+  if (exponent < 5) exponent = 5;
+  if (kind == AbandonHeld) sweep.timeout = exponent + vminrand_below(2);
+  else if (sweep.timeout < exponent) sweep.timeout = exponent;
+endfunction
+
+task automatic vminrand_stop(input string what, output longint unsigned at);
+  bit err;
+  apb_write(RegCmd, 32'h2, err);
+  at = apb_rsp_cycle;
+  tb_check(!err, $sformatf("%s: CMD.STOP refused", what));
+endtask
+
+task automatic vminrand_expect_step(input int step, input string what);
+  logic [31:0] data;
+  reg_read(abr_reg_pkg::VminStatusAddr, data);
+  tb_check(int'(data[abr_reg_pkg::VminStatusStepLsb+:abr_reg_pkg::VminStatusStepWidth]) == step,
+           $sformatf(
+           "%s: VMIN_STATUS.STEP %0d before the event, %0d expected",
+           what,
+           data[abr_reg_pkg::VminStatusStepLsb+:abr_reg_pkg::VminStatusStepWidth],
+           step
+           ));
+endtask
+
+// VMIN_STATUS.NOMINAL from the sweep's end until it reads high. It must not
+// read high before the synchronized acknowledge is low and the 19-cycle
+// wait has passed, and must follow soon after both.
+task automatic vminrand_check_nominal(input string what);
+  logic [31:0] data;
+  longint unsigned first_poll, first_high, lower;
+  int unsigned polls;
+  first_poll = 0;
+  first_high = 0;
+  polls      = 0;
+  while (first_high == 0 && polls < 20_000) begin
+    reg_read(abr_reg_pkg::VminStatusAddr, data);
+    if (first_poll == 0) first_poll = apb_rsp_cycle;
+    if (data[abr_reg_pkg::VminStatusNominalLsb]) first_high = apb_rsp_cycle;
+    polls++;
+  end
+  reg_wait_nominal();
+  if (first_high == 0) begin
+    tb_error($sformatf("%s: VMIN_STATUS.NOMINAL never read high", what));
+    return;
+  end
+  lower = reg_nominal_cycle + RegSyncDepth + 1;
+  if (reg_fall_cycle + RegNominalWait > lower) lower = reg_fall_cycle + RegNominalWait;
+  tb_check(first_high >= lower, $sformatf(
+           "%s: VMIN_STATUS.NOMINAL read high in cycle %0d, the acknowledge fell at %0d and the request at %0d",
+           what,
+           first_high,
+           reg_nominal_cycle,
+           reg_fall_cycle
+           ));
+  tb_check(first_high <= lower + VminrandNominalSlack || first_high == first_poll, $sformatf(
+           "%s: VMIN_STATUS.NOMINAL read high in cycle %0d, the supply was nominal from %0d",
+           what,
+           first_high,
+           lower
+           ));
+endtask
+
+// DONE, FAIL and MEM_STATUS after a run stopped at level index level: only
+// whole groups of the run's memories finished, each with its verdict at the
+// level, and with mid_run at least one group did not
+task automatic vminrand_check_stopped_run(input logic [NumMems-1:0] run_set,
+                                          input logic [NumMems-1:0] level_fail, input bit mid_run,
+                                          input string what);
+  logic [NumMems-1:0] done, fail;
+  run_summary(done, fail);
+  tb_check((done & ~run_set) == '0, $sformatf(
+           "%s: DONE %012h outside the level's memories %012h", what, done, run_set));
+  for (int g = 0; g < int'(NumGroups); g++) begin
+    logic [MemsPerGroup-1:0] part;
+    part = done[g*MemsPerGroup+:MemsPerGroup];
+    tb_check(part == '0 || part == run_set[g*MemsPerGroup+:MemsPerGroup], $sformatf(
+             "%s: group %0d partly done (%0h of %0h)",
+             what,
+             g,
+             part,
+             run_set[g*MemsPerGroup+:MemsPerGroup]
+             ));
+  end
+  tb_check(
+      fail == (done & level_fail), $sformatf(
+      "%s: FAIL %012h, DONE %012h with the level's failures %012h", what, fail, done, level_fail));
+  if (mid_run)
+    tb_check(done != run_set, $sformatf(
+             "%s: every group of the stopped run done (%012h)", what, done));
+  for (int m = 0; m < tb_mems; m++) begin
+    logic [31:0] data;
+    int          want;
+    want = !done[m] ? 0 : level_fail[m] ? 5 : 1;
+    reg_write(RegMemSel, 32'(m));
+    reg_read(RegMemStatus, data);
+    if (int'(data[2:0]) != want)
+      tb_error($sformatf(
+               "%s: MEM_STATUS of mem %0d is %0d after the stopped run, expected %0d",
+               what,
+               m,
+               data[2:0],
+               want
+               ));
+  end
+endtask
+
+task automatic vminrand_abandon_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t sweep_in,
+                                      input int unsigned index, input vminrand_abandon_e kind_in);
+  vminrand_sweep_t   sweep;
+  vminrand_abandon_e kind;
+  vminrand_summary_e summary;
+  logic [31:0] data, status_before;
+  logic [NumMems-1:0] done_before, fail_before, run_set, level_fail, done, fail;
+  int mem_status_before[NumMems];
+  int natural, level, commits, abandon, outcome, requests, requested, drop_after;
+  int candidates[$];
+  int unsigned rise_base, ack_base, fall_base, level_base, nominal_mark;
+  longint unsigned limit, deadline, event_cycle, drop_cycle, ideal;
+  bit missed, boundary, mid_run, repeat_span;
+  int alt_commits, alt_abandon, alt_requests;
+  string what;
+  sweep = sweep_in;
+  kind  = kind_in;
+  vminrand_abandon_regulator(kind, sweep);
+
+  // Natural sweep, then the level of the event
+  natural = 0;
+  if (vminrand_dpi_sweep(
+          sweep.mem_en,
+          sweep.first,
+          sweep.last,
+          sweep.step,
+          sweep.algo,
+          sweep.fast_col,
+          sweep.complement,
+          sweep.bg_mask,
+          -1,
+          0
+      ) == int'(VminrandOutcomeDone))
+    natural = vminrand_dpi_level_count();
+  if (natural == 0) begin
+    tb_error($sformatf("vminrand sweep %0d: the model predicts no level", index));
+    return;
+  end
+  level       = vminrand_below(natural);
+
+  // A drop at the commit is placed from the previous level's run of the same
+  // memories where there is one, else after the level's array accesses stop
+  repeat_span = 1'b0;
+  if (kind inside {AbandonStopCommit, AbandonDropCommit}) begin
+    for (int i = 1; i < natural; i++) begin
+      logic [NumMems-1:0] previous, current;
+      vminrand_dpi_run_set(i - 1, previous);
+      vminrand_dpi_run_set(i, current);
+      if (previous == current) candidates.push_back(i);
+    end
+    if (candidates.size() != 0) begin
+      level       = candidates[vminrand_below(candidates.size())];
+      repeat_span = 1'b1;
+    end
+  end
+  vminrand_dpi_run_set(level, run_set);
+  ideal = vminrand_ideal_run(sweep, run_set);
+  what = $sformatf(
+      "vminrand sweep %0d (%0d/%0d/%0d, timeout %0d, %s at level %0d of %0d)",
+      index,
+      sweep.first,
+      sweep.last,
+      sweep.step,
+      sweep.timeout,
+      kind.name(),
+      level,
+      natural
+  );
+  $display("%s: %0d memories, settle %0d return %0d", what, $countones(sweep.mem_en), reg_settle,
+           reg_return);
+
+  // Run settings, and the summaries a sweep without a run leaves
+  quiesce(1'b1);
+  run_setup(ModeTest, 1, sweep.budget, abr_algo_e'(sweep.algo), sweep.mem_en,
+            (32'(sweep.bg_mask) << 4) | (32'(sweep.complement) << 1) | 32'(sweep.fast_col));
+  if (level == 0 && kind inside {AbandonStopRise, AbandonNoAck}) begin
+    run_summary(done_before, fail_before);
+    reg_read(RegStatus, status_before);
+    for (int m = 0; m < tb_mems; m++) begin
+      reg_write(RegMemSel, 32'(m));
+      reg_read(RegMemStatus, data);
+      mem_status_before[m] = int'(data[2:0]);
+    end
+  end
+  reg_write(RegIrqStatus, 32'hFFFF_FFFF);
+  reg_write(RegIrqEnable, 32'h1 << VminrandIrqVmin);
+  reg_expect(abr_reg_pkg::VminStatusAddr, 32'h2, 32'h3, $sformatf(
+             "%s: VMIN_STATUS.NOMINAL before the start", what));
+
+  // Start
+  rise_base          = reg_rise_cycles.size();
+  ack_base           = reg_ack_cycles.size();
+  fall_base          = reg_fall_cycles.size();
+  level_base         = reg_levels.size();
+  vminrand_rise_base = rise_base;
+  vminrand_first_access.delete();
+  vminrand_last_access.delete();
+  vminrand_end_cycle = 0;
+  vminrand_watch     = 1'b1;
+  if (kind == AbandonNoAck && level == 0) reg_no_ack = 1'b1;
+  reg_write(abr_reg_pkg::VminCtrlAddr,
+            (32'h1 << abr_reg_pkg::VminCtrlStartLsb) |
+                (32'(sweep.timeout) << abr_reg_pkg::VminCtrlTimeoutLsb) |
+                (32'(sweep.step) << abr_reg_pkg::VminCtrlStepLsb) |
+                (32'(sweep.last) << abr_reg_pkg::VminCtrlLastLsb) | 32'(sweep.first));
+  limit = 4 * longint'(level + 1) *
+      (vminrand_ideal_run(sweep, sweep.mem_en) + reg_settle + reg_return + 2000) +
+      4 * (longint'(1) << sweep.timeout) + 20_000;
+  if (kind inside {AbandonStopCommit, AbandonDropCommit})
+    limit += 4 * longint'(natural) * (vminrand_ideal_run(sweep, sweep.mem_en) + reg_settle + 2000);
+  deadline = cycle + limit;
+  if (watchdog_limit < cycle + 2 * limit) watchdog_limit = cycle + 2 * limit;
+
+  // EVENT
+  event_cycle  = 0;
+  drop_cycle   = 0;
+  drop_after   = -1;
+  nominal_mark = 0;
+  case (kind)
+    AbandonStopRise: begin
+      while (reg_rise_cycles.size() <= rise_base + level && cycle < deadline) @(posedge clk);
+      vminrand_expect_step(1, what);
+      tb_idle(vminrand_below(reg_settle - 40));
+      vminrand_stop(what, event_cycle);
+      tb_check(reg_ack_cycles.size() == ack_base + level, $sformatf(
+               "%s: the acknowledge rose before the stop", what));
+    end
+    AbandonStopRun, AbandonStopCommit, AbandonDropRun, AbandonDropCommit: begin
+      while (vminrand_first_access.size() <= level && cycle < deadline) @(posedge clk);
+      if (kind == AbandonStopCommit) begin
+        longint unsigned stop_at;
+        if (repeat_span) begin
+          stop_at = vminrand_first_access[level] + reg_fall_cycles[fall_base+level-1] -
+              vminrand_first_access[level-1] - 3 - vminrand_below(12);
+        end else begin
+          while (cycle < vminrand_last_access[level] + 4 && cycle < deadline) @(posedge clk);
+          stop_at = cycle + vminrand_below(40);
+        end
+        // The access phase ends about two cycles after the write is issued
+        while (cycle + 2 < stop_at && cycle < deadline) @(posedge clk);
+        vminrand_stop(what, event_cycle);
+      end else if (kind == AbandonStopRun) begin
+        vminrand_expect_step(2, what);
+        tb_idle(vminrand_below(int'(ideal / 2)));
+        vminrand_stop(what, event_cycle);
+      end else if (kind == AbandonDropRun) begin
+        drop_after = int'(cycle - reg_ack_cycles[ack_base+level]) + 1 +
+            vminrand_below(int'(ideal / 2));
+        nominal_mark = reg_nominal_cycles.size();
+        reg_drop_after = drop_after;
+      end else if (repeat_span) begin
+        longint unsigned span, drop_at;
+        span           = reg_fall_cycles[fall_base+level-1] - vminrand_first_access[level-1];
+        drop_at        = vminrand_first_access[level] + span - 3 - vminrand_below(12);
+        drop_after     = int'(drop_at - reg_ack_cycles[ack_base+level]);
+        nominal_mark   = reg_nominal_cycles.size();
+        reg_drop_after = drop_after;
+      end else begin
+        while (cycle < vminrand_last_access[level] + 4 && cycle < deadline) @(posedge clk);
+        drop_after     = int'(cycle - reg_ack_cycles[ack_base+level]) + vminrand_below(40);
+        nominal_mark   = reg_nominal_cycles.size();
+        reg_drop_after = drop_after;
+      end
+    end
+    AbandonStopReturn: begin
+      while (reg_fall_cycles.size() <= fall_base + level && cycle < deadline) @(posedge clk);
+      vminrand_expect_step(4, what);
+      tb_idle(vminrand_below(6));
+      vminrand_stop(what, event_cycle);
+      tb_check(event_cycle + 1 < reg_fall_cycles[fall_base+level] + RegNominalWait, $sformatf(
+               "%s: the stop came %0d cycles after the fall, past the nominal wait",
+               what,
+               event_cycle - reg_fall_cycles[fall_base+level]
+               ));
+    end
+    AbandonNoAck: begin
+      if (level > 0) begin
+        while (reg_ack_cycles.size() < ack_base + level && cycle < deadline) @(posedge clk);
+        reg_no_ack = 1'b1;
+      end
+    end
+    default: begin
+      while (reg_ack_cycles.size() <= ack_base + level && cycle < deadline) @(posedge clk);
+      reg_hold_after_fall = (1 << sweep.timeout) + 4 + vminrand_below(120);
+    end
+  endcase
+
+  if (cycle >= deadline) begin
+    tb_error($sformatf("%s: the level of the event was never reached", what));
+    reg_defaults();
+    return;
+  end
+
+  // End of the sweep. A drop still armed when the level's request falls
+  // came too late, and is disarmed before the next level.
+  missed = 1'b0;
+  while (vminrand_end_cycle == 0 && cycle < deadline) begin
+    @(posedge clk);
+    if (reg_drop_after >= 0 && reg_fall_cycles.size() > fall_base + level) begin
+      reg_drop_after = -1;
+      missed         = 1'b1;
+    end
+  end
+  vminrand_watch = 1'b0;
+  // The regulator stamps the drop as its acknowledge returns to nominal
+  if (kind inside {AbandonDropRun, AbandonDropCommit} && !missed &&
+      reg_nominal_cycles.size() > nominal_mark)
+    drop_cycle = reg_nominal_cycles[nominal_mark];
+  if (vminrand_end_cycle == 0) begin
+    tb_error($sformatf("%s: IRQ_STATUS.VMIN_DONE not seen within %0d cycles", what, limit));
+    reg_defaults();
+    return;
+  end
+
+  // Step the event hit, from the port stamps, and the commits that the
+  // specification's table gives for it
+  requests     = level + 1;
+  commits      = level;
+  boundary     = 1'b0;
+  alt_commits  = 0;
+  alt_abandon  = 0;
+  alt_requests = 0;
+  mid_run      = 1'b0;
+  summary      = level == 0 ? SummaryBefore : SummaryCommitted;
+  case (kind)
+    AbandonStopRise: begin
+      abandon = VminrandStopped;
+      tb_check(
+          reg_fall_cycles.size() > fall_base + level &&
+                   reg_fall_cycles[fall_base+level] <= event_cycle + 4,
+          $sformatf("%s: the request did not fall at once after the stop", what));
+    end
+    AbandonStopRun, AbandonDropRun: begin
+      abandon = kind == AbandonStopRun ? VminrandStopped : VminrandLost;
+      summary = SummaryStopped;
+      mid_run = 1'b1;
+      if (kind == AbandonDropRun) event_cycle = drop_cycle;
+      tb_check(
+          !missed && vminrand_last_access.size() > level &&
+                   vminrand_last_access[level] > event_cycle,
+          $sformatf("%s: the event at %0d did not meet the level's run", what, event_cycle));
+    end
+    AbandonDropCommit: begin
+      abandon = VminrandLost;
+      summary = SummaryStopped;
+      if (missed) begin
+        // The request fell first: the level was committed and the sweep ran on
+        vminrand_count_missed++;
+        if (cfg.abandons == 1) vminrand_deck.push_front(AbandonDropCommit);
+        commits  = -1;
+        requests = natural;
+        summary  = SummaryCommitted;
+      end else if (reg_fall_cycles.size() > fall_base + level &&
+                   drop_cycle + VminrandCommitMargin > reg_fall_cycles[fall_base+level]) begin
+        boundary     = 1'b1;
+        alt_commits  = -1;
+        alt_abandon  = 0;
+        alt_requests = natural;
+        vminrand_count_boundary++;
+      end
+    end
+    AbandonStopCommit: begin
+      longint unsigned fall;
+      // A stop counts from the cycle after its access phase
+      abandon = VminrandStopped;
+      summary = SummaryStopped;
+      fall    = reg_fall_cycles[fall_base+level];
+      if (event_cycle + 1 > fall) begin
+        commits = level + 1;
+        summary = SummaryCommitted;
+      end else if (event_cycle + 1 + VminrandCommitMargin > fall) begin
+        boundary     = 1'b1;
+        alt_commits  = level + 1;
+        alt_abandon  = VminrandStopped;
+        alt_requests = level + 1;
+        vminrand_count_boundary++;
+      end
+    end
+    AbandonStopReturn: begin
+      abandon = VminrandStopped;
+      commits = level + 1;
+      summary = SummaryCommitted;
+    end
+    AbandonNoAck: begin
+      longint unsigned held;
+      abandon = VminrandTimeout;
+      held = reg_fall_cycles.size() > fall_base + level ?
+          reg_fall_cycles[fall_base+level] - reg_rise_cycles[rise_base+level] : 0;
+      tb_check(held >= (longint'(1) << sweep.timeout) && held <= (longint'(1) << sweep.timeout) + 1,
+               $sformatf(
+               "%s: request held %0d cycles without an acknowledge, 2^%0d expected",
+               what,
+               held,
+               sweep.timeout
+               ));
+    end
+    default: begin
+      longint unsigned after;
+      abandon = VminrandTimeout;
+      commits = level + 1;
+      summary = SummaryCommitted;
+      after = reg_fall_cycles.size() > fall_base + level ?
+          vminrand_end_cycle - reg_fall_cycles[fall_base+level] : 0;
+      tb_check(
+          after >= (longint'(1) << sweep.timeout) && after <= (longint'(1) << sweep.timeout) + 3,
+          $sformatf(
+          "%s: the sweep ended %0d cycles after the request fell, 2^%0d expected",
+          what,
+          after,
+          sweep.timeout
+          ));
+    end
+  endcase
+  if (!missed) vminrand_abandon_seen[kind]++;
+
+  // Failures of the stopped level: the model's summary with that level
+  // committed
+  level_fail = '0;
+  if (summary == SummaryStopped) begin
+    logic [NumMems-1:0] level_done;
+    void'(vminrand_dpi_sweep(
+        sweep.mem_en,
+        sweep.first,
+        sweep.last,
+        sweep.step,
+        sweep.algo,
+        sweep.fast_col,
+        sweep.complement,
+        sweep.bg_mask,
+        level + 1,
+        abandon
+    ));
+    vminrand_dpi_summary(level_done, level_fail);
+    tb_check(level_done == run_set, $sformatf("%s: the model's run of the level differs", what));
+  end
+
+  // Prediction of the abandoned sweep
+  outcome = vminrand_dpi_sweep(
+      sweep.mem_en,
+      sweep.first,
+      sweep.last,
+      sweep.step,
+      sweep.algo,
+      sweep.fast_col,
+      sweep.complement,
+      sweep.bg_mask,
+      commits,
+      abandon
+  );
+  requested = reg_levels.size() - level_base;
+
+  // An event that met the commit cycle itself may go either way. The
+  // directed commit-boundary test pins that cycle, and here the sweep must
+  // match one of the two outcomes whole, the one whose count VMIN_STATUS
+  // shows.
+  if (boundary) begin
+    reg_read(abr_reg_pkg::VminStatusAddr, data);
+    if (int'(data[abr_reg_pkg::VminStatusCountLsb+:abr_reg_pkg::VminStatusCountWidth]) !=
+        vminrand_dpi_count()) begin
+      commits = alt_commits;
+      abandon = alt_abandon;
+      requests = alt_requests;
+      summary = SummaryCommitted;
+      outcome = vminrand_dpi_sweep(
+          sweep.mem_en,
+          sweep.first,
+          sweep.last,
+          sweep.step,
+          sweep.algo,
+          sweep.fast_col,
+          sweep.complement,
+          sweep.bg_mask,
+          commits,
+          abandon
+      );
+    end
+    $display(
+        "%s: the event %0d cycles before the fall met the commit, the level %s", what,
+        reg_fall_cycles[fall_base+level] - (kind == AbandonStopCommit ? event_cycle + 1 : drop_cycle),
+        summary == SummaryCommitted ? "kept" : "discarded");
+  end
+
+  // Status
+  reg_read(abr_reg_pkg::VminStatusAddr, data);
+  tb_check(data[abr_reg_pkg::VminStatusBusyLsb] === 1'b0, $sformatf("%s: BUSY after the end", what
+           ));
+  tb_check(data[abr_reg_pkg::VminStatusStepLsb+:abr_reg_pkg::VminStatusStepWidth] == 0, $sformatf(
+           "%s: STEP %0d after the end", what, data[6:4]));
+  tb_check(
+      int'(data[abr_reg_pkg::VminStatusOutcomeLsb+:abr_reg_pkg::VminStatusOutcomeWidth]) == outcome,
+      $sformatf("%s: OUTCOME %0d, expected %0d", what, data[10:8], outcome));
+  tb_check(
+      int'(data[abr_reg_pkg::VminStatusCountLsb+:abr_reg_pkg::VminStatusCountWidth]) ==
+               vminrand_dpi_count(),
+      $sformatf("%s: COUNT %0d, expected %0d", what, data[30:24], vminrand_dpi_count()));
+  tb_check(
+      int'(data[abr_reg_pkg::VminStatusLevelLsb+:abr_reg_pkg::VminStatusLevelWidth]) ==
+               vminrand_dpi_levels(
+      requests - 1), $sformatf(
+      "%s: LEVEL %0d, expected %0d", what, data[21:16], vminrand_dpi_levels(requests - 1)));
+  reg_expect(RegStatus, 32'h0, 32'h1, $sformatf("%s: STATUS.BUSY after the sweep", what));
+  tb_check(requested == requests, $sformatf(
+           "%s: %0d levels requested, expected %0d", what, requested, requests));
+  for (int i = 0; i < requested && i < requests; i++)
+    tb_check(reg_levels[level_base+i] == vminrand_dpi_levels(i), $sformatf(
+             "%s: level %0d requested as %0d, expected %0d",
+             what,
+             i,
+             reg_levels[level_base+i],
+             vminrand_dpi_levels(
+                 i
+             )
+             ));
+
+  // Log
+  for (int m = 0; m < tb_mems; m++) begin
+    int state, entry_level;
+    vminrand_dpi_entry(m, state, entry_level);
+    if (state == 2) vminrand_count_failed++;
+    if (state == 3) vminrand_count_failed_first++;
+    reg_write(RegMemSel, 32'(m));
+    reg_read(abr_reg_pkg::VminLogAddr, data);
+    if (int'(data[1:0]) != state || int'(data[13:8]) != entry_level)
+      tb_error($sformatf(
+               "%s: VMIN_LOG of mem %0d is state %0d level %0d, expected %0d %0d",
+               what,
+               m,
+               data[1:0],
+               data[13:8],
+               state,
+               entry_level
+               ));
+  end
+
+  // Summaries and STATUS.STOPPED
+  reg_read(RegStatus, data);
+  case (summary)
+    SummaryStopped: begin
+      vminrand_check_stopped_run(run_set, level_fail, mid_run, what);
+      if (mid_run)
+        tb_check(data[StatusStopped], $sformatf("%s: STATUS.STOPPED low after the run stopped", what
+                 ));
+    end
+    SummaryBefore: begin
+      run_summary(done, fail);
+      tb_check(
+          done == done_before && fail == fail_before && data[StatusStopped] == status_before[
+               StatusStopped],
+          $sformatf(
+          "%s: DONE %012h FAIL %012h STOPPED %0d, as before the sweep %012h %012h %0d expected",
+          what,
+          done,
+          fail,
+          data[StatusStopped],
+          done_before,
+          fail_before,
+          status_before[StatusStopped]
+          ));
+      for (int m = 0; m < tb_mems; m++) begin
+        reg_write(RegMemSel, 32'(m));
+        reg_read(RegMemStatus, data);
+        if (int'(data[2:0]) != mem_status_before[m])
+          tb_error($sformatf(
+                   "%s: MEM_STATUS of mem %0d is %0d, %0d before the sweep expected",
+                   what,
+                   m,
+                   data[2:0],
+                   mem_status_before[m]
+                   ));
+      end
+    end
+    default: begin
+      logic [NumMems-1:0] want_done, want_fail;
+      tb_check(!data[StatusStopped], $sformatf(
+               "%s: STATUS.STOPPED set after a run that ended normally", what));
+      vminrand_dpi_summary(want_done, want_fail);
+      run_summary(done, fail);
+      tb_check(done == want_done, $sformatf("%s: DONE %012h, expected %012h", what, done, want_done
+               ));
+      tb_check(fail == want_fail, $sformatf("%s: FAIL %012h, expected %012h", what, fail, want_fail
+               ));
+      for (int m = 0; m < tb_mems; m++) begin
+        reg_write(RegMemSel, 32'(m));
+        reg_read(RegMemStatus, data);
+        if (int'(data[2:0]) != vminrand_dpi_mem_status(m))
+          tb_error($sformatf(
+                   "%s: MEM_STATUS of mem %0d is %0d, expected %0d",
+                   what,
+                   m,
+                   data[2:0],
+                   vminrand_dpi_mem_status(
+                       m
+                   )
+                   ));
+      end
+    end
+  endcase
+  reg_expect(RegIrqStatus, 32'h1 << VminrandIrqVmin, 32'h1 << VminrandIrqVmin, $sformatf(
+             "%s: IRQ_STATUS.VMIN_DONE", what));
+
+  // Back to nominal
+  vminrand_check_nominal(what);
+  reg_no_ack          = 1'b0;
+  reg_drop_after      = -1;
+  reg_hold_after_fall = 0;
+  if (commits >= 0) vminrand_count_abandoned++;
+  vminrand_count_levels += requests;
+  reg_write(RegIrqStatus, 32'hFFFF_FFFF);
+  reg_write(RegIrqEnable, 32'h0);
+endtask
+
 // WHOLE TEST
 task automatic vminrand_test(input string name, input vminrand_cfg_t cfg);
+  bit abandon_at[$];
   vminrand_seed(name);
+  foreach (vminrand_abandon_seen[k]) vminrand_abandon_seen[k] = 0;
+  vminrand_deck.delete();
   wait_loaded();
   vminrand_dpi_reset();
   tb_dpi_fault_clear(-1);
@@ -778,13 +1469,34 @@ task automatic vminrand_test(input string name, input vminrand_cfg_t cfg);
   quiesce(1'b1);
   vminrand_repairs(cfg.repairs);
 
+  // Sweeps to abandon, never the last one, so that a sweep after an
+  // abandoned one runs to its end
+  abandon_at.delete();
+  for (int s = 0; s < cfg.sweeps; s++)
+    abandon_at.push_back(cfg.abandons == 2 && s + 1 < cfg.sweeps && vminrand_chance(50));
+  if (cfg.abandons == 1) begin
+    int slots[$];
+    for (int s = 0; s + 1 < cfg.sweeps; s++) slots.push_back(s);
+    for (int n = 0; n < cfg.sweeps / 2 && slots.size() != 0; n++) begin
+      int pick;
+      pick                    = vminrand_below(slots.size());
+      abandon_at[slots[pick]] = 1'b1;
+      slots.delete(pick);
+    end
+  end
+
   for (int s = 0; s < cfg.sweeps; s++) begin
     vminrand_sweep_t sweep;
     bit              early;
     early = !cfg.figures && s + 1 == cfg.sweeps;
     sweep = vminrand_settings(cfg, early);
     vminrand_weak_map(cfg, sweep, early);
-    vminrand_sweep(cfg, sweep, s);
+    if (abandon_at[s])
+      vminrand_abandon_sweep(
+          cfg, sweep, s, cfg.abandons == 1 ? vminrand_deal() : vminrand_abandon_e'(vminrand_below(
+          int'(AbandonKinds))));
+    else vminrand_sweep(cfg, sweep, s);
+    if (s > 0 && abandon_at[s-1] && !abandon_at[s]) vminrand_count_after++;
     if (s + 1 < cfg.sweeps) vminrand_repairs(cfg.repairs / 2);
   end
 
@@ -807,6 +1519,28 @@ task automatic vminrand_test(input string name, input vminrand_cfg_t cfg);
   if (vminrand_count_failed == 0 || vminrand_count_failed_first == 0 ||
       (!cfg.figures && vminrand_count_early == 0))
     tb_error("vminrand: no failed memory, no memory failed at the first level or no early end");
+  if (cfg.abandons != 0) begin
+    string kinds;
+    kinds = "";
+    for (int k = 0; k < int'(AbandonKinds); k++) begin
+      vminrand_abandon_e kind;
+      kind  = vminrand_abandon_e'(k);
+      kinds = {kinds, $sformatf(" %s %0d", kind.name(), vminrand_abandon_seen[k])};
+    end
+    $display("vminrand: %0d sweeps abandoned,%s", vminrand_count_abandoned, kinds);
+    $display(
+        "vminrand: %0d drops missed the level, %0d met the commit cycle, %0d sweeps ran to the end after an abandoned one",
+        vminrand_count_missed, vminrand_count_boundary, vminrand_count_after);
+    if (vminrand_count_abandoned == 0 || vminrand_count_after == 0)
+      tb_error("vminrand: no sweep abandoned, or none ran to its end after an abandoned one");
+    if (cfg.abandons == 1)
+      for (int k = 0; k < int'(AbandonKinds); k++) begin
+        vminrand_abandon_e kind;
+        kind = vminrand_abandon_e'(k);
+        if (vminrand_abandon_seen[k] == 0)
+          tb_error($sformatf("vminrand: no sweep abandoned by %s", kind.name()));
+      end
+  end
 endtask
 
 task automatic vminrand_dispatch(input string name, output bit found);
@@ -822,6 +1556,7 @@ task automatic vminrand_dispatch(input string name, output bit found);
   cfg.delays     = 1'b1;
   cfg.figures    = 1'b0;
   cfg.cycles     = 100_000;
+  cfg.abandons   = 0;
   case (name)
     // Mixed settings, a third of the memories in each sweep
     "vminrand_mixed": ;
@@ -840,6 +1575,23 @@ task automatic vminrand_dispatch(input string name, output bit found);
       cfg.repairs = 16;
       cfg.delays  = 1'b0;
       cfg.figures = 1'b1;
+    end
+    // Half the sweeps abandoned, each kind of event at least once, small
+    // sweeps on March C-
+    "vminrand_abandon": begin
+      cfg.sweeps   = 18;
+      cfg.repairs  = 16;
+      cfg.en_rate  = 15;
+      cfg.march_ss = 1'b0;
+      cfg.cycles   = 25_000;
+      cfg.abandons = 1;
+    end
+    // Each sweep abandoned by chance, with a random kind of event
+    "vminrand_abandon_mixed": begin
+      cfg.sweeps   = 10;
+      cfg.en_rate  = 25;
+      cfg.cycles   = 50_000;
+      cfg.abandons = 2;
     end
     default: found = 1'b0;
   endcase
