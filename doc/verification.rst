@@ -908,6 +908,13 @@ of row 41. Every register of the two copies is asserted equal except the
 test flag while the lane is idle, since every launch sets the flag, and the
 miter holds by k-induction at depth 1.
 
+Row 62 was written by hand, not drawn, for the one-line change of the
+quiesce acknowledge's synchronizer in ``abr_top``: it puts the reset value
+back to 0, and ``spec_quiesce_reset_held`` kills it (``CMD.START`` is accepted
+under an acknowledge held through the core reset). The script's unit table
+has no entry for ``abr_top``, so the row names its line directly, and it fails
+as "line moved" if that line moves.
+
 The method was checked on observable changes while row 11 stood: with its
 flag matched as a cut point eqy found that partition not equivalent, and with
 the flag written as 1 instead of its next value it found the six partitions
