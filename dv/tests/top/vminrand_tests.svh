@@ -598,6 +598,9 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
       break;
     end
   end
+  // The read can see VMIN_DONE in the cycle irq_o rises, and the watch samples
+  // irq_o at the next edge, so it stays armed for two more edges
+  tb_idle(2);
   vminrand_watch = 1'b0;
   reg_wait_nominal();
 
