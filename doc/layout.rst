@@ -109,6 +109,133 @@ setup or hold slack is negative at either corner. The parasitics are those
 that the flow extracts after the detailed route. ``--paths`` adds the five
 worst paths of each check and corner.
 
+Closing run of the Vmin sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The collars (copy path restructured), the lane (control clean-up and the
+logical run) and the register unit (the sweep's start-cycle status, its
+rise time-out and the settle time-out's new lowest value) ran on the final
+RTL of the sweep. The scheduler and fuse units' modules did not change after
+the run above, so with these five every unit has a layout of the present
+RTL. All five meet every criterion at both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Routed nets
+     - DRC
+     - Setup WNS / TNS (ps)
+     - Hold WNS / TNS (ps)
+     - Cells
+     - Utilization
+     - Verdict
+   * - ``tag_collar``
+     - WC
+     - 4,094 of 4,094
+     - 0
+     - +75.6 / 0.0
+     - +69.4 / 0.0
+     - 3,742
+     - 54.9%
+     - met
+   * - ``tag_collar``
+     - BC
+     - 4,094 of 4,094
+     - 0
+     - +577.7 / 0.0
+     - +17.8 / 0.0
+     - 3,742
+     - 54.9%
+     - met
+   * - ``dbuf_collar``
+     - WC
+     - 5,323 of 5,323
+     - 0
+     - +436.7 / 0.0
+     - +103.2 / 0.0
+     - 4,971
+     - 53.6%
+     - met
+   * - ``dbuf_collar``
+     - BC
+     - 5,323 of 5,323
+     - 0
+     - +742.9 / 0.0
+     - +45.5 / 0.0
+     - 4,971
+     - 53.6%
+     - met
+   * - ``trk_collar``
+     - WC
+     - 3,778 of 3,778
+     - 0
+     - +459.3 / 0.0
+     - +99.2 / 0.0
+     - 3,524
+     - 53.4%
+     - met
+   * - ``trk_collar``
+     - BC
+     - 3,778 of 3,778
+     - 0
+     - +760.7 / 0.0
+     - +22.6 / 0.0
+     - 3,524
+     - 53.4%
+     - met
+   * - ``regs``
+     - WC
+     - 14,059 of 14,059
+     - 0
+     - +20.0 / 0.0
+     - +63.2 / 0.0
+     - 13,741
+     - 45.2%
+     - met
+   * - ``regs``
+     - BC
+     - 14,059 of 14,059
+     - 0
+     - +543.1 / 0.0
+     - +29.5 / 0.0
+     - 13,741
+     - 45.2%
+     - met
+   * - ``lane``
+     - WC
+     - 32,793 of 32,793
+     - 0
+     - +325.6 / 0.0
+     - +61.9 / 0.0
+     - 31,961
+     - 44.0%
+     - met
+   * - ``lane``
+     - BC
+     - 32,793 of 32,793
+     - 0
+     - +742.8 / 0.0
+     - +27.0 / 0.0
+     - 31,961
+     - 44.0%
+     - met
+
+The tag collar's worst setup path at WC runs from ``com_col_i[15]`` to
+``fn_rdata_o[79]`` through the read steering (9 levels, port to port), and
+the lane's from the group allocator's state to the search engine's solution
+(30 levels). The register unit keeps its port-to-port path from
+``penable_i`` to ``prdata_o[10]`` (14 levels), now met by 20.0 ps at WC with
+750 ps of input and of output delay. The lane's detailed route peaked at
+10.0 GB.
+
+Run times, each with ``make pnr-unit`` beside the other layout runs,
+``make synth`` and test builds: the lane with ``NUM_CORES=4`` in about
+52 minutes (31 of them in the detailed route), the tag collar in 26 minutes,
+the data-buffer collar in 30, the tracker collar in 22 and the register unit
+in 37, each with ``NUM_CORES=2``.
+
 Vmin sweep run
 ~~~~~~~~~~~~~~
 
@@ -199,8 +326,7 @@ port, and the fuse unit's is the repair bus arbitration from a lane request
 to a grant (10 levels).
 
 The collars (copy path restructured) and the lane (control clean-up and the
-logical run) changed as well and were not laid out on this RTL
-(`What was not run`_).
+logical run) changed as well. They ran in the closing run above.
 
 Run-time repair run
 ~~~~~~~~~~~~~~~~~~~
@@ -698,8 +824,8 @@ Outside make, the lane control before and after, with the logical flag tied
 to 0, was compared by a SymbiYosys miter, proved by k-induction at depth 4
 under two assumptions on the inputs (a bus answer only to an outstanding
 write, and the mode held through the run). The walker before and after was
-compared by eqy (all 100 partitions equivalent). The lane was not laid out
-on this RTL.
+compared by eqy (all 100 partitions equivalent). The lane was laid out on
+this RTL in the closing run of the Vmin sweep.
 
 What was not run
 ----------------
@@ -712,9 +838,6 @@ What was not run
   register block and the repair bus by bounded SAT miters of 8 and 20 cycles
   from reset. The run-time repair run laid out every unit again on RTL with
   those changes.
-* On the RTL with the Vmin sweep, the three collars and the lane, whose RTL
-  changed, were not laid out again. Their last layouts
-  are those of the run-time repair run.
 * The whole design in one layout, which is far past the specification's
   40,000 cells.
 * Gate-level simulation of the routed units.
