@@ -80,10 +80,51 @@ The exceptions are:
 Results
 -------
 
+Closing run of the Vmin sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` ran again on the final RTL of the sweep (commit 9bd217c: the
+quiesce acknowledge's synchronizer resetting to 1, the settle time-out's
+lowest value 5, and the sweep's start-cycle status and rise time-out). It
+took 38 minutes beside layout runs and test builds. The gate-level test runs
+the default netlist of this run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Default build
+     - ``HasEccLog=0``
+     - ``HasVmin=0``
+   * - Standard-cell area, macros excluded
+     - 25,538.4 um2
+     - 22,790.6 um2
+     - 25,004.7 um2
+   * - Ratio to the served arrays (target under 4%)
+     - 9.66%
+     - 8.62%
+     - 9.46%
+   * - Worst setup slack at WC, 2,500 ps
+     - +356.7 ps, 0 of 27,930 endpoints failing
+     - not timed
+     - not timed
+
+The budget lines come out at 1,944.6 um2 for the collar copy path (budget
+450), 803.2 um2 for the ECC log and sequence (250, ``abr_ecc_log`` 757.2) and
+533.6 um2 for the Vmin sweep (300, ``abr_vmin`` 352.9), all over. The lines
+are differences between two builds, and they moved by up to 330 um2 from the
+run below although the collars and the ECC unit did not change: with the same
+small RTL changes in both, the default build grew by 95.3 um2 and the build
+without the ECC log shrank by 195.4 um2. We did not break these differences
+down by module, and we read a single line as good to a few hundred um2. ``abr_vmin`` itself went
+from 355.3 to 352.9 um2. The worst path is again an APB port-to-port path,
+``psel_i`` to ``prdata_o[17]`` (15 levels), and inside ``abr_vmin`` the
+time-out counter (14 levels, +1,706.0 ps).
+
 Vmin sweep run
 ~~~~~~~~~~~~~~
 
-The last ``make synth`` ran on the design with the Vmin sweep, the
+This ``make synth`` ran on the design with the Vmin sweep, the
 restructured collar copy path, the ECC unit and the lane's logical run. It
 took 32 minutes with ``NUM_CORES=4`` beside two layout runs, and synthesized
 three builds: the default, ``HasEccLog=0`` and ``HasVmin=0``. The default
