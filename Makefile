@@ -168,8 +168,8 @@ pnr-report:
 # The synthesized netlist with the ASAP7 cell models and the macro models in
 # Icarus, from unknown state. It uses GATE_NETLIST, and runs make synth first
 # when that file is missing. The fuse image comes from the C model's encoder,
-# and the expected repair, chain image, programmed store and run-time repair
-# from the C model.
+# and the expected repair, chain image, programmed store, run-time repair and
+# Vmin sweep from the C model.
 # The cell models' ifnone paths draw a warning per cell, which is filtered.
 GATE_DIR      = $(BUILD)/gate
 GATE_NETLIST ?= $(BUILD)/synth/results/asap7/abr_top/base/1_2_yosys.v
@@ -177,6 +177,7 @@ GATE_CYCLES  ?= 200000
 GATE_SECONDS ?= 3600
 ASAP7_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_SIM      = $(GATE_DIR)/abr_gate.vvp
+GATE_VLTSTD   = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 
 gate:
 	@command -v iverilog >/dev/null || { echo "FAIL gate: iverilog not found"; exit 1; }
@@ -185,11 +186,12 @@ gate:
 	@[ -f "$(GATE_NETLIST)" ] || $(MAKE) --no-print-directory synth
 	@[ -f "$(GATE_NETLIST)" ] || { echo "FAIL gate: no netlist $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	cc -std=c11 -O2 -Wall -Idv/model -o $(GATE_DIR)/abr_gate_fuse dv/gate/abr_gate_fuse.c \
-	  dv/model/abr_fuse.c dv/model/abr_alloc.c dv/model/abr_faultmap.c \
-	  dv/model/abr_ecc_repair.c dv/model/abr_ecclog.c
+	cc -std=c11 -O2 -Wall -Idv/model -I$(GATE_VLTSTD) -o $(GATE_DIR)/abr_gate_fuse \
+	  dv/gate/abr_gate_fuse.c dv/model/abr_fuse.c dv/model/abr_alloc.c dv/model/abr_faultmap.c \
+	  dv/model/abr_ecc_repair.c dv/model/abr_ecclog.c dv/model/abr_vmin_model.c \
+	  dv/model/abr_march_model.c dv/model/abr_mem_model.c
 	$(GATE_DIR)/abr_gate_fuse $(GATE_DIR)/fuse.hex $(GATE_DIR)/expect.hex $(GATE_DIR)/repair.hex \
-	  $(GATE_DIR)/ecc.hex
+	  $(GATE_DIR)/ecc.hex $(GATE_DIR)/vmin.hex
 	sed -n -e "s/^#define \(ABR_[A-Z0-9_]*\) 0x\([0-9A-F]*\)u$$/\`define \1 32'h\2/p" \
 	  -e "s/^#define \(ABR_[A-Z0-9_]*\) \([0-9]*\)u$$/\`define \1 \2/p" sw/abr_regs.h \
 	  > $(GATE_DIR)/abr_gate_regs.svh
@@ -200,6 +202,7 @@ gate:
 	  -Pabr_gate_tb.ExpectHex=\"$(GATE_DIR)/expect.hex\" \
 	  -Pabr_gate_tb.RepairHex=\"$(GATE_DIR)/repair.hex\" \
 	  -Pabr_gate_tb.EccHex=\"$(GATE_DIR)/ecc.hex\" \
+	  -Pabr_gate_tb.VminHex=\"$(GATE_DIR)/vmin.hex\" \
 	  -Pabr_gate_tb.MaxCycles=$(GATE_CYCLES) \
 	  dv/gate/abr_gate_tb.sv $(GATE_NETLIST) $(MACRO_MDL) $(ASAP7_CELLS)/*RVT*.v \
 	  $(ASAP7_CELLS)/empty.v > $(GATE_DIR)/compile.log 2>&1; rc=$$?; \

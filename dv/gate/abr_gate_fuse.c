@@ -2,7 +2,8 @@
  * written with the reference model's encoder, the spare state comes from the
  * model's power-up walk, the bench's repair from the model's allocator, the
  * programmed store from the model's programming, and the run-time repair from
- * the models of the ECC log and of a run-time repair. Every file is read by
+ * the models of the ECC log and of a run-time repair, and the Vmin sweep from
+ * the sweep model on the spare state of the second power-up. Every file is read by
  * $readmemh. */
 #include <stdio.h>
 #include <string.h>
@@ -10,6 +11,8 @@
 #include "abr_alloc.h"
 #include "abr_ecc_repair.h"
 #include "abr_fuse.h"
+#include "abr_model.h"
+#include "abr_vmin_model.h"
 
 /* FIRST INSERTION */
 static const abr_rep_t first_recs[] = {
@@ -411,6 +414,127 @@ static int write_ecc(const char *name, const abr_spares_t *powerup) {
   return 0;
 }
 
+/* VMIN SWEEP
+ * Trackers 41 to 43 under a checkerboard, one weak cell each in 41 and 43 on
+ * rows and bits that no spare serves, so logical and physical cells agree.
+ * Tracker 41 fails at 20, tracker 43 at the first level, and tracker 42
+ * passes every level. */
+enum {
+  VMIN_FIRST = 40,
+  VMIN_LAST = 20,
+  VMIN_STEP = 10,
+  VMIN_TIMEOUT = 7,
+  VMIN_ALGO = 2,
+  VMIN_BG = 1,
+  VMIN_MAX_WEAK = 2,
+  VMIN_MAX_LEVELS = 8,
+  VMIN_MAX_MEMS = 4
+};
+
+static const abr_fault_t vmin_weak[] = {
+    {.kind = ABR_FAULT_WEAK, .victim = {5, 1, 20}, .threshold = 25, .value = 1},
+    {.kind = ABR_FAULT_WEAK, .victim = {9, 2, 30}, .threshold = 45, .value = 0},
+};
+static const int vmin_weak_mem[] = {41, 43};
+
+/* Memories whose log, state and summary the bench reads, the first outside
+ * the sweep */
+static const int vmin_mems[] = {40, 41, 42, 43};
+
+/* Spares of one memory from a spare state, as the sweep model takes them */
+static int vmin_spares(const abr_spares_t *spares, int mem) {
+  int i;
+  for (i = 0; i < 2; i++) {
+    if (spares->loc_row[mem][i].en &&
+        abr_vmin_model_spare(0, mem, i, 0, spares->loc_row[mem][i].addr) != 0)
+      return 1;
+    if (spares->loc_col[mem][i].en &&
+        abr_vmin_model_spare(1, mem, i, 0, spares->loc_col[mem][i].addr) != 0)
+      return 1;
+  }
+  return 0;
+}
+
+/* VMIN FILE
+ * Words 0 and 1 MEM_EN0 and MEM_EN1, 2 VMIN_CTRL without START, 3 ALGO, 4
+ * RUNOPT, 5 the weak cells, then per weak cell its memory, row, column select,
+ * bit, threshold and read value. 17 the levels requested and 18 to 25 the
+ * levels. 26 VMIN_STATUS after the sweep, 27 to 30 DONE0, DONE1, FAIL0 and
+ * FAIL1, 31 the memories read, then per memory its number, VMIN_LOG and
+ * MEM_STATUS.STATE. */
+static int write_vmin(const char *name, const abr_spares_t *spares) {
+  svBitVecVal mem_en[2] = {0, 0}, done[2], fail[2];
+  unsigned ctrl, runopt, status;
+  int outcome, i, count, state, level;
+  FILE *out;
+
+  abr_dpi_fault_clear(-1);
+  abr_dpi_supply_level(ABR_LEVEL_NOMINAL);
+  abr_vmin_model_reset();
+  for (i = 41; i <= 43; i++) {
+    mem_en[i / 32] |= (svBitVecVal)1 << (i % 32);
+    if (vmin_spares(spares, i) != 0) return 1;
+  }
+  for (i = 0; i < COUNT(vmin_weak); i++) {
+    const abr_fault_t *weak = &vmin_weak[i];
+    const abr_spare_t *rows = spares->loc_row[vmin_weak_mem[i]];
+    const abr_spare_t *cols = spares->loc_col[vmin_weak_mem[i]];
+    if ((rows[0].en && rows[0].addr == weak->victim.row) ||
+        (rows[1].en && rows[1].addr == weak->victim.row) ||
+        (cols[0].en && cols[0].addr <= weak->victim.bit) ||
+        (cols[1].en && cols[1].addr <= weak->victim.bit))
+      return 1;
+    if (abr_dpi_fault_weak(vmin_weak_mem[i], weak->victim.row, weak->victim.col, weak->victim.bit,
+                           weak->threshold, weak->value) != 0)
+      return 1;
+  }
+  outcome = abr_vmin_model_sweep(mem_en, VMIN_FIRST, VMIN_LAST, VMIN_STEP, VMIN_ALGO, 0, 0,
+                                 VMIN_BG, -1, 0);
+  count = abr_vmin_model_level_count();
+  if (outcome < 0 || count > VMIN_MAX_LEVELS || count == 0) return 1;
+
+  out = fopen(name, "w");
+  if (out == NULL) return 1;
+  ctrl = ((unsigned)VMIN_TIMEOUT << 24) | ((unsigned)VMIN_STEP << 16) | ((unsigned)VMIN_LAST << 8) |
+         (unsigned)VMIN_FIRST;
+  runopt = (unsigned)VMIN_BG << 4;
+  fprintf(out, "%08x\n%08x\n%08x\n%08x\n%08x\n%08x\n", mem_en[0], mem_en[1], ctrl, VMIN_ALGO,
+          runopt, COUNT(vmin_weak));
+  for (i = 0; i < VMIN_MAX_WEAK; i++) {
+    if (i < COUNT(vmin_weak))
+      fprintf(out, "%08x\n%08x\n%08x\n%08x\n%08x\n%08x\n", vmin_weak_mem[i],
+              vmin_weak[i].victim.row, vmin_weak[i].victim.col, vmin_weak[i].victim.bit,
+              vmin_weak[i].threshold, vmin_weak[i].value);
+    else
+      fprintf(out, "0\n0\n0\n0\n0\n0\n");
+  }
+  fprintf(out, "%08x\n", count);
+  for (i = 0; i < VMIN_MAX_LEVELS; i++)
+    fprintf(out, "%08x\n", i < count ? abr_vmin_model_levels(i) : 0);
+
+  /* COUNT, LEVEL, OUTCOME, idle step, NOMINAL, not busy */
+  status = ((unsigned)abr_vmin_model_count() << 24) |
+           ((unsigned)abr_vmin_model_last_level() << 16) | ((unsigned)outcome << 8) | (1u << 1);
+  abr_vmin_model_summary(done, fail);
+  fprintf(out, "%08x\n%08x\n%08x\n%08x\n%08x\n", status, done[0], done[1], fail[0], fail[1]);
+  fprintf(out, "%08x\n", COUNT(vmin_mems));
+  for (i = 0; i < VMIN_MAX_MEMS; i++) {
+    if (i >= COUNT(vmin_mems)) {
+      fprintf(out, "0\n0\n0\n");
+      continue;
+    }
+    abr_vmin_model_entry(vmin_mems[i], &state, &level);
+    fprintf(out, "%08x\n%08x\n%08x\n", vmin_mems[i], (unsigned)state | ((unsigned)level << 8),
+            abr_vmin_model_mem_status(vmin_mems[i]));
+    printf("vmin: memory %d log state %d level %d, MEM_STATUS state %d\n", vmin_mems[i], state,
+           level, abr_vmin_model_mem_status(vmin_mems[i]));
+  }
+  fclose(out);
+  printf("vmin: %d levels from %d, outcome %d, %d committed, last run %d cycles\n", count,
+         VMIN_FIRST, outcome, abr_vmin_model_count(), abr_dpi_march_cycles());
+  return 0;
+}
+
 int main(int argc, char **argv) {
   uint32_t store[ABR_FUSE_WORDS];
   abr_fuse_walk_t walk;
@@ -420,8 +544,8 @@ int main(int argc, char **argv) {
 
   if (COUNT(queries) > MAX_QUERIES) return 1;
   if (COUNT(queries) + COUNT(fault_queries) > MAX_QUERIES) return 1;
-  if (argc != 5) {
-    fprintf(stderr, "usage: %s FUSE_HEX EXPECT_HEX REPAIR_HEX ECC_HEX\n", argv[0]);
+  if (argc != 6) {
+    fprintf(stderr, "usage: %s FUSE_HEX EXPECT_HEX REPAIR_HEX ECC_HEX VMIN_HEX\n", argv[0]);
     return 2;
   }
 
@@ -464,5 +588,6 @@ int main(int argc, char **argv) {
   printf("fuse image: %d insertions, %d records, append %d\n", walk.num_ins, walk.num_recs,
          walk.append);
   if (write_repair(argv[3], store, walk.append, &spares, &second) != 0) return 1;
-  return write_ecc(argv[4], &second);
+  if (write_ecc(argv[4], &second) != 0) return 1;
+  return write_vmin(argv[5], &second);
 }

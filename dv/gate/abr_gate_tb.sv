@@ -6,6 +6,7 @@ module abr_gate_tb #(
     parameter ExpectHex = "expect.hex",
     parameter RepairHex = "repair.hex",
     parameter EccHex    = "ecc.hex",
+    parameter VminHex   = "vmin.hex",
     parameter MaxCycles = 200000
 );
   timeunit 1ns; timeprecision 1ps;
@@ -118,6 +119,39 @@ module abr_gate_tb #(
   localparam int OutReleased = 37;
   localparam int NumEntries = 8;
   localparam logic [31:0] IrqAll = 32'h1FF;
+
+  // VMIN FILE
+  // Word offsets in the file that the C model writes for the sweep
+  localparam int VminMemEn = 0;
+  localparam int VminCtrl = 2;
+  localparam int VminAlgo = 3;
+  localparam int VminRunopt = 4;
+  localparam int VminNumWeak = 5;
+  localparam int VminWeak = 6;
+  localparam int WeakWords = 6;
+  localparam int MaxWeak = 2;
+  localparam int VminNumLevels = VminWeak + WeakWords * MaxWeak;
+  localparam int VminLevels = VminNumLevels + 1;
+  localparam int MaxLevels = 8;
+  localparam int VminStatus = VminLevels + MaxLevels;
+  localparam int VminSummary = VminStatus + 1;  // DONE0, DONE1, FAIL0, FAIL1
+  localparam int VminNumMems = VminSummary + 4;
+  localparam int VminMems = VminNumMems + 1;
+  localparam int MaxVminMems = 4;
+  localparam int VminWords = VminMems + 3 * MaxVminMems;
+  localparam int SweepTimeout = 20000;
+  localparam int VminSettings = `ABR_VMIN_CTRL_FIRST_MASK | `ABR_VMIN_CTRL_LAST_MASK |
+      `ABR_VMIN_CTRL_STEP_MASK | `ABR_VMIN_CTRL_TIMEOUT_MASK;
+
+  // SUPPLY REGULATOR
+  localparam int SettleCycles = 24;
+  localparam int ReturnCycles = 12;  // inside the 16-cycle response bound
+  localparam int LevelNominal = 64;  // above every level code
+  localparam int NominalWait = 19;
+  localparam int RegNominal = 0;
+  localparam int RegSettle = 1;
+  localparam int RegHeld = 2;
+  localparam int RegReturn = 3;
 
   // PORTS
   // No port or bench variable that reaches the design has an initial value.
@@ -232,8 +266,9 @@ module abr_gate_tb #(
   );
 
   // C MODEL EXPECTATIONS
-  logic [31:0] repair_words[RepWords];
-  logic [31:0] ecc_words   [EccWords];
+  logic [31:0] repair_words[ RepWords];
+  logic [31:0] ecc_words   [ EccWords];
+  logic [31:0] vmin_words  [VminWords];
 
   // CHECK TALLY
   int          passed;
@@ -333,6 +368,70 @@ module abr_gate_tb #(
     else if (rst_ni === 1'b1) quiesce_ack_i <= quiesce_req_o;
   end
 
+  // SUPPLY REGULATOR
+  // The level is sampled at the rising request. The supply reaches it
+  // SettleCycles later, when the acknowledge rises, and is back at nominal
+  // ReturnCycles after the request falls, when the acknowledge falls. A
+  // request withdrawn while the supply moves is acknowledged at once. The
+  // acknowledge changes 0.3 ns after a falling edge, away from the core clock
+  // edges, as an asynchronous input may.
+  int         reg_state;
+  int         reg_timer;
+  logic       reg_req_q;
+  logic [5:0] reg_level;
+  int         supply_present;  // level the memories see
+  int         reg_requests;
+  int         reg_seen                                                                 [MaxLevels];
+  int         reg_level_moves;  // level changes or unknown level with the request high
+  int         reg_rise_acked;  // rises with the acknowledge high
+  int         reg_rise_early;  // rises within the nominal wait
+  int         reg_fall_cycle;
+  int         reg_min_gap;
+
+  always @(negedge clk_i) begin
+    if (supply_req_o === 1'b1 && reg_req_q !== 1'b1) begin
+      if (supply_ack_i !== 1'b0 || reg_state != RegNominal) reg_rise_acked++;
+      if (cycle - reg_fall_cycle < NominalWait) reg_rise_early++;
+      if (cycle - reg_fall_cycle < reg_min_gap) reg_min_gap = cycle - reg_fall_cycle;
+      if ($isunknown(supply_level_o)) reg_level_moves++;
+      if (reg_requests < MaxLevels) reg_seen[reg_requests] = supply_level_o;
+      reg_requests++;
+      reg_level = supply_level_o;
+      reg_state = RegSettle;
+      reg_timer = SettleCycles;
+    end else if (supply_req_o === 1'b1 && supply_level_o !== reg_level) begin
+      reg_level_moves++;
+    end
+
+    if (supply_req_o !== 1'b1 && reg_req_q === 1'b1) begin
+      reg_fall_cycle = cycle;
+      if (reg_state == RegSettle) supply_ack_i <= #0.3 1'b1;
+      reg_state = RegReturn;
+      reg_timer = ReturnCycles;
+    end
+    reg_req_q = supply_req_o;
+
+    case (reg_state)
+      RegSettle: begin
+        reg_timer--;
+        if (reg_timer == 0) begin
+          supply_present = reg_level;
+          supply_ack_i <= #0.3 1'b1;
+          reg_state = RegHeld;
+        end
+      end
+      RegReturn: begin
+        reg_timer--;
+        if (reg_timer == 0) begin
+          supply_present = LevelNominal;
+          supply_ack_i <= #0.3 1'b0;
+          reg_state = RegNominal;
+        end
+      end
+      default: ;
+    endcase
+  end
+
   // UNKNOWN OUTPUT MONITOR
   // From the reset release on, every control output is known at every
   // falling edge of the core clock, the TAP outputs included.
@@ -344,6 +443,7 @@ module abr_gate_tb #(
   int    ready_mismatch;
   int    tdo_mismatch;
   int    supply_high;
+  bit    sweep_window;
 
   // Run-time repair window: quiesce requests, their cycles, and samples with
   // ecc_ready_o low or any control output unknown
@@ -400,7 +500,7 @@ module abr_gate_tb #(
       if (ready_o !== repair_loaded_o) ready_mismatch++;
       if (tdo_en_o === 1'b0 && tdo_o !== 1'b0) tdo_mismatch++;
     end
-    if (monitor_on && supply_req_o !== 1'b0) supply_high++;
+    if (monitor_on && !sweep_window && supply_req_o !== 1'b0) supply_high++;
     if (repair_window) begin
       for (int i = 0; i < NumCtrl; i++) if (unknown_ctrl(i)) window_unknown++;
       if (ecc_ready_o !== 1'b1) ecc_stalls++;
@@ -433,6 +533,22 @@ module abr_gate_tb #(
       hit_count[probe_phase]++;
     end
   endtask
+
+  // Weak cells: a read of the macro word returns the value in the cell's bit
+  // while the supply is below the threshold
+  bit   weak_on;
+  int   weak_count;
+  int   weak_ram      [MaxWeak];
+  int   weak_addr     [MaxWeak];
+  int   weak_bit      [MaxWeak];
+  logic weak_value    [MaxWeak];
+  int   weak_threshold[MaxWeak];
+
+  function automatic int weak_cell(input int ram, input int addr);
+    for (int w = 0; w < weak_count; w++)
+    if (weak_ram[w] == ram && weak_addr[w] == addr && supply_present < weak_threshold[w]) return w;
+    return -1;
+  endfunction
 
   `include "abr_gate_rams.svh"
 
@@ -925,12 +1041,22 @@ module abr_gate_tb #(
     ready_mismatch = 0;
     tdo_mismatch   = 0;
     supply_high    = 0;
+    sweep_window   = 1'b0;
     repair_window  = 1'b0;
+    weak_on        = 1'b0;
+    weak_count     = 0;
+    reg_state      = RegNominal;
+    reg_req_q      = 1'b0;
+    supply_present = LevelNominal;
+    reg_requests   = 0;
+    reg_fall_cycle = 0;
+    reg_min_gap    = MaxCycles;
     for (int i = 0; i < NumCtrl; i++) ctrl_unknown[i] = 0;
     $readmemh(FuseHex, fuse_mem);
     $readmemh(ExpectHex, expect_words);
     $readmemh(RepairHex, repair_words);
     $readmemh(EccHex, ecc_words);
+    $readmemh(VminHex, vmin_words);
     check("repair file names the bench's fault",
           repair_words[RepFault] == FaultMem && repair_words[RepFault+1] == FaultRow &&
               repair_words[RepFault+2] == FaultBit && repair_words[RepNumQueries] <= MaxQueries,
@@ -953,6 +1079,16 @@ module abr_gate_tb #(
           ecc_words[EccNumOutcomes]
           ));
 
+    check("Vmin file within the bench's room",
+          vmin_words[VminNumWeak] <= MaxWeak && vmin_words[VminNumLevels] >= 1 &&
+              vmin_words[VminNumLevels] <= MaxLevels && vmin_words[VminNumMems] <= MaxVminMems,
+          $sformatf(
+          "%0d weak cells, %0d levels, %0d memories",
+          vmin_words[VminNumWeak],
+          vmin_words[VminNumLevels],
+          vmin_words[VminNumMems]
+          ));
+
     // RESET FROM UNKNOWN STATE
     #8;
     rst_ni           = 1'b0;
@@ -962,7 +1098,7 @@ module abr_gate_tb #(
     psel_i           = 1'b0;
     penable_i        = 1'b0;
     selftest_strap_i = 1'b0;
-    // A regulator that never leaves nominal, since no sweep runs here
+    // The regulator starts at nominal
     supply_ack_i     = 1'b0;
     func_idle();
     ecc_idle();
@@ -1025,7 +1161,7 @@ module abr_gate_tb #(
     expect_reg("ID", `ABR_ID_OFFSET, `ABR_ID_RESET, '1);
     expect_reg("FEATURE", `ABR_FEATURE_OFFSET,
                `ABR_FEATURE_RESET | 2 | `ABR_FEATURE_SELFTEST_MASK | `ABR_FEATURE_FUSE_PROG_MASK |
-                   `ABR_FEATURE_DUMP_MASK | `ABR_FEATURE_ECC_MASK,
+                   `ABR_FEATURE_DUMP_MASK | `ABR_FEATURE_ECC_MASK | `ABR_FEATURE_VMIN_MASK,
                '1);
     expect_reg("STATUS loaded and ready", `ABR_STATUS_OFFSET,
                `ABR_STATUS_LOADED_MASK | `ABR_STATUS_READY_MASK, '1);
@@ -1586,6 +1722,163 @@ module abr_gate_tb #(
                    ecc_words[base+OutReleased+2*i+1]);
     end
 
+    // VMIN SWEEP
+    // Weak cells go into the trackers of the C model's sweep, each found
+    // through the functional port and checked to read its value only below
+    // its threshold. The sweep then runs under the quiesce against the
+    // bench's regulator.
+    begin
+      logic [TrkBits-1:0] seen, want;
+      logic [31:0] status, word;
+      logic err;
+      bit   found;
+      int mem, addr, bit_pos, ram, ram_addr, ram_bit, start, levels, bad;
+      string first;
+      for (int w = 0; w < vmin_words[VminNumWeak]; w++) begin
+        mem     = vmin_words[VminWeak+WeakWords*w];
+        addr    = vmin_words[VminWeak+WeakWords*w+1] * 4 + vmin_words[VminWeak+WeakWords*w+2];
+        bit_pos = vmin_words[VminWeak+WeakWords*w+3];
+        find_cell(mem, addr, bit_pos, bit_pos + 1, found, ram, ram_addr, ram_bit);
+        check($sformatf("macro cell of the weak bit of memory %0d found", mem), found,
+              "no single macro bit follows the bit");
+        weak_ram[w]       = found ? ram : -1;
+        weak_addr[w]      = ram_addr;
+        weak_bit[w]       = ram_bit;
+        weak_value[w]     = vmin_words[VminWeak+WeakWords*w+5][0];
+        weak_threshold[w] = vmin_words[VminWeak+WeakWords*w+4];
+      end
+      weak_count = vmin_words[VminNumWeak];
+      weak_on    = 1'b1;
+
+      // The hook alone, with the bench's supply moved and the design at nominal
+      for (int w = 0; w < weak_count; w++) begin
+        mem           = vmin_words[VminWeak+WeakWords*w];
+        addr          = vmin_words[VminWeak+WeakWords*w+1] * 4 + vmin_words[VminWeak+WeakWords*w+2];
+        bit_pos       = vmin_words[VminWeak+WeakWords*w+3];
+        want          = TrkBits'(pattern(mem, 30));
+        want[bit_pos] = ~weak_value[w];
+        trk_access(mem, 1'b1, addr, want);
+        supply_present = weak_threshold[w];
+        trk_read(mem, addr, seen);
+        check($sformatf("weak cell of memory %0d good at its threshold", mem), seen === want,
+              $sformatf("read %h, expected %h", seen, want));
+        supply_present = weak_threshold[w] - 1;
+        trk_read(mem, addr, seen);
+        want[bit_pos] = weak_value[w];
+        check($sformatf("weak cell of memory %0d reads %0d below its threshold", mem, weak_value[w]
+              ), seen === want, $sformatf("read %h, expected %h", seen, want));
+        supply_present = LevelNominal;
+      end
+
+      // Start under the quiesce
+      apb_write(`ABR_IRQ_STATUS_OFFSET, IrqAll | `ABR_IRQ_STATUS_VMIN_DONE_MASK, 1'b0);
+      apb_write(`ABR_IRQ_ENABLE_OFFSET, `ABR_IRQ_STATUS_VMIN_DONE_MASK, 1'b0);
+      apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT), 1'b0);
+      for (int i = 0; i < 16; i++) begin
+        apb_read(`ABR_STATUS_OFFSET, status);
+        if (status[`ABR_STATUS_OPEN_SHIFT] === 1'b1) break;
+      end
+      check("STATUS.OPEN before the sweep", status[`ABR_STATUS_OPEN_SHIFT] === 1'b1, $sformatf(
+            "STATUS 0x%08h", status));
+      apb_write(`ABR_MEM_EN0_OFFSET, vmin_words[VminMemEn], 1'b0);
+      apb_write(`ABR_MEM_EN1_OFFSET, vmin_words[VminMemEn+1], 1'b0);
+      apb_write(`ABR_ALGO_OFFSET, vmin_words[VminAlgo], 1'b0);
+      apb_write(`ABR_RUNOPT_OFFSET, vmin_words[VminRunopt], 1'b0);
+      expect_reg(
+          "VMIN_STATUS nominal and idle before the sweep", `ABR_VMIN_STATUS_OFFSET,
+          `ABR_VMIN_STATUS_NOMINAL_MASK,
+          `ABR_VMIN_STATUS_NOMINAL_MASK | `ABR_VMIN_STATUS_BUSY_MASK | `ABR_VMIN_STATUS_STEP_MASK);
+      @(negedge clk_i);
+      check("irq_o low before the sweep", irq_o === 1'b0, $sformatf("irq_o %b", irq_o));
+      reg_requests    = 0;
+      reg_level_moves = 0;
+      reg_rise_acked  = 0;
+      reg_rise_early  = 0;
+      sweep_window    = 1'b1;
+      apb(1'b1, `ABR_VMIN_CTRL_OFFSET, vmin_words[VminCtrl] | `ABR_VMIN_CTRL_START_MASK, 1'b0, word,
+          err);
+      start = cycle;
+      check("VMIN_CTRL.START accepted under the quiesce", err === 1'b0, $sformatf(
+            "pslverr_o %b", err));
+      expect_reg("VMIN_STATUS busy after the start", `ABR_VMIN_STATUS_OFFSET,
+                 `ABR_VMIN_STATUS_BUSY_MASK,
+                 `ABR_VMIN_STATUS_BUSY_MASK | `ABR_VMIN_STATUS_OUTCOME_MASK);
+
+      // End
+      while (irq_o !== 1'b1 && cycle - start < SweepTimeout) @(negedge clk_i);
+      check("sweep ends with the interrupt", irq_o === 1'b1, $sformatf(
+            "no interrupt %0d cycles after the start", SweepTimeout));
+      note($sformatf(
+           "sweep took %0d cycles, %0d level requests, shortest request low time %0d cycles",
+           cycle - start,
+           reg_requests,
+           reg_min_gap
+           ));
+      expect_reg("VMIN_STATUS after the sweep", `ABR_VMIN_STATUS_OFFSET, vmin_words[VminStatus],
+                 '1);
+      expect_reg(
+          "IRQ_STATUS.VMIN_DONE and DONE after the sweep", `ABR_IRQ_STATUS_OFFSET,
+          `ABR_IRQ_STATUS_VMIN_DONE_MASK | `ABR_IRQ_STATUS_DONE_MASK,
+          `ABR_IRQ_STATUS_VMIN_DONE_MASK | `ABR_IRQ_STATUS_DONE_MASK | `ABR_IRQ_STATUS_UNREP_MASK);
+      expect_reg("sweep DONE0", `ABR_DONE0_OFFSET, vmin_words[VminSummary], '1);
+      expect_reg("sweep DONE1", `ABR_DONE1_OFFSET, vmin_words[VminSummary+1], '1);
+      expect_reg("sweep FAIL0", `ABR_FAIL0_OFFSET, vmin_words[VminSummary+2], '1);
+      expect_reg("sweep FAIL1", `ABR_FAIL1_OFFSET, vmin_words[VminSummary+3], '1);
+      for (int m = 0; m < vmin_words[VminNumMems]; m++) begin
+        mem = vmin_words[VminMems+3*m];
+        apb_write(`ABR_MEM_SEL_OFFSET, mem, 1'b0);
+        expect_reg($sformatf("VMIN_LOG of memory %0d", mem), `ABR_VMIN_LOG_OFFSET,
+                   vmin_words[VminMems+3*m+1], '1);
+        apb_read(`ABR_MEM_STATUS_OFFSET, status);
+        check($sformatf("sweep MEM_STATUS of memory %0d state %0d", mem, vmin_words[VminMems+3*m+2]
+              ), status[`ABR_MEM_STATUS_STATE_SHIFT+:3] === 3'(vmin_words[VminMems+3*m+2]),
+              $sformatf("MEM_STATUS 0x%08h", status));
+      end
+      expect_reg("VMIN_CTRL keeps the settings", `ABR_VMIN_CTRL_OFFSET, vmin_words[VminCtrl],
+                 VminSettings);
+
+      // Regulator side
+      levels = vmin_words[VminNumLevels];
+      bad    = 0;
+      first  = "";
+      for (int i = 0; i < levels && i < reg_requests && i < MaxLevels; i++) begin
+        if (reg_seen[i] != vmin_words[VminLevels+i]) begin
+          if (bad == 0)
+            first = $sformatf(
+                "request %0d at level %0d, expected %0d", i, reg_seen[i], vmin_words[VminLevels+i]
+            );
+          bad++;
+        end
+      end
+      check("levels requested as the model sweeps", reg_requests == levels && bad == 0, $sformatf(
+            "%0d requests, %0d expected, %0d levels differ, first %s",
+            reg_requests,
+            levels,
+            bad,
+            first
+            ));
+      check("supply_level_o stable and known while supply_req_o is high", reg_level_moves == 0,
+            $sformatf("changed or unknown at %0d falling edges", reg_level_moves));
+      check("supply_req_o never rises with the acknowledge high", reg_rise_acked == 0, $sformatf(
+            "%0d rises", reg_rise_acked));
+      check("supply_req_o rises only after the nominal wait", reg_rise_early == 0, $sformatf(
+            "%0d rises within %0d cycles of the fall, shortest %0d",
+            reg_rise_early,
+            NominalWait,
+            reg_min_gap
+            ));
+      check("supply_req_o low and the supply nominal after the sweep",
+            supply_req_o === 1'b0 && supply_ack_i === 1'b0 && supply_present == LevelNominal,
+            $sformatf(
+            "supply_req_o %b supply_ack_i %b level %0d", supply_req_o, supply_ack_i, supply_present
+            ));
+      apb_write(`ABR_IRQ_STATUS_OFFSET, IrqAll | `ABR_IRQ_STATUS_VMIN_DONE_MASK, 1'b0);
+      @(negedge clk_i);
+      check("irq_o falls on the clear of VMIN_DONE", irq_o === 1'b0, $sformatf("irq_o %b", irq_o));
+      sweep_window = 1'b0;
+      weak_on      = 1'b0;
+    end
+
     // OUTPUTS OVER THE WHOLE TEST
     apb_write(`ABR_CTRL_OFFSET, 1 << `ABR_CTRL_PASSES_SHIFT, 1'b0);
     repeat (8) @(negedge clk_i);
@@ -1597,7 +1890,7 @@ module abr_gate_tb #(
           "differs at %0d falling edges", ready_mismatch));
     check("tdo_o low while tdo_en_o is low", tdo_mismatch == 0, $sformatf(
           "high at %0d falling edges", tdo_mismatch));
-    check("supply_req_o low without a sweep", supply_high == 0, $sformatf(
+    check("supply_req_o low outside the sweep", supply_high == 0, $sformatf(
           "high or unknown at %0d falling edges", supply_high));
     check("no fuse program strobe after programming",
           fuse_strobes == repair_words[RepPulses] && fuse_pulse == 0, $sformatf(

@@ -7,13 +7,24 @@ import sys
 
 MODULE = re.compile(r"^\s*module\s+(\\\S+|[\w$]+)")
 INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(?:#\(.*?\)\s*)?(\\\S+|[A-Za-z_][\w$]*)\s*\(")
-# Write probe and stuck-bit hook of one macro, as the bench expects them
+# Write probe, stuck-bit hook and weak-cell read hook of one macro, as the
+# bench expects them
 HOOK = """always @(posedge clk_i) begin
   if (probe_on && {path}.ce_in === 1'b1 && {path}.we_in === 1'b1)
     probe_hit({index}, {path}.addr_in, 39'({path}.wd_in));
   if (fault_on && fault_ram == {index}) begin
     #0.1;
     {path}.mem[fault_addr][fault_bit] = 1'b1;
+  end
+end
+always @(posedge clk_i) begin : weak_{index}
+  int hit;
+  hit = -1;
+  if (weak_on && {path}.ce_in === 1'b1 && {path}.we_in === 1'b0)
+    hit = weak_cell({index}, {path}.addr_in);
+  if (hit >= 0) begin
+    #0.1;
+    {path}.rd_out[weak_bit[hit]] = weak_value[hit];
   end
 end"""
 KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "always", "initial"}
