@@ -261,7 +261,12 @@ spares that the run-time repair model's check accepts with the fewest spares.
 For a single cell of a tracker with every spare free these are local row 0 and
 local column 0, since the specification leaves the choice free. For each it
 writes the spares, the table, the counts and the causes after the end and
-after the release. The bench checks in this order:
+after the release. For the Vmin sweep it places one weak cell each in trackers
+41 and 43 of the array model, on rows and bits that no spare serves, loads the
+spares of trackers 41 to 43 from the second power-up and runs the sweep model
+with the bench's settings. It writes the levels, ``VMIN_STATUS``, the
+summaries, and ``VMIN_LOG`` and the ``MEM_STATUS`` state of trackers 40 to 43.
+The bench checks in this order:
 
 * every control output known in reset and at every falling edge after the
   release
@@ -292,15 +297,34 @@ after the release. The bench checks in this order:
   another row as written (the stuck bit copied as it was read). A corrected
   write then reads back through the new spare, and ``ECC_CMD.RELEASE`` frees
   the scrub-pending entry
+* a Vmin sweep of trackers 41 to 43 under a checkerboard, ``FIRST`` 40,
+  ``LAST`` 20, ``STEP`` 10 and ``TIMEOUT`` 7, started under the quiesce. The
+  bench's regulator samples the level at the rising request, raises the
+  acknowledge 24 cycles later and drops it 12 cycles after the request falls.
+  A bench hook on the macro's read data makes each weak cell read a fixed
+  value while the regulator's level is below its threshold (25 in tracker 41,
+  45 in tracker 43), and the hook is checked at the functional port first.
+  After the interrupt the bench checks ``VMIN_STATUS``, ``IRQ_STATUS``, the
+  summaries, ``VMIN_LOG`` and ``MEM_STATUS`` against the model, the levels
+  requested, a stable level while the request is high, no rise with the
+  acknowledge high or within 19 cycles of the last fall, and a nominal supply
+  at the end
 
 The dump, the self-test and the in-system test do not run on the netlist.
 
-``make gate`` ran this bench on the netlist of the registered-grant synthesis
-run (``doc/synthesis.rst``): 263 passed, 0 failed in 24,604 cycles, about 55
-minutes in Icarus beside layout runs. The model's outcome that the netlist
-took is local column 0 at bit 61 of tracker 40. The run-time repair held
-``quiesce_req_o`` for 2,313 cycles, and ``quiesce_req_o`` rose 2 cycles after
-the write of ``ECC_CTRL.AUTO``.
+``make gate`` ran this bench on the netlist of the present RTL with the Vmin
+sweep (``make synth``): 299 passed, 0 failed in 28,274 cycles, 35 minutes in
+Icarus beside layout runs with a peak of 2.5 GB. The model's outcome that the
+netlist took is local column 0 at bit 61 of tracker 40. The run-time repair
+held ``quiesce_req_o`` for 2,313 cycles, and ``quiesce_req_o`` rose 2 cycles
+after the write of ``ECC_CTRL.AUTO``. The sweep took 3,551 cycles for its
+three levels, and the request stayed low for at least 20 cycles between
+levels. The first run on this netlist failed one check, ``FEATURE``, because
+the bench left out ``FEATURE.VMIN`` from its expected value. The expectation
+was corrected and the run repeated.
+
+The gate-level sweep covers only the done outcome. Stops, supply losses,
+time-outs and a withdrawn request run in the RTL benches alone.
 
 Targets
 -------
