@@ -135,7 +135,9 @@ task automatic regs_reset_values();
   logic        [31:0] data;
 
   // Before the power-up broadcast
-  reg_expect(RegStatus, 32'h0, 32'hFF, "STATUS right after reset");
+  // QACK reads 1 until the low acknowledge has passed its synchronizer, which
+  // spec_quiesce_reset_low checks by the cycle
+  reg_expect(RegStatus, 32'h0, 32'hEF, "STATUS right after reset");
   reg_expect(RegIrqStatus, 32'h0, 32'hF, "IRQ_STATUS right after reset");
   tb_check(ready === 1'b0 && repair_loaded === 1'b0 && irq === 1'b0 && quiesce_req === 1'b0,
            "ready_o, repair_loaded_o, irq_o and quiesce_req_o low right after reset");
