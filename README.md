@@ -114,7 +114,8 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
   and a new sweep, and holds the power-on self-test and the run-time repair,
   until the regulator is back at nominal.
 - A quiesce acknowledge counts for a new request only after it has been seen
-  low since the last request fell, for every quiesce request.
+  low since the last request fell or since a core reset (its synchronizer
+  resets to 1), for every quiesce request.
 - Build options without the self-test sequencer, fuse programming, the dump,
   the ECC log or the Vmin sweep, each linted and elaborated alone, and the
   first three all together.
@@ -134,7 +135,7 @@ installs what these use and calls it. `make mutant-proofs` (the proofs of
 the mutant table alone and the slot-reject check that kills mutant 10),
 `make sweep` (bitmap sizing), `make synth`, `make synth-unit UNIT=<module>`,
 `make pnr` (layout unit by unit, `doc/layout.rst`) and `make gate` (the
-synthesized netlist in Icarus, which takes about 55 minutes) run outside CI.
+synthesized netlist in Icarus, which takes about 35 minutes) run outside CI.
 The last four need `$FLOW_HOME`.
 
 ## Layout
@@ -148,10 +149,10 @@ bridge, ECC log, run-time repair sequencer and Vmin sweep, the fuse controller w
 repair bus, chain, self-test and dump, and one lane. No unit needs a reduced
 size. The results are in
 `doc/layout.rst`: every unit met every criterion at both corners on the RTL
-of release 1.0 (commit 8b79a87), and every unit met them again on the RTL
-with the run-time repair. On the RTL with the Vmin sweep the register,
-scheduler and fuse units ran again and meet them; the collars and the lane
-changed and were not laid out again.
+of release 1.0 (commit 8b79a87), again on the RTL with the run-time repair,
+and again on the present RTL with the Vmin sweep (the collars, the lane and
+the register unit in its closing run, the scheduler and fuse units, whose
+modules have not changed since, in the run before it).
 
 ## Measured results
 
@@ -169,30 +170,33 @@ changed and were not laid out again.
 | Repair chain shifts exactly its length | proof | proved by k-induction at depth 4 on a 64-bit chain | `make formal` |
 | ECC log table: a handled record counted exactly once, no two live entries on one location | proof | proved by k-induction at depth 3 on the full table of eight entries, with five helper invariants | `make formal` |
 | Vmin sweep: no rising request unless the supply is nominal, the level held while the request is high, a commit only after the acknowledge held through the run and the commit wait | proof | proved by k-induction at depth 4 | `make formal` |
-| Vmin sweep: cycles per level beyond the regulator's settle and return | no target | worst 164 cycles, mean 80 to 128, over the random sweeps | `make test` (`vminrand_*`) |
+| Vmin sweep: cycles per level beyond the regulator's settle and return | no target | worst 164 cycles, mean 77 to 128, over the random sweeps | `make test` (`vminrand_*`) |
 | Vmin sweep: a full sweep of all 48 memories with March C- at the reset budget (8) | no target | 362,699 cycles for 4 levels (about 0.91 ms at 400 MHz) | `make test` (`vminrand_figures`) |
 | Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 219 cycles over 66 repairs (random and steered), measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
-| Core clock at the slow corner | 2,500 ps | met with the Vmin sweep: worst setup slack +329.1 ps, 0 of 27,930 endpoints failing (APB path `psel_i` to `pslverr_o`); +387.7 ps with the run-time repair alone | `make synth` |
-| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | on the RTL with the Vmin sweep, met by the register unit (now with `abr_vmin`, +88.5 ps setup and +28.0 ps hold worst), the scheduler unit (+111.3 ps, +35.9 ps) and the fuse unit (+510.7 ps, +30.9 ps); the collars and the lane were not laid out again. Met by all seven units on the RTL with the run-time repair: the three collars, the scheduler, the register unit (now with the ECC log and the sequencer), the fuse unit and the lane (worst setup slack +35.9 ps, the register unit at WC on a port-to-port path; worst hold +18.9 ps, the tracker collar at BC; the lane +318.4 ps and +24.7 ps). At release 1.0 all seven met them too | `make pnr` |
-| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 263 passed, 0 failed on the netlist of the registered-grant synthesis (24,604 cycles, about 55 minutes in Icarus beside layout runs): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, and one run-time repair of a tracker cell through the ECC log port with its spare, table, counts and data, each against the C model | `make gate` |
+| Core clock at the slow corner | 2,500 ps | met on the final RTL of the Vmin sweep: worst setup slack +356.7 ps, 0 of 27,930 endpoints failing (APB path `psel_i` to `prdata_o[17]`) | `make synth` |
+| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units on the present RTL: the three collars, the lane and the register unit in the closing run of the Vmin sweep, the scheduler and fuse units in the run before it (worst setup slack +20.0 ps, the register unit at WC on a port-to-port path; worst hold +17.8 ps, the tag collar at BC; the lane +325.6 ps and +27.0 ps). Met by all seven on the RTL with the run-time repair and at release 1.0 too | `make pnr` |
+| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 299 passed, 0 failed on the netlist of the closing synthesis of the Vmin sweep (28,274 cycles, 35 minutes in Icarus, 2.5 GB): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, one run-time repair of a tracker cell through the ECC log port, and a sweep of three levels on three trackers with two weak cells against a regulator model (3,551 cycles), its status, log, summaries and interrupt, each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,097 of 4,102), branches 98.9% (1,580 of 1,598), each point counted once per source location over every build, 83 of 83 cover points hit, in the CI run below; that run's coverage stage failed only on the data files of the five tests that failed | `make coverage` |
 | CI time | half an hour | 30.6 minutes (1,833 s) alone on eight cores on a clean clone with an empty HOME, missed by 33 s; it ended "556 passed, 6 failed" on five tests that still expected the old quiesce rule or the old time-out range (fixed after the run and passed in their family builds) and the coverage data they left missing; 29.2 minutes before the Vmin sweep on the earlier schedule beside other builds; stage times in `doc/verification.rst` | `bash .ci/run` |
-| Standard-cell area | under 4% of served macro area | 9.62% (25,443.1 um2 of 264,385 um2) with both later options, 9.46% without the Vmin sweep (`HasVmin=0`), 8.69% without the run-time repair (`HasEccLog=0`); 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
+| Standard-cell area | under 4% of served macro area | 9.66% (25,538.4 um2 of 264,385 um2) with both later options, 9.46% without the Vmin sweep (`HasVmin=0`), 8.62% without the run-time repair (`HasEccLog=0`); 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
 
 ## Known issues
 
 Figures missed and weaknesses:
 
-- Area: 9.62% of the served macro area with both later options (25,443.1
-  um2), 9.46% without the Vmin sweep, 8.69% without the run-time repair, and
+- Area: 9.66% of the served macro area with both later options (25,538.4
+  um2), 9.46% without the Vmin sweep, 8.62% without the run-time repair, and
   8.39% (22,179.3 um2 of standard cells) at release 1.0, against a target
   under 4% (`make synth`), missed after three attempts. The later options'
-  three budget lines are over: the collar copy path is 1,615.2 um2 against
+  three budget lines are over: the collar copy path is 1,944.6 um2 against
   450 (3,826.4 before its restructure, which was the one attempt the
-  finding asked for), the ECC log with its sequencer 841.9 against 250, and
-  the Vmin sweep 438.3 against 300 (`abr_vmin` alone 355.3, about 161 of it
-  flops, since the flow maps the level flops to 0.36 um2 cells).
+  finding asked for, and 1,615.2 in the run before the last with the same
+  collar RTL), the ECC log with its sequencer 803.2 against 250, and the
+  Vmin sweep 533.6 against 300 (`abr_vmin` alone 352.9, about 161 of it
+  flops, since the flow maps the level flops to 0.36 um2 cells). The lines
+  are differences between two synthesized builds and move by a few hundred
+  um2 between runs.
   The first redesigned the collar data paths, the second the local analyzer
   and the microcode store, the third shared one search engine among the
   four bitmap slots of a lane (9.03% before it). Every unit but the register
@@ -200,21 +204,24 @@ Figures missed and weaknesses:
   130, data-buffer collars 321 against 205, trackers 232 against 140, bitmap
   slots 524 against 140 (390 of it the merge), search engines 462 against
   350, group allocators 253 against 120. See `doc/synthesis.rst`.
+- Four RTL files are longer than the house style's split at about 600 lines
+  of logic, counting their assertions and comments: `abr_top` (1,026 lines,
+  mostly instances), `abr_apb_regs` (999), `abr_collar` (848) and
+  `abr_ecc_log` (786). None has been split.
 - Mutant rows 17 and 31 (`dv/mutants/mutants.tsv`) name the same line of the
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
   line numbers. Draws now find earlier rows by their text.
-- The register unit meets setup at WC by 88.5 ps on a port-to-port path
-  (`penable_i` to `prdata_o`, 750 ps of input and of output delay), and the
-  scheduler unit by 111.3 ps on another (`uc_addr_i` to `fetch_elem_o`);
-  inside the chip each has 1,500 ps more.
-- Gate-level (`make gate`): the last run used the netlist of the
-  registered-grant synthesis, before the Vmin sweep, the collar copy
-  restructure and the lane clean-up; the present netlist is not simulated
-  and no sweep runs at gate level (the gate bench only ties the regulator
-  port to a nominal supply and checks `supply_req_o` low). The dump,
-  self-test and in-system test are not run on the netlist, and no routed
-  unit is simulated. At release 1.0 the
+- The register unit meets setup at WC by only 20.0 ps on a port-to-port path
+  (`penable_i` to `prdata_o[10]`, 750 ps of input and of output delay), and
+  the scheduler unit by 111.3 ps on another (`uc_addr_i` to
+  `fetch_elem_o`); inside the chip each has 1,500 ps more.
+- Gate-level (`make gate`): the sweep runs once, to its done outcome; a
+  stop, a supply loss, the time-outs and a withdrawn request are not run at
+  gate level. The weak-cell hook reads the macro address at the clock's
+  rising edge, the same race exposure as the bench's existing write probe.
+  The dump, self-test and in-system test are not run on the netlist, and no
+  routed unit is simulated. At release 1.0 the
   first gate-level run of the final netlist found
   that registers which the RTL loads before every use still let unknowns
   through the netlist from an unknown start (an idle lane's fetch address,
@@ -223,13 +230,6 @@ Figures missed and weaknesses:
   probe of the March engine's busy signal, which the specification does not
   define as an outcome. The flow-edge tests find the end of a pass by its
   specified number of array accesses instead.
-- Layout: the three collars (copy path restructured) and the lane (control
-  clean-up and the logical run) changed after their last layout, the run
-  with the run-time repair, and were not laid out again (`make pnr-unit`,
-  `doc/layout.rst`). The collars' restructure was proved equivalent at their
-  ports for each shape with and without the copy path, and the lane
-  control's clean-up by a SymbiYosys miter with the logical run tied off,
-  both outside make.
 - CI time: 30.6 minutes alone on eight cores with the Vmin sweep's tests on
   the new schedule, against the aim of half an hour (`bash .ci/run`). The
   run ended on a mutant that waited for the sequencer bench's long cycle
@@ -251,26 +251,34 @@ Figures missed and weaknesses:
     linted and elaborated on its own.
 - Vmin sweep: built, linted and elaborated with and without the option,
   proved (`make formal`), tested by a unit bench (11 tests against a cycle
-  model), 28 directed and 3 random top-level tests against the C model,
-  synthesized at the core clock and laid out in the register unit. What
-  remains:
-  - No gate-level sweep, and the collars and the lane not laid out again
-    (above). The budget line is over (above).
-  - The random sweeps never abandon a sweep; stops, supply loss and
-    time-outs are covered by the directed tests, the unit bench and the
-    model check.
+  model), 28 directed and 5 random top-level tests against the C model (two
+  of them abandoning sweeps at random), synthesized at the core clock, laid
+  out in the register unit and run once at gate level. What remains:
+  - The budget line is over (above).
+  - The random abandons (`vminrand_abandon`, `vminrand_abandon_mixed`) do
+    not cover a stop over the TAP, a stop and a supply loss in one cycle, an
+    event in the first cycle of step 2 or a stop in the last cycle of step
+    4; the directed tests and the unit bench do. When an event lands within
+    six cycles of the falling request, the test reads `VMIN_STATUS.COUNT` to
+    choose between the model's two predictions (level kept or discarded).
+  - The figures test's allowance per group launch (128 cycles) rests on the
+    measured figure, not on the specification, which gives no launch cost;
+    it was raised from 64 after the test failed at 64.
+  - The supply level code changes in the same cycle as the request rises;
+    the specification asks the regulator to sample it after synchronizing
+    the request.
+  - The sweep's 26-bit time-out counter counts in every cycle, also while
+    no sweep runs.
   - The sequencer's unit bench model was written by the unit's designer
     after the RTL; the top-level C model is the independent check.
   - `vmin_timeout_long` simulates time-outs of 2^25 and 2^22 cycles in the
     unit bench and takes about 100 s of the test stage.
-- Quiesce after a core reset: the quiesce acknowledge's synchronizer resets
-  to zero, so an acknowledge that the home node holds through a core reset
-  counts for a `CTRL.SWQ` set after the release. A grant also needs the
-  power-up broadcast, so the home node would have to hold it thousands of
-  cycles past the request's fall.
-- Six unit benches (chain, ecclog, engine, fuse, regs, tap) count no checks
-  and stop at their first failure, so a bench that reaches its end with no
-  failure passes; the other benches need at least one check.
+- Every unit bench and the repair-rate bench count their checks, and a test
+  passes only with no error and at least one check. The top-level bench
+  (`dv/tb/abr_tb.sv`) still passes a test on no error alone, with no count
+  of checks. In the chain, TAP, engine, ECC log and register benches the
+  monitors that compare outputs every cycle make most of each count, so a
+  test whose own steps checked nothing would still pass on them.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
