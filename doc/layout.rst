@@ -770,8 +770,8 @@ and after them:
      - 126.0
 
 The worst setup slack of the lane alone went from +761.4 ps to +733.5 ps
-(the search's candidate path, 49 levels). The lane was not laid out again
-after these changes.
+(the search's candidate path, 49 levels). The lane was laid out again after
+these changes in the closing run of the Vmin sweep.
 
 Lane control clean-up and the logical run
 -----------------------------------------

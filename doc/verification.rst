@@ -104,33 +104,48 @@ row 58, whose mutant leaves the sequencer's bench waiting until its cycle
 watchdog of 80 million cycles (about 340 s). The bench now stops every test
 but the long time-out one at 8 million cycles.
 
+The closing run was made the same way, alone on the machine, at commit
+128a85e, after the watchdog change, the five test fixes, the random abandons,
+the quiesce reset tests and mutant row 62. It ended "567 passed, 0 failed"
+with exit 0 in 1,677 s (28.0 minutes), under the half hour. The mutant stage
+fell to 507 s with the shorter watchdog, and the test stage grew by 117 s with
+the new tests and the unit benches' counted checks.
+
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Before
      - After
+     - Closing run
    * - test
      - 706 s
      - 1,047 s
+     - 1,164 s
    * - coverage
      - 3 s
      - 4 s
+     - 5 s
    * - mutants
      - 1,026 s
      - 782 s
+     - 507 s
    * - lint
      - 696 s
      - 374 s
+     - 368 s
    * - elab
      - 942 s
      - 504 s
+     - 539 s
    * - formal
      - 111 s
      - 40 s
+     - 42 s
    * - whole run
      - 1,749 s (29.2 minutes)
      - 1,833 s (30.6 minutes)
+     - 1,677 s (28.0 minutes)
 
 Benches
 -------
@@ -803,13 +818,9 @@ The cases of the test plan that compare results with the C model (records,
 store words, chain images, solver outcomes) are checked by the tests
 themselves and have no cover point.
 
-The figures below are from the coverage stage of the run of ``.ci/run`` at
-commit 05ed152 (`CI time`_), in which ``make test`` had run every listed test
-with the counters on. Five of those tests (``eccrand_command``,
-``eccrand_mixed``, ``eccrand_tag``, ``regs_access`` and
-``tap_all_registers``) failed in that run and left no data file, so the stage
-itself failed and the figures count the data of every other listed test. The
-tests were fixed after the run, and the stage was not run again.
+The figures below are from the coverage stage of the closing run of
+``.ci/run`` at commit 128a85e (`CI time`_), in which ``make test`` had run
+every listed test with the counters on and every test passed.
 
 .. list-table::
    :header-rows: 1
@@ -818,10 +829,10 @@ tests were fixed after the run, and the stage was not run again.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 99.9% (4,097 of 4,102)
+     - 99.9% (4,098 of 4,103)
      - 90%
    * - Branches of ``rtl/``
-     - 98.9% (1,580 of 1,598)
+     - 98.9% (1,581 of 1,598)
      - 90%
    * - Cover points hit
      - 83 of 83

@@ -177,8 +177,8 @@ modules have not changed since, in the run before it).
 | Core clock at the slow corner | 2,500 ps | met on the final RTL of the Vmin sweep: worst setup slack +356.7 ps, 0 of 27,930 endpoints failing (APB path `psel_i` to `prdata_o[17]`) | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units on the present RTL: the three collars, the lane and the register unit in the closing run of the Vmin sweep, the scheduler and fuse units in the run before it (worst setup slack +20.0 ps, the register unit at WC on a port-to-port path; worst hold +17.8 ps, the tag collar at BC; the lane +325.6 ps and +27.0 ps). Met by all seven on the RTL with the run-time repair and at release 1.0 too | `make pnr` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 299 passed, 0 failed on the netlist of the closing synthesis of the Vmin sweep (28,274 cycles, 35 minutes in Icarus, 2.5 GB): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, one run-time repair of a tracker cell through the ECC log port, and a sweep of three levels on three trackers with two weak cells against a regulator model (3,551 cycles), its status, log, summaries and interrupt, each against the C model | `make gate` |
-| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,097 of 4,102), branches 98.9% (1,580 of 1,598), each point counted once per source location over every build, 83 of 83 cover points hit, in the CI run below; that run's coverage stage failed only on the data files of the five tests that failed | `make coverage` |
-| CI time | half an hour | 30.6 minutes (1,833 s) alone on eight cores on a clean clone with an empty HOME, missed by 33 s; it ended "556 passed, 6 failed" on five tests that still expected the old quiesce rule or the old time-out range (fixed after the run and passed in their family builds) and the coverage data they left missing; 29.2 minutes before the Vmin sweep on the earlier schedule beside other builds; stage times in `doc/verification.rst` | `bash .ci/run` |
+| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,098 of 4,103), branches 98.9% (1,581 of 1,598), each point counted once per source location over every build, 83 of 83 cover points hit, in the CI run below | `make coverage` |
+| CI time | half an hour | 28.0 minutes (1,677 s) alone on eight cores on a clean clone with an empty HOME, "567 passed, 0 failed", exit 0; 30.6 minutes in the run before the sweep's bench watchdog was shortened; stage times in `doc/verification.rst` | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 9.66% (25,538.4 um2 of 264,385 um2) with both later options, 9.46% without the Vmin sweep (`HasVmin=0`), 8.62% without the run-time repair (`HasEccLog=0`); 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
 
 ## Known issues
@@ -230,11 +230,6 @@ Figures missed and weaknesses:
   probe of the March engine's busy signal, which the specification does not
   define as an outcome. The flow-edge tests find the end of a pass by its
   specified number of array accesses instead.
-- CI time: 30.6 minutes alone on eight cores with the Vmin sweep's tests on
-  the new schedule, against the aim of half an hour (`bash .ci/run`). The
-  run ended on a mutant that waited for the sequencer bench's long cycle
-  watchdog (about 340 s), which is shorter now for every test but one; the
-  run was not repeated after that change and after five test fixes.
 - Run-time repair from the ECC error log: the feature is built, linted and
   elaborated with and without the option, tested at the top level (`ecc`,
   30 tests, and `eccrand`, 3 random tests against the C model), synthesized
