@@ -1,4 +1,4 @@
-// Verdict lines of the unit benches, in the form the test runner reads.
+// Check helpers and verdict lines of the unit benches, in the form the test runner reads.
 `ifndef ABR_VERDICT_SVH
 `define ABR_VERDICT_SVH
 
@@ -14,6 +14,47 @@
     $display("TEST FAILED %s: %s", test_name, reason); \
     $fatal(1); \
   end
+
+// CHECKS
+// Each bench declares errors, first_error and checks, and cycle where a
+// failure is stamped with it. check counts every comparison and calls the
+// bench's fail.
+`define ABR_CHECK \
+  function automatic void check(input bit ok, input string reason); \
+    checks++; \
+    if (!ok) fail(reason); \
+  endfunction
+
+// A failure is recorded and the test runs on, stamped with the cycle count
+`define ABR_FAIL_AT_CYCLE \
+  function automatic void fail(input string reason); \
+    errors++; \
+    if (first_error == "") first_error = $sformatf("%s (cycle %0d)", reason, cycle); \
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, reason); \
+  endfunction
+
+// A failure is recorded and the test runs on, stamped with the simulation time
+`define ABR_FAIL_AT_TIME \
+  function automatic void fail(input string reason); \
+    errors++; \
+    if (first_error == "") first_error = reason; \
+    $display("ERROR @%0t: %s", $time, reason); \
+  endfunction
+
+// The first failure ends the test
+`define ABR_FAIL_AT_ONCE \
+  function automatic void fail(input string reason); \
+    errors++; \
+    if (first_error == "") first_error = reason; \
+    `ABR_TEST_FAILED(reason) \
+  endfunction
+
+// A hang or a wrong test setup ends the test at once with the first error
+`define ABR_ABORT \
+  function automatic void abort(input string reason); \
+    fail(reason); \
+    `ABR_TEST_FAILED(first_error) \
+  endfunction
 
 // VERDICTS
 // Benches that count their checks pass only with no error and at least one check

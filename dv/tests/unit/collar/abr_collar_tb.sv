@@ -197,16 +197,8 @@ module abr_collar_tb #(
     return ((dev * 1024 + row) * 4 + col) * 256 + bit_pos;
   endfunction
 
-  function automatic void fail(string text);
-    errors++;
-    if (first_error == "") first_error = text;
-    $display("ERROR @%0t: %s", $time, text);
-  endfunction
-
-  function automatic void check(bit ok, string text);
-    checks++;
-    if (!ok) fail(text);
-  endfunction
+  `ABR_FAIL_AT_TIME
+  `ABR_CHECK
 
   function automatic int spare_rows(int dev);
     return dev == 0 ? 4 : 2;

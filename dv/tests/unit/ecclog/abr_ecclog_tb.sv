@@ -158,22 +158,9 @@ module abr_ecclog_tb;
   longint      checks = 0;
   int unsigned cycle = 0;
 
-  function automatic void fail(input string reason);
-    errors++;
-    if (first_error == "") first_error = $sformatf("%s (cycle %0d)", reason, cycle);
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, reason);
-  endfunction
-
-  function automatic void check(input bit ok, input string reason);
-    checks++;
-    if (!ok) fail(reason);
-  endfunction
-
-  // A hang or a wrong test setup ends the test at once with the first error
-  function automatic void abort(input string reason);
-    fail(reason);
-    `ABR_TEST_FAILED(first_error)
-  endfunction
+  `ABR_FAIL_AT_CYCLE
+  `ABR_CHECK
+  `ABR_ABORT
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

@@ -71,16 +71,8 @@ module abr_eccseq_tb;
   int          checks = 0;
   int unsigned cycle = 0;
 
-  function automatic void fail(string text);
-    errors++;
-    if (first_error == "") first_error = $sformatf("%s (cycle %0d)", text, cycle);
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
-  endfunction
-
-  function automatic void check(bit ok, string text);
-    checks++;
-    if (!ok) fail(text);
-  endfunction
+  `ABR_FAIL_AT_CYCLE
+  `ABR_CHECK
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

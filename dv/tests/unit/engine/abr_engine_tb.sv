@@ -133,22 +133,11 @@ module abr_engine_tb;
   int     errors = 0;
   longint checks = 0;
 
-  function automatic void fail(input string reason);
-    errors++;
-    if (first_error == "") first_error = $sformatf("%s (cycle %0d)", reason, cycle);
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, reason);
-  endfunction
-
-  function automatic void check(input bit ok, input string reason);
-    checks++;
-    if (!ok) fail(reason);
-  endfunction
+  `ABR_FAIL_AT_CYCLE
+  `ABR_CHECK
 
   // A hang or a lost command stream ends the test at once with the first error
-  function automatic void abort(input string reason);
-    fail(reason);
-    `ABR_TEST_FAILED(first_error)
-  endfunction
+  `ABR_ABORT
 
   // Global cycle watchdog
   initial begin

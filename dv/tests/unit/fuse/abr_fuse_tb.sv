@@ -73,16 +73,8 @@ module abr_fuse_tb;
   int          checks = 0;
   int unsigned cycle = 0;
 
-  function automatic void fail(input string reason);
-    errors++;
-    if (first_error == "") first_error = reason;
-    `ABR_TEST_FAILED(reason)
-  endfunction
-
-  function automatic void check(input bit ok, input string reason);
-    checks++;
-    if (!ok) fail(reason);
-  endfunction
+  `ABR_FAIL_AT_ONCE
+  `ABR_CHECK
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

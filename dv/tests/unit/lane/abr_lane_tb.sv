@@ -256,16 +256,8 @@ module abr_lane_tb;
   int    errors;
   int    checks;
 
-  function automatic void fail(string text);
-    errors++;
-    if (first_error == "") first_error = text;
-    $display("ERROR @%0t: %s", $time, text);
-  endfunction
-
-  function automatic void check(bit ok, string text);
-    checks++;
-    if (!ok) fail(text);
-  endfunction
+  `ABR_FAIL_AT_TIME
+  `ABR_CHECK
 
   // ECC LOG MODEL
   // Entry i of the table goes out in the (i + 1)th cycle after the feed pulse when it is in

@@ -529,16 +529,8 @@ module abr_regs_tb;
   int    errors = 0;
   int    checks = 0;
 
-  function automatic void fail(input string reason);
-    errors++;
-    if (first_error == "") first_error = reason;
-    `ABR_TEST_FAILED(reason)
-  endfunction
-
-  function automatic void check(input bit ok, input string reason);
-    checks++;
-    if (!ok) fail(reason);
-  endfunction
+  `ABR_FAIL_AT_ONCE
+  `ABR_CHECK
 
   // Checks of the monitors below, which compare the outputs in every cycle
   int monitor_checks = 0;

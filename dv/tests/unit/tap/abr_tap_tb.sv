@@ -124,16 +124,8 @@ module abr_tap_tb;
     if (errors <= 20) $display("ERROR at %0t: %s", $realtime, reason);
   endfunction
 
-  function automatic void check(input bit ok, input string reason);
-    checks++;
-    if (!ok) fail(reason);
-  endfunction
-
-  // A hang or a wrong test setup ends the test at once with the first error
-  function automatic void abort(input string reason);
-    fail(reason);
-    `ABR_TEST_FAILED(first_error)
-  endfunction
+  `ABR_CHECK
+  `ABR_ABORT
 
   initial begin
     #(WatchdogNs * 1ns);

@@ -41,16 +41,8 @@ module abr_walk_tb;
   int    errors;
   int    checks;
 
-  function automatic void fail(string text);
-    errors++;
-    if (first_error == "") first_error = text;
-    $display("ERROR @%0t: %s", $time, text);
-  endfunction
-
-  function automatic void check(bit ok, string text);
-    checks++;
-    if (!ok) fail(text);
-  endfunction
+  `ABR_FAIL_AT_TIME
+  `ABR_CHECK
 
   // REFERENCE
   // Each walk as a list of commands, with the address that each belongs to,
