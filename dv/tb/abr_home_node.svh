@@ -332,7 +332,7 @@ task automatic hn_check(input logic [NumMems-1:0] mems, input string what);
       hn_read(m, a, data);
       checked++;
       diff = (data ^ hn_shadow[key]) & ~hn_allowed_mask(m, a);
-      if (diff != '0) begin
+      if (tb_mismatch(diff != '0)) begin
         wrong++;
         if (wrong <= 4)
           tb_error($sformatf(

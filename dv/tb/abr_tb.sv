@@ -202,15 +202,25 @@ module abr_tb
   longint unsigned watchdog_limit = 4_000_000;
   bit              verbose = 1'b0;
 
+  // Comparisons are counted by kind. A test passes only with no error and at
+  // least one check of its own. Those of the bench's access tasks and of the
+  // cycle monitors are shown apart and never satisfy that rule.
+  longint unsigned check_count = 0;
+  longint unsigned access_check_count = 0;
+  longint unsigned monitor_check_count = 0;
+
   function automatic void tb_verdict();
     if (verdict_given) return;
     verdict_given = 1'b1;
-    if (error_count == 0) begin
+    $display("%s: %0d checks of the test, %0d by the access tasks, %0d by the cycle monitors",
+             test_name, check_count, access_check_count, monitor_check_count);
+    if (error_count == 0 && check_count != 0) begin
       $display("TEST PASSED %s", test_name);
       $finish;
     end else begin
+      if (error_count == 0) first_error = "nothing checked";
       $display("TEST FAILED %s: %s", test_name, first_error);
-      $fatal(1, "%0d errors", error_count);
+      $fatal(1, "%0d errors, %0d checks of the test", error_count, check_count);
     end
   endfunction
 
@@ -220,8 +230,26 @@ module abr_tb
     $display("[%0d] ERROR %s", cycle, msg);
   endfunction
 
+  // CHECKS
   function automatic void tb_check(input bit ok, input string msg);
+    check_count++;
     if (!ok) tb_error(msg);
+  endfunction
+
+  // A comparison written as the condition of its own error, counted
+  function automatic bit tb_mismatch(input bit differs);
+    check_count++;
+    return differs;
+  endfunction
+
+  function automatic bit tb_access_mismatch(input bit differs);
+    access_check_count++;
+    return differs;
+  endfunction
+
+  function automatic bit tb_monitor_mismatch(input bit differs);
+    monitor_check_count++;
+    return differs;
   endfunction
 
   function automatic void tb_fatal(input string msg);
@@ -467,7 +495,7 @@ module abr_tb
     for (int m = 0; m < tb_mems; m++) begin
       if (fn_chk[m] && rst_n) begin
         fn_reads_checked[m]++;
-        if (fn_rdata(m) !== fn_expect[m]) begin
+        if (tb_monitor_mismatch(fn_rdata(m) !== fn_expect[m])) begin
           fn_errors++;
           fn_mem_errors[m] = 1'b1;
           if (!fn_quiet) fn_report_mismatch(m);
@@ -475,7 +503,7 @@ module abr_tb
       end
       if (fn_check_reset_zero && !rst_n) begin
         fn_zero_checks++;
-        if (fn_rdata(m) !== '0)
+        if (tb_monitor_mismatch(fn_rdata(m) !== '0))
           tb_error($sformatf(
                    "functional read data of mem %0d not zero in reset: 0x%0h", m, fn_rdata(m)));
       end
@@ -623,7 +651,7 @@ module abr_tb
     count = $countones(collar_active & active_mask);
     if (count > active_max) active_max <= count;
     active_seen <= active_seen | collar_active;
-    if (active_limit != 0 && count > active_limit)
+    if (active_limit != 0 && tb_monitor_mismatch(count > active_limit))
       tb_error(
           $sformatf(
           "%0d memories active at once, limit %0d (mask %012h)", count, active_limit, collar_active
@@ -734,7 +762,7 @@ module abr_tb
     bit err;
     if (reg_via_tap) tap_write(addr, data, err);
     else apb_write(addr, data, err);
-    if (err)
+    if (tb_access_mismatch(err))
       tb_error(
           $sformatf(
           "write 0x%08h to 0x%03h got %s", data, addr, reg_via_tap ? "the TAP error" : "PSLVERR"));
@@ -744,7 +772,7 @@ module abr_tb
     bit err;
     if (reg_via_tap) tap_read(addr, data, err);
     else apb_read(addr, data, err);
-    if (err)
+    if (tb_access_mismatch(err))
       tb_error($sformatf("read of 0x%03h got %s", addr, reg_via_tap ? "the TAP error" : "PSLVERR"));
   endtask
 
@@ -752,7 +780,7 @@ module abr_tb
                             input logic [31:0] mask, input string what);
     logic [31:0] data;
     reg_read(addr, data);
-    if ((data & mask) !== (value & mask))
+    if (tb_mismatch((data & mask) !== (value & mask)))
       tb_error($sformatf(
                "%s: register 0x%03h expected 0x%08h (mask 0x%08h), seen 0x%08h",
                what,
@@ -835,7 +863,9 @@ module abr_tb
         break;
       end
     end
-    reg_expect(RegStatus, 32'h0, 32'h1, "STATUS.BUSY after the run");
+    reg_read(RegStatus, data);
+    if (tb_access_mismatch(data[StatusBusy]))
+      tb_error($sformatf("STATUS.BUSY set after the run: STATUS reads 0x%08h", data));
     reg_write(RegIrqStatus, 32'h1);
   endtask
 

@@ -96,7 +96,7 @@ task automatic ecc_wait_step(input int unsigned step, input string what, output 
     end
     if (cycle - start > limit) break;
   end
-  if (!seen) tb_error($sformatf("%s: ECC_STATUS.STEP never read %0d", what, step));
+  if (tb_mismatch(!seen)) tb_error($sformatf("%s: ECC_STATUS.STEP never read %0d", what, step));
 endtask
 
 task automatic ecc_expect_entry(input int unsigned index, input int unsigned state,
@@ -105,8 +105,10 @@ task automatic ecc_expect_entry(input int unsigned index, input int unsigned sta
                                 input int unsigned bit_pos, input string what);
   hn_entry_t entry;
   hn_entry(index, entry);
-  if (entry.state != state || entry.kind != kind || entry.count != count || entry.mem != mem ||
-      entry.addr != addr || entry.bit_pos != bit_pos)
+  if (tb_mismatch(
+          entry.state != state || entry.kind != kind || entry.count != count || entry.mem != mem ||
+          entry.addr != addr || entry.bit_pos != bit_pos
+      ))
     tb_error($sformatf(
              "%s: entry %0d is state %0d kind %0d count %0d mem %0d addr %0d bit %0d, expected %0d %0d %0d %0d %0d %0d",
              what,
@@ -141,9 +143,11 @@ task automatic ecc_expect_counts(input int taken, input int dropped, input int c
   logic [31:0] c0, c1;
   reg_read(RegEccCount0, c0);
   reg_read(RegEccCount1, c1);
-  if ((taken >= 0 && int'(c0[15:0]) != taken) || (dropped >= 0 && int'(c0[31:16]) != dropped) ||
-      (confirmed >= 0 && int'(c1[7:0]) != confirmed) || (repairs >= 0 && int'(c1[15:8]) != repairs) ||
-      (unrep >= 0 && int'(c1[23:16]) != unrep))
+  if (tb_mismatch(
+          (taken >= 0 && int'(c0[15:0]) != taken) || (dropped >= 0 && int'(c0[31:16]) != dropped) ||
+          (confirmed >= 0 && int'(c1[7:0]) != confirmed) ||
+          (repairs >= 0 && int'(c1[15:8]) != repairs) || (unrep >= 0 && int'(c1[23:16]) != unrep)
+      ))
     tb_error($sformatf(
              "%s: TAKEN %0d DROPPED %0d CONFIRMED %0d REPAIRS %0d UNREP %0d, expected %0d %0d %0d %0d %0d (-1 not checked)",
              what,
@@ -948,7 +952,8 @@ task automatic ecc_records_after_reset();
         if (hn_queue.size() < 2) hn_report(mem, addr, 0, 1'b1);
         @(posedge clk);
         if (rst_n && ready === 1'b1) offering = 1'b0;
-        if (rst_n && quiesce_req === 1'b1) tb_error({what, ": quiesce requested before ready_o"});
+        if (tb_mismatch(rst_n && quiesce_req === 1'b1))
+          tb_error({what, ": quiesce requested before ready_o"});
       end
     end
   join
@@ -1319,7 +1324,7 @@ task automatic ecc_start_records();
   hn_flush();
   tb_check(hn_rec_log.size() == 4, $sformatf("%s: %0d records taken", what, hn_rec_log.size()));
   foreach (hn_rec_log[i])
-    if (hn_rec_log[i].cycle != hn_rec_log[0].cycle + i)
+    if (tb_mismatch(hn_rec_log[i].cycle != hn_rec_log[0].cycle + i))
       tb_error($sformatf(
                "%s: record %0d taken in cycle %0d, the first in %0d",
                what,
@@ -1653,7 +1658,7 @@ task automatic ecc_no_option();
   hn_flush();
   tb_check(hn_rec_log.size() == 80, $sformatf("%s: %0d records taken", what, hn_rec_log.size()));
   foreach (hn_rec_log[i])
-    if (i > 0 && hn_rec_log[i].cycle != hn_rec_log[i-1].cycle + 1)
+    if (tb_mismatch(i > 0 && hn_rec_log[i].cycle != hn_rec_log[i-1].cycle + 1))
       tb_error(
           $sformatf(
           "%s: record %0d waited %0d cycles", what, i, hn_rec_log[i].cycle - hn_rec_log[i-1].cycle

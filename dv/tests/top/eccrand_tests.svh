@@ -282,7 +282,7 @@ function automatic void eccrand_apply(input eccrand_edge_t edge_in);
   if (cap.ctrl)
     eccrand_dpi_ctrl(int'(cap.ctrl_data[0]), int'(cap.ctrl_data[1]), int'(cap.ctrl_data[11:8]));
   if (edge_in.start) begin
-    if (eccrand_dpi_due(1) == 0)
+    if (tb_monitor_mismatch(eccrand_dpi_due(1) == 0))
       tb_error("eccrand: a run-time repair started while the model has none due");
   end
   eccrand_dpi_edge(int'(edge_in.start), int'(cap.cmd), cap.cmd_code, cap.cmd_index, int'(cap.rec),
@@ -296,7 +296,7 @@ function automatic void eccrand_apply(input eccrand_edge_t edge_in);
   if (outcome == EccrandRecAbsorbed) eccrand_count_absorbed++;
   if (outcome == EccrandRecReplaced) eccrand_count_replaced++;
   if (edge_in.start) begin
-    if (eccrand_dpi_busy() == 0) begin
+    if (tb_monitor_mismatch(eccrand_dpi_busy() == 0)) begin
       tb_error("eccrand: a run-time repair started with no confirmed entry in the model");
     end else begin
       eccrand_group           = eccrand_dpi_group();
@@ -328,7 +328,8 @@ always @(posedge clk) begin
         eccrand_feed_seen   = 1'b0;
       end
       if (eccrand_end_pending) begin
-        if (step.start) tb_error("eccrand: a repair started before the last one was read back");
+        if (tb_monitor_mismatch(step.start))
+          tb_error("eccrand: a repair started before the last one was read back");
         eccrand_queue.push_back(step);
       end else begin
         while (eccrand_queue.size() != 0) eccrand_apply(eccrand_queue.pop_front());
@@ -453,8 +454,10 @@ task automatic eccrand_compare(input string what);
     int state, kind, count, mem, addr, bit_pos;
     eccrand_dpi_entry(i, state, kind, count, mem, addr, bit_pos);
     hn_entry(i, seen);
-    if (seen.state != state || seen.kind != kind || seen.count != count || seen.mem != mem ||
-        seen.addr != addr || seen.bit_pos != bit_pos)
+    if (tb_mismatch(
+            seen.state != state || seen.kind != kind || seen.count != count || seen.mem != mem ||
+            seen.addr != addr || seen.bit_pos != bit_pos
+        ))
       tb_error($sformatf(
                "%s: entry %0d reads state %0d kind %0d count %0d mem %0d addr 0x%0h bit %0d, model %0d %0d %0d %0d 0x%0h %0d",
                what,
@@ -490,7 +493,7 @@ task automatic eccrand_compare(input string what);
                "%s: ECC_MEM of memory %0d", what, m));
   end
   reg_read(RegIrqStatus, data);
-  if ((data & IrqEccAll) !== (eccrand_irq_expect & IrqEccAll))
+  if (tb_mismatch((data & IrqEccAll) !== (eccrand_irq_expect & IrqEccAll)))
     tb_error($sformatf(
              "%s: IRQ_STATUS ECC causes 0x%03h, model 0x%03h",
              what,
@@ -514,7 +517,7 @@ task automatic eccrand_data_check(input int group, input string what);
       if (!hn_shadow.exists(fn_key(m, a))) continue;
       fn_access(m, 1'b0, a, '0, data);
       checked++;
-      if ((data & mem_mask(m)) !== hn_shadow[fn_key(m, a)]) begin
+      if (tb_mismatch((data & mem_mask(m)) !== hn_shadow[fn_key(m, a)])) begin
         wrong++;
         if (wrong <= 3)
           tb_error($sformatf(
@@ -548,7 +551,7 @@ task automatic eccrand_read_spares(input int group, input string what, output in
     eccrand_spare_t        now;
     rec = eccrand_slot_rec(group, slot, 0, 0);
     repair_query(rec, status);
-    if (!status[2]) begin
+    if (tb_mismatch(!status[2])) begin
       tb_error($sformatf("%s: REP_SEL query 0x%05h found no spare", what, rec));
       continue;
     end
@@ -556,8 +559,10 @@ task automatic eccrand_read_spares(input int group, input string what, output in
     now.addr  = int'(status[24:16]);
     now.block = rec.kind == RepComCol ? int'(status[5:4]) : 0;
     if (eccrand_known[group][slot].en) begin
-      if (!now.en || now.addr != eccrand_known[group][slot].addr ||
-          now.block != eccrand_known[group][slot].block)
+      if (tb_mismatch(
+              !now.en || now.addr != eccrand_known[group][slot].addr ||
+              now.block != eccrand_known[group][slot].block
+          ))
         tb_error($sformatf(
                  "%s: spare 0x%05h in use at %0d (block %0d) now reads enable %0d at %0d (block %0d)",
                  what,
@@ -656,7 +661,7 @@ task automatic eccrand_finish(input string what, input int unsigned abandon_rate
   eccrand_requiesce();
   eccrand_read_spares(eccrand_group, text, news);
   rc = eccrand_dpi_check();
-  if (rc != 0) begin
+  if (tb_mismatch(rc != 0)) begin
     tb_error(
         $sformatf(
         "%s: the spares fail the model's check %0d at %0d", text, rc, eccrand_dpi_check_detail()));
@@ -826,7 +831,7 @@ task automatic eccrand_use_spare(input int group);
     addr = eccrand_bits_of[group*4+block][eccrand_random()%eccrand_bits_of[group*4+block].size()];
   rec.addr = LogRowW'(addr);
   repair_write_record(rec, status);
-  if (status[1]) begin
+  if (tb_mismatch(status[1])) begin
     tb_error($sformatf("eccrand: REP_WR of free spare 0x%05h refused", rec));
     return;
   end

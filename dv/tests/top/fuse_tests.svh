@@ -97,7 +97,7 @@ function automatic void fuse_compare_store(input string what);
   for (int w = 0; w < FuseWords; w++) begin
     logic [31:0] expected;
     expected = 32'(fuse_dpi_peek(w));
-    if (fuse_mem[w] !== expected) begin
+    if (tb_mismatch(fuse_mem[w] !== expected)) begin
       shown++;
       if (shown <= 6)
         tb_error($sformatf(
@@ -160,7 +160,7 @@ task automatic fuse_check_spares(input string what);
     else if (en != 0 && fuse_spares[i].kind == RepComCol && int'(status[5:4]) != block)
       problem = $sformatf("block %0d", status[5:4]);
     if (exists == 0) problem = "C model has no such spare";
-    if (problem != "") begin
+    if (tb_mismatch(problem != "")) begin
       shown++;
       if (shown <= 8)
         tb_error($sformatf(
@@ -186,7 +186,7 @@ task automatic fuse_soft(input abr_rep_rec_t rec);
   int          refused;
   repair_write_record(rec, status);
   refused = fuse_dpi_spare_write(int'(rec), 0);
-  if (status[1] != 1'(refused))
+  if (tb_mismatch(status[1] != 1'(refused)))
     tb_error($sformatf(
              "REP_WR %s: refused %0d, C model refused %0d", fuse_rec_text(rec), status[1], refused
              ));
@@ -269,7 +269,7 @@ task automatic fuse_program_cmd(output logic [31:0] status, input string what);
   fuse_prog_allowed = 1'b1;
   fuse_log_addr.delete();
   apb_write(RegFuseCtrl, 32'h1, err);
-  if (err) tb_error($sformatf("%s: FUSE_CTRL.PROGRAM refused", what));
+  if (tb_mismatch(err)) tb_error($sformatf("%s: FUSE_CTRL.PROGRAM refused", what));
   start = cycle;
   forever begin
     reg_read(RegFuseStatus, status);
@@ -326,7 +326,7 @@ task automatic fuse_program_check(input string what);
   for (int a = 0; a < fuse_exp_retry; a++) expected_addr.push_back(fuse_exp_append_before + a);
   if (fuse_exp_records != 0 && !fuse_exp_full)
     for (int i = 0; i < fuse_exp_len; i++) expected_addr.push_back(fuse_exp_start + i);
-  if (fuse_log_addr != expected_addr)
+  if (tb_mismatch(fuse_log_addr != expected_addr))
     tb_error($sformatf(
              "%s: %0d strobes at %p, C model expects %0d at %p",
              what,
@@ -349,7 +349,7 @@ task automatic fuse_check_marked(input string what);
   if (records != 0)
     tb_error($sformatf("%s: C model has %0d spares left to program", what, records));
   fuse_program_cmd(status, {what, ", second command"});
-  if (fuse_log_addr.size() != 0)
+  if (tb_mismatch(fuse_log_addr.size() != 0))
     tb_error($sformatf(
              "%s: a second program command wrote %0d words at %p, so the insertion's spares were not all marked fused",
              what,
@@ -500,7 +500,7 @@ task automatic fuse_absorb(input logic [NumMems-1:0] mems, input fuse_need_t nee
     void'(fuse_dpi_spare_query(int'(rec), en, fused, block, addr));
     repair_query(rec, status);
     if (en != 0) begin
-      if (!status[RepStEn] || int'(status[24:16]) != addr)
+      if (tb_mismatch(!status[RepStEn] || int'(status[24:16]) != addr))
         tb_error($sformatf(
                  "%s: %s lost its repair of %0d (enable %0d address %0d)",
                  what,
@@ -524,12 +524,13 @@ task automatic fuse_absorb(input logic [NumMems-1:0] mems, input fuse_need_t nee
         break;
       end
     end
-    if (!found) tb_error($sformatf("%s: %s enabled but not needed", what, fuse_rec_text(rec)));
+    if (tb_mismatch(!found))
+      tb_error($sformatf("%s: %s enabled but not needed", what, fuse_rec_text(rec)));
     if (fuse_dpi_spare_write(int'(rec), 0) != 0)
       tb_error($sformatf("%s: C model refused %s", what, fuse_rec_text(rec)));
   end
   foreach (needs[n])
-    if (!matched[n])
+    if (tb_mismatch(!matched[n]))
       tb_error($sformatf(
                "%s: no spare of kind %0d on %0d serves %0d",
                what,
@@ -551,7 +552,7 @@ task automatic fuse_session(input logic [NumMems-1:0] groups, input logic [NumMe
   for (int m = 0; m < NumMems; m++) begin
     if (!groups[m]) continue;
     mem_status(m, info);
-    if (info.state != (faulty[m] ? StRepaired : StPass))
+    if (tb_mismatch(info.state != (faulty[m] ? StRepaired : StPass)))
       tb_error($sformatf(
                "%s: memory %0d state %0d, expected %0d",
                what,
@@ -561,7 +562,7 @@ task automatic fuse_session(input logic [NumMems-1:0] groups, input logic [NumMe
                ));
   end
   foreach (rec_log[i])
-    if (!rec_log[i].rec.report && !rec_log[i].rec.test)
+    if (tb_mismatch(!rec_log[i].rec.report && !rec_log[i].rec.test))
       tb_error(
           $sformatf(
           "%s: retest failure on memory %0d row %0d", what, rec_log[i].rec.mem, rec_log[i].rec.row
@@ -679,7 +680,7 @@ task automatic fuse_round_trip();
            "%0d failing reads in the March after the power-up", retest_fails));
   for (int m = 0; m < NumMems; m++) begin
     mem_status(m, info);
-    if (info.state != StPass)
+    if (tb_mismatch(info.state != StPass))
       tb_error($sformatf("memory %0d state %0d after the power-up March", m, info.state));
   end
 
@@ -1356,7 +1357,8 @@ task automatic fuse_reset_phases();
     fuse_model_from_store();
     void'(fuse_dpi_walk());
     fuse_broadcast_check({what, ", power-up"});
-    if (fuse_dpi_insertions() == 0) tb_error($sformatf("%s: first insertion lost", what));
+    if (tb_mismatch(fuse_dpi_insertions() == 0))
+      tb_error($sformatf("%s: first insertion lost", what));
     for (int i = 0; i < fuse_dpi_insertions(); i++) begin
       int ins_start, ins_len, trailer_ok, num_recs;
       fuse_dpi_insertion(i, ins_start, ins_len, trailer_ok, num_recs);
@@ -1398,7 +1400,7 @@ always @(posedge clk) begin
   if (chain_active && rst_n && chain_rise == 0 && (ready === 1'b1 || repair_loaded === 1'b1))
     chain_rise = cycle;
   if (chain_hold_till_loaded && repair_loaded === 1'b1) chain_hold_till_loaded = 1'b0;
-  if (chain_hold_till_loaded && ready === 1'b1)
+  if (tb_monitor_mismatch(chain_hold_till_loaded && ready === 1'b1))
     tb_error("ready_o high before the broadcast after an abandoned load ended");
 end
 
@@ -1409,7 +1411,7 @@ task automatic chain_begin();
 endtask
 
 function automatic void chain_check_low(input bit busy, input string what);
-  if (chain_active && chain_rise != 0 && busy && chain_rise + 2 < cycle)
+  if (tb_mismatch(chain_active && chain_rise != 0 && busy && chain_rise + 2 < cycle))
     tb_error($sformatf(
              "%s: ready_o or repair_loaded_o high from cycle %0d while the chain operation runs",
              what,
@@ -1458,7 +1460,7 @@ task automatic chain_readout(input string what);
   bit err, ok;
   for (int i = 0; i < ChainWords; i++) chain_seen[i] = '0;
   apb_write(RegChainCtrl, 32'h1, err);
-  if (err) begin
+  if (tb_mismatch(err)) begin
     tb_error($sformatf("%s: CHAIN_CTRL.READ refused", what));
     return;
   end
@@ -1495,7 +1497,7 @@ task automatic chain_check_image(input string what);
     logic [31:0] expected, mask;
     expected = 32'(fuse_dpi_chain_word(i));
     mask     = 32'(fuse_dpi_chain_mask(i));
-    if ((chain_seen[i] & mask) != (expected & mask)) begin
+    if (tb_mismatch((chain_seen[i] & mask) != (expected & mask))) begin
       shown++;
       if (shown <= 6)
         tb_error($sformatf(
@@ -1515,7 +1517,7 @@ task automatic chain_load_words(input logic [31:0] image[ChainWords], input int 
                                 input string what);
   bit err, ok;
   apb_write(RegChainCtrl, 32'h2, err);
-  if (err) begin
+  if (tb_mismatch(err)) begin
     tb_error($sformatf("%s: CHAIN_CTRL.LOAD refused", what));
     return;
   end
@@ -1524,7 +1526,7 @@ task automatic chain_load_words(input logic [31:0] image[ChainWords], input int 
     chain_wait_word($sformatf("%s, word %0d", what, i), ok);
     if (!ok) break;
     apb_write(RegChainData, image[i], err);
-    if (err) tb_error($sformatf("%s: CHAIN_DATA word %0d refused", what, i));
+    if (tb_mismatch(err)) tb_error($sformatf("%s: CHAIN_DATA word %0d refused", what, i));
   end
 endtask
 

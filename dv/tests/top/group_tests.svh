@@ -415,7 +415,7 @@ endtask
 task automatic group_query(input abr_rep_rec_t rec, output group_spare_t spare);
   logic [31:0] status;
   repair_query(rec, status);
-  if (!status[2]) tb_error($sformatf("REP_SEL query 0x%05h found no spare", rec));
+  if (tb_mismatch(!status[2])) tb_error($sformatf("REP_SEL query 0x%05h found no spare", rec));
   spare.en    = status[3];
   spare.addr  = int'(status[24:16]);
   spare.block = int'(status[5:4]);
@@ -472,16 +472,16 @@ endfunction
 
 function automatic void group_check_kept(input string what);
   for (int s = 0; s < TagGlbRows; s++)
-  if (group_changed(group_before.glb_row[s], group_after.glb_row[s]))
+  if (tb_mismatch(group_changed(group_before.glb_row[s], group_after.glb_row[s])))
     tb_error($sformatf("%s: global row %0d changed", what, s));
   for (int s = 0; s < TagComCols; s++)
-  if (group_changed(group_before.com_col[s], group_after.com_col[s]))
+  if (tb_mismatch(group_changed(group_before.com_col[s], group_after.com_col[s])))
     tb_error($sformatf("%s: common column %0d changed", what, s));
   for (int b = 0; b < MemsPerGroup; b++) begin
     for (int s = 0; s < TagLocRows; s++)
-    if (group_changed(group_before.loc_row[b][s], group_after.loc_row[b][s]))
+    if (tb_mismatch(group_changed(group_before.loc_row[b][s], group_after.loc_row[b][s])))
       tb_error($sformatf("%s: local row %0d of block %0d changed", what, s, b));
-    if (group_changed(group_before.loc_col[b], group_after.loc_col[b]))
+    if (tb_mismatch(group_changed(group_before.loc_col[b], group_after.loc_col[b])))
       tb_error($sformatf("%s: local column of block %0d changed", what, b));
   end
 endfunction
@@ -514,7 +514,7 @@ function automatic void group_check_cover(input string what);
             group_before.loc_col[b], group_after.loc_col[b]
         ) && group_after.loc_col[b].addr == bit_pos)
       covered = 1'b1;
-    if (!covered) begin
+    if (tb_mismatch(!covered)) begin
       tb_error($sformatf(
                "%s: block %0d row %0d bit %0d served by no new spare; spares:%s",
                what,
@@ -543,7 +543,7 @@ function automatic void group_check_status(input string what);
     if (!group_cfg.mems[m]) continue;
     if (repair_faulty[m]) any_fault = 1'b1;
     if (group_want[b] != StPass && group_want[b] != StRepaired) want_fail[m] = 1'b1;
-    if (group_info[b].state != group_want[b])
+    if (tb_mismatch(group_info[b].state != group_want[b]))
       tb_error($sformatf(
                "%s: memory %0d state %0d, expected %0d (C model: %s); spares:%s",
                what,
@@ -569,7 +569,7 @@ function automatic void group_check_status(input string what);
         ) && group_after.com_col[s].block == b)
       cols++;
     if (group_is_new(group_before.loc_col[b], group_after.loc_col[b])) cols++;
-    if (int'(group_info[b].new_rows) != rows || int'(group_info[b].new_cols) != cols)
+    if (tb_mismatch(int'(group_info[b].new_rows) != rows || int'(group_info[b].new_cols) != cols))
       tb_error($sformatf(
                "%s: memory %0d MEM_STATUS counts %0d rows %0d columns, the run enabled %0d and %0d",
                what,
@@ -624,7 +624,7 @@ function automatic void group_check_model_records(input string what);
     summary = rec.sum;
     if (rec.report || !rec.test) continue;
     b = int'(rec.mem) - first;
-    if (b < 0 || b >= int'(MemsPerGroup) || rec_log[i].slot != b) begin
+    if (tb_mismatch(b < 0 || b >= int'(MemsPerGroup) || rec_log[i].slot != b)) begin
       tb_error($sformatf("%s: record of memory %0d in slot %0d", what, rec.mem, rec_log[i].slot));
       continue;
     end
@@ -647,8 +647,10 @@ function automatic void group_check_model_records(input string what);
       march_rec_t want, got;
       want = march_pred[first+b][i];
       got  = seen[b][i];
-      if (got.row != want.row || got.col != want.col || got.lo != want.lo || got.hi != want.hi ||
-          got.multi != want.multi) begin
+      if (tb_mismatch(
+              got.row != want.row || got.col != want.col || got.lo != want.lo ||
+              got.hi != want.hi || got.multi != want.multi
+          )) begin
         tb_error($sformatf(
                  "%s: memory %0d record %0d expected row %0d col %0d lo %0d hi %0d multi %0d, seen row %0d col %0d lo %0d hi %0d multi %0d",
                  what,
@@ -668,7 +670,7 @@ function automatic void group_check_model_records(input string what);
         break;
       end
       if (i == 0) offset[b] = int'(seen_cycle[b][0]) - want.cycle;
-      else if (int'(seen_cycle[b][i]) - want.cycle != offset[b]) begin
+      else if (tb_mismatch(int'(seen_cycle[b][i]) - want.cycle != offset[b])) begin
         tb_error($sformatf(
                  "%s: memory %0d record %0d (row %0d col %0d) at cycle %0d, expected %0d",
                  what,
@@ -682,7 +684,7 @@ function automatic void group_check_model_records(input string what);
         break;
       end
     end
-    if (seen[b].size() != march_pred[first+b].size())
+    if (tb_mismatch(seen[b].size() != march_pred[first+b].size()))
       tb_error($sformatf(
                "%s: memory %0d gave %0d test records, the C model predicts %0d",
                what,
@@ -690,7 +692,7 @@ function automatic void group_check_model_records(input string what);
                seen[b].size(),
                march_pred[first+b].size()
                ));
-    if (offset[b] != offset[0])
+    if (tb_mismatch(offset[b] != offset[0]))
       tb_error($sformatf(
                "%s: memory %0d records %0d cycles from those of memory %0d",
                what,
@@ -909,8 +911,10 @@ function automatic void group_check(input group_test_e test, input int run);
     GroupCycleCap: begin
       if (GroupCapBuilt <= GroupCapShort) begin
         for (int b = 0; b < MemsPerGroup; b++)
-        if (group_cfg.mems[group_cfg.group*MemsPerGroup+b] &&
-              repair_faulty[group_cfg.group*MemsPerGroup+b] && group_info[b].early)
+        if (tb_mismatch(
+                group_cfg.mems[group_cfg.group*MemsPerGroup+b] &&
+                repair_faulty[group_cfg.group*MemsPerGroup+b] && group_info[b].early
+            ))
           tb_error($sformatf("%s: block %0d ended with EARLY set at the cycle cap", what, b));
         group_check_nothing(what);
       end else begin
@@ -1105,7 +1109,8 @@ task automatic group_test(input group_test_e test);
       foreach (group_preload[i]) begin
         logic [31:0] status;
         repair_write_record(group_preload[i], status);
-        if (status[1]) tb_error($sformatf("REP_WR record 0x%05h refused", group_preload[i]));
+        if (tb_mismatch(status[1]))
+          tb_error($sformatf("REP_WR record 0x%05h refused", group_preload[i]));
       end
     end
 
@@ -1155,7 +1160,7 @@ task automatic group_test(input group_test_e test);
           int                    addr;
           addr = group_live_rows[i/ColMux] * ColMux + i % ColMux;
           fn_access(m, 1'b0, addr, '0, seen);
-          if (seen !== group_live_data[b][i])
+          if (tb_mismatch(seen !== group_live_data[b][i]))
             tb_error($sformatf(
                      "%s: memory %0d outside the run lost its data at address 0x%0h: wrote 0x%0h, read 0x%0h",
                      group_cfg.what,

@@ -400,8 +400,8 @@ task automatic march_write_repairs();
       reg_read(RegRepStatus, data);
       if (!data[0]) break;
     end
-    if (data[0]) tb_error($sformatf("repair record 0x%05h still busy", rec));
-    if (data[1]) tb_error($sformatf("repair record 0x%05h refused", rec));
+    if (tb_mismatch(data[0])) tb_error($sformatf("repair record 0x%05h still busy", rec));
+    if (tb_mismatch(data[1])) tb_error($sformatf("repair record 0x%05h refused", rec));
   end
   march_repairs.delete();
 endtask
@@ -444,7 +444,7 @@ task automatic march_start(input march_cfg_t cfg, input logic [NumMems-1:0] mems
   march_open_access();
   rec_log.delete();
   run_start(err);
-  if (err) tb_error("CMD.START refused");
+  if (tb_mismatch(err)) tb_error("CMD.START refused");
 endtask
 
 // Compare the records of every memory in mems with the prediction. When
@@ -464,11 +464,11 @@ function automatic void march_compare(input string what, input march_cfg_t cfg,
     int            m;
     rec = rec_log[i].rec;
     m   = int'(rec.mem);
-    if (m >= NumMems || m % MemsPerGroup != rec_log[i].slot) begin
+    if (tb_mismatch(m >= NumMems || m % MemsPerGroup != rec_log[i].slot)) begin
       tb_error($sformatf("%s: record of mem %0d in slot %0d", what, m, rec_log[i].slot));
       continue;
     end
-    if (!mems[m]) begin
+    if (tb_mismatch(!mems[m])) begin
       tb_error($sformatf("%s: record for mem %0d, which is not enabled", what, m));
       continue;
     end
@@ -477,7 +477,7 @@ function automatic void march_compare(input string what, input march_cfg_t cfg,
       int            which;
       which = reports[m] % 8;
       want  = march_report_sum(m, which);
-      if (int'(rec.row) != which || rec.sum !== want)
+      if (tb_mismatch(int'(rec.row) != which || rec.sum !== want))
         tb_error($sformatf(
                  "%s: mem %0d report %0d expected row %0d sum %05h, seen row %0d sum %05h",
                  what,
@@ -503,7 +503,7 @@ function automatic void march_compare(input string what, input march_cfg_t cfg,
       entry.multi = int'(summary.multi);
       entry.cycle = 0;
       entry.elem  = 0;
-      if (!summary.fail)
+      if (tb_mismatch(!summary.fail))
         tb_error(
             $sformatf(
             "%s: mem %0d record without its fail bit (row %0d col %0d)", what, m, rec.row, rec.col
@@ -516,15 +516,17 @@ function automatic void march_compare(input string what, input march_cfg_t cfg,
   for (int m = 0; m < NumMems; m++) begin
     int count;
     if (!mems[m]) continue;
-    if (reports[m] != 8)
+    if (tb_mismatch(reports[m] != 8))
       tb_error($sformatf("%s: mem %0d gave %0d report records, expected 8", what, m, reports[m]));
     count = (seen[m].size() < march_pred[m].size()) ? seen[m].size() : march_pred[m].size();
     for (int i = 0; i < count; i++) begin
       march_rec_t want, got;
       want = march_pred[m][i];
       got  = seen[m][i];
-      if (got.row != want.row || got.col != want.col || got.test != want.test ||
-          got.lo != want.lo || got.hi != want.hi || got.multi != want.multi) begin
+      if (tb_mismatch(
+              got.row != want.row || got.col != want.col || got.test != want.test ||
+              got.lo != want.lo || got.hi != want.hi || got.multi != want.multi
+          )) begin
         tb_error($sformatf(
                  {
                    "%s: mem %0d record %0d expected row %0d col %0d test %0d lo %0d ",
@@ -559,7 +561,7 @@ function automatic void march_compare(input string what, input march_cfg_t cfg,
       // Records keep the engine's cycle spacing, pauses included
       if (i == 0) begin
         march_rec_offset[m] = int'(seen_cycle[m][0]) - want.cycle;
-      end else if (int'(seen_cycle[m][i]) - want.cycle != march_rec_offset[m]) begin
+      end else if (tb_mismatch(int'(seen_cycle[m][i]) - want.cycle != march_rec_offset[m])) begin
         tb_error($sformatf(
                  {
                    "%s: mem %0d record %0d (row %0d col %0d element %0d) at cycle ",
@@ -580,7 +582,7 @@ function automatic void march_compare(input string what, input march_cfg_t cfg,
         break;
       end
     end
-    if (seen[m].size() != march_pred[m].size()) begin
+    if (tb_mismatch(seen[m].size() != march_pred[m].size())) begin
       string next;
       next = "";
       if (seen[m].size() > count)
@@ -613,7 +615,7 @@ function automatic void march_compare(input string what, input march_cfg_t cfg,
                )
                ));
     end
-    if (contents && abr_dpi_march_state_diff(m) != 0)
+    if (tb_mismatch(contents && abr_dpi_march_state_diff(m) != 0))
       tb_error($sformatf(
                "%s: mem %0d array contents differ from the prediction in %0d cells; %s",
                what,
@@ -633,9 +635,11 @@ function automatic void march_compare(input string what, input march_cfg_t cfg,
       int first;
       first = m - m % MemsPerGroup;
       for (int f = first; f < m; f++) begin
-        if (mems[f] && mems[m] && march_pred[f].size() != 0 && march_pred[m].size() != 0 &&
-            seen[f].size() != 0 && seen[m].size() != 0 &&
-            march_rec_offset[f] != march_rec_offset[m]) begin
+        if (tb_mismatch(
+                mems[f] && mems[m] && march_pred[f].size() != 0 && march_pred[m].size() != 0 &&
+                seen[f].size() != 0 && seen[m].size() != 0 &&
+                march_rec_offset[f] != march_rec_offset[m]
+            )) begin
           tb_error($sformatf(
                    "%s: mems %0d and %0d of one group are %0d cycles apart",
                    what,
@@ -649,7 +653,7 @@ function automatic void march_compare(input string what, input march_cfg_t cfg,
     end
   end
 
-  if (abr_dpi_bad_accesses() != 0)
+  if (tb_mismatch(abr_dpi_bad_accesses() != 0))
     tb_error($sformatf(
              "%s: %0d array accesses outside the physical rows", what, abr_dpi_bad_accesses()));
   for (int m = 0; m < NumMems; m++)
@@ -666,9 +670,9 @@ task automatic march_status(input string what, input logic [NumMems-1:0] mems, i
   abr_mem_status_e        want;
   run_summary(done, fail);
   for (int m = 0; m < NumMems; m++) begin
-    if (done[m] !== (mems[m] && !stopped))
+    if (tb_mismatch(done[m] !== (mems[m] && !stopped)))
       tb_error($sformatf("%s: DONE of mem %0d is %0b", what, m, done[m]));
-    if (mems[m] && !stopped && fail[m] !== (march_pred[m].size() != 0))
+    if (tb_mismatch(mems[m] && !stopped && fail[m] !== (march_pred[m].size() != 0)))
       tb_error($sformatf(
                "%s: FAIL of mem %0d is %0b with %0d predicted records",
                what,
@@ -681,11 +685,11 @@ task automatic march_status(input string what, input logic [NumMems-1:0] mems, i
     if (!mems[m] || (!stopped && m % 5 != 0)) continue;
     mem_status(m, info);
     want = stopped ? StNotRun : (march_pred[m].size() != 0) ? StFail : StPass;
-    if (info.state != want)
+    if (tb_mismatch(info.state != want))
       tb_error($sformatf("%s: mem %0d state %0d, expected %0d", what, m, info.state, want));
   end
   reg_read(RegStatus, data);
-  if (data[StatusStopped] !== stopped)
+  if (tb_mismatch(data[StatusStopped] !== stopped))
     tb_error($sformatf("%s: STATUS.STOPPED is %0b", what, data[StatusStopped]));
 endtask
 
@@ -793,8 +797,10 @@ function automatic void march_same_cycle_check(input string name);
     int first;
     first = group * MemsPerGroup;
     for (int slot = 1; slot < MemsPerGroup; slot++)
-    if (march_pred[first+slot].size() != march_pred[first].size() ||
-          march_rec_offset[first+slot] != march_rec_offset[first])
+    if (tb_mismatch(
+            march_pred[first+slot].size() != march_pred[first].size() ||
+            march_rec_offset[first+slot] != march_rec_offset[first]
+        ))
       tb_error($sformatf(
                "%s: group %0d slot %0d records not in the cycles of slot 0", name, group, slot));
   end
@@ -875,7 +881,7 @@ function automatic void march_retention_check(input string name, input march_cfg
   // element 1 reads and writes every word
   words = march_phys_rows(40) * ColMux;
   measured -= 2 * words;
-  if (firsts != 2 || measured != longint'(cfg.retention))
+  if (tb_mismatch(firsts != 2 || measured != longint'(cfg.retention)))
     tb_error($sformatf(
              "%s: pause measured %0d cycles over %0d records, RETENTION is %0d",
              name,
@@ -1097,16 +1103,17 @@ task automatic march_stop_reports();
       int            b;
       rec = rec_log[i].rec;
       b   = int'(rec.mem) - Group * MemsPerGroup;
-      if (b < 0 || b >= MemsPerGroup) begin
+      if (tb_mismatch(b < 0 || b >= MemsPerGroup)) begin
         tb_error($sformatf("%s: record of memory %0d", what, rec.mem));
         continue;
       end
-      if (!rec.report) begin
+      if (tb_mismatch(!rec.report)) begin
         tb_error($sformatf("%s: failure record of fault-free memory %0d", what, rec.mem));
         continue;
       end
-      if (int'(rec.row) != reports[b] % 8 || rec.sum !== march_report_sum(
-              int'(rec.mem), reports[b] % 8
+      if (tb_mismatch(
+              int'(rec.row) != reports[b] % 8 || rec.sum !== march_report_sum(
+                  int'(rec.mem), reports[b] % 8)
           ))
         tb_error($sformatf(
                  "%s: memory %0d report %0d is row %0d sum %05h",
@@ -1122,15 +1129,15 @@ task automatic march_stop_reports();
     for (int b = 0; b < MemsPerGroup; b++) begin
       longint done;
       done = abr_dpi_access_count(Group * MemsPerGroup + b) - accesses_at[b];
-      if (reports[b] != 0 && reports[b] != 8)
+      if (tb_mismatch(reports[b] != 0 && reports[b] != 8))
         tb_error($sformatf("%s: memory %0d gave %0d of its 8 reports", what, b, reports[b]));
-      if (done > 0 && reports[b] != 8)
+      if (tb_mismatch(done > 0 && reports[b] != 8))
         tb_error($sformatf("%s: memory %0d accessed without its reports", what, b));
-      if (!(done inside {bounds}))
+      if (tb_mismatch(!(done inside {bounds})))
         tb_error($sformatf(
                  "%s: memory %0d stopped after %0d accesses, not at an element end", what, b, done
                  ));
-      if (b == 0 && done < last_done)
+      if (tb_mismatch(b == 0 && done < last_done))
         tb_error($sformatf(
                  "%s: %0d accesses, fewer than the %0d of an earlier stop", what, done, last_done));
       if (b == 0) begin
@@ -1282,7 +1289,7 @@ task automatic march_dispatch(input string name, output bit found);
     if (test == MarchStop) begin
       stop_at = march_stop_point();
       for (int waited = 0; waited < 200000 && march_seen(20) < stop_at; waited++) @(posedge clk);
-      if (stop_at < 0 || march_seen(20) != stop_at)
+      if (tb_mismatch(stop_at < 0 || march_seen(20) != stop_at))
         tb_error($sformatf(
                  "%s: %0d records seen when waiting for %0d", what, march_seen(20), stop_at));
       reg_write(RegCmd, 32'h2);
@@ -1292,7 +1299,7 @@ task automatic march_dispatch(input string name, output bit found);
     if (test == MarchStop) begin
       march_stop_trim(what);
       accesses = abr_dpi_access_count(20) - accesses;
-      if (accesses != march_stop_accesses())
+      if (tb_mismatch(accesses != march_stop_accesses()))
         tb_error($sformatf(
                  "%s: %0d array accesses, %0d up to the end of element %0d",
                  what,

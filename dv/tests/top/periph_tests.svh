@@ -108,7 +108,7 @@ always @(negedge clk) begin
   end
   if (|fn_en) pe_fn_accesses++;
   if (fuse_prog === 1'b1) pe_fuse_prog = 1'b1;
-  if (pe_ready_follows && rst_n && ready_now && !loaded_now)
+  if (tb_monitor_mismatch(pe_ready_follows && rst_n && ready_now && !loaded_now))
     tb_error("ready_o high with repair_loaded_o low");
 end
 
@@ -285,7 +285,7 @@ function automatic void periph_check_covered(input periph_spares_t spares,
           covered = 1'b1;
       end
     end
-    if (!covered)
+    if (tb_mismatch(!covered))
       tb_error($sformatf(
                "%s: memory %0d cell row %0d col %0d bit %0d served by no spare",
                what,
@@ -303,7 +303,7 @@ function automatic void periph_compare_spares(
   for (int m = 0; m < NumMems; m++) begin
     if (!mems[m]) continue;
     for (int s = 0; s < 2; s++) begin
-      if (after.loc_row[m][s] !== old_state.loc_row[m][s])
+      if (tb_mismatch(after.loc_row[m][s] !== old_state.loc_row[m][s]))
         tb_error($sformatf(
                  "%s: memory %0d local row %0d changed from 0x%07h to 0x%07h",
                  what,
@@ -312,7 +312,7 @@ function automatic void periph_compare_spares(
                  old_state.loc_row[m][s],
                  after.loc_row[m][s]
                  ));
-      if (after.loc_col[m][s] !== old_state.loc_col[m][s])
+      if (tb_mismatch(after.loc_col[m][s] !== old_state.loc_col[m][s]))
         tb_error($sformatf(
                  "%s: memory %0d local column %0d changed from 0x%07h to 0x%07h",
                  what,
@@ -326,7 +326,7 @@ function automatic void periph_compare_spares(
   for (int g = 0; g < NumTagGroups; g++) begin
     if (!groups[g]) continue;
     for (int s = 0; s < 2; s++) begin
-      if (after.glb_row[g][s] !== old_state.glb_row[g][s])
+      if (tb_mismatch(after.glb_row[g][s] !== old_state.glb_row[g][s]))
         tb_error($sformatf(
                  "%s: tag group %0d global row %0d changed from 0x%07h to 0x%07h",
                  what,
@@ -335,7 +335,7 @@ function automatic void periph_compare_spares(
                  old_state.glb_row[g][s],
                  after.glb_row[g][s]
                  ));
-      if (after.com_col[g][s] !== old_state.com_col[g][s])
+      if (tb_mismatch(after.com_col[g][s] !== old_state.com_col[g][s]))
         tb_error($sformatf(
                  "%s: tag group %0d common column %0d changed from 0x%07h to 0x%07h",
                  what,
@@ -715,7 +715,7 @@ task automatic periph_same_cycle_at(input int kind, input int k, inout int unsig
     apb_idx       = -1;
     foreach (periph_tap_log[i]) if (periph_tap_log[i].addr == RegRetention) tap_idx = i;
     foreach (periph_apb_log[i]) if (periph_apb_log[i].addr == RegRetention) apb_idx = i;
-    if (tap_idx < 0 || apb_idx < 0) begin
+    if (tb_mismatch(tap_idx < 0 || apb_idx < 0)) begin
       tb_error($sformatf(
                "%s offset %0d: the register block saw TAP %0d, APB %0d accesses",
                names[kind],
@@ -1456,7 +1456,7 @@ task automatic periph_ist_quiesce();
   tb_check(active_seen == sel, $sformatf(
            "memories tested 0x%012h, selected 0x%012h", active_seen, sel));
   for (int m = 0; m < NumMems; m++)
-    if (others[m] && abr_dpi_access_count(m) != access_before[m])
+    if (tb_mismatch(others[m] && abr_dpi_access_count(m) != access_before[m]))
       tb_error($sformatf(
                "memory %0d outside the selection accessed %0d times during the test",
                m,
@@ -1615,7 +1615,7 @@ task automatic periph_ist_stop();
       reg_read(RegDone1, done1);
       if (done1[3:0] == 4'hF) break;
       reg_read(RegIstStatus, status);
-      if (!status[IstBusy]) begin
+      if (tb_mismatch(!status[IstBusy])) begin
         tb_error($sformatf(
                  "stop %0d: in-system test not running before its first group was done", how));
         break;
@@ -1730,7 +1730,7 @@ task automatic periph_dump_records();
       8'(want.hi),
       8'(want.lo)
     };
-    if (words[i] !== exp_word) begin
+    if (tb_mismatch(words[i] !== exp_word)) begin
       tb_error($sformatf(
                "dump record %0d 0x%08h, predicted 0x%08h (row %0d col %0d lo %0d hi %0d multi %0d)",
                i,

@@ -84,7 +84,7 @@ task automatic regs_expect_err(input logic [11:0] addr, input logic [31:0] data,
                                input logic [3:0] strb = 4'hF);
   bit err;
   apb_write(addr, data, err, strb);
-  if (err != err_expected)
+  if (tb_mismatch(err != err_expected))
     tb_error($sformatf(
              "%s: write 0x%08h to 0x%03h strobe %h, PSLVERR expected %0d, seen %0d",
              what,
@@ -101,7 +101,7 @@ task automatic regs_read_expect_err(input logic [11:0] addr, input bit err_expec
   bit          err;
   logic [31:0] data;
   apb_read(addr, data, err);
-  if (err != err_expected)
+  if (tb_mismatch(err != err_expected))
     tb_error($sformatf(
              "%s: read of 0x%03h, PSLVERR expected %0d, seen %0d", what, addr, err_expected, err));
 endtask
@@ -113,7 +113,7 @@ task automatic regs_refused(input logic [11:0] addr, input logic [31:0] data, in
   reg_read(addr, old_value);
   regs_expect_err(addr, data, 1'b1, what, strb);
   reg_read(addr, new_value);
-  if (new_value !== old_value)
+  if (tb_mismatch(new_value !== old_value))
     tb_error(
         $sformatf(
         "%s: refused write changed 0x%03h from 0x%08h to 0x%08h", what, addr, old_value, new_value

@@ -119,7 +119,7 @@ task automatic repair_expect_repaired(input logic [NumMems-1:0] mems, input stri
     if (!mems[m]) continue;
     expected = repair_faulty[m] ? StRepaired : StPass;
     mem_status(m, info);
-    if (info.state != expected)
+    if (tb_mismatch(info.state != expected))
       tb_error($sformatf("%s: memory %0d state %0d, expected %0d", what, m, info.state, expected));
   end
 endtask
@@ -137,11 +137,11 @@ function automatic void repair_check_records(input logic [NumMems-1:0] mems, inp
     rec     = rec_log[i].rec;
     summary = abr_fail_sum_t'(rec[$bits(abr_fail_sum_t)-1:0]);
     if (rec.report) continue;
-    if (!mems[rec.mem]) begin
+    if (tb_mismatch(!mems[rec.mem])) begin
       tb_error($sformatf("%s: record for memory %0d, which is not enabled", what, rec.mem));
       continue;
     end
-    if (!rec.test) begin
+    if (tb_mismatch(!rec.test)) begin
       retest_fails++;
       if (retest_fails <= 4)
         tb_error($sformatf(
@@ -157,11 +157,12 @@ function automatic void repair_check_records(input logic [NumMems-1:0] mems, inp
       continue;
     end
     detected[rec.mem] = 1'b1;
-    if (repair_check_cells && (!repair_is_cell(
-            rec.mem, rec.row, rec.col, summary.lo
-        ) || !repair_is_cell(
-            rec.mem, rec.row, rec.col, summary.hi
-        )))
+    if (tb_mismatch(
+            repair_check_cells && (!repair_is_cell(
+                rec.mem, rec.row, rec.col, summary.lo
+            ) || !repair_is_cell(
+                rec.mem, rec.row, rec.col, summary.hi))
+        ))
       tb_error($sformatf(
                "%s: record mem %0d row %0d col %0d lo %0d hi %0d names no injected cell",
                what,
@@ -280,7 +281,7 @@ task automatic repair_check_spares(input logic [NumMems-1:0] mems, input string 
     end
     mem_status(m, info);
 
-    if (int'(info.new_rows) != rows.size() || int'(info.new_cols) != bits.size())
+    if (tb_mismatch(int'(info.new_rows) != rows.size() || int'(info.new_cols) != bits.size()))
       tb_error($sformatf(
                "%s: memory %0d MEM_STATUS counts %0d rows %0d columns, enabled %0d and %0d",
                what,
@@ -297,7 +298,9 @@ task automatic repair_check_spares(input logic [NumMems-1:0] mems, input string 
               m
           )))
         continue;
-      if (!(repair_cells[i].row inside {rows}) && !(repair_cells[i].bit_pos inside {bits}))
+      if (tb_mismatch(
+              !(repair_cells[i].row inside {rows}) && !(repair_cells[i].bit_pos inside {bits})
+          ))
         tb_error($sformatf(
                  "%s: memory %0d cell row %0d bit %0d served by no spare",
                  what,
@@ -951,7 +954,7 @@ task automatic repair_wordline_four_blocks();
   repair_expect_repaired(repair_group_mask(1), "word line 100");
   repair_check_records(repair_group_mask(1), "word line 100");
   foreach (rec_log[i])
-    if (!rec_log[i].rec.report && rec_log[i].rec.test && rec_log[i].rec.row != 100)
+    if (tb_mismatch(!rec_log[i].rec.report && rec_log[i].rec.test && rec_log[i].rec.row != 100))
       tb_error(
           $sformatf(
           "word line 100: record on row %0d of memory %0d", rec_log[i].rec.row, rec_log[i].rec.mem
@@ -1048,8 +1051,10 @@ task automatic repair_second_pass();
     rec     = rec_log[i].rec;
     summary = rec.sum;
     if (rec.report || rec.test) continue;
-    if (rec.mem == MemW'(Mem) && rec.row == RowW'(50) && rec.col == ColW'(2) && summary.lo == 77 &&
-        summary.hi == 77)
+    if (tb_mismatch(
+            rec.mem == MemW'(Mem) && rec.row == RowW'(50) && rec.col == ColW'(2) &&
+            summary.lo == 77 && summary.hi == 77
+        ))
       new_fails++;
     else
       tb_error($sformatf(

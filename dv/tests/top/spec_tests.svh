@@ -92,7 +92,7 @@ task automatic spec_expect_state(input int mem, input abr_mem_status_e state, in
                                  input string what);
   abr_mem_info_t info;
   mem_status(mem, info);
-  if (info.state != state || (passes >= 0 && int'(info.passes) != passes))
+  if (tb_mismatch(info.state != state || (passes >= 0 && int'(info.passes) != passes)))
     tb_error($sformatf(
              "%s: memory %0d state %0d passes %0d, expected state %0d passes %0d",
              what,
@@ -108,7 +108,7 @@ task automatic spec_expect_summary(input logic [NumMems-1:0] done_want,
                                    input logic [NumMems-1:0] fail_want, input string what);
   logic [NumMems-1:0] done, fail;
   run_summary(done, fail);
-  if (done != done_want || fail != fail_want)
+  if (tb_mismatch(done != done_want || fail != fail_want))
     tb_error($sformatf(
              "%s: DONE 0x%012h FAIL 0x%012h, expected 0x%012h and 0x%012h",
              what,
@@ -126,7 +126,7 @@ function automatic void spec_check_retest_rows(input int mem, input int rows[$],
     abr_fail_rec_t rec;
     rec = rec_log[i].rec;
     if (rec.report || rec.test) continue;
-    if (int'(rec.mem) != mem || !(int'(rec.row) inside {rows}))
+    if (tb_mismatch(int'(rec.mem) != mem || !(int'(rec.row) inside {rows})))
       tb_error($sformatf(
                "%s: retest record mem %0d row %0d col %0d, expected only rows of memory %0d",
                what,
@@ -138,7 +138,7 @@ function automatic void spec_check_retest_rows(input int mem, input int rows[$],
     else seen[int'(rec.row)] = 1'b1;
   end
   foreach (rows[i])
-  if (!seen.exists(rows[i]))
+  if (tb_mismatch(!seen.exists(rows[i])))
     tb_error($sformatf("%s: no retest record for memory %0d row %0d", what, mem, rows[i]));
 endfunction
 
@@ -359,7 +359,7 @@ task automatic spec_second_run_status();
   forever begin
     reg_read(RegDone1, data);
     if (data[11:8] == 4'hF) break;
-    if (data[15:12] != 0) begin
+    if (tb_mismatch(data[15:12] != 0)) begin
       tb_error($sformatf("run D: DONE1 0x%04h, group 11 done before group 10", data[15:0]));
       break;
     end
@@ -637,7 +637,7 @@ task automatic spec_dump_edges();
         8'(want.hi),
         8'(want.lo)
       };
-      if (words[i] !== exp_word) begin
+      if (tb_mismatch(words[i] !== exp_word)) begin
         tb_error($sformatf(
                  "dump record %0d of memory 46 0x%08h, predicted 0x%08h", i, words[i], exp_word));
         break;
@@ -790,7 +790,7 @@ task automatic spec_ist_resets();
     tb_idle(50);
     reg_read(RegDone1, data);
     if (data[11:8] == 4'hF) break;
-    if (data[15:12] != 0 || cycle > 3_000_000) begin
+    if (tb_mismatch(data[15:12] != 0 || cycle > 3_000_000)) begin
       tb_error($sformatf("DONE1 0x%04h while waiting for group 10", data[15:0]));
       break;
     end
@@ -1581,7 +1581,7 @@ task automatic spec_tag_early_group();
         what);
     reg_expect(RegIrqStatus, 32'h5, 32'h5, {what, ": IRQ_STATUS.DONE and UNREP"});
     foreach (rec_log[i])
-    if (!rec_log[i].rec.report && !rec_log[i].rec.test && rec_log[i].rec.mem < 28)
+    if (tb_mismatch(!rec_log[i].rec.report && !rec_log[i].rec.test && rec_log[i].rec.mem < 28))
       tb_error($sformatf("%s: retest record of memory %0d", what, rec_log[i].rec.mem));
     for (int spare = 0; spare < 2; spare++) begin
       repair_query(repair_rec(RepGlbRow, 6, spare, 0, 0), status);

@@ -110,7 +110,9 @@ always @(posedge clk)
 bit vmin_port_watch = 1'b0;
 
 always @(posedge clk)
-  if (vmin_port_watch && rst_n && (supply_req !== 1'b0 || supply_level !== 6'd0))
+  if (tb_monitor_mismatch(
+          vmin_port_watch && rst_n && (supply_req !== 1'b0 || supply_level !== 6'd0)
+      ))
     tb_error(
         $sformatf(
         "supply_req_o %b supply_level_o %0d in a build without the sweep", supply_req, supply_level
@@ -330,7 +332,7 @@ task automatic vmin_check_log(input bit with_status, input string what);
     want = (32'(level) << 8) | 32'(state);
     reg_write(RegMemSel, 32'(m));
     reg_read(RegsVminLog, entry);
-    if (entry != want) begin
+    if (tb_mismatch(entry != want)) begin
       shown++;
       if (shown <= 6)
         tb_error($sformatf(
@@ -346,7 +348,7 @@ task automatic vmin_check_log(input bit with_status, input string what);
     if (with_status) begin
       status_want = vmin_dpi_mem_status(m);
       reg_read(RegMemStatus, mem_state);
-      if (int'(mem_state[2:0]) != status_want) begin
+      if (tb_mismatch(int'(mem_state[2:0]) != status_want)) begin
         shown++;
         if (shown <= 6)
           tb_error($sformatf(

@@ -237,7 +237,7 @@ task automatic vminrand_repairs(input int unsigned count);
     expected = vminrand_dpi_spare(kind, target, spare, block, addr);
     repair_write_record(repair_rec(vminrand_kind(kind), target, spare, block, addr), status);
     vminrand_count_records++;
-    if (status[1] != (expected != 0))
+    if (tb_mismatch(status[1] != (expected != 0)))
       tb_error($sformatf(
                "vminrand: record kind %0d target %0d spare %0d block %0d addr %0d %s, the model %s",
                kind,
@@ -263,7 +263,7 @@ task automatic vminrand_check_spares();
         if (kind == 1 && m < int'(NumTagMems) && s == 1) continue;
         want = kind == 0 ? vminrand_loc_rows[m][s] : vminrand_loc_cols[m][s];
         repair_query(repair_rec(vminrand_kind(kind), m, s, 0, 0), status);
-        if (status[3] != want.en || (want.en && int'(status[24:16]) != want.addr))
+        if (tb_mismatch(status[3] != want.en || (want.en && int'(status[24:16]) != want.addr)))
           tb_error($sformatf(
                    "vminrand: mem %0d %s %0d reads enable %0d addr %0d, expected %0d %0d",
                    m,
@@ -284,8 +284,11 @@ task automatic vminrand_check_spares();
         logic            [31:0] status;
         want = kind == 2 ? vminrand_glb_rows[g][s] : vminrand_com_cols[g][s];
         repair_query(repair_rec(vminrand_kind(kind), g, s, 0, 0), status);
-        if (status[3] != want.en || (want.en && (int'(status[24:16]) != want.addr ||
-                                                 (kind == 3 && int'(status[5:4]) != want.block))))
+        if (tb_mismatch(
+                status[3] != want.en ||
+                (want.en && (int'(status[24:16]) != want.addr ||
+                             (kind == 3 && int'(status[5:4]) != want.block)))
+            ))
           tb_error($sformatf(
                    "vminrand: group %0d %s %0d reads enable %0d addr %0d, expected %0d %0d",
                    g,
@@ -545,7 +548,7 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
     reg_read(abr_reg_pkg::VminStatusAddr, data);
     waited++;
   end while (!data[abr_reg_pkg::VminStatusNominalLsb] && waited < 1000);
-  if (!data[abr_reg_pkg::VminStatusNominalLsb])
+  if (tb_mismatch(!data[abr_reg_pkg::VminStatusNominalLsb]))
     tb_error($sformatf("%s: supply never nominal", what));
 
   rise_base          = reg_rise_cycles.size();
@@ -642,7 +645,7 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
     if (state == 3) vminrand_count_failed_first++;
     reg_write(RegMemSel, 32'(m));
     reg_read(abr_reg_pkg::VminLogAddr, data);
-    if (int'(data[1:0]) != state || int'(data[13:8]) != level)
+    if (tb_mismatch(int'(data[1:0]) != state || int'(data[13:8]) != level))
       tb_error($sformatf(
                "%s: VMIN_LOG of mem %0d is state %0d level %0d, expected %0d %0d",
                what,
@@ -653,7 +656,7 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
                level
                ));
     reg_read(RegMemStatus, data);
-    if (int'(data[2:0]) != vminrand_dpi_mem_status(m))
+    if (tb_mismatch(int'(data[2:0]) != vminrand_dpi_mem_status(m)))
       tb_error($sformatf(
                "%s: MEM_STATUS of mem %0d is %0d after the last level, expected %0d",
                what,
@@ -675,9 +678,11 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
   // acknowledge to the first array access, from the last access to the
   // falling request, and from the return to nominal to the next request
   acks_seen = reg_ack_cycles.size() - ack_base;
-  if (acks_seen != level_count || reg_fall_cycles.size() - fall_base != level_count ||
-      reg_nominal_cycles.size() - nominal_base != level_count ||
-      vminrand_first_access.size() != level_count) begin
+  if (tb_mismatch(
+          acks_seen != level_count || reg_fall_cycles.size() - fall_base != level_count ||
+          reg_nominal_cycles.size() - nominal_base != level_count ||
+          vminrand_first_access.size() != level_count
+      )) begin
     tb_error($sformatf(
              "%s: %0d acknowledges, %0d falls, %0d returns and %0d runs seen for %0d levels",
              what,
@@ -870,7 +875,7 @@ task automatic vminrand_check_nominal(input string what);
     polls++;
   end
   reg_wait_nominal();
-  if (first_high == 0) begin
+  if (tb_mismatch(first_high == 0)) begin
     tb_error($sformatf("%s: VMIN_STATUS.NOMINAL never read high", what));
     return;
   end
@@ -924,7 +929,7 @@ task automatic vminrand_check_stopped_run(input logic [NumMems-1:0] run_set,
     want = !done[m] ? 0 : level_fail[m] ? 5 : 1;
     reg_write(RegMemSel, 32'(m));
     reg_read(RegMemStatus, data);
-    if (int'(data[2:0]) != want)
+    if (tb_mismatch(int'(data[2:0]) != want))
       tb_error($sformatf(
                "%s: MEM_STATUS of mem %0d is %0d after the stopped run, expected %0d",
                what,
@@ -1357,7 +1362,7 @@ task automatic vminrand_abandon_sweep(input vminrand_cfg_t cfg, input vminrand_s
     if (state == 3) vminrand_count_failed_first++;
     reg_write(RegMemSel, 32'(m));
     reg_read(abr_reg_pkg::VminLogAddr, data);
-    if (int'(data[1:0]) != state || int'(data[13:8]) != entry_level)
+    if (tb_mismatch(int'(data[1:0]) != state || int'(data[13:8]) != entry_level))
       tb_error($sformatf(
                "%s: VMIN_LOG of mem %0d is state %0d level %0d, expected %0d %0d",
                what,
@@ -1396,7 +1401,7 @@ task automatic vminrand_abandon_sweep(input vminrand_cfg_t cfg, input vminrand_s
       for (int m = 0; m < tb_mems; m++) begin
         reg_write(RegMemSel, 32'(m));
         reg_read(RegMemStatus, data);
-        if (int'(data[2:0]) != mem_status_before[m])
+        if (tb_mismatch(int'(data[2:0]) != mem_status_before[m]))
           tb_error($sformatf(
                    "%s: MEM_STATUS of mem %0d is %0d, %0d before the sweep expected",
                    what,
@@ -1419,7 +1424,7 @@ task automatic vminrand_abandon_sweep(input vminrand_cfg_t cfg, input vminrand_s
       for (int m = 0; m < tb_mems; m++) begin
         reg_write(RegMemSel, 32'(m));
         reg_read(RegMemStatus, data);
-        if (int'(data[2:0]) != vminrand_dpi_mem_status(m))
+        if (tb_mismatch(int'(data[2:0]) != vminrand_dpi_mem_status(m)))
           tb_error($sformatf(
                    "%s: MEM_STATUS of mem %0d is %0d, expected %0d",
                    what,
