@@ -313,11 +313,43 @@ task automatic repair_check_spares(input logic [NumMems-1:0] mems, input string 
   quiesce(1'b0);
 endtask
 
+// Every word the traffic wrote, read back outside the shadow and compared with it
+task automatic repair_read_back(input logic [NumMems-1:0] mems, input string what);
+  int unsigned wrong;
+  wrong = 0;
+  for (int m = 0; m < NumMems; m++) begin
+    if (!mems[m]) continue;
+    foreach (fn_written[m][i]) begin
+      logic [MaxLogBits-1:0] data;
+      int                    key;
+      key = fn_key(m, fn_written[m][i]);
+      if (!fn_shadow.exists(key)) continue;
+      fn_access(m, 1'b0, fn_written[m][i], '0, data);
+      if (tb_mismatch((data & mem_mask(m)) !== fn_shadow[key])) begin
+        wrong++;
+        if (wrong <= 4)
+          tb_error($sformatf(
+                   "%s: mem %0d addr 0x%0h reads 0x%0h, written 0x%0h",
+                   what,
+                   m,
+                   fn_written[m][i],
+                   data & mem_mask(
+                       m
+                   ),
+                   fn_shadow[key]
+                   ));
+      end
+    end
+  end
+  if (wrong > 4) tb_error($sformatf("%s: %0d words differ from what was written", what, wrong));
+endtask
+
 // TESTS
 task automatic repair_fn_traffic();
   repair_clear_faults();
   wait_loaded();
   repair_traffic(RepairAllMems, 3000, "no repair");
+  repair_read_back(RepairAllMems, "no repair");
 endtask
 
 task automatic repair_all_random();
