@@ -17,8 +17,8 @@
 
 // CHECKS
 // Each bench declares errors, first_error and checks, and cycle where a
-// failure is stamped with it. check counts every comparison and calls the
-// bench's fail.
+// failure is stamped with it. check counts each comparison of the test and
+// calls the bench's fail.
 `define ABR_CHECK \
   function automatic void check(input bit ok, input string reason); \
     checks++; \
@@ -49,6 +49,21 @@
     `ABR_TEST_FAILED(reason) \
   endfunction
 
+// Checks of the cycle monitors and of the access tasks, which compare in every
+// cycle or access whatever the test does, count apart from the test's own.
+// A bench with them declares monitor_checks or access_checks.
+`define ABR_MONITOR_CHECK \
+  function automatic void monitor_check(input bit ok, input string reason); \
+    monitor_checks++; \
+    if (!ok) fail(reason); \
+  endfunction
+
+`define ABR_ACCESS_CHECK \
+  function automatic void access_check(input bit ok, input string reason); \
+    access_checks++; \
+    if (!ok) fail(reason); \
+  endfunction
+
 // A hang or a wrong test setup ends the test at once with the first error
 `define ABR_ABORT \
   function automatic void abort(input string reason); \
@@ -56,14 +71,10 @@
     `ABR_TEST_FAILED(first_error) \
   endfunction
 
-// VERDICTS
-// Benches that count their checks pass only with no error and at least one check
+// VERDICT
+// A test passes only with no error and at least one check of its own
 `define ABR_VERDICT \
   if (errors == 0 && checks > 0) `ABR_TEST_PASSED \
   else `ABR_TEST_FAILED(errors == 0 ? "nothing checked" : first_error)
-
-`define ABR_VERDICT_ERRORS \
-  if (errors == 0) `ABR_TEST_PASSED \
-  else `ABR_TEST_FAILED(first_error)
 
 `endif

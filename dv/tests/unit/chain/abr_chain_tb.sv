@@ -70,7 +70,7 @@ module abr_chain_tb;
     if (rst_n && chain_en) begin
       chain  <= {chain[ChainBits-2:0], chain_si};
       shifts <= shifts + 1;
-      check(lock, "chain shifts without the bus lock");
+      monitor_check(lock, "chain shifts without the bus lock");
     end
     if (rst_n && rebroadcast) rebroadcasts <= rebroadcasts + 1;
   end
@@ -80,10 +80,12 @@ module abr_chain_tb;
   string       first_error = "";
   int          errors = 0;
   int          checks = 0;
+  int          monitor_checks = 0;
   int unsigned cycle = 0;
 
   `ABR_FAIL_AT_CYCLE
   `ABR_CHECK
+  `ABR_MONITOR_CHECK
   `ABR_ABORT
 
   always @(posedge clk) begin
@@ -276,7 +278,8 @@ module abr_chain_tb;
       default: abort("unknown test");
     endcase
     repeat (5) @(posedge clk);
-    $display("%0d checks, %0d errors", checks, errors);
+    $display("%0d checks of the test, %0d by the cycle monitors, %0d errors", checks,
+             monitor_checks, errors);
     `ABR_VERDICT
   end
 

@@ -151,15 +151,18 @@ module abr_ecclog_tb;
 
   // CHECKS
   // Scenario checks on the model and the bench's own rules call fail() alone,
-  // so they fail a test but are not counted as checks of the design.
+  // so they fail a test but are not counted as checks of the design. The
+  // model comparison of every cycle counts apart from the test's own checks.
   string       test_name = "";
   string       first_error = "";
   int          errors = 0;
   longint      checks = 0;
+  longint      monitor_checks = 0;
   int unsigned cycle = 0;
 
   `ABR_FAIL_AT_CYCLE
   `ABR_CHECK
+  `ABR_MONITOR_CHECK
   `ABR_ABORT
 
   always @(posedge clk) begin
@@ -256,12 +259,13 @@ module abr_ecclog_tb;
   task automatic check_table();
     for (int i = 0; i < int'(Entries); i++) begin
       abr_ecc_entry_t want = expected_entry(i);
-      check(seen[i] === want, $sformatf(
-            "entry %0d reads %s, expected %s", i, entry_text(seen[i]), entry_text(want)));
+      monitor_check(seen[i] === want, $sformatf(
+                    "entry %0d reads %s, expected %s", i, entry_text(seen[i]), entry_text(want)));
     end
     for (int m = 0; m < int'(NumMems); m++) begin
-      check(seen_spares[m] === EccMemSpareW'(abr_ecclog_spares(m)), $sformatf(
-            "memory %0d spares %0d, expected %0d", m, seen_spares[m], abr_ecclog_spares(m)));
+      monitor_check(seen_spares[m] === EccMemSpareW'(abr_ecclog_spares(m)), $sformatf(
+                    "memory %0d spares %0d, expected %0d", m, seen_spares[m], abr_ecclog_spares(m)
+                    ));
     end
   endtask
 
@@ -303,13 +307,13 @@ module abr_ecclog_tb;
     want.confirmed = EccEventCountW'(confirmed);
     want.repairs   = EccEventCountW'(repairs);
     want.unrep     = EccEventCountW'(unrep);
-    check(status === want, $sformatf(
-          "status %s, expected %s", status_text(status), status_text(want)));
-    check(busy === want.busy, $sformatf("busy_o %b, expected %b", busy, want.busy));
-    check(rep_req === due, $sformatf("rep_req_o %b, expected %b", rep_req, due));
+    monitor_check(status === want, $sformatf(
+                  "status %s, expected %s", status_text(status), status_text(want)));
+    monitor_check(busy === want.busy, $sformatf("busy_o %b, expected %b", busy, want.busy));
+    monitor_check(rep_req === due, $sformatf("rep_req_o %b, expected %b", rep_req, due));
     if (due) begin
-      check(rep_group === want.group, $sformatf(
-            "rep_group_o %0d, expected %0d", rep_group, want.group));
+      monitor_check(rep_group === want.group, $sformatf(
+                    "rep_group_o %0d, expected %0d", rep_group, want.group));
     end
   endtask
 
@@ -339,9 +343,10 @@ module abr_ecclog_tb;
         };
       end
     end
-    check(feed.valid === want.valid && (!want.valid || feed === want), $sformatf(
-          "feed record 0x%0x, expected 0x%0x (feed cycle %0d)", feed, want, feed_at));
-    check(feed_done === want_done, $sformatf("feed_done_o %b, expected %b", feed_done, want_done));
+    monitor_check(feed.valid === want.valid && (!want.valid || feed === want), $sformatf(
+                  "feed record 0x%0x, expected 0x%0x (feed cycle %0d)", feed, want, feed_at));
+    monitor_check(feed_done === want_done, $sformatf(
+                  "feed_done_o %b, expected %b", feed_done, want_done));
   endtask
 
   task automatic check_events();
@@ -352,7 +357,7 @@ module abr_ecclog_tb;
     want.done      = ev[2];
     want.unrep     = ev[3];
     want.abandoned = ev[4];
-    check(events === want, $sformatf("event_o %05b, expected %05b", events, want));
+    monitor_check(events === want, $sformatf("event_o %05b, expected %05b", events, want));
   endtask
 
   // Apply the coming edge to the model
@@ -389,11 +394,11 @@ module abr_ecclog_tb;
       record_alone   = 1'b0;
       record_alone_q = 1'b0;
       prev_dropped   = 0;
-      check(rec_ready === 1'b0, "ecc ready high in reset");
+      monitor_check(rec_ready === 1'b0, "ecc ready high in reset");
       foreach (seen[i]) seen[i] = '0;
     end else if (model_ready) begin
-      check(rec_ready === released_q, $sformatf(
-            "ecc ready %b, expected %b after the reset release", rec_ready, released_q));
+      monitor_check(rec_ready === released_q, $sformatf(
+                    "ecc ready %b, expected %b after the reset release", rec_ready, released_q));
       seen_prev = seen;
       for (int i = 0; i < int'(Entries); i++) begin
         entry_sel = EccIndexW'(i);
@@ -493,10 +498,10 @@ module abr_ecclog_tb;
       // Counted here, where the two properties are evaluated. A failure is
       // recorded by the assertions below.
       unique_ok   = table_unique(seen);
-      checks++;
+      monitor_checks++;
       counted_ok = !record_alone_q || counted_once(
           seen_prev, seen, alone_rec_q, dropped_now - prev_dropped, prev_dropped == 65535);
-      if (record_alone_q) checks++;
+      if (record_alone_q) monitor_checks++;
       prev_dropped = dropped_now;
     end
   end
@@ -572,10 +577,15 @@ module abr_ecclog_tb;
     return r;
   endfunction
 
-  // Offer one record in this cycle, taken at the coming edge
+  // Offer one record in this cycle, taken at the coming edge. DROPPED as the
+  // record is offered is the count it adds to, zero under a CLEAR of the same
+  // cycle, which acts first.
+  int dropped_before = 0;
+
   task automatic put(input abr_ecc_rec_t r);
-    rec_valid = 1'b1;
-    rec       = r;
+    rec_valid      = 1'b1;
+    rec            = r;
+    dropped_before = cmd.valid && cmd.op == EccCmdClear ? 0 : int'(status.dropped);
   endtask
 
   // One record, then the cycles until the model shows its effect
@@ -598,6 +608,7 @@ module abr_ecclog_tb;
     cmd.valid = 1'b1;
     cmd.op    = op;
     cmd.index = EccIndexW'(index);
+    if (op == EccCmdClear && rec_valid) dropped_before = 0;
   endtask
 
   task automatic command(input abr_ecc_op_e op, input int index = 0);
@@ -605,8 +616,28 @@ module abr_ecclog_tb;
     tick(2);
   endtask
 
-  // Scenario checks: the stimulus reached the case the test is about
+  // The design's entry now, on the bench's own select. The model check sweeps
+  // the select only at the falling edge.
+  task automatic read_entry(input int index, output abr_ecc_entry_t e);
+    entry_sel = EccIndexW'(index);
+    #0.05;
+    e = entry;
+  endtask
+
+  task automatic count_design_state(input int state, output int n);
+    n = 0;
+    for (int i = 0; i < int'(Entries); i++) begin
+      abr_ecc_entry_t e;
+      read_entry(i, e);
+      if (int'(e.state) == state) n++;
+    end
+  endtask
+
+  // Scenario checks: the stimulus reached the case the test is about. Each
+  // then checks the design for the same case, as the specification gives it.
   task automatic expect_outcome(input int outcome, input string what);
+    bit drop = outcome inside {RecNotReady, RecDisabled, RecRange, RecInRepair, RecFull};
+    int want;
     if (last_outcome != outcome) begin
       fail($sformatf(
            "%s: the model handled the record by rule %0d, the test needs %0d",
@@ -615,9 +646,19 @@ module abr_ecclog_tb;
            outcome
            ));
     end
+    want = dropped_before + (drop ? 1 : 0);
+    if (want > 65535) want = 65535;
+    check(int'(status.dropped) == want, $sformatf(
+          "%s: DROPPED %0d after the record, %0d before it, and the record is %s",
+          what,
+          status.dropped,
+          dropped_before,
+          drop ? "dropped" : "kept"
+          ));
   endtask
 
   task automatic expect_state(input int index, input int state, input string what);
+    abr_ecc_entry_t e;
     if (model_entry(index).state != state) begin
       fail($sformatf(
            "%s: model entry %0d in state %0d, the test needs %0d",
@@ -629,6 +670,44 @@ module abr_ecclog_tb;
            state
            ));
     end
+    read_entry(index, e);
+    check(int'(e.state) == state, $sformatf(
+          "%s: entry %0d in state %0d, expected %0d", what, index, e.state, state));
+  endtask
+
+  // Every entry and spare count read back on the bench's own selects, against the model
+  task automatic expect_model_table(input string what);
+    for (int i = 0; i < int'(Entries); i++) begin
+      abr_ecc_entry_t e;
+      abr_ecc_entry_t want = expected_entry(i);
+      read_entry(i, e);
+      check(e === want, $sformatf(
+            "%s: entry %0d reads %s, model %s", what, i, entry_text(e), entry_text(want)));
+    end
+    for (int m = 0; m < int'(NumMems); m++) begin
+      mem_sel = MemW'(m);
+      #0.02;
+      check(mem_spares === EccMemSpareW'(abr_ecclog_spares(m)), $sformatf(
+            "%s: memory %0d spares %0d, model %0d", what, m, mem_spares, abr_ecclog_spares(m)));
+    end
+  endtask
+
+  task automatic expect_count(input int state, input int count, input string what);
+    int n;
+    if (count_state(state) != count) begin
+      fail($sformatf(
+           "%s: %0d model entries in state %0d, the test needs %0d",
+           what,
+           count_state(
+               state
+           ),
+           state,
+           count
+           ));
+    end
+    count_design_state(state, n);
+    check(n == count, $sformatf("%s: %0d entries in state %0d, expected %0d", what, n, state, count
+          ));
   endtask
 
   // REPAIR OWNER
@@ -744,7 +823,7 @@ module abr_ecclog_tb;
     send(34, 11'h1ff, 143);
     send(33, 11'h1fe, 143);
     if (confirmations != 0) fail("a record below the threshold confirmed an entry");
-    if (count_state(1) != 7) fail("seven distinct cells should be counting");
+    expect_count(1, 7, "seven distinct cells should be counting");
     tick(6);
   endtask
 
@@ -818,7 +897,7 @@ module abr_ecclog_tb;
       model_entry_t e = model_entry(i);
       repeat (4) send(e.mem, e.addr, e.bit_pos);
     end
-    if (count_state(2) != int'(Entries)) fail("every entry should be confirmed");
+    expect_count(2, int'(Entries), "every entry should be confirmed");
     send(45, 11'h001, 1);
     expect_outcome(RecFull, "record into a confirmed table");
     send(45, 11'h001, 0, 1'b1);
@@ -918,7 +997,7 @@ module abr_ecclog_tb;
     // A local row of block 3 first, then a word line failing in blocks 0 and 1
     repeat (2) send(11, 11'h155 << 2, 5);
     repair('{make_spare(RepLocRow, 11, 'h155)});
-    if (count_state(4) != 1) fail("the local row should be scrub pending");
+    expect_count(4, 1, "the local row should be scrub pending");
     set_ctrl(1'b1, 1'b0, 2);
     send(9, 11'h155 << 2 | 2, 0, 1'b1);
     send(8, 11'h155 << 2 | 1, 66);
@@ -973,7 +1052,7 @@ module abr_ecclog_tb;
     // Common column of block 2 in tag group 0
     command(EccCmdRepair);
     repair('{make_spare(RepComCol, 0, 17, 2)});
-    if (count_state(4) != 2) fail("the common column should be scrub pending too");
+    expect_count(4, 2, "the common column should be scrub pending too");
     send(2, 11'h7ff, 17);
     expect_outcome(RecAbsorbed, "record on the common column");
     send(3, 11'h7ff, 17);
@@ -1038,7 +1117,7 @@ module abr_ecclog_tb;
     if (abr_ecclog_held() == 0) fail("the abandoned repair should hold automatic repair");
     command(EccCmdRepair);
     command(EccCmdClear);
-    if (count_state(0) != int'(Entries)) fail("the clear should free every entry");
+    expect_count(0, int'(Entries), "the clear should free every entry");
     // A clear during a repair keeps the entries of the group
     repeat (2) send(20, 11'h041, 2);
     send(21, 11'h041, 2);
@@ -1217,7 +1296,7 @@ module abr_ecclog_tb;
     // Two spares over one cell: the row takes it, the column finds none
     repair('{make_spare(RepLocRow, 21, 'h101 >> 2), make_spare(RepLocCol, 21, 2),
            make_spare(RepLocCol, 23, 4), make_spare(RepLocCol, 22, 79)});
-    if (count_state(4) != 3) fail("three spares should leave scrub-pending entries");
+    expect_count(4, 3, "three spares should leave scrub-pending entries");
     // Group 7 next: the entry of memory 30 is confirmed
     command(EccCmdRepair);
     repair('{make_spare(RepGlbRow, 7, 'h103 >> 2)});
@@ -1236,7 +1315,7 @@ module abr_ecclog_tb;
       for (int i = 0; i < int'(Entries); i++) send(i & 3, 11'h010 + i, round & 63);
       command(EccCmdRepair);
       repair('{make_spare(RepLocRow, 0, 4)}, 4'b1110);
-      if (count_state(5) != 3) fail("three memories should be unrepairable");
+      expect_count(5, 3, "three memories should be unrepairable");
       for (int i = 0; i < int'(Entries); i++) begin
         if (model_entry(i).state == 4) command(EccCmdRelease, i);
         if (model_entry(i).state == 5) command(EccCmdUnblock, i);
@@ -1254,6 +1333,9 @@ module abr_ecclog_tb;
     if (taken != 65535 || dropped != 65535 || confirmed != 255 || unrep != 255) begin
       fail("the record, confirmation and unrepairable counts should be saturated");
     end
+    check(
+        status.taken == '1 && status.dropped == '1 && status.confirmed == '1 && status.unrep == '1,
+        $sformatf("counts not saturated: %s", status_text(status)));
     if (abr_ecclog_spares(0) != 7) fail("the spare count of memory 0 should be saturated");
     command(EccCmdClear);
     tick(3);
@@ -1521,6 +1603,7 @@ module abr_ecclog_tb;
       tick();
     end
     tick(4);
+    expect_model_table("end of the random run");
     $display("random: %0d records, %0d new, %0d hits, %0d replaced, %0d absorbed, %0d full",
              records_taken, outcomes[RecNew], outcomes[RecHit], outcomes[RecReplaced],
              outcomes[RecAbsorbed], outcomes[RecFull]);
@@ -1571,7 +1654,8 @@ module abr_ecclog_tb;
       "ecclog_random": test_random();
       default: abort("unknown test");
     endcase
-    $display("%0d checks, %0d errors", checks, errors);
+    $display("%0d checks of the test, %0d by the cycle monitors, %0d errors", checks,
+             monitor_checks, errors);
     `ABR_VERDICT
   end
 

@@ -132,9 +132,11 @@ module abr_engine_tb;
   string  first_error = "";
   int     errors = 0;
   longint checks = 0;
+  longint monitor_checks = 0;
 
   `ABR_FAIL_AT_CYCLE
   `ABR_CHECK
+  `ABR_MONITOR_CHECK
 
   // A hang or a lost command stream ends the test at once with the first error
   `ABR_ABORT
@@ -495,7 +497,8 @@ module abr_engine_tb;
         done_cycle = cycle;
         break;
       end
-      check(busy === 1'b1, $sformatf("busy low in cycle %0d of the run", cycle - start_cycle));
+      monitor_check(busy === 1'b1, $sformatf("busy low in cycle %0d of the run", cycle - start_cycle
+                    ));
       if (cycle - start_cycle > limit) begin
         abort($sformatf("run hung after %0d of %0d commands", index, expected.size()));
       end
@@ -770,7 +773,8 @@ module abr_engine_tb;
     end
     $display("engine bench: %0d runs, %0d commands, %0d pauses of the expected length", runs_done,
              commands_checked, pauses_measured);
-    $display("%0d checks, %0d errors", checks, errors);
+    $display("%0d checks of the test, %0d by the cycle monitors, %0d errors", checks,
+             monitor_checks, errors);
     `ABR_VERDICT
   end
 

@@ -529,16 +529,16 @@ module abr_regs_tb;
   int    errors = 0;
   int    checks = 0;
 
+  // Checks of the monitors below, which compare the outputs in every cycle,
+  // and of the APB access task, which compares the three other builds in
+  // every access
+  int    monitor_checks = 0;
+  int    access_checks = 0;
+
   `ABR_FAIL_AT_ONCE
   `ABR_CHECK
-
-  // Checks of the monitors below, which compare the outputs in every cycle
-  int monitor_checks = 0;
-
-  function automatic void monitor_check(input bit ok, input string reason);
-    monitor_checks++;
-    check(ok, reason);
-  endfunction
+  `ABR_MONITOR_CHECK
+  `ABR_ACCESS_CHECK
 
   int unsigned cycle = 0;
 
@@ -887,7 +887,7 @@ module abr_regs_tb;
     #1;
     penable = 1'b1;
     #3;
-    check(pready === 1'b1, $sformatf("pready low in the access phase at 0x%03x", addr));
+    access_check(pready === 1'b1, $sformatf("pready low in the access phase at 0x%03x", addr));
     rdata        = prdata;
     err          = pslverr;
     access_cycle = cycle;
@@ -897,9 +897,9 @@ module abr_regs_tb;
     // IRQ_STATUS.VMIN_DONE read zero and FEATURE.VMIN is clear.
     sweep_quiet = nominal && !vmin_status_drv.busy;
     if (write && addr == VminCtrlAddr) begin
-      check(pslverr_novmin === 1'b1, "build without the sweep accepted a VMIN_CTRL write");
+      access_check(pslverr_novmin === 1'b1, "build without the sweep accepted a VMIN_CTRL write");
     end else if (sweep_quiet) begin
-      check(
+      access_check(
           pslverr_novmin === pslverr, $sformatf(
           "build without the sweep pslverr %b, default %b at 0x%03x", pslverr_novmin, pslverr, addr
           ));
@@ -907,52 +907,53 @@ module abr_regs_tb;
     if (!write) begin
       message = $sformatf("build without the sweep reads 0x%08x at 0x%03x", prdata_novmin, addr);
       if (addr inside {VminCtrlAddr, VminStatusAddr, VminLogAddr}) begin
-        check(prdata_novmin === 32'h0, message);
+        access_check(prdata_novmin === 32'h0, message);
       end else if (addr == FeatureAddr) begin
-        check(prdata_novmin === (prdata & ~FeatureVminBit), message);
+        access_check(prdata_novmin === (prdata & ~FeatureVminBit), message);
       end else if (addr == IrqStatusAddr) begin
-        check((prdata_novmin & IrqVminBit) === 32'h0, message);
+        access_check((prdata_novmin & IrqVminBit) === 32'h0, message);
       end
     end
     // Without the ECC log, ECC_CTRL and ECC_CMD refuse every write, the other
     // ECC registers and causes read zero and ECC_CTRL keeps its reset value.
     if (write && (addr == EccCtrlAddr || addr == EccCmdAddr)) begin
-      check(pslverr_noecc === 1'b1, $sformatf(
-            "build without the log accepted a write to 0x%03x", addr));
+      access_check(pslverr_noecc === 1'b1, $sformatf(
+                   "build without the log accepted a write to 0x%03x", addr));
     end else begin
-      check(pslverr_noecc === pslverr, $sformatf(
-            "build without the log pslverr %b, default %b at 0x%03x", pslverr_noecc, pslverr, addr
-            ));
+      access_check(
+          pslverr_noecc === pslverr, $sformatf(
+          "build without the log pslverr %b, default %b at 0x%03x", pslverr_noecc, pslverr, addr));
     end
     if (!write) begin
       message = $sformatf("build without the log reads 0x%08x at 0x%03x", prdata_noecc, addr);
       if (addr == EccCtrlAddr) begin
-        check(prdata_noecc === EccCtrlAtReset, message);
+        access_check(prdata_noecc === EccCtrlAtReset, message);
       end else if (addr inside {EccCmdAddr, EccStatusAddr, EccCount0Addr, EccCount1Addr, EccSelAddr,
                                 EccEntry0Addr, EccEntry1Addr, EccMemAddr}) begin
-        check(prdata_noecc === 32'h0, message);
+        access_check(prdata_noecc === 32'h0, message);
       end else if (addr == FeatureAddr) begin
-        check(prdata_noecc === (prdata & ~FeatureEccBit), message);
+        access_check(prdata_noecc === (prdata & ~FeatureEccBit), message);
       end else if (addr == IrqStatusAddr) begin
-        check((prdata_noecc & IrqEccBits) === 32'h0, message);
+        access_check((prdata_noecc & IrqEccBits) === 32'h0, message);
       end
     end
     // The minimal build refuses every command to the units it leaves out and
     // reads their status as zero. Everything else answers as the default build.
     if (write && (addr == DumpCtrlAddr || addr == IstCtrlAddr || addr == FuseCtrlAddr)) begin
-      check(pslverr_min === 1'b1, $sformatf("minimal build accepted a write to 0x%03x", addr));
+      access_check(pslverr_min === 1'b1, $sformatf("minimal build accepted a write to 0x%03x", addr
+                   ));
       if (addr == FuseCtrlAddr && data[FuseCtrlProgramLsb]) min_prog_refused = 1'b1;
     end else begin
-      check(pslverr_min === pslverr, $sformatf(
-            "minimal build pslverr %b, default %b at 0x%03x", pslverr_min, pslverr, addr));
+      access_check(pslverr_min === pslverr, $sformatf(
+                   "minimal build pslverr %b, default %b at 0x%03x", pslverr_min, pslverr, addr));
     end
     if (!write && (addr == DumpDataAddr || addr == DumpStatusAddr || addr == IstStatusAddr ||
                    addr == DumpCtrlAddr)) begin
-      check(prdata_min === 32'h0, $sformatf("minimal build reads 0x%08x at 0x%03x", prdata_min, addr
-            ));
+      access_check(prdata_min === 32'h0, $sformatf(
+                   "minimal build reads 0x%08x at 0x%03x", prdata_min, addr));
     end
     if (!write && addr == FuseStatusAddr) begin
-      check(
+      access_check(
           prdata_min === ((prdata & ~FuseStatusRefusedMask) |
                             (min_prog_refused ? FuseStatusRefusedMask : 32'h0)),
           $sformatf(
@@ -970,25 +971,31 @@ module abr_regs_tb;
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
                            input logic expect_err = 1'b0, input logic [3:0] strobes = 4'hf);
-    logic [31:0] rdata;
-    logic        err;
+    logic  [31:0] rdata;
+    logic         err;
+    string        message;
     apb_access(1'b1, addr, data, strobes, rdata, err);
-    check(err === expect_err, $sformatf(
-          "write 0x%08x to 0x%03x strobes %h: pslverr %b, expected %b",
-          data,
-          addr,
-          strobes,
-          err,
-          expect_err
-          ));
+    message = $sformatf(
+        "write 0x%08x to 0x%03x strobes %h: pslverr %b, expected %b",
+        data,
+        addr,
+        strobes,
+        err,
+        expect_err
+    );
+    // An error the test asks for is its own check
+    if (expect_err) check(err === expect_err, message);
+    else access_check(err === expect_err, message);
   endtask
 
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
                           input logic expect_err = 1'b0);
-    logic err;
+    logic  err;
+    string message;
     apb_access(1'b0, addr, '0, 4'h0, data, err);
-    check(err === expect_err, $sformatf(
-          "read of 0x%03x: pslverr %b, expected %b", addr, err, expect_err));
+    message = $sformatf("read of 0x%03x: pslverr %b, expected %b", addr, err, expect_err);
+    if (expect_err) check(err === expect_err, message);
+    else access_check(err === expect_err, message);
   endtask
 
   task automatic expect_read(input logic [11:0] addr, input logic [31:0] value, input string what);
@@ -3383,8 +3390,8 @@ module abr_regs_tb;
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
-    $display("%s: %0d checks, %0d of them by the cycle monitors", test_name, checks,
-             monitor_checks);
+    $display("%s: %0d checks of the test, %0d by the access tasks, %0d by the cycle monitors",
+             test_name, checks, access_checks, monitor_checks);
     `ABR_VERDICT
   end
 

@@ -117,6 +117,8 @@ module abr_tap_tb;
   string first_error = "";
   int    errors = 0;
   int    checks = 0;
+  int    access_checks = 0;
+  int    monitor_checks = 0;
 
   function automatic void fail(input string reason);
     errors++;
@@ -125,6 +127,8 @@ module abr_tap_tb;
   endfunction
 
   `ABR_CHECK
+  `ABR_ACCESS_CHECK
+  `ABR_MONITOR_CHECK
   `ABR_ABORT
 
   initial begin
@@ -191,11 +195,11 @@ module abr_tap_tb;
       scratch_q    <= '0;
     end else begin
       if (met_q) begin
-        check(reg_req, "request dropped after meeting an APB cycle");
-        check({reg_we, reg_addr, reg_wdata} === {held_we_q, held_addr_q, held_wdata_q},
-              "request fields changed after meeting an APB cycle");
+        monitor_check(reg_req, "request dropped after meeting an APB cycle");
+        monitor_check({reg_we, reg_addr, reg_wdata} === {held_we_q, held_addr_q, held_wdata_q},
+                      "request fields changed after meeting an APB cycle");
       end
-      if (took_q) check(!reg_req, "request still up after its answer");
+      if (took_q) monitor_check(!reg_req, "request still up after its answer");
       met_q        <= reg_req && apb_cycle;
       took_q       <= take;
       held_we_q    <= reg_we;
@@ -214,8 +218,8 @@ module abr_tap_tb;
   // Every request field is stable while the request is served
   always @(posedge clk) begin
     if (rst_n && take) begin
-      check(!$isunknown({reg_we, reg_addr, reg_wdata}),
-            "unknown request fields at the register port");
+      monitor_check(!$isunknown({reg_we, reg_addr, reg_wdata}),
+                    "unknown request fields at the register port");
     end
   end
 
@@ -227,9 +231,10 @@ module abr_tap_tb;
 
   always @(tdo or tdo_en) begin
     if ($realtime > 0 && tap_rst_n) begin
-      check($realtime == last_fall, "tdo_o or tdo_en_o changed away from a falling edge of TCK");
+      monitor_check($realtime == last_fall,
+                    "tdo_o or tdo_en_o changed away from a falling edge of TCK");
     end
-    if (tdo_en === 1'b0) check(tdo === 1'b0, "tdo_o high while tdo_en_o is low");
+    if (tdo_en === 1'b0) monitor_check(tdo === 1'b0, "tdo_o high while tdo_en_o is low");
   end
 
   // COMPLETION BOUND
@@ -243,7 +248,7 @@ module abr_tap_tb;
       edges_since_launch <= 0;
     end else if (edges_since_launch >= 0) begin
       if (!busy || edges_since_launch == CompletionEdges) begin
-        if (check_completion) check(!busy, "access not complete by the third TCK edge");
+        if (check_completion) monitor_check(!busy, "access not complete by the third TCK edge");
         edges_since_launch <= -1;
       end else begin
         edges_since_launch <= edges_since_launch + 1;
@@ -307,14 +312,14 @@ module abr_tap_tb;
     if (ir) clock_tms(1'b1);
     clock_tms(1'b0);
     clock_tap(1'b0, 1'b0, out_bit, en);
-    check(en === 1'b0, "tdo_en_o high in Capture");
+    access_check(en === 1'b0, "tdo_en_o high in Capture");
     for (int i = 0; i < bits; i++) begin
       clock_tap(i == bits - 1, data_in[i], out_bit, en);
-      check(en === 1'b1, $sformatf("tdo_en_o low at shift bit %0d", i));
+      access_check(en === 1'b1, $sformatf("tdo_en_o low at shift bit %0d", i));
       data_out[i] = out_bit;
     end
     clock_tap(1'b1, 1'b0, out_bit, en);
-    check(en === 1'b0, "tdo_en_o high in Exit1");
+    access_check(en === 1'b0, "tdo_en_o high in Exit1");
     if (idle == 0) begin
       clock_tms(1'b1);
       at_select = 1'b1;
@@ -329,7 +334,7 @@ module abr_tap_tb;
   task automatic ir_scan(input logic [3:0] code);
     logic [63:0] out;
     scan(1'b1, 4, 64'(code), out, 1);
-    check(out[3:0] === SpecIrCapture, $sformatf("Capture-IR gave %b", out[3:0]));
+    access_check(out[3:0] === SpecIrCapture, $sformatf("Capture-IR gave %b", out[3:0]));
   endtask
 
   // REGISTER ACCESS
@@ -344,7 +349,7 @@ module abr_tap_tb;
                         input int idle, output answer_t answer);
     logic [63:0] out;
     scan(1'b0, RegaccBits, 64'({data, addr, write}), out, idle);
-    check(out[12:3] === '0, $sformatf("REGACC bits 12:3 captured %h", out[12:3]));
+    access_check(out[12:3] === '0, $sformatf("REGACC bits 12:3 captured %h", out[12:3]));
     answer.done  = out[0];
     answer.error = out[1];
     answer.busy  = out[2];
@@ -376,7 +381,7 @@ module abr_tap_tb;
                          output answer_t answer);
     answer_t previous;
     regacc(write, addr, data, 2, previous);
-    check(!previous.busy, "access still busy after two idle cycles");
+    access_check(!previous.busy, "access still busy after two idle cycles");
     regacc(1'b0, AddrId, '0, 2, answer);
   endtask
 
@@ -809,7 +814,9 @@ module abr_tap_tb;
       default: abort("unknown test");
     endcase
     repeat (4) @(posedge tck);
-    $display("%0d checks, %0d errors", checks, errors);
+    $display("%0d checks of the test, %0d by the access tasks, %0d by the cycle monitors", checks,
+             access_checks, monitor_checks);
+    $display("%0d errors", errors);
     `ABR_VERDICT
   end
 
