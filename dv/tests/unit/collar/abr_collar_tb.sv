@@ -187,9 +187,9 @@ module abr_collar_tb #(
 
   bit cell_val[int];  // cells written through the collar
   int stuck[int];  // stuck-at value per cell
-  string first_error;
-  int errors;
-  int checks;
+  string first_error = "";
+  int errors = 0;
+  int checks = 0;
   int cycle;
   int fail_summaries;  // failing summaries expected and seen
 

@@ -71,10 +71,12 @@ module abr_fuse_tb;
   string       first_error = "";
   int          errors = 0;
   int          checks = 0;
+  int          monitor_checks = 0;
   int unsigned cycle = 0;
 
   `ABR_FAIL_AT_ONCE
   `ABR_CHECK
+  `ABR_MONITOR_CHECK
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -101,16 +103,16 @@ module abr_fuse_tb;
         reads      <= reads + 1;
       end
       if (fuse_prog) begin
-        check(!fuse_rd, "read and program strobes together");
+        monitor_check(!fuse_rd, "read and program strobes together");
         if (prog_cycles != 0) begin
-          check(fuse_addr === prog_addr && fuse_wdata === prog_data,
-                "address or data moved under the program strobe");
+          monitor_check(fuse_addr === prog_addr && fuse_wdata === prog_data,
+                        "address or data moved under the program strobe");
         end
         prog_cycles <= prog_cycles + 1;
         prog_addr   <= fuse_addr;
         prog_data   <= fuse_wdata;
       end else if (prog_cycles != 0) begin
-        check(prog_cycles == Pulse, $sformatf("program strobe of %0d cycles", prog_cycles));
+        monitor_check(prog_cycles == Pulse, $sformatf("program strobe of %0d cycles", prog_cycles));
         store[prog_addr] <= store[prog_addr] | (prog_data & ~stuck_low[prog_addr]);
         prog_words       <= prog_words + 1;
         prog_cycles      <= 0;
@@ -844,7 +846,8 @@ module abr_fuse_tb;
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
-    $display("%s: %0d checks", test_name, checks);
+    $display("%s: %0d checks of the test, %0d by the cycle monitors", test_name, checks,
+             monitor_checks);
     `ABR_VERDICT
   end
 

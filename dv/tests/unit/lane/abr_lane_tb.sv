@@ -252,12 +252,14 @@ module abr_lane_tb;
   assign bus_rsp_valid = rsp_valid;
 
   // CHECKS
-  string first_error;
-  int    errors;
-  int    checks;
+  string first_error = "";
+  int    errors = 0;
+  int    checks = 0;
+  int    monitor_checks = 0;
 
   `ABR_FAIL_AT_TIME
   `ABR_CHECK
+  `ABR_MONITOR_CHECK
 
   // ECC LOG MODEL
   // Entry i of the table goes out in the (i + 1)th cycle after the feed pulse when it is in
@@ -365,22 +367,23 @@ module abr_lane_tb;
         end_cycle       = cycle;
         close_tally();
       end else begin
-        check(log_unrep == '0, "log_unrep_o outside finish_o");
+        monitor_check(log_unrep == '0, "log_unrep_o outside finish_o");
       end
       if (abort) begin
         aborts++;
         end_cycle = cycle;
       end
       if (log_mode) begin
-        check(wr == '0 && !unrep, "status write in log mode");
-        check(!eng_busy, "March engine busy in log mode");
+        monitor_check(wr == '0 && !unrep, "status write in log mode");
+        monitor_check(!eng_busy, "March engine busy in log mode");
       end
       if (log_feed) feed_cycle = cycle;
       if (u_lane.u_lane_ctrl.alloc_start_o) analyze_cycle = cycle;
       if (bus_req.valid) bus_requests++;
       if (bus_req.valid && bus_gnt) begin
-        check(log_spare && log_spare_rec == bus_req.rec, "log_spare_o missing with a grant");
-        check(bus_req.op == BusWrite && !bus_req.fused, "run-time spare not a plain write");
+        monitor_check(log_spare && log_spare_rec == bus_req.rec,
+                      "log_spare_o missing with a grant");
+        monitor_check(bus_req.op == BusWrite && !bus_req.fused, "run-time spare not a plain write");
         close_tally();
         sent.push_back(bus_req.rec);
         grants++;
@@ -390,19 +393,19 @@ module abr_lane_tb;
         copy_writes = '{default: 0};
         tally_open  = 1'b1;
       end else begin
-        check(!log_spare, "log_spare_o without a grant");
+        monitor_check(!log_spare, "log_spare_o without a grant");
       end
       if (bus_rsp_valid) begin
         answers++;
-        check(bus_rsp.hit && !bus_rsp.refuse, "run-time spare refused");
+        monitor_check(bus_rsp.hit && !bus_rsp.refuse, "run-time spare refused");
       end
       // Commands at the collars of the group while spares are migrated, with their selects
       if (log_step == EccStepMigrate && group_cmd[group].valid) begin
         abr_cmd_t op;
         op = group_cmd[group];
-        check(op.copy && !op.test, $sformatf("migration command not a copy: %p", op));
-        check(sel == cur_sel, $sformatf(
-              "migration select %b, expected %b for %p", sel, cur_sel, cur_spare));
+        monitor_check(op.copy && !op.test, $sformatf("migration command not a copy: %p", op));
+        monitor_check(sel == cur_sel, $sformatf(
+                      "migration select %b, expected %b for %p", sel, cur_sel, cur_spare));
         for (int s = 0; s < 4; s++) begin
           if (sel[s] && op.op == OpRead) copy_reads[s]++;
           if (sel[s] && op.op == OpWrite) copy_writes[s]++;
@@ -425,17 +428,17 @@ module abr_lane_tb;
     end else if (!log_mode) begin
       eng_busy_q <= eng_busy;
       if (eng_busy && !eng_busy_q) pass_sel.push_back(sel);
-      check(!bus_req.valid, "bus request in a logical run");
-      check(!log_feed && log_step == EccStepIdle, "log step in a logical run");
-      check(!unrep, "unrepairable verdict in a logical run");
+      monitor_check(!bus_req.valid, "bus request in a logical run");
+      monitor_check(!log_feed && log_step == EccStepIdle, "log step in a logical run");
+      monitor_check(!unrep, "unrepairable verdict in a logical run");
       if (group_cmd[group].valid && cfg.logical) begin
         abr_cmd_t op;
         op = group_cmd[group];
         run_cmds++;
-        check(!op.test && !op.copy && op.op != OpReport, $sformatf(
-              "logical run command not a retest access: %p", op));
-        check(int'(op.row) < mem_rows(4 * int'(group)), $sformatf(
-              "logical run command on physical row %0d", op.row));
+        monitor_check(!op.test && !op.copy && op.op != OpReport, $sformatf(
+                      "logical run command not a retest access: %p", op));
+        monitor_check(int'(op.row) < mem_rows(4 * int'(group)), $sformatf(
+                      "logical run command on physical row %0d", op.row));
       end
       for (int s = 0; s < 4; s++) begin
         if (wr[s]) begin
@@ -911,6 +914,8 @@ module abr_lane_tb;
         $fatal(1);
       end
     endcase
+    $display("%s: %0d checks of the test, %0d by the cycle monitors", test_name, checks,
+             monitor_checks);
     `ABR_VERDICT
   end
 

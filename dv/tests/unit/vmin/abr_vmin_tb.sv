@@ -83,10 +83,12 @@ module abr_vmin_tb;
   string       first_error = "";
   int          errors = 0;
   int          checks = 0;
+  int          monitor_checks = 0;
   int unsigned cycle = 0;
 
   `ABR_FAIL_AT_CYCLE
   `ABR_CHECK
+  `ABR_MONITOR_CHECK
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -321,7 +323,7 @@ module abr_vmin_tb;
         status.nominal == o.nominal && int'(status.step) == o.step &&
         status.outcome == o.outcome && int'(status.level) == o.level &&
         int'(status.count) == o.count && entry == o.entry;
-    checks++;
+    monitor_checks++;
     if (!ok) begin
       fail($sformatf(
            {
@@ -452,9 +454,9 @@ module abr_vmin_tb;
     bit fall = !req && r_was_req;
     r_was_req = req;
     if (rise) begin
-      check(r_phase == RegNominal && !r_ack, $sformatf(
-            "request rose with the regulator away from nominal (phase %0d, ack %b)", r_phase, r_ack
-            ));
+      monitor_check(
+          r_phase == RegNominal && !r_ack, $sformatf(
+          "request rose with the regulator away from nominal (phase %0d, ack %b)", r_phase, r_ack));
       if (r_random) regulator_draw();
       r_phase   = RegSettling;
       r_age     = 0;
@@ -464,7 +466,7 @@ module abr_vmin_tb;
       seen_levels.push_back(r_level);
     end
     if (req) begin
-      checks++;
+      monitor_checks++;
       if (int'(level) != r_level) begin
         fail($sformatf("level code %0d changed from %0d with the request high", level, r_level));
       end
@@ -558,15 +560,15 @@ module abr_vmin_tb;
   function automatic void scheduler_step();
     n_run_done = 1'b0;
     if (run_start) begin
-      check(!s_busy, "run started while the scheduler is busy");
-      check(run_mem_en != '0, "run started with no memory");
-      check((run_mem_en & ~mem_en) == '0, "run started on a memory outside MEM_EN");
-      check(r_phase == RegSettled && r_level == int'(level), $sformatf(
-            "run started with the regulator in phase %0d at level %0d, requested %0d",
-            r_phase,
-            r_level,
-            level
-            ));
+      monitor_check(!s_busy, "run started while the scheduler is busy");
+      monitor_check(run_mem_en != '0, "run started with no memory");
+      monitor_check((run_mem_en & ~mem_en) == '0, "run started on a memory outside MEM_EN");
+      monitor_check(r_phase == RegSettled && r_level == int'(level), $sformatf(
+                    "run started with the regulator in phase %0d at level %0d, requested %0d",
+                    r_phase,
+                    r_level,
+                    level
+                    ));
       s_busy  = 1'b1;
       s_age   = 0;
       s_en    = run_mem_en;
@@ -618,7 +620,7 @@ module abr_vmin_tb;
     if (!rst_n) begin
       model_reset();
       scheduler_reset();
-      check(
+      monitor_check(
           !req && !busy && !done && !run_start && !run_stop && !nominal && entry == '0 &&
             status.count == '0 && status.outcome == VminOutNone,
           "outputs in reset");
@@ -1585,6 +1587,8 @@ module abr_vmin_tb;
       default: fail("unknown test");
     endcase
     tick(2);
+    $display("%s: %0d checks of the test, %0d by the cycle monitors", test_name, checks,
+             monitor_checks);
     `ABR_VERDICT
   end
 

@@ -37,9 +37,9 @@ module abr_walk_tb;
   );
 
   // CHECKS
-  string first_error;
-  int    errors;
-  int    checks;
+  string first_error = "";
+  int    errors = 0;
+  int    checks = 0;
 
   `ABR_FAIL_AT_TIME
   `ABR_CHECK
