@@ -16,6 +16,67 @@ walker and TAP benches. The repair-rate bench has none and bounds each wait
 for an analysis instead. ``make test`` builds every bench, runs every listed test and
 ends with the tally.
 
+A test passes only with no error and at least one check of its own. Every
+comparison is counted by kind, and the counts are printed before the verdict.
+The checks of the test are those its body makes, such as register reads
+against expected values, data read back against the home-node model and
+records against the C model's predictions. The cycle monitors and the bench's
+access tasks compare in every cycle or access whatever the test does, so their
+checks are shown apart and never satisfy the rule. An error response that the
+test did not ask for is such an access check. A test that ends with no error
+and no check of its own fails with "nothing checked". The unit benches apply
+the same rule through ``dv/tb/abr_verdict.svh``. The chain, TAP, engine, ECC
+log, register, lane, fuse and Vmin benches count their monitor checks apart,
+and the TAP and register benches their access-task checks as well.
+
+Thirteen ECC log unit tests had only scenario checks on the model. Their
+helpers now also check the design's entry state, entry count and
+``ECC_COUNT0.DROPPED`` as the specification gives them, and the random test
+ends by reading every entry back against the model. The functional traffic
+test ``repair_fn_traffic`` checked only that the monitor had seen enough reads,
+so it now reads back every word the traffic wrote.
+
+We checked the rule on a scratch copy in which seven test bodies kept their
+stimulus and skipped their comparisons. Each failed with "nothing checked":
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks of the test
+     - Access-task checks
+     - Monitor checks
+   * - ``regs_stop_idle``
+     - 0
+     - 41
+     - 9,729
+   * - ``spec_run_no_memories``
+     - 0
+     - 90
+     - 9,888
+   * - ``repair_fn_traffic``
+     - 0
+     - 3
+     - 53,088
+   * - ``chain_unit_readout``
+     - 0
+     - not counted
+     - 3,840
+   * - ``tap_unit_idcode``
+     - 0
+     - 226
+     - 108
+   * - ``regs_commands``
+     - 0
+     - 20
+     - 300
+   * - ``ecclog_confirm``
+     - 0
+     - not counted
+     - 1,612
+
+Unchanged, the 224 top-level tests and every unit bench pass under the rule.
+
 Each list in ``dv/tests/top`` is a family of top-level tests. The families
 share one build of the default design (``top``), in which every family's
 dispatch task runs in a process of its own and is asked in turn for the test.
