@@ -129,7 +129,7 @@ Units
      - 0 or 1
      - Record FIFO of one memory and the engine hold
    * - ECC log
-     - ``abr_ecc_log``
+     - ``abr_ecc_log``, ``abr_ecc_table``
      - 0 or 1
      - Fault-location table fed by the home node's ECC error log, confirmation, and its side of the run-time repair
    * - Run-time repair sequencer
@@ -297,6 +297,15 @@ oldest confirmed entry are both read from it, because a hit on a confirmed
 entry does not touch it. The 48 per-memory spare counts are 3 bits each. The
 location fields and the registered record carry no reset, since a state or
 valid bit qualifies them.
+
+The table is a module of its own, ``abr_ecc_table``, inside ``abr_ecc_log``.
+It holds the entries and the order matrix and makes every change to them.
+It looks up each record, counts it, confirms at the threshold and replaces
+the least recently hit entry, and it applies the commands on entries, the
+start of a repair, the scrub-pending entries of its spares and the
+unrepairable entries of its outcome. ``abr_ecc_log`` keeps the port stage, the request and the repair
+state, the counters, the spares per memory, the feed to the lane, the
+readout, the status and the events.
 
 Run-time repair sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~

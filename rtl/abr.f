@@ -29,6 +29,7 @@ rtl/abr_scheduler.sv
 rtl/abr_fuse_ctrl.sv
 rtl/abr_selftest.sv
 rtl/abr_dump.sv
+rtl/abr_ecc_table.sv
 rtl/abr_ecc_log.sv
 rtl/abr_ecc_seq.sv
 rtl/abr_ecc_unit.sv

@@ -32,7 +32,7 @@ UNITS = {
     "fuse": (["rtl/abr_fuse_ctrl.sv"], "fuse"),
     "chain": (["rtl/abr_repair_chain.sv"], "chain"),
     "tap": (["rtl/abr_tap.sv", "rtl/abr_tap_bridge.sv"], "tap"),
-    "ecclog": (["rtl/abr_ecc_log.sv"], "ecclog"),
+    "ecclog": (["rtl/abr_ecc_log.sv", "rtl/abr_ecc_table.sv"], "ecclog"),
     "walk": (["rtl/abr_log_walk.sv"], "walk"),
     "lanelog": (["rtl/abr_lane_ctrl.sv", "rtl/abr_lane.sv"], "lane"),
     "eccseq": (["rtl/abr_ecc_seq.sv"], "eccseq"),

@@ -313,9 +313,9 @@ bind abr_ecc_log abr_ecc_log_sva #(
     .start        (start),
     .busy_q       (busy_q),
     .group_q      (group_q),
-    .state_q      (state_q),
-    .state_d      (state_d),
-    .slot_q       (slot_q),
-    .slot_d       (slot_d),
-    .older        (older)
+    .state_q      (u_table.state_q),
+    .state_d      (u_table.state_d),
+    .slot_q       (u_table.slot_q),
+    .slot_d       (u_table.slot_d),
+    .older        (u_table.older)
 );

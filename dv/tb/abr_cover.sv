@@ -398,15 +398,15 @@ module abr_ecc_log_cover (
   `ABR_COVER(cover_ecc_abandon, abandon)
 endmodule
 
-bind abr_ecc_log abr_ecc_log_cover u_cover (
+bind abr_ecc_table abr_ecc_log_cover u_cover (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .absorb (rec_absorb),
     .replace(rec_alloc && free == '0),
     .full   (rec_full),
     .scrub  (spare_taker != '0),
-    .unrep  (end_outcome && end_keep != '0),
-    .abandon(end_abandon)
+    .unrep  (outcome_i && end_keep != '0),
+    .abandon(abandon_i)
 );
 
 module abr_ecc_seq_cover (
