@@ -83,7 +83,11 @@ Units
    * - Memory collar
      - ``abr_collar``
      - 48
-     - Test multiplexer, steering, compare, failure summary, soft-repair register
+     - Test multiplexer, compare, failure summary, soft-repair register, copy path
+   * - Collar steering
+     - ``abr_collar_steer``
+     - 48
+     - Spare rows onto the macro row, column slots onto the write and read data
    * - RAM wrapper
      - ``abr_ram``
      - 48

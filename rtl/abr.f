@@ -9,6 +9,7 @@ rtl/abr_reset_sync.sv
 rtl/abr_sync2.sv
 rtl/abr_ram.sv
 rtl/abr_collar_cmp.sv
+rtl/abr_collar_steer.sv
 rtl/abr_collar.sv
 rtl/abr_group_repair.sv
 rtl/abr_group_cmd.sv

@@ -1,4 +1,4 @@
-// Memory collar: test multiplexer, steering, compare and soft-repair register of one SRAM.
+// Memory collar of one SRAM: test multiplexer, compare, soft-repair register and copy path.
 `include "abr_assert.svh"
 
 module abr_collar
@@ -48,8 +48,6 @@ module abr_collar
   localparam int unsigned LocCols = int'(shape_loc_cols(Shape));
   localparam int unsigned SpareRows = PhysRows - Rows;  // local, then global
   localparam int unsigned Slots = PhysBits - Bits;  // local, then common
-  localparam int unsigned Bytes = (Bits + 7) / 8;
-  localparam int unsigned ByteW = BitW - 3;
   localparam int unsigned Spares = 8;  // report codes, abr_report_e
 
   // The macro answers one cycle after the access. Alignment stages pad the
@@ -114,40 +112,9 @@ module abr_collar
     assign loc_col_addr[c]  = rep_q[col_lsb(c)+:BitAW];
   end
 
-  // SPARE STATE SEEN BY STEERING
-  // Spare rows rise in priority with their index: local 0, local 1, global 0,
-  // global 1. Column slots likewise: local 0, then local 1 or common 0, common 1.
-  logic [SpareRows-1:0]            row_en;
-  logic [SpareRows-1:0][RowAW-1:0] row_addr;
-  logic [    Slots-1:0]            slot_en;
-  logic [    Slots-1:0][ BitW-1:0] slot_bit;
-
-  for (genvar i = 0; i < LocRows; i++) begin : g_row_loc
-    assign row_en[i]   = loc_row_en[i];
-    assign row_addr[i] = loc_row_addr[i];
-  end
-
-  for (genvar c = 0; c < LocCols; c++) begin : g_slot_loc
-    assign slot_en[c]  = loc_col_en[c];
-    assign slot_bit[c] = BitW'(loc_col_addr[c]);
-  end
-
-  if (IsTag) begin : g_group_spares
-    for (genvar j = 0; j < GlbRows; j++) begin : g_glb
-      assign row_en[LocRows+j]   = glb_row_i[j].en;
-      assign row_addr[LocRows+j] = glb_row_i[j].row[RowAW-1:0];
-    end
-    for (genvar j = 0; j < ComCols; j++) begin : g_com
-      assign slot_en[LocCols+j]  = com_col_i[j].en && com_col_i[j].block == mem_i[BlockW-1:0];
-      assign slot_bit[LocCols+j] = com_col_i[j].bit_pos;
-    end
-  end else begin : g_no_group_spares
-    // Group repair state is tied off outside tag banks.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_group;
-    assign unused_group = ^{glb_row_i, com_col_i};
-    /* verilator lint_on UNUSEDSIGNAL */
-  end
+  // Spares in use, from the steering
+  logic [SpareRows-1:0] row_en;
+  logic [    Slots-1:0] slot_en;
 
   // Spare view
   // Every spare as {enable, block, address} in abr_report_e order. The bus
@@ -275,51 +242,6 @@ module abr_collar
 
   assign chain_so_o = rep_q[RepW-1];
 
-  // A slot further up that names the same bit takes over. The slot that a
-  // copy read leaves out serves nothing in its read-data stage.
-  logic [Slots-1:0]            slot_read_en;
-  logic [Slots-1:0][Slots-1:0] slot_same;  // slot pairs that name one bit
-  logic [Slots-1:0]            slot_serve;
-
-  assign slot_read_en = slot_en & ~stg_skip_q;
-
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      for (int t = 0; t < Slots; t++) begin
-        slot_same[s][t] = slot_bit[t] == slot_bit[s];
-      end
-    end
-    for (int s = 0; s < Slots; s++) begin
-      slot_serve[s] = slot_read_en[s];
-      for (int t = s + 1; t < Slots; t++) begin
-        if (slot_read_en[t] && slot_same[s][t]) begin
-          slot_serve[s] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Slot predecode
-  // A slot's bit position splits into a byte select and a lane within the
-  // byte. The write gather uses the lanes of every slot, the read steering
-  // only those of serving slots. A position past the logical bits selects no
-  // byte and so steers nothing.
-  logic [Slots-1:0][Bytes-1:0] slot_byte;
-  logic [Slots-1:0][      7:0] slot_lane;
-  logic [Slots-1:0][      7:0] serve_lane;
-
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      for (int h = 0; h < Bytes; h++) begin
-        slot_byte[s][h] = slot_bit[s][BitW-1:3] == ByteW'(h);
-      end
-      for (int j = 0; j < 8; j++) begin
-        slot_lane[s][j]  = slot_bit[s][2:0] == 3'(j);
-        serve_lane[s][j] = slot_lane[s][j] && slot_serve[s];
-      end
-    end
-  end
-
   // COMMAND REGISTER (T2)
   // The background is reduced to the expected value of even and odd bits.
   localparam logic [Bits-1:0] EvenBits = {(Bits / 2) {2'b01}};
@@ -441,99 +363,33 @@ module abr_collar
     assign stg_skip_q  = '0;
   end
 
-  // ROW STEERING
-  logic [RowAW-1:0] log_row;
-  logic [ RowW-1:0] steered_row;
-
-  assign log_row = test_mode_i ? row_q[RowAW-1:0] : fn_addr_i[AddrW-1:ColW];
-
-  always_comb begin
-    steered_row = RowW'(log_row);
-    for (int i = 0; i < SpareRows; i++) begin
-      if (row_en[i] && !skip_row[i] && row_addr[i] == log_row) begin
-        steered_row = RowW'(Rows + i);
-      end
-    end
-  end
-
   // MACRO ACCESS
-  logic                     ram_en;
-  logic                     ram_we;
-  logic [    RowW-1:0]      ram_row;
-  logic [    ColW-1:0]      ram_col;
-  logic [    Bits-1:0]      word_wdata;
-  logic [    Bits-1:0]      word_rdata;
-  logic [    Bits-1:0]      test_wdata;
-  logic [    Bits-1:0]      gather_wdata;  // word that the write gather picks from
-  logic [   Slots-1:0]      slot_fixed;  // slot data not from the gather
-  logic [   Slots-1:0]      slot_fixed_data;
-  logic [   Slots-1:0][7:0] lane_wdata;
-  logic [   Slots-1:0]      slot_wdata;
-  logic [PhysBits-1:0]      ram_rdata;
+  logic                ram_en;
+  logic                ram_we;
+  logic [    RowW-1:0] ram_row;
+  logic [    ColW-1:0] ram_col;
+  logic [   RowAW-1:0] log_row;
+  logic [    RowW-1:0] steered_row;
+  logic [    Bits-1:0] word_wdata;
+  logic [    Bits-1:0] word_rdata;
+  logic [    Bits-1:0] test_wdata;
+  logic [    Bits-1:0] plain_wdata;  // functional or test write data
+  logic [   Slots-1:0] slot_wdata;
+  logic [PhysBits-1:0] ram_rdata;
 
-  assign ram_en     = test_mode_i ? cmd_run : fn_en_i && rst_ni;
-  assign ram_we     = test_mode_i ? we_q : fn_we_i;
-  assign ram_row    = test_mode_i && cmd_spare_row ? row_q : steered_row;
-  assign ram_col    = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
+  assign log_row     = test_mode_i ? row_q[RowAW-1:0] : fn_addr_i[AddrW-1:ColW];
+  assign ram_en      = test_mode_i ? cmd_run : fn_en_i && rst_ni;
+  assign ram_we      = test_mode_i ? we_q : fn_we_i;
+  assign ram_row     = test_mode_i && cmd_spare_row ? row_q : steered_row;
+  assign ram_col     = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
 
   // A copy write takes the steered read data of the copy read before it,
   // straight from the macro output. Write data counts only in a write, so the
-  // copy flag alone selects it.
-  assign test_wdata = exp_word(exp_q & {2{test_mode_i && !copy_data}});
-
-  if (HasCopy) begin : g_copy_data
-    assign word_wdata = !test_mode_i ? fn_wdata_i : copy_data ? word_rdata : test_wdata;
-
-    // Gathering the steered word would put the read steering and the write
-    // gather in series between the macro's read and write pins, which the
-    // mapper pays for in area. The gather takes the unsteered word instead, and
-    // a slot whose bit is served takes the serving slot's read bit, which is
-    // what the steering would give that bit. A test write gives a slot the
-    // background of its bit directly.
-    assign gather_wdata = (fn_wdata_i & {Bits{!test_mode_i}}) |
-        (ram_rdata[Bits-1:0] & {Bits{copy_data}});
-
-    always_comb begin
-      for (int s = 0; s < Slots; s++) begin
-        if (copy_data) begin
-          slot_fixed[s]      = slot_bit[s] < BitW'(Bits) && |(slot_same[s] & slot_serve);
-          slot_fixed_data[s] = |(slot_same[s] & slot_serve & ram_rdata[PhysBits-1:Bits]);
-        end else begin
-          slot_fixed[s]      = test_mode_i;
-          slot_fixed_data[s] = slot_bit[s] < BitW'(Bits) && exp_q[slot_bit[s][0]];
-        end
-      end
-    end
-  end else begin : g_no_copy_data
-    assign word_wdata      = (fn_wdata_i & {Bits{!test_mode_i}}) | test_wdata;
-    assign gather_wdata    = word_wdata;
-    assign slot_fixed      = '0;
-    assign slot_fixed_data = '0;
-  end
-
-  // Write gather
-  // An enabled slot takes the bit it names, gathered per lane over the bytes
-  // and then over the lanes. An unused slot gets the test background of its
-  // own position, which is harmless in functional use.
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      lane_wdata[s] = '0;
-      for (int h = 0; h < Bytes; h++) begin
-        for (int j = 0; j < 8; j++) begin
-          if (8 * h + j < Bits) begin
-            lane_wdata[s][j] = lane_wdata[s][j] | (slot_byte[s][h] & gather_wdata[8*h+j]);
-          end
-        end
-      end
-      if (!slot_en[s]) begin
-        slot_wdata[s] = exp_q[s%2];
-      end else if (slot_fixed[s]) begin
-        slot_wdata[s] = slot_fixed_data[s];
-      end else begin
-        slot_wdata[s] = |(slot_lane[s] & lane_wdata[s]);
-      end
-    end
-  end
+  // copy flag alone selects it. A copy write has neither functional data nor
+  // a background, so its plain word is zero and the copy data is ORed in.
+  assign test_wdata  = exp_word(exp_q & {2{test_mode_i && !copy_data}});
+  assign plain_wdata = (fn_wdata_i & {Bits{!test_mode_i}}) | test_wdata;
+  assign word_wdata  = plain_wdata | (word_rdata & {Bits{copy_data}});
 
   abr_ram #(
       .Shape(Shape)
@@ -548,31 +404,36 @@ module abr_collar
       .rdata_o(ram_rdata)
   );
 
-  // READ STEERING
-  // A serving slot's read data sets or clears the bit it names. Its value is
-  // spread over its lane, and each logical bit takes it where the slot's byte
-  // select is set.
-  logic [Slots-1:0][7:0] lane_one;
-  logic [Slots-1:0][7:0] lane_zero;
-  logic [ Bits-1:0]      steer_one;
-  logic [ Bits-1:0]      steer_zero;
+  // STEERING
+  abr_collar_steer #(
+      .Shape  (Shape),
+      .HasCopy(HasCopy)
+  ) u_steer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .block_i       (mem_i[BlockW-1:0]),
+      .loc_row_en_i  (loc_row_en),
+      .loc_row_addr_i(loc_row_addr),
+      .loc_col_en_i  (loc_col_en),
+      .loc_col_addr_i(loc_col_addr),
+      .glb_row_i     (glb_row_i),
+      .com_col_i     (com_col_i),
+      .row_en_o      (row_en),
+      .slot_en_o     (slot_en),
+      .log_row_i     (log_row),
+      .skip_row_i    (skip_row),
+      .steered_row_o (steered_row),
+      .test_mode_i   (test_mode_i),
+      .copy_data_i   (copy_data),
+      .exp_i         (exp_q),
+      .plain_wdata_i (plain_wdata),
+      .word_wdata_i  (word_wdata),
+      .slot_wdata_o  (slot_wdata),
+      .skip_slot_i   (stg_skip_q),
+      .ram_rdata_i   (ram_rdata),
+      .word_rdata_o  (word_rdata)
+  );
 
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      lane_one[s]  = serve_lane[s] & {8{ram_rdata[Bits+s]}};
-      lane_zero[s] = serve_lane[s] & {8{!ram_rdata[Bits+s]}};
-    end
-    for (int k = 0; k < Bits; k++) begin
-      steer_one[k]  = 1'b0;
-      steer_zero[k] = 1'b0;
-      for (int s = 0; s < Slots; s++) begin
-        steer_one[k]  = steer_one[k] | (slot_byte[s][k/8] & lane_one[s][k%8]);
-        steer_zero[k] = steer_zero[k] | (slot_byte[s][k/8] & lane_zero[s][k%8]);
-      end
-    end
-  end
-
-  assign word_rdata = (ram_rdata[Bits-1:0] | steer_one) & ~steer_zero;
   assign fn_rdata_o = word_rdata & {Bits{!test_mode_i && rst_ni}};
 
   // COMPARE STAGE (T3)
@@ -683,16 +544,6 @@ module abr_collar
   end
 
   // ASSERTIONS
-  function automatic logic serve_overlap(input logic [Slots-1:0][Bytes-1:0] byte_sel,
-                                         input logic [Slots-1:0][7:0] lane_sel);
-    for (int s = 0; s < Slots; s++) begin
-      for (int t = s + 1; t < Slots; t++) begin
-        if (|(byte_sel[s] & byte_sel[t]) && |(lane_sel[s] & lane_sel[t])) return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
   `ABR_ASSERT(FunctionalBlocked_A, test_mode_i |-> ram_en == cmd_run)
   `ABR_ASSERT(TestNeedsTestMode_A,
               cmd_i.valid && sel_i && (cmd_i.op == OpRead || cmd_i.op == OpWrite) |=> test_mode_i)
@@ -700,26 +551,6 @@ module abr_collar
   `ABR_ASSERT(ReportNeverMulti_A, stg_report_q |-> !sum_d.multi)
   `ABR_ASSERT(NoChainDuringBus_A, !(chain_en_i && bus_hit))
   `ABR_ASSERT(NoReportDuringBus_A, !(stg_report_q && bus_hit))
-  `ABR_ASSERT(ServingSlotsDisjoint_A, !serve_overlap(slot_byte, serve_lane))
-
-  // Every enabled slot writes the word's bit it names, whichever path its
-  // data takes, and a slot past the logical bits writes zero.
-`ifndef ABR_SYNTH
-  logic slot_wdata_ok;
-
-  always_comb begin
-    slot_wdata_ok = 1'b1;
-    for (int s = 0; s < Slots; s++) begin
-      if (slot_en[s] && slot_bit[s] < BitW'(Bits)) begin
-        if (slot_wdata[s] != word_wdata[slot_bit[s][BitAW-1:0]]) slot_wdata_ok = 1'b0;
-      end else if (slot_en[s] && slot_wdata[s]) begin
-        slot_wdata_ok = 1'b0;
-      end
-    end
-  end
-`endif
-
-  `ABR_ASSERT(SlotWritesItsBit_A, slot_wdata_ok)
 
   for (genvar i = 0; i < LocRows; i++) begin : g_row_check
     `ABR_ASSERT(RowSpareKept_A,
@@ -797,33 +628,6 @@ module abr_collar
     `ABR_ASSERT(CopyReadSlotsOnly_A, stg_copy_q && sum_d.fail |-> sum_d.lo >= BitW'(Bits))
     `ABR_ASSERT(CopyReadRetestQuiet_A, stg_copy_q && !stg_arg_q[2] |-> sum_d == '0)
     `ABR_ASSERT(SkipOnCopyRead_A, stg_skip_q != '0 |-> stg_copy_q && $onehot(stg_skip_q))
-
-    // A copy write takes a served slot's data from exactly one serving slot
-    for (genvar s = 0; s < Slots; s++) begin : g_copy_source_check
-      `ABR_ASSERT(CopySlotOneSource_A, $onehot0(slot_same[s] & slot_serve))
-    end
-
-    // A skip of a free spare changes nothing
-`ifndef ABR_SYNTH
-    logic [ RowW-1:0] full_row;
-    logic [Slots-1:0] full_serve;
-
-    always_comb begin
-      full_row = RowW'(log_row);
-      for (int i = 0; i < SpareRows; i++) begin
-        if (row_en[i] && row_addr[i] == log_row) full_row = RowW'(Rows + i);
-      end
-      for (int s = 0; s < Slots; s++) begin
-        full_serve[s] = slot_en[s];
-        for (int t = s + 1; t < Slots; t++) begin
-          if (slot_en[t] && slot_bit[t] == slot_bit[s]) full_serve[s] = 1'b0;
-        end
-      end
-    end
-`endif
-
-    `ABR_ASSERT(SkipFreeRowNoEffect_A, (skip_row & row_en) == '0 |-> steered_row == full_row)
-    `ABR_ASSERT(SkipFreeSlotNoEffect_A, (stg_skip_q & slot_en) == '0 |-> slot_serve == full_serve)
   end else begin : g_no_copy_check
     `ABR_ASSERT(NoCopyCommand_A, cmd_i.valid |-> !cmd_i.copy)
   end

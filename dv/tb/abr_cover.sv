@@ -91,7 +91,7 @@ bind abr_collar abr_collar_cover u_cover (
     .rst_ni      (rst_ni),
     .direct_spare(acc_q && test_mode_i && cmd_direct),
     .fn_spare_row(!test_mode_i && fn_en_i && steered_row >= RowW'(Rows)),
-    .fn_spare_col(!test_mode_i && fn_en_i && |slot_serve)
+    .fn_spare_col(!test_mode_i && fn_en_i && |u_steer.slot_serve)
 );
 
 // REPAIR FLOW
