@@ -12,6 +12,7 @@ rtl/abr_collar_cmp.sv
 rtl/abr_collar.sv
 rtl/abr_group_repair.sv
 rtl/abr_group_cmd.sv
+rtl/abr_memories.sv
 rtl/abr_repair_bus.sv
 rtl/abr_ucode_rom.sv
 rtl/abr_ucode_store.sv

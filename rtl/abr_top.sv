@@ -194,7 +194,6 @@ module abr_top
   logic            [   NumGroups-1:0]                   group_active;
   logic            [   NumGroups-1:0][       LaneW-1:0] group_lane;
   abr_cmd_t        [    NumLanes-1:0]                   lane_cmd;
-  abr_cmd_t        [   NumGroups-1:0]                   group_cmd;
   abr_fail_sum_t   [     NumMems-1:0]                   mem_sum;
 
   abr_bus_req_t    [  NumSources-1:0]                   src_req;
@@ -204,9 +203,8 @@ module abr_top
   abr_bus_req_t                                         bus;
   abr_bus_rsp_t    [  NumTargets-1:0]                   tgt_rsp;
 
-  abr_row_rep_t    [NumTagGroups-1:0][     GlbRows-1:0] glb_row;
-  abr_com_rep_t    [NumTagGroups-1:0][     ComCols-1:0] com_col;
-  logic            [    NumTargets:0]                   chain;
+  logic                                                 chain_si;
+  logic                                                 chain_so;
 
   // Scheduler to lanes
   logic            [    NumLanes-1:0]                   lane_launch;
@@ -659,11 +657,10 @@ module abr_top
   );
 
   /* verilator lint_off UNUSED */
-  // Pins that no unit uses, the end of the repair chain, the records of the
-  // lanes that never run a dump and the log outputs of those that never run
-  // a run-time repair
+  // Pins that no unit uses, the records of the lanes that never run a dump
+  // and the log outputs of those that never run a run-time repair
   logic unused;
-  assign unused = ^{pprot_i, chain[NumTargets], lane_rec, lane_log_feed, lane_log_step,
+  assign unused = ^{pprot_i, lane_rec, lane_log_feed, lane_log_step,
                     lane_log_spare, lane_log_spare_rec, lane_log_unrep};
   /* verilator lint_on UNUSED */
 
@@ -700,8 +697,6 @@ module abr_top
     $error("repair chain length differs from the specification's 1,920 bits");
   end
 
-  // Image order is collar 0 first and group register 7 last. Register r shifts
-  // into link r, so link 0 is the chain end and link NumTargets its input.
   abr_repair_chain #(
       .ChainBits(ChainBits)
   ) u_repair_chain (
@@ -721,8 +716,8 @@ module abr_top
       .lock_o       (chain_lock),
       .rebroadcast_o(chain_rebroadcast),
       .chain_en_o   (chain_en),
-      .chain_si_o   (chain[NumTargets]),
-      .chain_so_i   (chain[0])
+      .chain_si_o   (chain_si),
+      .chain_so_i   (chain_so)
   );
 
   // SCHEDULER
@@ -849,18 +844,6 @@ module abr_top
   assign log_spare_rec = lane_log_spare_rec[0];
   assign log_unrep     = lane_log_unrep[0];
 
-  // GROUP COMMAND REGISTERS
-  abr_group_cmd #(
-      .NumLanes(NumLanes)
-  ) u_group_cmd (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .lane_cmd_i(lane_cmd),
-      .active_i  (group_active),
-      .lane_i    (group_lane),
-      .cmd_o     (group_cmd)
-  );
-
   // REPAIR BUS
   abr_repair_bus #(
       .NumSources(NumSources),
@@ -877,109 +860,40 @@ module abr_top
       .lock_i     (chain_lock)
   );
 
-  // GROUP REPAIR REGISTERS
-  for (genvar g = 0; g < NumTagGroups; g++) begin : g_group
-    abr_group_repair u_group_repair (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_n),
-        .group_i   (GroupW'(g)),
-        .bus_i     (bus),
-        .rsp_o     (tgt_rsp[NumMems+g]),
-        .glb_row_o (glb_row[g]),
-        .com_col_o (com_col[g]),
-        .chain_en_i(chain_en),
-        .chain_si_i(chain[NumMems+g+1]),
-        .chain_so_o(chain[NumMems+g])
-    );
-  end
-
-  // TAG BANKS
-  for (genvar i = 0; i < NumTagMems; i++) begin : g_tag
-    abr_collar #(
-        .Shape  (ShapeTag),
-        .HasCopy(HasEccLog)
-    ) u_collar (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_n),
-        .mem_i      (MemW'(i)),
-        .fn_en_i    (tag_en_i[i]),
-        .fn_we_i    (tag_we_i[i]),
-        .fn_addr_i  (tag_addr_i[i]),
-        .fn_wdata_i (tag_wdata_i[i]),
-        .fn_rdata_o (tag_rdata_o[i]),
-        .test_mode_i(test_mode[i]),
-        .sel_i      (mem_test_sel[i]),
-        .cmd_i      (group_cmd[i/MemsPerGroup]),
-        .sum_o      (mem_sum[i]),
-        .bus_i      (bus),
-        .rsp_o      (tgt_rsp[i]),
-        .glb_row_i  (glb_row[i/MemsPerGroup]),
-        .com_col_i  (com_col[i/MemsPerGroup]),
-        .chain_en_i (chain_en),
-        .chain_si_i (chain[i+1]),
-        .chain_so_o (chain[i])
-    );
-  end
-
-  // DATA BUFFERS
-  for (genvar i = 0; i < NumDbufMems; i++) begin : g_dbuf
-    localparam int unsigned Mem = FirstDbufMem + i;
-
-    abr_collar #(
-        .Shape  (ShapeDbuf),
-        .HasCopy(HasEccLog)
-    ) u_collar (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_n),
-        .mem_i      (MemW'(Mem)),
-        .fn_en_i    (dbuf_en_i[i]),
-        .fn_we_i    (dbuf_we_i[i]),
-        .fn_addr_i  (dbuf_addr_i[i]),
-        .fn_wdata_i (dbuf_wdata_i[i]),
-        .fn_rdata_o (dbuf_rdata_o[i]),
-        .test_mode_i(test_mode[Mem]),
-        .sel_i      (mem_test_sel[Mem]),
-        .cmd_i      (group_cmd[Mem/MemsPerGroup]),
-        .sum_o      (mem_sum[Mem]),
-        .bus_i      (bus),
-        .rsp_o      (tgt_rsp[Mem]),
-        .glb_row_i  ('0),
-        .com_col_i  ('0),
-        .chain_en_i (chain_en),
-        .chain_si_i (chain[Mem+1]),
-        .chain_so_o (chain[Mem])
-    );
-  end
-
-  // TRACKERS
-  for (genvar i = 0; i < NumTrkMems; i++) begin : g_trk
-    localparam int unsigned Mem = FirstTrkMem + i;
-
-    abr_collar #(
-        .Shape  (ShapeTrk),
-        .HasCopy(HasEccLog)
-    ) u_collar (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_n),
-        .mem_i      (MemW'(Mem)),
-        .fn_en_i    (trk_en_i[i]),
-        .fn_we_i    (trk_we_i[i]),
-        .fn_addr_i  (trk_addr_i[i]),
-        .fn_wdata_i (trk_wdata_i[i]),
-        .fn_rdata_o (trk_rdata_o[i]),
-        .test_mode_i(test_mode[Mem]),
-        .sel_i      (mem_test_sel[Mem]),
-        .cmd_i      (group_cmd[Mem/MemsPerGroup]),
-        .sum_o      (mem_sum[Mem]),
-        .bus_i      (bus),
-        .rsp_o      (tgt_rsp[Mem]),
-        .glb_row_i  ('0),
-        .com_col_i  ('0),
-        .chain_en_i (chain_en),
-        .chain_si_i (chain[Mem+1]),
-        .chain_so_o (chain[Mem])
-    );
-  end
+  // MEMORIES
+  abr_memories #(
+      .NumLanes (NumLanes),
+      .HasEccLog(HasEccLog)
+  ) u_memories (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .tag_en_i      (tag_en_i),
+      .tag_we_i      (tag_we_i),
+      .tag_addr_i    (tag_addr_i),
+      .tag_wdata_i   (tag_wdata_i),
+      .tag_rdata_o   (tag_rdata_o),
+      .dbuf_en_i     (dbuf_en_i),
+      .dbuf_we_i     (dbuf_we_i),
+      .dbuf_addr_i   (dbuf_addr_i),
+      .dbuf_wdata_i  (dbuf_wdata_i),
+      .dbuf_rdata_o  (dbuf_rdata_o),
+      .trk_en_i      (trk_en_i),
+      .trk_we_i      (trk_we_i),
+      .trk_addr_i    (trk_addr_i),
+      .trk_wdata_i   (trk_wdata_i),
+      .trk_rdata_o   (trk_rdata_o),
+      .test_mode_i   (test_mode),
+      .sel_i         (mem_test_sel),
+      .group_active_i(group_active),
+      .group_lane_i  (group_lane),
+      .lane_cmd_i    (lane_cmd),
+      .sum_o         (mem_sum),
+      .bus_i         (bus),
+      .rsp_o         (tgt_rsp),
+      .chain_en_i    (chain_en),
+      .chain_si_i    (chain_si),
+      .chain_so_o    (chain_so)
+  );
 
   // ASSERTIONS
   // The dump reads the records of lane 0 only. A dump starts with every lane
@@ -988,22 +902,6 @@ module abr_top
   `ABR_ASSERT_CLK(DumpStartsIdle_A, clk_i, rst_n, dump_start |-> lane_busy == '0)
   `ABR_ASSERT_CLK(DumpInLaneZero_A, clk_i, rst_n, dump_busy |-> (lane_busy & ~NumLanes'(1)) == '0)
   `ABR_ASSERT_CLK(ReadyLoaded_A, clk_i, rst_n, ready_o |-> repair_loaded)
-  /* verilator lint_on SYNCASYNCNET */
-
-  // Repair-bus targets
-  // Every record names one spare of one register, and registers answer only
-  // the broadcast.
-`ifndef ABR_SYNTH
-  logic [NumTargets-1:0] tgt_hit;
-
-  for (genvar t = 0; t < NumTargets; t++) begin : g_hit
-    assign tgt_hit[t] = tgt_rsp[t].hit;
-  end
-`endif
-
-  /* verilator lint_off SYNCASYNCNET */
-  `ABR_ASSERT_CLK(OneTargetHit_A, clk_i, rst_n, $onehot0(tgt_hit))
-  `ABR_ASSERT_CLK(HitOnlyOnBroadcast_A, clk_i, rst_n, tgt_hit != '0 |-> bus.valid)
   /* verilator lint_on SYNCASYNCNET */
 
   // Start sources and chain operations

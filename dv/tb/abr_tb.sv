@@ -607,15 +607,16 @@ module abr_tb
   logic        [NumMems-1:0] active_seen = '0;
 
   for (genvar m = 0; m < NumTagMems; m++) begin : g_act_tag
-    assign collar_active[m] = dut.g_tag[m].u_collar.sel_i & dut.g_tag[m].u_collar.cmd_i.valid;
+    assign collar_active[m] = dut.u_memories.g_tag[m].u_collar.sel_i &
+        dut.u_memories.g_tag[m].u_collar.cmd_i.valid;
   end
   for (genvar m = 0; m < NumDbufMems; m++) begin : g_act_dbuf
-    assign collar_active[FirstDbufMem+m] = dut.g_dbuf[m].u_collar.sel_i &
-        dut.g_dbuf[m].u_collar.cmd_i.valid;
+    assign collar_active[FirstDbufMem+m] = dut.u_memories.g_dbuf[m].u_collar.sel_i &
+        dut.u_memories.g_dbuf[m].u_collar.cmd_i.valid;
   end
   for (genvar m = 0; m < NumTrkMems; m++) begin : g_act_trk
-    assign collar_active[FirstTrkMem+m] = dut.g_trk[m].u_collar.sel_i &
-        dut.g_trk[m].u_collar.cmd_i.valid;
+    assign collar_active[FirstTrkMem+m] = dut.u_memories.g_trk[m].u_collar.sel_i &
+        dut.u_memories.g_trk[m].u_collar.cmd_i.valid;
   end
 
   always @(posedge clk) begin
