@@ -88,6 +88,10 @@ Units
      - ``abr_ram``
      - 48
      - Physical array: testbench model in simulation, fakeram7 tiles in synthesis
+   * - Memory side
+     - ``abr_memories``
+     - 1
+     - The 48 collars with the group command and group repair registers, placed under the top level as one instance
    * - Failure collection
      - ``abr_fail_collect``
      - 1 per lane
@@ -639,7 +643,7 @@ and slot serving as they were. In both builds an assertion checks that every
 enabled slot writes the bit of the write word that it names.
 
 The collar parameter ``HasCopy`` (default 1) builds the copy path, and
-``abr_top`` sets it from ``HasEccLog``. Without the option no unit issues copy
+``abr_memories`` sets it from the ``HasEccLog`` of ``abr_top``. Without the option no unit issues copy
 commands, so the collar ignores ``copy``, ``skip`` and ``skip_spare`` and
 generates none of the copy logic:
 
@@ -1264,6 +1268,14 @@ repair register (tag banks only), chain ``chain_en_i``, ``chain_si_i``,
 as in ``abr_report_e``) returns the spare's state in the summary: ``fail`` is
 the enable, {``hi[0]``, ``lo``} the address, ``hi[2:1]`` the block of a common
 column.
+
+``abr_memories`` (parameters ``NumLanes`` and ``HasEccLog``): the functional
+ports of ``abr_top``, the scheduler's ``test_mode_i``, ``sel_i``,
+``group_active_i`` and ``group_lane_i``, every lane's command ``lane_cmd_i``,
+the collar summaries ``sum_o``, the repair-bus broadcast ``bus_i`` and the
+answers ``rsp_o`` of the 48 collars and then the 8 group registers, and the
+chain ``chain_en_i``, ``chain_si_i`` (into group register 7) and
+``chain_so_o`` (out of collar 0). It holds no logic of its own.
 
 ``abr_fail_collect``: ``group_i``, the engine command ``cmd_i`` at T0, every
 collar summary ``sum_i``, and four records ``rec_o`` at T5.

@@ -20,7 +20,11 @@ set report_file $::env(REPORTS_DIR)/abr_sta.rpt
 # UNIT NAMES
 # A unit is named by the instance path down to its first u_ instance, with
 # generate indices dropped (g_lane.g_slot.u_analyzer). Ports and top-level
-# registers belong to abr_top.
+# registers belong to abr_top. The memory side only wires the collars and
+# group registers together, so the name goes on to the instance below it
+# (u_memories.g_tag.u_collar).
+set wrappers {u_memories}
+
 proc unit_of {pin} {
   set name [get_full_name $pin]
   if {[get_property $pin is_port]} {
@@ -30,7 +34,7 @@ proc unit_of {pin} {
   foreach part [split [regsub -all {\\} $name {}] {/.}] {
     regsub {\[[0-9]+\]$} $part {} part
     lappend unit $part
-    if {[string match u_* $part]} {
+    if {[string match u_* $part] && [lsearch -exact $::wrappers $part] < 0} {
       return [join $unit .]
     }
   }

@@ -10,6 +10,8 @@ DENSE_MACRO_AREA = 3353.857  # fakeram7_2048x39, um2
 DENSE_MACRO_BITS = 2048 * 39
 AREA_TARGET = 0.04
 MACRO_PREFIX = "fakeram7_"
+# Modules that only wire units together, listed by their units in the area table
+WRAPPERS = {"abr_memories"}
 
 # Budget lines of the ECC log option, um2. The copy path is measured as the
 # collars' growth over the build without the option, and the log and its
@@ -290,15 +292,28 @@ def main():
     print("Standard-cell area by unit (um2), kept submodules indented")
     memo = {}
     areas = {}
+
+    def add_units(name, count):
+        # A wrapper's units are listed in its place, beside its own glue
+        for child, number in modules[name]["children"].items():
+            if module_base(child) in WRAPPERS:
+                module = modules[child]
+                glue = areas.setdefault(f"{readable(child)} glue", [0.0, 0, {}])
+                glue[0] += count * number * (module["area"] - macro_area(module))
+                glue[1] += count * number
+                add_units(child, count * number)
+                continue
+            unit = areas.setdefault(readable(child), [0.0, 0, {}])
+            unit[0] += count * number * totals(modules, child, memo)[0]
+            unit[1] += count * number
+            for grandchild, times in modules[child]["children"].items():
+                part = unit[2].setdefault(readable(grandchild), 0.0)
+                unit[2][readable(grandchild)] = part + count * number * times * totals(
+                    modules, grandchild, memo)[0]
+
     top_module = modules[top]
     areas[f"{readable(top)} glue"] = [top_module["area"] - macro_area(top_module), 1, {}]
-    for child, count in top_module["children"].items():
-        unit = areas.setdefault(readable(child), [0.0, 0, {}])
-        unit[0] += count * totals(modules, child, memo)[0]
-        unit[1] += count
-        for grandchild, number in modules[child]["children"].items():
-            part = unit[2].setdefault(readable(grandchild), 0.0)
-            unit[2][readable(grandchild)] = part + count * number * totals(modules, grandchild, memo)[0]
+    add_units(top, 1)
     for name, (area, count, parts) in sorted(areas.items(), key=lambda item: -item[1][0]):
         print(f"  {area:10.1f}  {100 * area / std:5.1f} %  {count:3d} x {name}")
         for part, part_area in sorted(parts.items(), key=lambda item: -item[1]):
