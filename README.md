@@ -204,10 +204,21 @@ Figures missed and weaknesses:
   130, data-buffer collars 321 against 205, trackers 232 against 140, bitmap
   slots 524 against 140 (390 of it the merge), search engines 462 against
   350, group allocators 253 against 120. See `doc/synthesis.rst`.
-- Four RTL files are longer than the house style's split at about 600 lines
-  of logic, counting their assertions and comments: `abr_top` (1,026 lines,
-  mostly instances), `abr_apb_regs` (999), `abr_collar` (848) and
-  `abr_ecc_log` (786). None has been split.
+- Two RTL files are still longer than the house style's split at about 600
+  lines of logic: `abr_top` (924 lines, after the 48 collars, their RAM
+  wrappers and the group registers moved into `abr_memories`) and
+  `abr_apb_regs` (999, not split). `abr_collar` (652 lines with comments,
+  about 515 of logic) keeps its steering in `abr_collar_steer`, and
+  `abr_ecc_log` (399) its fault-location table in `abr_ecc_table`. Measured
+  by `make synth-unit`: the collar split changes the collars by -1.9 (tag),
+  -2.3 (data buffer) and +0.3 um2 (tracker) and the ECC log by -2.5 um2
+  (slack on its port-to-port path -151.6 ps against -128.9 before, a path
+  that fails only in the unit run); the collars without the copy path grow
+  by about 9 to 27 um2 each from buffers on the steering module's outputs.
+  `make synth` after the top split gives 25,753.2 um2 against 25,538.4
+  before, with the same flattened cell counts, so the difference is the
+  mapper's, and +357.8 ps worst slack. The layouts of `doc/layout.rst`
+  predate these splits.
 - Mutant rows 17 and 31 (`dv/mutants/mutants.tsv`) name the same line of the
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
@@ -268,12 +279,12 @@ Figures missed and weaknesses:
     after the RTL; the top-level C model is the independent check.
   - `vmin_timeout_long` simulates time-outs of 2^25 and 2^22 cycles in the
     unit bench and takes about 100 s of the test stage.
-- Every unit bench and the repair-rate bench count their checks, and a test
-  passes only with no error and at least one check. The top-level bench
-  (`dv/tb/abr_tb.sv`) still passes a test on no error alone, with no count
-  of checks. In the chain, TAP, engine, ECC log and register benches the
-  monitors that compare outputs every cycle make most of each count, so a
-  test whose own steps checked nothing would still pass on them.
+- Every bench counts its checks, and a test passes only with no error and at
+  least one check of its own body. In the top-level bench and the chain, TAP,
+  engine, ECC log, register, lane, fuse and Vmin benches the every-cycle
+  monitors and the access tasks are counted apart and never satisfy that
+  rule. The comparisons inside the fuse macro, regulator and TAP driver
+  models still raise errors but are not counted.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
