@@ -5,6 +5,7 @@ rtl/abr_analyzer_pkg.sv
 rtl/abr_tap_pkg.sv
 rtl/abr_ecc_pkg.sv
 rtl/abr_vmin_pkg.sv
+rtl/abr_romcam_pkg.sv
 rtl/abr_reset_sync.sv
 rtl/abr_sync2.sv
 rtl/abr_ram.sv

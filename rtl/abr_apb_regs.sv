@@ -881,6 +881,7 @@ module abr_apb_regs
   assign cfg_o.retention = retention_q;
   assign cfg_o.mem_en = mem_en_q;
   assign cfg_o.logical = 1'b0;
+  assign cfg_o.rc_en = '0;
 
   assign start_o = start_q;
   assign stop_o = stop_q;

@@ -488,7 +488,7 @@ module abr_march_engine
   // The lane control turns a logical run into a retest pass through test_i.
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.mode, cfg_i.passes, cfg_i.budget, cfg_i.mem_en, cfg_i.algo,
-                        cfg_i.logical};
+                        cfg_i.logical, cfg_i.rc_en};
 
   // ASSERTIONS
   // Assertions sample the asynchronous reset in disable iff, which is not a flop.

@@ -12,6 +12,9 @@ package abr_pkg;
   localparam int unsigned NumTagMems = 32;
   localparam int unsigned NumDbufMems = 8;
   localparam int unsigned NumTrkMems = 8;
+  localparam int unsigned NumRoms = 2;  // ROM and CAM instances, numbered apart
+  localparam int unsigned NumCams = 4;
+  localparam int unsigned NumRcInsts = NumRoms + NumCams;
   localparam int unsigned FirstDbufMem = 32;
   localparam int unsigned FirstTrkMem = 40;
   localparam int unsigned FirstDbufGroup = 8;
@@ -296,6 +299,7 @@ package abr_pkg;
     logic [RetentionW-1:0] retention;
     logic [NumMems-1:0]    mem_en;
     logic                  logical;     // test only over the logical space, a Vmin sweep level
+    logic [NumRcInsts-1:0] rc_en;       // ROM and CAM instances of group 12
   } abr_run_cfg_t;
 
   // Per-memory status readout
