@@ -19,8 +19,8 @@ OPTION_OFF := HasSelftest HasFuseProg HasDump HasEccLog HasVmin
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \
-        coverage mutants mutant-proofs mutant-draw sweep synth synth-unit pnr pnr-unit pnr-report \
-        gate formal clean ci
+        coverage mutants mutant-proofs mutant-draw sweep rom-signature synth synth-unit pnr \
+        pnr-unit pnr-report gate formal clean ci
 
 all: lint test elab
 
@@ -119,6 +119,15 @@ sweep:
 	cc -std=c11 -O2 -Wall -Idv/model -o $(BUILD)/sweep/abr_sweep dv/sweep/abr_sweep.c \
 	  dv/model/abr_faultmap.c dv/model/abr_alloc.c -lm
 	$(BUILD)/sweep/abr_sweep
+
+# EXPECTED ROM SIGNATURES
+# The testbench include is generated from the C model's ROM images and
+# committed; the model check fails when it is out of date.
+rom-signature:
+	@mkdir -p $(BUILD)/model
+	cc -std=c11 -O2 -Wall -Idv/model -o $(BUILD)/model/abr_rom_signature \
+	  dv/model/gen/abr_rom_signature.c dv/model/abr_romcam_model.c
+	$(BUILD)/model/abr_rom_signature > dv/tb/abr_rom_signature.svh
 
 # SYNTHESIS (outside CI)
 synth:
