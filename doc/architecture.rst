@@ -38,6 +38,12 @@ Block diagram
               |                          abr_group_repair x8
          abr_ram (array model or fakeram7 tiles)
 
+         abr_scheduler --> abr_romcam (group 12) --> abr_rom_collar x2
+                                 ^                   abr_cam_collar x4
+                                 |                          |
+                                 +-- words, match vectors --+-- abr_rom_ram x2,
+                                                                abr_cam_ram x4
+
 Units
 -----
 
@@ -152,6 +158,18 @@ Units
      - ``abr_vmin``
      - 0 or 1
      - Sweep sequencer, regulator handshake, supply-nominal status and the per-memory log
+   * - ROM and CAM tests
+     - ``abr_romcam``
+     - 0 or 1
+     - Sequencer of group 12, MISR, checker, instance status, first failure and count
+   * - ROM and CAM collars
+     - ``abr_rom_collar``, ``abr_cam_collar``
+     - 2, 4
+     - Test multiplexer in front of each ROM and CAM, in ``abr_memories``
+   * - ROM and CAM wrappers
+     - ``abr_rom_ram``, ``abr_cam_ram``
+     - 2, 4
+     - Array model in simulation, read-only fakeram7 tile or CAM black box in synthesis
    * - Wrappers
      - ``abr_reset_sync``, ``abr_sync2``
      - several
@@ -888,6 +906,137 @@ and read selects of the levels make up most of the rest.
      - Regulator request and level code from flops, and the acknowledge
        after the synchronizer
 
+ROM and CAM test unit
+~~~~~~~~~~~~~~~~~~~~~
+
+``abr_romcam`` tests the two ROMs and the four CAMs as group 12 of a run, one
+instance after another. It holds the sequencer, one registered test command,
+one select of the six returns with its register, a single 64-bit MISR, a
+single checker, the status of the six instances, one first failing check and
+a saturating count of failing checks. ``abr_top`` builds it when
+``HasRomCam`` is 1. The sequence is fixed in the unit and is not microcoded.
+The expected read words and match vectors follow from the sequencer's
+position, and the expected signatures are the constants of ``RomSignature``,
+so no expected data is stored. The shapes, the MISR, the phase codes, the
+command and the first-failure record are in ``abr_romcam_pkg``.
+
+The collars, ``abr_rom_collar`` and ``abr_cam_collar``, sit in
+``abr_memories`` beside the SRAM collars. Only one instance is under test at a
+time, so a collar holds only its test multiplexer, which takes the unit's
+command while its bit of the one-hot ``test_o`` is high and the functional
+port otherwise. The read word and the match vector go from the wrapper
+straight to the top-level output and to the unit, with no register and no
+compare in the collar. The command (``abr_rc_cmd_t``) carries the write data
+and the search key on one shared field and the CAM entry in the low bits of
+the address, so all six collars take one command bus.
+
+The wrappers hide the arrays. ``abr_rom_ram`` is ``abr_rom_model`` in
+simulation, and with ``ABR_SYNTH`` a fakeram7_256x256 used read-only, with
+row ``addr[9:2]`` and the word select ``addr[1:0]`` registered at the read to
+pick one of the row's four 64-bit words. ``abr_cam_ram`` is
+``abr_cam_model`` in simulation, and with ``ABR_SYNTH`` the black box
+``abr_cam_macro`` of ``syn/abr_cam_macro.v``, because ASAP7 has no CAM macro.
+The CAM side of the layout units is made of unit ports with input and output
+delays. The served macro area of the area target counts the SRAMs alone, so
+the ROMs and CAMs never dilute the ratio.
+
+Each operation travels through three stages. Its position (instance, phase,
+element, entry or bit and expected polarity) follows it in a two-stage delay
+line, so the checker knows what to expect when the return arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - T0
+     - ``abr_romcam`` command register, collar multiplexer, macro inputs
+   * - T1
+     - macro output, the six-way select into the unit
+   * - T2
+     - return register, MISR fold or compare. Status, first failure and count
+       are written at the edge that ends T2
+
+The last check of an instance is therefore judged two cycles after its last
+operation issued. Operations issue every cycle. A search in the cycle after
+the last write of a phase sees that write, since the write-to-search spacing
+of the model is one cycle, so the sequence needs no bubble. Whether the
+command and return paths need a register at the collar is left to the layout
+of the units that hold the unit and the collars. Such a register adds one
+stage to the path it is on, and the delay line gets the same stage.
+
+The sequencer counts the instance, the phase, the March element, the entry or
+bit and the operation within the element, and takes the next enabled
+instance at the end of each one. The MISR is loaded with its seed as a ROM
+starts, the valid flag of the signature falls then, and the flag rises with
+the ROM's index at its final check. A stop lets the command register empty
+and issues nothing more. A stopped CAM then goes to a cleanup state that
+writes entries 0 to 63 with data 0 and the valid bit clear, and ``done_o``
+follows once the last check has drained. The sequencer state, the counters,
+``test_o``, the operation bits of the command, the status, the first-failure
+valid bit, the count, the signature valid flag and its ROM index are reset.
+The MISR, the command's address and data, the return register and the
+first-failure fields are not, since a valid bit qualifies each of them.
+
+The scheduler takes group 12 after group 11. It gives ``start_i`` with the
+run's ``rc_en`` on ``en_i``, charges one memory of the budget while
+``busy_o`` is high and ends the group on ``done_o``. The run's stop goes to
+``stop_i`` as it goes to the lanes. The start multiplexer sets ``rc_en`` from
+``RC_EN`` for ``CMD.START`` and the in-system test, to all ones for the
+self-test and to zero for a sweep level, a run-time repair and a dump, and
+gives ``clear_i`` at the start of the first three only. The register block
+reads ``RC_STATUS``, ``RC_FIRST`` and ``RC_COUNT`` from the unit and gates
+the signature and its ROM index with the valid flag. Without ``HasRomCam``
+the unit is absent, the collars are wires with their test side tied low, and
+the scheduler sees ``rc_en`` as zero.
+
+The area budget line of the unit, with the six collars' multiplexers, is
+430 um2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``start_i``, ``en_i``
+     - in
+     - 1, 6
+     - Launch of group 12 and the run's instances, valid with the launch
+   * - ``stop_i``
+     - in
+     - 1
+     - The run's stop, a pulse or a level
+   * - ``clear_i``
+     - in
+     - 1
+     - Start of a run of ``CMD.START``, the self-test or the in-system test
+   * - ``busy_o``, ``done_o``
+     - out
+     - 1, 1
+     - Group 12 in progress, and its end after any cleanup
+   * - ``inst_done_o``, ``inst_fail_o``
+     - out
+     - 6, 6
+     - Status of each instance
+   * - ``first_o``, ``count_o``
+     - out
+     - ``abr_rc_first_t``, 8
+     - First failing check of the run and the saturating count
+   * - ``sig_o``, ``sig_valid_o``, ``sig_rom_o``
+     - out
+     - 64, 1, 1
+     - The MISR as it is, the signature valid flag and its ROM
+   * - ``test_o``, ``cmd_o``
+     - out
+     - 6, ``abr_rc_cmd_t``
+     - One-hot instance under test and the registered command
+   * - ``rom_rdata_i``, ``cam_rdata_i``, ``cam_match_i``
+     - in
+     - 2 x 64, 4 x 49, 4 x 64
+     - ROM words, CAM {valid, data} and match vectors from the wrappers
+
 Lanes and the fabric
 --------------------
 
@@ -928,6 +1077,10 @@ lane is free and min(enabled, budget) fits in the budget left over, the
 left-over being floored at zero. A group with more enabled memories than the
 budget runs in passes of at most the budget, in the same lane, and its
 analyzers keep their bitmaps across the passes.
+
+After the twelve SRAM groups the scheduler launches group 12, the ROM and CAM
+tests, when the run enables any of them. It runs on ``abr_romcam`` instead of
+a lane and counts as one memory of the budget (see `ROM and CAM test unit`_).
 
 For each group the lane:
 
@@ -1289,6 +1442,17 @@ the collar summaries ``sum_o``, the repair-bus broadcast ``bus_i`` and the
 answers ``rsp_o`` of the 48 collars and then the 8 group registers, and the
 chain ``chain_en_i``, ``chain_si_i`` (into group register 7) and
 ``chain_so_o`` (out of collar 0). It holds no logic of its own.
+
+It also holds the ROM and CAM collars and wrappers, with the ROM and CAM
+functional ports of ``abr_top``, ``abr_romcam``'s ``test_o`` and ``cmd_o``,
+and the ROM words, CAM words and match vectors back to it. With
+``HasRomCam`` at 0 it ties the collars' test side low.
+
+``abr_rom_collar``: ``test_i``, ``cmd_i``, the functional enable and address,
+and the macro's enable and address. ``abr_cam_collar``: ``test_i``,
+``cmd_i``, the functional write (enable, entry, data, valid) and search
+(enable, key), and the macro's write, read (enable, entry) and search. Both
+are combinational.
 
 ``abr_fail_collect``: ``group_i``, the engine command ``cmd_i`` at T0, every
 collar summary ``sum_i``, and four records ``rec_o`` at T5.

@@ -322,3 +322,51 @@ test or run that covers it.
        at 0, per-unit table: the option adds 438.3 um2 (``abr_vmin`` 355.3),
        over the line and listed in the README; ``vmin_no_option`` runs the
        build without the option
+   * - 35
+     - With every unit on its line the release lines sum to 10,570 um2, and
+       the four later lines add 1,350 um2, which is 4.5% of the served area
+       before any overrun. The ROM and CAM line of 350 um2 also leaves out a
+       first-failure record for each of six instances and the registered test
+       command, about 80 um2 more.
+     - serious
+     - One first failure and one count per run instead of one per instance,
+       and the command registered in ``abr_romcam`` with the write data and
+       the search key on one field. The line is 430 um2 from the recount. The
+       later lines take the table past 4%, and the target stands, judged on
+       the default build.
+     - ``make synth`` of the default build and of the build with
+       ``HasRomCam`` at 0, per-unit table; ``romcam_no_option`` runs the
+       build without the option
+   * - 36
+     - ``MEM_EN`` zero and every ROM and CAM enabled, then a sweep start.
+       ``CMD.START`` accepts such a run, and no sweep run includes group 12,
+       so every level would run an empty run while the supply moves.
+     - minor
+     - A sweep looks at ``MEM_EN`` alone, and ``MEM_EN`` zero ends it at once
+       with the done outcome, as before.
+     - ``romcam_sweep_mem_en_zero`` (top level)
+   * - 37
+     - An in-system test of CAM 2. The match-line phase leaves all 64
+       entries valid with test patterns, and after the quiesce the home
+       node's requests conflict with entries that no tracker owns. A stop in
+       mid-sequence leaves the same.
+     - minor
+     - The phase with the valid bit clear runs last, and a stopped CAM writes
+       every entry invalid before the group ends. After a core reset the home
+       node clears its CAMs.
+     - ``romcam_cam_invalid_after_full``, ``romcam_stop_each_cam_phase``
+       (top level)
+   * - 38
+     - The ROM signature read after power-up, before any ROM test, returns
+       the unreset MISR, and after a core reset in mid-test a partial fold.
+     - minor
+     - A resettable valid flag with the ROM index goes with the signature. It
+       is set at the final check and cleared by a core reset and at the start
+       of a ROM test, and the signature reads zero while it is clear.
+     - ``romcam_signature_valid_flag`` (top level)
+
+A review of the ROM signature and CAM tests added cases 35 to 38. It also
+left one question to the layout: whether the ROM and CAM command and return
+paths need a register at the collar. The layout of the units that hold
+``abr_romcam`` and the collars answers it, and such a register adds one stage
+to the path it is on.

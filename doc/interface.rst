@@ -2509,3 +2509,464 @@ The top-level parameter ``HasVmin`` (default 1) builds the sweep, and
 nominal, ``VMIN_CTRL`` writes are refused, ``VMIN_STATUS``, ``VMIN_LOG`` and
 ``IRQ_STATUS.VMIN_DONE`` read zero and ``MEM_EN`` writes are never refused for
 a sweep.
+
+ROM signature and CAM tests
+---------------------------
+
+The registers of this section are ``RC_EN``, ``RC_STATUS``, ``RC_FIRST``,
+``RC_COUNT``, ``RC_SIG0`` and ``RC_SIG1`` at offsets 0x110 to 0x124 of the
+register map, ``doc/registers.rst``, with the build option in
+``FEATURE.ROMCAM``.
+
+The home node also has two read-only tables and four content-addressable
+memories. They have no spares and get no repair, so each test ends in pass or
+fail, with a signature or a first failing check for diagnosis. Each array sits
+behind a collar that holds only a test multiplexer. One unit tests the enabled
+arrays one after another as group 12 of a run.
+
+Instances
+~~~~~~~~~
+
+The ROMs and CAMs are numbered 0 to 5 in a space of their own, apart from the
+48 memory identifiers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Array
+     - Size
+     - Functional port
+   * - 0
+     - ROM, protocol table
+     - 1,024 words x 64 bits
+     - ROM port 0
+   * - 1
+     - ROM, address map
+     - 1,024 words x 64 bits
+     - ROM port 1
+   * - 2 to 5
+     - CAM, request-conflict CAM of the trackers
+     - 64 entries x 48 bits, and a valid bit per entry
+     - CAM port k for instance 2 + k
+
+Functional ports
+~~~~~~~~~~~~~~~~
+
+The ports follow the ECC error log ports of ``abr_top``. Each is a packed
+array indexed by the ROM port or the CAM port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``rom_en_i``
+     - in
+     - 2
+     - ROM read enable
+   * - ``rom_addr_i``
+     - in
+     - 2 x 10
+     - ROM word address
+   * - ``rom_rdata_o``
+     - out
+     - 2 x 64
+     - ROM read data
+   * - ``cam_we_i``
+     - in
+     - 4
+     - CAM write enable
+   * - ``cam_wentry_i``
+     - in
+     - 4 x 6
+     - Entry written
+   * - ``cam_wdata_i``
+     - in
+     - 4 x 48
+     - Data written
+   * - ``cam_wvalid_i``
+     - in
+     - 4
+     - Valid bit written
+   * - ``cam_search_i``
+     - in
+     - 4
+     - CAM search enable
+   * - ``cam_key_i``
+     - in
+     - 4 x 48
+     - Search key
+   * - ``cam_match_o``
+     - out
+     - 4 x 64
+     - Match vector, bit e for entry e
+
+Macro behaviour
+~~~~~~~~~~~~~~~
+
+The collars add no cycle, so the ports show the timing of the macros, which
+the testbench's array models and the C model follow.
+
+* A ROM read with ``rom_en_i`` in cycle t returns the word in cycle t + 1 and
+  holds it until the next read (``RomReadLat``).
+* A CAM write (enable, entry, data and valid bit) takes effect at the edge
+  that ends its cycle.
+* A CAM search in cycle t returns the match vector in cycle t + 1 and holds it
+  until the next search (``CamSearchLat``). Bit e is set when entry e is
+  valid and its 48 data bits equal the key, so an invalid entry never
+  matches.
+* A search sees every write issued at least one cycle before it
+  (``CamWriteSearchGap``). A write in the same cycle as the search is not
+  seen.
+* The CAM macro also has a read port that only the test uses and that is not
+  a top-level port. A read of an entry in cycle t returns {valid, data} in
+  cycle t + 1 (``CamReadLat``), and a read in the same cycle as a write of the
+  same entry returns the old word.
+
+While an instance is not under test, its functional ports behave exactly as
+the macro. This holds while the core is in reset too, since the collar's test
+side is selected only by the unit. While an instance is under test, its
+functional inputs are ignored, so a write or search of the home node is lost,
+and its outputs show what the macro returns to the test. They keep the test's
+last read or match vector until the next functional read or search. This
+differs from an SRAM, whose read data is zero while it is under test.
+
+Parameters
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``HasRomCam``
+     - 1
+     - Builds the test unit and the test side of the six collars
+   * - ``RomSignature``
+     - 0
+     - ``logic [NumRoms-1:0][63:0]``, element i is the expected final
+       signature of ROM i
+
+The ROM contents are fixed with the mask, so the integrator computes each
+signature from the ROM image by the sequence below and sets the parameter with
+it. The testbench passes the signatures of the fault-free images, computed by
+the C model. Left at zero, a ROM fails its test unless its signature happens
+to be zero.
+
+Registers
+~~~~~~~~~
+
+Bit i of ``RC_EN.EN`` enables instance i. It resets to zero and is sampled
+when a run starts, as ``MEM_EN`` is, so a write during a run takes effect at
+the next start.
+
+``RC_STATUS`` holds a ``DONE`` and a ``FAIL`` bit for each instance, bit i of
+each field for instance i. ``RC_STATUS.BUSY`` is high from the launch of group
+12 to its end, a cleanup included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``DONE``
+     - ``FAIL``
+     - Status
+   * - 0
+     - 0
+     - Not run: not enabled, not reached, or stopped before a check failed
+   * - 1
+     - 0
+     - Passed
+   * - 1
+     - 1
+     - Failed
+
+``DONE`` clear with ``FAIL`` set is never read.
+
+``RC_FIRST`` holds the first failing check of the run over all instances, and
+``VALID`` is set once one has been recorded. ``INST`` is its instance and
+``PHASE`` the phase code of the sequences below. The other fields depend on
+the phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PHASE``
+     - Check
+     - ``ELEM``
+     - ``INDEX``
+     - ``POS``
+   * - 0
+     - ROM signature
+     - 0
+     - 0
+     - Lowest bit of the signature that differs from ``RomSignature``
+   * - 1, 2
+     - March read
+     - March element of the read, 1 to 5
+     - Entry read
+     - Lowest differing bit of the 49-bit word, 48 being the valid bit
+   * - 3, 4
+     - Search of D
+     - 0
+     - 0
+     - Lowest entry whose match bit differs
+   * - 3, 4
+     - Search of D with bit b inverted
+     - 1
+     - b
+     - Lowest entry whose match bit differs
+   * - 5
+     - Search of P(e)
+     - 0
+     - e
+     - Lowest entry whose match bit differs
+   * - 6
+     - Search of zero
+     - 0
+     - 0
+     - Lowest entry whose match bit differs
+
+``RC_COUNT.COUNT`` counts the failing checks of the run, the ROM signature
+checks included, and stays at 255 once it gets there. An instance fails when
+any of its checks fails, and its status is set when its sequence ends. A CAM
+runs its whole sequence whatever it finds.
+
+``RC_SIG1`` and ``RC_SIG0`` hold the high and low halves of the last ROM
+signature while ``RC_STATUS.SIG_VALID`` is set, and ``SIG_ROM`` names that
+ROM. ``SIG_VALID`` is cleared by a core reset and when a ROM test starts, and
+it is set with ``SIG_ROM`` at that ROM's final check, whether the ROM passed
+or not. The signature of the last ROM tested therefore stays readable until
+the next ROM test starts, through later runs that test no ROM, so software can
+check a ROM against an image other than ``RomSignature``. While ``SIG_VALID``
+is clear, ``RC_SIG0``, ``RC_SIG1`` and ``SIG_ROM`` read zero.
+
+A run started by ``CMD.START``, by the power-on self-test or by the in-system
+test clears ``DONE``, ``FAIL``, ``RC_FIRST`` and ``RC_COUNT`` as it starts,
+whatever ``RC_EN`` holds, and leaves the signature and ``SIG_VALID``. The
+in-system test clears them when its run starts after the acknowledge, so a
+test that ends by time-out or while waiting leaves them as they were. The
+runs of a Vmin sweep, of a run-time repair and of a dump never touch them.
+
+Sequences
+~~~~~~~~~
+
+The unit tests the enabled instances one at a time in ascending order. An
+instance's operations issue one per cycle with no idle cycle between them, and
+every read and every search is one check, which compares the whole read word
+or match vector with the expected value.
+
+ROM test. The MISR is loaded with all ones when the ROM's test starts. The
+unit reads addresses 0, 1 and so on up to 1,023, and then 1,023 down to 0,
+which is 2,048 reads, and folds every word d into the MISR in the order read:
+
+.. code-block:: text
+
+   s' = {s[62:0], ^(s & MisrTaps)} ^ d
+   MisrTaps = 64'hD800_0000_0000_0000      bits 63, 62, 60 and 59
+
+This is the Fibonacci form of x^64 + x^63 + x^61 + x^60 + 1. After the last
+fold the unit compares the MISR with ``RomSignature[i]``, which is the ROM's
+only check. The MISR has no reset.
+
+CAM test. Each CAM runs six phases through its write, read and search ports.
+The word of an entry is the 49 bits w = {valid, data[47:0]}. Up is entries 0
+to 63 and down is 63 to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PHASE``
+     - Phase
+     - Operations
+     - Checks
+   * - 1
+     - March C-, solid
+     - 640
+     - 320
+   * - 2
+     - March C-, checkerboard
+     - 640
+     - 320
+   * - 3
+     - Search, D = 0
+     - 113
+     - 49
+   * - 4
+     - Search, D = all ones
+     - 113
+     - 49
+   * - 5
+     - One-hot patterns
+     - 128
+     - 64
+   * - 6
+     - Invalid
+     - 65
+     - 1
+   * -
+     - Total
+     - 1,699
+     - 803
+
+* Phases 1 and 2 run March C- on the 49-bit words: element 0 up (w B),
+  element 1 up (r B, w ~B), element 2 up (r ~B, w B), element 3 down (r B,
+  w ~B), element 4 down (r ~B, w B) and element 5 up (r B). The background
+  B(e) is zero in phase 1, and in phase 2 bit i of B(e) is (i + e) mod 2 for
+  i = 0 to 48, so the valid bit of entry e is e mod 2. A read expects B(e) or
+  its complement in all 49 bits.
+* Phases 3 and 4 write every entry up with data D and the valid bit set,
+  search D and expect all 64 match bits set, and then search D with bit b
+  inverted for b = 0 to 47 and expect no match bit set.
+* Phase 5 writes entry e with data P(e) and the valid bit set for e = 0 to 63,
+  with bit i of P(e) equal to e[i mod 6] xor ((i div 6) mod 2) for i = 0 to
+  47. Any two patterns differ in at least 8 bits. It then searches P(e) for
+  e = 0 to 63 and expects match bit e alone.
+* Phase 6 writes every entry up with data 0 and the valid bit clear, searches
+  0 and expects no match bit set. It leaves every entry invalid, so a CAM goes
+  back to the home node with no live entry.
+
+An instance issues for as many cycles as it has operations, 2,048 for a ROM
+and 1,699 for a CAM. Its cycles from first operation to last check are that
+count plus the latency of the unit's return path, given in
+``doc/architecture.rst``.
+
+Group 12 in a run
+~~~~~~~~~~~~~~~~~
+
+The scheduler treats the enabled instances as one more test group, group 12,
+after the twelve SRAM groups in its ascending order. Once it has launched or
+passed over every SRAM group of the run, it launches group 12 if the run's
+``RC_EN`` is not zero and one memory fits in the budget left over (floored at
+zero), as for any group. Group 12 can therefore run beside the last SRAM
+groups. The group
+counts as one memory of the budget from its launch to its end and takes no
+lane. ``CTRL.MODE``, ``CTRL.PASSES``, ``ALGO``, ``RUNOPT`` and ``RETENTION``
+do not change it. A run with ``MEM_EN`` zero and ``RC_EN`` not zero is valid
+and consists of group 12 alone. The run ends, ``STATUS.BUSY`` falls and
+``IRQ_STATUS.DONE`` is set when every group has ended, group 12 included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Instances of group 12
+   * - ``CMD.START``
+     - ``RC_EN``
+   * - Power-on self-test
+     - all six
+   * - In-system test
+     - ``RC_EN``
+   * - Vmin sweep level, run-time repair, dump
+     - none
+
+A failing instance counts as a failing memory in the outcomes of the
+self-test and the in-system test. It sets ``IST_STATUS.SELFTEST_FAIL`` in the
+self-test, and ``ready_o`` rises at the end of the run as it does for a
+failing SRAM. With the strap set the home node leaves the ROMs and CAMs alone
+until ``ready_o`` rises, as it leaves the SRAMs, because the self-test tests
+them. In the in-system test a failing instance sets ``IST_STATUS.FAIL`` with
+the done or stopped outcome. An in-system test with ``MEM_EN`` zero and
+``RC_EN`` not zero quiesces the home node and tests the ROMs and CAMs alone.
+Instances outside the run are never under test and keep their contents. A CAM
+that was tested ends with every entry invalid, so the home node loads it
+again after the test.
+
+A Vmin sweep looks at ``MEM_EN`` alone. A sweep started with ``MEM_EN`` zero
+ends at once with the done outcome, whatever ``RC_EN`` holds.
+
+Stop
+~~~~
+
+A stop of the run (``CMD.STOP``, or the falling acknowledge of an in-system
+test) reaches group 12 as it reaches every group. A stop before the launch of
+group 12 means it is never launched, and every instance reads not run. A stop
+while the group runs takes effect at the next check boundary. The operation
+already in the unit's command register goes out, every read and search already
+issued is checked and counted, and no further operation issues. A stopped CAM
+then writes all 64 entries, up, with data 0 and the valid bit clear, and the
+group ends after these 64 writes. A stopped ROM needs no cleanup and leaves
+``SIG_VALID`` clear.
+
+The stopped instance reads failed if one of its checks failed, and not run
+otherwise. Instances before it keep their status, and later ones read not
+run. An instance whose last operation had already issued is not stopped. It
+ends with its status, and a ROM sets ``SIG_VALID``. The run ends as a stopped
+run in either case (``STATUS.STOPPED``).
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - A functional access to an instance under test
+     - Ignored. A CAM write is lost, and the outputs show the test's reads
+       and match vectors
+   * - A functional access to another instance while group 12 runs
+     - Served as by the macro
+   * - ``RC_EN`` written during a run or a sweep
+     - Accepted, used from the next start that passes ``RC_EN``
+   * - ``CMD.START``, ``IST_CTRL.START``, ``DUMP_CTRL.START`` or
+       ``VMIN_CTRL.START`` while group 12 runs
+     - Refused with ``pslverr_o`` by the existing rules, since
+       ``STATUS.BUSY`` is high. The group goes on
+   * - A run-time repair due while group 12 runs
+     - It waits for the end of the run, as for any run
+   * - ``BUDGET`` written while group 12 runs
+     - Accepted. Group 12 keeps its charge of one memory, and the new budget
+       is used from the next group launch
+   * - ``CMD.STOP`` and the launch of group 12 in one cycle
+     - The stop wins, the group is not launched and every instance reads not
+       run
+   * - ``CMD.STOP`` when the last operation of an instance is in the command
+       register
+     - The operation goes out and the instance ends with its status, as if
+       not stopped. No later instance starts
+   * - ``CMD.STOP`` during a CAM's cleanup, or a second stop
+     - No effect. The cleanup completes
+   * - A falling acknowledge of an in-system test while group 12 runs
+     - Taken as ``CMD.STOP``. The in-system test ends stopped
+   * - ``RC_*`` read while group 12 runs
+     - The status of the instances that have ended, the first failure and the
+       count so far, ``BUSY`` set, and ``SIG_VALID`` clear from the start of
+       a ROM test to its final check
+   * - Core reset during an instance's test or a CAM's cleanup
+     - The group ends with the rest of the core state (see Resets). The CAM
+       may hold valid entries, which the home node clears
+   * - Vmin sweep start with ``MEM_EN`` zero and ``RC_EN`` not zero
+     - The sweep ends at once with the done outcome. Group 12 does not run
+       and every ``RC_*`` register keeps its value
+   * - ``CMD.START`` with ``MEM_EN`` zero and ``RC_EN`` not zero
+     - Accepted, a run of group 12 alone
+   * - ``CMD.START`` with ``MEM_EN`` and ``RC_EN`` both zero
+     - Accepted. The run tests nothing and ends with ``IRQ_STATUS.DONE``, and
+       its clear leaves every instance not run
+   * - TAP reset while group 12 runs
+     - No effect on the group
+
+Resets
+~~~~~~
+
+A core reset ends the sequence at once. It clears ``RC_EN``, ``RC_STATUS``,
+``RC_FIRST``, ``RC_COUNT`` and ``SIG_VALID``, and every collar returns to the
+functional side. The array contents are kept, so a CAM reset in mid-test or
+in its cleanup can hold test patterns with the valid bit set. We expect the
+home node to write every CAM entry invalid after each core reset before it
+uses the CAM, as it initializes its arrays after any destructive test. A TAP
+reset touches nothing of this section.
+
+Build option
+~~~~~~~~~~~~
+
+The top-level parameter ``HasRomCam`` (default 1) builds the test unit and
+the test side of the collars, and ``FEATURE.ROMCAM`` reports it. With
+``HasRomCam`` at 0 the collars are wires, so the functional ports drive the
+macros directly and ``RomSignature`` is not used. A write to ``RC_EN`` is
+refused with ``pslverr_o``, every ``RC_*`` register reads zero, and group 12
+is never launched.

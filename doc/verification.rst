@@ -1661,3 +1661,68 @@ time from the last array access to the falling request was 147, 105, 81 and
 48 cycles at the four levels, falling as memories left the sweep. The
 specification leaves that time open. Each test takes about a minute of CPU
 time (61, 34 and 71 s).
+
+ROM and CAM models and tests
+----------------------------
+
+The ROM and CAM arrays are testbench models, ``dv/tb/abr_rom_model.sv`` and
+``dv/tb/abr_cam_model.sv``, behind the RAM wrappers. They hold only their
+output registers and call the C model, ``dv/model/abr_romcam_model.c``, at
+every clock edge, reads and searches before writes. The C model holds the
+contents and the faults of the six instances. It builds each ROM image from
+a named seed and computes its signature by the specification's MISR, so the
+testbench passes the fault-free signatures as ``RomSignature``. It injects
+ROM faults (a flipped cell, a stuck output bit, an address that reads another
+word, a read that returns the previous word) and CAM faults (a stuck storage
+cell, a compare cell stuck at match or at mismatch, a match line stuck at
+either value, two adjacent match lines shorted, a stuck valid cell, a write
+that lands on another entry). From the sequences of the specification it
+predicts each instance's status, the first failing check, the count and the
+last ROM signature, for whole runs and for runs stopped after a given
+operation.
+
+We plan the ``romcam`` family of top-level tests, each checking the ``RC_*``
+registers against the C model:
+
+* ``model_romcam`` checks the model outside the simulator: 2,048 reads and
+  one check for a ROM, 1,699 operations and 803 checks per CAM, a
+  hand-folded signature of a short image, and each fault kind found in the
+  phase that the specification's sequence predicts.
+* ``romcam_rom_pass``, ``romcam_rom_faults`` and ``romcam_cam_faults``: every
+  instance fault-free, then each fault kind in each instance, with ``POS``
+  and ``INDEX`` at both ends of their range, and ``RC_COUNT`` saturating at
+  255 on a CAM with many failing checks.
+* ``romcam_first_over_instances``: failures in several instances, where
+  ``RC_FIRST`` keeps the first in test order and the count sums them.
+* ``romcam_functional``: accesses at the functional ports of every instance
+  against the macro behaviour, while not under test, in core reset, and while
+  under test (inputs ignored, outputs from the test), with the read data and
+  match vector held after the test.
+* ``romcam_group_alone`` and ``romcam_budget``: a run with ``MEM_EN`` zero,
+  and runs with SRAM groups at budgets 1 and 8, where group 12 is launched
+  after the SRAM groups, is charged one memory and ends the run.
+* ``romcam_selftest`` and ``romcam_ist``: the self-test with every instance
+  and the in-system test with ``RC_EN``, each with a failing ROM and a
+  failing CAM, their ``IST_STATUS`` outcome and ``ready_o``.
+* ``romcam_no_sweep_dump_repair``: a sweep, a dump and a run-time repair
+  never launch group 12 and leave every ``RC_*`` register unchanged.
+* ``romcam_sweep_mem_en_zero``: a sweep start with ``MEM_EN`` zero and every
+  instance enabled ends at once with the done outcome.
+* ``romcam_cam_invalid_after_full`` and ``romcam_stop_each_cam_phase``: every
+  CAM entry read back invalid through the model after a full sequence and
+  after a stop in each of the six phases.
+* ``romcam_stop``: a stop before the launch, in a ROM, in the last
+  operation of an instance, during a cleanup and in the same cycle as the
+  launch, each with the status of every instance.
+* ``romcam_signature_valid_flag``: ``SIG_VALID``, ``SIG_ROM`` and the
+  signature after reset, after a core reset in mid-test, after a full test,
+  after a stopped ROM and after a later run without ROMs.
+* ``romcam_reset``: a core reset during a test and during a cleanup, then a
+  clean run. A TAP reset during the group changes nothing.
+* ``romcam_requests``: every other meeting of the specification's table.
+* ``romcam_no_option``: the build with ``HasRomCam`` at 0, where ``RC_EN``
+  writes are refused, the ``RC_*`` registers read zero and the functional
+  ports reach the macros.
+* ``romcam_figures``: the cycles of one ROM test, one CAM test and the group
+  from launch to end, against the operation counts and the unit's pipeline
+  latency.
