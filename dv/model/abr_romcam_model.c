@@ -39,6 +39,7 @@ static int activity;
 enum { TRACE_MAX = 1 << 17, SEQ_MAX = ABR_RC_ROM_OPS };
 
 static abr_rc_op_t trace[TRACE_MAX];
+static uint64_t trace_results[TRACE_MAX];
 static int trace_len;
 static int trace_lost;
 
@@ -225,6 +226,7 @@ static void trace_add(int inst, int kind, int addr, uint64_t data, int valid) {
     trace_lost++;
     return;
   }
+  trace_results[trace_len] = 0;
   op = &trace[trace_len++];
   op->inst = inst;
   op->kind = kind;
@@ -261,6 +263,15 @@ void abr_rc_trace_op(int index, int *inst, int *kind, int *addr, uint64_t *data,
   get_op(trace, trace_len, index, inst, kind, addr, data, valid);
 }
 
+/* The word or match vector the access returned */
+static void trace_result(uint64_t value) {
+  if (trace_len > 0 && !trace_lost) trace_results[trace_len - 1] = value;
+}
+
+uint64_t abr_rc_trace_result(int index) {
+  return (index >= 0 && index < trace_len) ? trace_results[index] : 0;
+}
+
 int abr_rc_activity(void) {
   int mask = activity;
   activity = 0;
@@ -276,7 +287,8 @@ uint64_t abr_rc_rom_read(int inst, int addr) {
     return 0;
   }
   trace_add(inst, ABR_RC_OP_ROM_READ, addr, 0, 0);
-  return rom_read(st, inst, addr);
+  trace_result(rom_read(st, inst, addr));
+  return st->rom_out[inst];
 }
 
 void abr_rc_cam_write(int inst, int entry, uint64_t data, int valid) {
@@ -296,6 +308,7 @@ uint64_t abr_rc_cam_read(int inst, int entry) {
     return 0;
   }
   trace_add(inst, ABR_RC_OP_CAM_READ, entry, 0, 0);
+  trace_result(cam_read(st, inst, entry));
   return cam_read(st, inst, entry);
 }
 
@@ -308,6 +321,7 @@ void abr_rc_cam_search(int inst, uint64_t key, uint64_t *match) {
   }
   trace_add(inst, ABR_RC_OP_CAM_SEARCH, 0, key & ABR_RC_DATA_MASK, 0);
   *match = cam_search(st, inst, key & ABR_RC_DATA_MASK);
+  trace_result(*match);
 }
 
 int abr_rc_bad_accesses(void) { return bad_accesses; }
@@ -638,6 +652,7 @@ int abr_rc_fault_cam_write(int inst, int entry, int other) {
 /* PREDICTION */
 
 typedef struct {
+  int en;
   int status[ABR_RC_NUM_INSTS];
   int inst_ops[ABR_RC_NUM_INSTS];
   int first_valid, first_inst, first_phase, first_elem, first_index, first_pos;
@@ -697,6 +712,7 @@ int abr_rc_predict(int en, int stop_inst, int stop_ops) {
   live_state();
   scratch = snapshot;
   memset(&result, 0, sizeof(result));
+  result.en = en;
 
   for (inst = 0; inst < ABR_RC_NUM_INSTS; inst++) {
     int len, issue, stopped, failed = 0, k;
@@ -791,39 +807,55 @@ static int same_op(const abr_rc_op_t *a, const abr_rc_op_t *b) {
          a->valid == b->valid;
 }
 
+/* Accesses of the run's instances only, so that functional accesses to other
+ * instances can go on during a run */
+static int in_run(int en, const abr_rc_op_t *op) { return (en >> op->inst) & 1; }
+
 int abr_rc_trace_diff(void) {
-  int k;
-  int common = trace_len < result.num_ops ? trace_len : result.num_ops;
-  if (common > TRACE_MAX) common = TRACE_MAX;
-  for (k = 0; k < common; k++)
-    if (!same_op(&trace[k], &result.ops[k])) return k;
-  if (trace_lost || trace_len != result.num_ops) return common;
+  int k, pos = 0;
+  for (k = 0; k < trace_len; k++) {
+    if (!in_run(result.en, &trace[k])) continue;
+    if (pos >= result.num_ops || pos >= TRACE_MAX || !same_op(&trace[k], &result.ops[pos]))
+      return pos;
+    pos++;
+  }
+  if (trace_lost || pos != result.num_ops) return pos;
   return -1;
 }
 
-void abr_rc_trace_stop(int en, int *stop_inst, int *stop_ops) {
-  int pos = 0, inst;
+int abr_rc_trace_outside(int en) {
+  int k, count = 0;
+  for (k = 0; k < trace_len; k++) count += !in_run(en, &trace[k]);
+  return count;
+}
 
+void abr_rc_trace_stop(int en, int *stop_inst, int *stop_ops) {
+  abr_rc_op_t *run = (abr_rc_op_t *)malloc(sizeof(abr_rc_op_t) * (trace_len + 1));
+  int num = 0, pos = 0, inst, k;
+
+  for (k = 0; k < trace_len; k++)
+    if (in_run(en, &trace[k])) run[num++] = trace[k];
+  *stop_inst = -1;
+  *stop_ops = 0;
   for (inst = 0; inst < ABR_RC_NUM_INSTS; inst++) {
     int n = 0, len;
     if (!((en >> inst) & 1)) continue;
-    while (pos + n < trace_len && trace[pos + n].inst == inst) n++;
+    while (pos + n < num && run[pos + n].inst == inst) n++;
     len = inst_len(inst);
     if (is_rom(inst) && n == len) {
       pos += n;
       continue;
     }
-    if (is_cam(inst) && n == len && trace[pos + n - 1].kind == ABR_RC_OP_CAM_SEARCH) {
+    if (is_cam(inst) && n == len && run[pos + n - 1].kind == ABR_RC_OP_CAM_SEARCH) {
       pos += n;
       continue;
     }
     *stop_inst = inst;
     if (is_cam(inst) && n > ABR_RC_CLEANUP_OPS) *stop_ops = n - ABR_RC_CLEANUP_OPS;
     else *stop_ops = is_cam(inst) ? 0 : n;
-    return;
+    break;
   }
-  *stop_inst = -1;
-  *stop_ops = 0;
+  free(run);
 }
 
 /* SYSTEMVERILOG INCLUDE OF THE EXPECTED SIGNATURES */

@@ -200,17 +200,23 @@ uint64_t abr_rc_pred_cam(int inst, int entry);
 
 /* DPI: TRACE
  * Every array access since the last abr_rc_run_begin or abr_rc_trace_clear,
- * in call order. abr_rc_trace_diff gives the first index where the trace and
- * the last prediction differ (a missing or extra operation included), or -1
- * when they are equal. abr_rc_trace_stop reads the stop point back from the
- * trace: stop_inst -1 when every enabled instance ran to its end, else the
- * first instance that did not, and the operations it issued before a stop
- * clean-up. abr_rc_activity returns the instances accessed since its last
- * call, as a mask. */
+ * in call order. The comparisons look only at the accesses of the run's
+ * instances, so a test may use the functional ports of the others during a
+ * run, and abr_rc_trace_outside counts the accesses of the others.
+ * abr_rc_trace_diff gives the first position in the run's accesses where the
+ * trace and the last prediction differ (a missing or extra operation
+ * included), or -1 when they are equal. abr_rc_trace_stop reads the stop
+ * point back from the trace: stop_inst -1 when every enabled instance ran to
+ * its end, else the first instance that did not, and the operations it
+ * issued before a stop clean-up. abr_rc_trace_result is the word or match vector an access
+ * returned (zero for a write). abr_rc_activity returns the instances
+ * accessed since its last call, as a mask. */
 void abr_rc_trace_clear(void);
 int abr_rc_trace_len(void);
 void abr_rc_trace_op(int index, int *inst, int *kind, int *addr, uint64_t *data, int *valid);
+uint64_t abr_rc_trace_result(int index);
 int abr_rc_trace_diff(void);
+int abr_rc_trace_outside(int en);
 void abr_rc_trace_stop(int en, int *stop_inst, int *stop_ops);
 int abr_rc_activity(void);
 

@@ -271,6 +271,9 @@ static void check_clean_run(void) {
   /* the live arrays reach the same state through the array functions */
   replay_prediction();
   expect_int(abr_rc_trace_diff(), -1, "replayed trace against the prediction");
+  expect_u64(abr_rc_trace_result(0), abr_rc_rom_word(0, 0), "result of the first ROM read");
+  expect_u64(abr_rc_trace_result(2 * 2048 + 1280 + 64), ~0ULL, "result of the first search of D");
+  expect_u64(abr_rc_trace_result(2 * 2048 + 1280 + 65), 0, "result of D with bit 0 inverted");
   {
     int si, so;
     abr_rc_trace_stop(0x3F, &si, &so);
@@ -511,6 +514,9 @@ static void check_stops(void) {
   start_case();
   predict(0x04, -1, 0);
   replay_prediction();
+  abr_rc_rom_read(1, 5);
+  expect_int(abr_rc_trace_diff(), -1, "a ROM read outside the run");
+  expect_int(abr_rc_trace_outside(0x04), 1, "accesses outside the run");
   abr_rc_cam_write(2, 0, 0, 0);
   expect_int(abr_rc_trace_diff(), 1699, "an extra operation at the end");
 }
