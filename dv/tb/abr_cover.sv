@@ -521,5 +521,109 @@ bind abr_vmin abr_vmin_cover u_cover (
     .start_none(start_i && mem_en_i == '0)
 );
 
+// ROM AND CAM TESTS
+// Phases and passes are placed by counting the operations of the instance
+// under test at the unit's command port. A detected fault class is a failing
+// instance whose faults in the C model are all of that class.
+module abr_romcam_cover
+  import abr_pkg::*;
+  import abr_romcam_pkg::*;
+(
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic        [NumRcInsts-1:0] test,
+    input abr_rc_cmd_t                  cmd,
+    input logic                         stop,
+    input logic        [NumRcInsts-1:0] inst_done,
+    input logic        [NumRcInsts-1:0] inst_fail
+);
+  import "DPI-C" abr_rc_fault_classes = function int cover_fault_classes(input int inst);
+
+  localparam int unsigned NumClasses = 12;
+  localparam int unsigned CountW = 12;
+
+  logic [NumRcInsts-1:0] test_q;
+  logic [    CountW-1:0] count_q;
+  logic [    CountW-1:0] index;  // position of this cycle's operation in its instance
+  logic                  op;
+  logic                  rom;
+  logic                  cam;
+  logic [NumRcInsts-1:0] failed_q;
+  logic [NumClasses-1:0] detected_q;
+
+  assign op    = cmd.rom_rd | cmd.cam_we | cmd.cam_rd | cmd.cam_search;
+  assign index = test == test_q ? count_q : '0;
+  assign rom   = |test[NumRoms-1:0];
+  assign cam   = |test[NumRcInsts-1:NumRoms];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_q  <= '0;
+      count_q <= '0;
+    end else begin
+      test_q  <= test;
+      count_q <= index + CountW'(op);
+    end
+  end
+
+  // Newly failed instances and the class of their faults
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q   <= '0;
+      detected_q <= '0;
+    end else begin
+      failed_q   <= inst_done & inst_fail;
+      detected_q <= '0;
+      for (int i = 0; i < NumRcInsts; i++) begin
+        if (inst_done[i] && inst_fail[i] && !failed_q[i]) begin
+          int classes;
+          classes = cover_fault_classes(i);
+          for (int k = 0; k < NumClasses; k++) if (classes == (1 << k)) detected_q[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  `ABR_COVER(cover_romcam_rom_ascending, rom && cmd.rom_rd && index == 1023 && cmd.addr == 1023)
+  `ABR_COVER(cover_romcam_rom_descending, rom && cmd.rom_rd && index == 2047 && cmd.addr == 0)
+  `ABR_COVER(cover_romcam_cam_march_solid, cam && cmd.cam_rd && index == 639)
+  `ABR_COVER(cover_romcam_cam_march_check, cam && cmd.cam_rd && index == 1279)
+  `ABR_COVER(cover_romcam_cam_search_zeros, cam && cmd.cam_search && index == 1392)
+  `ABR_COVER(cover_romcam_cam_search_ones, cam && cmd.cam_search && index == 1505)
+  `ABR_COVER(cover_romcam_cam_one_hot, cam && cmd.cam_search && index == 1633)
+  `ABR_COVER(cover_romcam_cam_invalid, cam && cmd.cam_search && index == 1698)
+  `ABR_COVER(cover_romcam_stop_rom_ascending, stop && rom && index < 1024)
+  `ABR_COVER(cover_romcam_stop_rom_descending, stop && rom && index >= 1024)
+  `ABR_COVER(cover_romcam_stop_march_solid, stop && cam && index < 640)
+  `ABR_COVER(cover_romcam_stop_march_check, stop && cam && index >= 640 && index < 1280)
+  `ABR_COVER(cover_romcam_stop_search_zeros, stop && cam && index >= 1280 && index < 1393)
+  `ABR_COVER(cover_romcam_stop_search_ones, stop && cam && index >= 1393 && index < 1506)
+  `ABR_COVER(cover_romcam_stop_one_hot, stop && cam && index >= 1506 && index < 1634)
+  `ABR_COVER(cover_romcam_stop_invalid, stop && cam && index >= 1634 && index < 1699)
+  `ABR_COVER(cover_romcam_detect_rom_flip, detected_q[0])
+  `ABR_COVER(cover_romcam_detect_rom_output, detected_q[1])
+  `ABR_COVER(cover_romcam_detect_rom_alias, detected_q[2])
+  `ABR_COVER(cover_romcam_detect_rom_stale, detected_q[3])
+  `ABR_COVER(cover_romcam_detect_cam_cell, detected_q[4])
+  `ABR_COVER(cover_romcam_detect_cam_compare_match, detected_q[5])
+  `ABR_COVER(cover_romcam_detect_cam_compare_mismatch, detected_q[6])
+  `ABR_COVER(cover_romcam_detect_cam_line0, detected_q[7])
+  `ABR_COVER(cover_romcam_detect_cam_line1, detected_q[8])
+  `ABR_COVER(cover_romcam_detect_cam_short, detected_q[9])
+  `ABR_COVER(cover_romcam_detect_cam_valid, detected_q[10])
+  `ABR_COVER(cover_romcam_detect_cam_write, detected_q[11])
+  `ABR_COVER_RESET(cover_romcam_reset_in_test, |test)
+endmodule
+
+bind abr_romcam abr_romcam_cover u_cover (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test     (test_o),
+    .cmd      (cmd_o),
+    .stop     (stop_i),
+    .inst_done(inst_done_o),
+    .inst_fail(inst_fail_o)
+);
+
 `undef ABR_COVER
 `undef ABR_COVER_RESET

@@ -1,0 +1,1591 @@
+// ROM signature and CAM tests, expected values from the C ROM and CAM model
+
+// C MODEL
+import "DPI-C" abr_rc_reset = function void rc_dpi_reset();
+import "DPI-C" abr_rc_rom_load = function void rc_dpi_rom_load(
+  input int              inst,
+  input longint unsigned seed);
+import "DPI-C" abr_rc_rom_word = function longint unsigned rc_dpi_rom_word(
+  input int inst,
+  input int addr);
+import "DPI-C" abr_rc_rom_poke = function void rc_dpi_rom_poke(
+  input int              inst,
+  input int              addr,
+  input longint unsigned data);
+import "DPI-C" abr_rc_rom_signature = function longint unsigned rc_dpi_rom_signature(
+  input int inst);
+import "DPI-C" abr_rc_cam_fill = function void rc_dpi_cam_fill(
+  input int inst,
+  input int mode,
+  input int seed);
+import "DPI-C" abr_rc_cam_peek = function longint unsigned rc_dpi_cam_peek(
+  input int inst,
+  input int entry);
+import "DPI-C" abr_rc_rom_expect = function longint unsigned rc_dpi_rom_expect(
+  input int inst,
+  input int addr);
+import "DPI-C" abr_rc_cam_expect_search = function longint unsigned rc_dpi_cam_expect_search(
+  input int              inst,
+  input longint unsigned key);
+import "DPI-C" abr_rc_fault_clear = function void rc_dpi_fault_clear(input int inst);
+import "DPI-C" abr_rc_fault_add = function int rc_dpi_fault_add(
+  input int inst,
+  input int kind,
+  input int where,
+  input int other,
+  input int value);
+import "DPI-C" abr_rc_run_begin = function void rc_dpi_run_begin();
+import "DPI-C" abr_rc_predict = function int rc_dpi_predict(
+  input int en,
+  input int stop_inst,
+  input int stop_ops);
+import "DPI-C" abr_rc_run_end = function void rc_dpi_run_end();
+import "DPI-C" abr_rc_core_reset = function void rc_dpi_core_reset();
+import "DPI-C" abr_rc_pred_status = function int rc_dpi_pred_status(input int inst);
+import "DPI-C" abr_rc_pred_first = function void rc_dpi_pred_first(
+  output int valid,
+  output int inst,
+  output int phase,
+  output int elem,
+  output int index,
+  output int pos);
+import "DPI-C" abr_rc_pred_count = function int rc_dpi_pred_count();
+import "DPI-C" abr_rc_pred_sig = function void rc_dpi_pred_sig(
+  output int              valid,
+  output int              rom,
+  output longint unsigned sig);
+import "DPI-C" abr_rc_pred_ops = function int rc_dpi_pred_ops();
+import "DPI-C" abr_rc_pred_op = function void rc_dpi_pred_op(
+  input  int              index,
+  output int              inst,
+  output int              kind,
+  output int              addr,
+  output longint unsigned data,
+  output int              valid);
+import "DPI-C" abr_rc_trace_len = function int rc_dpi_trace_len();
+import "DPI-C" abr_rc_trace_op = function void rc_dpi_trace_op(
+  input  int              index,
+  output int              inst,
+  output int              kind,
+  output int              addr,
+  output longint unsigned data,
+  output int              valid);
+import "DPI-C" abr_rc_trace_result = function longint unsigned rc_dpi_trace_result(input int index);
+import "DPI-C" abr_rc_trace_diff = function int rc_dpi_trace_diff();
+import "DPI-C" abr_rc_trace_outside = function int rc_dpi_trace_outside(input int en);
+import "DPI-C" abr_rc_trace_stop = function void rc_dpi_trace_stop(
+  input  int en,
+  output int stop_inst,
+  output int stop_ops);
+import "DPI-C" abr_rc_pred_cam = function longint unsigned rc_dpi_pred_cam(
+  input int inst,
+  input int entry);
+import "DPI-C" abr_rc_pattern = function longint unsigned rc_dpi_pattern(input int entry);
+
+// REGISTERS
+localparam logic [11:0] RcRegEn = 12'h110;
+localparam logic [11:0] RcRegStatus = 12'h114;
+localparam logic [11:0] RcRegFirst = 12'h118;
+localparam logic [11:0] RcRegCount = 12'h11C;
+localparam logic [11:0] RcRegSig0 = 12'h120;
+localparam logic [11:0] RcRegSig1 = 12'h124;
+localparam int unsigned RcFeatureBit = 21;
+localparam int unsigned RcStatusBusy = 16;
+localparam int unsigned RcStatusSigValid = 24;
+localparam int unsigned RcStatusSigRom = 25;
+
+// SEQUENCES
+localparam int RcAll = 'h3F;
+localparam int RcRoms = 'h03;
+localparam int RcCams = 'h3C;
+localparam int unsigned RcRomOps = 2048;
+localparam int unsigned RcCamOps = 1699;
+localparam int unsigned RcCleanupOps = 64;
+// The last check of an instance is judged two cycles after its last operation
+localparam int unsigned RcCheckLat = 2;
+// First operation of each CAM phase, phase 1 to 6, and the end
+localparam int unsigned RcPhaseStart[8] = '{0, 0, 640, 1280, 1393, 1506, 1634, 1699};
+localparam longint unsigned RcValidBit = 64'h1_0000_0000_0000;
+
+// The register block and the scheduler carry CMD.STOP to the unit in a few
+// cycles, which the specification leaves open. A stop must take effect
+// within this many cycles of its write.
+localparam int unsigned RcStopSlack = 8;
+
+// Fault kinds of the C model
+localparam int RcFaultRomFlip = 0;
+localparam int RcFaultRomOutput = 1;
+localparam int RcFaultRomAlias = 2;
+localparam int RcFaultRomStale = 3;
+localparam int RcFaultCamCell = 4;
+localparam int RcFaultCamCmpMatch = 5;
+localparam int RcFaultCamCmpMismatch = 6;
+localparam int RcFaultCamLine0 = 7;
+localparam int RcFaultCamLine1 = 8;
+localparam int RcFaultCamShort = 9;
+localparam int RcFaultCamValid = 10;
+localparam int RcFaultCamWrite = 11;
+localparam int RcNumFaultKinds = 12;
+
+// OPERATION MONITOR
+// Every array access reaches the C model at a clock edge. The monitor stamps
+// each with the cycle count after that edge and keeps the trace index of each
+// instance's accesses.
+longint unsigned rc_op_cycle[$];
+int rc_inst_index[NumRcInsts][$];
+bit rc_port_watch = 1'b0;  // functional outputs against every read and search
+bit rc_single_watch = 1'b1;  // at most one access in a cycle
+int unsigned rc_budget = 0;  // memories under test at once, 0 for no check
+int unsigned rc_sram_active_q = 0;
+longint unsigned rc_sram_first[NumMems];
+longint unsigned rc_sram_last[NumMems];
+longint unsigned rc_start_cycle = 0;
+longint unsigned rc_ready_rise = 0;
+longint unsigned rc_loaded_rise = 0;
+logic rc_ready_q = 1'b0;
+logic rc_loaded_q = 1'b0;
+int unsigned rc_port_shown = 0;
+
+always @(posedge clk) begin
+  rc_sram_active_q <= $countones(collar_active);
+  for (int m = 0; m < tb_mems; m++) begin
+    if (collar_active[m]) begin
+      if (rc_sram_first[m] == 0) rc_sram_first[m] <= cycle;
+      rc_sram_last[m] <= cycle;
+    end
+  end
+  rc_ready_q  <= ready;
+  rc_loaded_q <= repair_loaded;
+  if (ready === 1'b1 && rc_ready_q !== 1'b1 && rc_ready_rise == 0) rc_ready_rise <= cycle;
+  if (repair_loaded === 1'b1 && rc_loaded_q !== 1'b1 && rc_loaded_rise == 0)
+    rc_loaded_rise <= cycle;
+end
+
+always @(negedge clk) begin
+  int len, added;
+  len   = rc_dpi_trace_len();
+  added = len - rc_op_cycle.size();
+  for (int k = rc_op_cycle.size(); k < len; k++) begin
+    int inst, kind, addr, valid;
+    longint unsigned data;
+    rc_op_cycle.push_back(cycle);
+    rc_dpi_trace_op(k, inst, kind, addr, data, valid);
+    if (inst >= 0 && inst < NumRcInsts) rc_inst_index[inst].push_back(k);
+    if (rc_port_watch) rc_port_check(k, inst, kind);
+  end
+  if (rc_single_watch && tb_monitor_mismatch(added > 1))
+    tb_error($sformatf("%0d ROM and CAM accesses in one cycle", added));
+  if (rc_budget != 0 && added != 0 && tb_monitor_mismatch(rc_sram_active_q + 1 > rc_budget))
+    tb_error(
+        $sformatf(
+        "group 12 under test beside %0d memories with a budget of %0d", rc_sram_active_q, rc_budget
+        ));
+end
+
+// The functional outputs show what the macro returned, in the cycle after
+function automatic void rc_port_check(input int index, input int inst, input int kind);
+  logic [63:0] seen, want;
+  if (kind == 0) seen = rc_fn_rom_rdata(inst);
+  else if (kind == 3) seen = rc_fn_cam_match(inst);
+  else return;
+  want = rc_dpi_trace_result(index);
+  if (tb_monitor_mismatch(seen !== want)) begin
+    rc_port_shown++;
+    if (rc_port_shown <= 5)
+      tb_error($sformatf(
+               "instance %0d %s output 0x%016h after access %0d, the macro returned 0x%016h",
+               inst,
+               kind == 0 ? "ROM read" : "match",
+               seen,
+               index,
+               want
+               ));
+  end
+endfunction
+
+// HELPERS
+function automatic string rc_inst_name(input int inst);
+  return inst < NumRoms ? $sformatf("ROM %0d", inst) : $sformatf("CAM %0d", inst);
+endfunction
+
+function automatic int unsigned rc_len(input int inst);
+  return inst < NumRoms ? RcRomOps : RcCamOps;
+endfunction
+
+function automatic int rc_ops_of(input int inst);
+  return rc_inst_index[inst].size();
+endfunction
+
+// Cycle stamp of an instance's n-th access
+function automatic longint unsigned rc_cycle_of(input int inst, input int n);
+  if (n < 0 || n >= rc_inst_index[inst].size()) return 0;
+  return rc_op_cycle[rc_inst_index[inst][n]];
+endfunction
+
+function automatic void rc_fault(input int inst, input int kind, input int where, input int other,
+                                 input int value);
+  if (rc_dpi_fault_add(inst, kind, where, other, value) != 0)
+    tb_error($sformatf(
+             "fault injection refused: instance %0d kind %0d at %0d, %0d, value %0d",
+             inst,
+             kind,
+             where,
+             other,
+             value
+             ));
+endfunction
+
+// A run about to start: the model snapshots the arrays, the monitor restarts
+function automatic void rc_begin();
+  rc_dpi_run_begin();
+  rc_op_cycle.delete();
+  foreach (rc_inst_index[i]) rc_inst_index[i].delete();
+  for (int m = 0; m < NumMems; m++) begin
+    rc_sram_first[m] = 0;
+    rc_sram_last[m]  = 0;
+  end
+endfunction
+
+// Fresh state: the model's default arrays, no fault, the home node quiesced
+task automatic rc_setup();
+  rc_dpi_reset();
+  repair_clear_faults();
+  rc_begin();
+  wait_loaded();
+  quiesce(1'b1);
+endtask
+
+// EXPECTED REGISTERS
+function automatic logic [31:0] rc_want_status();
+  logic [31:0] want;
+  int valid, rom;
+  longint unsigned sig;
+  want = '0;
+  for (int i = 0; i < NumRcInsts; i++) begin
+    int status;
+    status    = rc_dpi_pred_status(i);
+    want[i]   = status != 0;
+    want[8+i] = status == 2;
+  end
+  rc_dpi_pred_sig(valid, rom, sig);
+  want[RcStatusSigValid] = valid != 0;
+  want[RcStatusSigRom]   = valid != 0 && rom == 1;
+  return want;
+endfunction
+
+function automatic logic [31:0] rc_want_first();
+  int valid, inst, phase, elem, index, pos;
+  rc_dpi_pred_first(valid, inst, phase, elem, index, pos);
+  if (valid == 0) return '0;
+  return (32'h1 << 31) | (32'(pos) << 24) | (32'(index) << 16) | (32'(elem) << 8) |
+      (32'(phase) << 4) | 32'(inst);
+endfunction
+
+function automatic logic [63:0] rc_want_sig();
+  int valid, rom;
+  longint unsigned sig;
+  rc_dpi_pred_sig(valid, rom, sig);
+  return valid != 0 ? sig : '0;
+endfunction
+
+// Every RC_* register against the last prediction, the run over
+task automatic rc_check_regs(input string what, input bit busy = 1'b0);
+  logic [31:0] want_status;
+  logic [63:0] want_sig;
+  want_status               = rc_want_status();
+  want_status[RcStatusBusy] = busy;
+  want_sig                  = rc_want_sig();
+  reg_expect(RcRegStatus, want_status, 32'hFFFF_FFFF, {what, ": RC_STATUS"});
+  reg_expect(RcRegFirst, rc_want_first(), 32'hFFFF_FFFF, {what, ": RC_FIRST"});
+  reg_expect(RcRegCount, 32'(rc_dpi_pred_count()), 32'hFFFF_FFFF, {what, ": RC_COUNT"});
+  reg_expect(RcRegSig0, want_sig[31:0], 32'hFFFF_FFFF, {what, ": RC_SIG0"});
+  reg_expect(RcRegSig1, want_sig[63:32], 32'hFFFF_FFFF, {what, ": RC_SIG1"});
+endtask
+
+// Every register of the section reads zero
+task automatic rc_expect_zero(input string what, input bit with_en = 1'b1);
+  if (with_en) reg_expect(RcRegEn, '0, 32'hFFFF_FFFF, {what, ": RC_EN"});
+  reg_expect(RcRegStatus, '0, 32'hFFFF_FFFF, {what, ": RC_STATUS"});
+  reg_expect(RcRegFirst, '0, 32'hFFFF_FFFF, {what, ": RC_FIRST"});
+  reg_expect(RcRegCount, '0, 32'hFFFF_FFFF, {what, ": RC_COUNT"});
+  reg_expect(RcRegSig0, '0, 32'hFFFF_FFFF, {what, ": RC_SIG0"});
+  reg_expect(RcRegSig1, '0, 32'hFFFF_FFFF, {what, ": RC_SIG1"});
+endtask
+
+function automatic string rc_op_text(input int inst, input int kind, input int addr,
+                                     input longint unsigned data, input int valid);
+  string names[4] = '{"read", "write", "read", "search"};
+  if (inst < 0) return "nothing";
+  if (kind == 0) return $sformatf("ROM %0d read of 0x%03h", inst, addr);
+  if (kind == 3) return $sformatf("CAM %0d search of 0x%012h", inst, data);
+  if (kind == 1)
+    return $sformatf("CAM %0d write of entry %0d, 0x%012h valid %0d", inst, addr, data, valid);
+  return $sformatf("CAM %0d %s of entry %0d", inst, names[kind], addr);
+endfunction
+
+// The run's accesses against the prediction, operation by operation
+function automatic void rc_check_trace(input int en, input string what);
+  int diff;
+  diff = rc_dpi_trace_diff();
+  if (tb_mismatch(diff != -1)) begin
+    int inst, kind, addr, valid, seen_index, count;
+    longint unsigned data;
+    string want_text, seen_text;
+    rc_dpi_pred_op(diff, inst, kind, addr, data, valid);
+    want_text  = rc_op_text(inst, kind, addr, data, valid);
+    // the diff-th access of the run's instances in the trace
+    seen_index = -1;
+    count      = 0;
+    for (int k = 0; k < rc_op_cycle.size(); k++) begin
+      rc_dpi_trace_op(k, inst, kind, addr, data, valid);
+      if (!en[inst]) continue;
+      if (count == diff) begin
+        seen_index = k;
+        break;
+      end
+      count++;
+    end
+    if (seen_index >= 0) begin
+      rc_dpi_trace_op(seen_index, inst, kind, addr, data, valid);
+      seen_text = $sformatf("%s in cycle %0d", rc_op_text(inst, kind, addr, data, valid),
+                            rc_op_cycle[seen_index]);
+    end else begin
+      seen_text = "no access";
+    end
+    tb_error($sformatf(
+             "%s: access %0d of group 12 is %s, the C model predicts %s (%0d accesses, %0d predicted)",
+             what,
+             diff,
+             seen_text,
+             want_text,
+             count + (seen_index >= 0 ? 1 : 0),
+             rc_dpi_pred_ops()
+             ));
+  end
+endfunction
+
+// No idle cycle between an instance's operations, its stop clean-up aside
+function automatic void rc_check_pacing(input int inst, input int ops, input string what);
+  int              gaps;
+  longint unsigned first;
+  if (ops <= 1 || rc_ops_of(inst) < ops) return;
+  gaps  = 0;
+  first = rc_cycle_of(inst, 0);
+  for (int n = 1; n < ops; n++) if (rc_cycle_of(inst, n) != rc_cycle_of(inst, n - 1) + 1) gaps++;
+  tb_check(gaps == 0, $sformatf(
+           "%s: %s issued %0d operations with %0d gaps, cycles %0d to %0d",
+           what,
+           rc_inst_name(
+               inst
+           ),
+           ops,
+           gaps,
+           first,
+           rc_cycle_of(
+               inst, ops - 1
+           )
+           ));
+endfunction
+
+// The run that has just ended against the model: its stop point read back
+// from the trace, the trace, the pacing and the registers. stop_cycle is the
+// cycle of a CMD.STOP write, 0 for none.
+task automatic rc_check_run(input int en, input string what, input longint unsigned stop_cycle,
+                            output int stop_inst, output int stop_ops);
+  int outside;
+  rc_dpi_trace_stop(en, stop_inst, stop_ops);
+  if (stop_cycle == 0)
+    tb_check(stop_inst == -1, $sformatf(
+             "%s: the accesses end in %s after %0d operations, a whole group expected",
+             what,
+             stop_inst >= 0 ? rc_inst_name(
+                 stop_inst
+             ) : "",
+             stop_ops
+             ));
+  if (rc_dpi_predict(en, stop_inst, stop_ops) < 0) begin
+    tb_error(
+        $sformatf(
+        "%s: the C model refuses enable 0x%02h stop %0d after %0d", what, en, stop_inst, stop_ops));
+    return;
+  end
+  rc_check_trace(en, what);
+  for (int i = 0; i < NumRcInsts; i++) begin
+    if (!en[i]) continue;
+    rc_check_pacing(i, i == stop_inst ? stop_ops : int'(rc_len(i)), what);
+  end
+
+  // A stop takes effect at the next check boundary
+  if (stop_cycle != 0 && stop_inst >= 0 && stop_ops > 0)
+    tb_check(rc_cycle_of(stop_inst, stop_ops - 1) <= stop_cycle + RcStopSlack, $sformatf(
+             "%s: CMD.STOP written in cycle %0d, %s issued its operation %0d in cycle %0d",
+             what,
+             stop_cycle,
+             rc_inst_name(
+                 stop_inst
+             ),
+             stop_ops - 1,
+             rc_cycle_of(
+                 stop_inst, stop_ops - 1
+             )
+             ));
+  // The CAMs of the run hold what the model's replay left
+  for (int i = NumRoms; i < NumRcInsts; i++) begin
+    int differ;
+    if (!en[i]) continue;
+    differ = 0;
+    for (int e = 0; e < CamEntries; e++)
+    if (rc_dpi_cam_peek(i, e) != rc_dpi_pred_cam(i, e)) differ++;
+    tb_check(differ == 0, $sformatf(
+             "%s: %0d entries of CAM %0d differ from the model's replay", what, differ, i));
+  end
+  rc_check_regs(what);
+  rc_dpi_run_end();
+endtask
+
+// SRAM memories of a fault-free test-only run all pass
+task automatic rc_check_srams(input logic [NumMems-1:0] mems, input string what);
+  logic [NumMems-1:0] done, fail;
+  run_summary(done, fail);
+  tb_check(done == mems && fail == '0, $sformatf(
+           "%s: DONE 0x%012h FAIL 0x%012h, 0x%012h passing expected", what, done, fail, mems));
+endtask
+
+// A run of CMD.START with MEM_EN mems and RC_EN en
+task automatic rc_launch(input int en, input logic [NumMems-1:0] mems, input int unsigned budget,
+                         input string what);
+  bit err;
+  rc_begin();
+  run_setup(ModeTest, 1, budget, AlgoMarchCm, mems);
+  reg_write(RcRegEn, 32'(en));
+  reg_write(RegIrqStatus, 32'h1);
+  apb_write(RegCmd, 32'h1, err);
+  rc_start_cycle = apb_rsp_cycle;
+  if (err) tb_fatal({what, ": CMD.START refused"});
+endtask
+
+task automatic rc_run(input int en, input logic [NumMems-1:0] mems, input int unsigned budget,
+                      input string what);
+  int stop_inst, stop_ops;
+  rc_launch(en, mems, budget, what);
+  run_wait(1_000_000);
+  rc_check_run(en, what, 0, stop_inst, stop_ops);
+  if (mems != '0) rc_check_srams(mems, what);
+endtask
+
+// Wait until an instance has issued ops operations, then write CMD.STOP
+task automatic rc_stop_at(input int inst, input int unsigned ops, input string what,
+                          output longint unsigned stop_cycle);
+  longint unsigned start;
+  bit              err;
+  start = cycle;
+  while (rc_ops_of(
+      inst
+  ) < ops) begin
+    @(negedge clk);
+    if (cycle - start > 400_000) begin
+      tb_fatal($sformatf("%s: %s never reached operation %0d", what, rc_inst_name(inst), ops));
+      break;
+    end
+  end
+  apb_write(RegCmd, 32'h2, err);
+  stop_cycle = apb_rsp_cycle;
+  tb_check(!err, {what, ": CMD.STOP refused during group 12"});
+endtask
+
+task automatic rc_wait_ops(input int inst, input int unsigned ops, input string what);
+  longint unsigned start;
+  start = cycle;
+  while (rc_ops_of(
+      inst
+  ) < ops) begin
+    @(negedge clk);
+    if (cycle - start > 400_000) begin
+      tb_fatal($sformatf("%s: %s never reached operation %0d", what, rc_inst_name(inst), ops));
+      break;
+    end
+  end
+endtask
+
+// FUNCTIONAL CHECKS
+// Expected values from the C model's arrays as they stand before the access
+task automatic rc_check_rom_read(input int inst, input int addr, input string what);
+  logic [63:0] want, seen;
+  want = rc_dpi_rom_expect(inst, addr);
+  rc_fn_rom_read(inst, addr, seen);
+  if (tb_mismatch(seen !== want))
+    tb_error($sformatf(
+             "%s: ROM %0d port read of 0x%03h gave 0x%016h, the model 0x%016h",
+             what,
+             inst,
+             addr,
+             seen,
+             want
+             ));
+endtask
+
+task automatic rc_check_search(input int inst, input logic [47:0] key, input string what,
+                               output logic [63:0] seen);
+  logic [63:0] want;
+  want = rc_dpi_cam_expect_search(inst, key);
+  rc_fn_cam_search(inst, key, seen);
+  if (tb_mismatch(seen !== want))
+    tb_error($sformatf(
+             "%s: CAM %0d port search of 0x%012h gave 0x%016h, the model 0x%016h",
+             what,
+             inst,
+             key,
+             seen,
+             want
+             ));
+endtask
+
+// Every entry of a CAM invalid: the model's array state, and no match at the
+// port for the backgrounds and patterns the sequence used
+task automatic rc_check_invalid(input int inst, input string what);
+  logic [47:0] keys          [$];
+  int          valid_entries;
+  int          matched;
+  valid_entries = 0;
+  for (int e = 0; e < CamEntries; e++)
+    if ((rc_dpi_cam_peek(inst, e) & RcValidBit) != 0) valid_entries++;
+  tb_check(valid_entries == 0, $sformatf(
+           "%s: CAM %0d holds %0d valid entries in the model", what, inst, valid_entries));
+  keys = '{48'h0, 48'hFFFF_FFFF_FFFF, 48'hAAAA_AAAA_AAAA, 48'h5555_5555_5555};
+  for (int e = 0; e < CamEntries; e++) keys.push_back(48'(rc_dpi_pattern(e)));
+  matched = 0;
+  foreach (keys[k]) begin
+    logic [63:0] seen;
+    rc_check_search(inst, keys[k], what, seen);
+    if (seen != 0) matched++;
+  end
+  tb_check(matched == 0, $sformatf(
+           "%s: %0d of %0d searches of CAM %0d matched an entry", what, matched, keys.size(), inst
+           ));
+endtask
+
+// TESTS
+
+// Every instance fault-free, then runs of a few instances and of none
+task automatic romcam_rom_pass();
+  int stop_inst, stop_ops;
+  rc_setup();
+  rc_expect_zero("after reset");
+  rc_run(RcAll, '0, 8, "fault-free run of all six");
+  reg_expect(RcRegEn, 32'(RcAll), 32'hFFFF_FFFF, "RC_EN after the run");
+  tb_check(rc_dpi_trace_outside(RcAll) == 0, "accesses outside group 12");
+  rc_run('h21, '0, 8, "ROM 0 and CAM 5");
+  rc_run('h12, '0, 8, "ROM 1 and CAM 4");
+
+  // A run with nothing enabled clears the status and tests nothing
+  rc_launch(0, '0, 8, "nothing enabled");
+  run_wait(50_000);
+  tb_check(rc_dpi_trace_len() == 0, $sformatf(
+           "nothing enabled: %0d ROM and CAM accesses", rc_dpi_trace_len()));
+  rc_check_run(0, "nothing enabled", 0, stop_inst, stop_ops);
+  quiesce(1'b0);
+endtask
+
+// Each ROM fault kind in each ROM, at both ends of the address and bit ranges
+task automatic romcam_rom_faults();
+  int cases[][5] = '{
+      '{0, RcFaultRomFlip, 0, 0, 0},
+      '{1, RcFaultRomFlip, 1023, 63, 0},
+      '{1, RcFaultRomOutput, 0, 0, 1},
+      '{0, RcFaultRomOutput, 0, 63, 0},
+      '{0, RcFaultRomAlias, 0, 1023, 0},
+      '{1, RcFaultRomAlias, 1023, 0, 0},
+      '{1, RcFaultRomStale, 0, 0, 0},
+      '{0, RcFaultRomStale, 1023, 0, 0},
+      '{0, RcFaultRomStale, 512, 0, 0}
+  };
+  rc_setup();
+  foreach (cases[c]) begin
+    string what;
+    what = $sformatf(
+        "%s fault kind %0d at %0d, %0d",
+        rc_inst_name(
+            cases[c][0]
+        ),
+        cases[c][1],
+        cases[c][2],
+        cases[c][3]
+    );
+    rc_dpi_fault_clear(-1);
+    rc_fault(cases[c][0], cases[c][1], cases[c][2], cases[c][3], cases[c][4]);
+    rc_run(RcRoms, '0, 8, what);
+    tb_check(rc_dpi_pred_status(cases[c][0]) == 2, {what, ": the C model misses the fault"});
+  end
+
+  // A changed image fails against RomSignature, and its signature stays
+  // readable for a check against the new image
+  rc_dpi_fault_clear(-1);
+  rc_dpi_rom_load(0, 64'h0123_4567_89AB_CDEF);
+  rc_run('h01, '0, 8, "ROM 0 with another image");
+  reg_expect(RcRegSig0, rc_dpi_rom_signature(0) & 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+             "signature of the other image, low half");
+  reg_expect(RcRegSig1, rc_dpi_rom_signature(0) >> 32, 32'hFFFF_FFFF,
+             "signature of the other image, high half");
+  quiesce(1'b0);
+endtask
+
+// Each CAM fault kind in each CAM, indices and positions at both ends, and a
+// count that saturates
+task automatic romcam_cam_faults();
+  int cases[][5] = '{
+      '{2, RcFaultCamCell, 0, 0, 1},
+      '{3, RcFaultCamCell, 63, 47, 0},
+      '{4, RcFaultCamCmpMatch, 63, 47, 0},
+      '{5, RcFaultCamCmpMatch, 0, 0, 0},
+      '{2, RcFaultCamCmpMismatch, 31, 20, 0},
+      '{3, RcFaultCamLine0, 63, 0, 0},
+      '{4, RcFaultCamLine1, 0, 0, 1},
+      '{5, RcFaultCamLine1, 63, 0, 1},
+      '{2, RcFaultCamShort, 62, 63, 0},
+      '{3, RcFaultCamShort, 0, 1, 0},
+      '{4, RcFaultCamValid, 63, 0, 0},
+      '{5, RcFaultCamValid, 0, 0, 1},
+      '{2, RcFaultCamWrite, 0, 63, 0},
+      '{5, RcFaultCamWrite, 40, 41, 0}
+  };
+  rc_setup();
+  foreach (cases[c]) begin
+    string what;
+    what = $sformatf(
+        "%s fault kind %0d at %0d, %0d",
+        rc_inst_name(
+            cases[c][0]
+        ),
+        cases[c][1],
+        cases[c][2],
+        cases[c][3]
+    );
+    rc_dpi_fault_clear(-1);
+    rc_fault(cases[c][0], cases[c][1], cases[c][2], cases[c][3], cases[c][4]);
+    rc_run(RcCams, '0, 8, what);
+    tb_check(rc_dpi_pred_status(cases[c][0]) == 2, {what, ": the C model misses the fault"});
+  end
+
+  // Valid cells stuck at 1 in half the entries of one CAM fail over 255 checks
+  rc_dpi_fault_clear(-1);
+  for (int e = 0; e < 64; e += 2) rc_fault(4, RcFaultCamValid, e, 0, 1);
+  rc_run('h10, '0, 8, "CAM 4 with 32 valid cells stuck at 1");
+  tb_check(rc_dpi_pred_count() == 255, "test premise: the count does not saturate");
+  quiesce(1'b0);
+endtask
+
+// Failures in several instances: RC_FIRST keeps the first in test order
+task automatic romcam_first_over_instances();
+  rc_setup();
+  rc_fault(1, RcFaultRomFlip, 300, 17, 0);
+  rc_fault(3, RcFaultCamLine0, 5, 0, 0);
+  rc_fault(5, RcFaultCamCell, 60, 30, 1);
+  rc_run(RcAll, '0, 8, "failures in ROM 1, CAM 3 and CAM 5");
+  rc_run(RcCams, '0, 8, "failures in CAM 3 and CAM 5");
+  rc_run('h21, '0, 8, "ROM 0 passing before CAM 5 failing");
+  quiesce(1'b0);
+endtask
+
+// Functional ports: not under test, in reset, under test, and held after
+task automatic romcam_functional();
+  logic [63:0] seen;
+  int stop_inst, stop_ops;
+  int functional;
+  rc_setup();
+  rc_fault(1, RcFaultRomStale, 9, 0, 0);
+  rc_fault(3, RcFaultCamLine1, 33, 0, 1);
+
+  // Not under test, against the macro
+  for (int n = 0; n < 40; n++) rc_check_rom_read(n % 2, $urandom_range(1023), "idle port");
+  rc_check_rom_read(1, 8, "before the stale address");
+  rc_check_rom_read(1, 9, "stale address");
+  rc_check_rom_read(0, 1023, "last address");
+  for (int k = 2; k < 6; k++) begin
+    rc_fn_cam_write(k, 7, 48'h1234_5678_9ABC, 1'b1);
+    rc_check_search(k, 48'h1234_5678_9ABC, "search after a write", seen);
+    tb_check(seen[7] === 1'b1, $sformatf("CAM %0d entry 7 written at the port not matched", k));
+    rc_fn_cam_write(k, 7, 48'h1234_5678_9ABC, 1'b0);
+    rc_check_search(k, 48'h1234_5678_9ABC, "search after an invalid write", seen);
+  end
+
+  // A write and a search in the same cycle: the search sees the old entry
+  rc_fn_cam_write_search(2, 9, 48'hCAFE_0000_0009, 1'b1, 48'hCAFE_0000_0009, seen);
+  tb_check(seen[9] === 1'b0, "a search saw a write of the same cycle");
+  rc_check_search(2, 48'hCAFE_0000_0009, "search in the cycle after the write", seen);
+  tb_check(seen[9] === 1'b1, "a search missed the write of the cycle before");
+
+  // In core reset the ports reach the macros
+  fork
+    tb_reset(40);
+    begin
+      tb_idle(4);
+      rc_check_rom_read(0, 77, "core reset");
+      rc_fn_cam_write(4, 12, 48'h0000_0BAD_F00D, 1'b1);
+      rc_check_search(4, 48'h0000_0BAD_F00D, "core reset", seen);
+      tb_check(seen[12] === 1'b1, "CAM 4 write in core reset not seen");
+    end
+  join
+  rc_dpi_core_reset();
+  wait_loaded();
+  quiesce(1'b1);
+
+  // Under test: the outputs follow the test, functional inputs are lost
+  rc_port_watch = 1'b1;
+  rc_launch('h0A, '0, 8, "ROM 1 and CAM 3 under test");
+  functional = 0;
+  rc_wait_ops(1, 100, "ROM 1 under test");
+  for (int n = 0; n < 20; n++) begin
+    rc_fn_rom_read(1, 5, seen);
+    rc_fn_rom_read(0, n, seen);
+    functional++;
+  end
+  tb_check(rc_ops_of(1) < int'(RcRomOps), "test premise: ROM 1 ended before the port reads");
+  rc_wait_ops(3, 1400, "CAM 3 under test");
+  for (int n = 0; n < 10; n++) begin
+    rc_fn_cam_write(3, n, 48'hFFFF_0000_FFFF, 1'b1);
+    rc_fn_cam_search(3, 48'hFFFF_0000_FFFF, seen);
+    rc_fn_cam_search(2, 48'h0, seen);
+    functional++;
+  end
+  tb_check(rc_ops_of(3) < int'(RcCamOps), "test premise: CAM 3 ended before the port accesses");
+  run_wait(200_000);
+  rc_port_watch = 1'b0;
+  tb_check(rc_dpi_trace_outside('h0A) == functional, $sformatf(
+           "%0d accesses to ROM 0 and CAM 2 during the run, %0d made",
+           rc_dpi_trace_outside(
+               'h0A
+           ),
+           functional
+           ));
+  rc_check_run('h0A, "functional accesses during the run", 0, stop_inst, stop_ops);
+
+  // The outputs hold the test's last read and match vector
+  tb_idle(10);
+  seen = rc_fn_rom_rdata(1);
+  tb_check(seen === rc_dpi_rom_word(1, 0), $sformatf(
+           "ROM 1 output 0x%016h after its test, the word at address 0 expected", seen));
+  seen = rc_fn_cam_match(3);
+  tb_check(seen === 64'h1 << 33, $sformatf(
+           "CAM 3 match 0x%016h after its test, line 33 stuck at 1 expected", seen));
+  quiesce(1'b0);
+endtask
+
+// Group 12 alone, ROMs then CAMs, at budgets 1 and 8
+task automatic romcam_group_alone();
+  int unsigned budgets[2] = '{1, 8};
+  rc_setup();
+  rc_fault(0, RcFaultRomOutput, 0, 12, 1);
+  rc_fault(4, RcFaultCamShort, 10, 11, 0);
+  foreach (budgets[b]) begin
+    int unsigned budget;
+    budget    = budgets[b];
+    rc_budget = budget;
+    rc_run(RcRoms, '0, budget, $sformatf("ROMs alone at budget %0d", budget));
+    rc_run(RcCams, '0, budget, $sformatf("CAMs alone at budget %0d", budget));
+    rc_run(RcAll, '0, budget, $sformatf("all six alone at budget %0d", budget));
+  end
+  rc_budget = 0;
+  quiesce(1'b0);
+endtask
+
+// Group 12 beside SRAM groups: launched after them, charged one memory
+task automatic romcam_budget();
+  int unsigned budgets[4] = '{1, 4, 5, 8};
+  logic [NumMems-1:0] dbuf, trk;
+  dbuf = repair_group_mask(8);
+  trk  = repair_group_mask(10);
+  rc_setup();
+  rc_fault(5, RcFaultCamCmpMatch, 3, 3, 0);
+  foreach (budgets[b]) begin
+    int unsigned        budget;
+    string              what;
+    logic        [31:0] data;
+    longint unsigned dbuf_last, trk_last, rc_first;
+    bit busy_then_running;
+    int stop_inst, stop_ops;
+    budget    = budgets[b];
+    what      = $sformatf("budget %0d", budget);
+    rc_budget = budget;
+    rc_launch(RcAll, b < 3 ? trk : (dbuf | trk), budget, what);
+
+    // Poll RC_STATUS.BUSY, then the state of memory 40 after it
+    busy_then_running = 1'b0;
+    reg_write(RegMemSel, 32'd40);
+    for (int n = 0; n < 20000; n++) begin
+      reg_read(RcRegStatus, data);
+      if (data[RcStatusBusy]) begin
+        logic [31:0] state;
+        reg_read(RegMemStatus, state);
+        if (state[2:0] == 3'd7) busy_then_running = 1'b1;
+      end
+      reg_read(RegIrqStatus, data);
+      if (data[IrqDone]) break;
+    end
+    run_wait(1_000_000);
+    rc_check_run(RcAll, what, 0, stop_inst, stop_ops);
+    rc_check_srams(b < 3 ? trk : (dbuf | trk), what);
+
+    dbuf_last = 0;
+    trk_last  = 0;
+    for (int m = 0; m < 4; m++) begin
+      if (rc_sram_last[32+m] > dbuf_last) dbuf_last = rc_sram_last[32+m];
+      if (rc_sram_last[40+m] > trk_last) trk_last = rc_sram_last[40+m];
+    end
+    rc_first = rc_cycle_of(0, 0);
+    $display("%s: trackers tested up to cycle %0d, data buffers up to %0d, group 12 from %0d",
+             what, trk_last, dbuf_last, rc_first);
+    case (budget)
+      1, 4: begin
+        // Trackers charge min(4, budget), so nothing is left for group 12
+        tb_check(rc_first > trk_last, $sformatf(
+                 "%s: group 12 started in cycle %0d, the trackers were tested up to %0d",
+                 what,
+                 rc_first,
+                 trk_last
+                 ));
+        tb_check(!busy_then_running, {what, ": memory 40 running after RC_STATUS.BUSY was seen"});
+      end
+      5: begin
+        tb_check(rc_first < trk_last, $sformatf(
+                 "%s: group 12 started in cycle %0d, after the trackers (%0d), one memory was free",
+                 what,
+                 rc_first,
+                 trk_last
+                 ));
+        tb_check(busy_then_running, {what, ": RC_STATUS.BUSY never seen before memory 40 ended"});
+      end
+      default: begin
+        // Two groups of four fill the budget, so group 12 waits for one of them
+        tb_check(rc_first > trk_last && rc_first < dbuf_last, $sformatf(
+                 "%s: group 12 started in cycle %0d, trackers tested up to %0d, data buffers up to %0d",
+                 what,
+                 rc_first,
+                 trk_last,
+                 dbuf_last
+                 ));
+      end
+    endcase
+    fn_forget(dbuf | trk);
+  end
+  rc_budget = 0;
+  quiesce(1'b0);
+endtask
+
+// The self-test tests every instance; a failing ROM and CAM set SELFTEST_FAIL
+task automatic romcam_selftest();
+  int stop_inst, stop_ops;
+  if (selftest_strap !== 1'b1) tb_fatal("the strap is low; this test runs with +STRAP=1");
+  rc_dpi_reset();
+  repair_clear_faults();
+  rc_fault(1, RcFaultRomAlias, 100, 101, 0);
+  rc_fault(2, RcFaultCamLine0, 50, 0, 0);
+
+  // Power up again with the faults in place
+  rc_begin();
+  rc_dpi_core_reset();
+  rc_ready_rise  = 0;
+  rc_loaded_rise = 0;
+  tb_reset(8);
+  rc_ready_rise  = 0;
+  rc_loaded_rise = 0;
+  for (int n = 0; n < 30000 && ready !== 1'b1; n++) tb_idle(100);
+  tb_check(ready === 1'b1, "ready_o did not rise after the self-test");
+  tb_idle(4);
+  tb_check(rc_ops_of(0) != 0 && rc_cycle_of(0, 0) > rc_loaded_rise, $sformatf(
+           "first ROM access in cycle %0d, broadcast done in %0d", rc_cycle_of(0, 0), rc_loaded_rise
+           ));
+  tb_check(rc_ready_rise > rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat, $sformatf(
+           "ready_o rose in cycle %0d, CAM 5 issued its last operation in %0d",
+           rc_ready_rise,
+           rc_cycle_of(
+               5, int'(RcCamOps) - 1
+           )
+           ));
+  rc_check_run(RcAll, "self-test", 0, stop_inst, stop_ops);
+  reg_expect(RegIstStatus, 32'h6, 32'h7F, "IST_STATUS after a self-test with failing instances");
+  rc_check_srams('1, "self-test");
+  for (int k = 3; k < 6; k++) rc_check_invalid(k, "after the self-test");
+
+  // The same self-test without faults passes
+  rc_dpi_fault_clear(-1);
+  rc_begin();
+  rc_dpi_core_reset();
+  tb_reset(8);
+  for (int n = 0; n < 30000 && ready !== 1'b1; n++) tb_idle(100);
+  tb_check(ready === 1'b1, "ready_o did not rise after the clean self-test");
+  rc_check_run(RcAll, "clean self-test", 0, stop_inst, stop_ops);
+  reg_expect(RegIstStatus, 32'h2, 32'h7F, "IST_STATUS after a clean self-test");
+endtask
+
+// In-system test with the CAMs, then with the ROMs alone
+task automatic romcam_ist();
+  logic [31:0] status;
+  int stop_inst, stop_ops;
+  bit err;
+  rc_setup();
+  quiesce(1'b0);
+  reg_write(RegAlgo, 32'(AlgoMarchCm));
+  reg_write(RegBudget, 32'd8);
+
+  // CAMs beside the trackers, CAM 4 failing
+  rc_fault(4, RcFaultCamCmpMismatch, 17, 40, 0);
+  rc_begin();
+  reg_write(RcRegEn, 32'(RcCams));
+  reg_write(RegMemEn0, 32'h0);
+  reg_write(RegMemEn1, 32'(repair_group_mask(10) >> 32));
+  reg_write(RegIrqStatus, 32'hF);
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(!err, "IST_CTRL.START refused");
+  periph_ist_wait(2_000_000, status);
+  tb_check(status[6:0] == 7'h48, $sformatf(
+           "IST_STATUS 0x%02h after a test with a failing CAM, DONE and FAIL expected", status[6:0]
+           ));
+  rc_check_run(RcCams, "in-system test of the CAMs", 0, stop_inst, stop_ops);
+  rc_check_srams(repair_group_mask(10), "in-system test of the CAMs");
+  tb_check(rc_dpi_trace_outside(RcCams) == 0, "a ROM accessed by a test of the CAMs");
+  quiesce(1'b1);
+  for (int k = 2; k < 6; k++) if (k != 4) rc_check_invalid(k, "after the in-system test");
+  quiesce(1'b0);
+  fn_forget(repair_group_mask(10));
+
+  // ROMs alone with MEM_EN zero, ROM 0 failing, then passing
+  rc_dpi_fault_clear(-1);
+  rc_fault(0, RcFaultRomFlip, 1, 1, 0);
+  for (int pass = 0; pass < 2; pass++) begin
+    string what;
+    what = pass == 0 ? "in-system test of the ROMs, ROM 0 failing" : "in-system test of the ROMs";
+    if (pass == 1) rc_dpi_fault_clear(-1);
+    rc_begin();
+    reg_write(RcRegEn, 32'(RcRoms));
+    reg_write(RegMemEn1, 32'h0);
+    reg_write(RegIrqStatus, 32'hF);
+    apb_write(RegIstCtrl, 32'h1, err);
+    tb_check(!err, {what, ": IST_CTRL.START refused"});
+    periph_ist_wait(2_000_000, status);
+    tb_check(status[6:0] == (pass == 0 ? 7'h48 : 7'h08), $sformatf(
+             "%s: IST_STATUS 0x%02h", what, status[6:0]));
+    rc_check_run(RcRoms, what, 0, stop_inst, stop_ops);
+  end
+endtask
+
+// A run-time repair, a sweep and a dump never launch group 12
+task automatic romcam_no_sweep_dump_repair();
+  vmin_cfg_t        cfg;
+  logic      [31:0] data;
+  bit               err;
+  rc_setup();
+  rc_fault(3, RcFaultCamCell, 1, 1, 1);
+  rc_run(RcAll, '0, 8, "run before the repair, sweep and dump");
+
+  // Run-time repair of a tracker word, RC_EN all ones
+  quiesce(1'b0);
+  ecc_setup(ecc_group_mems(EccTrkMem));
+  ecc_ctrl(1'b0, 15);
+  reg_write(RegIrqStatus, IrqEccAll);
+  rc_begin();
+  ecc_word_fault(EccTrkMem, ecc_word(20, 1), 4, 90, "run-time repair with RC_EN set");
+  ecc_repair_done("run-time repair with RC_EN set");
+  tb_check(rc_dpi_trace_len() == 0, $sformatf(
+           "a run-time repair made %0d ROM and CAM accesses", rc_dpi_trace_len()));
+  rc_check_regs("after the run-time repair");
+
+  // Sweep of the trackers
+  quiesce(1'b1);
+  vmin_dpi_reset();
+  reg_defaults();
+  cfg = vmin_cfg(repair_group_mask(10), 30, 20, 10);
+  rc_begin();
+  vmin_start(cfg, "sweep with RC_EN set");
+  vmin_wait_end("sweep with RC_EN set");
+  tb_check(rc_dpi_trace_len() == 0, $sformatf(
+           "a sweep made %0d ROM and CAM accesses", rc_dpi_trace_len()));
+  rc_check_regs("after the sweep");
+  fn_forget(repair_group_mask(10));
+
+  // Dump of memory 41
+  rc_begin();
+  reg_write(RegIrqStatus, 32'hF);
+  apb_write(RegDumpCtrl, (32'd41 << 8) | 32'h1, err);
+  tb_check(!err, "DUMP_CTRL.START refused");
+  for (int n = 0; n < 2000; n++) begin
+    apb_read(RegDumpData, data, err);
+    reg_read(RegDumpStatus, data);
+    if (!data[8]) break;
+  end
+  tb_check(!data[8], "the dump did not end");
+  tb_check(rc_dpi_trace_len() == 0, $sformatf(
+           "a dump made %0d ROM and CAM accesses", rc_dpi_trace_len()));
+  rc_check_regs("after the dump");
+  reg_expect(RcRegEn, 32'(RcAll), 32'hFFFF_FFFF, "RC_EN after the repair, sweep and dump");
+  fn_forget(repair_group_mask(10));
+  quiesce(1'b0);
+endtask
+
+// Review case 36: a sweep with MEM_EN zero ends at once, whatever RC_EN holds
+task automatic romcam_sweep_mem_en_zero();
+  vmin_cfg_t cfg;
+  rc_setup();
+  rc_run('h05, '0, 8, "run before the sweep");
+  vmin_dpi_reset();
+  reg_defaults();
+  cfg = vmin_cfg('0, 30, 10, 10);
+  rc_begin();
+  reg_write(RcRegEn, 32'(RcAll));
+  vmin_start(cfg, "sweep with MEM_EN zero and RC_EN all ones", 1'b0);
+  vmin_wait_end("sweep with MEM_EN zero and RC_EN all ones", 20_000);
+  vmin_check(cfg, -1, 0, 0, 1'b0, "sweep with MEM_EN zero and RC_EN all ones");
+  tb_check(vmin_dpi_level_count() == 0, "test premise: the C model requests a level");
+  tb_check(rc_dpi_trace_len() == 0, $sformatf(
+           "the sweep made %0d ROM and CAM accesses", rc_dpi_trace_len()));
+  rc_check_regs("after the sweep with MEM_EN zero");
+  reg_expect(RcRegEn, 32'(RcAll), 32'hFFFF_FFFF, "RC_EN after the sweep");
+  quiesce(1'b0);
+endtask
+
+// Review case 37: every entry invalid after a full sequence
+task automatic romcam_cam_invalid_after_full();
+  rc_setup();
+  for (int k = 2; k < 6; k++) rc_dpi_cam_fill(k, 1, 0);
+  rc_run(RcCams, '0, 8, "full sequence from all-valid CAMs");
+  for (int k = 2; k < 6; k++) rc_check_invalid(k, "after the full sequence");
+  for (int k = 2; k < 6; k++) rc_dpi_cam_fill(k, 2, 7 + k);
+  rc_run(RcAll, '0, 8, "full sequence from random CAMs");
+  for (int k = 2; k < 6; k++) rc_check_invalid(k, "after the second full sequence");
+  quiesce(1'b0);
+endtask
+
+// Review case 37: a stop in each CAM phase leaves every entry invalid
+task automatic romcam_stop_each_cam_phase();
+  rc_setup();
+  for (int phase = 1; phase <= 6; phase++) begin
+    int              inst;
+    int unsigned     target;
+    longint unsigned stop_cycle;
+    int stop_inst, stop_ops;
+    string what;
+    inst   = 2 + (phase % 4);
+    target = (RcPhaseStart[phase] + RcPhaseStart[phase+1]) / 2 - RcStopSlack;
+    what   = $sformatf("stop of CAM %0d in phase %0d", inst, phase);
+    rc_dpi_cam_fill(inst, 1, 0);
+    if (phase == 3) rc_fault(inst, RcFaultCamLine1, 8, 0, 1);
+    rc_launch(RcCams, '0, 8, what);
+    rc_stop_at(inst, target, what, stop_cycle);
+    run_wait(200_000);
+    rc_check_run(RcCams, what, stop_cycle, stop_inst, stop_ops);
+    tb_check(
+        stop_inst == inst && stop_ops >= int'(RcPhaseStart[phase]) &&
+                 stop_ops < int'(RcPhaseStart[phase+1]),
+        $sformatf(
+        "%s: the stop took effect after operation %0d of %s",
+        what,
+        stop_ops,
+        rc_inst_name(
+            stop_inst
+        )
+        ));
+    reg_expect(RegStatus, 32'h1 << StatusStopped, 32'h1 << StatusStopped, {what, ": STATUS.STOPPED"
+               });
+    if (phase == 3) rc_dpi_fault_clear(-1);
+    rc_check_invalid(inst, what);
+  end
+  quiesce(1'b0);
+endtask
+
+// Stops: before the launch, in each ROM pass, near an instance's last
+// operation, during a clean-up, and around the launch
+task automatic romcam_stop();
+  longint unsigned stop_cycle;
+  int stop_inst, stop_ops;
+  bit err;
+  int outcomes[3];
+  rc_setup();
+  rc_fault(0, RcFaultRomStale, 3, 0, 0);
+
+  // Before the launch, during an SRAM group at budget 4
+  rc_launch(RcAll, repair_group_mask(10), 4, "stop before the launch");
+  for (int n = 0; n < 1000 && rc_sram_first[40] == 0; n++) tb_idle(10);
+  apb_write(RegCmd, 32'h2, err);
+  run_wait(400_000);
+  tb_check(rc_dpi_trace_len() == 0, "stop before the launch: group 12 ran");
+  rc_check_run(RcAll, "stop before the launch", apb_rsp_cycle, stop_inst, stop_ops);
+  fn_forget(repair_group_mask(10));
+
+  // Each ROM pass
+  for (int p = 0; p < 2; p++) begin
+    string what;
+    what = $sformatf("stop of ROM 0 in its %s pass", p == 0 ? "ascending" : "descending");
+    rc_launch(RcAll, '0, 8, what);
+    rc_stop_at(0, p == 0 ? 500 : 1500, what, stop_cycle);
+    run_wait(200_000);
+    rc_check_run(RcAll, what, stop_cycle, stop_inst, stop_ops);
+    tb_check(stop_inst == 0 && stop_ops < int'(RcRomOps) && (stop_ops >= 1024) == (p == 1),
+             $sformatf("%s: stopped after operation %0d of instance %0d", what, stop_ops, stop_inst
+             ));
+    reg_expect(RcRegStatus, 32'h0, 32'h1 << RcStatusSigValid, {what, ": SIG_VALID"});
+  end
+
+  // Near the last operation of CAM 2: either it ends with its status, or it
+  // is stopped and cleaned up, each against the model
+  outcomes = '{0, 0, 0};
+  for (int lead = 0; lead < 12; lead++) begin
+    string what;
+    what = $sformatf("stop %0d operations before the end of CAM 2", lead);
+    rc_launch(RcCams, '0, 8, what);
+    rc_stop_at(2, RcCamOps - lead - 4, what, stop_cycle);
+    run_wait(200_000);
+    rc_check_run(RcCams, what, stop_cycle, stop_inst, stop_ops);
+    if (stop_inst == 2) outcomes[0]++;
+    else if (stop_inst == 3 && stop_ops == 0) outcomes[1]++;
+    else outcomes[2]++;
+    tb_check(stop_inst >= 2, $sformatf("%s: the stop reached %s", what, rc_inst_name(stop_inst)));
+  end
+  $display("stops near the end of CAM 2: %0d stopped CAM 2, %0d let it end, %0d later",
+           outcomes[0], outcomes[1], outcomes[2]);
+  tb_check(outcomes[0] != 0 && outcomes[1] + outcomes[2] != 0, $sformatf(
+           "stops near the end of CAM 2 never %s", outcomes[0] == 0 ? "stopped it" : "let it end"));
+
+  // A second stop during the clean-up changes nothing
+  rc_launch(RcCams, '0, 8, "second stop in the clean-up");
+  rc_stop_at(3, 900, "second stop in the clean-up", stop_cycle);
+  rc_wait_ops(3, 930, "second stop in the clean-up");
+  apb_write(RegCmd, 32'h2, err);
+  run_wait(200_000);
+  rc_check_run(RcCams, "second stop in the clean-up", stop_cycle, stop_inst, stop_ops);
+
+  // Around the launch of a run of group 12 alone
+  outcomes = '{0, 0, 0};
+  for (int delay = 0; delay < 8; delay++) begin
+    string what;
+    what = $sformatf("stop %0d cycles after CMD.START", delay);
+    rc_launch(RcAll, '0, 8, what);
+    tb_idle(delay);
+    apb_write(RegCmd, 32'h2, err);
+    stop_cycle = apb_rsp_cycle;
+    tb_check(!err, {what, ": CMD.STOP refused"});
+    run_wait(200_000);
+    rc_check_run(RcAll, what, stop_cycle, stop_inst, stop_ops);
+    if (rc_dpi_trace_len() == 0) outcomes[0]++;
+    else outcomes[1]++;
+  end
+  $display("stops around the launch: %0d before any access, %0d after", outcomes[0], outcomes[1]);
+  quiesce(1'b0);
+endtask
+
+// Review case 38: SIG_VALID, SIG_ROM and the signature
+task automatic romcam_signature_valid_flag();
+  longint unsigned stop_cycle;
+  int stop_inst, stop_ops;
+  logic [31:0] data;
+  rc_setup();
+  rc_expect_zero("after reset");
+
+  // A full test of ROM 1, then of ROM 0 with a fault
+  rc_run('h02, '0, 8, "ROM 1");
+  reg_expect(RcRegStatus, (32'h1 << RcStatusSigValid) | (32'h1 << RcStatusSigRom) | 32'h2,
+             32'hFFFF_FFFF, "RC_STATUS after ROM 1");
+  reg_expect(RcRegSig0, TbRomSignature[1][31:0], 32'hFFFF_FFFF, "RC_SIG0 after ROM 1");
+  reg_expect(RcRegSig1, TbRomSignature[1][63:32], 32'hFFFF_FFFF, "RC_SIG1 after ROM 1");
+  rc_fault(0, RcFaultRomOutput, 0, 2, 1);
+  rc_run('h01, '0, 8, "ROM 0 failing");
+
+  // A later run without ROMs keeps it
+  rc_run('h30, '0, 8, "CAMs 4 and 5 after the ROMs");
+  reg_expect(RcRegStatus, 32'h1 << RcStatusSigValid, 32'h3 << RcStatusSigValid,
+             "SIG_VALID and SIG_ROM kept by a run without ROMs");
+
+  // Cleared while a ROM test runs
+  rc_launch('h02, '0, 8, "ROM 1 in progress");
+  rc_wait_ops(1, 300, "ROM 1 in progress");
+  reg_read(RcRegStatus, data);
+  tb_check(data[RcStatusBusy] && !data[RcStatusSigValid] && !data[RcStatusSigRom], $sformatf(
+           "RC_STATUS 0x%08h while ROM 1 is tested, BUSY without SIG_VALID expected", data));
+  reg_expect(RcRegSig0, '0, 32'hFFFF_FFFF, "RC_SIG0 while ROM 1 is tested");
+  reg_expect(RcRegSig1, '0, 32'hFFFF_FFFF, "RC_SIG1 while ROM 1 is tested");
+  run_wait(200_000);
+  rc_check_run('h02, "ROM 1 in progress", 0, stop_inst, stop_ops);
+
+  // A stopped ROM leaves it clear
+  rc_launch('h01, '0, 8, "ROM 0 stopped");
+  rc_stop_at(0, 1000, "ROM 0 stopped", stop_cycle);
+  run_wait(200_000);
+  rc_check_run('h01, "ROM 0 stopped", stop_cycle, stop_inst, stop_ops);
+  reg_expect(RcRegStatus, 32'h0, 32'h3 << RcStatusSigValid, "SIG_VALID after a stopped ROM");
+
+  // A full test, then a core reset in mid-test clears it
+  rc_run('h01, '0, 8, "ROM 0 before the reset");
+  reg_expect(RcRegStatus, 32'h1 << RcStatusSigValid, 32'h3 << RcStatusSigValid,
+             "SIG_VALID of ROM 0");
+  rc_launch('h03, '0, 8, "core reset in ROM 1");
+  rc_wait_ops(1, 700, "core reset in ROM 1");
+  rc_core_reset("core reset in ROM 1", RcRegSig0);
+  rc_expect_zero("after the core reset in ROM 1");
+  quiesce(1'b1);
+  rc_run('h03, '0, 8, "both ROMs after the reset");
+  quiesce(1'b0);
+endtask
+
+// A core reset with a read of reg in flight, which completes in the first
+// cycle after the reset
+task automatic rc_core_reset(input string what, input logic [11:0] reg_addr);
+  logic            [31:0] data;
+  bit                     err;
+  bit                     first_open;
+  int                     len;
+  longint unsigned        reset_cycle;
+  @(posedge clk);
+  #0.6;
+  rst_n       = 1'b0;
+  reset_cycle = cycle;
+  tb_swq      = 1'b0;
+  tb_idle(6);
+  fork
+    begin
+      tb_idle(3);
+      @(negedge clk);
+      #0.3;
+      rst_n = 1'b1;
+    end
+    apb_read(reg_addr, data, err);
+    begin
+      @(posedge rst_n);
+      @(negedge clk);
+      while (pready !== 1'b1) @(negedge clk);
+      first_open = psel && penable;
+    end
+  join
+  tb_check(first_open, {what, ": the read was not in its access phase when pready_o rose"});
+  tb_check(!err && data == 32'h0, $sformatf(
+           "%s: register 0x%03h reads 0x%08h err %0d in the first cycle after the reset",
+           what,
+           reg_addr,
+           data,
+           err
+           ));
+  rc_dpi_core_reset();
+  fn_forget('1);
+  len = rc_dpi_trace_len();
+  wait_loaded();
+  tb_idle(200);
+  tb_check(rc_dpi_trace_len() == len, $sformatf(
+           "%s: %0d ROM and CAM accesses after the reset", what, rc_dpi_trace_len() - len));
+  tb_check(len == 0 || rc_op_cycle[len-1] <= reset_cycle, $sformatf(
+           "%s: an access in cycle %0d, the reset came in cycle %0d",
+           what,
+           len == 0 ? 0 : rc_op_cycle[len-1],
+           reset_cycle
+           ));
+endtask
+
+// Core resets in a ROM, in a CAM and in a clean-up, each followed by the
+// functional ports and a clean run
+task automatic romcam_reset();
+  longint unsigned        stop_cycle;
+  logic            [63:0] seen;
+  rc_setup();
+  rc_fault(2, RcFaultCamLine0, 2, 0, 0);
+  for (int step = 0; step < 3; step++) begin
+    string what;
+    what = step == 0 ? "core reset in ROM 0" : step == 1 ? "core reset in CAM 3" :
+        "core reset in the clean-up of CAM 4";
+    rc_launch(RcAll, '0, 8, what);
+    case (step)
+      0: rc_wait_ops(0, 1000, what);
+      1: rc_wait_ops(3, 800, what);
+      default: begin
+        rc_stop_at(4, 900, what, stop_cycle);
+        rc_wait_ops(4, 930, what);
+      end
+    endcase
+    rc_core_reset(what, step == 1 ? RcRegStatus : RcRegFirst);
+    rc_expect_zero(what);
+    reg_expect(RegStatus, 32'h0, 32'h1, {what, ": STATUS.BUSY"});
+
+    // The collars are back on the functional side
+    rc_check_rom_read(0, 600, what);
+    rc_fn_cam_write(3, 20, 48'h5A5A_0000_0014, 1'b1);
+    rc_check_search(3, 48'h5A5A_0000_0014, what, seen);
+    tb_check(seen[20] === 1'b1, {what, ": CAM 3 write at the port not seen"});
+
+    quiesce(1'b1);
+    rc_run(RcAll, '0, 8, {what, ", clean run after it"});
+  end
+  quiesce(1'b0);
+endtask
+
+// A TAP reset in mid-run touches nothing
+task automatic romcam_tap_reset();
+  logic [31:0] data;
+  int stop_inst, stop_ops;
+  bit err;
+  rc_setup();
+  rc_fault(5, RcFaultCamWrite, 7, 6, 0);
+  rc_launch(RcAll, '0, 8, "TAP reset");
+  rc_wait_ops(1, 200, "TAP reset");
+  tap_trst();
+  rc_wait_ops(3, 200, "TAP reset");
+  tap_tms_reset();
+  tap_read(RcRegStatus, data, err);
+  tb_check(!err && data[RcStatusBusy] && data[1:0] == 2'b11, $sformatf(
+           "RC_STATUS 0x%08h over the TAP after its reset, error %0d", data, err));
+  run_wait(200_000);
+  rc_check_run(RcAll, "TAP reset", 0, stop_inst, stop_ops);
+  quiesce(1'b0);
+endtask
+
+// Meetings of the specification's table not covered elsewhere
+task automatic romcam_requests();
+  logic [31:0] data;
+  int stop_inst, stop_ops;
+  bit        err;
+  vmin_cfg_t cfg;
+  rc_setup();
+
+  // RC_EN written during a run takes effect at the next start
+  rc_launch('h0C, '0, 8, "RC_EN written during the run");
+  rc_wait_ops(2, 100, "RC_EN written during the run");
+  reg_write(RcRegEn, 32'h30);
+  reg_expect(RcRegEn, 32'h30, 32'hFFFF_FFFF, "RC_EN written during the run");
+
+  // Every start refused while group 12 runs, and BUDGET accepted
+  apb_write(RegCmd, 32'h1, err);
+  tb_check(err, "CMD.START accepted while group 12 runs");
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(err, "IST_CTRL.START accepted while group 12 runs");
+  apb_write(RegDumpCtrl, (32'd40 << 8) | 32'h1, err);
+  tb_check(err, "DUMP_CTRL.START accepted while group 12 runs");
+  cfg = vmin_cfg(repair_group_mask(10), 30, 20, 10);
+  apb_write(RegsVminCtrl, vmin_word(cfg, 1'b1), err);
+  tb_check(err, "VMIN_CTRL.START accepted while group 12 runs");
+  apb_write(RegBudget, 32'd3, err);
+  tb_check(!err, "BUDGET refused while group 12 runs");
+  rc_wait_ops(3, 100, "RC_STATUS while CAM 3 runs");
+  reg_read(RcRegStatus, data);
+  tb_check(data[RcStatusBusy] && data[2] && !data[3], $sformatf(
+           "RC_STATUS 0x%08h while CAM 3 runs: BUSY and CAM 2 done expected", data));
+  run_wait(200_000);
+  rc_check_run('h0C, "RC_EN written during the run", 0, stop_inst, stop_ops);
+  rc_run('h30, '0, 8, "the run after RC_EN was written");
+
+  // MEM_EN and RC_EN both zero: a run that tests nothing
+  rc_launch(0, '0, 8, "a run of nothing");
+  run_wait(20_000);
+  rc_check_run(0, "a run of nothing", 0, stop_inst, stop_ops);
+  quiesce(1'b0);
+endtask
+
+// Build without the option
+task automatic romcam_no_option();
+  logic [63:0] seen;
+  bit          err;
+  if (HasRomCam) tb_fatal("romcam_no_option runs on the build without the ROM and CAM tests");
+  rc_setup();
+  reg_expect(RegFeature, 32'h0, 32'h1 << RcFeatureBit, "FEATURE.ROMCAM without the option");
+  apb_write(RcRegEn, 32'h3F, err);
+  tb_check(err, "RC_EN write accepted without the option");
+  rc_expect_zero("without the option");
+
+  // A run never launches group 12
+  rc_begin();
+  run_setup(ModeTest, 1, 8, AlgoMarchCm, repair_group_mask(11));
+  reg_write(RegIrqStatus, 32'h1);
+  apb_write(RegCmd, 32'h1, err);
+  tb_check(!err, "CMD.START refused without the option");
+  run_wait(400_000);
+  tb_check(rc_dpi_trace_len() == 0, $sformatf(
+           "%0d ROM and CAM accesses in a run without the option", rc_dpi_trace_len()));
+  rc_check_srams(repair_group_mask(11), "run without the option");
+  rc_expect_zero("after a run without the option");
+  fn_forget(repair_group_mask(11));
+
+  // The functional ports reach the macros
+  rc_fault(0, RcFaultRomFlip, 44, 4, 0);
+  for (int n = 0; n < 8; n++) rc_check_rom_read(n % 2, 40 + n, "without the option");
+  for (int k = 2; k < 6; k++) begin
+    rc_fn_cam_write(k, 63 - k, 48'h8000_0000_0001, 1'b1);
+    rc_check_search(k, 48'h8000_0000_0001, "without the option", seen);
+    tb_check(seen[63-k] === 1'b1, $sformatf("CAM %0d port write not seen without the option", k));
+  end
+  quiesce(1'b0);
+endtask
+
+// Random enables, faults and stops on fixed seeds
+task automatic romcam_random();
+  int kinds_rom[4] = '{RcFaultRomFlip, RcFaultRomOutput, RcFaultRomAlias, RcFaultRomStale};
+  int runs;
+  runs = 24;
+  void'($value$plusargs("RC_RUNS=%d", runs));
+  void'($urandom(3114));
+  rc_setup();
+  for (int r = 0; r < runs; r++) begin
+    int en;
+    int faults;
+    int stop_inst, stop_ops;
+    longint unsigned stop_cycle;
+    string           what;
+    bit              stop;
+    en     = $urandom_range(1, RcAll);
+    faults = $urandom_range(0, 3);
+    rc_dpi_fault_clear(-1);
+    if ($urandom_range(3) == 0)
+      for (int k = 2; k < 6; k++) rc_dpi_cam_fill(k, $urandom_range(2), $urandom);
+    for (int f = 0; f < faults; f++) begin
+      int inst, kind, where, other, value;
+      inst  = $urandom_range(NumRcInsts - 1);
+      value = $urandom_range(1);
+      if (inst < NumRoms) begin
+        kind = kinds_rom[$urandom_range(3)];
+        where = $urandom_range(1023);
+        other = kind == RcFaultRomAlias ? (where + $urandom_range(1, 1023)) % 1024 :
+            $urandom_range(63);
+      end else begin
+        kind = $urandom_range(RcFaultCamCell, RcFaultCamWrite);
+        where = $urandom_range(kind == RcFaultCamShort ? 62 : 63);
+        other = kind == RcFaultCamWrite ? (where + $urandom_range(1, 63)) % 64 :
+            kind == RcFaultCamShort ? where + 1 : $urandom_range(47);
+        if (kind == RcFaultCamLine1) value = 1;
+        if (kind == RcFaultCamLine0) value = 0;
+      end
+      rc_fault(inst, kind, where, other, value);
+    end
+    stop = $urandom_range(2) == 0;
+    what = $sformatf("random run %0d, enable 0x%02h, %0d faults%s", r, en, faults,
+                     stop ? ", stopped" : "");
+    rc_launch(en, '0, $urandom_range(1, 8), what);
+    stop_cycle = 0;
+    if (stop) begin
+      int inst, ops;
+      // A random operation of a random enabled instance
+      do inst = $urandom_range(NumRcInsts - 1); while (!en[inst]);
+      ops = $urandom_range(1, rc_len(inst) - 1);
+      rc_stop_at(inst, ops, what, stop_cycle);
+    end
+    run_wait(400_000);
+    rc_check_run(en, what, stop_cycle, stop_inst, stop_ops);
+    if (verbose) $display("%s: count %0d", what, rc_dpi_pred_count());
+  end
+  quiesce(1'b0);
+endtask
+
+// Cycles of one ROM test, one CAM test and the whole group
+task automatic romcam_figures();
+  logic            [31:0] data;
+  longint unsigned        done_seen          [NumRcInsts];
+  longint unsigned        not_done_last      [NumRcInsts];
+  longint unsigned        busy_low = 0;
+  longint unsigned        busy_high_last = 0;
+  int stop_inst, stop_ops;
+  rc_setup();
+  rc_launch(RcAll, '0, 8, "figures");
+  foreach (done_seen[i]) begin
+    done_seen[i]     = 0;
+    not_done_last[i] = 0;
+  end
+  forever begin
+    reg_read(RcRegStatus, data);
+    for (int i = 0; i < NumRcInsts; i++) begin
+      if (data[i] && done_seen[i] == 0) done_seen[i] = apb_rsp_cycle;
+      if (!data[i]) not_done_last[i] = apb_rsp_cycle;
+    end
+    if (data[RcStatusBusy]) busy_high_last = apb_rsp_cycle;
+    else if (rc_ops_of(0) != 0) begin
+      busy_low = apb_rsp_cycle;
+      break;
+    end
+    if (cycle - rc_start_cycle > 100_000) begin
+      tb_fatal("figures: group 12 did not end");
+      break;
+    end
+  end
+  run_wait(10_000);
+  rc_check_run(RcAll, "figures", 0, stop_inst, stop_ops);
+
+  // Operation spans are exact, status follows the last operation by the
+  // return latency
+  for (int i = 0; i < NumRcInsts; i++) begin
+    longint unsigned first, last;
+    first = rc_cycle_of(i, 0);
+    last  = rc_cycle_of(i, int'(rc_len(i)) - 1);
+    $display(
+        "figures: %s issues in cycles %0d to %0d, %0d cycles (%0d operations), DONE read set from cycle %0d, clear up to %0d",
+        rc_inst_name(i), first - rc_start_cycle, last - rc_start_cycle, last - first + 1, rc_len(i
+        ), done_seen[i] - rc_start_cycle, not_done_last[i] - rc_start_cycle);
+    tb_check(last - first + 1 == rc_len(i), $sformatf(
+             "figures: %s takes %0d cycles for %0d operations",
+             rc_inst_name(
+                 i
+             ),
+             last - first + 1,
+             rc_len(
+                 i
+             )
+             ));
+    tb_check(
+        not_done_last[i] < last + RcCheckLat + 2 && done_seen[i] >= last + RcCheckLat &&
+                 done_seen[i] <= last + RcCheckLat + 8,
+        $sformatf(
+        "figures: %s DONE read clear up to cycle %0d and set from %0d, last operation in %0d",
+        rc_inst_name(
+            i
+        ),
+        not_done_last[i],
+        done_seen[i],
+        last
+        ));
+    if (i > 0)
+      $display(
+          "figures: %0d idle cycles between %s and %s",
+          rc_cycle_of(
+              i, 0
+          ) - rc_cycle_of(
+              i - 1, int'(rc_len(i - 1)) - 1
+          ) - 1,
+          rc_inst_name(
+              i - 1
+          ),
+          rc_inst_name(
+              i
+          )
+      );
+  end
+  $display(
+      "figures: group 12 from CMD.START to RC_STATUS.BUSY low in %0d to %0d cycles, first access after %0d, %0d operations",
+      busy_high_last - rc_start_cycle, busy_low - rc_start_cycle, rc_cycle_of(0, 0
+      ) - rc_start_cycle, 2 * RcRomOps + 4 * RcCamOps);
+  tb_check(busy_low > rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat, $sformatf(
+           "figures: RC_STATUS.BUSY low in cycle %0d, before the last check of CAM 5 (%0d)",
+           busy_low,
+           rc_cycle_of(
+               5, int'(RcCamOps) - 1
+           ) + RcCheckLat
+           ));
+  quiesce(1'b0);
+endtask
+
+// DISPATCH
+task automatic romcam_dispatch(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "romcam_rom_pass":               romcam_rom_pass();
+    "romcam_rom_faults":             romcam_rom_faults();
+    "romcam_cam_faults":             romcam_cam_faults();
+    "romcam_first_over_instances":   romcam_first_over_instances();
+    "romcam_functional":             romcam_functional();
+    "romcam_group_alone":            romcam_group_alone();
+    "romcam_budget":                 romcam_budget();
+    "romcam_selftest":               romcam_selftest();
+    "romcam_ist":                    romcam_ist();
+    "romcam_no_sweep_dump_repair":   romcam_no_sweep_dump_repair();
+    "romcam_sweep_mem_en_zero":      romcam_sweep_mem_en_zero();
+    "romcam_cam_invalid_after_full": romcam_cam_invalid_after_full();
+    "romcam_stop_each_cam_phase":    romcam_stop_each_cam_phase();
+    "romcam_stop":                   romcam_stop();
+    "romcam_signature_valid_flag":   romcam_signature_valid_flag();
+    "romcam_reset":                  romcam_reset();
+    "romcam_tap_reset":              romcam_tap_reset();
+    "romcam_requests":               romcam_requests();
+    "romcam_no_option":              romcam_no_option();
+    "romcam_random":                 romcam_random();
+    "romcam_figures":                romcam_figures();
+    default:                         found = 1'b0;
+  endcase
+endtask
