@@ -100,7 +100,6 @@ localparam int RcRoms = 'h03;
 localparam int RcCams = 'h3C;
 localparam int unsigned RcRomOps = 2048;
 localparam int unsigned RcCamOps = 1699;
-localparam int unsigned RcCleanupOps = 64;
 // The last check of an instance is judged two cycles after its last operation
 localparam int unsigned RcCheckLat = 2;
 // First operation of each CAM phase, phase 1 to 6, and the end
@@ -125,7 +124,6 @@ localparam int RcFaultCamLine1 = 8;
 localparam int RcFaultCamShort = 9;
 localparam int RcFaultCamValid = 10;
 localparam int RcFaultCamWrite = 11;
-localparam int RcNumFaultKinds = 12;
 
 // OPERATION MONITOR
 // Every array access reaches the C model at a clock edge. The monitor stamps
@@ -392,7 +390,6 @@ endfunction
 // cycle of a CMD.STOP write, 0 for none.
 task automatic rc_check_run(input int en, input string what, input longint unsigned stop_cycle,
                             output int stop_inst, output int stop_ops);
-  int outside;
   rc_dpi_trace_stop(en, stop_inst, stop_ops);
   if (stop_cycle == 0)
     tb_check(stop_inst == -1, $sformatf(
@@ -434,7 +431,7 @@ task automatic rc_check_run(input int en, input string what, input longint unsig
     int differ;
     if (!en[i]) continue;
     differ = 0;
-    for (int e = 0; e < CamEntries; e++)
+    for (int e = 0; e < abr_romcam_pkg::CamEntries; e++)
     if (rc_dpi_cam_peek(i, e) != rc_dpi_pred_cam(i, e)) differ++;
     tb_check(differ == 0, $sformatf(
              "%s: %0d entries of CAM %0d differ from the model's replay", what, differ, i));
@@ -547,12 +544,12 @@ task automatic rc_check_invalid(input int inst, input string what);
   int          valid_entries;
   int          matched;
   valid_entries = 0;
-  for (int e = 0; e < CamEntries; e++)
+  for (int e = 0; e < abr_romcam_pkg::CamEntries; e++)
     if ((rc_dpi_cam_peek(inst, e) & RcValidBit) != 0) valid_entries++;
   tb_check(valid_entries == 0, $sformatf(
            "%s: CAM %0d holds %0d valid entries in the model", what, inst, valid_entries));
   keys = '{48'h0, 48'hFFFF_FFFF_FFFF, 48'hAAAA_AAAA_AAAA, 48'h5555_5555_5555};
-  for (int e = 0; e < CamEntries; e++) keys.push_back(48'(rc_dpi_pattern(e)));
+  for (int e = 0; e < abr_romcam_pkg::CamEntries; e++) keys.push_back(48'(rc_dpi_pattern(e)));
   matched = 0;
   foreach (keys[k]) begin
     logic [63:0] seen;
@@ -599,6 +596,7 @@ task automatic romcam_rom_faults();
       '{0, RcFaultRomStale, 1023, 0, 0},
       '{0, RcFaultRomStale, 512, 0, 0}
   };
+  logic [63:0] other_sig;
   rc_setup();
   foreach (cases[c]) begin
     string what;
@@ -622,10 +620,9 @@ task automatic romcam_rom_faults();
   rc_dpi_fault_clear(-1);
   rc_dpi_rom_load(0, 64'h0123_4567_89AB_CDEF);
   rc_run('h01, '0, 8, "ROM 0 with another image");
-  reg_expect(RcRegSig0, rc_dpi_rom_signature(0) & 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-             "signature of the other image, low half");
-  reg_expect(RcRegSig1, rc_dpi_rom_signature(0) >> 32, 32'hFFFF_FFFF,
-             "signature of the other image, high half");
+  other_sig = rc_dpi_rom_signature(0);
+  reg_expect(RcRegSig0, other_sig[31:0], 32'hFFFF_FFFF, "signature of the other image, low half");
+  reg_expect(RcRegSig1, other_sig[63:32], 32'hFFFF_FFFF, "signature of the other image, high half");
   quiesce(1'b0);
 endtask
 
