@@ -406,6 +406,15 @@ static void check_cam_faults(void) {
   predict(0x20, -1, 0);
   expect_u64(abr_rc_pred_cam(5, 3), ABR_RC_VALID_BIT, "entry 3 with a valid cell stuck at 1");
 
+  /* a CAM whose cells of bit 0 are all stuck at 1 fails more than 255 checks */
+  start_case();
+  {
+    int e;
+    for (e = 0; e < 64; e++) abr_rc_fault_cam_cell(5, e, 0, 1);
+  }
+  predict(0x20, -1, 0);
+  expect_int(abr_rc_pred_count(), 255, "saturated count of one CAM");
+
   /* the count saturates: every line of two CAMs stuck at 1 */
   start_case();
   {
@@ -414,7 +423,7 @@ static void check_cam_faults(void) {
       abr_rc_fault_cam_line(2, e, 1);
       abr_rc_fault_cam_line(3, e, 1);
     }
-    expect_int(abr_rc_fault_count(2), 32, "fault list of CAM 2 holds 32");
+    expect_int(abr_rc_fault_count(2), 64, "fault list of CAM 2");
   }
   predict(0x0C, -1, 0);
   expect_int(abr_rc_pred_count(), 255, "saturated count");

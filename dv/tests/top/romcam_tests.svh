@@ -663,10 +663,10 @@ task automatic romcam_cam_faults();
     tb_check(rc_dpi_pred_status(cases[c][0]) == 2, {what, ": the C model misses the fault"});
   end
 
-  // Valid cells stuck at 1 in half the entries of one CAM fail over 255 checks
+  // Bit 0 stuck at 1 in every entry of one CAM fails over 255 checks
   rc_dpi_fault_clear(-1);
-  for (int e = 0; e < 64; e += 2) rc_fault(4, RcFaultCamValid, e, 0, 1);
-  rc_run('h10, '0, 8, "CAM 4 with 32 valid cells stuck at 1");
+  for (int e = 0; e < 64; e++) rc_fault(4, RcFaultCamCell, e, 0, 1);
+  rc_run('h10, '0, 8, "CAM 4 with bit 0 stuck at 1 in every entry");
   tb_check(rc_dpi_pred_count() == 255, "test premise: the count does not saturate");
   quiesce(1'b0);
 endtask
@@ -691,6 +691,8 @@ task automatic romcam_functional();
   rc_setup();
   rc_fault(1, RcFaultRomStale, 9, 0, 0);
   rc_fault(3, RcFaultCamLine1, 33, 0, 1);
+  // Functional accesses share cycles with each other and with the test
+  rc_single_watch = 1'b0;
 
   // Not under test, against the macro
   for (int n = 0; n < 40; n++) rc_check_rom_read(n % 2, $urandom_range(1023), "idle port");
@@ -1064,7 +1066,7 @@ task automatic romcam_stop_each_cam_phase();
     target = (RcPhaseStart[phase] + RcPhaseStart[phase+1]) / 2 - RcStopSlack;
     what   = $sformatf("stop of CAM %0d in phase %0d", inst, phase);
     rc_dpi_cam_fill(inst, 1, 0);
-    if (phase == 3) rc_fault(inst, RcFaultCamLine1, 8, 0, 1);
+    if (phase == 3) rc_fault(inst, RcFaultCamCell, 8, 5, 1);
     rc_launch(RcCams, '0, 8, what);
     rc_stop_at(inst, target, what, stop_cycle);
     run_wait(200_000);
@@ -1102,9 +1104,11 @@ task automatic romcam_stop();
   rc_launch(RcAll, repair_group_mask(10), 4, "stop before the launch");
   for (int n = 0; n < 1000 && rc_sram_first[40] == 0; n++) tb_idle(10);
   apb_write(RegCmd, 32'h2, err);
+  stop_cycle = apb_rsp_cycle;
+  tb_check(!err, "stop before the launch: CMD.STOP refused");
   run_wait(400_000);
   tb_check(rc_dpi_trace_len() == 0, "stop before the launch: group 12 ran");
-  rc_check_run(RcAll, "stop before the launch", apb_rsp_cycle, stop_inst, stop_ops);
+  rc_check_run(RcAll, "stop before the launch", stop_cycle, stop_inst, stop_ops);
   fn_forget(repair_group_mask(10));
 
   // Each ROM pass
@@ -1361,7 +1365,14 @@ task automatic romcam_requests();
            "RC_STATUS 0x%08h while CAM 3 runs: BUSY and CAM 2 done expected", data));
   run_wait(200_000);
   rc_check_run('h0C, "RC_EN written during the run", 0, stop_inst, stop_ops);
-  rc_run('h30, '0, 8, "the run after RC_EN was written");
+
+  // The next start takes the value written
+  rc_begin();
+  reg_write(RegIrqStatus, 32'h1);
+  apb_write(RegCmd, 32'h1, err);
+  tb_check(!err, "CMD.START refused after the run");
+  run_wait(200_000);
+  rc_check_run('h30, "the run after RC_EN was written", 0, stop_inst, stop_ops);
 
   // MEM_EN and RC_EN both zero: a run that tests nothing
   rc_launch(0, '0, 8, "a run of nothing");
