@@ -14,6 +14,10 @@ rtl/abr_collar_steer.sv
 rtl/abr_collar.sv
 rtl/abr_group_repair.sv
 rtl/abr_group_cmd.sv
+rtl/abr_rom_ram.sv
+rtl/abr_cam_ram.sv
+rtl/abr_rom_collar.sv
+rtl/abr_cam_collar.sv
 rtl/abr_memories.sv
 rtl/abr_repair_bus.sv
 rtl/abr_ucode_rom.sv
@@ -41,4 +45,5 @@ rtl/abr_repair_chain.sv
 rtl/abr_apb_regs.sv
 rtl/abr_tap.sv
 rtl/abr_tap_bridge.sv
+rtl/abr_romcam.sv
 rtl/abr_top.sv

@@ -1,50 +1,68 @@
-// The 48 SRAM collars with their group command and group repair registers.
+// The SRAM, ROM and CAM collars with the SRAM group command and group repair registers.
 `include "abr_assert.svh"
 
 module abr_memories
   import abr_pkg::*;
+  import abr_romcam_pkg::*;
 #(
     parameter int unsigned NumLanes  = 2,
-    parameter bit          HasEccLog = 1'b1
+    parameter bit          HasEccLog = 1'b1,
+    parameter bit          HasRomCam = 1'b1
 ) (
-    input  logic                                                    clk_i,
+    input  logic                                                      clk_i,
     // The assertions sample the reset in disable iff, which Verilator counts as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                    rst_ni,
+    input  logic                                                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Tag banks
-    input  logic          [          NumTagMems-1:0]                tag_en_i,
-    input  logic          [          NumTagMems-1:0]                tag_we_i,
-    input  logic          [          NumTagMems-1:0][ TagAddrW-1:0] tag_addr_i,
-    input  logic          [          NumTagMems-1:0][  TagBits-1:0] tag_wdata_i,
-    output logic          [          NumTagMems-1:0][  TagBits-1:0] tag_rdata_o,
+    input  logic          [          NumTagMems-1:0]                  tag_en_i,
+    input  logic          [          NumTagMems-1:0]                  tag_we_i,
+    input  logic          [          NumTagMems-1:0][   TagAddrW-1:0] tag_addr_i,
+    input  logic          [          NumTagMems-1:0][    TagBits-1:0] tag_wdata_i,
+    output logic          [          NumTagMems-1:0][    TagBits-1:0] tag_rdata_o,
     // Data buffers
-    input  logic          [         NumDbufMems-1:0]                dbuf_en_i,
-    input  logic          [         NumDbufMems-1:0]                dbuf_we_i,
-    input  logic          [         NumDbufMems-1:0][DbufAddrW-1:0] dbuf_addr_i,
-    input  logic          [         NumDbufMems-1:0][ DbufBits-1:0] dbuf_wdata_i,
-    output logic          [         NumDbufMems-1:0][ DbufBits-1:0] dbuf_rdata_o,
+    input  logic          [         NumDbufMems-1:0]                  dbuf_en_i,
+    input  logic          [         NumDbufMems-1:0]                  dbuf_we_i,
+    input  logic          [         NumDbufMems-1:0][  DbufAddrW-1:0] dbuf_addr_i,
+    input  logic          [         NumDbufMems-1:0][   DbufBits-1:0] dbuf_wdata_i,
+    output logic          [         NumDbufMems-1:0][   DbufBits-1:0] dbuf_rdata_o,
     // Trackers
-    input  logic          [          NumTrkMems-1:0]                trk_en_i,
-    input  logic          [          NumTrkMems-1:0]                trk_we_i,
-    input  logic          [          NumTrkMems-1:0][ TrkAddrW-1:0] trk_addr_i,
-    input  logic          [          NumTrkMems-1:0][  TrkBits-1:0] trk_wdata_i,
-    output logic          [          NumTrkMems-1:0][  TrkBits-1:0] trk_rdata_o,
+    input  logic          [          NumTrkMems-1:0]                  trk_en_i,
+    input  logic          [          NumTrkMems-1:0]                  trk_we_i,
+    input  logic          [          NumTrkMems-1:0][   TrkAddrW-1:0] trk_addr_i,
+    input  logic          [          NumTrkMems-1:0][    TrkBits-1:0] trk_wdata_i,
+    output logic          [          NumTrkMems-1:0][    TrkBits-1:0] trk_rdata_o,
+    // ROMs, whose read data also returns to the test
+    input  logic          [             NumRoms-1:0]                  rom_en_i,
+    input  logic          [             NumRoms-1:0][   RomAddrW-1:0] rom_addr_i,
+    output logic          [             NumRoms-1:0][    RomBits-1:0] rom_rdata_o,
+    // CAMs, whose match vector also returns to the test
+    input  logic          [             NumCams-1:0]                  cam_we_i,
+    input  logic          [             NumCams-1:0][  CamEntryW-1:0] cam_wentry_i,
+    input  logic          [             NumCams-1:0][    CamBits-1:0] cam_wdata_i,
+    input  logic          [             NumCams-1:0]                  cam_wvalid_i,
+    input  logic          [             NumCams-1:0]                  cam_search_i,
+    input  logic          [             NumCams-1:0][    CamBits-1:0] cam_key_i,
+    output logic          [             NumCams-1:0][ CamEntries-1:0] cam_match_o,
+    // ROM and CAM tests
+    input  logic          [          NumRcInsts-1:0]                  rc_test_i,
+    input  abr_rc_cmd_t                                               rc_cmd_i,
+    output logic          [             NumCams-1:0][CamWordBits-1:0] rc_cam_rdata_o,
     // Scheduler
-    input  logic          [             NumMems-1:0]                test_mode_i,
-    input  logic          [             NumMems-1:0]                sel_i,
-    input  logic          [           NumGroups-1:0]                group_active_i,
-    input  logic          [           NumGroups-1:0][    LaneW-1:0] group_lane_i,
+    input  logic          [             NumMems-1:0]                  test_mode_i,
+    input  logic          [             NumMems-1:0]                  sel_i,
+    input  logic          [           NumGroups-1:0]                  group_active_i,
+    input  logic          [           NumGroups-1:0][      LaneW-1:0] group_lane_i,
     // Lanes
-    input  abr_cmd_t      [            NumLanes-1:0]                lane_cmd_i,
-    output abr_fail_sum_t [             NumMems-1:0]                sum_o,
+    input  abr_cmd_t      [            NumLanes-1:0]                  lane_cmd_i,
+    output abr_fail_sum_t [             NumMems-1:0]                  sum_o,
     // Repair bus and chain
-    input  abr_bus_req_t                                            bus_i,
-    output abr_bus_rsp_t  [NumMems+NumTagGroups-1:0]                rsp_o,
-    input  logic                                                    chain_en_i,
-    input  logic                                                    chain_si_i,
-    output logic                                                    chain_so_o
+    input  abr_bus_req_t                                              bus_i,
+    output abr_bus_rsp_t  [NumMems+NumTagGroups-1:0]                  rsp_o,
+    input  logic                                                      chain_en_i,
+    input  logic                                                      chain_si_i,
+    output logic                                                      chain_so_o
 );
 
   localparam int unsigned NumTargets = NumMems + NumTagGroups;
@@ -176,6 +194,81 @@ module abr_memories
     );
   end
 
+  // ROMS
+  for (genvar r = 0; r < NumRoms; r++) begin : g_rom
+    logic                ram_en;
+    logic [RomAddrW-1:0] ram_addr;
+
+    abr_rom_collar #(
+        .HasRomCam(HasRomCam)
+    ) u_collar (
+        .test_i    (rc_test_i[r]),
+        .cmd_i     (rc_cmd_i),
+        .fn_en_i   (rom_en_i[r]),
+        .fn_addr_i (rom_addr_i[r]),
+        .ram_en_o  (ram_en),
+        .ram_addr_o(ram_addr)
+    );
+
+    abr_rom_ram #(
+        .Inst(r)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .en_i   (ram_en),
+        .addr_i (ram_addr),
+        .rdata_o(rom_rdata_o[r])
+    );
+  end
+
+  // CAMS
+  for (genvar c = 0; c < NumCams; c++) begin : g_cam
+    logic                 ram_we;
+    logic [CamEntryW-1:0] ram_wentry;
+    logic [  CamBits-1:0] ram_wdata;
+    logic                 ram_wvalid;
+    logic                 ram_re;
+    logic [CamEntryW-1:0] ram_rentry;
+    logic                 ram_search;
+    logic [  CamBits-1:0] ram_key;
+
+    abr_cam_collar #(
+        .HasRomCam(HasRomCam)
+    ) u_collar (
+        .test_i      (rc_test_i[NumRoms+c]),
+        .cmd_i       (rc_cmd_i),
+        .fn_we_i     (cam_we_i[c]),
+        .fn_wentry_i (cam_wentry_i[c]),
+        .fn_wdata_i  (cam_wdata_i[c]),
+        .fn_wvalid_i (cam_wvalid_i[c]),
+        .fn_search_i (cam_search_i[c]),
+        .fn_key_i    (cam_key_i[c]),
+        .ram_we_o    (ram_we),
+        .ram_wentry_o(ram_wentry),
+        .ram_wdata_o (ram_wdata),
+        .ram_wvalid_o(ram_wvalid),
+        .ram_re_o    (ram_re),
+        .ram_rentry_o(ram_rentry),
+        .ram_search_o(ram_search),
+        .ram_key_o   (ram_key)
+    );
+
+    abr_cam_ram #(
+        .Inst(NumRoms + c)
+    ) u_ram (
+        .clk_i   (clk_i),
+        .we_i    (ram_we),
+        .wentry_i(ram_wentry),
+        .wdata_i (ram_wdata),
+        .wvalid_i(ram_wvalid),
+        .re_i    (ram_re),
+        .rentry_i(ram_rentry),
+        .rdata_o (rc_cam_rdata_o[c]),
+        .search_i(ram_search),
+        .key_i   (ram_key),
+        .match_o (cam_match_o[c])
+    );
+  end
+
   // ASSERTIONS
   // Every record names one spare of one register, and registers answer only
   // the broadcast.
@@ -189,5 +282,11 @@ module abr_memories
 
   `ABR_ASSERT(OneTargetHit_A, $onehot0(tgt_hit))
   `ABR_ASSERT(HitOnlyOnBroadcast_A, tgt_hit != '0 |-> bus_i.valid)
+
+  // One ROM or CAM under test at a time, and a test operation only to it
+  `ABR_ASSERT(OneRcUnderTest_A, $onehot0(rc_test_i))
+  `ABR_ASSERT(
+      RcCmdUnderTest_A,
+      rc_cmd_i.rom_rd || rc_cmd_i.cam_we || rc_cmd_i.cam_rd || rc_cmd_i.cam_search |-> rc_test_i != '0)
 
 endmodule

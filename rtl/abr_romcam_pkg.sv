@@ -72,6 +72,14 @@ package abr_romcam_pkg;
     logic [CamEntryW-1:0] pos;    // lowest differing bit or entry
   } abr_rc_first_t;
 
+  // SEQUENCER STATES
+  typedef enum logic [1:0] {
+    RcIdle,
+    RcRun,   // the command register holds an operation of the instance
+    RcWait,  // its last operation at the macro
+    RcEnd    // its last check, then the next instance
+  } abr_rc_state_e;
+
   // INSTANCE HELPERS
   function automatic logic rc_is_rom(input logic [RcInstW-1:0] inst);
     return inst < RcInstW'(NumRoms);

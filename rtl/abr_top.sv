@@ -861,6 +861,16 @@ module abr_top
   );
 
   // MEMORIES
+  // The ROM and CAM ports and their test are not yet wired to the top level
+  logic [abr_pkg::NumRoms-1:0][    abr_romcam_pkg::RomBits-1:0] rom_rdata;
+  logic [abr_pkg::NumCams-1:0][ abr_romcam_pkg::CamEntries-1:0] cam_match;
+  logic [abr_pkg::NumCams-1:0][abr_romcam_pkg::CamWordBits-1:0] rc_cam_rdata;
+
+  /* verilator lint_off UNUSED */
+  logic                                                         unused_romcam;
+  assign unused_romcam = ^{rom_rdata, cam_match, rc_cam_rdata};
+  /* verilator lint_on UNUSED */
+
   abr_memories #(
       .NumLanes (NumLanes),
       .HasEccLog(HasEccLog)
@@ -882,6 +892,19 @@ module abr_top
       .trk_addr_i    (trk_addr_i),
       .trk_wdata_i   (trk_wdata_i),
       .trk_rdata_o   (trk_rdata_o),
+      .rom_en_i      ('0),
+      .rom_addr_i    ('0),
+      .rom_rdata_o   (rom_rdata),
+      .cam_we_i      ('0),
+      .cam_wentry_i  ('0),
+      .cam_wdata_i   ('0),
+      .cam_wvalid_i  ('0),
+      .cam_search_i  ('0),
+      .cam_key_i     ('0),
+      .cam_match_o   (cam_match),
+      .rc_test_i     ('0),
+      .rc_cmd_i      ('0),
+      .rc_cam_rdata_o(rc_cam_rdata),
       .test_mode_i   (test_mode),
       .sel_i         (mem_test_sel),
       .group_active_i(group_active),

@@ -12,6 +12,8 @@ import zlib
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_RE = re.compile(r"^TEST PASSED (\S+)", re.M)
 FAIL_RE = re.compile(r"^TEST FAILED (\S+)", re.M)
+# Array models of the testbench, the same list as SIM_MODEL in the Makefile
+SIM_MODELS = ["dv/tb/abr_array_model.sv", "dv/tb/abr_rom_model.sv", "dv/tb/abr_cam_model.sv"]
 
 
 def rtl_sources(root=ROOT):
@@ -165,7 +167,7 @@ def build(bench, build_dir, jobs, root=ROOT, coverage=False):
            "+incdir+rtl", "+incdir+dv/tb", "+incdir+dv/tests/top",
            "+incdir+" + str(pathlib.Path(srcs[0]).parent), "-Idv/model",
            "-CFLAGS", "-I" + str(root / "dv/model")] + list(params) + defines
-    cmd += rtl_sources(root) + ["dv/tb/abr_array_model.sv"] + srcs
+    cmd += rtl_sources(root) + SIM_MODELS + srcs
     cmd += [str(p.relative_to(root)) for p in sorted(root.glob("dv/model/*.c"))]
     log = out / "build.log"
     with open(log, "w") as fh:

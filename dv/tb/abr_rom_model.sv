@@ -1,0 +1,25 @@
+// Testbench ROM array whose image and faults live in the C model.
+module abr_rom_model
+  import abr_romcam_pkg::*;
+#(
+    parameter int unsigned Inst = 0
+) (
+    input  logic                clk_i,
+    input  logic                en_i,
+    input  logic [RomAddrW-1:0] addr_i,
+    output logic [ RomBits-1:0] rdata_o
+);
+
+  import "DPI-C" function longint unsigned abr_rc_rom_read(
+    input int inst,
+    input int addr
+  );
+
+  // The word read is held until the next read
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      rdata_o <= abr_rc_rom_read(int'(Inst), int'(addr_i));
+    end
+  end
+
+endmodule
