@@ -222,7 +222,7 @@ module abr_romcam
   // SEQUENCER
   // A stop takes effect in the cycle it is seen: the operation in the command
   // register goes out and is checked, and no other follows. A stopped CAM then
-  // writes every entry invalid.
+  // writes every entry invalid. A stop with the start runs nothing.
   assign candidates = state_q == RcIdle ? en_i : pend_q;
   assign next_test  = candidates & ~(candidates - 1'b1);
   assign next_rom   = |next_test[NumRoms-1:0];
@@ -242,7 +242,7 @@ module abr_romcam
     unique case (state_q)
       RcIdle: begin
         if (start_i) begin
-          load   = |en_i;
+          load   = |en_i && !stop_i;
           done_d = !load;
         end
       end
