@@ -3,7 +3,10 @@ module abr_cam_ram
   import abr_pkg::*;
   import abr_romcam_pkg::*;
 #(
+    // The instance number serves the testbench model alone
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned Inst = NumRoms
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                   clk_i,
     // Write
@@ -40,11 +43,6 @@ module abr_cam_ram
   );
 
 `else
-
-  // The instance number serves the testbench model alone
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned UnusedInst = Inst;
-  /* verilator lint_on UNUSEDPARAM */
 
   abr_cam_macro u_macro (
       .clk      (clk_i),

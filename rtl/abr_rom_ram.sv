@@ -2,7 +2,10 @@
 module abr_rom_ram
   import abr_romcam_pkg::*;
 #(
+    // The instance number serves the testbench model alone
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned Inst = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                clk_i,
     input  logic                en_i,
@@ -22,11 +25,6 @@ module abr_rom_ram
   );
 
 `else
-
-  // The instance number serves the testbench model alone
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned UnusedInst = Inst;
-  /* verilator lint_on UNUSEDPARAM */
 
   // MACRO
   // ASAP7 has no ROM macro, so a fakeram7 SRAM of the same bit count stands

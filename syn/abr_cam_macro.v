@@ -1,8 +1,5 @@
 // Black box of the 64-entry CAM macro with a 48-bit word and a valid bit per entry.
 
-// Read in cycle t gives rd_out = {valid, data} in t+1, a search gives
-// match_out in t+1, and both hold until the next read or search. A search
-// misses a write of the same cycle.
 /* verilator lint_off UNDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
 (* blackbox *)
