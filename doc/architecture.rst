@@ -144,6 +144,18 @@ Units
      - ``abr_ecc_seq``
      - 0 or 1
      - Grant, quiesce request and time-out, lane launch, stop and end of a run-time repair
+   * - Scheduler and lanes
+     - ``abr_test_lanes``
+     - 1
+     - The scheduler, the microcode store and the lanes, with lane 0's connection to the dump and the run-time repair, placed under the top level as one instance
+   * - Run control
+     - ``abr_run_ctrl``
+     - 1
+     - Start multiplexer in front of the scheduler with the self-test sequencer, the dump, the Vmin sweep and their synchronizers
+   * - TAP side
+     - ``abr_tap_unit``
+     - 1
+     - The TAP with its reset synchronizer on TCK and the bridge, placed under the top level as one instance
    * - ECC unit
      - ``abr_ecc_unit``
      - 1
@@ -951,7 +963,8 @@ Self-test, in-system test and dump
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The self-test sequencer, the dump and the Vmin sweep do not drive the lanes.
-A multiplexer in front of the scheduler takes the start from the register
+They sit in ``abr_run_ctrl`` with a multiplexer in front of the scheduler, which
+takes the start from the register
 block, the sequencer, the dump or a sweep level, and overrides the run
 settings only in the cycle of a start, because the scheduler samples them
 then. The budget is never overridden, since the scheduler reads it at every
@@ -968,9 +981,9 @@ block refuses the other starts while it is not, the run-time repair waits for
 it in its free term, and the power-on self-test waits for it after the
 broadcast. In that wait the sequencer is already in its self-test state with
 a flop that marks the start as due, so ``ready_o`` stays low, the strap is
-not read again and a stop ends the self-test before it starts. A top-level
-assertion checks that no start other than a sweep level, and no launch of a
-run-time repair, comes while the supply is not nominal.
+not read again and a stop ends the self-test before it starts. Assertions in
+``abr_run_ctrl`` and ``abr_top`` check that no start other than a sweep level,
+and no launch of a run-time repair, comes while the supply is not nominal.
 
 A dump starts with every lane idle, and the scheduler launches on the lowest
 free lane, so the dumped group always runs in lane 0 and the dump taps only
@@ -1289,6 +1302,27 @@ the collar summaries ``sum_o``, the repair-bus broadcast ``bus_i`` and the
 answers ``rsp_o`` of the 48 collars and then the 8 group registers, and the
 chain ``chain_en_i``, ``chain_si_i`` (into group register 7) and
 ``chain_so_o`` (out of collar 0). It holds no logic of its own.
+
+``abr_test_lanes`` (parameters ``NumLanes`` and ``GroupCap``): the start,
+stop and settings from the start multiplexer, the scheduler's status to the
+register block, the microcode store's register port, the scheduler's outputs
+to the collars and group registers, every lane's command ``cmd_o`` and busy
+flag ``lane_busy_o``, the summaries ``sum_i``, the lanes' repair-bus sources,
+and lane 0's hold and records for the dump and its log-mode ports for the
+run-time repair. Its only logic ties the log-mode inputs of the other lanes
+to zero.
+
+``abr_run_ctrl`` (parameters ``NumLanes``, ``HasSelftest``, ``HasDump`` and
+``HasVmin``): the register block's start, stop, settings and the ports of
+the in-system test, the dump and the sweep, the strap, the quiesce
+acknowledge and request of the sequencer, the regulator port, and the start,
+stop and settings into the scheduler with the run status they watch. It
+holds the start multiplexer, and ties off the outputs of each option left
+out.
+
+``abr_tap_unit``: the TAP pins, the core clock and reset, and the register
+block's access port (``reg_req_o`` to ``reg_err_i``). It holds no logic of its
+own.
 
 ``abr_fail_collect``: ``group_i``, the engine command ``cmd_i`` at T0, every
 collar summary ``sum_i``, and four records ``rec_o`` at T5.

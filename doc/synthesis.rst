@@ -32,9 +32,10 @@ Flow
   placement.
 * ``syn/synth_report.py`` reads the flow's area report and the timing
   report, and fails if either is missing or does not parse.
-* ``abr_memories`` only wires the collars and the group registers together,
-  so the area and timing tables by unit name the units inside it
-  (``u_memories.g_tag.u_collar``), and its own area is a glue row.
+* ``abr_memories``, ``abr_test_lanes``, ``abr_run_ctrl`` and
+  ``abr_tap_unit`` mostly wire units together, so the area and timing tables
+  by unit name the units inside them (``u_memories.g_tag.u_collar``), and the
+  area of their own logic is a glue row.
 
 The area target compares the standard-cell area with the area that the served
 arrays would take at the bit density of the largest fakeram7 macro. The

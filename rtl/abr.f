@@ -29,6 +29,7 @@ rtl/abr_lane_ctrl.sv
 rtl/abr_log_walk.sv
 rtl/abr_lane.sv
 rtl/abr_scheduler.sv
+rtl/abr_test_lanes.sv
 rtl/abr_fuse_ctrl.sv
 rtl/abr_selftest.sv
 rtl/abr_dump.sv
@@ -37,8 +38,10 @@ rtl/abr_ecc_log.sv
 rtl/abr_ecc_seq.sv
 rtl/abr_ecc_unit.sv
 rtl/abr_vmin.sv
+rtl/abr_run_ctrl.sv
 rtl/abr_repair_chain.sv
 rtl/abr_apb_regs.sv
 rtl/abr_tap.sv
 rtl/abr_tap_bridge.sv
+rtl/abr_tap_unit.sv
 rtl/abr_top.sv

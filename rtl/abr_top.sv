@@ -105,21 +105,18 @@ module abr_top
       NumTrkMems * TrkChainBits + NumTagGroups * GroupChainBits;
 
   // VMIN SWEEP AND QUIESCE NETS
-  abr_vmin_ctrl_t                 vmin_ctrl;
-  logic                           vmin_start;
-  abr_vmin_status_t               vmin_status;
-  abr_vmin_entry_t                vmin_entry;
-  logic                           vmin_done;
-  logic                           vmin_busy;
-  logic                           nominal;
-  logic                           vmin_run_start;
-  logic                           vmin_run_stop;
-  logic             [NumMems-1:0] vmin_mem_en;
-  logic                           qack_ok;  // the acknowledge as it counts for the current request
+  abr_vmin_ctrl_t   vmin_ctrl;
+  logic             vmin_start;
+  abr_vmin_status_t vmin_status;
+  abr_vmin_entry_t  vmin_entry;
+  logic             vmin_done;
+  logic             vmin_busy;
+  logic             nominal;
+  logic             qack_ok;  // the acknowledge as it counts for the current request
 
   // RESET AND SYNCHRONIZERS
-  logic                           rst_n;
-  logic                           quiesce_ack;
+  logic             rst_n;
+  logic             quiesce_ack;
 
   abr_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -139,146 +136,118 @@ module abr_top
   );
 
   // SHARED NETS
-  abr_run_cfg_t                                         reg_cfg;
-  abr_run_cfg_t                                         run_cfg;
-  logic                                                 reg_start;
-  logic                                                 reg_stop;
-  logic                                                 swq;
-  logic                                                 run_busy;
-  logic                                                 run_stopped;
-  logic                                                 run_done;
-  logic                                                 run_unrep;
-  logic            [     NumMems-1:0]                   mem_done;
-  logic            [     NumMems-1:0]                   mem_fail;
-  logic            [        MemW-1:0]                   mem_sel;
-  abr_mem_info_t                                        mem_info;
-  logic            [ CycleCountW-1:0]                   analysis_cycles;
-  logic                                                 uc_we;
-  logic            [  UcodeAddrW-1:0]                   uc_addr;
-  abr_elem_t                                            uc_wdata;
-  abr_elem_t                                            uc_rdata;
-  logic                                                 repair_loaded;
-  logic                                                 fuse_busy;
-  logic            [ CycleCountW-1:0]                   powerup_cycles;
-  logic                                                 tap_req;
-  logic                                                 tap_we;
-  logic            [    ApbAddrW-1:0]                   tap_addr;
-  logic            [    ApbDataW-1:0]                   tap_wdata;
-  logic                                                 tap_done;
-  logic            [    ApbDataW-1:0]                   tap_rdata;
-  logic                                                 tap_err;
-  logic                                                 fuse_loaded;
-  logic                                                 fuse_program;
-  logic            [ CycleCountW-1:0]                   fuse_pulse;
-  logic                                                 fuse_full;
-  logic                                                 fuse_retry;
-  logic                                                 fuse_vfail;
-  logic            [  FuseCountW-1:0]                   fuse_append;
-  logic            [  FuseCountW-1:0]                   fuse_records;
-  logic                                                 chain_read;
-  logic                                                 chain_load;
-  logic                                                 chain_data_rd;
-  logic                                                 chain_data_wr;
-  logic            [  ChainWordW-1:0]                   chain_wdata;
-  logic            [  ChainWordW-1:0]                   chain_data;
-  logic                                                 chain_busy;
-  logic                                                 chain_word;
-  logic                                                 chain_loading;
-  logic                                                 chain_failed;
-  logic                                                 chain_lock;
-  logic                                                 chain_rebroadcast;
-  logic                                                 chain_en;
+  abr_run_cfg_t                                  reg_cfg;
+  logic                                          reg_start;
+  logic                                          reg_stop;
+  logic                                          swq;
+  logic                                          run_busy;
+  logic                                          run_stopped;
+  logic                                          run_done;
+  logic                                          run_unrep;
+  logic            [     NumMems-1:0]            mem_done;
+  logic            [     NumMems-1:0]            mem_fail;
+  logic            [        MemW-1:0]            mem_sel;
+  abr_mem_info_t                                 mem_info;
+  logic            [ CycleCountW-1:0]            analysis_cycles;
+  logic                                          uc_we;
+  logic            [  UcodeAddrW-1:0]            uc_addr;
+  abr_elem_t                                     uc_wdata;
+  abr_elem_t                                     uc_rdata;
+  logic                                          repair_loaded;
+  logic                                          fuse_busy;
+  logic            [ CycleCountW-1:0]            powerup_cycles;
+  logic                                          tap_req;
+  logic                                          tap_we;
+  logic            [    ApbAddrW-1:0]            tap_addr;
+  logic            [    ApbDataW-1:0]            tap_wdata;
+  logic                                          tap_done;
+  logic            [    ApbDataW-1:0]            tap_rdata;
+  logic                                          tap_err;
+  logic                                          fuse_loaded;
+  logic                                          fuse_program;
+  logic            [ CycleCountW-1:0]            fuse_pulse;
+  logic                                          fuse_full;
+  logic                                          fuse_retry;
+  logic                                          fuse_vfail;
+  logic            [  FuseCountW-1:0]            fuse_append;
+  logic            [  FuseCountW-1:0]            fuse_records;
+  logic                                          chain_read;
+  logic                                          chain_load;
+  logic                                          chain_data_rd;
+  logic                                          chain_data_wr;
+  logic            [  ChainWordW-1:0]            chain_wdata;
+  logic            [  ChainWordW-1:0]            chain_data;
+  logic                                          chain_busy;
+  logic                                          chain_word;
+  logic                                          chain_loading;
+  logic                                          chain_failed;
+  logic                                          chain_lock;
+  logic                                          chain_rebroadcast;
+  logic                                          chain_en;
 
-  logic            [     NumMems-1:0]                   test_mode;
-  logic            [     NumMems-1:0]                   mem_test_sel;
-  logic            [   NumGroups-1:0]                   group_active;
-  logic            [   NumGroups-1:0][       LaneW-1:0] group_lane;
-  abr_cmd_t        [    NumLanes-1:0]                   lane_cmd;
-  abr_fail_sum_t   [     NumMems-1:0]                   mem_sum;
+  logic            [     NumMems-1:0]            test_mode;
+  logic            [     NumMems-1:0]            mem_test_sel;
+  logic            [   NumGroups-1:0]            group_active;
+  logic            [   NumGroups-1:0][LaneW-1:0] group_lane;
+  abr_cmd_t        [    NumLanes-1:0]            lane_cmd;
+  abr_fail_sum_t   [     NumMems-1:0]            mem_sum;
 
-  abr_bus_req_t    [  NumSources-1:0]                   src_req;
-  logic            [  NumSources-1:0]                   src_gnt;
-  logic            [  NumSources-1:0]                   src_rsp_valid;
-  abr_bus_rsp_t                                         bus_rsp;
-  abr_bus_req_t                                         bus;
-  abr_bus_rsp_t    [  NumTargets-1:0]                   tgt_rsp;
+  abr_bus_req_t    [  NumSources-1:0]            src_req;
+  logic            [  NumSources-1:0]            src_gnt;
+  logic            [  NumSources-1:0]            src_rsp_valid;
+  abr_bus_rsp_t                                  bus_rsp;
+  abr_bus_req_t                                  bus;
+  abr_bus_rsp_t    [  NumTargets-1:0]            tgt_rsp;
 
-  logic                                                 chain_si;
-  logic                                                 chain_so;
+  logic                                          chain_si;
+  logic                                          chain_so;
 
-  // Scheduler to lanes
-  logic            [    NumLanes-1:0]                   lane_launch;
-  logic            [MemsPerGroup-1:0]                   launch_en;
-  logic            [ LaunchSizeW-1:0]                   launch_size;
-  logic                                                 lane_stop;
-  logic            [    NumLanes-1:0][      GroupW-1:0] lane_group;
-  logic            [    NumLanes-1:0]                   lane_busy;
-  logic            [    NumLanes-1:0]                   lane_finish;
-  logic            [    NumLanes-1:0]                   lane_abort;
-  logic            [    NumLanes-1:0][MemsPerGroup-1:0] lane_sel;
-  logic            [    NumLanes-1:0][MemsPerGroup-1:0] lane_wr;
-  abr_mem_info_t   [    NumLanes-1:0][MemsPerGroup-1:0] lane_info;
-  logic            [    NumLanes-1:0]                   lane_unrep;
-  logic            [    NumLanes-1:0]                   lane_ana_valid;
-  logic            [    NumLanes-1:0][ CycleCountW-1:0] lane_ana_cycles;
-  logic            [    NumLanes-1:0]                   lane_eng_busy;
-  logic            [    NumLanes-1:0][  UcodeAddrW-1:0] lane_fetch_addr;
-  logic            [    NumLanes-1:0]                   lane_fetch_grant;
-  abr_elem_t                                            fetch_elem;
-  abr_elem_t                                            first_elem;
+  // Scheduler and lanes
+  logic            [    NumLanes-1:0]            lane_busy;
+  logic                                          dump_hold;
+  abr_fail_rec_t   [MemsPerGroup-1:0]            lane_rec;
 
-  // Self-test sequencer and dump
-  logic                                                 sched_start;
-  logic                                                 sched_stop;
-  abr_run_cfg_t                                         sched_cfg;
-  logic                                                 seq_start;
-  logic                                                 seq_selftest;
-  logic                                                 seq_stop;
-  logic                                                 seq_busy;
-  logic                                                 seq_event;
-  logic                                                 seq_qreq;
-  logic                                                 seq_hold_ready;
-  abr_ist_status_t                                      ist_status;
-  logic                                                 ist_start;
-  logic                                                 dump_start;
-  logic            [        MemW-1:0]                   dump_index;
-  logic                                                 dump_pop;
-  abr_dump_rec_t                                        dump_head;
-  logic            [  DumpLevelW-1:0]                   dump_level;
-  logic                                                 dump_busy;
-  logic                                                 dump_hold;
-  abr_fail_rec_t   [    NumLanes-1:0][MemsPerGroup-1:0] lane_rec;
+  // Run starts, self-test sequencer and dump
+  logic                                          sched_start;
+  logic                                          sched_stop;
+  abr_run_cfg_t                                  sched_cfg;
+  logic                                          seq_busy;
+  logic                                          seq_event;
+  logic                                          seq_qreq;
+  logic                                          seq_hold_ready;
+  abr_ist_status_t                               ist_status;
+  logic                                          ist_start;
+  logic                                          dump_start;
+  logic            [        MemW-1:0]            dump_index;
+  logic                                          dump_pop;
+  abr_dump_rec_t                                 dump_head;
+  logic            [  DumpLevelW-1:0]            dump_level;
+  logic                                          dump_busy;
 
   // ECC log, run-time repair sequencer and lane 0's log mode
-  abr_ecc_ctrl_t                                        ecc_ctrl;
-  abr_ecc_cmd_t                                         ecc_cmd;
-  logic            [   EccIndexW-1:0]                   ecc_sel;
-  abr_ecc_entry_t                                       ecc_entry;
-  logic            [EccMemSpareW-1:0]                   ecc_mem_spares;
-  abr_ecc_status_t                                      ecc_status;
-  abr_ecc_event_t                                       ecc_event;
-  logic                                                 reg_claim;
-  logic                                                 regs_busy;
-  logic                                                 ecc_qreq;
-  logic                                                 ecc_launch;
-  logic            [      GroupW-1:0]                   ecc_group;
-  logic                                                 ecc_stop;
-  logic                                                 lane_log;
-  logic                                                 log_feed;
-  abr_fail_rec_t                                        log_rec;
-  logic                                                 log_rec_done;
-  abr_ecc_step_e                                        log_step;
-  logic                                                 log_spare;
-  abr_rep_rec_t                                         log_spare_rec;
-  logic            [MemsPerGroup-1:0]                   log_unrep;
-  logic            [    NumLanes-1:0]                   lane_log_in;
-  abr_fail_rec_t   [    NumLanes-1:0]                   lane_log_rec;
-  logic            [    NumLanes-1:0]                   lane_log_rec_done;
-  logic            [    NumLanes-1:0]                   lane_log_feed;
-  abr_ecc_step_e   [    NumLanes-1:0]                   lane_log_step;
-  logic            [    NumLanes-1:0]                   lane_log_spare;
-  abr_rep_rec_t    [    NumLanes-1:0]                   lane_log_spare_rec;
-  logic            [    NumLanes-1:0][MemsPerGroup-1:0] lane_log_unrep;
+  abr_ecc_ctrl_t                                 ecc_ctrl;
+  abr_ecc_cmd_t                                  ecc_cmd;
+  logic            [   EccIndexW-1:0]            ecc_sel;
+  abr_ecc_entry_t                                ecc_entry;
+  logic            [EccMemSpareW-1:0]            ecc_mem_spares;
+  abr_ecc_status_t                               ecc_status;
+  abr_ecc_event_t                                ecc_event;
+  logic                                          reg_claim;
+  logic                                          regs_busy;
+  logic                                          ecc_qreq;
+  logic                                          ecc_launch;
+  logic            [      GroupW-1:0]            ecc_group;
+  logic                                          ecc_stop;
+  logic                                          lane_log;
+  logic                                          lane_finish;
+  logic                                          lane_abort;
+  logic                                          log_feed;
+  abr_fail_rec_t                                 log_rec;
+  logic                                          log_rec_done;
+  abr_ecc_step_e                                 log_step;
+  logic                                          log_spare;
+  abr_rep_rec_t                                  log_spare_rec;
+  logic            [MemsPerGroup-1:0]            log_unrep;
 
   // REGISTER BLOCK
   abr_apb_regs #(
@@ -385,85 +354,57 @@ module abr_top
   assign ready_o         = repair_loaded & ~seq_hold_ready;
   assign repair_loaded_o = repair_loaded;
 
-  // SELF-TEST SEQUENCER
-  if (HasSelftest) begin : g_selftest
-    logic selftest_strap;
-
-    abr_sync2 u_sync_strap (
-        .clk_i (clk_i),
-        .rst_ni(rst_n),
-        .d_i   (selftest_strap_i),
-        .q_o   (selftest_strap)
-    );
-
-    abr_selftest u_selftest (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .loaded_i     (repair_loaded),
-        .strap_i      (selftest_strap),
-        .nominal_i    (nominal),
-        .ist_start_i  (ist_start),
-        .stop_i       (reg_stop),
-        .status_o     (ist_status),
-        .busy_o       (seq_busy),
-        .event_o      (seq_event),
-        .qack_i       (qack_ok),
-        .qreq_o       (seq_qreq),
-        .hold_ready_o (seq_hold_ready),
-        .start_o      (seq_start),
-        .selftest_o   (seq_selftest),
-        .stop_o       (seq_stop),
-        .run_done_i   (run_done),
-        .run_stopped_i(run_stopped),
-        .fail_i       (mem_fail)
-    );
-  end else begin : g_no_selftest
-    assign ist_status     = '0;
-    assign seq_busy       = 1'b0;
-    assign seq_event      = 1'b0;
-    assign seq_qreq       = 1'b0;
-    assign seq_hold_ready = 1'b0;
-    assign seq_start      = 1'b0;
-    assign seq_selftest   = 1'b0;
-    assign seq_stop       = 1'b0;
-
-    /* verilator lint_off UNUSED */
-    // The strap and the in-system start have no function without the sequencer
-    logic unused_selftest;
-    assign unused_selftest = ^{selftest_strap_i, ist_start, nominal};
-    /* verilator lint_on UNUSED */
-  end
-
-  // BITMAP DUMP
-  // The dump starts with every lane idle, and the scheduler launches on the
-  // lowest free lane, so the dumped group always runs in lane 0.
-  if (HasDump) begin : g_dump
-    abr_dump u_dump (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_n),
-        .start_i   (dump_start),
-        .slot_i    (dump_index[BlockW-1:0]),
-        .pop_i     (dump_pop),
-        .head_o    (dump_head),
-        .level_o   (dump_level),
-        .busy_o    (dump_busy),
-        .run_done_i(run_done),
-        .cmd_i     (lane_cmd[0]),
-        .rec_i     (lane_rec[0]),
-        .hold_o    (dump_hold)
-    );
-  end else begin : g_no_dump
-    assign dump_head  = '0;
-    assign dump_level = '0;
-    assign dump_busy  = 1'b0;
-    assign dump_hold  = 1'b0;
-
-    /* verilator lint_off UNUSED */
-    // Register block outputs that only the dump reads
-    logic unused_dump;
-    assign unused_dump = ^{dump_start, dump_pop};
-    /* verilator lint_on UNUSED */
-  end
+  // RUN CONTROL
+  abr_run_ctrl #(
+      .NumLanes   (NumLanes),
+      .HasSelftest(HasSelftest),
+      .HasDump    (HasDump),
+      .HasVmin    (HasVmin)
+  ) u_run_ctrl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .reg_start_i     (reg_start),
+      .reg_stop_i      (reg_stop),
+      .reg_cfg_i       (reg_cfg),
+      .mem_sel_i       (mem_sel),
+      .ist_start_i     (ist_start),
+      .ist_status_o    (ist_status),
+      .seq_busy_o      (seq_busy),
+      .seq_event_o     (seq_event),
+      .dump_start_i    (dump_start),
+      .dump_index_i    (dump_index),
+      .dump_pop_i      (dump_pop),
+      .dump_head_o     (dump_head),
+      .dump_level_o    (dump_level),
+      .dump_busy_o     (dump_busy),
+      .vmin_ctrl_i     (vmin_ctrl),
+      .vmin_start_i    (vmin_start),
+      .vmin_status_o   (vmin_status),
+      .vmin_entry_o    (vmin_entry),
+      .vmin_done_o     (vmin_done),
+      .vmin_busy_o     (vmin_busy),
+      .nominal_o       (nominal),
+      .selftest_strap_i(selftest_strap_i),
+      .loaded_i        (repair_loaded),
+      .qack_i          (qack_ok),
+      .qreq_o          (seq_qreq),
+      .hold_ready_o    (seq_hold_ready),
+      .supply_req_o    (supply_req_o),
+      .supply_level_o  (supply_level_o),
+      .supply_ack_i    (supply_ack_i),
+      .start_o         (sched_start),
+      .stop_o          (sched_stop),
+      .cfg_o           (sched_cfg),
+      .run_done_i      (run_done),
+      .run_stopped_i   (run_stopped),
+      .mem_done_i      (mem_done),
+      .mem_fail_i      (mem_fail),
+      .lane_cmd_i      (lane_cmd[0]),
+      .lane_rec_i      (lane_rec),
+      .dump_hold_o     (dump_hold),
+      .lane_busy_i     (lane_busy),
+      .run_busy_i      (run_busy)
+  );
 
   // ECC LOG AND RUN-TIME REPAIR
   abr_ecc_unit #(
@@ -504,8 +445,8 @@ module abr_top
       .group_o        (ecc_group),
       .lane_stop_o    (ecc_stop),
       .lane_log_i     (lane_log),
-      .lane_finish_i  (lane_finish[0]),
-      .lane_abort_i   (lane_abort[0]),
+      .lane_finish_i  (lane_finish),
+      .lane_abort_i   (lane_abort),
       .log_feed_i     (log_feed),
       .log_rec_o      (log_rec),
       .log_rec_done_o (log_rec_done),
@@ -515,136 +456,14 @@ module abr_top
       .log_unrep_i    (log_unrep)
   );
 
-  // VMIN SWEEP
-  if (HasVmin) begin : g_vmin
-    logic supply_ack;
-
-    // The synchronizer resets to one, so after a core reset the supply counts
-    // as not nominal until the regulator is seen to have returned.
-    abr_sync2 #(
-        .ResetValue(1'b1)
-    ) u_sync_supply_ack (
-        .clk_i (clk_i),
-        .rst_ni(rst_n),
-        .d_i   (supply_ack_i),
-        .q_o   (supply_ack)
-    );
-
-    abr_vmin u_vmin (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .ctrl_i       (vmin_ctrl),
-        .start_i      (vmin_start),
-        .stop_i       (reg_stop),
-        .mem_en_i     (reg_cfg.mem_en),
-        .mem_sel_i    (mem_sel),
-        .entry_o      (vmin_entry),
-        .status_o     (vmin_status),
-        .done_o       (vmin_done),
-        .busy_o       (vmin_busy),
-        .nominal_o    (nominal),
-        .run_start_o  (vmin_run_start),
-        .run_stop_o   (vmin_run_stop),
-        .run_mem_en_o (vmin_mem_en),
-        .run_done_i   (run_done),
-        .run_stopped_i(run_stopped),
-        .mem_done_i   (mem_done),
-        .mem_fail_i   (mem_fail),
-        .req_o        (supply_req_o),
-        .level_o      (supply_level_o),
-        .ack_i        (supply_ack)
-    );
-  end else begin : g_no_vmin
-    assign supply_req_o   = 1'b0;
-    assign supply_level_o = '0;
-    assign nominal        = 1'b1;
-    assign vmin_status    = '0;
-    assign vmin_entry     = '0;
-    assign vmin_done      = 1'b0;
-    assign vmin_busy      = 1'b0;
-    assign vmin_run_start = 1'b0;
-    assign vmin_run_stop  = 1'b0;
-    assign vmin_mem_en    = '0;
-
-    /* verilator lint_off UNUSED */
-    // The regulator's acknowledge and the sweep settings have no reader
-    logic unused_vmin;
-    assign unused_vmin = ^{supply_ack_i, vmin_ctrl, vmin_start};
-    /* verilator lint_on UNUSED */
-  end
-
-  // RUN START MULTIPLEXER
-  // The scheduler samples its settings at start only, except the budget, which
-  // it reads at every launch and which always comes from the register block.
-  always_comb begin
-    sched_cfg = reg_cfg;
-    if (seq_selftest) begin
-      sched_cfg.mode       = ModeRepair;
-      sched_cfg.passes     = 2'(SelftestPasses);
-      sched_cfg.algo       = AlgoMarchCm;
-      sched_cfg.fast_col   = 1'b0;
-      sched_cfg.complement = 1'b0;
-      sched_cfg.bg_mask    = 4'b0001;
-      sched_cfg.mem_en     = '1;
-    end else if (seq_start) begin
-      sched_cfg.mode = ModeRepair;
-    end else if (dump_start) begin
-      sched_cfg.mode   = ModeTest;
-      sched_cfg.mem_en = NumMems'(1) << dump_index;
-    end else if (vmin_run_start) begin
-      sched_cfg.mode    = ModeTest;
-      sched_cfg.logical = 1'b1;
-      sched_cfg.mem_en  = vmin_mem_en;
-    end
-  end
-
-  assign sched_start = reg_start | seq_start | dump_start | vmin_run_start;
-  assign sched_stop  = reg_stop | seq_stop | vmin_run_stop;
-
   // TAP
-  // The TAP has its own reset synchronizer on TCK. The bridge is the only path
-  // between the TCK domain and the core clock.
-  logic                                                  tap_rst_n;
-  logic                                                  tap_reset;
-  logic                                                  tap_launch;
-  abr_tap_pkg::abr_tap_req_t                             tap_request;
-  logic                                                  tap_busy;
-  logic                                                  tap_answer_done;
-  logic                                                  tap_answer_error;
-  logic                      [abr_tap_pkg::TapDataW-1:0] tap_answer_rdata;
-
-  abr_reset_sync u_tap_reset_sync (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .rst_no(tap_rst_n)
-  );
-
-  abr_tap u_tap (
-      .tck_i   (tck_i),
-      .rst_ni  (tap_rst_n),
-      .tms_i   (tms_i),
-      .tdi_i   (tdi_i),
-      .tdo_o   (tdo_o),
-      .tdo_en_o(tdo_en_o),
-      .reset_o (tap_reset),
-      .launch_o(tap_launch),
-      .req_o   (tap_request),
-      .busy_i  (tap_busy),
-      .done_i  (tap_answer_done),
-      .error_i (tap_answer_error),
-      .rdata_i (tap_answer_rdata)
-  );
-
-  abr_tap_bridge u_tap_bridge (
+  abr_tap_unit u_tap_unit (
       .tck_i      (tck_i),
-      .tap_rst_ni (tap_rst_n),
-      .tap_reset_i(tap_reset),
-      .launch_i   (tap_launch),
-      .req_i      (tap_request),
-      .busy_o     (tap_busy),
-      .done_o     (tap_answer_done),
-      .error_o    (tap_answer_error),
-      .rdata_o    (tap_answer_rdata),
+      .trst_ni    (trst_ni),
+      .tms_i      (tms_i),
+      .tdi_i      (tdi_i),
+      .tdo_o      (tdo_o),
+      .tdo_en_o   (tdo_en_o),
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
       .reg_req_o  (tap_req),
@@ -657,11 +476,9 @@ module abr_top
   );
 
   /* verilator lint_off UNUSED */
-  // Pins that no unit uses, the records of the lanes that never run a dump
-  // and the log outputs of those that never run a run-time repair
+  // Pins that no unit uses
   logic unused;
-  assign unused = ^{pprot_i, lane_rec, lane_log_feed, lane_log_step,
-                    lane_log_spare, lane_log_spare_rec, lane_log_unrep};
+  assign unused = ^{pprot_i};
   /* verilator lint_on UNUSED */
 
   // FUSE CONTROLLER
@@ -720,17 +537,17 @@ module abr_top
       .chain_so_i   (chain_so)
   );
 
-  // SCHEDULER
-  abr_scheduler #(
-      .NumLanes(NumLanes)
-  ) u_scheduler (
+  // SCHEDULER AND LANES
+  abr_test_lanes #(
+      .NumLanes(NumLanes),
+      .GroupCap(GroupCap)
+  ) u_test_lanes (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .start_i          (sched_start),
       .stop_i           (sched_stop),
       .cfg_i            (sched_cfg),
       .mem_sel_i        (mem_sel),
-      .run_cfg_o        (run_cfg),
       .busy_o           (run_busy),
       .stopped_o        (run_stopped),
       .run_done_o       (run_done),
@@ -739,110 +556,37 @@ module abr_top
       .fail_o           (mem_fail),
       .mem_info_o       (mem_info),
       .analysis_cycles_o(analysis_cycles),
+      .uc_we_i          (uc_we),
+      .uc_addr_i        (uc_addr),
+      .uc_wdata_i       (uc_wdata),
+      .uc_rdata_o       (uc_rdata),
       .test_mode_o      (test_mode),
       .sel_o            (mem_test_sel),
       .group_active_o   (group_active),
       .group_lane_o     (group_lane),
-      .launch_o         (lane_launch),
-      .launch_en_o      (launch_en),
-      .launch_size_o    (launch_size),
-      .lane_stop_o      (lane_stop),
-      .lane_group_o     (lane_group),
-      .lane_busy_i      (lane_busy),
-      .lane_finish_i    (lane_finish),
-      .lane_abort_i     (lane_abort),
-      .lane_sel_i       (lane_sel),
-      .lane_wr_i        (lane_wr),
-      .lane_info_i      (lane_info),
-      .lane_unrep_i     (lane_unrep),
-      .lane_ana_valid_i (lane_ana_valid),
-      .lane_ana_cycles_i(lane_ana_cycles),
+      .cmd_o            (lane_cmd),
+      .sum_i            (mem_sum),
+      .lane_busy_o      (lane_busy),
+      .hold_i           (dump_hold),
+      .rec_o            (lane_rec),
+      .bus_req_o        (src_req[NumLanes-1:0]),
+      .bus_gnt_i        (src_gnt[NumLanes-1:0]),
+      .bus_rsp_valid_i  (src_rsp_valid[NumLanes-1:0]),
+      .bus_rsp_i        (bus_rsp),
       .ecc_launch_i     (ecc_launch),
       .ecc_group_i      (ecc_group),
       .ecc_stop_i       (ecc_stop),
-      .lane_log_o       (lane_log)
+      .log_o            (lane_log),
+      .log_finish_o     (lane_finish),
+      .log_abort_o      (lane_abort),
+      .log_feed_o       (log_feed),
+      .log_rec_i        (log_rec),
+      .log_rec_done_i   (log_rec_done),
+      .log_step_o       (log_step),
+      .log_spare_o      (log_spare),
+      .log_spare_rec_o  (log_spare_rec),
+      .log_unrep_o      (log_unrep)
   );
-
-  // MICROCODE STORE
-  // One store of programmable elements serves every lane, since a run uses one algorithm.
-  abr_ucode_store #(
-      .NumPorts(NumLanes)
-  ) u_ucode_store (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .algo_i       (run_cfg.algo),
-      .lock_i       (|lane_eng_busy),
-      .we_i         (uc_we),
-      .addr_i       (uc_addr),
-      .wdata_i      (uc_wdata),
-      .rdata_o      (uc_rdata),
-      .first_o      (first_elem),
-      .fetch_addr_i (lane_fetch_addr),
-      .fetch_grant_o(lane_fetch_grant),
-      .fetch_elem_o (fetch_elem)
-  );
-
-  // LANES
-  for (genvar l = 0; l < NumLanes; l++) begin : g_lane
-    abr_lane #(
-        .CapCycles(GroupCap)
-    ) u_lane (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_n),
-        .group_i        (lane_group[l]),
-        .launch_i       (lane_launch[l]),
-        .en_i           (launch_en),
-        .size_i         (launch_size),
-        .cfg_i          (run_cfg),
-        .stop_i         (lane_stop),
-        .busy_o         (lane_busy[l]),
-        .finish_o       (lane_finish[l]),
-        .abort_o        (lane_abort[l]),
-        .sel_o          (lane_sel[l]),
-        .wr_o           (lane_wr[l]),
-        .info_o         (lane_info[l]),
-        .unrep_o        (lane_unrep[l]),
-        .ana_valid_o    (lane_ana_valid[l]),
-        .ana_cycles_o   (lane_ana_cycles[l]),
-        .hold_i         (dump_hold),
-        .fetch_addr_o   (lane_fetch_addr[l]),
-        .fetch_grant_i  (lane_fetch_grant[l]),
-        .fetch_elem_i   (fetch_elem),
-        .first_elem_i   (first_elem),
-        .cmd_o          (lane_cmd[l]),
-        .sum_i          (mem_sum),
-        .rec_o          (lane_rec[l]),
-        .eng_busy_o     (lane_eng_busy[l]),
-        .bus_req_o      (src_req[l]),
-        .bus_gnt_i      (src_gnt[l]),
-        .bus_rsp_valid_i(src_rsp_valid[l]),
-        .bus_rsp_i      (bus_rsp),
-        .log_i          (lane_log_in[l]),
-        .log_feed_o     (lane_log_feed[l]),
-        .log_rec_i      (lane_log_rec[l]),
-        .log_rec_done_i (lane_log_rec_done[l]),
-        .log_step_o     (lane_log_step[l]),
-        .log_spare_o    (lane_log_spare[l]),
-        .log_spare_rec_o(lane_log_spare_rec[l]),
-        .log_unrep_o    (lane_log_unrep[l])
-    );
-  end
-
-  // Only lane 0 runs a run-time repair
-  always_comb begin
-    lane_log_in          = '0;
-    lane_log_rec         = '0;
-    lane_log_rec_done    = '0;
-    lane_log_in[0]       = lane_log;
-    lane_log_rec[0]      = log_rec;
-    lane_log_rec_done[0] = log_rec_done;
-  end
-
-  assign log_feed      = lane_log_feed[0];
-  assign log_step      = lane_log_step[0];
-  assign log_spare     = lane_log_spare[0];
-  assign log_spare_rec = lane_log_spare_rec[0];
-  assign log_unrep     = lane_log_unrep[0];
 
   // REPAIR BUS
   abr_repair_bus #(
@@ -896,29 +640,14 @@ module abr_top
   );
 
   // ASSERTIONS
-  // The dump reads the records of lane 0 only. A dump starts with every lane
-  // idle and its one group goes to the lowest free lane, so no other lane runs.
   /* verilator lint_off SYNCASYNCNET */
-  `ABR_ASSERT_CLK(DumpStartsIdle_A, clk_i, rst_n, dump_start |-> lane_busy == '0)
-  `ABR_ASSERT_CLK(DumpInLaneZero_A, clk_i, rst_n, dump_busy |-> (lane_busy & ~NumLanes'(1)) == '0)
   `ABR_ASSERT_CLK(ReadyLoaded_A, clk_i, rst_n, ready_o |-> repair_loaded)
-  /* verilator lint_on SYNCASYNCNET */
-
-  // Start sources and chain operations
-  /* verilator lint_off SYNCASYNCNET */
-  `ABR_ASSERT_CLK(StartsApart_A, clk_i, rst_n, $onehot0({reg_start, seq_start, dump_start,
-                                                         vmin_run_start}))
   `ABR_ASSERT_CLK(ChainAlone_A, clk_i, rst_n,
                   chain_busy |-> lane_busy == '0 && !run_busy && !fuse_busy)
-  /* verilator lint_on SYNCASYNCNET */
 
-  // Supply
-  // Only a sweep level runs a March below nominal. Every other start, and the
-  // launch of a run-time repair, sees a nominal supply.
-  /* verilator lint_off SYNCASYNCNET */
-  `ABR_ASSERT_CLK(StartsNominal_A, clk_i, rst_n,
-                  reg_start || seq_start || dump_start || ecc_launch |-> nominal)
-  `ABR_ASSERT_CLK(LevelRunsInSweep_A, clk_i, rst_n, vmin_run_start |-> vmin_busy && !run_busy)
+  // A run-time repair launches only at a nominal supply, like every start
+  // other than a sweep level
+  `ABR_ASSERT_CLK(RepairNominal_A, clk_i, rst_n, ecc_launch |-> nominal)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -20,10 +20,10 @@ set report_file $::env(REPORTS_DIR)/abr_sta.rpt
 # UNIT NAMES
 # A unit is named by the instance path down to its first u_ instance, with
 # generate indices dropped (g_lane.g_slot.u_analyzer). Ports and top-level
-# registers belong to abr_top. The memory side only wires the collars and
-# group registers together, so the name goes on to the instance below it
-# (u_memories.g_tag.u_collar).
-set wrappers {u_memories}
+# registers belong to abr_top. The memory side, the run control, the
+# scheduler with its lanes and the TAP side mostly wire units together, so the
+# name goes on to the instance below them (u_memories.g_tag.u_collar).
+set wrappers {u_memories u_run_ctrl u_test_lanes u_tap_unit}
 
 proc unit_of {pin} {
   set name [get_full_name $pin]

@@ -11,7 +11,7 @@ DENSE_MACRO_BITS = 2048 * 39
 AREA_TARGET = 0.04
 MACRO_PREFIX = "fakeram7_"
 # Modules that only wire units together, listed by their units in the area table
-WRAPPERS = {"abr_memories"}
+WRAPPERS = {"abr_memories", "abr_run_ctrl", "abr_test_lanes", "abr_tap_unit"}
 
 # Budget lines of the ECC log option, um2. The copy path is measured as the
 # collars' growth over the build without the option, and the log and its

@@ -582,7 +582,7 @@ module abr_tb
     always @(posedge clk) begin
       for (int s = 0; s < MemsPerGroup; s++) begin
         abr_fail_rec_t rec;
-        rec = dut.g_lane[l].u_lane.u_fail_collect.rec_o[s];
+        rec = dut.u_test_lanes.g_lane[l].u_lane.u_fail_collect.rec_o[s];
         if (rec.valid) begin
           tb_rec_t entry;
           entry.cycle = cycle;
@@ -618,7 +618,7 @@ module abr_tb
     bit busy_q = 1'b0;
     always @(posedge clk) begin
       bit busy_now;
-      busy_now = dut.g_lane[l].u_lane.u_engine.busy_o === 1'b1;
+      busy_now = dut.u_test_lanes.g_lane[l].u_lane.u_engine.busy_o === 1'b1;
       if (busy_now && !busy_q) eng_starts++;
       if (!busy_now && busy_q) eng_ends++;
       busy_q <= busy_now;

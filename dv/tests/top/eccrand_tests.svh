@@ -384,13 +384,13 @@ end
 // feed, and the lane's analysis report.
 always @(posedge clk) begin
   if (eccrand_on && eccrand_active) begin
-    if (dut.g_lane[0].u_lane.log_rec_i.valid === 1'b1) begin
+    if (dut.u_test_lanes.g_lane[0].u_lane.log_rec_i.valid === 1'b1) begin
       eccrand_feed_cycle = cycle;
       eccrand_feed_seen  = 1'b1;
     end
-    if (dut.g_lane[0].u_lane.ana_valid_o === 1'b1 && eccrand_feed_seen) begin
+    if (dut.u_test_lanes.g_lane[0].u_lane.ana_valid_o === 1'b1 && eccrand_feed_seen) begin
       eccrand_analysis.push_back(int'(cycle - eccrand_feed_cycle));
-      eccrand_analysis_reported.push_back(int'(dut.g_lane[0].u_lane.ana_cycles_o));
+      eccrand_analysis_reported.push_back(int'(dut.u_test_lanes.g_lane[0].u_lane.ana_cycles_o));
       eccrand_feed_seen = 1'b0;
     end
   end
