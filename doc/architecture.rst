@@ -51,7 +51,19 @@ Units
    * - Register block
      - ``abr_apb_regs``
      - 1
-     - APB4 slave, run settings, status, microcode access, repair-record access, interrupt
+     - Wrapper of the access decode, commands and settings, placed as one unit
+   * - Register access decode
+     - ``abr_reg_decode``
+     - 1
+     - APB4 slave and TAP access select, write checks and refusals, read data
+   * - Register commands
+     - ``abr_reg_cmd``
+     - 1
+     - Start gating and busy terms, run and unit commands, repair-record access, interrupt
+   * - Register settings
+     - ``abr_reg_settings``
+     - 1
+     - Run settings, selects and the controls of the fuse, dump, ECC log and Vmin sweep
    * - TAP
      - ``abr_tap``, ``abr_tap_bridge``
      - 1

@@ -986,6 +986,13 @@ allocator reads them. The miter holds by k-induction at depth 1 in 14 s.
 ``group_two_global_lines``: two word lines failing in every block, with two
 more bad lines per block, need both global rows on one choice.
 
+Rows 17 and 31 were drawn on one line, the reset branch of the register
+block's single reset block, row 31 after that line had moved, when a draw
+still compared recorded line numbers. Draws now find earlier rows by their
+text. When the register block was split, row 17 followed the reset branch of
+``abr_reg_settings`` and row 31 that of ``abr_reg_cmd``, and rows 18 and 19
+followed their lines into ``abr_reg_cmd`` and ``abr_reg_decode``.
+
 Rows 45 to 47 were drawn for the analyzer after the search moved into the
 lane. Row 45 (the search's busy output inverted) is killed by a check in
 every analysis of the analyzer bench that no search runs before it starts,

@@ -38,6 +38,9 @@ rtl/abr_ecc_seq.sv
 rtl/abr_ecc_unit.sv
 rtl/abr_vmin.sv
 rtl/abr_repair_chain.sv
+rtl/abr_reg_decode.sv
+rtl/abr_reg_cmd.sv
+rtl/abr_reg_settings.sv
 rtl/abr_apb_regs.sv
 rtl/abr_tap.sv
 rtl/abr_tap_bridge.sv

@@ -204,10 +204,17 @@ Figures missed and weaknesses:
   130, data-buffer collars 321 against 205, trackers 232 against 140, bitmap
   slots 524 against 140 (390 of it the merge), search engines 462 against
   350, group allocators 253 against 120. See `doc/synthesis.rst`.
-- Two RTL files are still longer than the house style's split at about 600
+- One RTL file is still longer than the house style's split at about 600
   lines of logic: `abr_top` (924 lines, after the 48 collars, their RAM
-  wrappers and the group registers moved into `abr_memories`) and
-  `abr_apb_regs` (999, not split). `abr_collar` (652 lines with comments,
+  wrappers and the group registers moved into `abr_memories`).
+  `abr_apb_regs` keeps the table check and the wiring of `abr_reg_decode`
+  (access select, write checks, read data), `abr_reg_cmd` (start gating,
+  commands, repair records, interrupts) and `abr_reg_settings`. By
+  `make synth-unit UNIT=abr_apb_regs` the register block is 257.8 um2
+  against 260.3 before the split, with the same worst slack (159.0 ps,
+  `rst_ni` to `pready_o`). The decode stays a level of hierarchy in the
+  flow, so the next port-to-port path (`psel_i` to `ecc_cmd_o`) has 191.2
+  ps against 278.1 before. `abr_collar` (652 lines with comments,
   about 515 of logic) keeps its steering in `abr_collar_steer`, and
   `abr_ecc_log` (399) its fault-location table in `abr_ecc_table`. Measured
   by `make synth-unit`: the collar split changes the collars by -1.9 (tag),
@@ -219,10 +226,6 @@ Figures missed and weaknesses:
   before, with the same flattened cell counts, so the difference is the
   mapper's, and +357.8 ps worst slack. The layouts of `doc/layout.rst`
   predate these splits.
-- Mutant rows 17 and 31 (`dv/mutants/mutants.tsv`) name the same line of the
-  register block, the reset branch of its one reset block: row 31 was drawn
-  after the line of row 17 had moved, when a draw still compared recorded
-  line numbers. Draws now find earlier rows by their text.
 - The register unit meets setup at WC by only 20.0 ps on a port-to-port path
   (`penable_i` to `prdata_o[10]`, 750 ps of input and of output delay), and
   the scheduler unit by 111.3 ps on another (`uc_addr_i` to
