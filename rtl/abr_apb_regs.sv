@@ -6,13 +6,15 @@ module abr_apb_regs
   import abr_reg_pkg::*;
   import abr_ecc_pkg::*;
   import abr_vmin_pkg::*;
+  import abr_romcam_pkg::*;
 #(
     parameter int unsigned NumLanes    = 2,
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1,
     parameter bit          HasEccLog   = 1'b1,
-    parameter bit          HasVmin     = 1'b1
+    parameter bit          HasVmin     = 1'b1,
+    parameter bit          HasRomCam   = 1'b1
 ) (
     input  logic                                clk_i,
     // The assertions sample the reset in disable iff, which Verilator counts as a
@@ -117,6 +119,15 @@ module abr_apb_regs
     input  abr_vmin_entry_t                     vmin_entry_i,
     input  logic                                vmin_done_i,
     input  logic                                nominal_i,
+    // ROM and CAM tests
+    input  logic             [  NumRcInsts-1:0] rc_done_i,
+    input  logic             [  NumRcInsts-1:0] rc_fail_i,
+    input  logic                                rc_busy_i,
+    input  abr_rc_first_t                       rc_first_i,
+    input  logic             [    RcCountW-1:0] rc_count_i,
+    input  logic             [       MisrW-1:0] rc_sig_i,
+    input  logic                                rc_sig_valid_i,
+    input  logic                                rc_sig_rom_i,
     output logic                                claim_o,
     output logic                                irq_o
 );
@@ -130,6 +141,8 @@ module abr_apb_regs
   localparam int unsigned VminStepW = $bits(abr_vmin_step_e);
   localparam int unsigned VminOutcomeW = $bits(abr_vmin_outcome_e);
   localparam int unsigned VminStateW = $bits(abr_vmin_state_e);
+  localparam int unsigned RcPhaseW = $bits(abr_rc_phase_e);
+  localparam int unsigned RcFirstW = $bits(abr_rc_first_t);
 
   // TABLE AGAINST SHARED TYPES
   if (BudgetMemsWidth != MemW || MemSelIndexWidth != MemW || UcAddrAddrWidth != UcodeAddrW ||
@@ -163,6 +176,17 @@ module abr_apb_regs
     $error("register table does not match abr_pkg");
   end
 
+  if (RcEnEnWidth != NumRcInsts || RcStatusDoneWidth != NumRcInsts ||
+      RcStatusFailWidth != NumRcInsts || RcStatusSigRomWidth != $clog2(
+          NumRoms
+      ) || RcFirstInstWidth != RcInstW || RcFirstPhaseWidth != RcPhaseW ||
+          RcFirstIndexWidth != CamEntryW || RcFirstPosWidth != CamEntryW ||
+          RcFirstInstWidth + RcFirstPhaseWidth + RcFirstElemWidth + RcFirstIndexWidth +
+          RcFirstPosWidth + RcFirstValidWidth != RcFirstW || RcCountCountWidth != RcCountW ||
+          RcSig0SigWidth + RcSig1SigWidth != MisrW) begin : g_romcam_table_mismatch
+    $error("register table does not match abr_romcam_pkg");
+  end
+
 
   // ACCESS DECODE
   logic                         acc_valid;
@@ -194,7 +218,8 @@ module abr_apb_regs
       .HasFuseProg(HasFuseProg),
       .HasDump    (HasDump),
       .HasEccLog  (HasEccLog),
-      .HasVmin    (HasVmin)
+      .HasVmin    (HasVmin),
+      .HasRomCam  (HasRomCam)
   ) u_decode (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -278,7 +303,15 @@ module abr_apb_regs
       .ecc_mem_spares_i (ecc_mem_spares_i),
       .ecc_status_i     (ecc_status_i),
       .vmin_status_i    (vmin_status_i),
-      .vmin_entry_i     (vmin_entry_i)
+      .vmin_entry_i     (vmin_entry_i),
+      .rc_done_i        (rc_done_i),
+      .rc_fail_i        (rc_fail_i),
+      .rc_busy_i        (rc_busy_i),
+      .rc_first_i       (rc_first_i),
+      .rc_count_i       (rc_count_i),
+      .rc_sig_i         (rc_sig_i),
+      .rc_sig_valid_i   (rc_sig_valid_i),
+      .rc_sig_rom_i     (rc_sig_rom_i)
   );
 
   // COMMANDS
@@ -349,7 +382,8 @@ module abr_apb_regs
 
   // SETTINGS
   abr_reg_settings #(
-      .HasEccLog(HasEccLog)
+      .HasEccLog(HasEccLog),
+      .HasRomCam(HasRomCam)
   ) u_settings (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -6,13 +6,15 @@ module abr_reg_decode
   import abr_reg_pkg::*;
   import abr_ecc_pkg::*;
   import abr_vmin_pkg::*;
+  import abr_romcam_pkg::*;
 #(
     parameter int unsigned NumLanes    = 2,
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasFuseProg = 1'b1,
     parameter bit          HasDump     = 1'b1,
     parameter bit          HasEccLog   = 1'b1,
-    parameter bit          HasVmin     = 1'b1
+    parameter bit          HasVmin     = 1'b1,
+    parameter bit          HasRomCam   = 1'b1
 ) (
     // Clock of the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -118,7 +120,16 @@ module abr_reg_decode
     /* verilator lint_off UNUSEDSIGNAL */  // busy arrives with the start pulse as vmin_busy_i
     input  abr_vmin_status_t                        vmin_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  abr_vmin_entry_t                         vmin_entry_i
+    input  abr_vmin_entry_t                         vmin_entry_i,
+    // ROM and CAM tests
+    input  logic             [      NumRcInsts-1:0] rc_done_i,
+    input  logic             [      NumRcInsts-1:0] rc_fail_i,
+    input  logic                                    rc_busy_i,
+    input  abr_rc_first_t                           rc_first_i,
+    input  logic             [        RcCountW-1:0] rc_count_i,
+    input  logic             [           MisrW-1:0] rc_sig_i,
+    input  logic                                    rc_sig_valid_i,
+    input  logic                                    rc_sig_rom_i
 );
 
   localparam bit SelftestOn = HasSelftest;
@@ -126,6 +137,7 @@ module abr_reg_decode
   localparam bit DumpOn = HasDump;
   localparam bit EccOn = HasEccLog;
   localparam bit VminOn = HasVmin;
+  localparam bit RomCamOn = HasRomCam;
 
   localparam int unsigned NumCauses = IrqEnableEnWidth;
   localparam int unsigned EccCmdBits = 4;
@@ -196,6 +208,7 @@ module abr_reg_decode
         rdata[FeatureDumpLsb]                     = DumpOn;
         rdata[FeatureEccLsb]                      = EccOn;
         rdata[FeatureVminLsb]                     = VminOn;
+        rdata[FeatureRomcamLsb]                   = RomCamOn;
       end
       CmdAddr: begin
         wr_mask = CmdWrMask;
@@ -487,6 +500,42 @@ module abr_reg_decode
           rdata[VminLogStateLsb+:VminLogStateWidth] = vmin_entry_i.state;
           rdata[VminLogLevelLsb+:VminLogLevelWidth] = vmin_entry_i.level;
         end
+      end
+      RcEnAddr: begin
+        if (RomCamOn) rdata[RcEnEnLsb+:RcEnEnWidth] = cfg_i.rc_en;
+        wr_mask = RcEnWrMask;
+        refuse  = ~RomCamOn;
+      end
+      RcStatusAddr: begin
+        if (RomCamOn) begin
+          rdata[RcStatusDoneLsb+:RcStatusDoneWidth] = rc_done_i;
+          rdata[RcStatusFailLsb+:RcStatusFailWidth] = rc_fail_i;
+          rdata[RcStatusBusyLsb]                    = rc_busy_i;
+          rdata[RcStatusSigValidLsb]                = rc_sig_valid_i;
+          rdata[RcStatusSigRomLsb]                  = rc_sig_rom_i;
+        end
+      end
+      RcFirstAddr: begin
+        if (RomCamOn) begin
+          rdata[RcFirstInstLsb+:RcFirstInstWidth]   = rc_first_i.inst;
+          rdata[RcFirstPhaseLsb+:RcFirstPhaseWidth] = rc_first_i.phase;
+          rdata[RcFirstElemLsb+:RcFirstElemWidth]   = rc_first_i.elem;
+          rdata[RcFirstIndexLsb+:RcFirstIndexWidth] = rc_first_i.index;
+          rdata[RcFirstPosLsb+:RcFirstPosWidth]     = rc_first_i.pos;
+          rdata[RcFirstValidLsb]                    = rc_first_i.valid;
+        end
+      end
+      RcCountAddr: begin
+        if (RomCamOn) rdata[RcCountCountLsb+:RcCountCountWidth] = rc_count_i;
+      end
+      // The unit leaves its signature register as it is, so the valid flag gates it
+      RcSig0Addr: begin
+        if (RomCamOn && rc_sig_valid_i)
+          rdata[RcSig0SigLsb+:RcSig0SigWidth] = rc_sig_i[RcSig0SigWidth-1:0];
+      end
+      RcSig1Addr: begin
+        if (RomCamOn && rc_sig_valid_i)
+          rdata[RcSig1SigLsb+:RcSig1SigWidth] = rc_sig_i[MisrW-1-:RcSig1SigWidth];
       end
       default: mapped = 1'b0;
     endcase

@@ -4,7 +4,7 @@ package abr_reg_pkg;
   // Each user reads only the constants it needs, so most go unused in any one unit.
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned RegAddrW = 12;
-  localparam int unsigned NumRegs = 49;
+  localparam int unsigned NumRegs = 55;
 
   // ID
   localparam logic [RegAddrW-1:0] IdAddr = 12'h000;
@@ -25,7 +25,7 @@ package abr_reg_pkg;
   // FEATURE
   localparam logic [RegAddrW-1:0] FeatureAddr = 12'h004;
   localparam logic [31:0] FeatureReset = 32'h000c3000;
-  localparam logic [31:0] FeatureRdMask = 32'h001ffff7;
+  localparam logic [31:0] FeatureRdMask = 32'h003ffff7;
   localparam logic [31:0] FeatureWrMask = 32'h00000000;
   localparam logic [31:0] FeatureClrMask = 32'h00000000;
   localparam int unsigned FeatureLanesLsb = 0;
@@ -52,6 +52,9 @@ package abr_reg_pkg;
   localparam int unsigned FeatureVminLsb = 20;
   localparam int unsigned FeatureVminWidth = 1;
   localparam logic [31:0] FeatureVminMask = 32'h00100000;
+  localparam int unsigned FeatureRomcamLsb = 21;
+  localparam int unsigned FeatureRomcamWidth = 1;
+  localparam logic [31:0] FeatureRomcamMask = 32'h00200000;
 
   // CMD
   localparam logic [RegAddrW-1:0] CmdAddr = 12'h008;
@@ -806,6 +809,93 @@ package abr_reg_pkg;
   localparam int unsigned VminLogLevelWidth = 6;
   localparam logic [31:0] VminLogLevelMask = 32'h00003f00;
 
+  // RC_EN
+  localparam logic [RegAddrW-1:0] RcEnAddr = 12'h110;
+  localparam logic [31:0] RcEnReset = 32'h00000000;
+  localparam logic [31:0] RcEnRdMask = 32'h0000003f;
+  localparam logic [31:0] RcEnWrMask = 32'h0000003f;
+  localparam logic [31:0] RcEnClrMask = 32'h00000000;
+  localparam int unsigned RcEnEnLsb = 0;
+  localparam int unsigned RcEnEnWidth = 6;
+  localparam logic [31:0] RcEnEnMask = 32'h0000003f;
+
+  // RC_STATUS
+  localparam logic [RegAddrW-1:0] RcStatusAddr = 12'h114;
+  localparam logic [31:0] RcStatusReset = 32'h00000000;
+  localparam logic [31:0] RcStatusRdMask = 32'h03013f3f;
+  localparam logic [31:0] RcStatusWrMask = 32'h00000000;
+  localparam logic [31:0] RcStatusClrMask = 32'h00000000;
+  localparam int unsigned RcStatusDoneLsb = 0;
+  localparam int unsigned RcStatusDoneWidth = 6;
+  localparam logic [31:0] RcStatusDoneMask = 32'h0000003f;
+  localparam int unsigned RcStatusFailLsb = 8;
+  localparam int unsigned RcStatusFailWidth = 6;
+  localparam logic [31:0] RcStatusFailMask = 32'h00003f00;
+  localparam int unsigned RcStatusBusyLsb = 16;
+  localparam int unsigned RcStatusBusyWidth = 1;
+  localparam logic [31:0] RcStatusBusyMask = 32'h00010000;
+  localparam int unsigned RcStatusSigValidLsb = 24;
+  localparam int unsigned RcStatusSigValidWidth = 1;
+  localparam logic [31:0] RcStatusSigValidMask = 32'h01000000;
+  localparam int unsigned RcStatusSigRomLsb = 25;
+  localparam int unsigned RcStatusSigRomWidth = 1;
+  localparam logic [31:0] RcStatusSigRomMask = 32'h02000000;
+
+  // RC_FIRST
+  localparam logic [RegAddrW-1:0] RcFirstAddr = 12'h118;
+  localparam logic [31:0] RcFirstReset = 32'h00000000;
+  localparam logic [31:0] RcFirstRdMask = 32'hbf3f0777;
+  localparam logic [31:0] RcFirstWrMask = 32'h00000000;
+  localparam logic [31:0] RcFirstClrMask = 32'h00000000;
+  localparam int unsigned RcFirstInstLsb = 0;
+  localparam int unsigned RcFirstInstWidth = 3;
+  localparam logic [31:0] RcFirstInstMask = 32'h00000007;
+  localparam int unsigned RcFirstPhaseLsb = 4;
+  localparam int unsigned RcFirstPhaseWidth = 3;
+  localparam logic [31:0] RcFirstPhaseMask = 32'h00000070;
+  localparam int unsigned RcFirstElemLsb = 8;
+  localparam int unsigned RcFirstElemWidth = 3;
+  localparam logic [31:0] RcFirstElemMask = 32'h00000700;
+  localparam int unsigned RcFirstIndexLsb = 16;
+  localparam int unsigned RcFirstIndexWidth = 6;
+  localparam logic [31:0] RcFirstIndexMask = 32'h003f0000;
+  localparam int unsigned RcFirstPosLsb = 24;
+  localparam int unsigned RcFirstPosWidth = 6;
+  localparam logic [31:0] RcFirstPosMask = 32'h3f000000;
+  localparam int unsigned RcFirstValidLsb = 31;
+  localparam int unsigned RcFirstValidWidth = 1;
+  localparam logic [31:0] RcFirstValidMask = 32'h80000000;
+
+  // RC_COUNT
+  localparam logic [RegAddrW-1:0] RcCountAddr = 12'h11c;
+  localparam logic [31:0] RcCountReset = 32'h00000000;
+  localparam logic [31:0] RcCountRdMask = 32'h000000ff;
+  localparam logic [31:0] RcCountWrMask = 32'h00000000;
+  localparam logic [31:0] RcCountClrMask = 32'h00000000;
+  localparam int unsigned RcCountCountLsb = 0;
+  localparam int unsigned RcCountCountWidth = 8;
+  localparam logic [31:0] RcCountCountMask = 32'h000000ff;
+
+  // RC_SIG0
+  localparam logic [RegAddrW-1:0] RcSig0Addr = 12'h120;
+  localparam logic [31:0] RcSig0Reset = 32'h00000000;
+  localparam logic [31:0] RcSig0RdMask = 32'hffffffff;
+  localparam logic [31:0] RcSig0WrMask = 32'h00000000;
+  localparam logic [31:0] RcSig0ClrMask = 32'h00000000;
+  localparam int unsigned RcSig0SigLsb = 0;
+  localparam int unsigned RcSig0SigWidth = 32;
+  localparam logic [31:0] RcSig0SigMask = 32'hffffffff;
+
+  // RC_SIG1
+  localparam logic [RegAddrW-1:0] RcSig1Addr = 12'h124;
+  localparam logic [31:0] RcSig1Reset = 32'h00000000;
+  localparam logic [31:0] RcSig1RdMask = 32'hffffffff;
+  localparam logic [31:0] RcSig1WrMask = 32'h00000000;
+  localparam logic [31:0] RcSig1ClrMask = 32'h00000000;
+  localparam int unsigned RcSig1SigLsb = 0;
+  localparam int unsigned RcSig1SigWidth = 32;
+  localparam logic [31:0] RcSig1SigMask = 32'hffffffff;
+
   localparam logic [RegAddrW-1:0] RegAddrs[NumRegs] = '{
       12'h000,
       12'h004,
@@ -855,7 +945,13 @@ package abr_reg_pkg;
       12'h0e0,
       12'h100,
       12'h104,
-      12'h108
+      12'h108,
+      12'h110,
+      12'h114,
+      12'h118,
+      12'h11c,
+      12'h120,
+      12'h124
   };
   localparam logic [31:0] RegResets[NumRegs] = '{
       32'hab150100,
@@ -906,11 +1002,17 @@ package abr_reg_pkg;
       32'h00000000,
       32'h1001003f,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
   localparam logic [31:0] RegRdMasks[NumRegs] = '{
       32'hffffffff,
-      32'h001ffff7,
+      32'h003ffff7,
       32'h00000000,
       32'h00000133,
       32'h000000ff,
@@ -957,7 +1059,13 @@ package abr_reg_pkg;
       32'h00000007,
       32'h1f3f3f3f,
       32'h7f3f0773,
-      32'h00003f03
+      32'h00003f03,
+      32'h0000003f,
+      32'h03013f3f,
+      32'hbf3f0777,
+      32'h000000ff,
+      32'hffffffff,
+      32'hffffffff
   };
   localparam logic [31:0] RegWrMasks[NumRegs] = '{
       32'h00000000,
@@ -1008,6 +1116,12 @@ package abr_reg_pkg;
       32'h00000000,
       32'h9f3f3f3f,
       32'h00000000,
+      32'h00000000,
+      32'h0000003f,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
   localparam logic [31:0] RegClrMasks[NumRegs] = '{
@@ -1034,6 +1148,12 @@ package abr_reg_pkg;
       32'h00000000,
       32'h00000000,
       32'h000003ff,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,

@@ -7,7 +7,8 @@ module abr_reg_settings
   import abr_ecc_pkg::*;
   import abr_vmin_pkg::*;
 #(
-    parameter bit HasEccLog = 1'b1
+    parameter bit HasEccLog = 1'b1,
+    parameter bit HasRomCam = 1'b1
 ) (
     input  logic                                  clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
@@ -32,6 +33,7 @@ module abr_reg_settings
 );
 
   localparam bit EccOn = HasEccLog;
+  localparam bit RomCamOn = HasRomCam;
 
   localparam int unsigned NumCauses = IrqEnableEnWidth;
 
@@ -60,6 +62,7 @@ module abr_reg_settings
   abr_ecc_ctrl_t                             ecc_ctrl_q;
   logic           [           EccIndexW-1:0] ecc_sel_q;
   abr_vmin_ctrl_t                            vmin_ctrl_q;
+  logic           [          NumRcInsts-1:0] rc_en_q;
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,6 +93,7 @@ module abr_reg_settings
       vmin_ctrl_q.last <= VminCtrlReset[VminCtrlLastLsb+:VminCtrlLastWidth];
       vmin_ctrl_q.step <= VminCtrlReset[VminCtrlStepLsb+:VminCtrlStepWidth];
       vmin_ctrl_q.timeout <= VminCtrlReset[VminCtrlTimeoutLsb+:VminCtrlTimeoutWidth];
+      rc_en_q <= RcEnReset[RcEnEnLsb+:RcEnEnWidth];
     end else begin
       if (wr_to(wr_ok_i, acc_addr_i, CtrlAddr)) begin
         mode_q   <= abr_mode_e'(acc_wdata_i[CtrlModeLsb+:CtrlModeWidth]);
@@ -149,6 +153,9 @@ module abr_reg_settings
         vmin_ctrl_q.step    <= acc_wdata_i[VminCtrlStepLsb+:VminCtrlStepWidth];
         vmin_ctrl_q.timeout <= acc_wdata_i[VminCtrlTimeoutLsb+:VminCtrlTimeoutWidth];
       end
+      if (RomCamOn && wr_to(wr_ok_i, acc_addr_i, RcEnAddr)) begin
+        rc_en_q <= acc_wdata_i[RcEnEnLsb+:RcEnEnWidth];
+      end
     end
   end
 
@@ -163,7 +170,7 @@ module abr_reg_settings
   assign cfg_o.retention  = retention_q;
   assign cfg_o.mem_en     = mem_en_q;
   assign cfg_o.logical    = 1'b0;
-  assign cfg_o.rc_en      = '0;
+  assign cfg_o.rc_en      = RomCamOn ? rc_en_q : '0;
 
   assign swq_o            = swq_q;
   assign uc_addr_o        = uc_addr_q;

@@ -287,7 +287,10 @@ module abr_top
       .HasFuseProg(HasFuseProg),
       .HasDump    (HasDump),
       .HasEccLog  (HasEccLog),
-      .HasVmin    (HasVmin)
+      .HasVmin    (HasVmin),
+      // No ROM and CAM test unit is instantiated here, so FEATURE.ROMCAM reads 0
+      // and RC_EN refuses writes until one is.
+      .HasRomCam  (1'b0)
   ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -373,6 +376,14 @@ module abr_top
       .vmin_entry_i     (vmin_entry),
       .vmin_done_i      (vmin_done),
       .nominal_i        (nominal),
+      .rc_done_i        ('0),
+      .rc_fail_i        ('0),
+      .rc_busy_i        (1'b0),
+      .rc_first_i       ('0),
+      .rc_count_i       ('0),
+      .rc_sig_i         ('0),
+      .rc_sig_valid_i   (1'b0),
+      .rc_sig_rom_i     (1'b0),
       .claim_o          (reg_claim),
       .irq_o            (irq_o)
   );

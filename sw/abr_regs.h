@@ -31,6 +31,8 @@
 #define ABR_FEATURE_GROUPS_MASK 0x000F0000u
 #define ABR_FEATURE_VMIN_SHIFT 20u
 #define ABR_FEATURE_VMIN_MASK 0x00100000u
+#define ABR_FEATURE_ROMCAM_SHIFT 21u
+#define ABR_FEATURE_ROMCAM_MASK 0x00200000u
 
 /* Run commands */
 #define ABR_CMD_OFFSET 0x008u
@@ -509,5 +511,59 @@
 #define ABR_VMIN_LOG_STATE_MASK 0x00000003u
 #define ABR_VMIN_LOG_LEVEL_SHIFT 8u
 #define ABR_VMIN_LOG_LEVEL_MASK 0x00003F00u
+
+/* ROM and CAM instances to test, sampled at a run start like MEM_EN0 and MEM_EN1, zero in a build without the ROM and CAM tests */
+#define ABR_RC_EN_OFFSET 0x110u
+#define ABR_RC_EN_RESET 0x00000000u
+#define ABR_RC_EN_EN_SHIFT 0u
+#define ABR_RC_EN_EN_MASK 0x0000003Fu
+
+/* ROM and CAM test status, zero in a build without the ROM and CAM tests */
+#define ABR_RC_STATUS_OFFSET 0x114u
+#define ABR_RC_STATUS_RESET 0x00000000u
+#define ABR_RC_STATUS_DONE_SHIFT 0u
+#define ABR_RC_STATUS_DONE_MASK 0x0000003Fu
+#define ABR_RC_STATUS_FAIL_SHIFT 8u
+#define ABR_RC_STATUS_FAIL_MASK 0x00003F00u
+#define ABR_RC_STATUS_BUSY_SHIFT 16u
+#define ABR_RC_STATUS_BUSY_MASK 0x00010000u
+#define ABR_RC_STATUS_SIG_VALID_SHIFT 24u
+#define ABR_RC_STATUS_SIG_VALID_MASK 0x01000000u
+#define ABR_RC_STATUS_SIG_ROM_SHIFT 25u
+#define ABR_RC_STATUS_SIG_ROM_MASK 0x02000000u
+
+/* First failing check since the last run start over every instance, zero in a build without the ROM and CAM tests */
+#define ABR_RC_FIRST_OFFSET 0x118u
+#define ABR_RC_FIRST_RESET 0x00000000u
+#define ABR_RC_FIRST_INST_SHIFT 0u
+#define ABR_RC_FIRST_INST_MASK 0x00000007u
+#define ABR_RC_FIRST_PHASE_SHIFT 4u
+#define ABR_RC_FIRST_PHASE_MASK 0x00000070u
+#define ABR_RC_FIRST_ELEM_SHIFT 8u
+#define ABR_RC_FIRST_ELEM_MASK 0x00000700u
+#define ABR_RC_FIRST_INDEX_SHIFT 16u
+#define ABR_RC_FIRST_INDEX_MASK 0x003F0000u
+#define ABR_RC_FIRST_POS_SHIFT 24u
+#define ABR_RC_FIRST_POS_MASK 0x3F000000u
+#define ABR_RC_FIRST_VALID_SHIFT 31u
+#define ABR_RC_FIRST_VALID_MASK 0x80000000u
+
+/* Failing checks since the last run start, zero in a build without the ROM and CAM tests */
+#define ABR_RC_COUNT_OFFSET 0x11Cu
+#define ABR_RC_COUNT_RESET 0x00000000u
+#define ABR_RC_COUNT_COUNT_SHIFT 0u
+#define ABR_RC_COUNT_COUNT_MASK 0x000000FFu
+
+/* ROM signature, low half, zero while RC_STATUS.SIG_VALID is clear and in a build without the ROM and CAM tests */
+#define ABR_RC_SIG0_OFFSET 0x120u
+#define ABR_RC_SIG0_RESET 0x00000000u
+#define ABR_RC_SIG0_SIG_SHIFT 0u
+#define ABR_RC_SIG0_SIG_MASK 0xFFFFFFFFu
+
+/* ROM signature, high half, zero while RC_STATUS.SIG_VALID is clear and in a build without the ROM and CAM tests */
+#define ABR_RC_SIG1_OFFSET 0x124u
+#define ABR_RC_SIG1_RESET 0x00000000u
+#define ABR_RC_SIG1_SIG_SHIFT 0u
+#define ABR_RC_SIG1_SIG_MASK 0xFFFFFFFFu
 
 #endif

@@ -161,8 +161,10 @@ module abr_pnr_regs
   logic                                vmin_done;
   logic                                vmin_busy;
 
+  // As in abr_top, which instantiates no ROM and CAM test unit
   abr_apb_regs #(
-      .NumLanes(NumLanes)
+      .NumLanes (NumLanes),
+      .HasRomCam(1'b0)
   ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -248,6 +250,14 @@ module abr_pnr_regs
       .vmin_entry_i     (vmin_entry),
       .vmin_done_i      (vmin_done),
       .nominal_i        (nominal_o),
+      .rc_done_i        ('0),
+      .rc_fail_i        ('0),
+      .rc_busy_i        (1'b0),
+      .rc_first_i       ('0),
+      .rc_count_i       ('0),
+      .rc_sig_i         ('0),
+      .rc_sig_valid_i   (1'b0),
+      .rc_sig_rom_i     (1'b0),
       .claim_o          (claim),
       .irq_o            (irq_o)
   );

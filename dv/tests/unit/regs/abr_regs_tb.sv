@@ -7,6 +7,7 @@ module abr_regs_tb;
   import abr_reg_pkg::*;
   import abr_ecc_pkg::*;
   import abr_vmin_pkg::*;
+  import abr_romcam_pkg::*;
 
   localparam int unsigned WatchdogCycles = 200000;
 
@@ -117,6 +118,18 @@ module abr_regs_tb;
   logic                                pslverr_novmin;
   logic                                irq_novmin;
   logic                                vmin_start_novmin;
+  logic             [  NumRcInsts-1:0] rc_done = '0;
+  logic             [  NumRcInsts-1:0] rc_fail = '0;
+  logic                                rc_busy = 1'b0;
+  abr_rc_first_t                       rc_first = '0;
+  logic             [    RcCountW-1:0] rc_count = '0;
+  logic             [       MisrW-1:0] rc_sig = '0;
+  logic                                rc_sig_valid = 1'b0;
+  logic                                rc_sig_rom = 1'b0;
+  logic                                pready_norc;
+  logic             [            31:0] prdata_norc;
+  logic                                pslverr_norc;
+  abr_run_cfg_t                        cfg_norc;
 
   // The sweep shows its supply-nominal status in VMIN_STATUS and on nominal_o
   always_comb begin
@@ -223,6 +236,14 @@ module abr_regs_tb;
       .vmin_entry_i     (vmin_entry),
       .vmin_done_i      (vmin_done),
       .nominal_i        (nominal),
+      .rc_done_i        (rc_done),
+      .rc_fail_i        (rc_fail),
+      .rc_busy_i        (rc_busy),
+      .rc_first_i       (rc_first),
+      .rc_count_i       (rc_count),
+      .rc_sig_i         (rc_sig),
+      .rc_sig_valid_i   (rc_sig_valid),
+      .rc_sig_rom_i     (rc_sig_rom),
       .claim_o          (claim),
       .irq_o            (irq)
   );
@@ -320,6 +341,14 @@ module abr_regs_tb;
       .vmin_entry_i     (vmin_entry),
       .vmin_done_i      (vmin_done),
       .nominal_i        (nominal),
+      .rc_done_i        (rc_done),
+      .rc_fail_i        (rc_fail),
+      .rc_busy_i        (rc_busy),
+      .rc_first_i       (rc_first),
+      .rc_count_i       (rc_count),
+      .rc_sig_i         (rc_sig),
+      .rc_sig_valid_i   (rc_sig_valid),
+      .rc_sig_rom_i     (rc_sig_rom),
       .claim_o          (),
       .irq_o            ()
   );
@@ -417,6 +446,14 @@ module abr_regs_tb;
       .vmin_entry_i     (vmin_entry),
       .vmin_done_i      (vmin_done),
       .nominal_i        (nominal),
+      .rc_done_i        (rc_done),
+      .rc_fail_i        (rc_fail),
+      .rc_busy_i        (rc_busy),
+      .rc_first_i       (rc_first),
+      .rc_count_i       (rc_count),
+      .rc_sig_i         (rc_sig),
+      .rc_sig_valid_i   (rc_sig_valid),
+      .rc_sig_rom_i     (rc_sig_rom),
       .claim_o          (),
       .irq_o            (irq_noecc)
   );
@@ -517,8 +554,125 @@ module abr_regs_tb;
       .vmin_entry_i     (vmin_entry),
       .vmin_done_i      (vmin_done),
       .nominal_i        (1'b1),
+      .rc_done_i        (rc_done),
+      .rc_fail_i        (rc_fail),
+      .rc_busy_i        (rc_busy),
+      .rc_first_i       (rc_first),
+      .rc_count_i       (rc_count),
+      .rc_sig_i         (rc_sig),
+      .rc_sig_valid_i   (rc_sig_valid),
+      .rc_sig_rom_i     (rc_sig_rom),
       .claim_o          (),
       .irq_o            (irq_novmin)
+  );
+
+  // BUILD WITHOUT THE ROM AND CAM TESTS
+  // Every other option as the default build and every input shared, the TAP
+  // port included, so it differs from the default build only in RC_EN, the
+  // RC_* registers and FEATURE.ROMCAM.
+  abr_apb_regs #(
+      .NumLanes   (2),
+      .HasSelftest(1'b1),
+      .HasFuseProg(1'b1),
+      .HasDump    (1'b1),
+      .HasEccLog  (1'b1),
+      .HasVmin    (1'b1),
+      .HasRomCam  (1'b0)
+  ) u_dut_norc (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pready_o         (pready_norc),
+      .prdata_o         (prdata_norc),
+      .pslverr_o        (pslverr_norc),
+      .tap_req_i        (tap_req),
+      .tap_we_i         (tap_we),
+      .tap_addr_i       (tap_addr),
+      .tap_wdata_i      (tap_wdata),
+      .tap_done_o       (),
+      .tap_rdata_o      (),
+      .tap_err_o        (),
+      .start_o          (),
+      .stop_o           (),
+      .cfg_o            (cfg_norc),
+      .swq_o            (),
+      .busy_i           (busy),
+      .stopped_i        (stopped),
+      .run_done_i       (run_done),
+      .unrep_i          (unrep),
+      .done_i           (done_bits),
+      .fail_i           (fail_bits),
+      .mem_sel_o        (),
+      .mem_info_i       (mem_info),
+      .analysis_cycles_i(analysis_cycles),
+      .uc_we_o          (),
+      .uc_addr_o        (),
+      .uc_wdata_o       (),
+      .uc_rdata_i       (uc_rdata),
+      .rep_req_o        (),
+      .rep_gnt_i        (rep_gnt),
+      .rep_rsp_valid_i  (rep_rsp_valid),
+      .rep_rsp_i        (rep_rsp),
+      .loaded_i         (loaded),
+      .ready_i          (ready),
+      .qreq_i           (qreq),
+      .qack_i           (qack),
+      .qack_ok_o        (),
+      .powerup_cycles_i (powerup_cycles),
+      .chain_busy_i     (chain_busy),
+      .fuse_busy_i      (fuse_busy),
+      .ist_start_o      (),
+      .ist_status_i     (ist_status),
+      .dump_start_o     (),
+      .dump_index_o     (),
+      .dump_pop_o       (),
+      .dump_head_i      (dump_head),
+      .dump_level_i     (dump_level),
+      .dump_busy_i      (dump_busy),
+      .fuse_program_o   (),
+      .fuse_pulse_o     (),
+      .fuse_full_i      (fuse_full),
+      .fuse_retry_i     (fuse_retry),
+      .fuse_vfail_i     (fuse_vfail),
+      .fuse_append_i    (fuse_append),
+      .fuse_records_i   (fuse_records),
+      .chain_read_o     (),
+      .chain_load_o     (),
+      .chain_data_rd_o  (),
+      .chain_data_wr_o  (),
+      .chain_wdata_o    (),
+      .chain_data_i     (chain_data),
+      .chain_word_i     (chain_word),
+      .chain_loading_i  (chain_loading),
+      .chain_failed_i   (chain_failed),
+      .ecc_ctrl_o       (),
+      .ecc_cmd_o        (),
+      .ecc_sel_o        (),
+      .ecc_entry_i      (ecc_entry),
+      .ecc_mem_spares_i (ecc_mem_spares),
+      .ecc_status_i     (ecc_status),
+      .ecc_event_i      (ecc_event),
+      .vmin_ctrl_o      (),
+      .vmin_start_o     (),
+      .vmin_status_i    (vmin_status),
+      .vmin_entry_i     (vmin_entry),
+      .vmin_done_i      (vmin_done),
+      .nominal_i        (nominal),
+      .rc_done_i        (rc_done),
+      .rc_fail_i        (rc_fail),
+      .rc_busy_i        (rc_busy),
+      .rc_first_i       (rc_first),
+      .rc_count_i       (rc_count),
+      .rc_sig_i         (rc_sig),
+      .rc_sig_valid_i   (rc_sig_valid),
+      .rc_sig_rom_i     (rc_sig_rom),
+      .claim_o          (),
+      .irq_o            ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -551,8 +705,22 @@ module abr_regs_tb;
   always @(negedge clk) begin
     monitor_check(
         rst_n === pready && rst_n === pready_min && rst_n === pready_noecc &&
-          rst_n === pready_novmin,
+          rst_n === pready_novmin && rst_n === pready_norc,
         $sformatf("pready %b with reset %b at cycle %0d", pready, rst_n, cycle));
+  end
+
+  // The build without the ROM and CAM tests keeps RC_EN at zero and every
+  // other run setting as the default build.
+  abr_run_cfg_t cfg_without_rc;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cfg_without_rc       = cfg;
+      cfg_without_rc.rc_en = '0;
+      monitor_check(
+          cfg_norc === cfg_without_rc, $sformatf(
+          "build without the ROM and CAM tests run settings 0x%0x, default 0x%0x", cfg_norc, cfg));
+    end
   end
 
   // MICROCODE STORE MODEL
@@ -633,6 +801,30 @@ module abr_regs_tb;
   // Fields a VMIN_CTRL word sets on vmin_ctrl_o
   function automatic abr_vmin_ctrl_t vmin_ctrl_of(input logic [31:0] word);
     return '{first: word[5:0], last: word[13:8], step: word[21:16], timeout: word[28:24]};
+  endfunction
+
+  // ROM AND CAM REGISTER LAYOUT
+  // Offsets and field positions typed in from the register map of the ROM
+  // and CAM tests, as the ECC and sweep layouts are.
+  localparam logic [11:0] RcEnOffset = 12'h110;
+  localparam logic [11:0] RcStatusOffset = 12'h114;
+  localparam logic [11:0] RcFirstOffset = 12'h118;
+  localparam logic [11:0] RcCountOffset = 12'h11C;
+  localparam logic [11:0] RcSig0Offset = 12'h120;
+  localparam logic [11:0] RcSig1Offset = 12'h124;
+  localparam logic [31:0] RcEnBits = 32'h0000_003f;
+  localparam logic [31:0] FeatureRomCamBit = 32'h0020_0000;
+
+  function automatic logic [31:0] rc_status_word(input logic [5:0] done_in,
+                                                 input logic [5:0] fail_in, input logic busy_in,
+                                                 input logic sig_valid_in, input logic sig_rom_in);
+    return 32'(done_in) | (32'(fail_in) << 8) | (32'(busy_in) << 16) | (32'(sig_valid_in) << 24) |
+        (32'(sig_rom_in) << 25);
+  endfunction
+
+  function automatic logic [31:0] rc_first_word(input abr_rc_first_t first);
+    return 32'(first.inst) | (32'(first.phase) << 4) | (32'(first.elem) << 8) |
+        (32'(first.index) << 16) | (32'(first.pos) << 24) | (32'(first.valid) << 31);
   endfunction
 
   function automatic logic [31:0] vmin_status_word(input abr_vmin_status_t status);
@@ -869,6 +1061,10 @@ module abr_regs_tb;
   logic novmin_write_err;
   bit   sweep_quiet;
 
+  // BUILD WITHOUT THE ROM AND CAM TESTS
+  // Its answer to the last write, for the tests of RC_EN.
+  logic norc_write_err;
+
   // APB AND TAP DRIVERS
   // Inputs change 1 time unit after the rising edge, outputs are sampled 4 units
   // after it, inside the access phase.
@@ -912,6 +1108,37 @@ module abr_regs_tb;
         access_check(prdata_novmin === (prdata & ~FeatureVminBit), message);
       end else if (addr == IrqStatusAddr) begin
         access_check((prdata_novmin & IrqVminBit) === 32'h0, message);
+      end
+    end
+    // Without the ROM and CAM tests, RC_EN refuses every write, the RC_*
+    // registers read zero and FEATURE.ROMCAM is clear. Everything else answers
+    // as the default build.
+    if (write) norc_write_err = pslverr_norc;
+    if (write && addr == RcEnOffset) begin
+      access_check(pslverr_norc === 1'b1,
+                   "build without the ROM and CAM tests accepted an RC_EN write");
+    end else begin
+      access_check(pslverr_norc === pslverr, $sformatf(
+                   "build without the ROM and CAM tests pslverr %b, default %b at 0x%03x",
+                   pslverr_norc,
+                   pslverr,
+                   addr
+                   ));
+    end
+    if (!write) begin
+      message = $sformatf(
+          "build without the ROM and CAM tests reads 0x%08x at 0x%03x, default 0x%08x",
+          prdata_norc,
+          addr,
+          prdata
+      );
+      if (addr inside {RcEnOffset, RcStatusOffset, RcFirstOffset, RcCountOffset, RcSig0Offset,
+                       RcSig1Offset}) begin
+        access_check(prdata_norc === 32'h0, message);
+      end else if (addr == FeatureAddr) begin
+        access_check(prdata_norc === (prdata & ~FeatureRomCamBit), message);
+      end else begin
+        access_check(prdata_norc === prdata, message);
       end
     end
     // Without the ECC log, ECC_CTRL and ECC_CMD refuse every write, the other
@@ -1041,6 +1268,7 @@ module abr_regs_tb;
   // programming and the dump as built.
   function automatic logic [31:0] feature_value(input int unsigned lanes, input bit options);
     return FeatureReset | (32'(lanes) << FeatureLanesLsb) | FeatureEccBit | FeatureVminBit |
+        FeatureRomCamBit |
         (options ? FeatureSelftestMask | FeatureFuseProgMask | FeatureDumpMask : 32'h0);
   endfunction
 
@@ -3348,6 +3576,196 @@ module abr_regs_tb;
     set_open();
   endtask
 
+  // ROM AND CAM REGISTERS
+  task automatic test_romcam_enable();
+    logic [31:0] data;
+    logic        err;
+
+    // Reset value and FEATURE.ROMCAM, which the access task checks clear in the
+    // build without the ROM and CAM tests
+    expect_read(RcEnOffset, 32'h0, "RC_EN at reset");
+    check(cfg.rc_en === '0 && cfg_norc.rc_en === '0, "run setting rc_en not zero at reset");
+    apb_read(FeatureAddr, data);
+    check((data & FeatureRomCamBit) === FeatureRomCamBit, $sformatf(
+          "FEATURE 0x%08x, ROMCAM clear in the default build", data));
+
+    // Write and read back, bits above the six instances ignored
+    apb_write(RcEnOffset, 32'hffff_ffff);
+    check(norc_write_err === 1'b1, "RC_EN write accepted without the ROM and CAM tests");
+    expect_read(RcEnOffset, RcEnBits, "RC_EN after writing all ones");
+    check(cfg.rc_en === 6'h3f, $sformatf("rc_en 0x%02x after writing all ones", cfg.rc_en));
+    apb_write(RcEnOffset, 32'h0000_0a15);
+    check(norc_write_err === 1'b1, "RC_EN write accepted without the ROM and CAM tests");
+    expect_read(RcEnOffset, 32'h0000_0015, "RC_EN after writing 0x15");
+    check(cfg.rc_en === 6'h15, $sformatf("rc_en 0x%02x after writing 0x15", cfg.rc_en));
+    for (int i = 0; i < NumRcInsts; i++) begin
+      apb_write(RcEnOffset, 32'd1 << i);
+      expect_read(RcEnOffset, 32'd1 << i, $sformatf("RC_EN with instance %0d alone", i));
+      check(cfg.rc_en === 6'(1 << i), $sformatf("rc_en 0x%02x with instance %0d alone", cfg.rc_en, i
+            ));
+    end
+
+    // Writable during a run and a sweep, for the next start
+    busy                 = 1'b1;
+    vmin_status_drv.busy = 1'b1;
+    apb_write(RcEnOffset, 32'h0000_002a);
+    expect_read(RcEnOffset, 32'h0000_002a, "RC_EN written during a run");
+    check(cfg.rc_en === 6'h2a, "rc_en not taken during a run");
+    busy                 = 1'b0;
+    vmin_status_drv.busy = 1'b0;
+
+    // The TAP port writes it as APB does
+    tap_access(1'b1, RcEnOffset, 32'h0000_0003, data, err);
+    check(!err, "RC_EN write through the TAP refused");
+    expect_read(RcEnOffset, 32'h0000_0003, "RC_EN written through the TAP");
+    tap_access(1'b0, RcEnOffset, '0, data, err);
+    check(!err && data === 32'h0000_0003, $sformatf("RC_EN read through the TAP: 0x%08x", data));
+
+    // A refused write of another register leaves it alone
+    expect_refused(CtrlAddr, 32'h0000_0003, "CTRL.MODE 3 with RC_EN set");
+    check(cfg.rc_en === 6'h03, "rc_en changed by a refused write");
+
+    // Without the option nothing ever reached the setting
+    check(cfg_norc.rc_en === '0, "rc_en set without the ROM and CAM tests");
+
+    // A core reset clears it
+    reset_dut();
+    expect_read(RcEnOffset, 32'h0, "RC_EN after a reset");
+    check(cfg.rc_en === '0, "rc_en not cleared by a reset");
+  endtask
+
+  task automatic test_romcam_status();
+    abr_rc_first_t first;
+
+    // Inputs at rest
+    expect_read(RcStatusOffset, 32'h0, "RC_STATUS at rest");
+    expect_read(RcFirstOffset, 32'h0, "RC_FIRST at rest");
+    expect_read(RcCountOffset, 32'h0, "RC_COUNT at rest");
+
+    // One field at a time
+    for (int i = 0; i < NumRcInsts; i++) begin
+      rc_done = 6'(1 << i);
+      expect_read(RcStatusOffset, 32'd1 << i, $sformatf("RC_STATUS.DONE of instance %0d", i));
+      rc_done = '0;
+      rc_fail = 6'(1 << i);
+      expect_read(RcStatusOffset, 32'd1 << (8 + i), $sformatf("RC_STATUS.FAIL of instance %0d", i));
+      rc_fail = '0;
+    end
+    rc_busy = 1'b1;
+    expect_read(RcStatusOffset, 32'h0001_0000, "RC_STATUS.BUSY");
+    rc_busy      = 1'b0;
+    rc_sig_valid = 1'b1;
+    expect_read(RcStatusOffset, 32'h0100_0000, "RC_STATUS.SIG_VALID");
+    rc_sig_rom = 1'b1;
+    expect_read(RcStatusOffset, 32'h0300_0000, "RC_STATUS.SIG_VALID and SIG_ROM");
+    rc_sig_valid = 1'b0;
+    expect_read(RcStatusOffset, 32'h0200_0000, "RC_STATUS.SIG_ROM");
+    rc_sig_rom = 1'b0;
+
+    // RC_FIRST at the largest values its fields take
+    rc_first = '{
+        valid: 1'b1,
+        inst: 3'd5,
+        phase: RcPhaseInvalid,
+        elem: 3'd5,
+        index: 6'd63,
+        pos: 6'd48
+    };
+    expect_read(RcFirstOffset, 32'hb03f_0565, "RC_FIRST at its largest values");
+    rc_first = '{
+        valid: 1'b1,
+        inst: 3'd0,
+        phase: RcPhaseRomSig,
+        elem: 3'd0,
+        index: 6'd0,
+        pos: 6'd0
+    };
+    expect_read(RcFirstOffset, 32'h8000_0000, "RC_FIRST of a ROM signature at bit 0");
+    rc_first.valid = 1'b0;
+    expect_read(RcFirstOffset, 32'h0, "RC_FIRST cleared");
+
+    // RC_COUNT at its saturated value
+    rc_count = 8'd255;
+    expect_read(RcCountOffset, 32'h0000_00ff, "RC_COUNT saturated");
+
+    // Random values on every input
+    for (int n = 0; n < 32; n++) begin
+      rc_done = 6'($urandom);
+      rc_fail = 6'($urandom);
+      rc_busy = 1'($urandom);
+      rc_sig_valid = 1'($urandom);
+      rc_sig_rom = 1'($urandom);
+      rc_count = 8'($urandom);
+      first = '{
+          valid: 1'($urandom),
+          inst: 3'($urandom_range(0, NumRcInsts - 1)),
+          phase: abr_rc_phase_e'($urandom_range(0, 6)),
+          elem: 3'($urandom_range(0, 5)),
+          index: 6'($urandom),
+          pos: 6'($urandom_range(0, 48))
+      };
+      rc_first = first;
+      expect_read(RcStatusOffset, rc_status_word(rc_done, rc_fail, rc_busy, rc_sig_valid, rc_sig_rom
+                  ), "RC_STATUS of random inputs");
+      expect_read(RcFirstOffset, rc_first_word(first), "RC_FIRST of random inputs");
+      expect_read(RcCountOffset, 32'(rc_count), "RC_COUNT of random inputs");
+    end
+
+    // The status registers are read only
+    expect_refused(RcStatusOffset, 32'hffff_ffff, "RC_STATUS write");
+    expect_refused(RcFirstOffset, 32'hffff_ffff, "RC_FIRST write");
+    expect_refused(RcCountOffset, 32'hffff_ffff, "RC_COUNT write");
+    rc_done      = '0;
+    rc_fail      = '0;
+    rc_busy      = 1'b0;
+    rc_sig_valid = 1'b0;
+    rc_sig_rom   = 1'b0;
+    rc_count     = '0;
+    rc_first     = '0;
+  endtask
+
+  task automatic test_romcam_sig();
+    logic [31:0] data;
+    logic        err;
+
+    // Zero while SIG_VALID is clear, whatever the signature input holds
+    rc_sig     = 64'h0123_4567_89ab_cdef;
+    rc_sig_rom = 1'b1;
+    expect_read(RcSig0Offset, 32'h0, "RC_SIG0 while SIG_VALID is clear");
+    expect_read(RcSig1Offset, 32'h0, "RC_SIG1 while SIG_VALID is clear");
+
+    // Low and high halves while it is set
+    rc_sig_valid = 1'b1;
+    expect_read(RcSig0Offset, 32'h89ab_cdef, "RC_SIG0 of ROM 1");
+    expect_read(RcSig1Offset, 32'h0123_4567, "RC_SIG1 of ROM 1");
+    expect_read(RcStatusOffset, 32'h0300_0000, "RC_STATUS with the signature of ROM 1");
+    rc_sig     = 64'hfedc_ba98_7654_3210;
+    rc_sig_rom = 1'b0;
+    expect_read(RcSig0Offset, 32'h7654_3210, "RC_SIG0 of ROM 0");
+    expect_read(RcSig1Offset, 32'hfedc_ba98, "RC_SIG1 of ROM 0");
+    expect_read(RcStatusOffset, 32'h0100_0000, "RC_STATUS with the signature of ROM 0");
+    tap_access(1'b0, RcSig1Offset, '0, data, err);
+    check(!err && data === 32'hfedc_ba98, $sformatf("RC_SIG1 read through the TAP: 0x%08x", data));
+    for (int n = 0; n < 16; n++) begin
+      rc_sig = {$urandom, $urandom};
+      expect_read(RcSig0Offset, rc_sig[31:0], "RC_SIG0 of a random signature");
+      expect_read(RcSig1Offset, rc_sig[63:32], "RC_SIG1 of a random signature");
+    end
+
+    // Read only
+    expect_refused(RcSig0Offset, 32'h0, "RC_SIG0 write");
+    expect_refused(RcSig1Offset, 32'hffff_ffff, "RC_SIG1 write");
+
+    // Zero again once the flag falls, with the signature input held
+    rc_sig_valid = 1'b0;
+    expect_read(RcSig0Offset, 32'h0, "RC_SIG0 after SIG_VALID fell");
+    expect_read(RcSig1Offset, 32'h0, "RC_SIG1 after SIG_VALID fell");
+    tap_access(1'b0, RcSig0Offset, '0, data, err);
+    check(!err && data === 32'h0, $sformatf(
+          "RC_SIG0 read through the TAP while SIG_VALID is clear: 0x%08x", data));
+    rc_sig = '0;
+  endtask
+
   // SEQUENCE
   initial begin
     for (int i = 0; i < UcodeProgDepth; i++) uc_store[i] = '0;
@@ -3387,6 +3805,9 @@ module abr_regs_tb;
       "regs_vmin_off": test_vmin_off();
       "regs_quiesce_rerequest": test_quiesce_rerequest();
       "regs_quiesce_same_cycle": test_quiesce_same_cycle();
+      "regs_romcam_enable": test_romcam_enable();
+      "regs_romcam_status": test_romcam_status();
+      "regs_romcam_sig": test_romcam_sig();
       default: fail("unknown test");
     endcase
     repeat (5) @(posedge clk);
