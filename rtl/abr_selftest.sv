@@ -47,7 +47,7 @@ module abr_selftest
   always_comb begin
     state_d       = state_q;
     status_d      = status_q;
-    timer_d       = timer_q + 1'b1;
+    timer_d       = timer_q + TimerW'(state_q == SeqQuiesce);
     supply_wait_d = supply_wait_q;
     start_o       = 1'b0;
     selftest_o    = 1'b0;
@@ -177,6 +177,7 @@ module abr_selftest
   `ABR_ASSERT(OneOutcome_A, $onehot0({status_o.done, status_o.timeout, status_o.stopped}))
   `ABR_ASSERT(NoRunWhileWaiting_A, state_q == SeqQuiesce |-> !run_done_i)
   `ABR_ASSERT(SelftestOnce_A, state_q != SeqPowerup |=> state_q != SeqPowerup)
+  `ABR_ASSERT(TimerOnlyQuiescing_A, state_q != SeqQuiesce && !ist_start_i |=> $stable(timer_q))
 
   // Quiesce handshake and starts
   `ABR_ASSERT(RequestAfterStart_A, ist_start_i |=> qreq_o)

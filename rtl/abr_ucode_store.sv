@@ -45,7 +45,8 @@ module abr_ucode_store
   // take the port in turn, one per cycle, and a cycle taken by the register block delays
   // the turn without skipping it. An engine needs the element after its current one only
   // at the end of the current one, at least 256 cycles after it starts, so a turn every
-  // few cycles is enough even when UC_ADDR changes every other cycle.
+  // few cycles is enough even when UC_ADDR changes every other cycle. The turn holds
+  // while no engine runs.
   logic      [UcodeAddrW-1:0] addr_seen_q;
   abr_elem_t                  rdata_q;
   logic                       reg_turn;
@@ -59,7 +60,7 @@ module abr_ucode_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= '0;
-    end else if (reg_turn) begin
+    end else if (reg_turn || !lock_i) begin
       turn_q <= turn_q;
     end else if (turn_q == LaneW'(NumPorts - 1)) begin
       turn_q <= '0;
@@ -124,6 +125,7 @@ module abr_ucode_store
   `ABR_ASSERT(ReadBack_A, rdata_o == elem_q[addr_i])
   `ABR_ASSERT(AtMostOneGrant_A, $onehot0(fetch_grant_o))
   `ABR_ASSERT(TurnInRange_A, int'(turn_q) < int'(NumPorts))
+  `ABR_ASSERT(TurnHeldUnlocked_A, !lock_i |=> $stable(turn_q))
 
   // Built-in programs
   // The program table is combinational, so its elements are checked here.

@@ -69,6 +69,7 @@ module abr_vmin
 
   // SUPPLY AND LEVEL TERMS
   logic nominal;
+  logic timed;  // a step that reads the timer
   logic expired;
   logic [ExpCodes-1:0] timer_wide;
   logic commit_cycle;
@@ -81,6 +82,7 @@ module abr_vmin
   logic commit;
 
   assign nominal              = !req_q && !ack_i && wait_q == '0;
+  assign timed                = step_q inside {VminStepRise, VminStepCommit, VminStepFall};
 
   // The time-out is one bit of the timer: loaded with one, bit TIMEOUT rises
   // in the 2^TIMEOUT-th cycle of the step.
@@ -115,7 +117,7 @@ module abr_vmin
     run_d       = run_q;
     level_d     = level_q;
     count_d     = count_q;
-    timer_d     = timer_q + 1'b1;
+    timer_d     = timer_q + VminTimerW'(timed);
     done_d      = 1'b0;
     run_start_o = 1'b0;
     clear       = 1'b0;
@@ -346,6 +348,7 @@ module abr_vmin
   `ABR_ASSERT(LevelHeldWithRequest_A, req_o && $past(req_o) |-> level_o == $past(level_o))
   `ABR_ASSERT(RiseOnlyNominal_A, $rose(req_o) |-> $past(!req_o && !ack_i && wait_q == '0))
   `ABR_ASSERT(RunStartSettled_A, run_start_o |-> req_o && ack_i && !stop_i && !run_q)
+  `ABR_ASSERT(TimerHeldUntimed_A, !timed && step_d == step_q |=> $stable(timer_q))
 
   // Commit
   `ABR_ASSERT(
