@@ -402,6 +402,54 @@ test or retest flag, and the failing-bit summary.
    * - ``multi``
      - More than two bits failed
 
+Group launch
+~~~~~~~~~~~~
+
+The scheduler decides on one group per cycle, in ascending group order. A
+group without enabled memories is passed over in its cycle. A group with
+enabled memories is launched in the first cycle in which a lane is free and
+min(enabled, ``BUDGET``) fits in ``BUDGET`` less the memories of the groups
+in progress, and the groups after it wait. Such a group runs in its lane in
+passes of at most ``BUDGET`` memories, and the next group is decided in the
+cycle after its launch.
+
+The table gives the cycles from the first event to the second. An operation
+counts in the cycle in which it reaches the memory array. A is the analysis of
+the group, the count that ``ANALYSIS_CYCLES`` reports (the register holds the
+longest of the run). The figures hold for a run in test-only mode and for
+the level runs of a Vmin sweep. In analyze and repair mode the repair records
+and retests of a group come between its analysis and its finish.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - Run start (the cycle after the accepted ``CMD.START`` access, or the
+       cycle in which a sweep level's run starts)
+     - First launch decision
+     - 1, plus 1 for every group before the first group with enabled memories
+   * - Launch decision
+     - First operation of the group
+     - 8, or 16 in a test pass, which opens with the eight report commands
+   * - Last operation of a pass
+     - First operation of the next pass of the group
+     - 5, or 13 in a test pass
+   * - Last operation of the group
+     - Finish of the group
+     - 8 + A
+   * - Finish of a group
+     - Its lane free for a launch decision, its ``DONE`` bits and
+       ``MEM_STATUS`` showing the result
+     - 1
+   * - Finish of the last group
+     - ``STATUS.BUSY`` reads 0 (a run started by ``CMD.START``)
+     - 2
+   * - Finish of the last group
+     - ``IRQ_STATUS.DONE`` set, and ``irq_o`` high if the cause is enabled
+     - 3
+
 Status and verdicts
 -------------------
 

@@ -52,10 +52,23 @@ localparam int unsigned VminrandOutcomeDone = 1;
 // nominal wait after the fall (19, hidden by a return of 19 or more), so the
 // rest is the run's start and end latency in the scheduler and lanes.
 localparam int unsigned VminrandOverheadBound = 200;
-// Cycles allowed for each group launch beyond its March operations: the
-// spare-state report of the group and the drain of its last records, which
-// the specification does not bound
-localparam int unsigned VminrandLaunchAllowance = 128;
+// Group launch figures of the specification, in core cycles, with an
+// operation counted where it reaches the array. A group also takes its
+// analysis between its last operation and its finish.
+localparam int unsigned VminrandStartToDecision = 1;
+localparam int unsigned VminrandDecisionToOp = 8;
+localparam int unsigned VminrandPassToPass = 5;
+localparam int unsigned VminrandOpToFinish = 8;
+localparam int unsigned VminrandFinishToFree = 1;
+// Cost of a group launch beyond its March operations, used only to keep a
+// drawn sweep within the test's cycle budget: the figures above and a
+// typical analysis. No check uses it.
+localparam int unsigned VminrandLaunchEstimate = 128;
+// Memories of the second sweep of the figures test, at BUDGET 2: a tag group
+// in two passes, two data buffers of different groups that run side by side
+// once the tag group is done, and three trackers in two passes
+localparam logic [NumMems-1:0] VminrandBudgetTwoMems = (NumMems'(4'hF) << 12) |
+    (NumMems'(1) << 33) | (NumMems'(1) << 38) | (NumMems'(4'hB) << 44);
 
 // RANDOM STREAM
 // A generator of the test's own, seeded from its name or from +VMINRAND_SEED,
@@ -462,8 +475,69 @@ function automatic longint unsigned vminrand_cost(input vminrand_sweep_t sweep, 
   ) + sweep.budget - 1) / sweep.budget;
   return longint'(levels) * (vminrand_ideal_run(
       sweep, sweep.mem_en
-  ) + longint'(launches) * VminrandLaunchAllowance + reg_settle + reg_return +
+  ) + longint'(launches) * VminrandLaunchEstimate + reg_settle + reg_return +
       VminrandOverheadBound);
+endfunction
+
+// First and last March operation of a level's run, in cycles from its start,
+// by the scheduler's rule and the group launch figures of the specification,
+// with the analysis of every group taking the given cycles. Groups are
+// decided in ascending order, one per cycle, and a group without memories of
+// the run takes its cycle too.
+function automatic void vminrand_spec_run(
+    input vminrand_sweep_t sweep, input logic [NumMems-1:0] mems,
+    input int unsigned analysis_cycles, output longint unsigned first_op,
+    output longint unsigned last_op);
+  longint unsigned free_at  [TbLanes];
+  int              size_of  [TbLanes];
+  longint unsigned decide;
+  bit              launched;
+  foreach (free_at[l]) begin
+    free_at[l] = 0;
+    size_of[l] = 0;
+  end
+  decide   = VminrandStartToDecision;
+  launched = 1'b0;
+  first_op = 0;
+  last_op  = 0;
+  for (int g = 0; g < int'(NumGroups); g++) begin
+    int count, size, passes, lane;
+    longint unsigned ops, op;
+    count = $countones(mems[g*MemsPerGroup+:MemsPerGroup]);
+    if (count == 0) begin
+      decide++;
+      continue;
+    end
+    size   = count < sweep.budget ? count : sweep.budget;
+    passes = (count + size - 1) / size;
+    // First cycle with a free lane and room in the budget
+    forever begin
+      int              used;
+      longint unsigned next;
+      used = 0;
+      lane = -1;
+      next = '1;
+      foreach (free_at[l]) begin
+        if (free_at[l] > decide) begin
+          used += size_of[l];
+          if (free_at[l] < next) next = free_at[l];
+        end else if (lane < 0) begin
+          lane = l;
+        end
+      end
+      if (lane >= 0 && used + size <= sweep.budget) break;
+      decide = next;
+    end
+    ops = vminrand_run_ops(g * MemsPerGroup, sweep);
+    op  = decide + VminrandDecisionToOp;
+    if (!launched) first_op = op;
+    launched = 1'b1;
+    op += longint'(passes) * ops + longint'(passes - 1) * (VminrandPassToPass - 1) - 1;
+    if (op > last_op) last_op = op;
+    free_at[lane] = op + VminrandOpToFinish + analysis_cycles + VminrandFinishToFree;
+    size_of[lane] = size;
+    decide++;
+  end
 endfunction
 
 // A sweep over the test's cycle budget loses whole groups of MEM_EN, tag
@@ -500,9 +574,11 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
   logic [NumMems-1:0] done, fail, want_done, want_fail;
   int outcome, count, level_count, last_level, levels_seen, acks_seen;
   int unsigned rise_base, ack_base, fall_base, nominal_base, level_base;
-  longint unsigned start_cycle, limit, waited, run_bound, ideal_total;
-  longint unsigned ideal_runs[$];
-  int              launches  [$];
+  longint unsigned start_cycle, limit, waited, wait_start, run_bound, ideal_total;
+  longint unsigned ideal_runs    [$];
+  int unsigned     level_analysis[$];
+  longint unsigned spec_runs     [$];
+  int unsigned     falls_seen;
   string           what;
   what = $sformatf(
       "vminrand sweep %0d (%0d/%0d/%0d, algo %0d, bg %0h, budget %0d)",
@@ -576,27 +652,27 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
   ideal_total = 0;
   for (int i = 0; i < level_count; i++) begin
     bit [NumMems-1:0] mems;
-    int               count;
     vminrand_dpi_run_set(i, mems);
     ideal_runs.push_back(vminrand_ideal_run(sweep, mems));
     ideal_total += ideal_runs[i];
-    count = 0;
-    for (int g = 0; g < int'(NumGroups); g++) begin
-      int in_group;
-      in_group = $countones(mems[g*MemsPerGroup+:MemsPerGroup]);
-      count += (in_group + sweep.budget - 1) / sweep.budget;
-    end
-    launches.push_back(count);
   end
   limit = 4 * (ideal_total + longint'(level_count) * (reg_settle + reg_return + 2000)) + 20_000;
   if (watchdog_limit < cycle + 2 * limit) watchdog_limit = cycle + 2 * limit;
-  waited = 0;
+  // ANALYSIS_CYCLES of each level is read as its request falls: the run has
+  // ended by then, and the next run clears the register at least the nominal
+  // wait later.
+  wait_start = cycle;
+  falls_seen = reg_fall_cycles.size();
   forever begin
-    tb_idle(200);
+    for (int c = 0; c < 200 && reg_fall_cycles.size() == falls_seen; c++) tb_idle(1);
+    if (reg_fall_cycles.size() != falls_seen) begin
+      falls_seen = reg_fall_cycles.size();
+      reg_read(abr_reg_pkg::AnalysisCyclesAddr, data);
+      level_analysis.push_back(data[15:0]);
+    end
     reg_read(RegIrqStatus, data);
     if (data[VminrandIrqVmin]) break;
-    waited += 200;
-    if (waited > limit) begin
+    if (cycle - wait_start > limit) begin
       tb_error($sformatf("%s: IRQ_STATUS.VMIN_DONE not set within %0d cycles", what, limit));
       break;
     end
@@ -681,21 +757,32 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
   if (tb_mismatch(
           acks_seen != level_count || reg_fall_cycles.size() - fall_base != level_count ||
           reg_nominal_cycles.size() - nominal_base != level_count ||
-          vminrand_first_access.size() != level_count
+          vminrand_first_access.size() != level_count || level_analysis.size() != level_count
       )) begin
     tb_error($sformatf(
-             "%s: %0d acknowledges, %0d falls, %0d returns and %0d runs seen for %0d levels",
+             "%s: %0d acknowledges, %0d falls, %0d returns, %0d runs and %0d analysis figures seen for %0d levels",
              what,
              acks_seen,
              reg_fall_cycles.size() - fall_base,
              reg_nominal_cycles.size() - nominal_base,
              vminrand_first_access.size(),
+             level_analysis.size(),
              level_count
              ));
   end else begin
     for (int i = 0; i < level_count; i++) begin
       longint unsigned to_run, to_fall, to_rise, run, back, overhead, bound;
-      string after;
+      longint unsigned first_op, last_op, spec_run, spec_least;
+      bit    [NumMems-1:0] mems;
+      string               after;
+      // The run against the specification's launch figures, with the longest
+      // analysis of the level for every group and with none
+      vminrand_dpi_run_set(i, mems);
+      vminrand_spec_run(sweep, mems, level_analysis[i], first_op, last_op);
+      spec_run = last_op - first_op + 1;
+      vminrand_spec_run(sweep, mems, 0, first_op, last_op);
+      spec_least = last_op - first_op + 1;
+      spec_runs.push_back(spec_run);
       after = i + 1 < level_count ? "nominal to next request" : "nominal to the end";
       to_run = vminrand_first_access[i] - reg_ack_cycles[ack_base+i];
       to_fall = reg_fall_cycles[fall_base+i] - vminrand_last_access[i] - 1;
@@ -704,26 +791,30 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
       to_rise = i + 1 < level_count ? reg_rise_cycles[rise_base+i+1] -
           reg_nominal_cycles[nominal_base+i] : vminrand_end_cycle - reg_nominal_cycles[nominal_base+i];
       tb_info($sformatf(
-              "%s: level %0d acknowledge to run %0d, run %0d (March %0d), run to fall %0d, %s %0d",
+              "%s: level %0d acknowledge to run %0d, run %0d (March %0d, specification %0d to %0d with analysis %0d), run to fall %0d, %s %0d",
               what,
               i,
               to_run,
               run,
               ideal_runs[i],
+              spec_least,
+              spec_run,
+              level_analysis[i],
               to_fall,
               after,
               to_rise
               ));
       if (run - ideal_runs[i] > vminrand_run_beyond_max)
         vminrand_run_beyond_max = int'(run - ideal_runs[i]);
-      if (run > ideal_runs[i] + longint'(launches[i]) * VminrandLaunchAllowance)
+      if (run > spec_run || run < spec_least)
         tb_error($sformatf(
-                 "%s: level %0d run takes %0d cycles, %0d of March and %0d launches",
+                 "%s: level %0d run takes %0d cycles, the launch figures give %0d to %0d (analysis %0d)",
                  what,
                  i,
                  run,
-                 ideal_runs[i],
-                 launches[i]
+                 spec_least,
+                 spec_run,
+                 level_analysis[i]
                  ));
       if (i + 1 == level_count) continue;
       overhead = to_run + to_fall + to_rise;
@@ -744,9 +835,8 @@ task automatic vminrand_sweep(input vminrand_cfg_t cfg, input vminrand_sweep_t s
 
   // Length of the whole sweep, from the start write to the interrupt
   run_bound = VminrandOverheadBound;
-  for (int i = 0; i < level_count; i++)
-    run_bound += ideal_runs[i] + longint'(launches[i]) * VminrandLaunchAllowance + reg_settle +
-      reg_return + VminrandOverheadBound + RegNominalWait;
+  for (int i = 0; i < spec_runs.size(); i++)
+    run_bound += spec_runs[i] + reg_settle + reg_return + VminrandOverheadBound + RegNominalWait;
   if (cfg.figures) begin
     $display("FIGURE vmin_sweep_cycles_%0d_levels %0d", level_count,
              vminrand_end_cycle - start_cycle);
@@ -1498,6 +1588,12 @@ task automatic vminrand_test(input string name, input vminrand_cfg_t cfg);
     bit              early;
     early = !cfg.figures && s + 1 == cfg.sweeps;
     sweep = vminrand_settings(cfg, early);
+    if (cfg.figures && s == 1) begin
+      sweep.budget = 2;
+      sweep.mem_en = VminrandBudgetTwoMems;
+      sweep.last   = sweep.first - sweep.step;
+      sweep.levels = 2;
+    end
     vminrand_weak_map(cfg, sweep, early);
     if (abandon_at[s])
       vminrand_abandon_sweep(
@@ -1577,9 +1673,11 @@ task automatic vminrand_dispatch(input string name, output bit found);
       cfg.march_ss = 1'b0;
       cfg.cycles   = 130_000;
     end
-    // Every memory, March C-, BUDGET 8, 4 levels, default regulator
+    // Every memory, March C-, BUDGET 8, 4 levels, default regulator, then
+    // two levels at BUDGET 2 on nine memories, which run in passes and wait
+    // for the budget
     "vminrand_figures": begin
-      cfg.sweeps  = 1;
+      cfg.sweeps  = 2;
       cfg.repairs = 16;
       cfg.delays  = 1'b0;
       cfg.figures = 1'b1;

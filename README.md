@@ -267,14 +267,15 @@ Figures missed and weaknesses:
     4; the directed tests and the unit bench do. When an event lands within
     six cycles of the falling request, the test reads `VMIN_STATUS.COUNT` to
     choose between the model's two predictions (level kept or discarded).
-  - The figures test's allowance per group launch (128 cycles) rests on the
-    measured figure, not on the specification, which gives no launch cost;
-    it was raised from 64 after the test failed at 64.
+  - The random sweeps still size their draws by an estimate of 128 cycles per
+    group launch, and they bound a level's cycles beyond the regulator and
+    its run by a measured 200, which includes the analysis of the last group
+    to finish. The run itself is checked against the specification's group
+    launch figures, with the analysis read from `ANALYSIS_CYCLES` after each
+    level.
   - The supply level code changes in the same cycle as the request rises;
     the specification asks the regulator to sample it after synchronizing
     the request.
-  - The sweep's 26-bit time-out counter counts in every cycle, also while
-    no sweep runs.
   - The sequencer's unit bench model was written by the unit's designer
     after the RTL; the top-level C model is the independent check.
   - `vmin_timeout_long` simulates time-outs of 2^25 and 2^22 cycles in the
