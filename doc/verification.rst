@@ -1615,17 +1615,22 @@ access). The specification's waits in it are the synchronizer twice, the run
 start, the commit wait and the 19-cycle nominal wait, which a return of 19
 cycles or more hides, and the rest is the start and end latency of the run.
 We bound it at 200 cycles, plus the part of the nominal wait that the return
-does not hide. The run itself is bounded by the shortest schedule of its
-groups by the scheduler's rule (10 operations per word for March C- and 22 for
-March SS, for each background) plus an allowance of 128 cycles for each
-group launch. The specification gives no cycle count for what a launch adds
-to its March operations. A level run has no spare report, and the lane's
-start, the drain of its last records and its status writes are not timed, so
-the allowance cannot be derived from the specification. It was first 64
-cycles, which failed ``vminrand_figures`` at 362,699 cycles against a bound
-of 362,628, and it was raised to 128 after that failure. It rests only on
-the measured cost of about 85 cycles per launch beyond the March operations
-(1,019 cycles over the 12 launches of a level).
+does not hide. This bound is still a measured one: it holds the analysis of
+the last group to finish, so a sweep that ends on a tag group can come close
+to it (listed in the README).
+
+Each level's run is checked against the group launch figures of the
+specification (interface specification, "Group launch"). The test reads
+``ANALYSIS_CYCLES`` as the level's request falls and replays the scheduler's
+rule over the level's groups with those figures. The run as the array ports
+see it must take no longer than with the longest analysis on every group, and
+no less than with no analysis at all. In ``vminrand_figures`` a level of
+90,619 cycles fell between 89,681 and 90,701. The whole-sweep bound uses the
+same figures. A second sweep in ``vminrand_figures`` runs 2 levels at
+``BUDGET`` 2 on 9 memories, so that a pass, a launch that waits for budget
+and a skipped empty group are also replayed. The random tests still draw their
+level counts with an estimate of 128 cycles per launch, which sizes the run
+only and is no check.
 
 The figures below are from ``python3 scripts/run_tests.py --only vminrand``,
 the family's own build. ``make test`` runs the same tests in the shared build,
@@ -1655,12 +1660,12 @@ memories with March C-, ``BUDGET`` 8, the default regulator (settle 40, return
      - 1,019
      - 306
      - 203
-     - 128 per launch
+     - launch figures
    * - ``vmin_sweep_cycles_4_levels`` (cycles)
      - 362,699
      -
      -
-     - 365,900
+     - launch figures
 
 In ``vminrand_figures`` every level took 14 cycles from the acknowledge to the
 first array access and 3 from the return to nominal to the next request. The
