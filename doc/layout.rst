@@ -827,6 +827,83 @@ write, and the mode held through the run). The walker before and after was
 compared by eqy (all 100 partitions equivalent). The lane was laid out on
 this RTL in the closing run of the Vmin sweep.
 
+Collars after the steering split
+--------------------------------
+
+The three collar units ran again after the collar's steering moved into
+``abr_collar_steer``, with ``make pnr-unit UNIT=tag_collar``,
+``UNIT=dbuf_collar`` and ``UNIT=trk_collar`` at ``NUM_CORES=2``. All three
+meet every criterion at both corners. Each has fewer cells than in the closing
+run of the Vmin sweep, and the tag collar's worst setup slack at WC rose from
++75.6 ps to +217.3 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Routed nets
+     - DRC
+     - Setup WNS / TNS (ps)
+     - Hold WNS / TNS (ps)
+     - Cells
+     - Utilization
+     - Verdict
+   * - ``tag_collar``
+     - WC
+     - 3,943 of 3,943
+     - 0
+     - +217.3 / 0.0
+     - +67.3 / 0.0
+     - 3,591
+     - 54.8%
+     - met
+   * - ``tag_collar``
+     - BC
+     - 3,943 of 3,943
+     - 0
+     - +647.9 / 0.0
+     - +20.1 / 0.0
+     - 3,591
+     - 54.8%
+     - met
+   * - ``dbuf_collar``
+     - WC
+     - 5,032 of 5,032
+     - 0
+     - +363.7 / 0.0
+     - +97.4 / 0.0
+     - 4,680
+     - 53.5%
+     - met
+   * - ``dbuf_collar``
+     - BC
+     - 5,032 of 5,032
+     - 0
+     - +679.4 / 0.0
+     - +35.9 / 0.0
+     - 4,680
+     - 53.5%
+     - met
+   * - ``trk_collar``
+     - WC
+     - 3,493 of 3,493
+     - 0
+     - +509.0 / 0.0
+     - +67.8 / 0.0
+     - 3,239
+     - 53.3%
+     - met
+   * - ``trk_collar``
+     - BC
+     - 3,493 of 3,493
+     - 0
+     - +779.2 / 0.0
+     - +21.0 / 0.0
+     - 3,239
+     - 53.3%
+     - met
+
 What was not run
 ----------------
 
