@@ -143,6 +143,7 @@ module abr_apb_regs
   localparam int unsigned VminStateW = $bits(abr_vmin_state_e);
   localparam int unsigned RcPhaseW = $bits(abr_rc_phase_e);
   localparam int unsigned RcFirstW = $bits(abr_rc_first_t);
+  localparam int unsigned RomSelW = $clog2(NumRoms);
 
   // TABLE AGAINST SHARED TYPES
   if (BudgetMemsWidth != MemW || MemSelIndexWidth != MemW || UcAddrAddrWidth != UcodeAddrW ||
@@ -177,13 +178,12 @@ module abr_apb_regs
   end
 
   if (RcEnEnWidth != NumRcInsts || RcStatusDoneWidth != NumRcInsts ||
-      RcStatusFailWidth != NumRcInsts || RcStatusSigRomWidth != $clog2(
-          NumRoms
-      ) || RcFirstInstWidth != RcInstW || RcFirstPhaseWidth != RcPhaseW ||
-          RcFirstIndexWidth != CamEntryW || RcFirstPosWidth != CamEntryW ||
-          RcFirstInstWidth + RcFirstPhaseWidth + RcFirstElemWidth + RcFirstIndexWidth +
-          RcFirstPosWidth + RcFirstValidWidth != RcFirstW || RcCountCountWidth != RcCountW ||
-          RcSig0SigWidth + RcSig1SigWidth != MisrW) begin : g_romcam_table_mismatch
+      RcStatusFailWidth != NumRcInsts || RcStatusSigRomWidth != RomSelW ||
+      RcFirstInstWidth != RcInstW || RcFirstPhaseWidth != RcPhaseW ||
+      RcFirstIndexWidth != CamEntryW || RcFirstPosWidth != CamEntryW ||
+      RcFirstInstWidth + RcFirstPhaseWidth + RcFirstElemWidth + RcFirstIndexWidth +
+      RcFirstPosWidth + RcFirstValidWidth != RcFirstW || RcCountCountWidth != RcCountW ||
+      RcSig0SigWidth + RcSig1SigWidth != MisrW) begin : g_romcam_table_mismatch
     $error("register table does not match abr_romcam_pkg");
   end
 
