@@ -51,12 +51,12 @@ TOP_PARAMS ?=
 export VERILOG_TOP_PARAMS = $(unit_params.$(UNIT)) $(if $(UNIT),,$(TOP_PARAMS))
 
 # SOURCES
-# The fakeram7 models are read as black boxes, since the flow takes the
-# macros from their Liberty files.
+# The fakeram7 models and the CAM stub are read as black boxes, since the
+# flow takes the macros from their Liberty files.
 RTL_FILES := $(addprefix $(ABR_ROOT)/,$(filter %.sv %.v,$(shell cat $(ABR_ROOT)/rtl/abr.f)))
 
 export VERILOG_FILES        = $(RTL_FILES) $(ABR_ROOT)/syn/fakeram7_models.v \
-  $(wildcard $(ABR_ROOT)/syn/$(DESIGN_NAME).sv)
+  $(wildcard $(ABR_ROOT)/syn/abr_cam_macro.v $(ABR_ROOT)/syn/$(DESIGN_NAME).sv)
 export VERILOG_INCLUDE_DIRS = $(ABR_ROOT)/rtl
 export VERILOG_DEFINES      = -D ABR_SYNTH
 export SDC_FILE             = $(ABR_ROOT)/syn/constraint.sdc
@@ -71,16 +71,42 @@ export ABC_CLOCK_PERIOD_IN_PS = 2500
 export ADDER_MAP_FILE :=
 
 # MACROS
-# Exactly the fakeram7 shapes that abr_ram instantiates, read from its
-# instance lines so that a change of tiling needs no edit here.
-ABR_MACROS := $(sort $(shell sed -n 's/^ *\(fakeram7_[0-9]*x[0-9]*\) .*/\1/p' $(ABR_ROOT)/rtl/abr_ram.sv))
-ifeq ($(ABR_MACROS),)
+# Exactly the fakeram7 shapes that abr_ram and the ROM wrapper instantiate,
+# read from their instance lines so that a change of tiling needs no edit
+# here.
+macro_shapes = $(sort $(shell sed -n 's/^ *\(fakeram7_[0-9]*x[0-9]*\) .*/\1/p' $(1)))
+SRAM_MACROS := $(call macro_shapes,$(ABR_ROOT)/rtl/abr_ram.sv)
+ifeq ($(SRAM_MACROS),)
   $(error no fakeram7 instance found in rtl/abr_ram.sv)
 endif
+ifneq ($(filter %/abr_rom_ram.sv,$(RTL_FILES)),)
+  ROM_MACROS := $(call macro_shapes,$(ABR_ROOT)/rtl/abr_rom_ram.sv)
+  ifeq ($(ROM_MACROS),)
+    $(error no fakeram7 instance found in rtl/abr_rom_ram.sv)
+  endif
+endif
+ABR_MACROS := $(sort $(SRAM_MACROS) $(ROM_MACROS))
 
 export ADDITIONAL_LEFS = $(foreach macro,$(ABR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ABR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export GDS_ALLOW_EMPTY = fake.*
+export GDS_ALLOW_EMPTY = fake.*|abr_cam_macro
+
+# CAM BLACK BOX
+# ASAP7 has no CAM macro, so the CAM wrapper instantiates the black box
+# abr_cam_macro. Its Liberty timing model and LEF abstract are written into
+# the build folder by syn/gen_cam_macro.py each time the flow reads this
+# file. A file that does not change keeps its time stamp.
+ifneq ($(filter %/abr_cam_ram.sv,$(RTL_FILES)),)
+  CAM_MACRO_DIR := $(abspath $(or $(WORK_HOME),.))/abr_cam_macro
+  CAM_MACRO_GEN := $(shell python3 $(ABR_ROOT)/syn/gen_cam_macro.py \
+    --stub $(ABR_ROOT)/syn/abr_cam_macro.v --package $(ABR_ROOT)/rtl/abr_romcam_pkg.sv \
+    --out $(CAM_MACRO_DIR) 2>&1 || echo failed)
+  ifneq ($(CAM_MACRO_GEN),)
+    $(error syn/gen_cam_macro.py: $(CAM_MACRO_GEN))
+  endif
+  export ADDITIONAL_LEFS += $(CAM_MACRO_DIR)/abr_cam_macro.lef
+  export ADDITIONAL_LIBS += $(CAM_MACRO_DIR)/abr_cam_macro.lib
+endif
 
 # CORNERS
 # The macros have one Liberty view, which serves both corners.

@@ -1,10 +1,15 @@
-# COLLAR MACROS
+# UNIT MACROS
 # The fakeram7 pins all sit on the left edge, so the tall main macros stand
-# in one row facing a routing channel each, and the short spare-row macros
-# sit in a row above them. Sourced by the flow before its macro placer, which
-# leaves placed macros where they are.
+# in one row facing a routing channel each, and the short macros (the tag
+# bank's spare rows, the ROMs) sit in a row above them. Sourced by the flow
+# before its macro placer, which leaves placed macros where they are.
 set channel 12.0
 set halo 2.0
+
+# A ROM macro brings 523 pins to its edge, so its channel is wider
+if {[info exists ::env(ABR_MACRO_CHANNEL)]} {
+  set channel $::env(ABR_MACRO_CHANNEL)
+}
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
@@ -37,5 +42,8 @@ proc place_row {macros x y channel} {
   return $top
 }
 
-set top [place_row $tall [expr {$core_x + $channel}] [expr {$core_y + $halo}] $channel]
-place_row $short [expr {$core_x + $channel}] [expr {$top + 2 * $halo}] $channel
+set y [expr {$core_y + $halo}]
+if {[llength $tall] > 0} {
+  set y [expr {[place_row $tall [expr {$core_x + $channel}] $y $channel] + 2 * $halo}]
+}
+place_row $short [expr {$core_x + $channel}] $y $channel

@@ -10,6 +10,7 @@ DENSE_MACRO_AREA = 3353.857  # fakeram7_2048x39, um2
 DENSE_MACRO_BITS = 2048 * 39
 AREA_TARGET = 0.04
 MACRO_PREFIX = "fakeram7_"
+CAM_MACRO = "abr_cam_macro"
 # Modules that only wire units together, listed by their units in the area table
 WRAPPERS = {"abr_memories"}
 
@@ -20,6 +21,10 @@ COPY_PATH_BUDGET = 450.0
 ECC_LOG_BUDGET = 250.0
 # Budget line of the Vmin sweep, um2, measured as the option's difference
 VMIN_BUDGET = 300.0
+# Budget line of the ROM and CAM tests, um2, measured as the option's
+# difference. The ROM and CAM arrays are in both builds.
+ROMCAM_BUDGET = 430.0
+ROMCAM_COLLARS = {"abr_rom_collar", "abr_cam_collar"}
 
 SECTION = re.compile(r"^=== (.+) ===$")
 COUNT_LINE = re.compile(r"^\s+(\d+)\s+(-|[0-9.]+(?:[eE][-+]?[0-9]+)?)\s+(\S.*?)\s*$")
@@ -103,28 +108,37 @@ def parse_module(path, name, lines):
     return module
 
 
-def liberty_area(directory, cell):
+def is_macro(cell):
+    return cell.startswith(MACRO_PREFIX) or cell == CAM_MACRO
+
+
+def liberty_area(directories, cell):
     # The area report rounds large cells to three digits, so macros are
     # costed from their Liberty files.
-    for line in read(os.path.join(directory, f"{cell}.lib")):
-        match = LIB_AREA.match(line)
-        if match:
-            return float(match.group(1))
-    raise ReportError(f"no area in the Liberty file of {cell}")
+    for directory in directories:
+        path = os.path.join(directory, f"{cell}.lib")
+        if not os.path.exists(path):
+            continue
+        for line in read(path):
+            match = LIB_AREA.match(line)
+            if match:
+                return float(match.group(1))
+        raise ReportError(f"no area in {path}")
+    raise ReportError(f"no Liberty file of {cell} in {' '.join(directories)}")
 
 
-def attach_macro_areas(modules, directory):
+def attach_macro_areas(modules, directories):
     areas = {}
     for module in modules.values():
         for cell, (count, _) in list(module["cells"].items()):
-            if cell.startswith(MACRO_PREFIX):
+            if is_macro(cell):
                 if cell not in areas:
-                    areas[cell] = liberty_area(directory, cell)
+                    areas[cell] = liberty_area(directories, cell)
                 module["cells"][cell] = (count, count * areas[cell])
 
 
 def macro_area(module):
-    return sum(area for cell, (_, area) in module["cells"].items() if cell.startswith(MACRO_PREFIX))
+    return sum(area for cell, (_, area) in module["cells"].items() if is_macro(cell))
 
 
 def totals(modules, name, memo):
@@ -135,10 +149,8 @@ def totals(modules, name, memo):
     if module is None:
         raise ReportError(f"submodule {name} has no statistics section")
     std = module["area"] - macro_area(module)
-    macros = {cell: count for cell, (count, _) in module["cells"].items()
-              if cell.startswith(MACRO_PREFIX)}
-    macro_um2 = {cell: area for cell, (_, area) in module["cells"].items()
-                 if cell.startswith(MACRO_PREFIX)}
+    macros = {cell: count for cell, (count, _) in module["cells"].items() if is_macro(cell)}
+    macro_um2 = {cell: area for cell, (_, area) in module["cells"].items() if is_macro(cell)}
     for child, count in module["children"].items():
         child_std, child_macros, child_um2 = totals(modules, child, memo)
         std += count * child_std
@@ -241,9 +253,15 @@ def main():
                         help="synth_stat.txt of the build with HasEccLog=0")
     parser.add_argument("--area-without-vmin", required=True,
                         help="synth_stat.txt of the build with HasVmin=0")
+    parser.add_argument("--area-without-romcam", required=True,
+                        help="synth_stat.txt of the build with HasRomCam=0")
     parser.add_argument("--timing", required=True, help="report written by sta.tcl")
-    parser.add_argument("--macro-libs", required=True, help="folder of the fakeram7 Liberty files")
+    parser.add_argument("--macro-libs", required=True, nargs="+",
+                        help="folders of the fakeram7 and CAM Liberty files")
+    parser.add_argument("--served-macros", required=True,
+                        help="macros that hold the SRAM arrays, separated by spaces")
     args = parser.parse_args()
+    served_macros = set(args.served_macros.split())
 
     try:
         modules, top, top_area = parse_stat(args.area)
@@ -254,24 +272,31 @@ def main():
             args.area_without_ecc_log, args.macro_libs, "abr_ecc_log", std)
         _, _, _, std_without_vmin = option_build(
             args.area_without_vmin, args.macro_libs, "abr_vmin", std)
+        without_rc, without_rc_top, memo_without_rc, std_without_romcam = option_build(
+            args.area_without_romcam, args.macro_libs, "abr_romcam", std)
         memo_option = {}
         collars = unit_area(modules, top, {"abr_collar"}, memo_option)
         collars_without = unit_area(without, without_top, {"abr_collar"}, memo_without)
         log_alone = unit_area(modules, top, {"abr_ecc_log"}, memo_option)
         vmin_alone = unit_area(modules, top, {"abr_vmin"}, memo_option)
+        romcam_alone = unit_area(modules, top, {"abr_romcam"}, memo_option)
+        rc_collars = unit_area(modules, top, ROMCAM_COLLARS, memo_option)
+        rc_collars_without = unit_area(without_rc, without_rc_top, ROMCAM_COLLARS, memo_without_rc)
         if collars == 0 or collars_without == 0:
             raise ReportError("no abr_collar instance in one of the two builds")
     except ReportError as error:
         print(f"synth_report: {error}", file=sys.stderr)
         return 1
 
-    tiled = sum(macro_um2.values())
-    if abs(std + tiled - top_area) > 0.001 * top_area:
-        print(f"synth_report: module areas add up to {std + tiled:.1f} um2, "
+    every_macro = sum(macro_um2.values())
+    if abs(std + every_macro - top_area) > 0.001 * top_area:
+        print(f"synth_report: module areas add up to {std + every_macro:.1f} um2, "
               f"top reports {top_area:.1f} um2", file=sys.stderr)
         return 1
+    tiled = sum(area for cell, area in macro_um2.items() if cell in served_macros)
+    unserved = every_macro - tiled
     if tiled == 0:
-        print("synth_report: no fakeram7 macro in the netlist", file=sys.stderr)
+        print("synth_report: no SRAM macro in the netlist", file=sys.stderr)
         return 1
 
     served = SERVED_BITS * DENSE_MACRO_AREA / DENSE_MACRO_BITS
@@ -284,10 +309,17 @@ def main():
     print(f"  served arrays at 2048x39 density   {served:12.1f}  ({SERVED_BITS} bits)")
     print(f"  ratio                              {100 * ratio:12.2f} %  "
           f"(target under {100 * AREA_TARGET:.0f} %: {verdict})")
-    print(f"  macros tiled                       {tiled:12.1f}")
-    print(f"  ratio to tiled macros              {100 * std / tiled:12.2f} %")
+    print(f"  SRAM macros tiled                  {tiled:12.1f}")
+    print(f"  ratio to tiled SRAM macros         {100 * std / tiled:12.2f} %")
     for cell in sorted(macros):
-        print(f"    {cell:<20} {macros[cell]:5d}  {macro_um2[cell]:10.1f}")
+        if cell in served_macros:
+            print(f"    {cell:<20} {macros[cell]:5d}  {macro_um2[cell]:10.1f}")
+    # The ROM macros and the CAM black box serve no SRAM array, so they are
+    # left out of the served area and of both ratios.
+    print(f"  ROM and CAM macros, outside ratios {unserved:12.1f}")
+    for cell in sorted(macros):
+        if cell not in served_macros:
+            print(f"    {cell:<20} {macros[cell]:5d}  {macro_um2[cell]:10.1f}")
 
     print("Standard-cell area by unit (um2), kept submodules indented")
     memo = {}
@@ -353,6 +385,24 @@ def main():
         print(f"    of which abr_vmin                   {vmin_alone:12.1f}")
     else:
         print("    abr_vmin is not kept as a module of its own")
+
+    # ROM AND CAM TEST OPTION
+    added_romcam = std - std_without_romcam
+    verdict = "within" if added_romcam <= ROMCAM_BUDGET else "OVER"
+    print("ROM and CAM test option against its budget line (um2)")
+    print(f"  default build                         {std:12.1f}")
+    print(f"  build without it (HasRomCam=0)        {std_without_romcam:12.1f}")
+    print(f"  {'ROM and CAM sequencer, MISR, checker and six collars':<53} {added_romcam:10.1f}  "
+          f"(budget {ROMCAM_BUDGET:.0f}: {verdict})")
+    if romcam_alone > 0:
+        print(f"    of which abr_romcam                 {romcam_alone:12.1f}")
+    else:
+        print("    abr_romcam is not kept as a module of its own")
+    if rc_collars > 0:
+        print(f"    ROM and CAM collars, default build  {rc_collars:12.1f}")
+        print(f"    ROM and CAM collars, without it     {rc_collars_without:12.1f}")
+    else:
+        print("    the ROM and CAM collars are not kept as modules of their own")
 
     # TIMING
     period = timing["period"]
