@@ -67,6 +67,12 @@ Units
      - one lane
      - none
      - 40% utilization
+   * - ``romcam``
+     - ``syn/abr_pnr_romcam.sv``
+     - ROM and CAM sequencer with its MISR and checker, the two ROM collars
+       with their wrappers and the four CAM collars
+     - 2 fakeram7_256x256
+     - 126 x 106
 
 The wrappers under ``syn/`` connect the modules of a unit as ``abr_top``
 does and bring every other net out to a port. The register unit also forms
@@ -76,10 +82,18 @@ each from the same terms. The path from the APB inputs through the register
 decode and the claim to the sequencer's grant register, and the log's start
 from that register, are therefore inside the unit.
 
-The collars place their macros with ``syn/macro_place.tcl``: the fakeram7
-pins all sit on the left edge, so the tall macros stand in a row, each
-facing a 12 um routing channel, and the tag bank's spare-row macros sit in a
-row above them. The other units have no macro.
+The CAM arrays are outside every unit, because ASAP7 has no CAM macro
+(the synthesis notes describe the black box). The pins of the ROM and CAM
+unit that face the CAM macros (command out, read word and match vector in)
+are unit ports and are timed like every other port. The functional match
+vector goes from the macro to the chip's port and does not enter the unit.
+
+The collars and the ROM unit place their macros with
+``syn/macro_place.tcl``: the fakeram7 pins all sit on the left edge, so the
+tall macros stand in a row, each facing a 12 um routing channel, and the tag
+bank's spare-row macros sit in a row above them. The two ROM macros stand in
+a row at the bottom of their unit, each facing a 20 um channel, because each
+brings 523 pins to its edge. The other units have no macro.
 
 Constraints
 -----------

@@ -4,15 +4,18 @@ Synthesis
 The full-size design (two lanes, self-test, fuse programming and dump all
 built) is synthesized for ASAP7 with the stock OpenROAD flow and timed at the
 slow corner. With ``ABR_SYNTH`` defined, the RAM wrapper tiles each memory
-with fakeram7 macros, which the flow keeps as black boxes. Everything else,
-collars included, is standard cells. The run is::
+with fakeram7 macros, which the flow keeps as black boxes. Each ROM sits on
+one fakeram7_256x256 used read-only, and each CAM is the black box
+``abr_cam_macro`` (`CAM black box`_). Everything else, collars included, is
+standard cells. The run is::
 
    make synth BUILD=build
 
 It needs ``$FLOW_HOME`` to point at OpenROAD-flow-scripts. It synthesizes
 the default build and then, for their area only, the builds without the ECC
-log (``HasEccLog=0``) and without the Vmin sweep (``HasVmin=0``), and reports
-each option against its budget lines. The time of each run is given with its
+log (``HasEccLog=0``), without the Vmin sweep (``HasVmin=0``) and without
+the ROM and CAM tests (``HasRomCam=0``), and reports each option against its
+budget lines. The time of each run is given with its
 results below. The flow works
 in ``$(BUILD)/synth``, and the summary printed at the end is also written to
 ``synth_summary.txt`` there.
@@ -40,8 +43,41 @@ The area target compares the standard-cell area with the area that the served
 arrays would take at the bit density of the largest fakeram7 macro. The
 physical arrays hold 6,296,320 bits with their spares, and fakeram7_2048x39
 has 3353.857 um2 for 79,872 bits, which gives 264,385 um2. The ratio to the
-macros actually tiled is given as well. It is lower because the tiling leaves
-rows of the deep macros unused in the data buffers and trackers.
+SRAM macros actually tiled is given as well. It is lower because the tiling
+leaves rows of the deep macros unused in the data buffers and trackers. The
+ROM macros and the CAM black boxes serve no SRAM array, so they are left out
+of the served area and of both ratios, and the report lists them apart. The
+logic of the ROM and CAM tests is standard cells and counts like any other.
+
+CAM black box
+-------------
+
+ASAP7 has no CAM macro. The CAM wrapper instantiates ``abr_cam_macro``,
+whose synthesis stub ``syn/abr_cam_macro.v`` gives the pins.
+``syn/gen_cam_macro.py`` writes a Liberty timing model and a LEF abstract of
+it into the build folder (``$(BUILD)/synth/abr_cam_macro``) each time the
+flow reads ``syn/config.mk``. Neither file is committed. The flow lists them
+with the fakeram7 views, so synthesis keeps the black box, and timing sees
+its pins as those of a registered macro:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pins
+     - Timing (ps)
+   * - every output (read word and valid, match vector)
+     - 250 from the rising clock edge
+   * - search enable and key
+     - setup 150, hold 50
+   * - every other input
+     - setup 50, hold 50
+
+The key and the search enable get the longer setup because the match lines
+are evaluated before the clock edge and only the match vector is registered.
+The other figures are those of the fakeram7 macros. The area is costed at
+twice the bit area of fakeram7_64x256, 581 um2 for 64 entries of 49 bits,
+and the pins sit on the left edge on M4 at a pitch of 0.144 um, as on the
+fakeram7 macros. The layout units never hold the black box.
 
 Constraints
 -----------

@@ -8,7 +8,7 @@ ABR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # The chip is synthesized whole (make synth). Layout takes it unit by unit
 # (make pnr), and UNIT names the unit. make synth-unit sets UNIT to any module.
 UNIT ?=
-PNR_UNITS := tag_collar dbuf_collar trk_collar sched regs fuse lane
+PNR_UNITS := tag_collar dbuf_collar trk_collar sched regs fuse lane romcam
 
 unit_top.tag_collar    := abr_collar
 unit_params.tag_collar := Shape ShapeTag
@@ -20,6 +20,7 @@ unit_top.sched := abr_pnr_sched
 unit_top.regs  := abr_pnr_regs
 unit_top.fuse  := abr_pnr_fuse
 unit_top.lane  := abr_lane
+unit_top.romcam := abr_pnr_romcam
 
 # The collars without the copy path, for make synth-unit only
 unit_top.tag_collar_nocopy     := abr_collar
@@ -35,6 +36,11 @@ unit_params.trk_collar_nocopy  := Shape ShapeTrk HasCopy 0
 unit_core.tag_collar  := 110 190
 unit_core.dbuf_collar := 145 190
 unit_core.trk_collar  := 110 190
+
+# The ROM unit holds two fakeram7_256x256 of 33.25 x 84 um. Each brings 523
+# pins to its left edge, so it faces a channel of 20 um instead of 12.
+unit_core.romcam    := 130 110
+unit_channel.romcam := 20
 
 # The fuse unit brings the responses of all 56 repair registers out, so its
 # 1,444 pins need a larger core than its cells do.
@@ -125,6 +131,9 @@ endif
 export PLACE_DENSITY       = 0.60
 export MACRO_PLACE_HALO    = 2 2
 export MACRO_PLACEMENT_TCL = $(ABR_ROOT)/syn/macro_place.tcl
+ifneq ($(unit_channel.$(UNIT)),)
+  export ABR_MACRO_CHANNEL = $(unit_channel.$(UNIT))
+endif
 
 # TIMING REPAIR
 # Hold is repaired with a small margin, in ps, so that the detailed route's

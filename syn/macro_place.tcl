@@ -1,12 +1,13 @@
 # UNIT MACROS
 # The fakeram7 pins all sit on the left edge, so the tall main macros stand
-# in one row facing a routing channel each, and the short macros (the tag
-# bank's spare rows, the ROMs) sit in a row above them. Sourced by the flow
-# before its macro placer, which leaves placed macros where they are.
+# in one row facing a routing channel each. The short macros (the tag bank's
+# spare rows, the ROMs) sit in a row above them, or at the bottom of a unit
+# with no tall macro. Sourced by the flow before its macro placer, which
+# leaves placed macros where they are.
 set channel 12.0
 set halo 2.0
 
-# A ROM macro brings 523 pins to its edge, so its channel is wider
+# A unit can set a wider channel (ABR_MACRO_CHANNEL, from syn/config.mk)
 if {[info exists ::env(ABR_MACRO_CHANNEL)]} {
   set channel $::env(ABR_MACRO_CHANNEL)
 }
