@@ -75,9 +75,10 @@ its pins as those of a registered macro:
 The key and the search enable get the longer setup because the match lines
 are evaluated before the clock edge and only the match vector is registered.
 The other figures are those of the fakeram7 macros. The area is costed at
-twice the bit area of fakeram7_64x256, 581 um2 for 64 entries of 49 bits,
-and the pins sit on the left edge on M4 at a pitch of 0.144 um, as on the
-fakeram7 macros. The layout units never hold the black box.
+twice the bit area of fakeram7_64x256 (581 um2 for 64 entries of 49 bits)
+and rounded up to an outline of 16.53 x 35.4 um, 585.2 um2. The pins sit on
+the left edge on M4 at a pitch of 0.144 um, as on the fakeram7 macros. The
+layout units never hold the black box.
 
 Constraints
 -----------
