@@ -918,6 +918,85 @@ run of the Vmin sweep, and the tag collar's worst setup slack at WC rose from
      - 53.3%
      - met
 
+ROM and CAM unit
+----------------
+
+The ROM and CAM unit ran on the RTL of the ROM and CAM tests (commit
+1a5540f) with ``make pnr-unit UNIT=romcam BUILD=build NUM_CORES=2``, in
+1 h 5 min beside the collar runs, 54 minutes of it in the detailed route with
+a peak of 5.3 GB. It meets every criterion at both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Routed nets
+     - DRC
+     - Setup WNS / TNS (ps)
+     - Hold WNS / TNS (ps)
+     - Cells
+     - Utilization
+     - Verdict
+   * - ``romcam``
+     - WC
+     - 9,167 of 9,167
+     - 0
+     - +753.4 / 0.0
+     - +58.2 / 0.0
+     - 7,770 and 2 macros
+     - 47.6%
+     - met
+   * - ``romcam``
+     - BC
+     - 9,167 of 9,167
+     - 0
+     - +891.9 / 0.0
+     - +22.1 / 0.0
+     - 7,770 and 2 macros
+     - 47.6%
+     - met
+
+Synthesis gave 4,292 cells and 514.9 um2 of standard cells, of which
+``abr_romcam`` takes 342.9 um2. Placement added 514 tie cells, one for each
+constant pin of the two ROM macros (the write data and the write enable), and
+hold repair after the clock tree added 1,651 buffers, most of them on the
+paths from the input ports with their 40 ps minimum delay. The router's
+violations went from 2,042 after its first pass to 358, 302, 41, 1, 1 and
+none.
+
+The worst setup path at WC runs from the ROM wrapper's word select register
+through the read multiplexer to ``rom_rdata_o`` (7 levels, +753.4 ps), a
+path to a port with 750 ps of output delay. The worst hold paths are the
+sequencer's one-level pipeline paths at WC (+58.2 ps) and the functional
+address ports to a ROM macro's address pins at BC (+22.1 ps).
+
+The architecture left open whether the test command and the returned word
+need a register at the collar. They do not. With the parasitics of the
+routed unit, at WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Worst setup slack (ps)
+   * - command register through a ROM collar to the macro's address pins
+     - +2,078.2
+   * - ROM macro output through the return select to the sequencer's
+       register
+     - +1,811.4
+   * - command register through a CAM collar to a CAM port of the unit
+       (750 ps of output delay)
+     - +1,266.0
+   * - CAM port of the unit (750 ps of input delay) through the return select
+       to the sequencer's register
+     - +1,263.5
+
+These four figures come from ``report_checks`` on the routed unit, run by
+hand outside ``make`` with the same parasitics as ``syn/pnr_sta.tcl``. The
+CAM macros themselves are not in any layout, so the wires between a CAM
+collar and its macro are modeled only by the port delays.
+
 What was not run
 ----------------
 
@@ -932,3 +1011,5 @@ What was not run
 * The whole design in one layout, which is far past the specification's
   40,000 cells.
 * Gate-level simulation of the routed units.
+* A layout holding the CAM black box. ASAP7 has no CAM macro, so its
+  abstract serves synthesis only.
