@@ -960,8 +960,7 @@ a peak of 5.3 GB. It meets every criterion at both corners.
 Synthesis gave 4,292 cells and 514.9 um2 of standard cells, of which
 ``abr_romcam`` takes 342.9 um2. Placement added 514 tie cells, one for each
 constant pin of the two ROM macros (the write data and the write enable), and
-hold repair after the clock tree added 1,651 buffers, most of them on the
-paths from the input ports with their 40 ps minimum delay. The router's
+hold repair after the clock tree added 1,651 buffers. The router's
 violations went from 2,042 after its first pass to 358, 302, 41, 1, 1 and
 none.
 
