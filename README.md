@@ -204,10 +204,14 @@ Figures missed and weaknesses:
   130, data-buffer collars 321 against 205, trackers 232 against 140, bitmap
   slots 524 against 140 (390 of it the merge), search engines 462 against
   350, group allocators 253 against 120. See `doc/synthesis.rst`.
-- Two RTL files are still longer than the house style's split at about 600
-  lines of logic: `abr_top` (924 lines, after the 48 collars, their RAM
-  wrappers and the group registers moved into `abr_memories`) and
-  `abr_apb_regs` (999, not split). `abr_collar` (652 lines with comments,
+- One RTL file is still longer than the house style's split at about 600
+  lines of logic: `abr_apb_regs` (999, not split). `abr_top` was split
+  twice: the 48 collars, their RAM wrappers and the group registers moved
+  into `abr_memories`, and then the TAP with its reset synchronizer and
+  bridge into `abr_tap_unit`, the start multiplexer with the self-test
+  sequencer, dump and Vmin sweep into `abr_run_ctrl`, and the scheduler with
+  the microcode store and lanes into `abr_test_lanes`, which leaves it 585
+  lines of logic. `abr_collar` (652 lines with comments,
   about 515 of logic) keeps its steering in `abr_collar_steer`, and
   `abr_ecc_log` (399) its fault-location table in `abr_ecc_table`. Measured
   by `make synth-unit`: the collar split changes the collars by -1.9 (tag),
@@ -215,10 +219,17 @@ Figures missed and weaknesses:
   (slack on its port-to-port path -151.6 ps against -128.9 before, a path
   that fails only in the unit run); the collars without the copy path grow
   by about 9 to 27 um2 each from buffers on the steering module's outputs.
-  `make synth` after the top split gives 25,753.2 um2 against 25,538.4
+  `make synth` after the first top split gives 25,753.2 um2 against 25,538.4
   before, with the same flattened cell counts, so the difference is the
-  mapper's, and +357.8 ps worst slack. The layouts of `doc/layout.rst`
-  predate these splits.
+  mapper's, and +357.8 ps worst slack. After the second it gives 25,794.2
+  um2 against 25,474.0 for the commit before it, both with +345.8 ps worst
+  slack and 27,936 endpoints. Flattened before mapping, the split has 26
+  fewer AND and OR gates of 267,011 generic cells, with every flop,
+  multiplexer and XOR the same, and the mapped growth sits in the collars,
+  which the split does not touch, so this difference is the mapper's too
+  (generic cells from Yosys `flatten` and `techmap` on the canonicalized
+  netlist that `make synth` writes). The layouts of `doc/layout.rst` predate
+  these splits.
 - Mutant rows 17 and 31 (`dv/mutants/mutants.tsv`) name the same line of the
   register block, the reset branch of its one reset block: row 31 was drawn
   after the line of row 17 had moved, when a draw still compared recorded
