@@ -15,7 +15,7 @@ SIM_MODEL  := dv/tb/abr_array_model.sv dv/tb/abr_rom_model.sv dv/tb/abr_cam_mode
 MACRO_MDL  := syn/fakeram7_models.v syn/abr_cam_macro.v
 MIN_PARAMS := -GNumLanes=1 -GHasSelftest=0 -GHasFuseProg=0 -GHasDump=0
 # Builds with one option left out, besides the default and the minimal build
-OPTION_OFF := HasSelftest HasFuseProg HasDump HasEccLog HasVmin
+OPTION_OFF := HasSelftest HasFuseProg HasDump HasEccLog HasVmin HasRomCam
 SV_FILES    = $(shell git ls-files 'rtl/*.sv' 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regs elab test test-build \

@@ -1126,7 +1126,9 @@ repair mode, three passes and every memory. The in-system test forces repair
 mode, and the dump forces test-only mode and the one memory. A sweep level
 forces test-only mode, the logical flag and the memories still in the sweep,
 and its stop is ORed into the scheduler's stop. Every other start leaves the
-logical flag at 0. Every start is refused while any of them is busy, so the
+logical flag at 0. The ROM and CAM instances of group 12 come from ``RC_EN``
+for ``CMD.START`` and the in-system test, are all six for the self-test and
+none for the dump and a sweep level, and none at all without ``HasRomCam``. Every start is refused while any of them is busy, so the
 four never meet at the scheduler.
 
 Only a sweep level runs a March on a supply that is not nominal. The register
@@ -1472,17 +1474,20 @@ stop and settings from the start multiplexer, the scheduler's status to the
 register block, the microcode store's register port, the scheduler's outputs
 to the collars and group registers, every lane's command ``cmd_o`` and busy
 flag ``lane_busy_o``, the summaries ``sum_i``, the lanes' repair-bus sources,
-and lane 0's hold and records for the dump and its log-mode ports for the
-run-time repair. Its only logic ties the log-mode inputs of the other lanes
+lane 0's hold and records for the dump and its log-mode ports for the
+run-time repair, and the scheduler's handshake with ``abr_romcam`` for group
+12 (``rc_start_o`` with ``rc_en_o``, ``rc_stop_o``, ``rc_busy_i`` and
+``rc_done_i``). Its only logic ties the log-mode inputs of the other lanes
 to zero.
 
-``abr_run_ctrl`` (parameters ``NumLanes``, ``HasSelftest``, ``HasDump`` and
-``HasVmin``): the register block's start, stop, settings and the ports of
-the in-system test, the dump and the sweep, the strap, the quiesce
-acknowledge and request of the sequencer, the regulator port, and the start,
-stop and settings into the scheduler with the run status they watch. It
-holds the start multiplexer, and ties off the outputs of each option left
-out.
+``abr_run_ctrl`` (parameters ``NumLanes``, ``HasSelftest``, ``HasDump``,
+``HasVmin`` and ``HasRomCam``): the register block's start, stop, settings
+and the ports of the in-system test, the dump and the sweep, the strap, the
+quiesce acknowledge and request of the sequencer, the regulator port, and the
+start, stop and settings into the scheduler with the run status they watch,
+the ROM and CAM failures among them. It holds the start multiplexer and
+``rc_clear_o``, the clear of ``abr_romcam`` at a start of ``CMD.START`` or of
+the sequencer, and ties off the outputs of each option left out.
 
 ``abr_tap_unit``: the TAP pins, the core clock and reset, and the register
 block's access port (``reg_req_o`` to ``reg_err_i``). It holds no logic of its

@@ -8,7 +8,8 @@ module abr_run_ctrl
     parameter int unsigned NumLanes    = 2,
     parameter bit          HasSelftest = 1'b1,
     parameter bit          HasDump     = 1'b1,
-    parameter bit          HasVmin     = 1'b1
+    parameter bit          HasVmin     = 1'b1,
+    parameter bit          HasRomCam   = 1'b1
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -48,10 +49,12 @@ module abr_run_ctrl
     output logic                                start_o,
     output logic                                stop_o,
     output abr_run_cfg_t                        cfg_o,
+    output logic                                rc_clear_o,
     input  logic                                run_done_i,
     input  logic                                run_stopped_i,
     input  logic             [     NumMems-1:0] mem_done_i,
     input  logic             [     NumMems-1:0] mem_fail_i,
+    input  logic             [  NumRcInsts-1:0] rc_fail_i,
     // Lane 0 to the dump
     input  abr_cmd_t                            lane_cmd_i,
     input  abr_fail_rec_t    [MemsPerGroup-1:0] lane_rec_i,
@@ -101,7 +104,8 @@ module abr_run_ctrl
         .stop_o       (seq_stop),
         .run_done_i   (run_done_i),
         .run_stopped_i(run_stopped_i),
-        .fail_i       (mem_fail_i)
+        .fail_i       (mem_fail_i),
+        .rc_fail_i    (rc_fail_i)
     );
   end else begin : g_no_selftest
     assign ist_status_o = '0;
@@ -116,7 +120,7 @@ module abr_run_ctrl
     /* verilator lint_off UNUSED */
     // The strap and the in-system start have no function without the sequencer
     logic unused_selftest;
-    assign unused_selftest = ^{selftest_strap_i, ist_start_i, loaded_i, qack_i};
+    assign unused_selftest = ^{selftest_strap_i, ist_start_i, loaded_i, qack_i, rc_fail_i};
     /* verilator lint_on UNUSED */
   end
 
@@ -212,6 +216,8 @@ module abr_run_ctrl
   // RUN START MULTIPLEXER
   // The scheduler samples its settings at start only, except the budget, which
   // it reads at every launch and which always comes from the register block.
+  // CMD.START and the in-system test take the ROM and CAM instances from the
+  // register block.
   always_comb begin
     cfg_o = reg_cfg_i;
     if (seq_selftest) begin
@@ -222,20 +228,27 @@ module abr_run_ctrl
       cfg_o.complement = 1'b0;
       cfg_o.bg_mask    = 4'b0001;
       cfg_o.mem_en     = '1;
+      cfg_o.rc_en      = '1;
     end else if (seq_start) begin
       cfg_o.mode = ModeRepair;
     end else if (dump_start_i) begin
       cfg_o.mode   = ModeTest;
       cfg_o.mem_en = NumMems'(1) << dump_index_i;
+      cfg_o.rc_en  = '0;
     end else if (vmin_run_start) begin
       cfg_o.mode    = ModeTest;
       cfg_o.logical = 1'b1;
       cfg_o.mem_en  = vmin_mem_en;
+      cfg_o.rc_en   = '0;
     end
+    if (!HasRomCam) cfg_o.rc_en = '0;
   end
 
-  assign start_o = reg_start_i | seq_start | dump_start_i | vmin_run_start;
-  assign stop_o  = reg_stop_i | seq_stop | vmin_run_stop;
+  assign start_o    = reg_start_i | seq_start | dump_start_i | vmin_run_start;
+  assign stop_o     = reg_stop_i | seq_stop | vmin_run_stop;
+
+  // The ROM and CAM status belongs to the runs that can include group 12
+  assign rc_clear_o = reg_start_i | seq_start;
 
   // ASSERTIONS
   // The dump reads the records of lane 0 only. A dump starts with every lane
@@ -251,5 +264,8 @@ module abr_run_ctrl
   // nominal supply.
   `ABR_ASSERT(StartsNominal_A, reg_start_i || seq_start || dump_start_i |-> nominal_o)
   `ABR_ASSERT(LevelRunsInSweep_A, vmin_run_start |-> vmin_busy_o && !run_busy_i)
+
+  // A clear never lands on a running group 12
+  `ABR_ASSERT(RcClearIdle_A, rc_clear_o |-> !run_busy_i)
 
 endmodule

@@ -47,7 +47,16 @@ module abr_scheduler
     input  logic                                               ecc_launch_i,
     input  logic          [      GroupW-1:0]                   ecc_group_i,
     input  logic                                               ecc_stop_i,
-    output logic                                               lane_log_o
+    output logic                                               lane_log_o,
+    // ROM and CAM tests, group 12
+    output logic                                               rc_start_o,
+    output logic          [  NumRcInsts-1:0]                   rc_en_o,
+    output logic                                               rc_stop_o,
+    // Read by the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                               rc_busy_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                               rc_done_i
 );
 
   localparam int unsigned SizeW = LaunchSizeW;
@@ -73,6 +82,8 @@ module abr_scheduler
   logic          [     NumMems-1:0]             done_q;
   logic          [     CyclesW-1:0]             ana_max_q;
   logic                                         log_q;  // lane 0 runs a run-time repair
+  logic                                         rc_start_q;
+  logic                                         rc_active_q;  // group 12 holds its budget charge
 
   // LAUNCH DECISION
   logic                                         more_groups;
@@ -88,6 +99,8 @@ module abr_scheduler
   logic                                         skip;
   logic                                         launch;
   logic                                         lanes_idle;
+  logic                                         rc_next;
+  logic                                         rc_launch;
   logic                                         run_end;
 
   assign more_groups = next_q < GroupW'(NumGroups);
@@ -100,7 +113,7 @@ module abr_scheduler
   end
 
   always_comb begin
-    used = '0;
+    used = MemW'(rc_active_q);
     for (int l = 0; l < NumLanes; l++) used += MemW'(lane_need_q[l]);
   end
 
@@ -126,8 +139,16 @@ module abr_scheduler
   assign launch = busy_q && !stop_q && !stop_i && more_groups && en_count != '0 &&
                   MemW'(need) <= headroom && any_free;
 
+  // GROUP 12
+  // The ROM and CAM tests follow the SRAM groups when the run enables any.
+  // They take one memory of the budget and no lane, and a stop in the same
+  // cycle wins here too.
+  assign rc_next = next_q == GroupW'(NumGroups) && cfg_q.rc_en != '0;
+  assign rc_launch = busy_q && !stop_q && !stop_i && rc_next && headroom != '0;
+
   assign lanes_idle = lane_need_q == '0 && lane_busy_i == '0;
-  assign run_end = busy_q && (stop_q || !more_groups) && lanes_idle && launch_q == '0;
+  assign run_end = busy_q && (stop_q || !(more_groups || rc_next)) && lanes_idle &&
+                   launch_q == '0 && !rc_active_q;
 
   // GROUP AND LANE OWNERSHIP
   // A lane in log mode owns its group, but what it reports leaves the run's
@@ -169,9 +190,12 @@ module abr_scheduler
       launch_en_q   <= '0;
       launch_size_q <= '0;
       log_q         <= 1'b0;
+      rc_start_q    <= 1'b0;
+      rc_active_q   <= 1'b0;
     end else begin
       run_done_q <= run_end;
       launch_q   <= '0;
+      rc_start_q <= rc_launch;
 
       if (start_i && !busy_q) begin
         busy_q    <= 1'b1;
@@ -184,6 +208,12 @@ module abr_scheduler
       if (busy_q && stop_i) stop_q <= 1'b1;
 
       if (skip) next_q <= next_q + 1'b1;
+
+      if (rc_launch) begin
+        next_q      <= next_q + 1'b1;
+        rc_active_q <= 1'b1;
+      end
+      if (rc_done_i) rc_active_q <= 1'b0;
 
       if (launch) begin
         next_q                  <= next_q + 1'b1;
@@ -305,6 +335,9 @@ module abr_scheduler
   assign launch_size_o     = launch_size_q;
   assign lane_stop_o       = (stop_q && busy_q) || ecc_stop_i;
   assign lane_log_o        = log_q;
+  assign rc_start_o        = rc_start_q;
+  assign rc_en_o           = cfg_q.rc_en;
+  assign rc_stop_o         = stop_q && busy_q;
 
   // An idle lane parks on the lowest group that no lane runs, so its failure
   // collection sees only zero summaries and never repeats the records of the
@@ -326,12 +359,19 @@ module abr_scheduler
   // ASSERTIONS
 `ifndef ABR_SYNTH
   logic [NumGroups-1:0] launched_q;
+  logic                 rc_launched_q;
   logic [       MemW:0] used_after;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) launched_q <= '0;
     else if (start_i && !busy_q) launched_q <= '0;
     else if (launch) launched_q[next_q] <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rc_launched_q <= 1'b0;
+    else if (start_i && !busy_q) rc_launched_q <= 1'b0;
+    else if (rc_launch) rc_launched_q <= 1'b1;
   end
 
   assign used_after = {1'b0, used} + (MemW + 1)'(need);
@@ -347,7 +387,7 @@ module abr_scheduler
       FinishOwned_A,
       (lane_finish_i | lane_abort_i) == '0 || ((lane_finish_i | lane_abort_i) & ~lane_busy_i) == '0)
   `ABR_ASSERT(ParkIdle_A, !active_q[park])
-  `ABR_ASSERT(UsedBounded_A, used <= MemW'(NumLanes * MemsPerGroup))
+  `ABR_ASSERT(UsedBounded_A, used <= MemW'(NumLanes * MemsPerGroup + 1))
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_group_check
     `ABR_ASSERT(OneLanePerGroup_A, $onehot0(owner[g]))
@@ -372,6 +412,17 @@ module abr_scheduler
   `ABR_ASSERT(TestModeWhileBusy_A, test_mode_o != '0 |-> busy_q || log_q)
   `ABR_ASSERT(DoneOnlyEnabled_A, (done_o & ~cfg_q.mem_en) == '0)
   `ABR_ASSERT(RunDonePulse_A, run_done_o |=> !run_done_o)
+
+  // Group 12 handshake
+  `ABR_ASSERT(RcLaunchAfterSram_A, rc_launch |-> !more_groups && !launch && !skip)
+  `ABR_ASSERT(RcBudgetFits_A, rc_launch |-> MemW'(1) + used <= budget)
+  `ABR_ASSERT(RcLaunchOnce_A, rc_launch |-> !rc_launched_q)
+  `ABR_ASSERT(RcStartEnabled_A, rc_start_o |-> rc_en_o != '0 && rc_active_q)
+  `ABR_ASSERT(RcStartIdle_A, rc_start_o |-> !rc_busy_i && !rc_done_i)
+  `ABR_ASSERT(RcBusyCharged_A, rc_busy_i |-> rc_active_q)
+  `ABR_ASSERT(RcDoneCharged_A, rc_done_i |-> rc_active_q && !rc_busy_i && !rc_start_o)
+  `ABR_ASSERT(RcEndsBeforeRun_A, run_done_o |-> !rc_busy_i && !rc_active_q)
+  `ABR_ASSERT(RcNotInLog_A, rc_active_q |-> !log_q)
 
   // Run-time repair
   `ABR_ASSERT(LogLaunchIdle_A, ecc_launch_i |-> !busy_q && !start_i && !log_q && active_q == '0)

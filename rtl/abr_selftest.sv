@@ -4,28 +4,29 @@
 module abr_selftest
   import abr_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          loaded_i,
-    input  logic                          strap_i,
-    input  logic                          nominal_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             loaded_i,
+    input  logic                             strap_i,
+    input  logic                             nominal_i,
     // Register block
-    input  logic                          ist_start_i,
-    input  logic                          stop_i,
-    output abr_ist_status_t               status_o,
-    output logic                          busy_o,
-    output logic                          event_o,
+    input  logic                             ist_start_i,
+    input  logic                             stop_i,
+    output abr_ist_status_t                  status_o,
+    output logic                             busy_o,
+    output logic                             event_o,
     // Home node
-    input  logic                          qack_i,
-    output logic                          qreq_o,
-    output logic                          hold_ready_o,
+    input  logic                             qack_i,
+    output logic                             qreq_o,
+    output logic                             hold_ready_o,
     // Scheduler
-    output logic                          start_o,
-    output logic                          selftest_o,
-    output logic                          stop_o,
-    input  logic                          run_done_i,
-    input  logic                          run_stopped_i,
-    input  logic            [NumMems-1:0] fail_i
+    output logic                             start_o,
+    output logic                             selftest_o,
+    output logic                             stop_o,
+    input  logic                             run_done_i,
+    input  logic                             run_stopped_i,
+    input  logic            [   NumMems-1:0] fail_i,
+    input  logic            [NumRcInsts-1:0] rc_fail_i       // ROM and CAM instances of the run
 );
 
   localparam int unsigned TimerW = $clog2(QuiesceTimeout);
@@ -41,7 +42,8 @@ module abr_selftest
 
   logic                             run_fail;
 
-  assign run_fail = |fail_i;
+  // A failing ROM or CAM counts as a failing memory
+  assign run_fail = |fail_i || |rc_fail_i;
 
   // SEQUENCER
   always_comb begin

@@ -57,7 +57,13 @@ module abr_test_lanes
     output abr_ecc_step_e                               log_step_o,
     output logic                                        log_spare_o,
     output abr_rep_rec_t                                log_spare_rec_o,
-    output logic          [MemsPerGroup-1:0]            log_unrep_o
+    output logic          [MemsPerGroup-1:0]            log_unrep_o,
+    // ROM and CAM tests, group 12
+    output logic                                        rc_start_o,
+    output logic          [  NumRcInsts-1:0]            rc_en_o,
+    output logic                                        rc_stop_o,
+    input  logic                                        rc_busy_i,
+    input  logic                                        rc_done_i
 );
 
   // SCHEDULER TO LANES
@@ -133,7 +139,12 @@ module abr_test_lanes
       .ecc_launch_i     (ecc_launch_i),
       .ecc_group_i      (ecc_group_i),
       .ecc_stop_i       (ecc_stop_i),
-      .lane_log_o       (lane_log)
+      .lane_log_o       (lane_log),
+      .rc_start_o       (rc_start_o),
+      .rc_en_o          (rc_en_o),
+      .rc_stop_o        (rc_stop_o),
+      .rc_busy_i        (rc_busy_i),
+      .rc_done_i        (rc_done_i)
   );
 
   // MICROCODE STORE

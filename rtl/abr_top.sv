@@ -5,81 +5,97 @@ module abr_top
   import abr_pkg::*;
   import abr_ecc_pkg::*;
   import abr_vmin_pkg::*;
+  import abr_romcam_pkg::*;
 #(
-    parameter int unsigned NumLanes    = 2,
-    parameter bit          HasSelftest = 1'b1,
-    parameter bit          HasFuseProg = 1'b1,
-    parameter bit          HasDump     = 1'b1,
-    parameter bit          HasEccLog   = 1'b1,
-    parameter bit          HasVmin     = 1'b1,
-    parameter int unsigned GroupCap    = AnalysisCap
+    parameter int unsigned                            NumLanes     = 2,
+    parameter bit                                     HasSelftest  = 1'b1,
+    parameter bit                                     HasFuseProg  = 1'b1,
+    parameter bit                                     HasDump      = 1'b1,
+    parameter bit                                     HasEccLog    = 1'b1,
+    parameter bit                                     HasVmin      = 1'b1,
+    parameter int unsigned                            GroupCap     = AnalysisCap,
+    parameter bit                                     HasRomCam    = 1'b1,
+    // Expected final signature of each ROM, fixed with the mask
+    parameter logic        [NumRoms-1:0][RomBits-1:0] RomSignature = '0
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // APB4
-    input  logic                                     psel_i,
-    input  logic                                     penable_i,
-    input  logic                                     pwrite_i,
-    input  logic [      ApbAddrW-1:0]                paddr_i,
-    input  logic [      ApbDataW-1:0]                pwdata_i,
-    input  logic [      ApbStrbW-1:0]                pstrb_i,
-    input  logic [      ApbProtW-1:0]                pprot_i,
+    input  logic                                      psel_i,
+    input  logic                                      penable_i,
+    input  logic                                      pwrite_i,
+    input  logic [      ApbAddrW-1:0]                 paddr_i,
+    input  logic [      ApbDataW-1:0]                 pwdata_i,
+    input  logic [      ApbStrbW-1:0]                 pstrb_i,
+    input  logic [      ApbProtW-1:0]                 pprot_i,
     // The core reset is the ready of the APB slave and also gates the
     // functional ports, so it is used as data as well as asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    output logic                                     pready_o,
+    output logic                                      pready_o,
     /* verilator lint_on SYNCASYNCNET */
-    output logic [      ApbDataW-1:0]                prdata_o,
-    output logic                                     pslverr_o,
+    output logic [      ApbDataW-1:0]                 prdata_o,
+    output logic                                      pslverr_o,
     // TAP
-    input  logic                                     tck_i,
-    input  logic                                     trst_ni,
-    input  logic                                     tms_i,
-    input  logic                                     tdi_i,
-    output logic                                     tdo_o,
-    output logic                                     tdo_en_o,
+    input  logic                                      tck_i,
+    input  logic                                      trst_ni,
+    input  logic                                      tms_i,
+    input  logic                                      tdi_i,
+    output logic                                      tdo_o,
+    output logic                                      tdo_en_o,
     // Fuse macro
-    output logic [FuseMacroAddrW-1:0]                fuse_addr_o,
-    output logic                                     fuse_rd_o,
-    output logic                                     fuse_prog_o,
-    output logic [FuseMacroDataW-1:0]                fuse_wdata_o,
-    input  logic [FuseMacroDataW-1:0]                fuse_rdata_i,
+    output logic [FuseMacroAddrW-1:0]                 fuse_addr_o,
+    output logic                                      fuse_rd_o,
+    output logic                                      fuse_prog_o,
+    output logic [FuseMacroDataW-1:0]                 fuse_wdata_o,
+    input  logic [FuseMacroDataW-1:0]                 fuse_rdata_i,
     // Home node
-    output logic                                     quiesce_req_o,
-    input  logic                                     quiesce_ack_i,
-    input  logic                                     selftest_strap_i,
-    output logic                                     ready_o,
-    output logic                                     repair_loaded_o,
-    output logic                                     irq_o,
+    output logic                                      quiesce_req_o,
+    input  logic                                      quiesce_ack_i,
+    input  logic                                      selftest_strap_i,
+    output logic                                      ready_o,
+    output logic                                      repair_loaded_o,
+    output logic                                      irq_o,
     // ECC error log
-    input  logic                                     ecc_valid_i,
-    output logic                                     ecc_ready_o,
-    input  logic [          MemW-1:0]                ecc_mem_i,
-    input  logic [      EccAddrW-1:0]                ecc_addr_i,
-    input  logic [          BitW-1:0]                ecc_bit_i,
-    input  logic                                     ecc_uncorr_i,
+    input  logic                                      ecc_valid_i,
+    output logic                                      ecc_ready_o,
+    input  logic [          MemW-1:0]                 ecc_mem_i,
+    input  logic [      EccAddrW-1:0]                 ecc_addr_i,
+    input  logic [          BitW-1:0]                 ecc_bit_i,
+    input  logic                                      ecc_uncorr_i,
+    // ROMs
+    input  logic [       NumRoms-1:0]                 rom_en_i,
+    input  logic [       NumRoms-1:0][  RomAddrW-1:0] rom_addr_i,
+    output logic [       NumRoms-1:0][   RomBits-1:0] rom_rdata_o,
+    // CAMs
+    input  logic [       NumCams-1:0]                 cam_we_i,
+    input  logic [       NumCams-1:0][ CamEntryW-1:0] cam_wentry_i,
+    input  logic [       NumCams-1:0][   CamBits-1:0] cam_wdata_i,
+    input  logic [       NumCams-1:0]                 cam_wvalid_i,
+    input  logic [       NumCams-1:0]                 cam_search_i,
+    input  logic [       NumCams-1:0][   CamBits-1:0] cam_key_i,
+    output logic [       NumCams-1:0][CamEntries-1:0] cam_match_o,
     // Supply regulator
-    output logic                                     supply_req_o,
-    output logic [    VminLevelW-1:0]                supply_level_o,
-    input  logic                                     supply_ack_i,
+    output logic                                      supply_req_o,
+    output logic [    VminLevelW-1:0]                 supply_level_o,
+    input  logic                                      supply_ack_i,
     // Tag banks
-    input  logic [    NumTagMems-1:0]                tag_en_i,
-    input  logic [    NumTagMems-1:0]                tag_we_i,
-    input  logic [    NumTagMems-1:0][ TagAddrW-1:0] tag_addr_i,
-    input  logic [    NumTagMems-1:0][  TagBits-1:0] tag_wdata_i,
-    output logic [    NumTagMems-1:0][  TagBits-1:0] tag_rdata_o,
+    input  logic [    NumTagMems-1:0]                 tag_en_i,
+    input  logic [    NumTagMems-1:0]                 tag_we_i,
+    input  logic [    NumTagMems-1:0][  TagAddrW-1:0] tag_addr_i,
+    input  logic [    NumTagMems-1:0][   TagBits-1:0] tag_wdata_i,
+    output logic [    NumTagMems-1:0][   TagBits-1:0] tag_rdata_o,
     // Data buffers
-    input  logic [   NumDbufMems-1:0]                dbuf_en_i,
-    input  logic [   NumDbufMems-1:0]                dbuf_we_i,
-    input  logic [   NumDbufMems-1:0][DbufAddrW-1:0] dbuf_addr_i,
-    input  logic [   NumDbufMems-1:0][ DbufBits-1:0] dbuf_wdata_i,
-    output logic [   NumDbufMems-1:0][ DbufBits-1:0] dbuf_rdata_o,
+    input  logic [   NumDbufMems-1:0]                 dbuf_en_i,
+    input  logic [   NumDbufMems-1:0]                 dbuf_we_i,
+    input  logic [   NumDbufMems-1:0][ DbufAddrW-1:0] dbuf_addr_i,
+    input  logic [   NumDbufMems-1:0][  DbufBits-1:0] dbuf_wdata_i,
+    output logic [   NumDbufMems-1:0][  DbufBits-1:0] dbuf_rdata_o,
     // Trackers
-    input  logic [    NumTrkMems-1:0]                trk_en_i,
-    input  logic [    NumTrkMems-1:0]                trk_we_i,
-    input  logic [    NumTrkMems-1:0][ TrkAddrW-1:0] trk_addr_i,
-    input  logic [    NumTrkMems-1:0][  TrkBits-1:0] trk_wdata_i,
-    output logic [    NumTrkMems-1:0][  TrkBits-1:0] trk_rdata_o
+    input  logic [    NumTrkMems-1:0]                 trk_en_i,
+    input  logic [    NumTrkMems-1:0]                 trk_we_i,
+    input  logic [    NumTrkMems-1:0][  TrkAddrW-1:0] trk_addr_i,
+    input  logic [    NumTrkMems-1:0][   TrkBits-1:0] trk_wdata_i,
+    output logic [    NumTrkMems-1:0][   TrkBits-1:0] trk_rdata_o
 );
 
   localparam int unsigned NumSources = NumLanes + 2;
@@ -136,120 +152,139 @@ module abr_top
   );
 
   // SHARED NETS
-  abr_run_cfg_t                                  reg_cfg;
-  logic                                          reg_start;
-  logic                                          reg_stop;
-  logic                                          swq;
-  logic                                          run_busy;
-  logic                                          run_stopped;
-  logic                                          run_done;
-  logic                                          run_unrep;
-  logic            [     NumMems-1:0]            mem_done;
-  logic            [     NumMems-1:0]            mem_fail;
-  logic            [        MemW-1:0]            mem_sel;
-  abr_mem_info_t                                 mem_info;
-  logic            [ CycleCountW-1:0]            analysis_cycles;
-  logic                                          uc_we;
-  logic            [  UcodeAddrW-1:0]            uc_addr;
-  abr_elem_t                                     uc_wdata;
-  abr_elem_t                                     uc_rdata;
-  logic                                          repair_loaded;
-  logic                                          fuse_busy;
-  logic            [ CycleCountW-1:0]            powerup_cycles;
-  logic                                          tap_req;
-  logic                                          tap_we;
-  logic            [    ApbAddrW-1:0]            tap_addr;
-  logic            [    ApbDataW-1:0]            tap_wdata;
-  logic                                          tap_done;
-  logic            [    ApbDataW-1:0]            tap_rdata;
-  logic                                          tap_err;
-  logic                                          fuse_loaded;
-  logic                                          fuse_program;
-  logic            [ CycleCountW-1:0]            fuse_pulse;
-  logic                                          fuse_full;
-  logic                                          fuse_retry;
-  logic                                          fuse_vfail;
-  logic            [  FuseCountW-1:0]            fuse_append;
-  logic            [  FuseCountW-1:0]            fuse_records;
-  logic                                          chain_read;
-  logic                                          chain_load;
-  logic                                          chain_data_rd;
-  logic                                          chain_data_wr;
-  logic            [  ChainWordW-1:0]            chain_wdata;
-  logic            [  ChainWordW-1:0]            chain_data;
-  logic                                          chain_busy;
-  logic                                          chain_word;
-  logic                                          chain_loading;
-  logic                                          chain_failed;
-  logic                                          chain_lock;
-  logic                                          chain_rebroadcast;
-  logic                                          chain_en;
+  abr_run_cfg_t                                        reg_cfg;
+  logic                                                reg_start;
+  logic                                                reg_stop;
+  logic                                                swq;
+  logic                                                run_busy;
+  logic                                                run_stopped;
+  logic                                                run_done;
+  logic                                                run_unrep;
+  logic            [     NumMems-1:0]                  mem_done;
+  logic            [     NumMems-1:0]                  mem_fail;
+  logic            [        MemW-1:0]                  mem_sel;
+  abr_mem_info_t                                       mem_info;
+  logic            [ CycleCountW-1:0]                  analysis_cycles;
+  logic                                                uc_we;
+  logic            [  UcodeAddrW-1:0]                  uc_addr;
+  abr_elem_t                                           uc_wdata;
+  abr_elem_t                                           uc_rdata;
+  logic                                                repair_loaded;
+  logic                                                fuse_busy;
+  logic            [ CycleCountW-1:0]                  powerup_cycles;
+  logic                                                tap_req;
+  logic                                                tap_we;
+  logic            [    ApbAddrW-1:0]                  tap_addr;
+  logic            [    ApbDataW-1:0]                  tap_wdata;
+  logic                                                tap_done;
+  logic            [    ApbDataW-1:0]                  tap_rdata;
+  logic                                                tap_err;
+  logic                                                fuse_loaded;
+  logic                                                fuse_program;
+  logic            [ CycleCountW-1:0]                  fuse_pulse;
+  logic                                                fuse_full;
+  logic                                                fuse_retry;
+  logic                                                fuse_vfail;
+  logic            [  FuseCountW-1:0]                  fuse_append;
+  logic            [  FuseCountW-1:0]                  fuse_records;
+  logic                                                chain_read;
+  logic                                                chain_load;
+  logic                                                chain_data_rd;
+  logic                                                chain_data_wr;
+  logic            [  ChainWordW-1:0]                  chain_wdata;
+  logic            [  ChainWordW-1:0]                  chain_data;
+  logic                                                chain_busy;
+  logic                                                chain_word;
+  logic                                                chain_loading;
+  logic                                                chain_failed;
+  logic                                                chain_lock;
+  logic                                                chain_rebroadcast;
+  logic                                                chain_en;
 
-  logic            [     NumMems-1:0]            test_mode;
-  logic            [     NumMems-1:0]            mem_test_sel;
-  logic            [   NumGroups-1:0]            group_active;
-  logic            [   NumGroups-1:0][LaneW-1:0] group_lane;
-  abr_cmd_t        [    NumLanes-1:0]            lane_cmd;
-  abr_fail_sum_t   [     NumMems-1:0]            mem_sum;
+  logic            [     NumMems-1:0]                  test_mode;
+  logic            [     NumMems-1:0]                  mem_test_sel;
+  logic            [   NumGroups-1:0]                  group_active;
+  logic            [   NumGroups-1:0][      LaneW-1:0] group_lane;
+  abr_cmd_t        [    NumLanes-1:0]                  lane_cmd;
+  abr_fail_sum_t   [     NumMems-1:0]                  mem_sum;
 
-  abr_bus_req_t    [  NumSources-1:0]            src_req;
-  logic            [  NumSources-1:0]            src_gnt;
-  logic            [  NumSources-1:0]            src_rsp_valid;
-  abr_bus_rsp_t                                  bus_rsp;
-  abr_bus_req_t                                  bus;
-  abr_bus_rsp_t    [  NumTargets-1:0]            tgt_rsp;
+  abr_bus_req_t    [  NumSources-1:0]                  src_req;
+  logic            [  NumSources-1:0]                  src_gnt;
+  logic            [  NumSources-1:0]                  src_rsp_valid;
+  abr_bus_rsp_t                                        bus_rsp;
+  abr_bus_req_t                                        bus;
+  abr_bus_rsp_t    [  NumTargets-1:0]                  tgt_rsp;
 
-  logic                                          chain_si;
-  logic                                          chain_so;
+  logic                                                chain_si;
+  logic                                                chain_so;
 
   // Scheduler and lanes
-  logic            [    NumLanes-1:0]            lane_busy;
-  logic                                          dump_hold;
-  abr_fail_rec_t   [MemsPerGroup-1:0]            lane_rec;
+  logic            [    NumLanes-1:0]                  lane_busy;
+  logic                                                dump_hold;
+  abr_fail_rec_t   [MemsPerGroup-1:0]                  lane_rec;
 
   // Run starts, self-test sequencer and dump
-  logic                                          sched_start;
-  logic                                          sched_stop;
-  abr_run_cfg_t                                  sched_cfg;
-  logic                                          seq_busy;
-  logic                                          seq_event;
-  logic                                          seq_qreq;
-  logic                                          seq_hold_ready;
-  abr_ist_status_t                               ist_status;
-  logic                                          ist_start;
-  logic                                          dump_start;
-  logic            [        MemW-1:0]            dump_index;
-  logic                                          dump_pop;
-  abr_dump_rec_t                                 dump_head;
-  logic            [  DumpLevelW-1:0]            dump_level;
-  logic                                          dump_busy;
+  logic                                                sched_start;
+  logic                                                sched_stop;
+  abr_run_cfg_t                                        sched_cfg;
+  logic                                                seq_busy;
+  logic                                                seq_event;
+  logic                                                seq_qreq;
+  logic                                                seq_hold_ready;
+  abr_ist_status_t                                     ist_status;
+  logic                                                ist_start;
+  logic                                                dump_start;
+  logic            [        MemW-1:0]                  dump_index;
+  logic                                                dump_pop;
+  abr_dump_rec_t                                       dump_head;
+  logic            [  DumpLevelW-1:0]                  dump_level;
+  logic                                                dump_busy;
 
   // ECC log, run-time repair sequencer and lane 0's log mode
-  abr_ecc_ctrl_t                                 ecc_ctrl;
-  abr_ecc_cmd_t                                  ecc_cmd;
-  logic            [   EccIndexW-1:0]            ecc_sel;
-  abr_ecc_entry_t                                ecc_entry;
-  logic            [EccMemSpareW-1:0]            ecc_mem_spares;
-  abr_ecc_status_t                               ecc_status;
-  abr_ecc_event_t                                ecc_event;
-  logic                                          reg_claim;
-  logic                                          regs_busy;
-  logic                                          ecc_qreq;
-  logic                                          ecc_launch;
-  logic            [      GroupW-1:0]            ecc_group;
-  logic                                          ecc_stop;
-  logic                                          lane_log;
-  logic                                          lane_finish;
-  logic                                          lane_abort;
-  logic                                          log_feed;
-  abr_fail_rec_t                                 log_rec;
-  logic                                          log_rec_done;
-  abr_ecc_step_e                                 log_step;
-  logic                                          log_spare;
-  abr_rep_rec_t                                  log_spare_rec;
-  logic            [MemsPerGroup-1:0]            log_unrep;
+  abr_ecc_ctrl_t                                       ecc_ctrl;
+  abr_ecc_cmd_t                                        ecc_cmd;
+  logic            [   EccIndexW-1:0]                  ecc_sel;
+  abr_ecc_entry_t                                      ecc_entry;
+  logic            [EccMemSpareW-1:0]                  ecc_mem_spares;
+  abr_ecc_status_t                                     ecc_status;
+  abr_ecc_event_t                                      ecc_event;
+  logic                                                reg_claim;
+  logic                                                regs_busy;
+  logic                                                ecc_qreq;
+  logic                                                ecc_launch;
+  logic            [      GroupW-1:0]                  ecc_group;
+  logic                                                ecc_stop;
+  logic                                                lane_log;
+  logic                                                lane_finish;
+  logic                                                lane_abort;
+  logic                                                log_feed;
+  abr_fail_rec_t                                       log_rec;
+  logic                                                log_rec_done;
+  abr_ecc_step_e                                       log_step;
+  logic                                                log_spare;
+  abr_rep_rec_t                                        log_spare_rec;
+  logic            [MemsPerGroup-1:0]                  log_unrep;
+
+  // ROM and CAM tests
+  logic                                                rc_start;
+  logic            [  NumRcInsts-1:0]                  rc_en;
+  logic                                                rc_stop;
+  logic                                                rc_clear;
+  logic                                                rc_busy;
+  logic                                                rc_done;
+  logic            [  NumRcInsts-1:0]                  rc_inst_done;
+  logic            [  NumRcInsts-1:0]                  rc_inst_fail;
+  abr_rc_first_t                                       rc_first;
+  logic            [    RcCountW-1:0]                  rc_count;
+  logic            [       MisrW-1:0]                  rc_sig;
+  logic                                                rc_sig_valid;
+  logic                                                rc_sig_rom;
+  logic            [  NumRcInsts-1:0]                  rc_test;
+  abr_rc_cmd_t                                         rc_cmd;
+  logic            [     NumCams-1:0][CamWordBits-1:0] rc_cam_rdata;
 
   // REGISTER BLOCK
+
   abr_apb_regs #(
       .NumLanes   (NumLanes),
       .HasSelftest(HasSelftest),
@@ -359,7 +394,8 @@ module abr_top
       .NumLanes   (NumLanes),
       .HasSelftest(HasSelftest),
       .HasDump    (HasDump),
-      .HasVmin    (HasVmin)
+      .HasVmin    (HasVmin),
+      .HasRomCam  (HasRomCam)
   ) u_run_ctrl (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -395,10 +431,12 @@ module abr_top
       .start_o         (sched_start),
       .stop_o          (sched_stop),
       .cfg_o           (sched_cfg),
+      .rc_clear_o      (rc_clear),
       .run_done_i      (run_done),
       .run_stopped_i   (run_stopped),
       .mem_done_i      (mem_done),
       .mem_fail_i      (mem_fail),
+      .rc_fail_i       (rc_inst_fail),
       .lane_cmd_i      (lane_cmd[0]),
       .lane_rec_i      (lane_rec),
       .dump_hold_o     (dump_hold),
@@ -585,8 +623,68 @@ module abr_top
       .log_step_o       (log_step),
       .log_spare_o      (log_spare),
       .log_spare_rec_o  (log_spare_rec),
-      .log_unrep_o      (log_unrep)
+      .log_unrep_o      (log_unrep),
+      .rc_start_o       (rc_start),
+      .rc_en_o          (rc_en),
+      .rc_stop_o        (rc_stop),
+      .rc_busy_i        (rc_busy),
+      .rc_done_i        (rc_done)
   );
+
+  // ROM AND CAM TESTS
+  if (HasRomCam) begin : g_romcam
+    abr_romcam #(
+        .RomSignature(RomSignature)
+    ) u_romcam (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .start_i    (rc_start),
+        .en_i       (rc_en),
+        .stop_i     (rc_stop),
+        .clear_i    (rc_clear),
+        .busy_o     (rc_busy),
+        .done_o     (rc_done),
+        .inst_done_o(rc_inst_done),
+        .inst_fail_o(rc_inst_fail),
+        .first_o    (rc_first),
+        .count_o    (rc_count),
+        .sig_o      (rc_sig),
+        .sig_valid_o(rc_sig_valid),
+        .sig_rom_o  (rc_sig_rom),
+        .test_o     (rc_test),
+        .cmd_o      (rc_cmd),
+        .rom_rdata_i(rom_rdata_o),
+        .cam_rdata_i(rc_cam_rdata),
+        .cam_match_i(cam_match_o)
+    );
+  end else begin : g_no_romcam
+    assign rc_busy      = 1'b0;
+    assign rc_done      = 1'b0;
+    assign rc_inst_done = '0;
+    assign rc_inst_fail = '0;
+    assign rc_first     = '0;
+    assign rc_count     = '0;
+    assign rc_sig       = '0;
+    assign rc_sig_valid = 1'b0;
+    assign rc_sig_rom   = 1'b0;
+    assign rc_test      = '0;
+    assign rc_cmd       = '0;
+
+    /* verilator lint_off UNUSED */
+    // The start multiplexer never gives group 12 instances without the option
+    logic unused_romcam;
+    assign unused_romcam = ^{rc_start, rc_en, rc_stop, rc_clear, rc_cam_rdata};
+    /* verilator lint_on UNUSED */
+  end
+
+  /* verilator lint_off UNUSED */
+  // RC_STATUS, RC_FIRST, RC_COUNT and the signature registers are not yet in
+  // the register block
+  logic unused_rc_status;
+  assign unused_rc_status = ^{rc_inst_done, rc_first, rc_count, rc_sig, rc_sig_valid, rc_sig_rom};
+  /* verilator lint_on UNUSED */
+
+
 
   // REPAIR BUS
   abr_repair_bus #(
@@ -605,19 +703,10 @@ module abr_top
   );
 
   // MEMORIES
-  // The ROM and CAM ports and their test are not yet wired to the top level
-  logic [abr_pkg::NumRoms-1:0][    abr_romcam_pkg::RomBits-1:0] rom_rdata;
-  logic [abr_pkg::NumCams-1:0][ abr_romcam_pkg::CamEntries-1:0] cam_match;
-  logic [abr_pkg::NumCams-1:0][abr_romcam_pkg::CamWordBits-1:0] rc_cam_rdata;
-
-  /* verilator lint_off UNUSED */
-  logic                                                         unused_romcam;
-  assign unused_romcam = ^{rom_rdata, cam_match, rc_cam_rdata};
-  /* verilator lint_on UNUSED */
-
   abr_memories #(
       .NumLanes (NumLanes),
-      .HasEccLog(HasEccLog)
+      .HasEccLog(HasEccLog),
+      .HasRomCam(HasRomCam)
   ) u_memories (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -636,18 +725,18 @@ module abr_top
       .trk_addr_i    (trk_addr_i),
       .trk_wdata_i   (trk_wdata_i),
       .trk_rdata_o   (trk_rdata_o),
-      .rom_en_i      ('0),
-      .rom_addr_i    ('0),
-      .rom_rdata_o   (rom_rdata),
-      .cam_we_i      ('0),
-      .cam_wentry_i  ('0),
-      .cam_wdata_i   ('0),
-      .cam_wvalid_i  ('0),
-      .cam_search_i  ('0),
-      .cam_key_i     ('0),
-      .cam_match_o   (cam_match),
-      .rc_test_i     ('0),
-      .rc_cmd_i      ('0),
+      .rom_en_i      (rom_en_i),
+      .rom_addr_i    (rom_addr_i),
+      .rom_rdata_o   (rom_rdata_o),
+      .cam_we_i      (cam_we_i),
+      .cam_wentry_i  (cam_wentry_i),
+      .cam_wdata_i   (cam_wdata_i),
+      .cam_wvalid_i  (cam_wvalid_i),
+      .cam_search_i  (cam_search_i),
+      .cam_key_i     (cam_key_i),
+      .cam_match_o   (cam_match_o),
+      .rc_test_i     (rc_test),
+      .rc_cmd_i      (rc_cmd),
       .rc_cam_rdata_o(rc_cam_rdata),
       .test_mode_i   (test_mode),
       .sel_i         (mem_test_sel),

@@ -62,6 +62,7 @@ module abr_pnr_fuse
     input  logic                                       run_done_i,
     input  logic                                       run_stopped_i,
     input  logic            [             NumMems-1:0] fail_i,
+    input  logic            [          NumRcInsts-1:0] rc_fail_i,
     // Bitmap dump
     input  logic                                       dump_start_i,
     input  logic            [              BlockW-1:0] dump_slot_i,
@@ -186,7 +187,8 @@ module abr_pnr_fuse
       .stop_o       (seq_stop_o),
       .run_done_i   (run_done_i),
       .run_stopped_i(run_stopped_i),
-      .fail_i       (fail_i)
+      .fail_i       (fail_i),
+      .rc_fail_i    (rc_fail_i)
   );
 
   // BITMAP DUMP

@@ -53,7 +53,13 @@ module abr_pnr_sched
     input  logic                                               ecc_launch_i,
     input  logic          [      GroupW-1:0]                   ecc_group_i,
     input  logic                                               ecc_stop_i,
-    output logic                                               lane_log_o
+    output logic                                               lane_log_o,
+    // ROM and CAM tests
+    output logic                                               rc_start_o,
+    output logic          [  NumRcInsts-1:0]                   rc_en_o,
+    output logic                                               rc_stop_o,
+    input  logic                                               rc_busy_i,
+    input  logic                                               rc_done_i
 );
 
   abr_run_cfg_t run_cfg;
@@ -100,7 +106,12 @@ module abr_pnr_sched
       .ecc_launch_i     (ecc_launch_i),
       .ecc_group_i      (ecc_group_i),
       .ecc_stop_i       (ecc_stop_i),
-      .lane_log_o       (lane_log_o)
+      .lane_log_o       (lane_log_o),
+      .rc_start_o       (rc_start_o),
+      .rc_en_o          (rc_en_o),
+      .rc_stop_o        (rc_stop_o),
+      .rc_busy_i        (rc_busy_i),
+      .rc_done_i        (rc_done_i)
   );
 
   // MICROCODE STORE

@@ -22,6 +22,13 @@ module abr_gate_tb #(
   localparam int TagAddrW = 11;
   localparam int DbufAddrW = 9;
   localparam int TrkAddrW = 8;
+  localparam int NumRom = 2;
+  localparam int NumCam = 4;
+  localparam int RomBits = 64;
+  localparam int RomAddrW = 10;
+  localparam int CamBits = 48;
+  localparam int CamEntryW = 6;
+  localparam int CamEntries = 64;
   localparam int FuseWords = 128;
   localparam int MaxQueries = 32;  // room in the expectation file
   localparam int PowerupLimit = 8000;
@@ -190,6 +197,17 @@ module abr_gate_tb #(
   logic [                 10:0] ecc_addr_i;
   logic [                  7:0] ecc_bit_i;
   logic                         ecc_uncorr_i;
+  logic [           NumRom-1:0] rom_en_i;
+  logic [  NumRom*RomAddrW-1:0] rom_addr_i;
+  wire  [   NumRom*RomBits-1:0] rom_rdata_o;
+  logic [           NumCam-1:0] cam_we_i;
+  logic [ NumCam*CamEntryW-1:0] cam_wentry_i;
+  logic [   NumCam*CamBits-1:0] cam_wdata_i;
+  logic [           NumCam-1:0] cam_wvalid_i;
+  logic [           NumCam-1:0] cam_search_i;
+  logic [   NumCam*CamBits-1:0] cam_key_i;
+  wire  [NumCam*CamEntries-1:0] cam_match_o;
+
   wire                          supply_req_o;
   wire  [                  5:0] supply_level_o;
   logic                         supply_ack_i;
@@ -245,6 +263,16 @@ module abr_gate_tb #(
       .ecc_addr_i      (ecc_addr_i),
       .ecc_bit_i       (ecc_bit_i),
       .ecc_uncorr_i    (ecc_uncorr_i),
+      .rom_en_i        (rom_en_i),
+      .rom_addr_i      (rom_addr_i),
+      .rom_rdata_o     (rom_rdata_o),
+      .cam_we_i        (cam_we_i),
+      .cam_wentry_i    (cam_wentry_i),
+      .cam_wdata_i     (cam_wdata_i),
+      .cam_wvalid_i    (cam_wvalid_i),
+      .cam_search_i    (cam_search_i),
+      .cam_key_i       (cam_key_i),
+      .cam_match_o     (cam_match_o),
       .supply_req_o    (supply_req_o),
       .supply_level_o  (supply_level_o),
       .supply_ack_i    (supply_ack_i),
@@ -825,6 +853,14 @@ module abr_gate_tb #(
     trk_we_i     = '0;
     trk_addr_i   = 'x;
     trk_wdata_i  = 'x;
+    rom_en_i     = '0;
+    rom_addr_i   = 'x;
+    cam_we_i     = '0;
+    cam_wentry_i = 'x;
+    cam_wdata_i  = 'x;
+    cam_wvalid_i = 'x;
+    cam_search_i = '0;
+    cam_key_i    = 'x;
   endtask
 
   // One access to every memory at once

@@ -8,6 +8,7 @@ module abr_tb
     parameter bit          HasDump     = 1'b1,
     parameter bit          HasEccLog   = 1'b1,
     parameter bit          HasVmin     = 1'b1,
+    parameter bit          HasRomCam   = 1'b1,
     parameter int unsigned GroupCap    = 2000
 );
   timeunit 1ns; timeprecision 1ps;
@@ -129,14 +130,31 @@ module abr_tb
   logic [ 7:0][ 95:0] trk_wdata;
   logic [ 7:0][ 95:0] trk_rdata;
 
+  // Signatures of the fault-free ROM images
+  `include "abr_rom_signature.svh"
+
+  // ROM and CAM functional ports, idle
+  logic [NumRoms-1:0]                                 rom_en = '0;
+  logic [NumRoms-1:0][  abr_romcam_pkg::RomAddrW-1:0] rom_addr = '0;
+  logic [NumRoms-1:0][   abr_romcam_pkg::RomBits-1:0] rom_rdata;
+  logic [NumCams-1:0]                                 cam_we = '0;
+  logic [NumCams-1:0][ abr_romcam_pkg::CamEntryW-1:0] cam_wentry = '0;
+  logic [NumCams-1:0][   abr_romcam_pkg::CamBits-1:0] cam_wdata = '0;
+  logic [NumCams-1:0]                                 cam_wvalid = '0;
+  logic [NumCams-1:0]                                 cam_search = '0;
+  logic [NumCams-1:0][   abr_romcam_pkg::CamBits-1:0] cam_key = '0;
+  logic [NumCams-1:0][abr_romcam_pkg::CamEntries-1:0] cam_match;
+
   abr_top #(
-      .NumLanes   (NumLanes),
-      .HasSelftest(HasSelftest),
-      .HasFuseProg(HasFuseProg),
-      .HasDump    (HasDump),
-      .HasEccLog  (HasEccLog),
-      .HasVmin    (HasVmin),
-      .GroupCap   (GroupCap)
+      .NumLanes    (NumLanes),
+      .HasSelftest (HasSelftest),
+      .HasFuseProg (HasFuseProg),
+      .HasDump     (HasDump),
+      .HasEccLog   (HasEccLog),
+      .HasVmin     (HasVmin),
+      .HasRomCam   (HasRomCam),
+      .GroupCap    (GroupCap),
+      .RomSignature(TbRomSignature)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -173,6 +191,16 @@ module abr_tb
       .ecc_addr_i      (ecc_addr),
       .ecc_bit_i       (ecc_bit),
       .ecc_uncorr_i    (ecc_uncorr),
+      .rom_en_i        (rom_en),
+      .rom_addr_i      (rom_addr),
+      .rom_rdata_o     (rom_rdata),
+      .cam_we_i        (cam_we),
+      .cam_wentry_i    (cam_wentry),
+      .cam_wdata_i     (cam_wdata),
+      .cam_wvalid_i    (cam_wvalid),
+      .cam_search_i    (cam_search),
+      .cam_key_i       (cam_key),
+      .cam_match_o     (cam_match),
       .supply_req_o    (supply_req),
       .supply_level_o  (supply_level),
       .supply_ack_i    (supply_ack),
