@@ -1294,6 +1294,58 @@ The lane's worst path is now in the merge, at +812.7 ps and 41 levels. The
 worst analysis grows from 65 to 66 cycles for the local shapes and from 318 to
 326 for a tag group (``rate_*``).
 
+Module splits
+~~~~~~~~~~~~~
+
+Four modules past the house style's split at about 600 lines of logic were
+split along their internal boundaries, with no change of behaviour. Each
+split was measured before and after, and none costs area beyond the mapper's
+run-to-run spread.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Moved into
+     - Before
+     - After
+     - Run
+   * - ``abr_collar``
+     - ``abr_collar_steer`` (steering)
+     - tag 10,595.8, data buffer 13,782.7, tracker 10,328.5 um2
+     - 10,593.9, 13,780.4, 10,328.8 um2
+     - ``make synth-unit``, macros included
+   * - ``abr_ecc_log``
+     - ``abr_ecc_table`` (fault-location table)
+     - 773.7 um2, -128.9 ps
+     - 771.2 um2, -151.6 ps
+     - ``make synth-unit``, slack on a port-to-port path of the unit alone
+   * - ``abr_apb_regs``
+     - ``abr_reg_decode``, ``abr_reg_cmd``, ``abr_reg_settings``
+     - 260.3 um2, +159.0 ps
+     - 257.8 um2, +159.0 ps
+     - ``make synth-unit UNIT=abr_apb_regs``
+   * - ``abr_top``
+     - ``abr_memories``
+     - 25,538.4 um2, +356.7 ps
+     - 25,753.2 um2, +357.8 ps
+     - ``make synth``
+   * - ``abr_top``
+     - ``abr_tap_unit``, ``abr_run_ctrl``, ``abr_test_lanes``
+     - 25,474.0 um2, +345.8 ps
+     - 25,794.2 um2, +345.8 ps
+     - ``make synth``
+
+The two ``make synth`` differences of the top-level splits are the mapper's.
+Flattened before mapping, the first split has the same generic cell counts,
+and the second has 26 fewer AND and OR gates of 267,011 generic cells with
+every flop, multiplexer and XOR the same, while the mapped growth sits in the
+collars, which neither split touches. The register block's decode stays a
+level of hierarchy in the flow, so its next port-to-port path (``psel_i`` to
+``ecc_cmd_o``) has 191.2 ps of slack against 278.1 before. The collars
+without the copy path grow by about 9 to 27 um2 each from buffers on the
+steering module's outputs.
+
 What was not run
 ----------------
 
