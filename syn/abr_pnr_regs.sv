@@ -3,6 +3,7 @@ module abr_pnr_regs
   import abr_pkg::*;
   import abr_ecc_pkg::*;
   import abr_vmin_pkg::*;
+  import abr_romcam_pkg::*;
 #(
     parameter int unsigned NumLanes = 2
 ) (
@@ -118,7 +119,16 @@ module abr_pnr_regs
     // Supply regulator
     output logic                               supply_req_o,
     output logic            [  VminLevelW-1:0] supply_level_o,
-    input  logic                               supply_ack_i
+    input  logic                               supply_ack_i,
+    // ROM and CAM test status
+    input  logic            [  NumRcInsts-1:0] rc_done_i,
+    input  logic            [  NumRcInsts-1:0] rc_fail_i,
+    input  logic                               rc_busy_i,
+    input  abr_rc_first_t                      rc_first_i,
+    input  logic            [    RcCountW-1:0] rc_count_i,
+    input  logic            [       MisrW-1:0] rc_sig_i,
+    input  logic                               rc_sig_valid_i,
+    input  logic                               rc_sig_rom_i
 );
 
   // RESETS
@@ -161,10 +171,8 @@ module abr_pnr_regs
   logic                                vmin_done;
   logic                                vmin_busy;
 
-  // As in abr_top, which instantiates no ROM and CAM test unit
   abr_apb_regs #(
-      .NumLanes (NumLanes),
-      .HasRomCam(1'b0)
+      .NumLanes(NumLanes)
   ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -250,14 +258,14 @@ module abr_pnr_regs
       .vmin_entry_i     (vmin_entry),
       .vmin_done_i      (vmin_done),
       .nominal_i        (nominal_o),
-      .rc_done_i        ('0),
-      .rc_fail_i        ('0),
-      .rc_busy_i        (1'b0),
-      .rc_first_i       ('0),
-      .rc_count_i       ('0),
-      .rc_sig_i         ('0),
-      .rc_sig_valid_i   (1'b0),
-      .rc_sig_rom_i     (1'b0),
+      .rc_done_i        (rc_done_i),
+      .rc_fail_i        (rc_fail_i),
+      .rc_busy_i        (rc_busy_i),
+      .rc_first_i       (rc_first_i),
+      .rc_count_i       (rc_count_i),
+      .rc_sig_i         (rc_sig_i),
+      .rc_sig_valid_i   (rc_sig_valid_i),
+      .rc_sig_rom_i     (rc_sig_rom_i),
       .claim_o          (claim),
       .irq_o            (irq_o)
   );
