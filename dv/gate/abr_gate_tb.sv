@@ -1197,7 +1197,8 @@ module abr_gate_tb #(
     expect_reg("ID", `ABR_ID_OFFSET, `ABR_ID_RESET, '1);
     expect_reg("FEATURE", `ABR_FEATURE_OFFSET,
                `ABR_FEATURE_RESET | 2 | `ABR_FEATURE_SELFTEST_MASK | `ABR_FEATURE_FUSE_PROG_MASK |
-                   `ABR_FEATURE_DUMP_MASK | `ABR_FEATURE_ECC_MASK | `ABR_FEATURE_VMIN_MASK,
+                   `ABR_FEATURE_DUMP_MASK | `ABR_FEATURE_ECC_MASK | `ABR_FEATURE_VMIN_MASK |
+                   `ABR_FEATURE_ROMCAM_MASK,
                '1);
     expect_reg("STATUS loaded and ready", `ABR_STATUS_OFFSET,
                `ABR_STATUS_LOADED_MASK | `ABR_STATUS_READY_MASK, '1);

@@ -116,7 +116,7 @@ end
 function automatic logic [31:0] periph_feature();
   return 32'(NumLanes) | (32'(HasSelftest) << 4) | (32'(HasFuseProg) << 5) |
       (32'(HasDump) << 6) | (32'(HasEccLog) << 7) | (32'(NumMems) << 8) | (32'(NumGroups) << 16) |
-      (32'(HasVmin) << 20);
+      (32'(HasVmin) << 20) | (32'(HasRomCam) << 21);
 endfunction
 
 // Registers of the map, with the read-write bits the specification gives

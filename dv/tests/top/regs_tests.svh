@@ -10,7 +10,7 @@ typedef struct {
 } regs_entry_t;
 
 // Two lanes, self-test, fuse programming, dump, ECC log and Vmin sweep built
-localparam logic [31:0] RegsFeatureDefault = 32'h001C_30F2;
+localparam logic [31:0] RegsFeatureDefault = 32'h003C_30F2;
 localparam logic [31:0] RegsIdValue = 32'hAB15_0100;
 
 // Vmin sweep registers, also used by the families included after this one

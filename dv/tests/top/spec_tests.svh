@@ -1154,7 +1154,7 @@ task automatic spec_lanes_four();
   logic [NumMems-1:0] mems;
   mems = repair_group_mask(8) | repair_group_mask(9) | repair_group_mask(10) |
       repair_group_mask(11);
-  reg_expect(RegFeature, 32'h001C_30F4, 32'hFFFF_FFFF, "FEATURE of the four-lane build");
+  reg_expect(RegFeature, 32'h003C_30F4, 32'hFFFF_FFFF, "FEATURE of the four-lane build");
   void'($urandom(31));
   repair_clear_faults();
   for (int m = FirstDbufMem; m < NumMems; m++) repair_random_faults(m);
