@@ -9,7 +9,7 @@ logic [NumCams-1:0] rc_fn_cam_we = '0;
 logic [NumCams-1:0][abr_romcam_pkg::CamEntryW-1:0] rc_fn_cam_wentry = '0;
 logic [NumCams-1:0][abr_romcam_pkg::CamBits-1:0] rc_fn_cam_wdata = '0;
 logic [NumCams-1:0] rc_fn_cam_wvalid = '0;
-logic [NumCams-1:0] rc_fn_cam_search = '0;
+logic [NumCams-1:0] rc_fn_cam_find = '0;
 logic [NumCams-1:0][abr_romcam_pkg::CamBits-1:0] rc_fn_cam_key = '0;
 
 function automatic logic [63:0] rc_fn_rom_rdata(input int inst);
@@ -47,10 +47,10 @@ task automatic rc_fn_cam_search(input int inst, input logic [47:0] key, output l
   int port;
   port = inst - NumRoms;
   @(posedge clk);
-  rc_fn_cam_search[port] <= 1'b1;
-  rc_fn_cam_key[port]    <= key;
+  rc_fn_cam_find[port] <= 1'b1;
+  rc_fn_cam_key[port]  <= key;
   @(posedge clk);
-  rc_fn_cam_search[port] <= 1'b0;
+  rc_fn_cam_find[port] <= 1'b0;
   @(negedge clk);
   match = rc_fn_cam_match(inst);
 endtask
@@ -66,11 +66,11 @@ task automatic rc_fn_cam_write_search(input int inst, input int entry, input log
   rc_fn_cam_wentry[port] <= entry;
   rc_fn_cam_wdata[port]  <= data;
   rc_fn_cam_wvalid[port] <= valid;
-  rc_fn_cam_search[port] <= 1'b1;
+  rc_fn_cam_find[port]   <= 1'b1;
   rc_fn_cam_key[port]    <= key;
   @(posedge clk);
-  rc_fn_cam_we[port]     <= 1'b0;
-  rc_fn_cam_search[port] <= 1'b0;
+  rc_fn_cam_we[port]   <= 1'b0;
+  rc_fn_cam_find[port] <= 1'b0;
   @(negedge clk);
   match = rc_fn_cam_match(inst);
 endtask
