@@ -41,6 +41,7 @@ task automatic rc_fn_cam_write(input int inst, input int entry, input logic [47:
   rc_fn_cam_wvalid[port] <= valid;
   @(posedge clk);
   rc_fn_cam_we[port] <= 1'b0;
+  @(negedge clk);
 endtask
 
 task automatic rc_fn_cam_search(input int inst, input logic [47:0] key, output logic [63:0] match);

@@ -133,6 +133,9 @@ longint unsigned rc_op_cycle[$];
 int rc_inst_index[NumRcInsts][$];
 bit rc_port_watch = 1'b0;  // functional outputs against every read and search
 bit rc_single_watch = 1'b1;  // at most one access in a cycle
+// The monitors start with the first run of a test. Before the first reset
+// edge the arrays can see accesses from the random initial state.
+bit rc_armed = 1'b0;
 int unsigned rc_budget = 0;  // memories under test at once, 0 for no check
 int unsigned rc_sram_active_q = 0;
 longint unsigned rc_sram_first[NumMems];
@@ -171,9 +174,11 @@ always @(negedge clk) begin
     if (inst >= 0 && inst < NumRcInsts) rc_inst_index[inst].push_back(k);
     if (rc_port_watch) rc_port_check(k, inst, kind);
   end
-  if (rc_single_watch && tb_monitor_mismatch(added > 1))
+  if (rc_armed && rc_single_watch && tb_monitor_mismatch(added > 1))
     tb_error($sformatf("%0d ROM and CAM accesses in one cycle", added));
-  if (rc_budget != 0 && added != 0 && tb_monitor_mismatch(rc_sram_active_q + 1 > rc_budget))
+  if (rc_armed && rc_budget != 0 && added != 0 && tb_monitor_mismatch(
+          rc_sram_active_q + 1 > rc_budget
+      ))
     tb_error(
         $sformatf(
         "group 12 under test beside %0d memories with a budget of %0d", rc_sram_active_q, rc_budget
@@ -235,6 +240,7 @@ endfunction
 
 // A run about to start: the model snapshots the arrays, the monitor restarts
 function automatic void rc_begin();
+  rc_armed = 1'b1;
   rc_dpi_run_begin();
   rc_op_cycle.delete();
   foreach (rc_inst_index[i]) rc_inst_index[i].delete();
