@@ -292,9 +292,7 @@ module abr_top
       .HasDump    (HasDump),
       .HasEccLog  (HasEccLog),
       .HasVmin    (HasVmin),
-      // No ROM and CAM test unit is instantiated here, so FEATURE.ROMCAM reads 0
-      // and RC_EN refuses writes until one is.
-      .HasRomCam  (1'b0)
+      .HasRomCam  (HasRomCam)
   ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -380,14 +378,14 @@ module abr_top
       .vmin_entry_i     (vmin_entry),
       .vmin_done_i      (vmin_done),
       .nominal_i        (nominal),
-      .rc_done_i        ('0),
-      .rc_fail_i        ('0),
-      .rc_busy_i        (1'b0),
-      .rc_first_i       ('0),
-      .rc_count_i       ('0),
-      .rc_sig_i         ('0),
-      .rc_sig_valid_i   (1'b0),
-      .rc_sig_rom_i     (1'b0),
+      .rc_done_i        (rc_inst_done),
+      .rc_fail_i        (rc_inst_fail),
+      .rc_busy_i        (rc_busy),
+      .rc_first_i       (rc_first),
+      .rc_count_i       (rc_count),
+      .rc_sig_i         (rc_sig),
+      .rc_sig_valid_i   (rc_sig_valid),
+      .rc_sig_rom_i     (rc_sig_rom),
       .claim_o          (reg_claim),
       .irq_o            (irq_o)
   );
@@ -687,15 +685,6 @@ module abr_top
     assign unused_romcam = ^{rc_start, rc_en, rc_stop, rc_clear, rc_cam_rdata};
     /* verilator lint_on UNUSED */
   end
-
-  /* verilator lint_off UNUSED */
-  // RC_STATUS, RC_FIRST, RC_COUNT and the signature registers are not yet in
-  // the register block
-  logic unused_rc_status;
-  assign unused_rc_status = ^{rc_inst_done, rc_first, rc_count, rc_sig, rc_sig_valid, rc_sig_rom};
-  /* verilator lint_on UNUSED */
-
-
 
   // REPAIR BUS
   abr_repair_bus #(

@@ -133,19 +133,13 @@ module abr_tb
   // Signatures of the fault-free ROM images
   `include "abr_rom_signature.svh"
 
-  // ROM and CAM functional ports, idle
-  logic [NumRoms-1:0]                                 rom_en = '0;
-  logic [NumRoms-1:0][  abr_romcam_pkg::RomAddrW-1:0] rom_addr = '0;
+  // ROM and CAM functional ports
   logic [NumRoms-1:0][   abr_romcam_pkg::RomBits-1:0] rom_rdata;
-  logic [NumCams-1:0]                                 cam_we = '0;
-  logic [NumCams-1:0][ abr_romcam_pkg::CamEntryW-1:0] cam_wentry = '0;
-  logic [NumCams-1:0][   abr_romcam_pkg::CamBits-1:0] cam_wdata = '0;
-  logic [NumCams-1:0]                                 cam_wvalid = '0;
-  logic [NumCams-1:0]                                 cam_search = '0;
-  logic [NumCams-1:0][   abr_romcam_pkg::CamBits-1:0] cam_key = '0;
   logic [NumCams-1:0][abr_romcam_pkg::CamEntries-1:0] cam_match;
 
-  abr_top #(
+  `include "abr_rc_port.svh"
+
+abr_top #(
       .NumLanes    (NumLanes),
       .HasSelftest (HasSelftest),
       .HasFuseProg (HasFuseProg),
@@ -191,15 +185,15 @@ module abr_tb
       .ecc_addr_i      (ecc_addr),
       .ecc_bit_i       (ecc_bit),
       .ecc_uncorr_i    (ecc_uncorr),
-      .rom_en_i        (rom_en),
-      .rom_addr_i      (rom_addr),
+      .rom_en_i        (rc_fn_rom_en),
+      .rom_addr_i      (rc_fn_rom_addr),
       .rom_rdata_o     (rom_rdata),
-      .cam_we_i        (cam_we),
-      .cam_wentry_i    (cam_wentry),
-      .cam_wdata_i     (cam_wdata),
-      .cam_wvalid_i    (cam_wvalid),
-      .cam_search_i    (cam_search),
-      .cam_key_i       (cam_key),
+      .cam_we_i        (rc_fn_cam_we),
+      .cam_wentry_i    (rc_fn_cam_wentry),
+      .cam_wdata_i     (rc_fn_cam_wdata),
+      .cam_wvalid_i    (rc_fn_cam_wvalid),
+      .cam_search_i    (rc_fn_cam_find),
+      .cam_key_i       (rc_fn_cam_key),
       .cam_match_o     (cam_match),
       .supply_req_o    (supply_req),
       .supply_level_o  (supply_level),
@@ -930,13 +924,14 @@ module abr_tb
   `include "eccrand_tests.svh"
   `include "vmin_tests.svh"
   `include "vminrand_tests.svh"
+  `include "romcam_tests.svh"
 
 `ifndef ABR_TB_FAMILY_DISPATCH
   // FAMILY PROCESSES
   // Every task a test calls is inlined into the process that calls it, so each
   // family is asked from a process of its own, in turn. Its code then lands in
   // a generated file of its own, and the files compile in parallel.
-  localparam int unsigned NumFamilies = 12;
+  localparam int unsigned NumFamilies = 13;
   int unsigned family_turn = 0;
   bit          family_found = 1'b0;
 
@@ -961,6 +956,7 @@ module abr_tb
   `ABR_TB_FAMILY(10, eccrand_dispatch)
   `ABR_TB_FAMILY(11, vmin_dispatch)
   `ABR_TB_FAMILY(12, vminrand_dispatch)
+  `ABR_TB_FAMILY(13, romcam_dispatch)
   `undef ABR_TB_FAMILY
 `endif
 
