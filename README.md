@@ -204,28 +204,6 @@ Figures missed and weaknesses:
   130, data-buffer collars 321 against 205, trackers 232 against 140, bitmap
   slots 524 against 140 (390 of it the merge), search engines 462 against
   350, group allocators 253 against 120. See `doc/synthesis.rst`.
-- One RTL file is still longer than the house style's split at about 600
-  lines of logic: `abr_top` (924 lines, after the 48 collars, their RAM
-  wrappers and the group registers moved into `abr_memories`).
-  `abr_apb_regs` keeps the table check and the wiring of `abr_reg_decode`
-  (access select, write checks, read data), `abr_reg_cmd` (start gating,
-  commands, repair records, interrupts) and `abr_reg_settings`. By
-  `make synth-unit UNIT=abr_apb_regs` the register block is 257.8 um2
-  against 260.3 before the split, with the same worst slack (159.0 ps,
-  `rst_ni` to `pready_o`). The decode stays a level of hierarchy in the
-  flow, so the next port-to-port path (`psel_i` to `ecc_cmd_o`) has 191.2
-  ps against 278.1 before. `abr_collar` (652 lines with comments,
-  about 515 of logic) keeps its steering in `abr_collar_steer`, and
-  `abr_ecc_log` (399) its fault-location table in `abr_ecc_table`. Measured
-  by `make synth-unit`: the collar split changes the collars by -1.9 (tag),
-  -2.3 (data buffer) and +0.3 um2 (tracker) and the ECC log by -2.5 um2
-  (slack on its port-to-port path -151.6 ps against -128.9 before, a path
-  that fails only in the unit run); the collars without the copy path grow
-  by about 9 to 27 um2 each from buffers on the steering module's outputs.
-  `make synth` after the top split gives 25,753.2 um2 against 25,538.4
-  before, with the same flattened cell counts, so the difference is the
-  mapper's, and +357.8 ps worst slack. The layouts of `doc/layout.rst`
-  predate these splits.
 - The register unit meets setup at WC by only 20.0 ps on a port-to-port path
   (`penable_i` to `prdata_o[10]`, 750 ps of input and of output delay), and
   the scheduler unit by 111.3 ps on another (`uc_addr_i` to
