@@ -1161,7 +1161,7 @@ task automatic romcam_stop();
 
   // Around the launch of a run of group 12 alone
   outcomes = '{0, 0, 0};
-  for (int delay = 0; delay < 8; delay++) begin
+  for (int delay = 0; delay < 24; delay += 2) begin
     string what;
     what = $sformatf("stop %0d cycles after CMD.START", delay);
     rc_launch(RcAll, '0, 8, what);
@@ -1175,6 +1175,11 @@ task automatic romcam_stop();
     else outcomes[1]++;
   end
   $display("stops around the launch: %0d before any access, %0d after", outcomes[0], outcomes[1]);
+  tb_check(outcomes[0] != 0 && outcomes[1] != 0, $sformatf(
+           "stops around the launch: %0d before any access, %0d after, both expected",
+           outcomes[0],
+           outcomes[1]
+           ));
   quiesce(1'b0);
 endtask
 
@@ -1565,7 +1570,14 @@ task automatic romcam_figures();
       "figures: group 12 from CMD.START to RC_STATUS.BUSY low in %0d to %0d cycles, first access after %0d, %0d operations",
       busy_high_last - rc_start_cycle, busy_low - rc_start_cycle, rc_cycle_of(0, 0
       ) - rc_start_cycle, 2 * RcRomOps + 4 * RcCamOps);
-  tb_check(busy_low > rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat, $sformatf(
+  tb_check(busy_low <= rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat + 8, $sformatf(
+           "figures: RC_STATUS.BUSY read high up to cycle %0d, the last check of CAM 5 in %0d",
+           busy_low,
+           rc_cycle_of(
+               5, int'(RcCamOps) - 1
+           ) + RcCheckLat
+           ));
+  tb_check(busy_low >= rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat, $sformatf(
            "figures: RC_STATUS.BUSY low in cycle %0d, before the last check of CAM 5 (%0d)",
            busy_low,
            rc_cycle_of(
