@@ -1738,3 +1738,46 @@ registers against the C model:
 * ``romcam_figures``: the cycles of one ROM test, one CAM test and the group
   from launch to end, against the operation counts and the unit's pipeline
   latency.
+* ``romcam_tap_reset`` (the TAP reset of ``romcam_reset``, on its own) and
+  ``romcam_random``: 24 runs on a fixed seed with random enables, up to three
+  random faults in random instances, random CAM contents, random budgets and
+  a stop at a random operation in a third of the runs.
+
+How the tests check
+~~~~~~~~~~~~~~~~~~~
+
+The C model keeps a trace of every array access with what it returned, and a
+testbench monitor stamps each access with its cycle. After a run the test
+reads the stop point back from the trace (the instance and the number of
+operations it issued before its clean-up), has the model replay the run from
+the arrays as the run found them, and compares operation by operation. It
+then checks that each instance issued without an idle cycle, that a stop took
+effect within 8 cycles of its ``CMD.STOP`` write (the register block and the
+scheduler carry the stop in a time the specification leaves open), that the
+CAMs hold what the replay left, and every ``RC_*`` register. The monitor
+also checks one access per cycle and, in the budget tests, that group 12 is
+never under test beside more SRAMs than the budget leaves. The expected
+signatures come from ``make rom-signature``, which writes
+``dv/tb/abr_rom_signature.svh`` from the model, and ``model_romcam`` fails
+when that include is out of date. The monitors start with a test's first run,
+because at the first clock edge of a simulation from a random initial state
+the arrays see accesses before the reset has reached every flop.
+
+Results
+~~~~~~~
+
+``python3 scripts/run_tests.py --bench top_romcam --coverage`` ran the 21
+tests of ``dv/tests/top/romcam.list``: 19 pass. ``romcam_signature_valid_flag``
+and ``romcam_random`` fail on one case, ``SIG_ROM`` reading 1 while
+``SIG_VALID`` is clear after a stopped ROM test (README known issues). Every
+ROM and CAM cover point is hit, and ``abr_romcam`` has 264 of its 265 lines
+covered by the family alone. ``romcam_figures`` measured 2,048 and 1,699
+cycles of operations per ROM and CAM, each instance's ``DONE`` readable two
+cycles after its last operation, the first access 17 cycles after the
+``CMD.START`` access, and 2 idle cycles between instances, which the
+specification does not give. A stop in the cycle of the launch cannot be
+placed from the ports, so ``romcam_stop`` sweeps the stop across the launch
+and sees both outcomes. ``romcam_requests`` covers ``RC_EN`` written during a
+run, the refused starts, ``BUDGET`` written while the group runs and a run
+with both enables zero. A falling in-system test acknowledge and a run-time
+repair due while group 12 runs are not tested.

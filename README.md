@@ -261,6 +261,13 @@ Figures missed and weaknesses:
     after the RTL; the top-level C model is the independent check.
   - `vmin_timeout_long` simulates time-outs of 2^25 and 2^22 cycles in the
     unit bench and takes about 100 s of the test stage.
+- `romcam_signature_valid_flag`: after a full test of ROM 1, a test of ROM 0
+  stopped by `CMD.STOP` leaves `RC_STATUS` at 0x0200_0000. `SIG_ROM` keeps
+  the index of ROM 1 while `SIG_VALID` is clear, where the specification
+  has it read zero, so the test fails until the design gates it.
+- `romcam_random`: the same `SIG_ROM` case in run 3 (ROM 1 stopped after an
+  earlier ROM 1 signature). Every other comparison of its 24 runs matches
+  the C model.
 - Every bench counts its checks, and a test passes only with no error and at
   least one check of its own body. In the top-level bench and the chain, TAP,
   engine, ECC log, register, lane, fuse and Vmin benches the every-cycle
