@@ -3,8 +3,9 @@
 Memory built-in self-test and self-repair for the 48 SRAMs of a directory home
 node: March tests at speed, failure collection at full rate, redundancy
 analysis and soft repair with retest, run-time repair from the home node's
-ECC error log, and a Vmin sweep that logs each memory's lowest passing supply
-level, in SystemVerilog for ASAP7 at 400 MHz.
+ECC error log, a Vmin sweep that logs each memory's lowest passing supply
+level, and signature and CAM tests of the home node's two ROMs and four CAMs,
+in SystemVerilog for ASAP7 at 400 MHz.
 
 ```
         APB4                         TAP
@@ -35,6 +36,8 @@ level, in SystemVerilog for ASAP7 at 400 MHz.
   abr_collar x 48 --+----------------------------
      |
   abr_ram (testbench array model, or ASAP7 fakeram7 tiles)
+
+  abr_scheduler (group 12) --> abr_romcam --> abr_rom_collar x 2, abr_cam_collar x 4
 ```
 
 The specification is `doc/interface.rst`, the design `doc/architecture.rst`,
@@ -116,8 +119,20 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
 - A quiesce acknowledge counts for a new request only after it has been seen
   low since the last request fell or since a core reset (its synchronizer
   resets to 1), for every quiesce request.
+- ROM signature and CAM tests as group 12 of a run, launched after the SRAM
+  groups and charged as one memory of the power budget: `abr_romcam` reads
+  each enabled ROM (1,024 x 64) up and down into a 64-bit MISR and compares
+  the signature with the `RomSignature` parameter, and runs a fixed sequence
+  of 1,699 operations and 803 checks on each enabled CAM (64 x 48 with a
+  valid bit): March C- with the valid bit as a 49th data bit on a solid and
+  a checkerboard background, all-match and single-bit mismatch searches,
+  one-hot searches of patterns two bits apart, and a last phase that leaves
+  every entry invalid, also after a stop. Per-instance status, the run's
+  first failing check, a saturating fail count and the last signature with
+  its valid flag are in `RC_STATUS` to `RC_SIG1`. The collars on the
+  functional ports hold only a test multiplexer.
 - Build options without the self-test sequencer, fuse programming, the dump,
-  the ECC log or the Vmin sweep, each linted and elaborated alone, and the
+  the ECC log, the Vmin sweep or the ROM and CAM tests, each linted and elaborated alone, and the
   first three all together.
 
 ## Test command
@@ -261,6 +276,77 @@ Figures missed and weaknesses:
     after the RTL; the top-level C model is the independent check.
   - `vmin_timeout_long` simulates time-outs of 2^25 and 2^22 cycles in the
     unit bench and takes about 100 s of the test stage.
+- ROM signature and CAM tests: the specification, the register fields, the
+  `abr_romcam` sequencer with its collars and wrappers, group 12 in the
+  scheduler, the run starts, the C model with its predictor and model check
+  and the `romcam` family of 21 top-level tests are in. `make lint` passes on
+  every build, the HasRomCam=0 build included. `make synth-unit UNIT=abr_romcam`
+  gives 342.9 um2 and +970.4 ps at 2,500 ps, and with the six collars about
+  416 um2 against the 430 um2 line. What remains:
+  - The family first ran against the integrated top in the closing run, which
+    did not finish before this landing, so every test of the family and every
+    ROM and CAM cover point is listed below as not yet passing. On the commit
+    before the register block was wired to the unit all 21 failed. Known
+    cases: a functional CAM search in the cycle after a write disagrees with
+    the model's write-to-search rule (`romcam_functional`, `romcam_no_option`),
+    and RC_EN refused its writes (fixed in the last commit, not rerun).
+    `make test` marks a listed test that passes.
+  - No mutant rows of the new unit were drawn, no gate-level ROM or CAM test
+    was run, and `make synth` and `make pnr` of the integrated design were not
+    run to a result on the closing commit. The register layout unit
+    (`syn/abr_pnr_regs.sv`) still builds its register block without the
+    option.
+  - The coverage of the new RTL and its cover points rest on the CI run.
+- `romcam_rom_pass`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_rom_faults`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_cam_faults`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_first_over_instances`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_functional`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_group_alone`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_budget`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_selftest`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_ist`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_no_sweep_dump_repair`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_sweep_mem_en_zero`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_cam_invalid_after_full`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_stop_each_cam_phase`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_stop`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_signature_valid_flag`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_reset`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_tap_reset`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_requests`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_random`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_figures`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_no_option`: ROM and CAM test not yet passing against the integrated top (above).
+- `cover_romcam_rom_ascending`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_rom_descending`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_cam_march_solid`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_cam_march_check`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_cam_search_zeros`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_cam_search_ones`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_cam_one_hot`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_cam_invalid`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_stop_rom_ascending`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_stop_rom_descending`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_stop_march_solid`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_stop_march_check`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_stop_search_zeros`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_stop_search_ones`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_stop_one_hot`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_stop_invalid`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_rom_flip`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_rom_output`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_rom_alias`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_rom_stale`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_cam_cell`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_cam_compare_match`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_cam_compare_mismatch`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_cam_line0`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_cam_line1`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_cam_short`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_cam_valid`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_detect_cam_write`: ROM and CAM cover point, reached only by the romcam tests above.
+- `cover_romcam_reset_in_test`: ROM and CAM cover point, reached only by the romcam tests above.
 - Every bench counts its checks, and a test passes only with no error and at
   least one check of its own body. In the top-level bench and the chain, TAP,
   engine, ECC log, register, lane, fuse and Vmin benches the every-cycle
