@@ -283,41 +283,34 @@ Figures missed and weaknesses:
   every build, the HasRomCam=0 build included. `make synth-unit UNIT=abr_romcam`
   gives 342.9 um2 and +970.4 ps at 2,500 ps, and with the six collars about
   416 um2 against the 430 um2 line. What remains:
-  - The family first ran against the integrated top in the closing run, which
-    did not finish before this landing, so every test of the family and every
-    ROM and CAM cover point is listed below as not yet passing. On the commit
-    before the register block was wired to the unit all 21 failed. Known
-    cases: a functional CAM search in the cycle after a write disagrees with
-    the model's write-to-search rule (`romcam_functional`, `romcam_no_option`),
-    and RC_EN refused its writes (fixed in the last commit, not rerun).
-    `make test` marks a listed test that passes.
+  - `python3 scripts/run_tests.py --bench top_romcam` on the closing commit:
+    12 of the 21 tests pass (among them `romcam_sweep_mem_en_zero`,
+    `romcam_cam_invalid_after_full` and `romcam_stop_each_cam_phase` of
+    review findings 36 and 37) and the 9 listed below fail, not yet debugged.
+    Seen: a functional CAM search in the cycle after a write disagrees with
+    the model's write-to-search rule (`romcam_functional`, `romcam_no_option`,
+    `romcam_reset`); the testbench's access trace sees several ROM and CAM
+    accesses in one cycle (`romcam_rom_faults`, `romcam_group_alone`,
+    `romcam_tap_reset`); `RC_STATUS.SIG_ROM` reads 1 while `SIG_VALID` is
+    clear after a stopped ROM (`romcam_signature_valid_flag`,
+    `romcam_random`); `RC_STATUS.BUSY` falls in the cycle of CAM 5's last
+    check (`romcam_figures`). The ROM and CAM cover points are listed too,
+    since the coverage run of this commit did not end before it landed.
   - No mutant rows of the new unit were drawn, no gate-level ROM or CAM test
     was run, and `make synth` and `make pnr` of the integrated design were not
     run to a result on the closing commit. The register layout unit
     (`syn/abr_pnr_regs.sv`) still builds its register block without the
     option.
   - The coverage of the new RTL and its cover points rest on the CI run.
-- `romcam_rom_pass`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_rom_faults`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_cam_faults`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_first_over_instances`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_functional`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_group_alone`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_budget`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_selftest`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_ist`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_no_sweep_dump_repair`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_sweep_mem_en_zero`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_cam_invalid_after_full`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_stop_each_cam_phase`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_stop`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_signature_valid_flag`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_reset`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_tap_reset`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_requests`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_random`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_figures`: ROM and CAM test not yet passing against the integrated top (above).
-- `romcam_no_option`: ROM and CAM test not yet passing against the integrated top (above).
+- `romcam_rom_faults`: fails against the integrated top, not yet debugged (above).
+- `romcam_functional`: fails against the integrated top, not yet debugged (above).
+- `romcam_group_alone`: fails against the integrated top, not yet debugged (above).
+- `romcam_signature_valid_flag`: fails against the integrated top, not yet debugged (above).
+- `romcam_reset`: fails against the integrated top, not yet debugged (above).
+- `romcam_tap_reset`: fails against the integrated top, not yet debugged (above).
+- `romcam_random`: fails against the integrated top, not yet debugged (above).
+- `romcam_figures`: fails against the integrated top, not yet debugged (above).
+- `romcam_no_option`: fails against the integrated top, not yet debugged (above).
 - `cover_romcam_rom_ascending`: ROM and CAM cover point, reached only by the romcam tests above.
 - `cover_romcam_rom_descending`: ROM and CAM cover point, reached only by the romcam tests above.
 - `cover_romcam_cam_march_solid`: ROM and CAM cover point, reached only by the romcam tests above.
