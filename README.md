@@ -3,8 +3,9 @@
 Memory built-in self-test and self-repair for the 48 SRAMs of a directory home
 node: March tests at speed, failure collection at full rate, redundancy
 analysis and soft repair with retest, run-time repair from the home node's
-ECC error log, and a Vmin sweep that logs each memory's lowest passing supply
-level, in SystemVerilog for ASAP7 at 400 MHz.
+ECC error log, a Vmin sweep that logs each memory's lowest passing supply
+level, and signature and CAM tests of the home node's two ROMs and four CAMs,
+in SystemVerilog for ASAP7 at 400 MHz.
 
 ```
         APB4                         TAP
@@ -35,6 +36,8 @@ level, in SystemVerilog for ASAP7 at 400 MHz.
   abr_collar x 48 --+----------------------------
      |
   abr_ram (testbench array model, or ASAP7 fakeram7 tiles)
+
+  abr_scheduler (group 12) --> abr_romcam --> abr_rom_collar x 2, abr_cam_collar x 4
 ```
 
 The specification is `doc/interface.rst`, the design `doc/architecture.rst`,
@@ -116,8 +119,20 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
 - A quiesce acknowledge counts for a new request only after it has been seen
   low since the last request fell or since a core reset (its synchronizer
   resets to 1), for every quiesce request.
+- ROM signature and CAM tests as group 12 of a run, launched after the SRAM
+  groups and charged as one memory of the power budget: `abr_romcam` reads
+  each enabled ROM (1,024 x 64) up and down into a 64-bit MISR and compares
+  the signature with the `RomSignature` parameter, and runs a fixed sequence
+  of 1,699 operations and 803 checks on each enabled CAM (64 x 48 with a
+  valid bit): March C- with the valid bit as a 49th data bit on a solid and
+  a checkerboard background, all-match and single-bit mismatch searches,
+  one-hot searches of patterns two bits apart, and a last phase that leaves
+  every entry invalid, also after a stop. Per-instance status, the run's
+  first failing check, a saturating fail count and the last signature with
+  its valid flag are in `RC_STATUS` to `RC_SIG1`. The collars on the
+  functional ports hold only a test multiplexer.
 - Build options without the self-test sequencer, fuse programming, the dump,
-  the ECC log or the Vmin sweep, each linted and elaborated alone, and the
+  the ECC log, the Vmin sweep or the ROM and CAM tests, each linted and elaborated alone, and the
   first three all together.
 
 ## Test command
@@ -261,6 +276,26 @@ Figures missed and weaknesses:
     after the RTL; the top-level C model is the independent check.
   - `vmin_timeout_long` simulates time-outs of 2^25 and 2^22 cycles in the
     unit bench and takes about 100 s of the test stage.
+- ROM signature and CAM tests: the specification, the register fields, the
+  `abr_romcam` sequencer with its collars and wrappers, group 12 in the
+  scheduler, the run starts, the C model with its predictor and model check
+  and the `romcam` family of 21 top-level tests are in. `make lint` passes on
+  every build, the HasRomCam=0 build included. `make synth-unit UNIT=abr_romcam`
+  gives 342.9 um2 and +970.4 ps at 2,500 ps, and with the six collars about
+  416 um2 against the 430 um2 line. What remains:
+  - `python3 scripts/run_tests.py --bench top_romcam --coverage`: 19 of the
+    21 tests pass, and the family alone hits every ROM and CAM cover point.
+    The two below fail on one design case. The seven other failures of the
+    integration commit were in the testbench (a port write task returned
+    before the array model had taken the write, the access monitor counted
+    accesses from the random initial state before the first reset edge, and
+    the figures test wanted `RC_STATUS.BUSY` to fall after the last check
+    instead of with it).
+  - No mutant rows of the new unit were drawn, no gate-level ROM or CAM test
+    was run, and `make synth` and `make pnr` of the integrated design were not
+    run to a result on the closing commit. The register layout unit
+    (`syn/abr_pnr_regs.sv`) still builds its register block without the
+    option.
 - `romcam_signature_valid_flag`: after a full test of ROM 1, a test of ROM 0
   stopped by `CMD.STOP` leaves `RC_STATUS` at 0x0200_0000. `SIG_ROM` keeps
   the index of ROM 1 while `SIG_VALID` is clear, where the specification
