@@ -133,6 +133,9 @@ longint unsigned rc_op_cycle[$];
 int rc_inst_index[NumRcInsts][$];
 bit rc_port_watch = 1'b0;  // functional outputs against every read and search
 bit rc_single_watch = 1'b1;  // at most one access in a cycle
+// The monitors start with the first run of a test. Before the first reset
+// edge the arrays can see accesses from the random initial state.
+bit rc_armed = 1'b0;
 int unsigned rc_budget = 0;  // memories under test at once, 0 for no check
 int unsigned rc_sram_active_q = 0;
 longint unsigned rc_sram_first[NumMems];
@@ -171,9 +174,11 @@ always @(negedge clk) begin
     if (inst >= 0 && inst < NumRcInsts) rc_inst_index[inst].push_back(k);
     if (rc_port_watch) rc_port_check(k, inst, kind);
   end
-  if (rc_single_watch && tb_monitor_mismatch(added > 1))
+  if (rc_armed && rc_single_watch && tb_monitor_mismatch(added > 1))
     tb_error($sformatf("%0d ROM and CAM accesses in one cycle", added));
-  if (rc_budget != 0 && added != 0 && tb_monitor_mismatch(rc_sram_active_q + 1 > rc_budget))
+  if (rc_armed && rc_budget != 0 && added != 0 && tb_monitor_mismatch(
+          rc_sram_active_q + 1 > rc_budget
+      ))
     tb_error(
         $sformatf(
         "group 12 under test beside %0d memories with a budget of %0d", rc_sram_active_q, rc_budget
@@ -235,6 +240,7 @@ endfunction
 
 // A run about to start: the model snapshots the arrays, the monitor restarts
 function automatic void rc_begin();
+  rc_armed = 1'b1;
   rc_dpi_run_begin();
   rc_op_cycle.delete();
   foreach (rc_inst_index[i]) rc_inst_index[i].delete();
@@ -1155,7 +1161,7 @@ task automatic romcam_stop();
 
   // Around the launch of a run of group 12 alone
   outcomes = '{0, 0, 0};
-  for (int delay = 0; delay < 8; delay++) begin
+  for (int delay = 0; delay < 24; delay += 2) begin
     string what;
     what = $sformatf("stop %0d cycles after CMD.START", delay);
     rc_launch(RcAll, '0, 8, what);
@@ -1169,6 +1175,11 @@ task automatic romcam_stop();
     else outcomes[1]++;
   end
   $display("stops around the launch: %0d before any access, %0d after", outcomes[0], outcomes[1]);
+  tb_check(outcomes[0] != 0 && outcomes[1] != 0, $sformatf(
+           "stops around the launch: %0d before any access, %0d after, both expected",
+           outcomes[0],
+           outcomes[1]
+           ));
   quiesce(1'b0);
 endtask
 
@@ -1559,7 +1570,14 @@ task automatic romcam_figures();
       "figures: group 12 from CMD.START to RC_STATUS.BUSY low in %0d to %0d cycles, first access after %0d, %0d operations",
       busy_high_last - rc_start_cycle, busy_low - rc_start_cycle, rc_cycle_of(0, 0
       ) - rc_start_cycle, 2 * RcRomOps + 4 * RcCamOps);
-  tb_check(busy_low > rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat, $sformatf(
+  tb_check(busy_low <= rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat + 8, $sformatf(
+           "figures: RC_STATUS.BUSY read high up to cycle %0d, the last check of CAM 5 in %0d",
+           busy_low,
+           rc_cycle_of(
+               5, int'(RcCamOps) - 1
+           ) + RcCheckLat
+           ));
+  tb_check(busy_low >= rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat, $sformatf(
            "figures: RC_STATUS.BUSY low in cycle %0d, before the last check of CAM 5 (%0d)",
            busy_low,
            rc_cycle_of(
