@@ -293,9 +293,7 @@ Figures missed and weaknesses:
     instead of with it).
   - No mutant rows of the new unit were drawn, no gate-level ROM or CAM test
     was run, and `make synth` and `make pnr` of the integrated design were not
-    run to a result on the closing commit. The register layout unit
-    (`syn/abr_pnr_regs.sv`) still builds its register block without the
-    option.
+    run to a result on the closing commit.
 - `romcam_signature_valid_flag`: after a full test of ROM 1, a test of ROM 0
   stopped by `CMD.STOP` leaves `RC_STATUS` at 0x0200_0000. `SIG_ROM` keeps
   the index of ROM 1 while `SIG_VALID` is clear, where the specification
