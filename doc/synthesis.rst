@@ -121,6 +121,80 @@ The exceptions are:
 Results
 -------
 
+ROM and CAM tests run
+~~~~~~~~~~~~~~~~~~~~~
+
+``make synth BUILD=build`` ran on the design with the ROM and CAM tests at
+the top level (commit 5a2b020) with ``NUM_CORES=2``. It took 74 minutes on a
+machine with a load average of 18 to 21 on eight cores, and synthesized four
+builds: the default, ``HasEccLog=0``, ``HasVmin=0`` and ``HasRomCam=0``. The
+default build meets the core clock, and the area target stays missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Default build
+     - ``HasEccLog=0``
+     - ``HasVmin=0``
+     - ``HasRomCam=0``
+   * - Standard-cell area, macros excluded
+     - 25,809.9 um2
+     - 24,197.2 um2
+     - 25,578.4 um2
+     - 25,675.9 um2
+   * - Ratio to the served arrays (target under 4%)
+     - 9.76%
+     - 9.15%
+     - 9.67%
+     - 9.71%
+   * - Worst setup slack at WC, 2,500 ps
+     - +406.2 ps, 0 of 29,090 endpoints failing
+     - not timed
+     - not timed
+     - not timed
+
+The ratio to the tiled SRAM macros is 4.99%. The two ROM macros
+(fakeram7_256x256, 5,503.8 um2) and the four CAM black boxes (2,340.6 um2)
+are in every build and outside both ratios.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Budget (um2)
+     - Area (um2)
+   * - ROM and CAM sequencer, MISR, checker and six collars
+     - 430
+     - 405.0, of which ``abr_romcam`` 332.2 and the collars 72.8
+   * - Collar copy path, 48 collars
+     - 450
+     - 777.4
+   * - ECC log and run-time repair sequence
+     - 250
+     - 835.2, of which ``abr_ecc_log`` 760.6
+   * - Vmin sweep sequencer and per-memory log
+     - 300
+     - 231.5, of which ``abr_vmin`` 351.6
+
+The ROM and CAM line is within its budget. It is measured on its own modules
+because the difference of the two builds, 134.0 um2, is smaller than
+``abr_romcam`` alone: the 48 SRAM collars, which the option does not touch,
+came out 271.0 um2 smaller in the default build than in the build without
+it. Synthesis folds the six collars, a few multiplexers each, into the glue
+of ``abr_memories``, which grew by 72.8 um2 with the option. The report
+judges the larger of the two figures. The Vmin line has the same kind of
+noise, since ``abr_vmin`` alone is over its budget while the difference of
+the builds is under it, so we read that line as over. The copy path and the
+ECC log lines stay over.
+
+The worst path is again an APB port-to-port path, ``penable_i`` to
+``prdata_o[8]`` (14 levels). Inside ``abr_romcam`` the worst path runs from
+the scheduler's busy flop to the registered test command (25 levels,
++1,471.6 ps). The CAM black boxes' pins are timed as described above, and
+their worst path, from the functional key port to a macro's key pin, keeps
++1,528.2 ps.
+
 Closing run of the Vmin sweep
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1354,7 +1428,12 @@ What was not run
   are not in the area. Layout runs unit by unit (``doc/layout.rst``).
 * The fast (BC) corner, hold checks, and recovery and removal of the resets
   on the whole design. Layout checks them per unit.
-* The reduced builds (one lane, options left out).
+* The reduced builds (one lane, options left out). The builds without an
+  option are synthesized for their area only.
+* The gate-level test on the netlist of the ROM and CAM tests run. The
+  gate-level test runs the netlist of the closing run of the Vmin sweep.
+* A timing model of a real CAM. The black box's figures are assumed, so the
+  CAM pins' slack shows only that the paths fit those figures.
 
 ABC's area script was tried once, on a tag collar synthesized alone with an
 earlier RTL. It gave 590.7 um2 against 420.9 um2 with the default script, so

@@ -25,6 +25,9 @@ VMIN_BUDGET = 300.0
 # difference. The ROM and CAM arrays are in both builds.
 ROMCAM_BUDGET = 430.0
 ROMCAM_COLLARS = {"abr_rom_collar", "abr_cam_collar"}
+# The collars are a few multiplexers each, so synthesis folds them into the
+# memory side's glue when it does not keep them.
+ROMCAM_COLLAR_PARENT = "abr_memories"
 
 SECTION = re.compile(r"^=== (.+) ===$")
 COUNT_LINE = re.compile(r"^\s+(\d+)\s+(-|[0-9.]+(?:[eE][-+]?[0-9]+)?)\s+(\S.*?)\s*$")
@@ -178,6 +181,17 @@ def unit_area(modules, name, bases, memo, count=1):
                for child, number in modules[name]["children"].items())
 
 
+def glue_area(modules, name, base, count=1):
+    # Own standard-cell area of every instance of one module, without its
+    # kept submodules
+    own = 0.0
+    if module_base(name) == base:
+        module = modules[name]
+        own = count * (module["area"] - macro_area(module))
+    return own + sum(glue_area(modules, child, base, count * number)
+                     for child, number in modules[name]["children"].items())
+
+
 def readable(name):
     # The slang front end names each instance's module after its path
     # (abr_collar$abr_top.g_tag[3].u_collar), which is folded over generate
@@ -282,6 +296,8 @@ def main():
         romcam_alone = unit_area(modules, top, {"abr_romcam"}, memo_option)
         rc_collars = unit_area(modules, top, ROMCAM_COLLARS, memo_option)
         rc_collars_without = unit_area(without_rc, without_rc_top, ROMCAM_COLLARS, memo_without_rc)
+        rc_glue = glue_area(modules, top, ROMCAM_COLLAR_PARENT)
+        rc_glue_without = glue_area(without_rc, without_rc_top, ROMCAM_COLLAR_PARENT)
         if collars == 0 or collars_without == 0:
             raise ReportError("no abr_collar instance in one of the two builds")
     except ReportError as error:
@@ -387,22 +403,30 @@ def main():
         print("    abr_vmin is not kept as a module of its own")
 
     # ROM AND CAM TEST OPTION
+    # The difference of the two builds also holds the mapping noise of every
+    # other unit, a few hundred um2. The line is also measured on its own
+    # modules: abr_romcam and the collars' growth over the build without the
+    # option, the collars taken from the memory side's glue where synthesis
+    # folded them into it. The larger of the two figures is judged.
     added_romcam = std - std_without_romcam
-    verdict = "within" if added_romcam <= ROMCAM_BUDGET else "OVER"
+    if rc_collars > 0:
+        collar_growth, collar_source = rc_collars - rc_collars_without, "collars"
+    else:
+        collar_growth, collar_source = rc_glue - rc_glue_without, f"{ROMCAM_COLLAR_PARENT} glue"
+    own_romcam = romcam_alone + collar_growth
+    judged = max(added_romcam, own_romcam)
+    verdict = "within" if judged <= ROMCAM_BUDGET else "OVER"
     print("ROM and CAM test option against its budget line (um2)")
     print(f"  default build                         {std:12.1f}")
     print(f"  build without it (HasRomCam=0)        {std_without_romcam:12.1f}")
-    print(f"  {'ROM and CAM sequencer, MISR, checker and six collars':<53} {added_romcam:10.1f}  "
-          f"(budget {ROMCAM_BUDGET:.0f}: {verdict})")
-    if romcam_alone > 0:
-        print(f"    of which abr_romcam                 {romcam_alone:12.1f}")
-    else:
+    print(f"  ROM and CAM sequencer, MISR, checker and six collars, "
+          f"{judged:.1f} (budget {ROMCAM_BUDGET:.0f}: {verdict})")
+    print(f"    difference of the two builds        {added_romcam:12.1f}")
+    print(f"    its own modules                     {own_romcam:12.1f}")
+    print(f"      abr_romcam                        {romcam_alone:12.1f}")
+    print(f"      growth of the {collar_source:<19} {collar_growth:12.1f}")
+    if romcam_alone == 0:
         print("    abr_romcam is not kept as a module of its own")
-    if rc_collars > 0:
-        print(f"    ROM and CAM collars, default build  {rc_collars:12.1f}")
-        print(f"    ROM and CAM collars, without it     {rc_collars_without:12.1f}")
-    else:
-        print("    the ROM and CAM collars are not kept as modules of their own")
 
     # TIMING
     period = timing["period"]
