@@ -1430,8 +1430,7 @@ What was not run
   on the whole design. Layout checks them per unit.
 * The reduced builds (one lane, options left out). The builds without an
   option are synthesized for their area only.
-* The gate-level test on the netlist of the ROM and CAM tests run. The
-  gate-level test runs the netlist of the closing run of the Vmin sweep.
+* The gate-level test on the netlist of the ROM and CAM tests run.
 * A timing model of a real CAM. The black box's figures are assumed, so the
   CAM pins' slack shows only that the paths fit those figures.
 
