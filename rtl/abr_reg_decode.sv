@@ -512,7 +512,8 @@ module abr_reg_decode
           rdata[RcStatusFailLsb+:RcStatusFailWidth] = rc_fail_i;
           rdata[RcStatusBusyLsb]                    = rc_busy_i;
           rdata[RcStatusSigValidLsb]                = rc_sig_valid_i;
-          rdata[RcStatusSigRomLsb]                  = rc_sig_rom_i;
+          // The index reads zero with the signature while the flag is clear
+          rdata[RcStatusSigRomLsb]                  = rc_sig_valid_i && rc_sig_rom_i;
         end
       end
       RcFirstAddr: begin

@@ -294,13 +294,6 @@ Figures missed and weaknesses:
   - No mutant rows of the new unit were drawn, no gate-level ROM or CAM test
     was run, and `make synth` and `make pnr` of the integrated design were not
     run to a result on the closing commit.
-- `romcam_signature_valid_flag`: after a full test of ROM 1, a test of ROM 0
-  stopped by `CMD.STOP` leaves `RC_STATUS` at 0x0200_0000. `SIG_ROM` keeps
-  the index of ROM 1 while `SIG_VALID` is clear, where the specification
-  has it read zero, so the test fails until the design gates it.
-- `romcam_random`: the same `SIG_ROM` case in run 3 (ROM 1 stopped after an
-  earlier ROM 1 signature). Every other comparison of its 24 runs matches
-  the C model.
 - Every bench counts its checks, and a test passes only with no error and at
   least one check of its own body. In the top-level bench and the chain, TAP,
   engine, ECC log, register, lane, fuse and Vmin benches the every-cycle
