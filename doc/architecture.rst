@@ -981,8 +981,11 @@ line, so the checker knows what to expect when the return arrives.
      - return register, MISR fold or compare. Status, first failure and count
        are written at the edge that ends T2
 
-The last check of an instance is therefore judged two cycles after its last
-operation issued. Operations issue every cycle. A search in the cycle after
+Operations issue every cycle within an instance. Between two instances the
+sequencer spends a wait cycle, in which the last operation's answer leaves
+the macro, and an end cycle, in which the last check is judged, the status is
+written and the next instance is loaded, so its first command reaches the
+macro in the cycle after. A search in the cycle after
 the last write of a phase sees that write, since the write-to-search spacing
 of the model is one cycle, so the sequence needs no bubble. Whether the
 command and return paths need a register at the collar is left to the layout
@@ -996,19 +999,24 @@ starts, the valid flag of the signature falls then, and the flag rises with
 the ROM's index at its final check. A stop lets the command register empty
 and issues nothing more. A stopped CAM then goes to a cleanup state that
 writes entries 0 to 63 with data 0 and the valid bit clear, and ``done_o``
-follows once the last check has drained. The sequencer state, the counters,
-``test_o``, the operation bits of the command, the status, the first-failure
-valid bit, the count, the signature valid flag and its ROM index are reset.
-The MISR, the command's address and data, the return register and the
-first-failure fields are not, since a valid bit qualifies each of them.
+follows once the last check has drained. The sequencer state, ``test_o``,
+the pending instances, the stop flags, the issue bit of the command, the valid
+bits of the return pipeline, the status, the first-failure valid bit, the
+count, the signature valid flag and its ROM index are reset. The position
+counters (phase, element, slot and cursor) are not, because every instance
+start loads them and only a running instance reads them. The MISR, the
+command's fields, the return register and the first-failure fields are not
+reset either, since a valid bit or the issue bit qualifies each of them.
 
 The scheduler takes group 12 after group 11. It gives ``start_i`` with the
-run's ``rc_en`` on ``en_i``, charges one memory of the budget while
-``busy_o`` is high and ends the group on ``done_o``. The run's stop goes to
-``stop_i`` as it goes to the lanes. The start multiplexer sets ``rc_en`` from
-``RC_EN`` for ``CMD.START`` and the in-system test, to all ones for the
-self-test and to zero for a sweep level, a run-time repair and a dump, and
-gives ``clear_i`` at the start of the first three only. The register block
+run's ``rc_en`` on ``en_i`` in the cycle after its launch decision, charges
+one memory of the budget from that decision to ``done_o`` and ends the group
+on ``done_o``. The run's stop goes to ``stop_i`` as it goes to the lanes. The
+start multiplexer sets ``rc_en`` from ``RC_EN`` for ``CMD.START`` and the
+in-system test, to all ones for the self-test and to zero for a sweep level
+and a dump, and gives ``clear_i`` at the start of the first three only. A
+run-time repair launches its group in lane 0 without a run start, so it never
+reaches group 12. The register block
 reads ``RC_STATUS``, ``RC_FIRST`` and ``RC_COUNT`` from the unit and gates
 the signature and its ROM index with the valid flag. Without ``HasRomCam``
 the unit is absent, the collars are wires with their test side tied low, and
@@ -1561,8 +1569,9 @@ block's ``ist_start_i`` and ``stop_i``, the synchronized ``qack_i``; drives
 ``qreq_o`` (straight from a state bit), ``hold_ready_o``, ``busy_o``,
 ``status_o`` and an ``event_o`` pulse for a sequence that ends without a run;
 towards the scheduler a ``start_o`` pulse, ``selftest_o`` (the start is the
-self-test's) and ``stop_o``, and it watches ``run_done_i``, ``run_stopped_i``
-and the fail summary.
+self-test's) and ``stop_o``, and it watches ``run_done_i``, ``run_stopped_i``,
+the fail summary and the ROM and CAM failures ``rc_fail_i``, which count as
+failing memories.
 
 ``abr_dump``: ``start_i`` with the memory's slot ``slot_i``, ``pop_i`` from a
 ``DUMP_DATA`` read, the FIFO head ``head_o`` and ``level_o``, ``busy_o``

@@ -3,13 +3,17 @@ Design review
 
 The plan was reviewed before design work by reviewers who worked concrete
 cases through it: operations meeting on the same state, full tables, errors
-and resets in mid-operation, and the budgets. A second review of the plan
-added cases 15 to 18, and a review of the change to one search-and-check
-engine per lane added cases 19 to 23, a review of the run-time repair
-from the ECC error log added cases 24 to 28, and a review of the Vmin sweep
-added cases 29 to 34. Each finding below has its failing
-case, its severity, the fix now in the design or the reason for none, and the
-test or run that covers it.
+and resets in mid-operation, and the budgets. That review gave cases 1 to 14
+and a second review of the plan cases 15 to 18. Each later change to the
+architecture was reviewed the same way:
+
+* one search-and-check engine per lane, cases 19 to 23;
+* run-time repair from the ECC error log, cases 24 to 28;
+* the Vmin sweep, cases 29 to 34;
+* the ROM signature and CAM tests, cases 35 to 38.
+
+Each finding below has its failing case, its severity, the fix now in the
+design or the reason for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -335,8 +339,9 @@ test or run that covers it.
        later lines take the table past 4%, and the target stands, judged on
        the default build.
      - ``make synth`` of the default build and of the build with
-       ``HasRomCam`` at 0, per-unit table; ``romcam_no_option`` runs the
-       build without the option
+       ``HasRomCam`` at 0, per-unit table: the unit and its six collars come
+       to 405.0 um2, within the line; ``romcam_no_option`` runs the build
+       without the option
    * - 36
      - ``MEM_EN`` zero and every ROM and CAM enabled, then a sweep start.
        ``CMD.START`` accepts such a run, and no sweep run includes group 12,
@@ -365,8 +370,8 @@ test or run that covers it.
        of a ROM test, and the signature reads zero while it is clear.
      - ``romcam_signature_valid_flag`` (top level)
 
-A review of the ROM signature and CAM tests added cases 35 to 38. It also
-left one question to the layout: whether the ROM and CAM command and return
-paths need a register at the collar. The layout of the units that hold
-``abr_romcam`` and the collars answers it, and such a register adds one stage
-to the path it is on.
+The review of the ROM signature and CAM tests left one question to the
+layout: whether the ROM and CAM command and return paths need a register at
+the collar. The layout of the units that hold ``abr_romcam`` and the collars
+answers it. Such a register adds one stage to the path it is on, and the
+group 12 figures of the interface specification change with it.

@@ -40,11 +40,17 @@ Parameters
      - 2000
      - Cycle cap of the tag-group allocation, counted from the end of the
        group's last March element
+   * - ``HasRomCam``
+     - 1
+     - ROM signature and CAM tests, with the test side of the six collars
+   * - ``RomSignature``
+     - 0
+     - ``logic [1:0][63:0]``, element i the expected final signature of ROM i
 
 The minimal build sets ``NumLanes`` to 1 and ``HasSelftest``, ``HasFuseProg`` and
-``HasDump`` to 0. It keeps ``HasEccLog`` and ``HasVmin`` at 1, and the builds
-without the ECC log and without the sweep are linted and elaborated on their
-own.
+``HasDump`` to 0. It keeps ``HasEccLog``, ``HasVmin`` and ``HasRomCam`` at 1,
+and the builds without the ECC log, without the sweep and without the ROM and
+CAM tests are linted and elaborated on their own.
 
 Ports
 -----
@@ -157,6 +163,15 @@ rising edge of ``clk_i``. TAP inputs are sampled on the rising edge of
      - in, out, in, in, in, in
      - 1, 1, 6, 11, 8, 1
      - ECC error log port, see "Run-time repair from the ECC error log"
+   * - ``rom_en_i``, ``rom_addr_i``, ``rom_rdata_o``
+     - in, in, out
+     - 2, 2 x 10, 2 x 64
+     - ROM functional ports, see "ROM signature and CAM tests"
+   * - ``cam_we_i``, ``cam_wentry_i``, ``cam_wdata_i``, ``cam_wvalid_i``,
+       ``cam_search_i``, ``cam_key_i``, ``cam_match_o``
+     - in, in, in, in, in, in, out
+     - 4, 4 x 6, 4 x 48, 4, 4, 4 x 48, 4 x 64
+     - CAM functional ports, see "ROM signature and CAM tests"
    * - ``supply_req_o``, ``supply_level_o``, ``supply_ack_i``
      - out, out, in
      - 1, 6, 1
@@ -411,14 +426,16 @@ enabled memories is launched in the first cycle in which a lane is free and
 min(enabled, ``BUDGET``) fits in ``BUDGET`` less the memories of the groups
 in progress, and the groups after it wait. Such a group runs in its lane in
 passes of at most ``BUDGET`` memories, and the next group is decided in the
-cycle after its launch.
+cycle after its launch. Group 12, the ROM and CAM tests, is decided after
+group 11 as `Group 12 in a run`_ gives.
 
 The table gives the cycles from the first event to the second. An operation
 counts in the cycle in which it reaches the memory array. A is the analysis of
 the group, the count that ``ANALYSIS_CYCLES`` reports (the register holds the
-longest of the run). The figures hold for a run in test-only mode and for
-the level runs of a Vmin sweep. In analyze and repair mode the repair records
-and retests of a group come between its analysis and its finish.
+longest of the run). The figures of the SRAM groups hold for a run in
+test-only mode and for the level runs of a Vmin sweep. In analyze and repair
+mode the repair records and retests of a group come between its analysis and
+its finish. The figures of group 12 hold in every run.
 
 .. list-table::
    :header-rows: 1
@@ -429,20 +446,30 @@ and retests of a group come between its analysis and its finish.
    * - Run start (the cycle after the accepted ``CMD.START`` access, or the
        cycle in which a sweep level's run starts)
      - First launch decision
-     - 1, plus 1 for every group before the first group with enabled memories
-   * - Launch decision
+     - 1, plus 1 for every group passed over before it
+   * - Launch decision of an SRAM group
      - First operation of the group
      - 8, or 16 in a test pass, which opens with the eight report commands
    * - Last operation of a pass
      - First operation of the next pass of the group
      - 5, or 13 in a test pass
-   * - Last operation of the group
+   * - Last operation of an SRAM group
      - Finish of the group
      - 8 + A
-   * - Finish of a group
+   * - Finish of an SRAM group
      - Its lane free for a launch decision, its ``DONE`` bits and
        ``MEM_STATUS`` showing the result
      - 1
+   * - Launch decision of group 12
+     - First operation of its first instance, and ``RC_STATUS.BUSY`` reads 1
+     - 2
+   * - Last operation of an instance of group 12, a CAM's cleanup included
+     - The instance's ``DONE`` and ``FAIL`` bits showing its result, and the
+       first operation of the next instance
+     - 3, so 2 idle cycles lie between instances
+   * - Last operation of group 12
+     - Finish of group 12, the first cycle in which ``RC_STATUS.BUSY`` reads 0
+     - 3
    * - Finish of the last group
      - ``STATUS.BUSY`` reads 0 (a run started by ``CMD.START``)
      - 2
@@ -667,7 +694,8 @@ write changes nothing, for:
 * a ``REP_WR`` or ``REP_SEL`` write while the access is not open or a record is in flight;
 * a ``UC_DATA`` write while a run is busy;
 * a write to the controls of a unit that the build leaves out (``FUSE_CTRL``,
-  ``DUMP_CTRL``, ``IST_CTRL``, see `Build options`_);
+  ``DUMP_CTRL``, ``IST_CTRL``, ``ECC_CTRL``, ``ECC_CMD``, ``VMIN_CTRL``,
+  ``RC_EN``, see `Build options`_);
 * a ``DUMP_CTRL`` write while a run is busy, with ``START`` set while the
   access is not open, or with ``INDEX`` above 47;
 * an ``IST_CTRL.START`` under the conditions given in `In-system test`_;
@@ -961,6 +989,8 @@ Requests that meet
      - The old acknowledge grants nothing. ``STATUS.OPEN`` stays low and the commands above are refused until the acknowledge has been seen low and rises again (see `Quiesce handshake`_)
    * - A start-type command while the supply is not nominal, or any of them during a Vmin sweep
      - As the table of `Requests that meet the sweep`_ gives
+   * - A start, a stop, a budget change, a register access or a functional access while group 12 runs, and a stop with its launch
+     - As the table of `Requests that meet group 12`_ gives
    * - Budget change in mid-run
      - Accepted, used from the next group launch
    * - Repair-record write for an enabled spare
@@ -995,10 +1025,12 @@ A core reset (``rst_ni``) returns every core-domain register to its reset
 value: the register block, the scheduler and lanes, the soft-repair registers
 and the fuse controller, which reads and broadcasts the fuses again after the
 release. Array contents are kept. While the core is in reset ``pready_o`` is
-low, functional accesses are dropped and read data is zero. The first access
-after the synchronized release is served normally. Read data is undefined from
-the release until the first read of that memory, because the port then shows
-the macro's output register, which no read has loaded yet.
+low, functional accesses to the SRAMs are dropped and their read data is zero.
+The first access after the synchronized release is served normally. Read data
+is undefined from the release until the first read of that memory, because
+the port then shows the macro's output register, which no read has loaded
+yet. The ROM and CAM ports behave as the macros do, in reset too (see
+`Macro behaviour`_).
 
 A TAP reset is ``trst_ni`` low or the controller in Test-Logic-Reset, which
 five rising edges of ``tck_i`` with ``tms_i`` high reach from any state.
@@ -1310,11 +1342,19 @@ then, and later changes are ignored.
 
 The self-test is one run with fixed settings: March C-, fast-row order without
 complement, the solid background only, test, repair and retest mode with 3
-repair passes, and every memory enabled. Only the power budget is taken from
-``BUDGET``, which is read at every group launch as in any run. Repairs go into
-the soft repair registers and are never programmed into the fuses. The
-analyzers start from the spares that the broadcast enabled, so a fused repair
-is kept and a used spare is replaced only by one of higher priority.
+repair passes, every memory enabled, and all six ROM and CAM instances as
+group 12 whatever ``RC_EN`` holds (see `ROM signature and CAM tests`_). Only
+the power budget is taken from ``BUDGET``, which is read at every group launch
+as in any run. Repairs go into the soft repair registers and are never
+programmed into the fuses. The analyzers start from the spares that the
+broadcast enabled, so a fused repair is kept and a used spare is replaced only
+by one of higher priority.
+
+A failing ROM or CAM counts as a failing memory. It sets ``SELFTEST_FAIL``
+and does not hold ``ready_o`` back, which rises at the end of the run as for
+a failing SRAM. With the strap set the home node leaves the ROMs and CAMs
+alone until ``ready_o`` rises, as it leaves the SRAMs, because the self-test
+tests them.
 
 .. list-table::
    :header-rows: 1
@@ -1325,9 +1365,13 @@ is kept and a used spare is replaced only by one of higher priority.
      - ``MEM_SEL``, ``MEM_STATUS``
    * - Done and fail summaries of the 48 memories
      - ``DONE0``, ``DONE1``, ``FAIL0``, ``FAIL1``
+   * - Status of the ROM and CAM instances, first failing check, failing
+       check count, last ROM signature
+     - ``RC_STATUS``, ``RC_FIRST``, ``RC_COUNT``, ``RC_SIG0``, ``RC_SIG1``
    * - Self-test finished
      - ``IST_STATUS.SELFTEST_DONE``
-   * - A memory ended neither pass nor repaired, or the self-test was stopped
+   * - A memory ended neither pass nor repaired, a ROM or CAM instance
+       failed, or the self-test was stopped
      - ``IST_STATUS.SELFTEST_FAIL``
    * - End of the run, a memory found unrepairable
      - ``IRQ_STATUS.DONE``, ``IRQ_STATUS.UNREP``
@@ -1344,8 +1388,11 @@ supply, ends the self-test before it starts, with no memory tested. ``IRQ_STATUS
 In-system test
 --------------
 
-The in-system test tests the memories enabled in ``MEM_EN`` while the home
-node is running, after taking them from it with the quiesce handshake.
+The in-system test tests the memories enabled in ``MEM_EN`` and the ROM and
+CAM instances enabled in ``RC_EN`` while the home node is running, after
+taking them from it with the quiesce handshake. With ``MEM_EN`` zero and
+``RC_EN`` not zero it quiesces the home node and tests the ROMs and CAMs
+alone.
 ``IST_CTRL.START`` is accepted when the power-up broadcast is done, no run,
 record, chain operation or fuse operation is busy, and the synchronized
 acknowledge is low or ``CTRL.SWQ`` is set. The last condition refuses a start
@@ -1361,9 +1408,9 @@ test asks for it. The sequence is:
 2. The test waits for ``quiesce_ack_i``, which is synchronized in two flops.
 3. In the cycle the synchronized acknowledge is seen, a run starts with the
    settings of ``ALGO``, ``RUNOPT``, ``RETENTION``, ``CTRL.PASSES``,
-   ``BUDGET`` and ``MEM_EN``, in test, repair and retest mode whatever
-   ``CTRL.MODE`` holds. The run clears the per-memory status as any start
-   does.
+   ``BUDGET``, ``MEM_EN`` and ``RC_EN``, in test, repair and retest mode
+   whatever ``CTRL.MODE`` holds. The run clears the per-memory status as any
+   start does.
 4. When the run ends, ``quiesce_req_o`` falls (unless ``CTRL.SWQ`` holds it),
    ``IST_STATUS.BUSY`` falls and the outcome bits are set, all in the same
    cycle.
@@ -1379,8 +1426,8 @@ in test mode, keep their data and their functional ports, and their repair
 registers are not written, so their steering is unchanged. A global row is
 allocated only when all four blocks of its tag group are in the run, so a
 partial tag group never changes the steering of the blocks left out. The
-memories in the run lose their contents, and the home node restores them
-after the test.
+memories and CAMs in the run lose their contents, and the home node restores
+them after the test.
 
 .. list-table::
    :header-rows: 1
@@ -1392,7 +1439,8 @@ after the test.
    * - Done
      - The run finished every enabled group
      - all enabled
-     - ``DONE``, and ``FAIL`` if a memory ended neither pass nor repaired
+     - ``DONE``, and ``FAIL`` if a memory ended neither pass nor repaired or
+       a ROM or CAM instance failed
    * - Time-out
      - No acknowledge 4,096 cycles after the request rose
      - none
@@ -1403,8 +1451,10 @@ after the test.
      - ``STOPPED``
    * - Stopped in the run
      - ``CMD.STOP``, or the acknowledge falling, during the run
-     - the groups finished before the stop
-     - ``STOPPED``, and ``FAIL`` if a finished memory ended neither pass nor repaired
+     - the groups finished before the stop, and the ROM and CAM instances up
+       to the one stopped
+     - ``STOPPED``, and ``FAIL`` if a finished memory ended neither pass nor
+       repaired or a ROM or CAM instance reads failed
    * - Core reset
      - ``rst_ni`` at any point
      - as far as the March got
@@ -1485,8 +1535,9 @@ Build options
 -------------
 
 ``FEATURE`` reports what was built: ``LANES`` is ``NumLanes``, ``SELFTEST`` is
-``HasSelftest``, ``FUSE_PROG`` is ``HasFuseProg``, ``DUMP`` is ``HasDump`` and
-``ECC`` is ``HasEccLog``. A build without a unit behaves as follows.
+``HasSelftest``, ``FUSE_PROG`` is ``HasFuseProg``, ``DUMP`` is ``HasDump``,
+``ECC`` is ``HasEccLog``, ``VMIN`` is ``HasVmin`` and ``ROMCAM`` is
+``HasRomCam``. A build without a unit behaves as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1506,6 +1557,13 @@ Build options
        read zero, and the engines are never held.
    * - ``HasEccLog``
      - See the build option of the run-time repair below.
+   * - ``HasVmin``
+     - See the build option of the Vmin sweep below.
+   * - ``HasRomCam``
+     - The ROM and CAM collars are wires, so the functional ports drive the
+       macros directly, and ``RomSignature`` is not used. ``RC_EN`` writes
+       are refused, every ``RC_*`` register reads zero, and group 12 is never
+       launched, so no run, the self-test included, tests a ROM or CAM.
 
 Every other port, register and behaviour is the same in every build.
 
@@ -2601,8 +2659,7 @@ The ROMs and CAMs are numbered 0 to 5 in a space of their own, apart from the
 Functional ports
 ~~~~~~~~~~~~~~~~
 
-The ports follow the ECC error log ports of ``abr_top``. Each is a packed
-array indexed by the ROM port or the CAM port.
+Each port is a packed array indexed by the ROM port or the CAM port.
 
 .. list-table::
    :header-rows: 1
@@ -2682,28 +2739,14 @@ and its outputs show what the macro returns to the test. They keep the test's
 last read or match vector until the next functional read or search. This
 differs from an SRAM, whose read data is zero while it is under test.
 
-Parameters
-~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Parameter
-     - Default
-     - Meaning
-   * - ``HasRomCam``
-     - 1
-     - Builds the test unit and the test side of the six collars
-   * - ``RomSignature``
-     - 0
-     - ``logic [NumRoms-1:0][63:0]``, element i is the expected final
-       signature of ROM i
+Expected signatures
+~~~~~~~~~~~~~~~~~~~
 
 The ROM contents are fixed with the mask, so the integrator computes each
-signature from the ROM image by the sequence below and sets the parameter with
-it. The testbench passes the signatures of the fault-free images, computed by
-the C model. Left at zero, a ROM fails its test unless its signature happens
-to be zero.
+signature from the ROM image by the sequence below and sets ``RomSignature``
+(see `Parameters`_) with it. The testbench passes the signatures of the
+fault-free images, computed by the C model. Left at zero, a ROM fails its test
+unless its signature happens to be zero.
 
 Registers
 ~~~~~~~~~
@@ -2713,8 +2756,9 @@ when a run starts, as ``MEM_EN`` is, so a write during a run takes effect at
 the next start.
 
 ``RC_STATUS`` holds a ``DONE`` and a ``FAIL`` bit for each instance, bit i of
-each field for instance i. ``RC_STATUS.BUSY`` is high from the launch of group
-12 to its end, a cleanup included.
+each field for instance i. ``RC_STATUS.BUSY`` is high while group 12 runs, a
+cleanup included, and `Group launch`_ gives the cycles in which it rises and
+falls.
 
 .. list-table::
    :header-rows: 1
@@ -2878,9 +2922,9 @@ to 63 and down is 63 to 0.
   back to the home node with no live entry.
 
 An instance issues for as many cycles as it has operations, 2,048 for a ROM
-and 1,699 for a CAM. Its cycles from first operation to last check are that
-count plus the latency of the unit's return path, given in
-``doc/architecture.rst``.
+and 1,699 for a CAM. A read or search is checked two cycles after it reaches
+the macro, so the last check of an instance comes two cycles after its last
+operation.
 
 Group 12 in a run
 ~~~~~~~~~~~~~~~~~
@@ -2890,12 +2934,12 @@ after the twelve SRAM groups in its ascending order. Once it has launched or
 passed over every SRAM group of the run, it launches group 12 if the run's
 ``RC_EN`` is not zero and one memory fits in the budget left over (floored at
 zero), as for any group. Group 12 can therefore run beside the last SRAM
-groups. The group
-counts as one memory of the budget from its launch to its end and takes no
-lane. ``CTRL.MODE``, ``CTRL.PASSES``, ``ALGO``, ``RUNOPT`` and ``RETENTION``
-do not change it. A run with ``MEM_EN`` zero and ``RC_EN`` not zero is valid
-and consists of group 12 alone. The run ends, ``STATUS.BUSY`` falls and
-``IRQ_STATUS.DONE`` is set when every group has ended, group 12 included.
+groups. The group counts as one memory of the budget from its launch to its
+end and takes no lane. ``CTRL.MODE``, ``CTRL.PASSES``, ``ALGO``, ``RUNOPT``
+and ``RETENTION`` do not change it. A run with ``MEM_EN`` zero and ``RC_EN``
+not zero is valid and consists of group 12 alone. The run ends,
+``STATUS.BUSY`` falls and ``IRQ_STATUS.DONE`` is set when every group has
+ended, group 12 included.
 
 .. list-table::
    :header-rows: 1
@@ -2912,16 +2956,9 @@ and consists of group 12 alone. The run ends, ``STATUS.BUSY`` falls and
      - none
 
 A failing instance counts as a failing memory in the outcomes of the
-self-test and the in-system test. It sets ``IST_STATUS.SELFTEST_FAIL`` in the
-self-test, and ``ready_o`` rises at the end of the run as it does for a
-failing SRAM. With the strap set the home node leaves the ROMs and CAMs alone
-until ``ready_o`` rises, as it leaves the SRAMs, because the self-test tests
-them. In the in-system test a failing instance sets ``IST_STATUS.FAIL`` with
-the done or stopped outcome. An in-system test with ``MEM_EN`` zero and
-``RC_EN`` not zero quiesces the home node and tests the ROMs and CAMs alone.
-Instances outside the run are never under test and keep their contents. A CAM
-that was tested ends with every entry invalid, so the home node loads it
-again after the test.
+self-test and the in-system test, as `Power-on self-test and ready`_ and
+`In-system test`_ give. Instances outside the run are never under test and
+keep their contents.
 
 A Vmin sweep looks at ``MEM_EN`` alone. A sweep started with ``MEM_EN`` zero
 ends at once with the done outcome, whatever ``RC_EN`` holds.
@@ -2945,8 +2982,8 @@ run. An instance whose last operation had already issued is not stopped. It
 ends with its status, and a ROM sets ``SIG_VALID``. The run ends as a stopped
 run in either case (``STATUS.STOPPED``).
 
-Requests that meet
-~~~~~~~~~~~~~~~~~~
+Requests that meet group 12
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -3013,8 +3050,5 @@ Build option
 ~~~~~~~~~~~~
 
 The top-level parameter ``HasRomCam`` (default 1) builds the test unit and
-the test side of the collars, and ``FEATURE.ROMCAM`` reports it. With
-``HasRomCam`` at 0 the collars are wires, so the functional ports drive the
-macros directly and ``RomSignature`` is not used. A write to ``RC_EN`` is
-refused with ``pslverr_o``, every ``RC_*`` register reads zero, and group 12
-is never launched.
+the test side of the collars, and ``FEATURE.ROMCAM`` reports it.
+`Build options`_ gives the build without it.
