@@ -315,12 +315,18 @@ module abr_romcam
     end
   end
 
-  // The position is loaded at every instance start and read only in its run
-  always_ff @(posedge clk_i) begin
-    phase_q  <= phase_d;
-    elem_q   <= elem_d;
-    slot_q   <= slot_d;
-    cursor_q <= cursor_d;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q  <= RcPhaseRomSig;
+      elem_q   <= '0;
+      slot_q   <= 1'b0;
+      cursor_q <= '0;
+    end else begin
+      phase_q  <= phase_d;
+      elem_q   <= elem_d;
+      slot_q   <= slot_d;
+      cursor_q <= cursor_d;
+    end
   end
 
   // COMMAND
