@@ -43,6 +43,8 @@ UNITS = {
     "lane": (["rtl/abr_scheduler.sv", "rtl/abr_lane_ctrl.sv"], "opt_no_dump"),
     "selftest": (["rtl/abr_selftest.sv"], "selftest_strap_faults"),
     "dump": (["rtl/abr_dump.sv"], "dump_records"),
+    "romcam": (["rtl/abr_romcam.sv", "rtl/abr_rom_collar.sv", "rtl/abr_cam_collar.sv"],
+               "romcam_rom_pass"),
 }
 
 # Fixed operator list: (pattern, replacement)
