@@ -935,7 +935,7 @@ that reads the clean RTL and a copy of the mutated file, which
 ``make mutant-proofs`` runs every such proof and fails when one does not
 finish, and ``make mutants`` runs the proof of a mutant that survives its
 tests and counts the mutant as passed only when the proof finishes. Rows 47,
-57 and 60 are proved by eqy miters with the ``sat`` strategy at depth 2.
+57, 60, 66 and 68 are proved by eqy miters with the ``sat`` strategy at depth 2.
 Rows 12, 41 and 55 are proved by SymbiYosys: row 12 by a check of the search
 and rows 41 and 55 by miters.
 
@@ -1010,6 +1010,30 @@ flag) has a SymbiYosys miter, ``dv/mutants/mutant_55.sby``, built like that
 of row 41. Every register of the two copies is asserted equal except the
 test flag while the lane is idle, since every launch sets the flag, and the
 miter holds by k-induction at depth 1.
+
+Rows 63 to 68 were drawn for the ROM and CAM test unit, ``abr_romcam`` with
+its ROM and CAM collars, two rows for each of the three files. The ROM collar
+has no line that an operator of the list changes, and all six rows fell in
+``abr_romcam``. The group 12 lines of the scheduler and the ``RC_*`` reads of
+the register decode stay in the pools of the lane and register units, and
+``abr_run_ctrl`` is in no unit. Each row runs one test of the ``romcam``
+family on the family's own build.
+
+* Row 63 leaves only the ROM's last read in the check pipeline, and
+  ``romcam_first_over_instances`` kills it, since its CAM faults are then not
+  reported.
+* Rows 64, 65 and 67 change the end of a search step, the CAM write strobe
+  and the read and write pairs of the CAM March. ``romcam_rom_pass`` kills
+  them, by its access trace against the C model or the one-operation
+  assertion.
+* Row 66 gives the lowest-set-bit tree of the first failure's position one
+  more level, which has no pair to merge. Row 68 runs the return select one
+  pass past the four CAMs, where it selects past the instance and CAM inputs
+  and adds nothing. eqy proves both equivalent like row 47, in about 90 and
+  110 s.
+
+A row took 270 to 530 s with another row beside it, most of it the family
+build, and the six rows took about 36 minutes of CPU time.
 
 Row 62 was written by hand, not drawn, for the one-line change of the
 quiesce acknowledge's synchronizer in ``abr_top``: it puts the reset value

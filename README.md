@@ -291,9 +291,10 @@ Figures missed and weaknesses:
     accesses from the random initial state before the first reset edge, and
     the figures test wanted `RC_STATUS.BUSY` to fall after the last check
     instead of with it).
-  - No mutant rows of the new unit were drawn, no gate-level ROM or CAM test
-    was run, and `make synth` and `make pnr` of the integrated design were not
-    run to a result on the closing commit.
+  - No gate-level ROM or CAM test was run, and `make synth` and `make pnr`
+    of the integrated design were not run to a result on the closing commit.
+    The unit's six mutant rows (63 to 68) pass, four killed by their
+    `romcam` test and two proved equivalent by eqy.
 - Every bench counts its checks, and a test passes only with no error and at
   least one check of its own body. In the top-level bench and the chain, TAP,
   engine, ECC log, register, lane, fuse and Vmin benches the every-cycle
@@ -303,6 +304,7 @@ Figures missed and weaknesses:
 
 Every mutant of the table is killed by its test or proved equivalent, apart
 from the two waived with their reasons (rows 14 and 16). Row 10 is killed by
-the formal check `abr_merge_slot_check`, rows 12 and 41 are proved by their
-SymbiYosys proofs and row 47 by its eqy proof (`make mutants` runs them for a
-row that survives its tests, `make mutant-proofs` runs them alone).
+the formal check `abr_merge_slot_check`, rows 12, 41 and 55 are proved by
+their SymbiYosys proofs and rows 47, 57, 60, 66 and 68 by their eqy proofs
+(`make mutants` runs them for a row that survives its tests, `make
+mutant-proofs` runs them alone).
