@@ -1732,6 +1732,24 @@ registers against the C model:
 * ``romcam_reset``: a core reset during a test and during a cleanup, then a
   clean run. A TAP reset during the group changes nothing.
 * ``romcam_requests``: every other meeting of the specification's table.
+* ``romcam_repair_waits``: a run-time repair of a tracker word that falls due
+  while group 12 runs, by ``ECC_CTRL.AUTO`` in a ROM's descending pass and by
+  ``ECC_CMD.REPAIR`` in a CAM's search phase. It reads due with ``STEP`` 1
+  until the run ends, its quiesce request rises one cycle after ``irq_o``
+  rises with ``DONE``, and it then repairs the word with a local row as in
+  the ``ecc`` family, leaving the group's results alone.
+* ``romcam_ist_ack_drop``: the acknowledge of an in-system test of the ROMs
+  and CAMs falls in each ROM pass, at the end of a ROM and in each of the six
+  CAM phases. The stopped instance reads failed or not run as the model
+  predicts, a stopped CAM is left invalid, and the test ends with
+  ``STOPPED``, and ``FAIL`` when an instance failed.
+* ``romcam_ist_stops``: in-system tests that end stopped while waiting or by
+  time-out leave every ``RC_*`` register as the run before left it, and a
+  ``CMD.STOP`` in group 12 ends one stopped.
+* ``romcam_run_settings``: group 12 under other ``CTRL.MODE``,
+  ``CTRL.PASSES``, ``ALGO``, ``RUNOPT`` and ``RETENTION`` values, the
+  ``RC_*`` registers read while CAM 3 runs against the model's run of the
+  instances before it, and a run with ``RC_EN`` zero after a failing run.
 * ``romcam_no_option``: the build with ``HasRomCam`` at 0, where ``RC_EN``
   writes are refused, the ``RC_*`` registers read zero and the functional
   ports reach the macros.
@@ -1766,12 +1784,12 @@ the arrays see accesses before the reset has reached every flop.
 Results
 ~~~~~~~
 
-``python3 scripts/run_tests.py --bench top_romcam --coverage`` ran the 21
-tests of ``dv/tests/top/romcam.list``: 19 pass. ``romcam_signature_valid_flag``
-and ``romcam_random`` fail on one case, ``SIG_ROM`` reading 1 while
-``SIG_VALID`` is clear after a stopped ROM test (README known issues). Every
-ROM and CAM cover point is hit, and ``abr_romcam`` has 264 of its 265 lines
-covered by the family alone. ``romcam_figures`` measured 2,048 and 1,699
+``python3 scripts/run_tests.py --bench top_romcam --coverage`` ran the first
+21 tests of ``dv/tests/top/romcam.list``, before the fix of ``SIG_ROM``
+reading 1 while ``SIG_VALID`` is clear. Every ROM and CAM cover point is hit,
+and ``abr_romcam`` has 264 of its 265 lines covered by the family alone.
+``python3 scripts/run_tests.py --bench top_romcam`` then ran all 25 tests
+without coverage, and all pass. ``romcam_figures`` measured 2,048 and 1,699
 cycles of operations per ROM and CAM, each instance's ``DONE`` readable two
 cycles after its last operation, the first access 17 cycles after the
 ``CMD.START`` access, and 2 idle cycles between instances, which the
@@ -1779,5 +1797,14 @@ specification does not give. A stop in the cycle of the launch cannot be
 placed from the ports, so ``romcam_stop`` sweeps the stop across the launch
 and sees both outcomes. ``romcam_requests`` covers ``RC_EN`` written during a
 run, the refused starts, ``BUDGET`` written while the group runs and a run
-with both enables zero. A falling in-system test acknowledge and a run-time
-repair due while group 12 runs are not tested.
+with both enables zero.
+
+These cases of the specification are not tested yet:
+
+* ``RC_EN`` written during a Vmin sweep.
+* ``BUDGET`` written while group 12 runs beside SRAM groups, where the group
+  keeps its charge and the next launch uses the new budget. The write is only
+  checked to be accepted.
+* ``CMD.STOP`` during the power-on self-test while group 12 runs.
+* ``RC_STATUS.BUSY`` read during a stopped CAM's cleanup.
+* A ``RomSignature`` left at zero, which needs a build with other parameters.

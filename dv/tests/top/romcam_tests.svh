@@ -1587,6 +1587,390 @@ task automatic romcam_figures();
   quiesce(1'b0);
 endtask
 
+// RUN END AND QUIESCE REQUEST AT THE PORTS
+// Both are sampled at the falling edge, so their cycle stamps compare
+// directly.
+logic            rc_irq_q = 1'b0;
+logic            rc_qreq_q = 1'b0;
+longint unsigned rc_irq_rise = 0;
+longint unsigned rc_qreq_rise = 0;
+int unsigned     rc_qreq_rises = 0;
+
+always @(negedge clk) begin
+  if (irq === 1'b1 && rc_irq_q !== 1'b1) rc_irq_rise = cycle;
+  if (quiesce_req === 1'b1 && rc_qreq_q !== 1'b1) begin
+    rc_qreq_rise = cycle;
+    rc_qreq_rises++;
+  end
+  rc_irq_q  = irq;
+  rc_qreq_q = quiesce_req;
+end
+
+// Wait for IRQ_STATUS.DONE without asking for STATUS.BUSY low, since a
+// repair that waited for the run is granted as the run ends
+task automatic rc_wait_done(input string what, input longint unsigned limit = 200_000);
+  logic            [31:0] data;
+  longint unsigned        start;
+  start = cycle;
+  forever begin
+    tb_idle(50);
+    reg_read(RegIrqStatus, data);
+    if (data[IrqDone]) break;
+    if (cycle - start > limit) begin
+      tb_fatal($sformatf("%s: the run did not end within %0d cycles", what, limit));
+      break;
+    end
+  end
+endtask
+
+// A run-time repair that falls due while group 12 runs, once by AUTO during
+// the descending pass of ROM 1 and once by ECC_CMD.REPAIR during the search
+// phase of CAM 4. It waits with STEP 1 until the run ends, then repairs the
+// tracker word with local row 0, and the run's ROM and CAM results stand.
+task automatic romcam_repair_waits();
+  int unsigned               mems_used[2] = '{EccTrkMem, EccTrkMem + 1};
+  logic        [NumMems-1:0] mems;
+  mems = ecc_group_mems(EccTrkMem);
+  rc_setup();
+  quiesce(1'b0);
+  ecc_setup(mems);
+  reg_write(RegIrqEnable, 32'h1 << IrqDone);
+  for (int moment = 0; moment < 2; moment++) begin
+    int unsigned mem, row, addr, scrubbed, group;
+    int inst, ops, stop_inst, stop_ops;
+    logic [31:0] want_status, irq_status;
+    longint unsigned confirmed_cycle;
+    string           what;
+    mem = mems_used[moment];
+    group = ecc_group(mem);
+    row = 13 + 30 * moment;
+    addr = ecc_word(row, moment + 1);
+    inst = moment == 0 ? 1 : 4;
+    ops = moment == 0 ? 1300 : int'(RcPhaseStart[3]) + 20;
+    what = $sformatf(
+        "run-time repair due in %s, %s",
+        rc_inst_name(
+            inst
+        ),
+        moment == 0 ? string'("descending pass, AUTO") : string'("search phase, ECC_CMD.REPAIR")
+    );
+    rc_dpi_fault_clear(-1);
+    rc_fault(0, RcFaultRomFlip, 700, 9, 0);
+    rc_fault(3, RcFaultCamCmpMismatch, 12, 30, 0);
+    ecc_ctrl(moment == 0, 15);
+    reg_write(RegIrqStatus, IrqEccAll | 32'h1);
+
+    // Group 12 alone, the home node released once it runs
+    quiesce(1'b1);
+    rc_launch(RcAll, '0, 8, what);
+    rc_wait_ops(inst, ops, what);
+    quiesce(1'b0);
+    rc_qreq_rises = 0;
+    rc_irq_rise   = 0;
+    ecc_mark_quiesce();
+    ecc_word_fault(mem, addr, 3, mem_bits(mem) - 2, what);
+    ecc_expect_entry(0, EntConfirmed, LocWord, 1, mem, addr, 0, {what, ", record"});
+    if (moment == 1) ecc_cmd(EccCmdRepairBit);
+    confirmed_cycle = cycle;
+
+    // Due and waiting while the run goes on
+    want_status     = (32'(group) << 8) | (32'h1 << EccStDue) | (32'h1 << 4);
+    if (moment == 1) want_status |= 32'h1 << EccStPending;
+    reg_expect(RegEccStatus, want_status, 32'h0000_0F7F, {what, ": ECC_STATUS during the run"});
+    reg_expect(RcRegStatus, 32'h1 << RcStatusBusy, 32'h1 << RcStatusBusy, {
+               what, ": RC_STATUS.BUSY after the repair fell due"});
+    tb_idle(500);
+    reg_expect(RegEccStatus, want_status, 32'h0000_0F7F, {what, ": ECC_STATUS 500 cycles later"});
+    tb_check(rc_ops_of(5) < int'(RcCamOps), $sformatf(
+             "%s: test premise, group 12 ended before cycle %0d", what, cycle));
+    rc_wait_done(what);
+
+    // The request of the repair rises only after the run's end. The grant
+    // falls in the first cycle with STATUS.BUSY low, two cycles after the
+    // finish of the last group, and the request two cycles after the grant,
+    // so one cycle after irq_o rises with DONE.
+    tb_check(rc_qreq_rises == 1 && rc_qreq_rise == rc_irq_rise + 1, $sformatf(
+             "%s: %0d quiesce requests after the record, the last rising in cycle %0d, irq_o rose with DONE in %0d",
+             what,
+             rc_qreq_rises,
+             rc_qreq_rise,
+             rc_irq_rise
+             ));
+    tb_check(rc_qreq_rise > rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat, $sformatf(
+             "%s: quiesce_req_o rose in cycle %0d, the last check of CAM 5 in %0d",
+             what,
+             rc_qreq_rise,
+             rc_cycle_of(
+                 5, int'(RcCamOps) - 1
+             ) + RcCheckLat
+             ));
+    tb_check(rc_irq_rise > confirmed_cycle, $sformatf(
+             "%s: the run ended in cycle %0d, before the repair fell due in %0d",
+             what,
+             rc_irq_rise,
+             confirmed_cycle
+             ));
+    $display("%s: due from cycle %0d, irq_o rose with DONE in %0d, quiesce_req_o in %0d", what,
+             confirmed_cycle, rc_irq_rise, rc_qreq_rise);
+    reg_write(RegIrqStatus, 32'h1);
+
+    // The repair then runs as any other
+    ecc_wait_end(irq_status, what);
+    tb_check(irq_status[IrqEccDone] && !irq_status[IrqEccAbandoned] && !irq_status[IrqEccUnrep],
+             $sformatf("%s: IRQ_STATUS 0x%08h, expected ECC_DONE alone", what, irq_status));
+    tb_check(!irq_status[IrqDone], $sformatf(
+             "%s: IRQ_STATUS.DONE set again by the run-time repair", what));
+    ecc_expect_spares(mem, $sformatf("L0r=%0d", row), what);
+    ecc_expect_entry(0, EntScrub, LocLocalRow, 0, mem, ColMux * row, 0, {what, ", repaired"});
+    ecc_expect_free_from(1, {what, ", repaired"});
+    ecc_expect_mem_spares(mem, 1, what);
+    ecc_expect_counts(-1, 0, moment + 1, moment + 1, 0, what);
+    hn_check(mems, {what, ", after the repair"});
+    hn_allow_clear();
+    hn_scrub(scrubbed);
+    tb_check(scrubbed == 1, $sformatf("%s: %0d entries scrubbed", what, scrubbed));
+    hn_check(mems, {what, ", after the scrub"});
+
+    // Group 12 ran whole, and the repair left its results alone
+    rc_check_run(RcAll, what, 0, stop_inst, stop_ops);
+    tb_check(rc_dpi_pred_status(0) == 2 && rc_dpi_pred_status(3) == 2, {
+             what, ": test premise, the C model passes ROM 0 or CAM 3"});
+  end
+  reg_write(RegIrqEnable, 32'h0);
+endtask
+
+// End of the ROM pass or CAM phase that holds operation ops
+function automatic int rc_part_end(input int inst, input int ops);
+  if (inst < NumRoms) return ops < int'(RcRomOps) / 2 ? int'(RcRomOps) / 2 : int'(RcRomOps);
+  for (int phase = 1; phase <= 6; phase++)
+  if (ops < int'(RcPhaseStart[phase+1])) return int'(RcPhaseStart[phase+1]);
+  return int'(RcCamOps);
+endfunction
+
+// A falling acknowledge of an in-system test that tests the ROMs and CAMs
+// alone, in each ROM pass, near the end of ROM 0 and in each CAM phase. It
+// acts as CMD.STOP and the test ends stopped, with FAIL when an instance
+// reads failed.
+task automatic romcam_ist_ack_drop();
+  // instance, operations issued before the drop, RC_EN, fault: none (0), in
+  // the stopped instance before the drop (1), in an earlier instance (2)
+  int cases[][4] = '{
+      '{0, 500, RcAll, 0},
+      '{1, 1500, RcAll, 2},
+      '{0, 2046, RcAll, 0},
+      '{3, 312, RcCams, 1},
+      '{4, 960, RcCams, 2},
+      '{5, 1336, RcCams, 1},
+      '{2, 1449, RcAll, 2},
+      '{3, 1560, RcCams, 1},
+      '{4, 1658, RcCams, 0}
+  };
+  logic [31:0] status;
+  bit err;
+  rc_setup();
+  quiesce(1'b0);
+  reg_write(RegAlgo, 32'(AlgoMarchCm));
+  reg_write(RegBudget, 32'd8);
+  reg_write(RegMemEn0, 32'h0);
+  reg_write(RegMemEn1, 32'h0);
+  foreach (cases[c]) begin
+    int inst, ops, en, fault, stop_inst, stop_ops, failing;
+    longint unsigned       drop_cycle;
+    logic            [6:0] want_ist;
+    string                 what;
+    inst  = cases[c][0];
+    ops   = cases[c][1];
+    en    = cases[c][2];
+    fault = cases[c][3];
+    what  = $sformatf("acknowledge falling after operation %0d of %s", ops, rc_inst_name(inst));
+    rc_dpi_fault_clear(-1);
+    if (inst >= NumRoms) rc_dpi_cam_fill(inst, 1, 0);
+    if (fault == 1) rc_fault(inst, RcFaultCamCell, 0, 0, 1);
+    if (fault == 2 && inst - 1 < NumRoms) rc_fault(inst - 1, RcFaultRomStale, 200, 0, 0);
+    if (fault == 2 && inst - 1 >= NumRoms) rc_fault(inst - 1, RcFaultCamLine0, 44, 0, 0);
+
+    rc_begin();
+    reg_write(RcRegEn, 32'(en));
+    reg_write(RegIrqStatus, 32'hF);
+    apb_write(RegIstCtrl, 32'h1, err);
+    tb_check(!err, {what, ": IST_CTRL.START refused"});
+    rc_wait_ops(inst, ops, what);
+    hn_ack_enable = 1'b0;
+    // The acknowledge falls at the next edge and passes two flops
+    drop_cycle    = cycle + 3;
+    periph_ist_wait(200_000, status);
+    hn_ack_enable = 1'b1;
+    rc_check_run(en, what, drop_cycle, stop_inst, stop_ops);
+
+    $display("%s: the stop reached %s after %0d operations, IST_STATUS 0x%02h", what,
+             stop_inst >= 0 ? rc_inst_name(stop_inst) : "no instance", stop_ops, status[6:0]);
+
+    // Where the stop took effect
+    if (inst == 0 && ops == 2046)
+      tb_check(
+          stop_inst == 0 || stop_inst == 1, $sformatf(
+          "%s: the stop reached %s after %0d operations", what, rc_inst_name(stop_inst), stop_ops));
+    else
+      tb_check(stop_inst == inst && stop_ops >= ops && stop_ops < rc_part_end(inst, ops), $sformatf(
+               "%s: the stop took effect after operation %0d of %s",
+               what,
+               stop_ops,
+               stop_inst >= 0 ? rc_inst_name(
+                   stop_inst
+               ) : "no instance"
+               ));
+    if (fault == 1)
+      tb_check(rc_dpi_pred_status(inst) == 2, {
+               what, ": test premise, the stopped CAM does not read failed in the C model"});
+    if (inst < NumRoms && stop_inst == inst)
+      reg_expect(RcRegStatus, 32'h0, 32'h3 << RcStatusSigValid, {what, ": SIG_VALID and SIG_ROM"});
+
+    // The in-system test ends stopped, with FAIL for a failing instance
+    failing = 0;
+    for (int i = 0; i < NumRcInsts; i++) if (rc_dpi_pred_status(i) == 2) failing++;
+    want_ist = (7'h1 << IstStopped) | (failing != 0 ? 7'h1 << IstFail : 7'h0);
+    tb_check(status[6:0] == want_ist, $sformatf(
+             "%s: IST_STATUS 0x%02h, expected 0x%02h (%0d instances failing)",
+             what,
+             status[6:0],
+             want_ist,
+             failing
+             ));
+    reg_expect(RegStatus, 32'h1 << StatusStopped, (32'h1 << StatusStopped) | 32'h1, {
+               what, ": STATUS.STOPPED"});
+    reg_expect(RegIrqStatus, 32'h1, 32'h1, {what, ": IRQ_STATUS.DONE"});
+    tb_check(quiesce_req === 1'b0, {what, ": quiesce_req_o high after the test"});
+    if (inst >= NumRoms && stop_inst == inst) begin
+      rc_dpi_fault_clear(-1);
+      rc_check_invalid(inst, what);
+    end
+    tb_idle(20);
+  end
+endtask
+
+// Group 12 under other run settings, which do not change it. The RC_*
+// registers read while CAM 3 runs show the ROMs and CAM 2 alone, and a
+// later run with RC_EN zero clears the failures of the one before.
+task automatic romcam_run_settings();
+  abr_mode_e        modes  [2] = '{ModeAnalyze, ModeRepair};
+  abr_algo_e        algos  [2] = '{AlgoMarchSs, AlgoRetention};
+  logic      [31:0] runopts[2] = '{32'hF3, 32'h23};
+  int stop_inst, stop_ops;
+  rc_setup();
+  rc_fault(1, RcFaultRomOutput, 0, 33, 1);
+  rc_fault(2, RcFaultCamCell, 5, 7, 1);
+  rc_fault(4, RcFaultCamLine1, 9, 0, 1);
+  for (int s = 0; s < 2; s++) begin
+    logic  [31:0] want_status;
+    logic  [63:0] want_sig;
+    string        what;
+    bit           err;
+    what = $sformatf(
+        "group 12 with MODE %0d, PASSES %0d, ALGO %0d and RUNOPT 0x%02h",
+        modes[s],
+        s + 2,
+        algos[s],
+        runopts[s]
+    );
+    rc_begin();
+    run_setup(modes[s], s + 2, 8, algos[s], '0, runopts[s]);
+    reg_write(RegRetention, 32'h40);
+    reg_write(RcRegEn, 32'(RcAll));
+    reg_write(RegIrqStatus, 32'h1);
+    apb_write(RegCmd, 32'h1, err);
+    rc_start_cycle = apb_rsp_cycle;
+    tb_check(!err, {what, ": CMD.START refused"});
+
+    // The results so far, from the C model's run of the first three
+    rc_wait_ops(3, 300, what);
+    if (rc_dpi_predict('h07, -1, 0) < 0) tb_error({what, ": the C model refuses enable 0x07"});
+    want_status               = rc_want_status();
+    want_status[RcStatusBusy] = 1'b1;
+    want_sig                  = rc_want_sig();
+    reg_expect(RcRegStatus, want_status, 32'hFFFF_FFFF, {what, ": RC_STATUS while CAM 3 runs"});
+    reg_expect(RcRegFirst, rc_want_first(), 32'hFFFF_FFFF, {what, ": RC_FIRST while CAM 3 runs"});
+    reg_expect(RcRegCount, 32'(rc_dpi_pred_count()), 32'hFFFF_FFFF, {
+               what, ": RC_COUNT while CAM 3 runs"});
+    reg_expect(RcRegSig0, want_sig[31:0], 32'hFFFF_FFFF, {what, ": RC_SIG0 while CAM 3 runs"});
+    reg_expect(RcRegSig1, want_sig[63:32], 32'hFFFF_FFFF, {what, ": RC_SIG1 while CAM 3 runs"});
+    tb_check(rc_ops_of(3) < int'(RcCamOps), {what, ": test premise, CAM 3 ended before the reads"});
+    tb_check(rc_dpi_pred_count() != 0, {what, ": test premise, no failure before CAM 3"});
+
+    run_wait(400_000);
+    rc_check_run(RcAll, what, 0, stop_inst, stop_ops);
+  end
+
+  // RC_EN zero clears the status, the first failure and the count
+  tb_check(rc_dpi_pred_count() != 0, "test premise, the C model finds no failure in the last run");
+  rc_launch(0, '0, 8, "RC_EN zero after a failing run");
+  run_wait(50_000);
+  rc_check_run(0, "RC_EN zero after a failing run", 0, stop_inst, stop_ops);
+  reg_expect(RcRegCount, 32'h0, 32'hFFFF_FFFF, "RC_COUNT after the run with RC_EN zero");
+  quiesce(1'b0);
+endtask
+
+// In-system tests of the ROMs and CAMs that end without a run leave every
+// RC_* register as it was, and CMD.STOP during group 12 ends one stopped
+task automatic romcam_ist_stops();
+  logic            [31:0] status;
+  longint unsigned        stop_cycle;
+  int stop_inst, stop_ops;
+  bit err;
+  rc_setup();
+  rc_fault(0, RcFaultRomFlip, 3, 3, 1);
+  rc_fault(5, RcFaultCamCmpMatch, 30, 2, 0);
+  rc_run(RcAll, '0, 8, "failing run before the in-system tests");
+  quiesce(1'b0);
+  reg_write(RegMemEn0, 32'h0);
+  reg_write(RegMemEn1, 32'h0);
+  reg_write(RcRegEn, 32'(RcAll));
+
+  // Stopped while waiting, then timed out
+  for (int how = 0; how < 2; how++) begin
+    string what;
+    if (how == 0) what = "in-system test stopped while waiting";
+    else what = "in-system test timed out";
+    hn_ack_enable = 1'b0;
+    rc_begin();
+    reg_write(RegIrqStatus, 32'hF);
+    apb_write(RegIstCtrl, 32'h1, err);
+    tb_check(!err, {what, ": IST_CTRL.START refused"});
+    if (how == 0) begin
+      tb_idle(300);
+      apb_write(RegCmd, 32'h2, err);
+      tb_check(!err, {what, ": CMD.STOP refused"});
+    end
+    periph_ist_wait(20_000, status);
+    hn_ack_enable = 1'b1;
+    tb_check(status[6:0] == (how == 0 ? 7'h1 << IstStopped : 7'h1 << IstTimeout), $sformatf(
+             "%s: IST_STATUS 0x%02h", what, status[6:0]));
+    tb_check(rc_dpi_trace_len() == 0, $sformatf(
+             "%s: %0d ROM and CAM accesses", what, rc_dpi_trace_len()));
+    rc_check_regs(what);
+    tb_idle(20);
+  end
+
+  // CMD.STOP in phase 2 of CAM 3, CAM 2 failing before it
+  rc_dpi_fault_clear(-1);
+  rc_fault(2, RcFaultCamValid, 50, 0, 1);
+  rc_begin();
+  reg_write(RegIrqStatus, 32'hF);
+  apb_write(RegIstCtrl, 32'h1, err);
+  tb_check(!err, "CMD.STOP of an in-system test: IST_CTRL.START refused");
+  rc_stop_at(3, 900, "CMD.STOP of an in-system test", stop_cycle);
+  periph_ist_wait(200_000, status);
+  rc_check_run(RcAll, "CMD.STOP of an in-system test", stop_cycle, stop_inst, stop_ops);
+  tb_check(stop_inst == 3 && stop_ops >= 900 && stop_ops < int'(RcPhaseStart[3]), $sformatf(
+           "CMD.STOP of an in-system test: stopped after operation %0d of instance %0d",
+           stop_ops,
+           stop_inst
+           ));
+  tb_check(rc_dpi_pred_status(2) == 2, "test premise, the C model passes CAM 2");
+  tb_check(
+      status[6:0] == ((7'h1 << IstStopped) | (7'h1 << IstFail)), $sformatf(
+      "CMD.STOP of an in-system test: IST_STATUS 0x%02h, STOPPED and FAIL expected", status[6:0]));
+endtask
+
 // DISPATCH
 task automatic romcam_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -1612,6 +1996,10 @@ task automatic romcam_dispatch(input string name, output bit found);
     "romcam_no_option":              romcam_no_option();
     "romcam_random":                 romcam_random();
     "romcam_figures":                romcam_figures();
+    "romcam_repair_waits":           romcam_repair_waits();
+    "romcam_ist_ack_drop":           romcam_ist_ack_drop();
+    "romcam_run_settings":           romcam_run_settings();
+    "romcam_ist_stops":              romcam_ist_stops();
     default:                         found = 1'b0;
   endcase
 endtask
