@@ -169,9 +169,13 @@ def build(bench, build_dir, jobs, root=ROOT, coverage=False):
            "-CFLAGS", "-I" + str(root / "dv/model")] + list(params) + defines
     cmd += rtl_sources(root) + SIM_MODELS + srcs
     cmd += [str(p.relative_to(root)) for p in sorted(root.glob("dv/model/*.c"))]
+    # The shared build carries most tests, so it keeps the cores first and the
+    # other builds fill what it leaves idle
+    prio = [] if name == "top" else ["nice", "-n", "5"]
     log = out / "build.log"
     with open(log, "w") as fh:
-        rc = subprocess.run(cmd, cwd=root, stdout=fh, stderr=subprocess.STDOUT).returncode
+        rc = subprocess.run(prio + cmd, cwd=root, stdout=fh,
+                            stderr=subprocess.STDOUT).returncode
         if rc == 0:
             rules = "".join(f"{f.stem}.o: override OPT_FAST = -O0\n"
                             f"{f.stem}.o: override VK_PCH_I_FAST = -include V{top}__pch.h\n"
@@ -180,7 +184,7 @@ def build(bench, build_dir, jobs, root=ROOT, coverage=False):
             (out / "process_files.mk").write_text(rules)
             fh.write(rules)
             fh.flush()
-            rc = subprocess.run(["make", "-C", str(out), "-f", f"V{top}.mk", "-f",
+            rc = subprocess.run(prio + ["make", "-C", str(out), "-f", f"V{top}.mk", "-f",
                                  "process_files.mk", "-j", str(jobs), "OPT_FAST=-O1",
                                  f"OPT_SLOW={OPT_SLOW}", f"V{top}"],
                                 stdout=fh, stderr=subprocess.STDOUT).returncode
