@@ -1692,7 +1692,7 @@ endtask
 // DISPATCH
 task automatic ecc_dispatch(input string name, output bit found);
   found = 1'b1;
-  if (!HasEccLog && name != "ecc_no_option") begin
+  if (!HasEccLog) begin
     found = 1'b0;
     return;
   end
@@ -1726,7 +1726,6 @@ task automatic ecc_dispatch(input string name, output bit found);
     "ecc_grant_control":       ecc_grant_control();
     "ecc_pending_stop":        ecc_pending_stop();
     "ecc_fuse_powerup":        ecc_fuse_powerup();
-    "ecc_no_option":           ecc_no_option();
     default:                   found = 1'b0;
   endcase
 endtask

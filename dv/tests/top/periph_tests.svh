@@ -1929,6 +1929,9 @@ task automatic options_dispatch(input string name, output bit found);
   case (name)
     "opt_no_selftest", "opt_no_fuseprog", "opt_no_dump": periph_opt_smoke();
     "opt_no_fuseprog_powerup": opt_fuse_powerup();
+    "ecc_no_option": ecc_no_option();
+    "vmin_no_option": vmin_no_option();
+    "romcam_no_option": romcam_no_option();
     default: found = 1'b0;
   endcase
 endtask

@@ -1993,7 +1993,6 @@ task automatic romcam_dispatch(input string name, output bit found);
     "romcam_reset":                  romcam_reset();
     "romcam_tap_reset":              romcam_tap_reset();
     "romcam_requests":               romcam_requests();
-    "romcam_no_option":              romcam_no_option();
     "romcam_random":                 romcam_random();
     "romcam_figures":                romcam_figures();
     "romcam_repair_waits":           romcam_repair_waits();

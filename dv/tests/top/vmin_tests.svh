@@ -1855,7 +1855,6 @@ task automatic vmin_dispatch(input string name, output bit found);
     "vmin_commit_boundary": vmin_commit_boundary();
     "vmin_reset_steps":     vmin_reset_steps();
     "vmin_tap_reset":       vmin_tap_reset();
-    "vmin_no_option":       vmin_no_option();
     default:                found = 1'b0;
   endcase
 endtask
