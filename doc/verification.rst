@@ -1734,14 +1734,33 @@ registers against the C model:
   against the macro behaviour, while not under test, in core reset, and while
   under test (inputs ignored, outputs from the test), with the read data and
   match vector held after the test.
-* ``romcam_group_alone`` and ``romcam_budget``: a run with ``MEM_EN`` zero,
-  and runs with SRAM groups at budgets 1 and 8, where group 12 is launched
-  after the SRAM groups, is charged one memory and ends the run.
+* ``romcam_group_alone`` and ``romcam_budget``: runs with ``MEM_EN`` zero,
+  and runs beside the trackers at budgets 1, 4 and 5 and beside the data
+  buffers and trackers at budget 8, where group 12 is launched after the SRAM
+  groups, is charged one memory and ends the run. Beside the trackers alone
+  its first operation is checked to the cycle, two cycles after its launch
+  decision at budget 5 and in the cycle after the trackers' finish plus two
+  at budgets 1 and 4. At budget 8 the order alone is checked, because
+  ``ANALYSIS_CYCLES`` holds only the longer analysis of the two SRAM groups.
+* ``romcam_budget_write``: ``BUDGET`` written while group 12 runs beside two
+  trackers, lowered from 3 to 1 and later raised back. The group keeps its
+  charge and the trackers their pass of two, the next run launches the
+  trackers one at a time with group 12 after their finish, and the run after
+  the raise has group 12 beside them again.
 * ``romcam_selftest`` and ``romcam_ist``: the self-test with every instance
   and the in-system test with ``RC_EN``, each with a failing ROM and a
-  failing CAM, their ``IST_STATUS`` outcome and ``ready_o``.
+  failing CAM, their ``IST_STATUS`` outcome and ``ready_o``, which rises
+  six cycles after the last operation of CAM 5.
+* ``romcam_selftest_stop``: ``CMD.STOP`` in phase 2 of CAM 3 during the
+  self-test, after every SRAM group has ended. The CAM is cleaned up, the
+  instances before it pass, and the self-test ends with ``SELFTEST_DONE``,
+  ``SELFTEST_FAIL``, ``STATUS.STOPPED`` and ``ready_o`` six cycles after the
+  last cleanup write.
 * ``romcam_no_sweep_dump_repair``: a sweep, a dump and a run-time repair
   never launch group 12 and leave every ``RC_*`` register unchanged.
+* ``romcam_rc_en_sweep``: ``RC_EN`` written in a level run of a Vmin sweep
+  is accepted, the sweep tests no ROM or CAM and leaves the other ``RC_*``
+  registers, and the next ``CMD.START`` tests the instances written.
 * ``romcam_sweep_mem_en_zero``: a sweep start with ``MEM_EN`` zero and every
   instance enabled ends at once with the done outcome.
 * ``romcam_cam_invalid_after_full`` and ``romcam_stop_each_cam_phase``: every
@@ -1753,15 +1772,21 @@ registers against the C model:
 * ``romcam_signature_valid_flag``: ``SIG_VALID``, ``SIG_ROM`` and the
   signature after reset, after a core reset in mid-test, after a full test,
   after a stopped ROM and after a later run without ROMs.
+* ``romcam_cleanup_busy``: ``RC_STATUS``, ``RC_FIRST`` and ``RC_COUNT``
+  read during the cleanup of a stopped CAM show ``BUSY``, the CAM not yet
+  done and its failures so far. Its failure and ``BUSY`` low follow three
+  cycles after the last of the 64 cleanup writes, each read on both sides of
+  its cycle.
 * ``romcam_reset``: a core reset during a test and during a cleanup, then a
   clean run. A TAP reset during the group changes nothing.
 * ``romcam_requests``: every other meeting of the specification's table.
 * ``romcam_repair_waits``: a run-time repair of a tracker word that falls due
   while group 12 runs, by ``ECC_CTRL.AUTO`` in a ROM's descending pass and by
   ``ECC_CMD.REPAIR`` in a CAM's search phase. It reads due with ``STEP`` 1
-  until the run ends, its quiesce request rises one cycle after ``irq_o``
-  rises with ``DONE``, and it then repairs the word with a local row as in
-  the ``ecc`` family, leaving the group's results alone.
+  until the run ends, ``irq_o`` rises with ``DONE`` six cycles after the last
+  operation of CAM 5, the quiesce request one cycle later, and the repair
+  then takes the word with a local row as in the ``ecc`` family, leaving the
+  group's results alone.
 * ``romcam_ist_ack_drop``: the acknowledge of an in-system test of the ROMs
   and CAMs falls in each ROM pass, at the end of a ROM and in each of the six
   CAM phases. The stopped instance reads failed or not run as the model
@@ -1777,9 +1802,12 @@ registers against the C model:
 * ``romcam_no_option``: the build with ``HasRomCam`` at 0, where ``RC_EN``
   writes are refused, the ``RC_*`` registers read zero and the functional
   ports reach the macros.
-* ``romcam_figures``: the cycles of one ROM test, one CAM test and the group
-  from launch to end, against the operation counts and the unit's pipeline
-  latency.
+* ``romcam_figures`` and ``romcam_figures_srams``: every group 12 figure of
+  the group launch table to the cycle, for the two ROMs, for CAMs 3 and 4,
+  for ROM 0 and CAM 5 with the instances between them passed over, and for
+  ROM 1 and CAM 3 beside the trackers at budget 8, with a failing instance
+  in each. Beside the trackers the first tracker operation is also checked,
+  after ten groups passed over.
 * ``romcam_tap_reset`` (the TAP reset of ``romcam_reset``, on its own) and
   ``romcam_random``: 24 runs on a fixed seed with random enables, up to three
   random faults in random instances, random CAM contents, random budgets and
@@ -1798,8 +1826,19 @@ effect within 8 cycles of its ``CMD.STOP`` write (the register block and the
 scheduler carry the stop in a time the specification leaves open), that the
 CAMs hold what the replay left, and every ``RC_*`` register. The monitor
 also checks one access per cycle and, in the budget tests, that group 12 is
-never under test beside more SRAMs than the budget leaves. The expected
-signatures come from ``make rom-signature``, which writes
+never under test beside more SRAMs than the budget leaves.
+
+The launch figures are checked to the cycle. An operation counts in the
+cycle in which it is presented to its array, one cycle before the monitor's
+stamp, and the SRAM accesses are stamped the same way from the C model's
+access counts. A test computes a run's cycles from its ``CMD.START`` access
+by the specification's table and checks against them the first and last
+operation of every instance, the rise of ``irq_o``, and register reads
+placed in given cycles. A read through the bench's APB driver takes three
+cycles, so the cycle before a change and the cycle of the change are read in
+different runs of the same settings, and each setting runs three times.
+
+The expected signatures come from ``make rom-signature``, which writes
 ``dv/tb/abr_rom_signature.svh`` from the model, and ``model_romcam`` fails
 when that include is out of date. The monitors start with a test's first run,
 because at the first clock edge of a simulation from a random initial state
@@ -1812,23 +1851,41 @@ Results
 21 tests of ``dv/tests/top/romcam.list``, before the fix of ``SIG_ROM``
 reading 1 while ``SIG_VALID`` is clear. Every ROM and CAM cover point is hit,
 and ``abr_romcam`` has 264 of its 265 lines covered by the family alone.
-``python3 scripts/run_tests.py --bench top_romcam`` then ran all 25 tests
-without coverage, and all pass. ``romcam_figures`` measured 2,048 and 1,699
-cycles of operations per ROM and CAM, each instance's ``DONE`` readable two
-cycles after its last operation, the first access 17 cycles after the
-``CMD.START`` access, and 2 idle cycles between instances, which the
-specification does not give. A stop in the cycle of the launch cannot be
-placed from the ports, so ``romcam_stop`` sweeps the stop across the launch
-and sees both outcomes. ``romcam_requests`` covers ``RC_EN`` written during a
-run, the refused starts, ``BUDGET`` written while the group runs and a run
-with both enables zero.
+``python3 scripts/run_tests.py --bench top_romcam`` then ran all 30 tests
+without coverage, and all pass. The five tests added after the coverage run
+take 3 to 5 s each, apart from ``romcam_selftest_stop`` at about 30 s,
+because the self-test launches group 12 only after every SRAM group. The
+coverage run was not repeated for them.
 
-These cases of the specification are not tested yet:
+Every group 12 figure of the specification held to the cycle in
+``romcam_figures`` and ``romcam_figures_srams``, which take 12 and 4 s:
 
-* ``RC_EN`` written during a Vmin sweep.
-* ``BUDGET`` written while group 12 runs beside SRAM groups, where the group
-  keeps its charge and the next launch uses the new budget. The write is only
-  checked to be accepted.
-* ``CMD.STOP`` during the power-on self-test while group 12 runs.
-* ``RC_STATUS.BUSY`` read during a stopped CAM's cleanup.
-* A ``RomSignature`` left at zero, which needs a build with other parameters.
+* The first operation came 16 cycles after the ``CMD.START`` access, with
+  ``RC_STATUS.BUSY`` reading 1 from that cycle and 0 in the cycle before.
+  That is two cycles after the launch decision, which the run start and the
+  twelve SRAM groups place 14 cycles after the access.
+* Each instance issued its 2,048 or 1,699 operations without a gap and
+  showed ``DONE`` and ``FAIL`` three cycles after its last operation, in the
+  cycle in which the next instance started. The instances passed over
+  between ROM 0 and CAM 5 cost no cycle.
+* ``RC_STATUS.BUSY`` read 0 three cycles after the last operation, at the
+  finish. ``STATUS.BUSY`` read 0 two cycles after the finish, and
+  ``IRQ_STATUS.DONE`` and ``irq_o`` followed one cycle later, so ``irq_o``
+  rose 4,119 cycles after the access for the two ROMs and 3,770 for a ROM
+  and a CAM.
+* Beside the trackers the first tracker operation came 28 cycles after the
+  access, and their analysis took 137 cycles.
+
+A stopped CAM's cleanup wrote its 64 entries in 64 cycles and ended the
+group three cycles after the last write (``romcam_cleanup_busy``). Where
+group 12 waited for budget, its first operation came three cycles after the
+trackers' finish, which is their last operation plus 8 plus
+``ANALYSIS_CYCLES`` (``romcam_budget``, and ``romcam_budget_write`` with 71
+cycles of analysis). A stop in the cycle of the launch cannot be placed from
+the ports, so ``romcam_stop`` sweeps the stop across the launch and sees both
+outcomes. ``romcam_requests`` covers ``RC_EN`` written during a run, the
+refused starts, ``BUDGET`` written while the group runs alone and a run with
+both enables zero.
+
+One case of the specification is not tested yet, a ``RomSignature`` left at
+zero, which needs a build with other parameters.

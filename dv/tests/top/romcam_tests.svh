@@ -111,6 +111,23 @@ localparam longint unsigned RcValidBit = 64'h1_0000_0000_0000;
 // within this many cycles of its write.
 localparam int unsigned RcStopSlack = 8;
 
+// Group 12 rows of the group launch table, and the SRAM rows that a run
+// beside it needs. An operation counts in the cycle in which it is presented
+// to the array, and the monitors stamp it after the edge that carries it
+// out, one cycle later.
+localparam int unsigned RcStampLag = 1;
+localparam int unsigned RcStartToDecision = 1;  // plus one for each group passed over
+localparam int unsigned RcDecisionToOp = 2;
+localparam int unsigned RcOpToNext = 3;
+localparam int unsigned RcOpToFinish = 3;
+localparam int unsigned RcFinishToIdle = 2;
+localparam int unsigned RcFinishToIrq = 3;
+localparam int unsigned RcSramDecisionToOp = 16;  // a test pass
+localparam int unsigned RcSramOpToFinish = 8;  // plus the analysis
+localparam int unsigned RcSramFinishToFree = 1;
+localparam int unsigned RcCleanupOps = 64;
+localparam logic [31:0] RcStatusResult = 32'h0001_3F3F;  // DONE, FAIL and BUSY
+
 // Fault kinds of the C model
 localparam int RcFaultRomFlip = 0;
 localparam int RcFaultRomOutput = 1;
@@ -146,6 +163,27 @@ longint unsigned rc_loaded_rise = 0;
 logic rc_ready_q = 1'b0;
 logic rc_loaded_q = 1'b0;
 int unsigned rc_port_shown = 0;
+
+// SRAM array accesses, from the C model's access counts and stamped as the
+// ROM and CAM accesses are
+bit rc_array_watch = 1'b0;
+longint rc_array_count[NumMems];
+longint unsigned rc_array_first[NumMems];
+longint unsigned rc_array_last[NumMems];
+
+always @(negedge clk) begin
+  if (rc_array_watch) begin
+    for (int m = 0; m < tb_mems; m++) begin
+      longint count;
+      count = abr_dpi_access_count(m);
+      if (count != rc_array_count[m]) begin
+        if (rc_array_first[m] == 0) rc_array_first[m] = cycle - RcStampLag;
+        rc_array_last[m]  = cycle - RcStampLag;
+        rc_array_count[m] = count;
+      end
+    end
+  end
+end
 
 always @(posedge clk) begin
   rc_sram_active_q <= $countones(collar_active);
@@ -245,8 +283,11 @@ function automatic void rc_begin();
   rc_op_cycle.delete();
   foreach (rc_inst_index[i]) rc_inst_index[i].delete();
   for (int m = 0; m < NumMems; m++) begin
-    rc_sram_first[m] = 0;
-    rc_sram_last[m]  = 0;
+    rc_sram_first[m]  = 0;
+    rc_sram_last[m]   = 0;
+    rc_array_first[m] = 0;
+    rc_array_last[m]  = 0;
+    rc_array_count[m] = abr_dpi_access_count(m);
   end
 endfunction
 
@@ -508,6 +549,138 @@ task automatic rc_wait_ops(input int inst, input int unsigned ops, input string 
       break;
     end
   end
+endtask
+
+// A run of CMD.START with the settings as they stand
+task automatic rc_restart(input string what);
+  bit err;
+  rc_begin();
+  reg_write(RegIrqStatus, 32'h1);
+  apb_write(RegCmd, 32'h1, err);
+  rc_start_cycle = apb_rsp_cycle;
+  if (err) tb_fatal({what, ": CMD.START refused"});
+endtask
+
+// LAUNCH FIGURES
+// Cycle in which an instance's n-th access was presented to its array
+function automatic longint unsigned rc_op_at(input int inst, input int n);
+  if (n < 0 || n >= rc_ops_of(inst)) return 0;
+  return rc_cycle_of(inst, n) - RcStampLag;
+endfunction
+
+// Launch decision of group 12 when no SRAM group of the run waits: every
+// SRAM group, launched or passed over, takes one decision cycle
+function automatic longint unsigned rc_decision_at(input longint unsigned start_access);
+  return start_access + 1 + RcStartToDecision + NumGroups;
+endfunction
+
+// Group 12 by the launch figures from its decision, every instance whole
+typedef struct {
+  longint unsigned decision;
+  longint unsigned first[NumRcInsts];
+  longint unsigned last[NumRcInsts];
+  int              final_inst;
+  longint unsigned finish;
+} rc_plan_t;
+
+function automatic rc_plan_t rc_plan(input int en, input longint unsigned decision);
+  rc_plan_t        plan;
+  longint unsigned at;
+  plan.decision   = decision;
+  plan.final_inst = -1;
+  at              = decision + RcDecisionToOp;
+  for (int i = 0; i < NumRcInsts; i++) begin
+    plan.first[i] = 0;
+    plan.last[i]  = 0;
+    if (!en[i]) continue;
+    plan.first[i]   = at;
+    plan.last[i]    = at + rc_len(i) - 1;
+    at              = plan.last[i] + RcOpToNext;
+    plan.final_inst = i;
+  end
+  plan.finish = plan.final_inst >= 0 ? plan.last[plan.final_inst] + RcOpToFinish : 0;
+  return plan;
+endfunction
+
+// DONE and FAIL of the instances of en up to upto from the last prediction,
+// with BUSY
+function automatic logic [31:0] rc_status_through(input int en, input int upto, input bit busy);
+  logic [31:0] want;
+  want = '0;
+  for (int i = 0; i <= upto && i < NumRcInsts; i++) begin
+    int status;
+    if (!en[i]) continue;
+    status    = rc_dpi_pred_status(i);
+    want[i]   = status != 0;
+    want[8+i] = status == 2;
+  end
+  want[RcStatusBusy] = busy;
+  return want;
+endfunction
+
+// Register reads placed in given cycles. The bench's APB driver opens the
+// setup phase at the edge after a request, so a request made in cycle t - 2
+// is read in the access phase of cycle t, and reads are at least three
+// cycles apart.
+typedef struct {
+  longint unsigned at;
+  logic [11:0]     addr;
+  logic [31:0]     mask;
+  logic [31:0]     want;
+  string           what;
+} rc_probe_t;
+
+rc_probe_t rc_probes[$];
+
+function automatic void rc_probe(input longint unsigned at, input logic [11:0] addr,
+                                 input logic [31:0] mask, input logic [31:0] want,
+                                 input string what);
+  rc_probe_t probe;
+  probe.at   = at;
+  probe.addr = addr;
+  probe.mask = mask;
+  probe.want = want;
+  probe.what = what;
+  for (int i = 0; i < rc_probes.size(); i++) begin
+    if (rc_probes[i].at > at) begin
+      rc_probes.insert(i, probe);
+      return;
+    end
+  end
+  rc_probes.push_back(probe);
+endfunction
+
+task automatic rc_probe_reads(input string what);
+  foreach (rc_probes[i]) begin
+    logic      [31:0] data;
+    rc_probe_t        probe;
+    probe = rc_probes[i];
+    @(negedge clk);
+    while (cycle + 2 < probe.at) @(negedge clk);
+    if (cycle + 2 > probe.at) begin
+      tb_error(
+          $sformatf(
+          "%s: %s, a read in cycle %0d asked for in cycle %0d", what, probe.what, probe.at, cycle));
+      continue;
+    end
+    reg_read(probe.addr, data);
+    if (apb_rsp_cycle != probe.at)
+      tb_error($sformatf(
+               "%s: %s, read in cycle %0d instead of %0d", what, probe.what, apb_rsp_cycle, probe.at
+               ));
+    else if (tb_mismatch((data & probe.mask) !== (probe.want & probe.mask)))
+      tb_error($sformatf(
+               "%s: %s, register 0x%03h read 0x%08h in cycle %0d, expected 0x%08h (mask 0x%08h)",
+               what,
+               probe.what,
+               probe.addr,
+               data,
+               probe.at,
+               probe.want,
+               probe.mask
+               ));
+  end
+  rc_probes.delete();
 endtask
 
 // FUNCTIONAL CHECKS
@@ -801,11 +974,13 @@ task automatic romcam_budget();
   trk  = repair_group_mask(10);
   rc_setup();
   rc_fault(5, RcFaultCamCmpMatch, 3, 3, 0);
+  rc_array_watch = 1'b1;
   foreach (budgets[b]) begin
     int unsigned        budget;
     string              what;
     logic        [31:0] data;
-    longint unsigned dbuf_last, trk_last, rc_first;
+    logic        [31:0] analysis_cycles;
+    longint unsigned dbuf_last, trk_last, rc_first, trk_array_last, want;
     bit busy_then_running;
     int stop_inst, stop_ops;
     budget    = budgets[b];
@@ -839,6 +1014,31 @@ task automatic romcam_budget();
     rc_first = rc_cycle_of(0, 0);
     $display("%s: trackers tested up to cycle %0d, data buffers up to %0d, group 12 from %0d",
              what, trk_last, dbuf_last, rc_first);
+
+    // With the trackers alone, group 12 is launched in its decision cycle
+    // when a memory is left over, and in the cycle after their finish when
+    // none is. ANALYSIS_CYCLES holds only the longer analysis of two groups,
+    // so the run with the data buffers is checked by order alone.
+    reg_read(RegAnalysisCycles, analysis_cycles);
+    trk_array_last = 0;
+    for (int m = 40; m < 44; m++)
+    if (rc_array_last[m] > trk_array_last) trk_array_last = rc_array_last[m];
+    want = 0;
+    if (budget == 5) want = rc_decision_at(rc_start_cycle) + RcDecisionToOp;
+    else if (budget < 5)
+      want = trk_array_last + RcSramOpToFinish + analysis_cycles[15:0] + RcSramFinishToFree +
+          RcDecisionToOp;
+    if (want != 0)
+      tb_check(rc_op_at(0, 0) == want, $sformatf(
+               "%s: ROM 0 started %0d cycles after the CMD.START access, the trackers ended at %0d with analysis %0d, the figures give %0d",
+               what,
+               rc_op_at(
+                   0, 0
+               ) - rc_start_cycle,
+               trk_array_last - rc_start_cycle,
+               analysis_cycles[15:0],
+               want - rc_start_cycle
+               ));
     case (budget)
       1, 4: begin
         // Trackers charge min(4, budget), so nothing is left for group 12
@@ -872,7 +1072,8 @@ task automatic romcam_budget();
     endcase
     fn_forget(dbuf | trk);
   end
-  rc_budget = 0;
+  rc_budget      = 0;
+  rc_array_watch = 1'b0;
   quiesce(1'b0);
 endtask
 
@@ -899,12 +1100,15 @@ task automatic romcam_selftest();
   tb_check(rc_ops_of(0) != 0 && rc_cycle_of(0, 0) > rc_loaded_rise, $sformatf(
            "first ROM access in cycle %0d, broadcast done in %0d", rc_cycle_of(0, 0), rc_loaded_rise
            ));
-  tb_check(rc_ready_rise > rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat, $sformatf(
-           "ready_o rose in cycle %0d, CAM 5 issued its last operation in %0d",
+  // Group 12 is the last group to finish, and ready_o rises with IRQ_STATUS.DONE
+  tb_check(rc_ready_rise == rc_op_at(5, int'(RcCamOps) - 1) + RcOpToFinish + RcFinishToIrq,
+           $sformatf(
+           "ready_o rose in cycle %0d, CAM 5 issued its last operation in %0d, %0d cycles before expected",
            rc_ready_rise,
-           rc_cycle_of(
+           rc_op_at(
                5, int'(RcCamOps) - 1
-           )
+           ),
+           RcOpToFinish + RcFinishToIrq
            ));
   rc_check_run(RcAll, "self-test", 0, stop_inst, stop_ops);
   reg_expect(RegIstStatus, 32'h6, 32'h7F, "IST_STATUS after a self-test with failing instances");
@@ -1485,108 +1689,6 @@ task automatic romcam_random();
   quiesce(1'b0);
 endtask
 
-// Cycles of one ROM test, one CAM test and the whole group
-task automatic romcam_figures();
-  logic            [31:0] data;
-  longint unsigned        done_seen          [NumRcInsts];
-  longint unsigned        not_done_last      [NumRcInsts];
-  longint unsigned        busy_low = 0;
-  longint unsigned        busy_high_last = 0;
-  int stop_inst, stop_ops;
-  rc_setup();
-  rc_launch(RcAll, '0, 8, "figures");
-  foreach (done_seen[i]) begin
-    done_seen[i]     = 0;
-    not_done_last[i] = 0;
-  end
-  forever begin
-    reg_read(RcRegStatus, data);
-    for (int i = 0; i < NumRcInsts; i++) begin
-      if (data[i] && done_seen[i] == 0) done_seen[i] = apb_rsp_cycle;
-      if (!data[i]) not_done_last[i] = apb_rsp_cycle;
-    end
-    if (data[RcStatusBusy]) busy_high_last = apb_rsp_cycle;
-    else if (rc_ops_of(0) != 0) begin
-      busy_low = apb_rsp_cycle;
-      break;
-    end
-    if (cycle - rc_start_cycle > 100_000) begin
-      tb_fatal("figures: group 12 did not end");
-      break;
-    end
-  end
-  run_wait(10_000);
-  rc_check_run(RcAll, "figures", 0, stop_inst, stop_ops);
-
-  // Operation spans are exact, status follows the last operation by the
-  // return latency
-  for (int i = 0; i < NumRcInsts; i++) begin
-    longint unsigned first, last;
-    first = rc_cycle_of(i, 0);
-    last  = rc_cycle_of(i, int'(rc_len(i)) - 1);
-    $display(
-        "figures: %s issues in cycles %0d to %0d, %0d cycles (%0d operations), DONE read set from cycle %0d, clear up to %0d",
-        rc_inst_name(i), first - rc_start_cycle, last - rc_start_cycle, last - first + 1, rc_len(i
-        ), done_seen[i] - rc_start_cycle, not_done_last[i] - rc_start_cycle);
-    tb_check(last - first + 1 == rc_len(i), $sformatf(
-             "figures: %s takes %0d cycles for %0d operations",
-             rc_inst_name(
-                 i
-             ),
-             last - first + 1,
-             rc_len(
-                 i
-             )
-             ));
-    tb_check(
-        not_done_last[i] < last + RcCheckLat + 2 && done_seen[i] >= last + RcCheckLat &&
-                 done_seen[i] <= last + RcCheckLat + 8,
-        $sformatf(
-        "figures: %s DONE read clear up to cycle %0d and set from %0d, last operation in %0d",
-        rc_inst_name(
-            i
-        ),
-        not_done_last[i],
-        done_seen[i],
-        last
-        ));
-    if (i > 0)
-      $display(
-          "figures: %0d idle cycles between %s and %s",
-          rc_cycle_of(
-              i, 0
-          ) - rc_cycle_of(
-              i - 1, int'(rc_len(i - 1)) - 1
-          ) - 1,
-          rc_inst_name(
-              i - 1
-          ),
-          rc_inst_name(
-              i
-          )
-      );
-  end
-  $display(
-      "figures: group 12 from CMD.START to RC_STATUS.BUSY low in %0d to %0d cycles, first access after %0d, %0d operations",
-      busy_high_last - rc_start_cycle, busy_low - rc_start_cycle, rc_cycle_of(0, 0
-      ) - rc_start_cycle, 2 * RcRomOps + 4 * RcCamOps);
-  tb_check(busy_low <= rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat + 8, $sformatf(
-           "figures: RC_STATUS.BUSY read high up to cycle %0d, the last check of CAM 5 in %0d",
-           busy_low,
-           rc_cycle_of(
-               5, int'(RcCamOps) - 1
-           ) + RcCheckLat
-           ));
-  tb_check(busy_low >= rc_cycle_of(5, int'(RcCamOps) - 1) + RcCheckLat, $sformatf(
-           "figures: RC_STATUS.BUSY low in cycle %0d, before the last check of CAM 5 (%0d)",
-           busy_low,
-           rc_cycle_of(
-               5, int'(RcCamOps) - 1
-           ) + RcCheckLat
-           ));
-  quiesce(1'b0);
-endtask
-
 // RUN END AND QUIESCE REQUEST AT THE PORTS
 // Both are sampled at the falling edge, so their cycle stamps compare
 // directly.
@@ -1703,6 +1805,15 @@ task automatic romcam_repair_waits();
              rc_cycle_of(
                  5, int'(RcCamOps) - 1
              ) + RcCheckLat
+             ));
+    tb_check(rc_irq_rise == rc_op_at(5, int'(RcCamOps) - 1) + RcOpToFinish + RcFinishToIrq,
+             $sformatf(
+             "%s: irq_o rose %0d cycles after the last operation of CAM 5, the figures give %0d",
+             what,
+             rc_irq_rise - rc_op_at(
+                 5, int'(RcCamOps) - 1
+             ),
+             RcOpToFinish + RcFinishToIrq
              ));
     tb_check(rc_irq_rise > confirmed_cycle, $sformatf(
              "%s: the run ended in cycle %0d, before the repair fell due in %0d",
@@ -1971,6 +2082,502 @@ task automatic romcam_ist_stops();
       "CMD.STOP of an in-system test: IST_STATUS 0x%02h, STOPPED and FAIL expected", status[6:0]));
 endtask
 
+// GROUP LAUNCH FIGURES
+// One run of group 12 checked against the launch figures. A read takes three
+// cycles, so the reads on the two sides of a change go into different runs:
+// variant 0 reads the cycle before each change and STATUS two cycles after
+// the finish, variant 1 the cycle of each change and IRQ_STATUS, and
+// variant 2 STATUS one cycle after the finish. Every run checks each
+// instance's operations and the rise of irq_o to the cycle.
+task automatic rc_figures_run(input int en, input logic [NumMems-1:0] mems,
+                              input int unsigned budget, input int variant, input string what,
+                              output rc_plan_t plan);
+  int stop_inst, stop_ops;
+  rc_irq_rise = 0;
+  rc_launch(en, mems, budget, what);
+  if (rc_dpi_predict(en, -1, 0) < 0) tb_error({what, ": the C model refuses the enables"});
+  plan = rc_plan(en, rc_decision_at(rc_start_cycle));
+
+  // Reads around each change
+  case (variant)
+    0: begin
+      rc_probe(plan.decision + RcDecisionToOp - 1, RcRegStatus, RcStatusResult, '0,
+               "RC_STATUS one cycle after the launch decision");
+      for (int i = 0; i < NumRcInsts; i++)
+      if (en[i])
+        rc_probe(plan.last[i] + RcOpToNext - 1, RcRegStatus, RcStatusResult, rc_status_through(
+                 en, i - 1, 1'b1), $sformatf(
+                 "RC_STATUS two cycles after the last operation of %s", rc_inst_name(i)));
+      rc_probe(plan.finish + RcFinishToIdle, RegStatus, 32'h1 << StatusBusy, '0,
+               "STATUS two cycles after the finish");
+    end
+    1: begin
+      rc_probe(plan.decision + RcDecisionToOp, RcRegStatus, RcStatusResult, 32'h1 << RcStatusBusy,
+               "RC_STATUS two cycles after the launch decision");
+      for (int i = 0; i < NumRcInsts; i++)
+      if (en[i])
+        rc_probe(plan.last[i] + RcOpToNext, RcRegStatus, RcStatusResult, rc_status_through(
+                 en, i, i != plan.final_inst), $sformatf(
+                 "RC_STATUS three cycles after the last operation of %s", rc_inst_name(i)));
+      rc_probe(plan.finish + RcFinishToIrq, RegIrqStatus, 32'h1 << IrqDone, 32'h1 << IrqDone,
+               "IRQ_STATUS three cycles after the finish");
+    end
+    default:
+    rc_probe(plan.finish + RcFinishToIdle - 1, RegStatus, 32'h1 << StatusBusy, 32'h1 << StatusBusy,
+             "STATUS one cycle after the finish");
+  endcase
+  rc_probe_reads(what);
+  run_wait(200_000);
+  rc_check_run(en, what, 0, stop_inst, stop_ops);
+
+  // Operations and irq_o
+  for (int i = 0; i < NumRcInsts; i++) begin
+    longint unsigned first, last;
+    if (!en[i]) continue;
+    first = rc_op_at(i, 0);
+    last  = rc_op_at(i, int'(rc_len(i)) - 1);
+    tb_check(first == plan.first[i] && last == plan.last[i], $sformatf(
+             "%s: %s issued in cycles %0d to %0d after the CMD.START access, the figures give %0d to %0d",
+             what,
+             rc_inst_name(
+                 i
+             ),
+             first - rc_start_cycle,
+             last - rc_start_cycle,
+             plan.first[i] - rc_start_cycle,
+             plan.last[i] - rc_start_cycle
+             ));
+  end
+  tb_check(rc_irq_rise == plan.finish + RcFinishToIrq, $sformatf(
+           "%s: irq_o rose %0d cycles after the CMD.START access, the figures give %0d",
+           what,
+           rc_irq_rise - rc_start_cycle,
+           plan.finish + RcFinishToIrq - rc_start_cycle
+           ));
+  if (variant == 0) begin
+    string spans;
+    spans = "";
+    for (int i = 0; i < NumRcInsts; i++)
+    if (en[i])
+      spans = {
+        spans,
+        $sformatf(
+            ", %s %0d to %0d",
+            rc_inst_name(
+                i
+            ),
+            rc_op_at(
+                i, 0
+            ) - rc_start_cycle,
+            rc_op_at(
+                i, int'(rc_len(i)) - 1
+            ) - rc_start_cycle
+        )
+      };
+    $display("%s: cycles after the CMD.START access%s, irq_o %0d", what, spans,
+             rc_irq_rise - rc_start_cycle);
+  end
+endtask
+
+// Group 12 alone: the ROMs, two CAMs, and a ROM and a CAM with instances
+// passed over between them, each with a failing instance
+task automatic romcam_figures();
+  int    configs[3] = '{RcRoms, 'h18, 'h21};
+  string names  [3] = '{"ROMs", "CAMs 3 and 4", "ROM 0 and CAM 5"};
+  rc_setup();
+  rc_fault(0, RcFaultRomStale, 600, 0, 0);
+  rc_fault(4, RcFaultCamLine1, 20, 0, 1);
+  rc_fault(5, RcFaultCamCmpMismatch, 7, 3, 0);
+  reg_write(RegIrqEnable, 32'h1 << IrqDone);
+  foreach (configs[c]) begin
+    for (int variant = 0; variant < 3; variant++) begin
+      rc_plan_t plan;
+      rc_figures_run(configs[c], '0, 8, variant, $sformatf(
+                     "figures, %s, reads %0d", names[c], variant), plan);
+    end
+  end
+  reg_write(RegIrqEnable, 32'h0);
+  quiesce(1'b0);
+endtask
+
+// Group 12 beside the trackers at budget 8: the trackers are the first group
+// launched, after ten groups passed over, and group 12 is decided after group
+// 11 and ends last
+task automatic romcam_figures_srams();
+  logic [NumMems-1:0] trk;
+  trk = repair_group_mask(10);
+  rc_setup();
+  rc_fault(1, RcFaultRomFlip, 1000, 40, 0);
+  rc_array_watch = 1'b1;
+  rc_budget      = 8;
+  reg_write(RegIrqEnable, 32'h1 << IrqDone);
+  for (int variant = 0; variant < 3; variant++) begin
+    rc_plan_t        plan;
+    logic     [31:0] analysis_cycles;
+    longint unsigned trk_first, trk_last, want;
+    string what;
+    what = $sformatf("figures beside the trackers, reads %0d", variant);
+    rc_figures_run('h0A, trk, 8, variant, what, plan);
+    rc_check_srams(trk, what);
+    reg_read(RegAnalysisCycles, analysis_cycles);
+    trk_first = '1;
+    trk_last  = 0;
+    for (int m = 40; m < 44; m++) begin
+      if (rc_array_first[m] != 0 && rc_array_first[m] < trk_first) trk_first = rc_array_first[m];
+      if (rc_array_last[m] > trk_last) trk_last = rc_array_last[m];
+    end
+    want = rc_start_cycle + 1 + RcStartToDecision + 10 + RcSramDecisionToOp;
+    tb_check(trk_first == want, $sformatf(
+             "%s: first tracker operation %0d cycles after the CMD.START access, the figures give %0d",
+             what,
+             trk_first - rc_start_cycle,
+             want - rc_start_cycle
+             ));
+    tb_check(trk_last + RcSramOpToFinish + analysis_cycles[15:0] < plan.finish, $sformatf(
+             "%s: test premise, the trackers finish in cycle %0d, after group 12 in %0d",
+             what,
+             trk_last + RcSramOpToFinish + analysis_cycles[15:0],
+             plan.finish
+             ));
+    if (variant == 0)
+      $display(
+          "%s: trackers from %0d to %0d, analysis %0d",
+          what,
+          trk_first - rc_start_cycle,
+          trk_last - rc_start_cycle,
+          analysis_cycles[15:0]
+      );
+    fn_forget(trk);
+  end
+  reg_write(RegIrqEnable, 32'h0);
+  rc_budget      = 0;
+  rc_array_watch = 1'b0;
+  quiesce(1'b0);
+endtask
+
+// BUDGET WRITTEN WHILE GROUP 12 RUNS
+// CAM 2 beside trackers 40 and 41 at budget 3, with BUDGET 1 written while
+// both run: CAM 2 keeps its charge and the trackers their pass of two. The
+// next run launches with budget 1, so the trackers run one at a time and
+// group 12 is launched in the cycle after their finish. BUDGET 3 written
+// while CAM 2 runs alone puts the third run back beside them. Checkerboard
+// keeps the passes short.
+task automatic romcam_budget_write();
+  logic [NumMems-1:0] trk;
+  int stop_inst, stop_ops;
+  trk = NumMems'(2'b11) << 40;
+  rc_setup();
+  rc_fault(2, RcFaultCamLine0, 40, 0, 0);
+  rc_array_watch = 1'b1;
+  run_setup(ModeTest, 1, 3, AlgoChecker, trk);
+  reg_write(RcRegEn, 32'h04);
+  for (int r = 0; r < 3; r++) begin
+    int unsigned budget;
+    longint unsigned write_cycle, trk_last, rc_first, want;
+    logic  [31:0] analysis_cycles;
+    string        what;
+    bit           err;
+    budget       = r == 1 ? 1 : 3;
+    what         = $sformatf("budget write, run %0d at budget %0d", r, budget);
+    rc_budget    = budget;
+    active_limit = budget == 1 ? 1 : 2;
+    rc_restart(what);
+    reg_expect(RegBudget, 32'(budget), 32'h3F, {what, ": BUDGET at the start"});
+
+    // BUDGET 1, then 3, written once CAM 2 has issued 200 operations
+    write_cycle = 0;
+    if (r < 2) begin
+      rc_wait_ops(2, 200, what);
+      apb_write(RegBudget, r == 0 ? 32'd1 : 32'd3, err);
+      write_cycle = apb_rsp_cycle;
+      tb_check(!err, {what, ": BUDGET refused while group 12 runs"});
+    end
+    run_wait(200_000);
+    rc_check_run('h04, what, 0, stop_inst, stop_ops);
+    rc_check_srams(trk, what);
+
+    // Group 12 launched by the budget of its launch
+    reg_read(RegAnalysisCycles, analysis_cycles);
+    trk_last = rc_array_last[40] > rc_array_last[41] ? rc_array_last[40] : rc_array_last[41];
+    rc_first = rc_op_at(2, 0);
+    if (budget == 1)
+      want = trk_last + RcSramOpToFinish + analysis_cycles[15:0] + RcSramFinishToFree + RcDecisionToOp;
+    else want = rc_decision_at(rc_start_cycle) + RcDecisionToOp;
+    tb_check(rc_first == want, $sformatf(
+             "%s: CAM 2 started %0d cycles after the CMD.START access, the trackers ended at %0d with analysis %0d, the figures give %0d",
+             what,
+             rc_first - rc_start_cycle,
+             trk_last - rc_start_cycle,
+             analysis_cycles[15:0],
+             want - rc_start_cycle
+             ));
+    if (budget == 1)
+      tb_check(rc_array_last[40] < rc_array_first[41] || rc_array_last[41] < rc_array_first[40],
+               $sformatf(
+               "%s: trackers tested in cycles %0d to %0d and %0d to %0d, one at a time expected",
+               what,
+               rc_array_first[40] - rc_start_cycle,
+               rc_array_last[40] - rc_start_cycle,
+               rc_array_first[41] - rc_start_cycle,
+               rc_array_last[41] - rc_start_cycle
+               ));
+    else
+      tb_check(rc_first < rc_array_last[40] && rc_first < rc_array_last[41], $sformatf(
+               "%s: CAM 2 started in cycle %0d, not beside the trackers", what, rc_first));
+
+    // The write left the trackers and CAM 2 running as launched
+    if (r == 0)
+      tb_check(
+          rc_array_last[40] > write_cycle && rc_array_last[41] > write_cycle &&
+                   rc_first < write_cycle,
+          $sformatf(
+          "%s: test premise, BUDGET written in cycle %0d, trackers tested up to %0d and %0d, CAM 2 from %0d",
+          what,
+          write_cycle,
+          rc_array_last[40],
+          rc_array_last[41],
+          rc_first
+          ));
+    if (r == 1)
+      tb_check(write_cycle > trk_last && write_cycle > rc_first, $sformatf(
+               "%s: test premise, BUDGET written in cycle %0d, trackers tested up to %0d, CAM 2 from %0d",
+               what,
+               write_cycle,
+               trk_last,
+               rc_first
+               ));
+    $display("%s: CAM 2 from %0d, trackers up to %0d, analysis %0d, BUDGET written in %0d", what,
+             rc_first - rc_start_cycle, trk_last - rc_start_cycle, analysis_cycles[15:0],
+             write_cycle == 0 ? 0 : write_cycle - rc_start_cycle);
+    fn_forget(trk);
+  end
+  rc_budget      = 0;
+  active_limit   = 0;
+  rc_array_watch = 1'b0;
+  quiesce(1'b0);
+endtask
+
+// RC_EN written in the level run of a Vmin sweep is accepted, the sweep
+// tests no ROM or CAM and leaves every RC_* register, and the next
+// CMD.START tests the instances written
+task automatic romcam_rc_en_sweep();
+  vmin_cfg_t           cfg;
+  vmin_status_t        status;
+  logic         [31:0] data;
+  int stop_inst, stop_ops;
+  bit err;
+  rc_setup();
+  rc_fault(1, RcFaultRomFlip, 5, 5, 1);
+  rc_run('h02, '0, 8, "ROM 1 before the sweep");
+
+  // The sweep, with RC_EN written in its first level run
+  vmin_dpi_reset();
+  reg_defaults();
+  cfg = vmin_cfg(repair_group_mask(10), 30, 20, 10);
+  rc_begin();
+  vmin_start(cfg, "RC_EN written during a sweep");
+  vmin_wait_step(2, "RC_EN written during a sweep");
+  apb_write(RcRegEn, 32'h30, err);
+  tb_check(!err, "RC_EN write refused during a sweep");
+  vmin_status(status);
+  tb_check(
+      status.busy == 1 && status.step == 2, $sformatf(
+      "test premise, VMIN_STATUS busy %0d step %0d after the RC_EN write", status.busy, status.step
+      ));
+  reg_expect(RcRegEn, 32'h30, 32'hFFFF_FFFF, "RC_EN written during a sweep");
+  vmin_wait_end("RC_EN written during a sweep");
+  vmin_check(cfg, -1, 0, -1, 1'b1, "RC_EN written during a sweep");
+  tb_check(rc_dpi_trace_len() == 0, $sformatf(
+           "the sweep made %0d ROM and CAM accesses", rc_dpi_trace_len()));
+  rc_check_regs("after the sweep with RC_EN written");
+  reg_expect(RcRegEn, 32'h30, 32'hFFFF_FFFF, "RC_EN after the sweep");
+  fn_forget(repair_group_mask(10));
+
+  // The next start tests CAMs 4 and 5
+  rc_begin();
+  run_setup(ModeTest, 1, 8, AlgoMarchCm, '0);
+  reg_write(RegIrqStatus, 32'h1);
+  apb_write(RegCmd, 32'h1, err);
+  tb_check(!err, "CMD.START refused after the sweep");
+  run_wait(200_000);
+  rc_check_run('h30, "the run after the sweep", 0, stop_inst, stop_ops);
+  reg_read(RcRegStatus, data);
+  tb_check(data[5:0] == 6'h30, $sformatf(
+           "RC_STATUS 0x%08h after the run, CAMs 4 and 5 done alone expected", data));
+  quiesce(1'b0);
+endtask
+
+// RC_STATUS during the cleanup of a stopped CAM. CAM 2 fails in phase 1 and
+// is stopped in the searches of phase 3. Through its 64 cleanup writes the
+// registers show BUSY, the CAM not yet done and its first failure and count,
+// and three cycles after the last write its failure and BUSY low, each read
+// on both sides of its cycle as in the figures test.
+task automatic romcam_cleanup_busy();
+  rc_setup();
+  reg_write(RegIrqEnable, 32'h1 << IrqDone);
+  for (int variant = 0; variant < 3; variant++) begin
+    longint unsigned stop_cycle, clean_first, clean_last, finish, mid;
+    int stop_inst, stop_ops, clean_index, scanned;
+    string what;
+    what = $sformatf("cleanup of a stopped CAM 2, reads %0d", variant);
+    rc_dpi_fault_clear(-1);
+    rc_fault(2, RcFaultCamCell, 8, 5, 1);
+    rc_irq_rise = 0;
+    rc_launch('h0C, '0, 8, what);
+    rc_stop_at(2, RcPhaseStart[3] + 70, what, stop_cycle);
+
+    // The cleanup opens with the first write of an invalid entry after the stop
+    clean_index = -1;
+    scanned     = rc_ops_of(2);
+    while (clean_index < 0) begin
+      @(negedge clk);
+      for (int n = scanned; n < rc_ops_of(2) && clean_index < 0; n++) begin
+        int inst, kind, addr, valid;
+        longint unsigned data;
+        rc_dpi_trace_op(rc_inst_index[2][n], inst, kind, addr, data, valid);
+        if (kind == 1 && valid == 0) clean_index = n;
+      end
+      scanned = rc_ops_of(2);
+      if (cycle > stop_cycle + 1000) begin
+        tb_fatal({what, ": no cleanup write seen"});
+        break;
+      end
+    end
+    clean_first = rc_op_at(2, clean_index);
+    clean_last  = clean_first + RcCleanupOps - 1;
+    finish      = clean_last + RcOpToFinish;
+    mid         = clean_first + 24;
+    if (rc_dpi_predict('h0C, 2, clean_index) < 0)
+      tb_error({what, ": the C model refuses the stop"});
+    tb_check(rc_dpi_pred_status(2) == 2, {what, ": test premise, CAM 2 passes in the C model"});
+
+    // Reads in the cleanup, then around its end
+    rc_probe(mid, RcRegStatus, RcStatusResult, 32'h1 << RcStatusBusy, "RC_STATUS in the cleanup");
+    rc_probe(mid + 3, RcRegFirst, 32'hFFFF_FFFF, rc_want_first(), "RC_FIRST in the cleanup");
+    rc_probe(mid + 6, RcRegCount, 32'hFFFF_FFFF, 32'(rc_dpi_pred_count()),
+             "RC_COUNT in the cleanup");
+    case (variant)
+      0: begin
+        rc_probe(finish - 1, RcRegStatus, RcStatusResult, 32'h1 << RcStatusBusy,
+                 "RC_STATUS two cycles after the last cleanup write");
+        rc_probe(finish + RcFinishToIdle, RegStatus, 32'h1 << StatusBusy, '0,
+                 "STATUS two cycles after the finish");
+      end
+      1: begin
+        rc_probe(finish, RcRegStatus, RcStatusResult, rc_status_through('h0C, NumRcInsts, 1'b0),
+                 "RC_STATUS three cycles after the last cleanup write");
+        rc_probe(finish + RcFinishToIrq, RegIrqStatus, 32'h1 << IrqDone, 32'h1 << IrqDone,
+                 "IRQ_STATUS three cycles after the finish");
+      end
+      default:
+      rc_probe(finish + RcFinishToIdle - 1, RegStatus, 32'h1 << StatusBusy, 32'h1 << StatusBusy,
+               "STATUS one cycle after the finish");
+    endcase
+    rc_probe_reads(what);
+    run_wait(200_000);
+    rc_check_run('h0C, what, stop_cycle, stop_inst, stop_ops);
+
+    // The cleanup's writes, one a cycle, end the group
+    tb_check(stop_inst == 2 && stop_ops == clean_index && rc_ops_of(2
+             ) == clean_index + RcCleanupOps && rc_op_at(2, rc_ops_of(2) - 1) == clean_last,
+             $sformatf(
+             "%s: stop after %0d operations, cleanup from operation %0d in cycle %0d, %0d operations ending in cycle %0d, %0d writes in 64 cycles expected",
+             what,
+             stop_ops,
+             clean_index,
+             clean_first,
+             rc_ops_of(
+                 2
+             ),
+             rc_op_at(
+                 2, rc_ops_of(2) - 1
+             ),
+             RcCleanupOps
+             ));
+    tb_check(rc_ops_of(3) == 0, $sformatf("%s: CAM 3 issued %0d operations", what, rc_ops_of(3)));
+    tb_check(rc_irq_rise == finish + RcFinishToIrq, $sformatf(
+             "%s: irq_o rose %0d cycles after the last cleanup write, the figures give %0d",
+             what,
+             rc_irq_rise - clean_last,
+             RcOpToFinish + RcFinishToIrq
+             ));
+    reg_expect(RegStatus, 32'h1 << StatusStopped, 32'h1 << StatusStopped, {what, ": STATUS.STOPPED"
+               });
+  end
+  reg_write(RegIrqEnable, 32'h0);
+  quiesce(1'b0);
+endtask
+
+// CMD.STOP in the power-on self-test while group 12 runs. Every SRAM group
+// has ended by then. CAM 3 is stopped in phase 2 and cleaned up, the
+// instances before it pass, the later ones read not run, and the self-test
+// ends done and failed with ready_o three cycles after the group's finish.
+task automatic romcam_selftest_stop();
+  longint unsigned stop_cycle, finish, sram_last;
+  logic [NumMems-1:0] done, fail;
+  int stop_inst, stop_ops;
+  if (selftest_strap !== 1'b1) tb_fatal("the strap is low; this test runs with +STRAP=1");
+  rc_dpi_reset();
+  repair_clear_faults();
+  rc_begin();
+  rc_dpi_core_reset();
+  tb_reset(8);
+  rc_ready_rise  = 0;
+  rc_loaded_rise = 0;
+  rc_stop_at(3, 900, "CMD.STOP in the self-test", stop_cycle);
+  for (int n = 0; n < 30000 && ready !== 1'b1; n++) tb_idle(100);
+  tb_check(ready === 1'b1, "ready_o did not rise after the stopped self-test");
+  tb_idle(4);
+  rc_check_run(RcAll, "CMD.STOP in the self-test", stop_cycle, stop_inst, stop_ops);
+  tb_check(stop_inst == 3 && stop_ops >= 900 && stop_ops < int'(RcPhaseStart[3]), $sformatf(
+           "CMD.STOP in the self-test: stopped after operation %0d of %s",
+           stop_ops,
+           stop_inst >= 0 ? rc_inst_name(
+               stop_inst
+           ) : "no instance"
+           ));
+  for (int i = 0; i < NumRcInsts; i++)
+    tb_check(rc_dpi_pred_status(i) == (i < 3 ? 1 : 0), $sformatf(
+             "CMD.STOP in the self-test: test premise, %s status %0d in the C model",
+             rc_inst_name(
+                 i
+             ),
+             rc_dpi_pred_status(
+                 i
+             )
+             ));
+
+  // Every SRAM group had ended, and the self-test ends done, failed and stopped
+  sram_last = 0;
+  for (int m = 0; m < NumMems; m++) if (rc_sram_last[m] > sram_last) sram_last = rc_sram_last[m];
+  tb_check(sram_last < stop_cycle, $sformatf(
+           "CMD.STOP in the self-test: test premise, SRAM tested up to cycle %0d, stop in %0d",
+           sram_last,
+           stop_cycle
+           ));
+  run_summary(done, fail);
+  tb_check(done == '1 && fail == '0, $sformatf(
+           "CMD.STOP in the self-test: DONE 0x%012h FAIL 0x%012h, every memory passing expected",
+           done,
+           fail
+           ));
+  reg_expect(RegIstStatus, (32'h1 << IstSelftestDone) | (32'h1 << IstSelftestFail), 32'h7F,
+             "IST_STATUS after a stopped self-test");
+  reg_expect(RegStatus, 32'h1 << StatusStopped, (32'h1 << StatusStopped) | 32'h1,
+             "STATUS after a stopped self-test");
+  reg_expect(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS.DONE after a stopped self-test");
+
+  // ready_o rises with IRQ_STATUS.DONE, three cycles after the last cleanup write
+  finish = rc_op_at(3, rc_ops_of(3) - 1) + RcOpToFinish;
+  tb_check(rc_ready_rise == finish + RcFinishToIrq, $sformatf(
+           "CMD.STOP in the self-test: ready_o rose in cycle %0d, the last cleanup write in %0d, %0d cycles after it expected",
+           rc_ready_rise,
+           finish - RcOpToFinish,
+           RcOpToFinish + RcFinishToIrq
+           ));
+  rc_check_invalid(3, "after the stopped self-test");
+endtask
+
 // DISPATCH
 task automatic romcam_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -2000,6 +2607,11 @@ task automatic romcam_dispatch(input string name, output bit found);
     "romcam_ist_ack_drop":           romcam_ist_ack_drop();
     "romcam_run_settings":           romcam_run_settings();
     "romcam_ist_stops":              romcam_ist_stops();
+    "romcam_figures_srams":          romcam_figures_srams();
+    "romcam_budget_write":           romcam_budget_write();
+    "romcam_rc_en_sweep":            romcam_rc_en_sweep();
+    "romcam_cleanup_busy":           romcam_cleanup_busy();
+    "romcam_selftest_stop":          romcam_selftest_stop();
     default:                         found = 1'b0;
   endcase
 endtask

@@ -279,11 +279,14 @@ Figures missed and weaknesses:
 - ROM signature and CAM tests: the specification, the register fields, the
   `abr_romcam` sequencer with its collars and wrappers, group 12 in the
   scheduler, the run starts, the C model with its predictor and model check
-  and the `romcam` family of 25 top-level tests are in. `make lint` passes on
+  and the `romcam` family of 30 top-level tests are in. `make lint` passes on
   every build, the HasRomCam=0 build included. `make synth-unit UNIT=abr_romcam`
   gives 342.9 um2 and +970.4 ps at 2,500 ps, and with the six collars about
   416 um2 against the 430 um2 line. What remains:
-  - `python3 scripts/run_tests.py --bench top_romcam`: the 25 tests pass.
+  - `python3 scripts/run_tests.py --bench top_romcam`: the 30 tests pass,
+    and every group 12 figure of the group launch table holds to the cycle.
+    `romcam_selftest_stop` takes about 30 s, since the self-test reaches
+    group 12 only after every SRAM group has been launched.
     The coverage run, on the first 21 tests, hit every ROM and CAM cover
     point with the family alone. The seven failures of the integration
     commit were in the testbench (a port write task returned
