@@ -1,3 +1,4 @@
+#include <stddef.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -711,7 +712,9 @@ int abr_rc_predict(int en, int stop_inst, int stop_ops) {
   if (stop_inst >= 0 && (!((en >> stop_inst) & 1) || stop_ops < 0)) return -1;
   live_state();
   scratch = snapshot;
-  memset(&result, 0, sizeof(result));
+  /* The operation list is written before it is read, so only the fields
+   * ahead of it are cleared: the whole record is 4 MB. */
+  memset(&result, 0, offsetof(rc_result_t, ops));
   result.en = en;
 
   for (inst = 0; inst < ABR_RC_NUM_INSTS; inst++) {
