@@ -39,12 +39,12 @@ UNITS = {
     "lanelog": (["rtl/abr_lane_ctrl.sv", "rtl/abr_lane.sv"], "lane"),
     "eccseq": (["rtl/abr_ecc_seq.sv"], "eccseq"),
     "vmin": (["rtl/abr_vmin.sv"], "vmin"),
+    "romcam": (["rtl/abr_romcam.sv", "rtl/abr_rom_collar.sv", "rtl/abr_cam_collar.sv"],
+               "romcam"),
     # No unit bench for these, so one top-level test catches them
     "lane": (["rtl/abr_scheduler.sv", "rtl/abr_lane_ctrl.sv"], "opt_no_dump"),
     "selftest": (["rtl/abr_selftest.sv"], "selftest_strap_faults"),
     "dump": (["rtl/abr_dump.sv"], "dump_records"),
-    "romcam": (["rtl/abr_romcam.sv", "rtl/abr_rom_collar.sv", "rtl/abr_cam_collar.sv"],
-               "romcam_rom_pass"),
 }
 
 # Fixed operator list: (pattern, replacement)
