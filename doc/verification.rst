@@ -26,8 +26,9 @@ checks are shown apart and never satisfy the rule. An error response that the
 test did not ask for is such an access check. A test that ends with no error
 and no check of its own fails with "nothing checked". The unit benches apply
 the same rule through ``dv/tb/abr_verdict.svh``. The chain, TAP, engine, ECC
-log, register, lane, fuse and Vmin benches count their monitor checks apart,
-and the TAP and register benches their access-task checks as well.
+log, register, lane, fuse, Vmin and ROM and CAM benches count their monitor
+checks apart, and the TAP and register benches their access-task checks as
+well.
 
 Thirteen ECC log unit tests had only scenario checks on the model. Their
 helpers now also check the design's entry state, entry count and
@@ -302,6 +303,14 @@ Benches
        arithmetic, stops, supply losses and time-outs in every step, the
        supply-nominal status and core resets in each step. Directed tests and
        1.5 million random cycles (11 tests)
+   * - ROM and CAM test unit
+     - ``dv/tests/unit/romcam/abr_romcam_tb.sv``
+     - ``abr_romcam`` with its two ROM collars, four CAM collars and their
+       wrappers over the array models and the C ROM and CAM model, the bench
+       acting as scheduler, register block and home node. The operation
+       trace, every output in every cycle and the CAM contents against the
+       model, for whole, stopped and reset runs, and 3,000 random runs
+       (`Unit bench`_, 10 tests)
    * - Gate level
      - ``dv/gate/abr_gate_tb.sv``
      - The synthesized netlist of ``abr_top`` with the ASAP7 cell models and
@@ -1016,24 +1025,30 @@ its ROM and CAM collars, two rows for each of the three files. The ROM collar
 has no line that an operator of the list changes, and all six rows fell in
 ``abr_romcam``. The group 12 lines of the scheduler and the ``RC_*`` reads of
 the register decode stay in the pools of the lane and register units, and
-``abr_run_ctrl`` is in no unit. Each row runs one test of the ``romcam``
-family on the family's own build.
+``abr_run_ctrl`` is in no unit. The unit's rows run on the ROM and CAM unit
+bench, each with one of its tests, and the unit's later draws name the whole
+bench.
 
-* Row 63 leaves only the ROM's last read in the check pipeline, and
-  ``romcam_first_over_instances`` kills it, since its CAM faults are then not
-  reported.
+* Row 63 leaves only the ROM's last read in the check pipeline. ``rc_cam_faults``
+  kills it, since no CAM fault is then reported.
 * Rows 64, 65 and 67 change the end of a search step, the CAM write strobe
-  and the read and write pairs of the CAM March. ``romcam_rom_pass`` kills
-  them, by its access trace against the C model or the one-operation
-  assertion.
+  and the read and write pairs of the CAM March. ``rc_pass`` kills them by
+  its operation trace against the C model. Row 65 first trips the unit's own
+  ``OneOperation_A`` assertion a few cycles after reset. Built without
+  assertions on a scratch copy, ``rc_pass`` still kills it, with two unit
+  operations at the arrays in one cycle.
 * Row 66 gives the lowest-set-bit tree of the first failure's position one
   more level, which has no pair to merge. Row 68 runs the return select one
   pass past the four CAMs, where it selects past the instance and CAM inputs
-  and adds nothing. eqy proves both equivalent like row 47, in about 90 and
-  110 s.
+  and adds nothing. They survive ``rc_cam_faults`` and ``rc_pass``, and eqy
+  proves both equivalent like row 47.
 
-A row took 270 to 530 s with another row beside it, most of it the family
-build, and the six rows took about 36 minutes of CPU time.
+``python3 scripts/mutants.py run --build build --jobs 2 --ids
+63,64,65,66,67,68`` ended "6 passed, 0 failed". Rows 63, 64, 65 and 67 took
+54, 53, 46 and 54 s and rows 66 and 68, with their proofs, 81 and 79 s, two
+rows at a time, 189 s of wall time in all. Nearly all of a row's time is the
+build of the unit bench, which replaces the build of the ``romcam`` family on
+which a row took 270 to 530 s.
 
 Row 62 was written by hand, not drawn, for the one-line change of the
 quiesce acknowledge's synchronizer in ``abr_top``: it puts the reset value
@@ -1805,3 +1820,122 @@ and sees both outcomes. ``romcam_requests`` covers ``RC_EN`` written during a
 run, the refused starts, ``BUDGET`` written while the group runs and a run
 with both enables zero. A falling in-system test acknowledge and a run-time
 repair due while group 12 runs are not tested.
+
+Unit bench
+~~~~~~~~~~
+
+``dv/tests/unit/romcam/abr_romcam_tb.sv`` holds ``abr_romcam`` with
+``RomSignature`` from ``dv/tb/abr_rom_signature.svh``, the two ROM collars and
+four CAM collars on its command bus and ``test_o``, and the wrappers
+``abr_rom_ram`` and ``abr_cam_ram`` over the array models and the C model. It
+was written from the section on ROM signature and CAM tests and the group 12
+figures of ``doc/interface.rst`` and from the unit's ports in
+``doc/architecture.rst``, without the unit's body. The bench takes the part of
+the scheduler and the register block. It gives ``clear_i`` at a run start and
+``start_i`` with the enables one to six cycles later, drives random values on
+``en_i`` in every other cycle, and gives ``stop_i`` as a one-cycle pulse or as
+a level held to the end of the group. A port driver makes random accesses at
+the functional ports of the instances outside the run, and directed ones in
+reset and in the first cycle after it. Faults and CAM contents are set in the
+C model before a run, which snapshots the arrays as the run finds them.
+
+The bench checks the following against the model:
+
+* Every array access, stamped with the cycle of its clock edge. An access of
+  an instance of the run must be the unit's, and every other one must be a
+  port access that the driver made, in its cycle and with its address and
+  data. Each read word and match vector at the wrapper outputs must be what
+  the model returned, and the outputs must hold between reads. There is at
+  most one unit operation a cycle, and ``test_o`` is one-hot.
+* After a run, the stop point read back from the trace and the model's replay
+  of the run, operation by operation.
+* The plan of the specification's figures: the first operation in the cycle
+  after ``start_i``, one a cycle within an instance and 2 idle cycles between
+  instances, with ``test_o`` naming the instance of every operation. A
+  stopped CAM writes its 64 cleanup entries one a cycle.
+* A stop in cycle t leaves issued the operations that reach the arrays up to
+  t, or one more, the one loaded at the edge that samples the stop.
+* Every output in every cycle from the clear to six cycles after the group.
+  ``busy_o`` is high from the cycle after ``start_i`` to the third cycle after
+  the last operation, and ``done_o`` is high once, as ``busy_o`` falls or in
+  the cycle before. Each instance's ``DONE`` and ``FAIL`` show from the third
+  cycle after its last operation (a CAM's cleanup included). ``count_o`` and
+  ``first_o`` follow the model's prediction of the run up to each instance,
+  and within a CAM its own failing checks so far, each written in the third
+  cycle after its operation. The signature flag is low from a ROM's first
+  operation to its end, then set with the ROM's index and the MISR of the
+  prediction. ``sig_o`` is not compared while the flag is low.
+* The CAM contents after a run against the replay, and every entry invalid
+  unless a stuck valid cell or a misdirected write holds one. The CAM tests
+  also search each CAM at its port for the backgrounds and patterns of the
+  sequence.
+* A core reset clears every output as it falls and while it is held. No unit
+  operation reaches an array after it, and the operations before it are the
+  head of the model's sequence and as many as the plan gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``rc_pass``
+     - All six fault-free from all-valid CAMs, with the figures, then each
+       instance alone and two pairs
+   * - ``rc_rom_faults``
+     - Each ROM fault class in each ROM at both ends of the address and bit
+       ranges, two faults at once, another image and one changed word
+   * - ``rc_cam_faults``
+     - Each CAM fault class at both ends of the entry and bit ranges, from
+       zero, all-valid and random contents, a chain of shorts, and a count
+       that saturates, alone and after another failing CAM
+   * - ``rc_first_order``
+     - Failures in several instances, a clear without a launch, and a run
+       without ROMs that keeps the signature
+   * - ``rc_stop_rom``
+     - Stops in each pass of each ROM, in each cycle from three before the
+       last operation of ROM 0 to four after it, and a stop while idle
+   * - ``rc_stop_cam``
+     - A stop in each of the six CAM phases, a second stop in a cleanup, and
+       stops in each cycle from three before the last operation of CAM 2 to
+       four after it, each followed by the port searches
+   * - ``rc_reset_rom``, ``rc_reset_cam``
+     - Core resets in each pass of a ROM, in the March and the searches of a
+       CAM and in a cleanup, with port traffic in reset, port accesses and a
+       launch in the first cycle after the reset
+   * - ``rc_functional``
+     - Port traffic in every cycle on the instances outside the run, and on
+       the instance under test for most of its test, a write and a search in
+       one cycle, and the outputs held after the test
+   * - ``rc_random``
+     - 3,000 runs on a fixed seed: random enables (mostly one or two
+       instances), up to three random faults, random CAM contents, port
+       traffic, stops as pulses or levels, core resets (half of them with a
+       launch in the first cycle after), clears alone and stops while idle
+
+``python3 scripts/run_tests.py --build build --jobs 2 --bench romcam`` ended
+"10 passed, 0 failed". ``rc_random`` took 37 s for 3,000 runs and 5.7 million
+cycles: 303 whole runs, 1,808 stopped, 889 cut by a reset (445 of them
+relaunched in the first cycle after it), 57 clears alone, 104 stops while
+idle, and 605 runs with a failing instance. The other tests take about a
+second each, and the build about 75 s. ``rc_pass`` measured 2,048 cycles
+of operations per ROM and 1,699 per CAM, 2 idle cycles between instances,
+each status in the third cycle after the instance's last operation and 10,905
+cycles from ``start_i`` to ``busy_o`` low for all six. Every stop left issued
+the operations up to its own cycle, never the next one, and ``done_o`` came
+in the first cycle with ``busy_o`` low in every run.
+
+The model now clears only the fixed part of its prediction record. The record
+also holds room for a whole trace (4 MB), and clearing it at every prediction
+took a third of the random test's CPU time in a profile.
+
+Not done:
+
+* Port accesses to an instance of the run before or after its own test are
+  not driven, since the model's comparison takes every access of a run's
+  instance as the unit's. The accesses to other instances and to the instance
+  under test are.
+* ``start_i`` with ``stop_i`` in the same cycle, and ``start_i`` with no
+  instance enabled, are not driven, because the scheduler gives neither.
+* ``cmd_o`` is compared only through the accesses it makes at the arrays, and
+  the build without ``HasRomCam`` stays with the ``romcam`` family.
+* No coverage run was made of the bench.

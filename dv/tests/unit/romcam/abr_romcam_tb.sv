@@ -273,9 +273,8 @@ module abr_romcam_tb;
   end
 
   // CHECKS
-  // Checks of the test's runs count as its own. The every-cycle monitors and
-  // the functional-port matching count apart, and premises about the model or
-  // the stimulus call fail() alone.
+  // Premises about the model or the stimulus call fail() alone, and the
+  // every-cycle monitors count apart from the test's own checks.
   string       test_name = "";
   string       first_error = "";
   int          errors = 0;
@@ -377,9 +376,7 @@ module abr_romcam_tb;
   endfunction
 
   // PLAN OF A RUN
-  // Operation k of an instance in a run started in cycle s and never stopped
-  // reaches its array in the returned cycle: one operation a cycle from the
-  // cycle after the start, with the idle cycles between instances.
+  // Cycle of operation k of an instance in an unstopped run launched in cycle s
   function automatic longint plan_cycle(input int en_mask, input longint s, input int inst,
                                         input int k);
     longint c = s + 1;
@@ -387,7 +384,7 @@ module abr_romcam_tb;
     return c + k;
   endfunction
 
-  // Operations of that run up to and including cycle c, cleanups aside
+  // Operations of that run up to cycle c, cleanups aside
   function automatic int plan_issued(input int en_mask, input longint s, input longint c);
     int n = 0;
     for (int i = 0; i < int'(NumRcInsts); i++) begin
@@ -399,7 +396,7 @@ module abr_romcam_tb;
     return n;
   endfunction
 
-  // The stop point that leaves total operations of the sequence issued
+  // Stop point after a number of operations
   function automatic void split_issued(input int en_mask, input int total, output int stop_inst,
                                        output int stop_ops);
     stop_inst = -1;
@@ -426,15 +423,13 @@ module abr_romcam_tb;
   endfunction
 
   // OPERATION MONITOR
-  // Every array access reaches the model at a clock edge. The monitor stamps
-  // each with the cycle that edge ends, and the outputs it returned are
-  // compared with what the model returned. An access of an instance of the
-  // run in progress is the unit's; every other must be one that the
-  // functional-port driver made.
+  // Each access is stamped with the cycle that its clock edge ends. An access
+  // of an instance of the run in progress is taken as the unit's, and any
+  // other must be one that the port driver made.
   longint op_cycle[$];
   int     op_inst [$];
-  // Trace positions of each instance's accesses in the run, fixed arrays
-  // because a queue pushed through an index is copied whole by the simulator
+  // Fixed arrays, because Verilator copies a whole queue that is pushed
+  // through an array index
   localparam int unsigned MaxInstOps = RomReads + CleanupOps;
   int          inst_index        [NumRcInsts] [MaxInstOps];
   int          inst_ops          [NumRcInsts];
@@ -445,7 +440,6 @@ module abr_romcam_tb;
   logic [63:0] out_last          [NumRcInsts];
   logic [63:0] read_last         [   NumCams];
   bit          hold_armed = 1'b0;
-  int          outputs_shown = 0;
 
   typedef struct {
     int              kind;
@@ -500,7 +494,7 @@ module abr_romcam_tb;
         ))
   endfunction
 
-  // New trace entries, from anywhere after the rising edge that made them
+  // New trace entries, any time after the edge that made them
   function automatic void sync_trace();
     int len;
     len = abr_rc_trace_len();
@@ -522,7 +516,7 @@ module abr_romcam_tb;
       if (run_en[inst]) unit_ops_now++;
       else fn_match(k, inst, kind, addr, data, valid);
 
-      // The outputs show what the array returned
+      // Outputs against the array's return
       result = abr_rc_trace_result(k);
       if (kind == OpRomRead || kind == OpCamSearch) begin
         seen          = out_of(inst);
@@ -567,14 +561,14 @@ module abr_romcam_tb;
   always @(negedge clk) begin
     sync_trace();
 
-    // One unit operation a cycle, one instance under test
+    // One operation, one instance
     if (run_en != 0)
       `RC_MONITOR(unit_ops_now <= 1, $sformatf(
                   "%0d operations of the unit reached the arrays in one cycle", unit_ops_now))
     unit_ops_now = 0;
     `RC_MONITOR($onehot0(test), $sformatf("test_o 0x%02h is not one-hot", test))
 
-    // Outputs hold until the next read or search
+    // Outputs held between reads
     for (int i = 0; i < int'(NumRcInsts); i++) begin
       if (hold_armed && !touched[i])
         `RC_MONITOR(out_of(i) === out_last[i], $sformatf(
@@ -618,10 +612,8 @@ module abr_romcam_tb;
 
   // FUNCTIONAL-PORT DRIVER
   // Tests set the controls 1 ns after a rising edge and the driver drives the
-  // ports at 2 ns, so every access of a cycle is decided once. Random traffic
-  // goes to the instances of fn_mask, and an instance of fn_ignored is under
-  // test, so its accesses must never reach the array. The directed requests
-  // go out in the cycle they are set in.
+  // ports at 2 ns, so a test's change applies in the same cycle. An access to
+  // an instance of fn_ignored, the one under test, must never reach its array.
   bit                   fn_on = 1'b0;
   int                   fn_mask = 0;
   int                   fn_ignored = 0;
@@ -691,7 +683,7 @@ module abr_romcam_tb;
   end
 
   // STEPPING
-  // Test code runs 1 ns after a rising edge, in the cycle that edge opens
+  // Tests run 1 ns after each rising edge
   task automatic tick(input int n = 1);
     repeat (n) begin
       @(posedge clk);
@@ -705,7 +697,7 @@ module abr_romcam_tb;
     while (longint'(cycle) < c) tick();
   endtask
 
-  // Directed accesses at the functional ports, results read in the next cycle
+  // Directed port accesses
   task automatic fn_rom_read(input int inst, input int addr, output logic [63:0] data);
     req_rom[inst]      = 1'b1;
     req_rom_addr[inst] = RomAddrW'(addr);
@@ -732,7 +724,7 @@ module abr_romcam_tb;
     match = 64'(cam_match[p]);
   endtask
 
-  // A search at the port against the model's array as it stands
+  // Port accesses against the model
   task automatic port_search(input int inst, input logic [CamBits-1:0] key, input string what,
                              output logic [63:0] seen);
     logic [63:0] want;
@@ -766,8 +758,7 @@ module abr_romcam_tb;
           ));
   endtask
 
-  // Every entry of a CAM invalid: in the array, and no match at the port for
-  // the backgrounds and patterns of the sequence
+  // Every CAM entry invalid, in the array and at the port
   task automatic check_invalid(input int inst, input string what);
     logic [CamBits-1:0] keys[$];
     int valid_entries, matched;
@@ -789,9 +780,6 @@ module abr_romcam_tb;
   endtask
 
   // RUN CONTROL
-  // A run is the clear of the run start, the launch of group 12 some cycles
-  // later, and the group. The model snapshots the arrays as the run finds
-  // them, and the monitor restarts its trace.
   longint run_clear_cycle = -1;
   longint run_start_cycle = -1;
   longint run_stop_cycle = -1;
@@ -815,7 +803,7 @@ module abr_romcam_tb;
     run_reset_cycle = -1;
   endtask
 
-  // Clear, then the launch gap cycles later, or the launch alone for a gap of 0
+  // Clear, then the launch after gap cycles (the launch alone for 0)
   task automatic launch(input int en_mask, input int gap = 3);
     begin_run(en_mask);
     if (gap > 0) begin
@@ -842,8 +830,7 @@ module abr_romcam_tb;
     end
   endtask
 
-  // Until the group has ended, then a few cycles more. A held stop falls
-  // with the group.
+  // End of the group, where a held stop falls
   task automatic wait_end(input string what);
     longint limit;
     limit = longint'(cycle) + 20_000;
@@ -856,8 +843,6 @@ module abr_romcam_tb;
   endtask
 
   // RUN ANALYSIS
-  // The instances that issued, their spans, the predictions after each one
-  // and each CAM's own failing checks after each of its operations.
   int            a_order    [         $];
   longint        a_first_op [NumRcInsts];
   longint        a_last_op  [NumRcInsts];
@@ -874,15 +859,15 @@ module abr_romcam_tb;
     return op_cycle[inst_index[inst][k]];
   endfunction
 
-  // Failing checks of an instance alone after ops operations
+  // Failing checks of one instance alone
   function automatic int own_count(input int inst, input int ops);
     if (ops >= int'(inst_len(inst))) void'(abr_rc_predict(1 << inst, -1, 0));
     else void'(abr_rc_predict(1 << inst, inst, ops));
     return abr_rc_pred_count();
   endfunction
 
-  // The count is monotonic in the operations, so intervals with the same
-  // count at both ends are filled without asking the model
+  // The count never falls, so an interval with equal counts at both ends is
+  // filled without asking the model
   function automatic void own_table(input int inst, input int n);
     int lo_stack[$], hi_stack[$];
     for (int k = 0; k <= n; k++) a_own[inst][k] = 0;
@@ -952,7 +937,7 @@ module abr_romcam_tb;
     return e;
   endfunction
 
-  // Every unit operation on the plan, and the cleanup one a cycle
+  // Operations on the plan
   function automatic void check_plan(input int en_mask, input int stop_inst, input int stop_ops,
                                      input string what);
     int    off_plan = 0;
@@ -984,7 +969,7 @@ module abr_romcam_tb;
       for (int k = a_seq_ops[i] + 1; k < inst_ops[i] && k < int'(MaxInstOps); k++)
       if (stamp(i, k) != stamp(i, k - 1) + 1) gaps++;
 
-      // test_o names the instance of each of its operations
+      // Instance under test
       for (int k = 0; k < inst_ops[i] && k < int'(MaxInstOps); k++) begin
         longint at;
         at = stamp(i, k) - longint'(snaps[0].cycle);
@@ -1036,7 +1021,7 @@ module abr_romcam_tb;
       c = longint'(x.cycle);
       if (c < w0 || c > w1) continue;
 
-      // Busy from the cycle after the launch to the end
+      // Busy and test
       want_busy = c >= run_start_cycle + 1 && (end_cycle == 0 || c < end_cycle);
       if (x.busy !== want_busy) begin
         if (bad[0] == 0) shown[0] = $sformatf("cycle %0d: %b, %b expected", c, x.busy, want_busy);
@@ -1051,7 +1036,7 @@ module abr_romcam_tb;
         done_at = c;
       end
 
-      // An instance shows its status from the end of its last check
+      // Instance status
       want_done = '0;
       want_fail = '0;
       foreach (a_order[q]) begin
@@ -1074,8 +1059,7 @@ module abr_romcam_tb;
         bad[2]++;
       end
 
-      // Count and first failure: those after the instances that have ended,
-      // and the failing checks of a CAM so far
+      // Count and first failure, checks of a CAM so far included
       j = -1;
       foreach (a_order[q]) begin
         if (!(a_ended[a_order[q]] && c >= a_end[a_order[q]])) begin
@@ -1114,7 +1098,7 @@ module abr_romcam_tb;
         bad[4]++;
       end
 
-      // The signature flag falls while a ROM is tested and rises at its end
+      // Signature
       in_rom   = 1'b0;
       last_rom = -1;
       foreach (a_order[q]) begin
@@ -1142,7 +1126,7 @@ module abr_romcam_tb;
       end
     end
 
-    // A group that ends signals it once, as busy_o falls
+    // One done pulse
     if (end_cycle != 0) begin
       if (dones != 1 || !(done_at == end_cycle - 1 || done_at == end_cycle)) begin
         bad[6]++;
@@ -1172,7 +1156,7 @@ module abr_romcam_tb;
           ));
   endfunction
 
-  // The whole trace of the run against the model's replay
+  // Trace against the replay
   function automatic void check_trace(input string what);
     int diff;
     diff = abr_rc_trace_diff();
@@ -1215,7 +1199,7 @@ module abr_romcam_tb;
     end
   endfunction
 
-  // The unit's operations so far against the head of the last prediction
+  // Trace against the head of the prediction
   function automatic int prefix_diff();
     int pos = 0;
     for (int k = 0; k < op_cycle.size(); k++) begin
@@ -1233,7 +1217,7 @@ module abr_romcam_tb;
     return -1;
   endfunction
 
-  // Outputs now against the end of the run
+  // Outputs at the end
   function automatic void check_final(input string what);
     check(inst_done === a_final.done && inst_fail === a_final.fail, $sformatf(
           "%s: DONE 0x%02h FAIL 0x%02h at the end, the model 0x%02h 0x%02h",
@@ -1272,8 +1256,7 @@ module abr_romcam_tb;
           "%s: busy_o %b test_o 0x%02h after the group", what, busy, test));
   endfunction
 
-  // The CAMs of the run hold what the replay left, and none keeps a valid
-  // entry unless a fault holds one there
+  // CAM contents after the run
   function automatic void check_cams(input string what);
     for (int i = NumRoms; i < int'(NumRcInsts); i++) begin
       int differ, valid_entries;
@@ -1387,7 +1370,7 @@ module abr_romcam_tb;
     check_run(what, stop_inst, stop_ops);
   endtask
 
-  // Every output of the section cleared, 1 ns after a reset edge or later
+  // Outputs in reset
   function automatic void check_cleared(input string what);
     check(
         busy === 1'b0 && done === 1'b0 && inst_done === '0 && inst_fail === '0 &&
@@ -1406,14 +1389,13 @@ module abr_romcam_tb;
         ));
   endfunction
 
-  // The run cut by a reset: no operation after it, the head of the
-  // sequence before it, and the cycles before it on the plan
+  // A run cut by a core reset
   function automatic void judge_cut(input string what);
     int unit_ops, lo, hi, matched, stop_inst, stop_ops;
     longint last;
     sync_trace();
 
-    // No operation after the reset, and the head of the sequence before it
+    // Operations before the reset
     unit_ops = 0;
     last     = 0;
     for (int k = 0; k < op_cycle.size(); k++) begin
@@ -1481,7 +1463,7 @@ module abr_romcam_tb;
     clear      = 1'b0;
     stop       = 1'b0;
 
-    // The ports reach the arrays in reset
+    // Ports in reset
     saved_mask = fn_mask;
     saved_on   = fn_on;
     if (fn_in_reset) begin
@@ -1496,7 +1478,7 @@ module abr_romcam_tb;
     tick();
     rst_n = 1'b1;
 
-    // Every instance outside the next run used in the first cycle after the reset
+    // Ports in the first cycle after it
     for (int i = 0; i < int'(NumRcInsts); i++) begin
       if (restart_en[i]) continue;
       if (i < int'(NumRoms)) begin
@@ -1582,7 +1564,7 @@ module abr_romcam_tb;
     if (a_final.fail != '0 || a_final.done != 6'h3F)
       fail("test premise: the model fails a fault-free instance");
 
-    // The figures, from the operations the arrays saw
+    // Figures
     foreach (a_order[q]) begin
       int     i = a_order[q];
       longint span;
@@ -1614,7 +1596,7 @@ module abr_romcam_tb;
              run_start_cycle, a_end[NumRcInsts-1] - run_start_cycle);
     for (int i = NumRoms; i < int'(NumRcInsts); i++) check_invalid(i, "after the fault-free run");
 
-    // Each instance alone, then pairs
+    // Single instances and pairs
     for (int i = 0; i < int'(NumRcInsts); i++) begin
       if (i >= int'(NumRoms)) abr_rc_cam_fill(i, 2, 40 + i);
       run_full(1 << i, $sformatf("%s alone", inst_name(i)), 1 + i);

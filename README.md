@@ -278,8 +278,9 @@ Figures missed and weaknesses:
     unit bench and takes about 100 s of the test stage.
 - ROM signature and CAM tests: the specification, the register fields, the
   `abr_romcam` sequencer with its collars and wrappers, group 12 in the
-  scheduler, the run starts, the C model with its predictor and model check
-  and the `romcam` family of 21 top-level tests are in. `make lint` passes on
+  scheduler, the run starts, the C model with its predictor and model check,
+  the `romcam` family of 21 top-level tests and a unit bench of 10 tests
+  (`dv/tests/unit/romcam`, all passing) are in. `make lint` passes on
   every build, the HasRomCam=0 build included. `make synth-unit UNIT=abr_romcam`
   gives 342.9 um2 and +970.4 ps at 2,500 ps, and with the six collars about
   416 um2 against the 430 um2 line. What remains:
@@ -293,13 +294,13 @@ Figures missed and weaknesses:
     instead of with it).
   - No gate-level ROM or CAM test was run, and `make synth` and `make pnr`
     of the integrated design were not run to a result on the closing commit.
-    The unit's six mutant rows (63 to 68) pass, four killed by their
-    `romcam` test and two proved equivalent by eqy.
+    The unit's six mutant rows (63 to 68) pass on the unit bench, four
+    killed by its tests and two proved equivalent by eqy.
 - Every bench counts its checks, and a test passes only with no error and at
   least one check of its own body. In the top-level bench and the chain, TAP,
-  engine, ECC log, register, lane, fuse and Vmin benches the every-cycle
-  monitors and the access tasks are counted apart and never satisfy that
-  rule. The comparisons inside the fuse macro, regulator and TAP driver
+  engine, ECC log, register, lane, fuse, Vmin and ROM and CAM benches the
+  every-cycle monitors and the access tasks are counted apart and never
+  satisfy that rule. The comparisons inside the fuse macro, regulator and TAP driver
   models still raise errors but are not counted.
 
 Every mutant of the table is killed by its test or proved equivalent, apart
