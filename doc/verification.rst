@@ -1924,6 +1924,17 @@ cycles from ``start_i`` to ``busy_o`` low for all six. Every stop left issued
 the operations up to its own cycle, never the next one, and ``done_o`` came
 in the first cycle with ``busy_o`` low in every run.
 
+As a check of the bench, 12 more one-line mutants of the unit's three files
+were drawn on scratch copies with the operators and line filter of
+``scripts/mutants.py`` (on a seed of their own, outside the table), and every
+test of the bench was run on each. Ten were killed, each of them by
+``rc_cam_faults`` and by ``rc_random``, and nine by ``rc_pass``. Two survive
+every test of the bench and every test of the ``romcam`` family: a constant
+changed at line 216 of ``abr_romcam.sv`` and another at line 306. eqy with
+the ``sat`` strategy at depth 2 does not prove them equivalent (the
+partitions of ``inst_last`` and ``cut_q`` differ), and they were not analysed
+further.
+
 The model now clears only the fixed part of its prediction record. The record
 also holds room for a whole trace (4 MB), and clearing it at every prediction
 took a third of the random test's CPU time in a profile.
