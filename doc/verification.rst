@@ -2016,8 +2016,13 @@ test of the bench was run on each. Ten were killed, each of them by
 every test of the bench and every test of the ``romcam`` family: a constant
 changed at line 216 of ``abr_romcam.sv`` and another at line 306. eqy with
 the ``sat`` strategy at depth 2 does not prove them equivalent (the
-partitions of ``inst_last`` and ``cut_q`` differ), and they were not analysed
-further.
+partitions of ``inst_last`` and ``cut_q`` differ), since it starts from any
+state. A reading of the RTL finds both unobservable from reset, with no proof
+run. Line 216 is the default arm of the case on the CAM phase, whose
+register resets to the ROM phase and is loaded only with the seven phase
+codes, so the eighth code never occurs. Line 306 is the reset value of
+``cut_q``, which is read only in the end state of an instance, and every
+path to that state passes a launch that clears it.
 
 The model now clears only the fixed part of its prediction record. The record
 also holds room for a whole trace (4 MB), and clearing it at every prediction

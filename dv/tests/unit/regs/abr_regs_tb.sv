@@ -818,8 +818,9 @@ module abr_regs_tb;
   function automatic logic [31:0] rc_status_word(input logic [5:0] done_in,
                                                  input logic [5:0] fail_in, input logic busy_in,
                                                  input logic sig_valid_in, input logic sig_rom_in);
+    // The ROM index reads zero with the signature while the flag is clear
     return 32'(done_in) | (32'(fail_in) << 8) | (32'(busy_in) << 16) | (32'(sig_valid_in) << 24) |
-        (32'(sig_rom_in) << 25);
+        (32'(sig_valid_in && sig_rom_in) << 25);
   endfunction
 
   function automatic logic [31:0] rc_first_word(input abr_rc_first_t first);
@@ -3659,7 +3660,7 @@ module abr_regs_tb;
     rc_sig_rom = 1'b1;
     expect_read(RcStatusOffset, 32'h0300_0000, "RC_STATUS.SIG_VALID and SIG_ROM");
     rc_sig_valid = 1'b0;
-    expect_read(RcStatusOffset, 32'h0200_0000, "RC_STATUS.SIG_ROM");
+    expect_read(RcStatusOffset, 32'h0000_0000, "RC_STATUS.SIG_ROM reads zero with SIG_VALID clear");
     rc_sig_rom = 1'b0;
 
     // RC_FIRST at the largest values its fields take
