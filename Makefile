@@ -178,7 +178,9 @@ pnr-report:
 # Icarus, from unknown state. It uses GATE_NETLIST, and runs make synth first
 # when that file is missing. The fuse image comes from the C model's encoder,
 # and the expected repair, chain image, programmed store, run-time repair and
-# Vmin sweep from the C model.
+# Vmin sweep from the C model. The ROM images and the expected group 12
+# results come from the ROM and CAM model. Icarus has no DPI, so the CAM
+# macro is the plain-Verilog model in dv/gate instead of the synthesis stub.
 # The cell models' ifnone paths draw a warning per cell, which is filtered.
 GATE_DIR      = $(BUILD)/gate
 GATE_NETLIST ?= $(BUILD)/synth/results/asap7/abr_top/base/1_2_yosys.v
@@ -187,6 +189,7 @@ GATE_SECONDS ?= 3600
 ASAP7_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_SIM      = $(GATE_DIR)/abr_gate.vvp
 GATE_VLTSTD   = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+GATE_MACROS   = syn/fakeram7_models.v dv/gate/abr_cam_macro_model.v
 
 gate:
 	@command -v iverilog >/dev/null || { echo "FAIL gate: iverilog not found"; exit 1; }
@@ -198,9 +201,9 @@ gate:
 	cc -std=c11 -O2 -Wall -Idv/model -I$(GATE_VLTSTD) -o $(GATE_DIR)/abr_gate_fuse \
 	  dv/gate/abr_gate_fuse.c dv/model/abr_fuse.c dv/model/abr_alloc.c dv/model/abr_faultmap.c \
 	  dv/model/abr_ecc_repair.c dv/model/abr_ecclog.c dv/model/abr_vmin_model.c \
-	  dv/model/abr_march_model.c dv/model/abr_mem_model.c
+	  dv/model/abr_march_model.c dv/model/abr_mem_model.c dv/model/abr_romcam_model.c
 	$(GATE_DIR)/abr_gate_fuse $(GATE_DIR)/fuse.hex $(GATE_DIR)/expect.hex $(GATE_DIR)/repair.hex \
-	  $(GATE_DIR)/ecc.hex $(GATE_DIR)/vmin.hex
+	  $(GATE_DIR)/ecc.hex $(GATE_DIR)/vmin.hex $(GATE_DIR)/rom.hex $(GATE_DIR)/romcam.hex
 	sed -n -e "s/^#define \(ABR_[A-Z0-9_]*\) 0x\([0-9A-F]*\)u$$/\`define \1 32'h\2/p" \
 	  -e "s/^#define \(ABR_[A-Z0-9_]*\) \([0-9]*\)u$$/\`define \1 \2/p" sw/abr_regs.h \
 	  > $(GATE_DIR)/abr_gate_regs.svh
@@ -212,8 +215,10 @@ gate:
 	  -Pabr_gate_tb.RepairHex=\"$(GATE_DIR)/repair.hex\" \
 	  -Pabr_gate_tb.EccHex=\"$(GATE_DIR)/ecc.hex\" \
 	  -Pabr_gate_tb.VminHex=\"$(GATE_DIR)/vmin.hex\" \
+	  -Pabr_gate_tb.RomHex=\"$(GATE_DIR)/rom.hex\" \
+	  -Pabr_gate_tb.RomcamHex=\"$(GATE_DIR)/romcam.hex\" \
 	  -Pabr_gate_tb.MaxCycles=$(GATE_CYCLES) \
-	  dv/gate/abr_gate_tb.sv $(GATE_NETLIST) $(MACRO_MDL) $(ASAP7_CELLS)/*RVT*.v \
+	  dv/gate/abr_gate_tb.sv $(GATE_NETLIST) $(GATE_MACROS) $(ASAP7_CELLS)/*RVT*.v \
 	  $(ASAP7_CELLS)/empty.v > $(GATE_DIR)/compile.log 2>&1; rc=$$?; \
 	  grep -v "sorry: ifnone with an edge-sensitive path" $(GATE_DIR)/compile.log; exit $$rc
 	@set -o pipefail; timeout $(GATE_SECONDS) vvp -n $(GATE_SIM) | tee $(GATE_DIR)/gate.log; \

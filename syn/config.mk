@@ -54,7 +54,17 @@ endif
 # The chip takes its build options from TOP_PARAMS as name and value pairs,
 # for example TOP_PARAMS="HasEccLog 0" for the build without the ECC log.
 TOP_PARAMS ?=
-export VERILOG_TOP_PARAMS = $(unit_params.$(UNIT)) $(if $(UNIT),,$(TOP_PARAMS))
+
+# The chip is built with the signatures of the testbench's ROM images, as an
+# integrator sets RomSignature from the mask images. Left at zero, every ROM
+# test of the netlist would fail.
+ROM_SIGNATURE := $(shell sed -n 's/^ *64.h\([0-9A-Fa-f]*\),* *\/\/ ROM \([0-9]\).*/\2 \1/p' \
+  $(ABR_ROOT)/dv/tb/abr_rom_signature.svh | sort -rn | awk '{printf "%s", $$2}')
+ifneq ($(words $(ROM_SIGNATURE)),1)
+  $(error no ROM signature in dv/tb/abr_rom_signature.svh)
+endif
+CHIP_PARAMS := RomSignature 128'h$(ROM_SIGNATURE) $(TOP_PARAMS)
+export VERILOG_TOP_PARAMS = $(unit_params.$(UNIT)) $(if $(UNIT),,$(CHIP_PARAMS))
 
 # SOURCES
 # The fakeram7 models and the CAM stub are read as black boxes, since the

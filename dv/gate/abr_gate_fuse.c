@@ -2,9 +2,10 @@
  * written with the reference model's encoder, the spare state comes from the
  * model's power-up walk, the bench's repair from the model's allocator, the
  * programmed store from the model's programming, and the run-time repair from
- * the models of the ECC log and of a run-time repair, and the Vmin sweep from
- * the sweep model on the spare state of the second power-up. Every file is read by
- * $readmemh. */
+ * the models of the ECC log and of a run-time repair, the Vmin sweep from
+ * the sweep model on the spare state of the second power-up, and the ROM
+ * images and group 12 results from the ROM and CAM model. Every file is read
+ * by $readmemh. */
 #include <stdio.h>
 #include <string.h>
 
@@ -12,6 +13,7 @@
 #include "abr_ecc_repair.h"
 #include "abr_fuse.h"
 #include "abr_model.h"
+#include "abr_romcam_model.h"
 #include "abr_vmin_model.h"
 
 /* FIRST INSERTION */
@@ -535,6 +537,118 @@ static int write_vmin(const char *name, const abr_spares_t *spares) {
   return 0;
 }
 
+/* ROM SIGNATURE AND CAM TESTS
+ * The ROMs hold the model's named images, whose signatures the netlist is
+ * built with. The bench clears every CAM entry at the functional port first.
+ * One run tests both ROMs with a cell of ROM 1 read inverted, and a second
+ * run tests CAMs 2 and 3 with a storage cell of CAM 3 stuck at 1. */
+enum {
+  RC_ROM_FAULT = 1,
+  RC_ROM_FAULT_ADDR = 321,
+  RC_ROM_FAULT_BIT = 13,
+  RC_CAM_FAULT = 3,
+  RC_CAM_FAULT_ENTRY = 37,
+  RC_CAM_FAULT_BIT = 20,
+  RC_CAM_FAULT_VALUE = 1,
+  RC_ROM_RUN = 0x03,
+  RC_CAM_RUN = 0x0C,
+  RC_MAX_READS = 8
+};
+
+/* ROM port reads before the runs, the faulty word among them */
+static const int rc_reads[][2] = {{0, 0}, {0, 5}, {0, 1023}, {1, 2}, {1, 320}, {1, 321}};
+
+/* RC_STATUS, RC_FIRST, RC_COUNT, RC_SIG0 and RC_SIG1 after the last prediction */
+static void put_rc_regs(FILE *out, int en) {
+  int valid, inst, phase, elem, index, pos, rom, i;
+  unsigned status = 0, first = 0;
+  uint64_t sig;
+
+  for (i = 0; i < ABR_RC_NUM_INSTS; i++) {
+    int state = abr_rc_pred_status(i);
+    if (state != ABR_RC_NOT_RUN) status |= 1u << i;
+    if (state == ABR_RC_FAILED) status |= 1u << (8 + i);
+  }
+  abr_rc_pred_sig(&valid, &rom, &sig);
+  if (!valid) sig = 0;
+  if (valid) status |= (1u << 24) | ((unsigned)rom << 25);
+  abr_rc_pred_first(&valid, &inst, &phase, &elem, &index, &pos);
+  if (valid)
+    first = (1u << 31) | ((unsigned)pos << 24) | ((unsigned)index << 16) | ((unsigned)elem << 8) |
+            ((unsigned)phase << 4) | (unsigned)inst;
+  fprintf(out, "%08x\n%08x\n%08x\n%08x\n%08x\n%08x\n", en, status, first, abr_rc_pred_count(),
+          (unsigned)(sig & 0xFFFFFFFFu), (unsigned)(sig >> 32));
+  printf("romcam: enable 0x%02x, RC_STATUS 0x%08x, RC_FIRST 0x%08x, RC_COUNT %d, signature "
+         "0x%016llx\n",
+         en, status, first, abr_rc_pred_count(), (unsigned long long)sig);
+}
+
+/* ROM FILE
+ * The words of ROM 0 and then ROM 1, one a line.
+ * ROM AND CAM FILE
+ * Words 0 to 2 the ROM fault (ROM, address, bit), 3 to 7 the CAM fault
+ * (instance, model fault kind, entry, bit, value), 8 the port reads, then per
+ * read its ROM, address and word as low and high halves. 41 to 46 the ROM run
+ * (RC_EN, RC_STATUS, RC_FIRST, RC_COUNT, RC_SIG0, RC_SIG1), 47 to 52 the CAM
+ * run, and 53 to 60 the match vector of a port search of zero in each CAM
+ * after the runs, as low and high halves. */
+static int write_romcam(const char *rom_name, const char *name) {
+  uint64_t match;
+  int i, e;
+  FILE *out;
+
+  abr_rc_reset();
+  for (i = ABR_RC_NUM_ROMS; i < ABR_RC_NUM_INSTS; i++) abr_rc_cam_fill(i, 0, 0);
+  if (abr_rc_fault_rom_flip(RC_ROM_FAULT, RC_ROM_FAULT_ADDR, RC_ROM_FAULT_BIT) != 0) return 1;
+  if (abr_rc_fault_cam_cell(RC_CAM_FAULT, RC_CAM_FAULT_ENTRY, RC_CAM_FAULT_BIT,
+                            RC_CAM_FAULT_VALUE) != 0)
+    return 1;
+
+  out = fopen(rom_name, "w");
+  if (out == NULL) return 1;
+  for (i = 0; i < ABR_RC_NUM_ROMS; i++)
+    for (e = 0; e < ABR_RC_ROM_WORDS; e++)
+      fprintf(out, "%016llx\n", (unsigned long long)abr_rc_rom_word(i, e));
+  fclose(out);
+
+  out = fopen(name, "w");
+  if (out == NULL) return 1;
+  fprintf(out, "%08x\n%08x\n%08x\n", RC_ROM_FAULT, RC_ROM_FAULT_ADDR, RC_ROM_FAULT_BIT);
+  fprintf(out, "%08x\n%08x\n%08x\n%08x\n%08x\n", RC_CAM_FAULT, ABR_RC_FAULT_CAM_CELL,
+          RC_CAM_FAULT_ENTRY, RC_CAM_FAULT_BIT, RC_CAM_FAULT_VALUE);
+  fprintf(out, "%08x\n", COUNT(rc_reads));
+  for (i = 0; i < RC_MAX_READS; i++) {
+    uint64_t word = 0;
+    if (i < COUNT(rc_reads)) word = abr_rc_rom_expect(rc_reads[i][0], rc_reads[i][1]);
+    fprintf(out, "%08x\n%08x\n%08x\n%08x\n", i < COUNT(rc_reads) ? rc_reads[i][0] : 0,
+            i < COUNT(rc_reads) ? rc_reads[i][1] : 0, (unsigned)(word & 0xFFFFFFFFu),
+            (unsigned)(word >> 32));
+  }
+
+  /* RUNS
+   * Each CAM of a run is left as the model's replay leaves it. */
+  abr_rc_run_begin();
+  if (abr_rc_predict(RC_ROM_RUN, -1, 0) < 0) return 1;
+  put_rc_regs(out, RC_ROM_RUN);
+  abr_rc_run_end();
+  abr_rc_run_begin();
+  if (abr_rc_predict(RC_CAM_RUN, -1, 0) < 0) return 1;
+  put_rc_regs(out, RC_CAM_RUN);
+  abr_rc_run_end();
+  for (i = ABR_RC_NUM_ROMS; i < ABR_RC_NUM_INSTS; i++) {
+    if ((RC_CAM_RUN >> i) & 1)
+      for (e = 0; e < ABR_RC_CAM_ENTRIES; e++) {
+        uint64_t word = abr_rc_pred_cam(i, e);
+        abr_rc_cam_write(i, e, word & ABR_RC_DATA_MASK, (word & ABR_RC_VALID_BIT) != 0);
+      }
+    match = abr_rc_cam_expect_search(i, 0);
+    fprintf(out, "%08x\n%08x\n", (unsigned)(match & 0xFFFFFFFFu), (unsigned)(match >> 32));
+  }
+  fclose(out);
+  if (abr_rc_bad_accesses() != 0) return 1;
+  return 0;
+}
+
 int main(int argc, char **argv) {
   uint32_t store[ABR_FUSE_WORDS];
   abr_fuse_walk_t walk;
@@ -544,8 +658,10 @@ int main(int argc, char **argv) {
 
   if (COUNT(queries) > MAX_QUERIES) return 1;
   if (COUNT(queries) + COUNT(fault_queries) > MAX_QUERIES) return 1;
-  if (argc != 6) {
-    fprintf(stderr, "usage: %s FUSE_HEX EXPECT_HEX REPAIR_HEX ECC_HEX VMIN_HEX\n", argv[0]);
+  if (COUNT(rc_reads) > RC_MAX_READS) return 1;
+  if (argc != 8) {
+    fprintf(stderr, "usage: %s FUSE_HEX EXPECT_HEX REPAIR_HEX ECC_HEX VMIN_HEX ROM_HEX ROMCAM_HEX\n",
+            argv[0]);
     return 2;
   }
 
@@ -589,5 +705,6 @@ int main(int argc, char **argv) {
          walk.append);
   if (write_repair(argv[3], store, walk.append, &spares, &second) != 0) return 1;
   if (write_ecc(argv[4], &second) != 0) return 1;
-  return write_vmin(argv[5], &second);
+  if (write_vmin(argv[5], &second) != 0) return 1;
+  return write_romcam(argv[6], argv[7]);
 }

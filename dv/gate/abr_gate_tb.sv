@@ -7,6 +7,8 @@ module abr_gate_tb #(
     parameter RepairHex = "repair.hex",
     parameter EccHex    = "ecc.hex",
     parameter VminHex   = "vmin.hex",
+    parameter RomHex    = "rom.hex",
+    parameter RomcamHex = "romcam.hex",
     parameter MaxCycles = 200000
 );
   timeunit 1ns; timeprecision 1ps;
@@ -160,6 +162,33 @@ module abr_gate_tb #(
   localparam int RegHeld = 2;
   localparam int RegReturn = 3;
 
+  // ROM AND CAM FILE
+  // Word offsets in the file that the C model writes for group 12
+  localparam int RomWords = 1024;
+  localparam int RcRomFault = 0;
+  localparam int RcCamFault = 3;
+  localparam int RcNumReads = 8;
+  localparam int RcReads = 9;
+  localparam int RcReadWords = 4;
+  localparam int RcMaxReads = 8;
+  localparam int RcRomRun = RcReads + RcReadWords * RcMaxReads;
+  localparam int RcRunWords = 6;  // RC_EN, RC_STATUS, RC_FIRST, RC_COUNT, RC_SIG0, RC_SIG1
+  localparam int RcCamRun = RcRomRun + RcRunWords;
+  localparam int RcMatches = RcCamRun + RcRunWords;
+  localparam int RcWords = RcMatches + 2 * NumCam;
+
+  // Fault kinds of the C model and of the CAM macro model's hook
+  localparam int ModelCamCell = 4;
+  localparam int ModelCamMatch = 5;
+  localparam int ModelCamMismatch = 6;
+  localparam int ModelCamLine0 = 7;
+  localparam int ModelCamLine1 = 8;
+  localparam int ModelCamValid = 10;
+  localparam int HookCell = 1;
+  localparam int HookCompare = 2;
+  localparam int HookLine = 3;
+  localparam int CamValidBit = 48;
+
   // PORTS
   // No port or bench variable that reaches the design has an initial value.
   logic                         clk_i;
@@ -294,9 +323,11 @@ module abr_gate_tb #(
   );
 
   // C MODEL EXPECTATIONS
-  logic [31:0] repair_words[ RepWords];
-  logic [31:0] ecc_words   [ EccWords];
-  logic [31:0] vmin_words  [VminWords];
+  logic [31:0] repair_words[  RepWords];
+  logic [31:0] ecc_words   [  EccWords];
+  logic [31:0] vmin_words  [ VminWords];
+  logic [31:0] romcam_words[   RcWords];
+  logic [63:0] rom_image   [2*RomWords];
 
   // CHECK TALLY
   int          passed;
@@ -1053,6 +1084,93 @@ module abr_gate_tb #(
     found = count == 1;
   endtask
 
+  // ROM AND CAM PORTS
+  // The ROM macros are loaded with the model's images before the reset, as
+  // the mask would fix them. A macro row holds consecutive words side by
+  // side, the lowest address in the lowest bits.
+  localparam int RomRowWords = RomRowBits / RomBits;
+
+  task automatic rom_load;
+    logic [RomRowBits-1:0] row;
+    for (int r = 0; r < NumRomMacros; r++) begin
+      for (int i = 0; i < RomRows; i++) begin
+        for (int w = 0; w < RomRowWords; w++)
+        row[w*RomBits+:RomBits] = rom_image[r*RomWords+i*RomRowWords+w];
+        rom_put(r, i, row);
+      end
+    end
+  endtask
+
+  // A cell read inverted is a stored bit inverted, since the ROM is never written
+  task automatic rom_flip(input int rom, input int addr, input int bit_pos);
+    logic [RomRowBits-1:0] row;
+    row                                     = rom_get(rom, addr / RomRowWords);
+    row[(addr%RomRowWords)*RomBits+bit_pos] = ~row[(addr%RomRowWords)*RomBits+bit_pos];
+    rom_put(rom, addr / RomRowWords, row);
+  endtask
+
+  task automatic rom_read(input int rom, input int addr, output logic [RomBits-1:0] data);
+    @(posedge clk_i);
+    #0.5;
+    rom_en_i[rom]                      = 1'b1;
+    rom_addr_i[rom*RomAddrW+:RomAddrW] = RomAddrW'(addr);
+    @(posedge clk_i);
+    #0.5;
+    func_idle();
+    @(negedge clk_i);
+    data = rom_rdata_o[rom*RomBits+:RomBits];
+  endtask
+
+  // One write to the same entry of every CAM
+  task automatic cam_write_all(input int entry, input logic [CamBits-1:0] data, input logic valid);
+    @(posedge clk_i);
+    #0.5;
+    cam_we_i     = '1;
+    cam_wvalid_i = {NumCam{valid}};
+    for (int c = 0; c < NumCam; c++) begin
+      cam_wentry_i[c*CamEntryW+:CamEntryW] = CamEntryW'(entry);
+      cam_wdata_i[c*CamBits+:CamBits]      = data;
+    end
+    @(posedge clk_i);
+    #0.5;
+    func_idle();
+  endtask
+
+  // One search of every CAM, the match vectors read in the next cycle
+  task automatic cam_search_all(input logic [CamBits-1:0] key,
+                                output logic [NumCam*CamEntries-1:0] match);
+    @(posedge clk_i);
+    #0.5;
+    cam_search_i = '1;
+    for (int c = 0; c < NumCam; c++) cam_key_i[c*CamBits+:CamBits] = key;
+    @(posedge clk_i);
+    #0.5;
+    func_idle();
+    @(negedge clk_i);
+    match = cam_match_o;
+  endtask
+
+  // RC_* registers after a run against the model's words at base
+  task automatic expect_rc(input string name, input int base);
+    expect_reg({name, " RC_EN"}, `ABR_RC_EN_OFFSET, romcam_words[base], '1);
+    expect_reg({name, " RC_STATUS"}, `ABR_RC_STATUS_OFFSET, romcam_words[base+1], '1);
+    expect_reg({name, " RC_FIRST"}, `ABR_RC_FIRST_OFFSET, romcam_words[base+2], '1);
+    expect_reg({name, " RC_COUNT"}, `ABR_RC_COUNT_OFFSET, romcam_words[base+3], '1);
+    expect_reg({name, " RC_SIG0"}, `ABR_RC_SIG0_OFFSET, romcam_words[base+4], '1);
+    expect_reg({name, " RC_SIG1"}, `ABR_RC_SIG1_OFFSET, romcam_words[base+5], '1);
+  endtask
+
+  // One group 12 run of the instances the model's words at base enable, with
+  // no SRAM
+  task automatic romcam_run(input string name, input int base);
+    apb_write(`ABR_CTRL_OFFSET, `ABR_CTRL_SWQ_MASK | (1 << `ABR_CTRL_PASSES_SHIFT), 1'b0);
+    apb_write(`ABR_MEM_EN0_OFFSET, 0, 1'b0);
+    apb_write(`ABR_MEM_EN1_OFFSET, 0, 1'b0);
+    apb_write(`ABR_RC_EN_OFFSET, romcam_words[base], 1'b0);
+    run_and_wait(name, -1);
+    expect_rc(name, base);
+  endtask
+
   // TEST
   logic [31:0] data;
   logic [31:0] expect_words  [3+3*MaxQueries];
@@ -1093,6 +1211,9 @@ module abr_gate_tb #(
     $readmemh(RepairHex, repair_words);
     $readmemh(EccHex, ecc_words);
     $readmemh(VminHex, vmin_words);
+    $readmemh(RomcamHex, romcam_words);
+    $readmemh(RomHex, rom_image);
+    rom_load();
     check("repair file names the bench's fault",
           repair_words[RepFault] == FaultMem && repair_words[RepFault+1] == FaultRow &&
               repair_words[RepFault+2] == FaultBit && repair_words[RepNumQueries] <= MaxQueries,
@@ -1123,6 +1244,20 @@ module abr_gate_tb #(
           vmin_words[VminNumWeak],
           vmin_words[VminNumLevels],
           vmin_words[VminNumMems]
+          ));
+
+    check("ROM and CAM file and macros within the bench's room",
+          romcam_words[RcNumReads] <= RcMaxReads && NumRomMacros == NumRom &&
+              NumCamMacros == NumCam && RomRowBits % RomBits == 0 &&
+              RomRows * RomRowWords == RomWords && romcam_words[RcRomFault] < NumRom &&
+              romcam_words[RcCamFault] >= NumRom && romcam_words[RcCamFault] < NumRom + NumCam,
+          $sformatf(
+          "%0d port reads, %0d ROM and %0d CAM macros, ROM rows of %0d x %0d bits",
+          romcam_words[RcNumReads],
+          NumRomMacros,
+          NumCamMacros,
+          RomRows,
+          RomRowBits
           ));
 
     // RESET FROM UNKNOWN STATE
@@ -1914,6 +2049,111 @@ module abr_gate_tb #(
       check("irq_o falls on the clear of VMIN_DONE", irq_o === 1'b0, $sformatf("irq_o %b", irq_o));
       sweep_window = 1'b0;
       weak_on      = 1'b0;
+    end
+
+    // ROM SIGNATURE AND CAM TESTS
+    // The ROM and CAM faults of the model are placed, the ROMs are read and
+    // every CAM entry is written invalid at the functional ports. One run
+    // then tests both ROMs and a second run CAMs 2 and 3, each against the
+    // model's registers. The second run leaves the ROM signature as it is.
+    begin
+      logic [          RomBits-1:0] seen;
+      logic [NumCam*CamEntries-1:0] match;
+      int rom, addr, inst, kind, hook, value, bad;
+      string first;
+      rom_flip(romcam_words[RcRomFault], romcam_words[RcRomFault+1], romcam_words[RcRomFault+2]);
+      inst  = romcam_words[RcCamFault];
+      kind  = romcam_words[RcCamFault+1];
+      value = romcam_words[RcCamFault+4];
+      case (kind)
+        ModelCamCell, ModelCamValid: hook = HookCell;
+        ModelCamMatch, ModelCamMismatch: hook = HookCompare;
+        ModelCamLine0, ModelCamLine1: hook = HookLine;
+        default: hook = 0;
+      endcase
+      if (kind == ModelCamMatch) value = 1;
+      if (kind == ModelCamMismatch || kind == ModelCamLine0) value = 0;
+      if (kind == ModelCamLine1) value = 1;
+      check("CAM fault of the model has a hook", hook != 0, $sformatf("model fault kind %0d", kind
+            ));
+      cam_hook(inst - NumRom, hook, romcam_words[RcCamFault+2],
+               kind == ModelCamValid ? CamValidBit : romcam_words[RcCamFault+3], value[0]);
+      note($sformatf(
+           "ROM %0d word %0d bit %0d inverted, CAM %0d entry %0d model fault %0d bit %0d value %0d",
+           romcam_words[RcRomFault],
+           romcam_words[RcRomFault+1],
+           romcam_words[RcRomFault+2],
+           inst,
+           romcam_words[RcCamFault+2],
+           kind,
+           romcam_words[RcCamFault+3],
+           romcam_words[RcCamFault+4]
+           ));
+
+      // ROM port
+      for (int r = 0; r < romcam_words[RcNumReads]; r++) begin
+        rom  = romcam_words[RcReads+RcReadWords*r];
+        addr = romcam_words[RcReads+RcReadWords*r+1];
+        rom_read(rom, addr, seen);
+        check($sformatf("ROM %0d port read of word %0d", rom, addr),
+              seen === {romcam_words[RcReads+RcReadWords*r+3], romcam_words[RcReads+RcReadWords*r+2]},
+              $sformatf(
+              "read %h, expected %h",
+              seen,
+              {
+                romcam_words[RcReads+RcReadWords*r+3], romcam_words[RcReads+RcReadWords*r+2]
+              }
+              ));
+      end
+      repeat (3) @(negedge clk_i);
+      check("ROM port holds its last read", rom_rdata_o[rom*RomBits+:RomBits] === seen, $sformatf(
+            "reads %h, %h before", rom_rdata_o[rom*RomBits+:RomBits], seen));
+
+      // CAM port: every entry written invalid, which never matches, then a
+      // write seen by the next search
+      for (int e = 0; e < CamEntries; e++) cam_write_all(e, '0, 1'b0);
+      cam_search_all('0, match);
+      check("no CAM entry matches after the clear at the port", match === '0, $sformatf(
+            "match vectors %h", match));
+      cam_write_all(5, 48'h5A5A_0F0F_1234, 1'b1);
+      cam_search_all(48'h5A5A_0F0F_1234, match);
+      bad = 0;
+      for (int c = 0; c < NumCam; c++)
+      if (match[c*CamEntries+:CamEntries] !== CamEntries'(1) << 5) bad++;
+      check("CAM port write seen by the next search", bad == 0, $sformatf("match vectors %h", match
+            ));
+      cam_write_all(5, '0, 1'b0);
+      cam_search_all(48'h5A5A_0F0F_1234, match);
+      check("CAM port invalid write seen by the next search", match === '0, $sformatf(
+            "match vectors %h", match));
+
+      // ROM run
+      romcam_run("ROM signature test", RcRomRun);
+
+      // CAM run
+      romcam_run("CAM test", RcCamRun);
+
+      // Tested CAMs end with every entry invalid
+      cam_search_all('0, match);
+      bad   = 0;
+      first = "";
+      for (int c = 0; c < NumCam; c++) begin
+        if (match[c*CamEntries+:CamEntries] !== {romcam_words[RcMatches+2*c+1], romcam_words[RcMatches+2*c]}) begin
+          if (bad == 0)
+            first = $sformatf(
+                "CAM %0d matches %h, expected %h",
+                c + NumRom,
+                match[c*CamEntries+:CamEntries],
+                {
+                  romcam_words[RcMatches+2*c+1], romcam_words[RcMatches+2*c]
+                }
+            );
+          bad++;
+        end
+      end
+      check("CAM port search of zero after the runs", bad == 0, first);
+      expect_reg("STATUS after group 12", `ABR_STATUS_OFFSET, 0,
+                 `ABR_STATUS_BUSY_MASK | `ABR_STATUS_STOPPED_MASK);
     end
 
     // OUTPUTS OVER THE WHOLE TEST
