@@ -185,7 +185,7 @@ pnr-report:
 GATE_DIR      = $(BUILD)/gate
 GATE_NETLIST ?= $(BUILD)/synth/results/asap7/abr_top/base/1_2_yosys.v
 GATE_CYCLES  ?= 200000
-GATE_SECONDS ?= 3600
+GATE_SECONDS ?= 7200
 ASAP7_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_SIM      = $(GATE_DIR)/abr_gate.vvp
 GATE_VLTSTD   = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd

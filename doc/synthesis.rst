@@ -7,7 +7,10 @@ slow corner. With ``ABR_SYNTH`` defined, the RAM wrapper tiles each memory
 with fakeram7 macros, which the flow keeps as black boxes. Each ROM sits on
 one fakeram7_256x256 used read-only, and each CAM is the black box
 ``abr_cam_macro`` (`CAM black box`_). Everything else, collars included, is
-standard cells. The run is::
+standard cells. The chip is built with ``RomSignature`` set to the
+signatures of the testbench's ROM images, which ``syn/config.mk`` reads from
+``dv/tb/abr_rom_signature.svh``, as an integrator sets it from the mask
+images. Left at zero, every ROM test of the netlist would fail. The run is::
 
    make synth BUILD=build
 
@@ -125,10 +128,12 @@ ROM and CAM tests run
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth BUILD=build`` ran on the design with the ROM and CAM tests at
-the top level (commit 5a2b020) with ``NUM_CORES=2``. It took 74 minutes on a
-machine with a load average of 18 to 21 on eight cores, and synthesized four
+the top level, built with the testbench's ROM signatures (commit 6272ab3),
+with ``NUM_CORES=3``. It took 81 minutes on a machine with a load average of
+12 to 30 on eight cores, beside the gate-level test, and synthesized four
 builds: the default, ``HasEccLog=0``, ``HasVmin=0`` and ``HasRomCam=0``. The
-default build meets the core clock, and the area target stays missed.
+default build meets the core clock, and the area target stays missed. The
+gate-level test runs the default netlist of this run.
 
 .. list-table::
    :header-rows: 1
@@ -139,17 +144,17 @@ default build meets the core clock, and the area target stays missed.
      - ``HasVmin=0``
      - ``HasRomCam=0``
    * - Standard-cell area, macros excluded
-     - 25,809.9 um2
-     - 24,197.2 um2
-     - 25,578.4 um2
+     - 25,791.6 um2
+     - 24,235.2 um2
+     - 25,577.7 um2
      - 25,675.9 um2
    * - Ratio to the served arrays (target under 4%)
      - 9.76%
-     - 9.15%
+     - 9.17%
      - 9.67%
      - 9.71%
    * - Worst setup slack at WC, 2,500 ps
-     - +406.2 ps, 0 of 29,090 endpoints failing
+     - +398.0 ps, 0 of 29,096 endpoints failing
      - not timed
      - not timed
      - not timed
@@ -166,34 +171,40 @@ are in every build and outside both ratios.
      - Area (um2)
    * - ROM and CAM sequencer, MISR, checker and six collars
      - 430
-     - 405.0, of which ``abr_romcam`` 332.2 and the collars 72.8
+     - 365.5, of which ``abr_romcam`` 329.0 and the collars 36.5
    * - Collar copy path, 48 collars
      - 450
      - 777.4
    * - ECC log and run-time repair sequence
      - 250
-     - 835.2, of which ``abr_ecc_log`` 760.6
+     - 778.9, of which ``abr_ecc_log`` 760.6
    * - Vmin sweep sequencer and per-memory log
      - 300
-     - 231.5, of which ``abr_vmin`` 351.6
+     - 213.9, of which ``abr_vmin`` 351.6
 
 The ROM and CAM line is within its budget. It is measured on its own modules
-because the difference of the two builds, 134.0 um2, is smaller than
-``abr_romcam`` alone: the 48 SRAM collars, which the option does not touch,
-came out 271.0 um2 smaller in the default build than in the build without
-it. Synthesis folds the six collars, a few multiplexers each, into the glue
-of ``abr_memories``, which grew by 72.8 um2 with the option. The report
-judges the larger of the two figures. The Vmin line has the same kind of
-noise, since ``abr_vmin`` alone is over its budget while the difference of
-the builds is under it, so we read that line as over. The copy path and the
-ECC log lines stay over.
+because the difference of the two builds, 115.7 um2, is smaller than
+``abr_romcam`` alone. Synthesis folds the six collars, a few multiplexers
+each, into the glue of ``abr_memories``, which grew by 36.5 um2 with the
+option. The report judges the larger of the two figures. The Vmin line has
+the same kind of noise, since ``abr_vmin`` alone is over its budget while the
+difference of the builds is under it, so we read that line as over. The copy
+path and the ECC log lines stay over.
 
-The worst path is again an APB port-to-port path, ``penable_i`` to
-``prdata_o[8]`` (14 levels). Inside ``abr_romcam`` the worst path runs from
-the scheduler's busy flop to the registered test command (25 levels,
-+1,471.6 ps). The CAM black boxes' pins are timed as described above, and
+The run before it, on commit 5a2b020, left ``RomSignature`` at zero. It gave
+25,809.9 um2 (9.76%) for the default build, +406.2 ps with no failing
+endpoint of 29,090, and 405.0 um2 on the ROM and CAM line (``abr_romcam``
+332.2, collars 72.8). Its ``HasRomCam=0`` build had the same area to the
+tenth of a um2 as this one, since the parameter does nothing there. A compare
+with a constant costs the same whatever the constant is, so we read the
+differences in the default build as mapping noise.
+
+The worst path is again an APB port-to-port path, ``psel_i`` to
+``prdata_o[26]`` (15 levels). Inside ``abr_romcam`` the worst path runs from
+the scheduler's busy flop to the registered test command (26 levels,
++1,490.8 ps). The CAM black boxes' pins are timed as described above, and
 their worst path, from the functional key port to a macro's key pin, keeps
-+1,528.2 ps.
++1,528.2 ps. The ROM wrapper's word select keeps +1,611.9 ps.
 
 Closing run of the Vmin sweep
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -201,8 +212,8 @@ Closing run of the Vmin sweep
 ``make synth`` ran again on the final RTL of the sweep (commit 9bd217c: the
 quiesce acknowledge's synchronizer resetting to 1, the settle time-out's
 lowest value 5, and the sweep's start-cycle status and rise time-out). It
-took 38 minutes beside layout runs and test builds. The gate-level test runs
-the default netlist of this run.
+took 38 minutes beside layout runs and test builds. The gate-level test of
+the Vmin sweep ran the default netlist of this run.
 
 .. list-table::
    :header-rows: 1
