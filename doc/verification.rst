@@ -304,9 +304,9 @@ Benches
        1.5 million random cycles (11 tests)
    * - Gate level
      - ``dv/gate/abr_gate_tb.sv``
-     - The synthesized netlist of ``abr_top`` with the ASAP7 cell models and
-       the fakeram7 models in Icarus, from unknown state (``make gate``,
-       outside CI)
+     - The synthesized netlist of ``abr_top`` with the ASAP7 cell models, the
+       fakeram7 models and a model of the CAM macro in Icarus, from unknown
+       state (``make gate``, outside CI)
 
 The analyzer and repair-rate benches instantiate ``abr_lane_analysis``, the
 module in which the lane wires its four bitmap slots, the search and the
@@ -342,6 +342,29 @@ after the release. For the Vmin sweep it places one weak cell each in trackers
 spares of trackers 41 to 43 from the second power-up and runs the sweep model
 with the bench's settings. It writes the levels, ``VMIN_STATUS``, the
 summaries, and ``VMIN_LOG`` and the ``MEM_STATUS`` state of trackers 40 to 43.
+For the ROM and CAM tests it writes the two named ROM images of the ROM and
+CAM model and places two of the model's faults: bit 13 of word 321 of ROM 1
+read inverted, and bit 20 of entry 37 of CAM 3 stuck at 1. With every CAM
+entry invalid, as the bench leaves them, it predicts a run of both ROMs and
+then a run of CAMs 2 and 3. It writes ``RC_EN``, ``RC_STATUS``, ``RC_FIRST``,
+``RC_COUNT``, ``RC_SIG0`` and ``RC_SIG1`` after each run, six ROM port reads
+and the match vector of a search of zero in each CAM after the runs.
+
+Icarus has no DPI, so the ROM and CAM array models of the RTL testbench
+cannot run on the netlist. The bench loads the ROM images into the two
+fakeram7_256x256 macros before the reset, four words to a row as the ROM
+wrapper places them. The ROM fault is a stored bit inverted in the macro,
+which reads exactly as the model's inverted cell because the ROM is never
+written. The CAM macro is ``dv/gate/abr_cam_macro_model.v``, a plain-Verilog
+model written from the macro behaviour in the specification (one-cycle read
+and search, a search blind to the write of its own cycle, an invalid entry
+never matching). Its fault hook holds one stuck storage or valid cell, one
+stuck compare cell or one stuck match line, and the bench sets it from the
+model's fault. An unknown enable makes the read word or the match vector
+unknown, and an unknown write makes the entries it could reach unknown.
+``dv/gate/gate_rams.py`` finds the ROM and CAM macros of the netlist by their
+generate loops and writes the bench's access to them.
+
 The bench checks in this order:
 
 * every control output known in reset and at every falling edge after the
@@ -385,6 +408,12 @@ The bench checks in this order:
   requested, a stable level while the request is high, no rise with the
   acknowledge high or within 19 cycles of the last fall, and a nominal supply
   at the end
+* the ROM and CAM tests: the model's ROM port reads (the faulty word among
+  them) and a held read word, every CAM entry written invalid at the port
+  with no match on a search of zero, and a valid and an invalid write each
+  seen by the next search. Then a run of ROMs 0 and 1 and a run of CAMs 2 and
+  3, each with ``MEM_EN`` zero, against the model's six registers, and a
+  search of zero in every CAM after the runs
 
 The dump, the self-test and the in-system test do not run on the netlist.
 
