@@ -207,7 +207,7 @@ run-time repair that reads and writes it. It chooses the group to repair,
 feeds the group's confirmed entries to the lane as failure records and
 applies the outcome. The quiesce handshake, the spare test, the analysis and
 the migration belong to the scheduler and the lane, which own the repair from
-the grant to the end. ``abr_top`` builds it with ``abr_ecc_seq`` when
+the grant to the end. ``abr_ecc_unit`` builds it with ``abr_ecc_seq`` when
 ``HasEccLog`` is 1.
 
 A taken record is registered, and in the next cycle it is looked up against
@@ -987,10 +987,10 @@ the macro, and an end cycle, in which the last check is judged, the status is
 written and the next instance is loaded, so its first command reaches the
 macro in the cycle after. A search in the cycle after
 the last write of a phase sees that write, since the write-to-search spacing
-of the model is one cycle, so the sequence needs no bubble. Whether the
-command and return paths need a register at the collar is left to the layout
-of the units that hold the unit and the collars. Such a register adds one
-stage to the path it is on, and the delay line gets the same stage.
+of the model is one cycle, so the sequence needs no bubble. The command and
+return paths have no register at the collar. The layout of the ``romcam``
+unit keeps at least 1,263 ps of setup slack on them at WC, so none is
+needed.
 
 The sequencer counts the instance, the phase, the March element, the entry or
 bit and the operation within the element, and takes the next enabled
@@ -1470,18 +1470,19 @@ as in ``abr_report_e``) returns the spare's state in the summary: ``fail`` is
 the enable, {``hi[0]``, ``lo``} the address, ``hi[2:1]`` the block of a common
 column.
 
-``abr_memories`` (parameters ``NumLanes`` and ``HasEccLog``): the functional
-ports of ``abr_top``, the scheduler's ``test_mode_i``, ``sel_i``,
-``group_active_i`` and ``group_lane_i``, every lane's command ``lane_cmd_i``,
-the collar summaries ``sum_o``, the repair-bus broadcast ``bus_i`` and the
-answers ``rsp_o`` of the 48 collars and then the 8 group registers, and the
-chain ``chain_en_i``, ``chain_si_i`` (into group register 7) and
-``chain_so_o`` (out of collar 0). It holds no logic of its own.
+``abr_memories`` (parameters ``NumLanes``, ``HasEccLog`` and ``HasRomCam``):
+the functional ports of ``abr_top``, the scheduler's ``test_mode_i``,
+``sel_i``, ``group_active_i`` and ``group_lane_i``, every lane's command
+``lane_cmd_i``, the collar summaries ``sum_o``, the repair-bus broadcast
+``bus_i`` and the answers ``rsp_o`` of the 48 collars and then the 8 group
+registers, and the chain ``chain_en_i``, ``chain_si_i`` (into group register
+7) and ``chain_so_o`` (out of collar 0). It holds no logic of its own.
 
 It also holds the ROM and CAM collars and wrappers, with the ROM and CAM
 functional ports of ``abr_top``, ``abr_romcam``'s ``test_o`` and ``cmd_o``,
-and the ROM words, CAM words and match vectors back to it. With
-``HasRomCam`` at 0 it ties the collars' test side low.
+and the CAM words (``rc_cam_rdata_o``) back to it. The ROM words and match
+vectors reach the unit from the functional outputs. With ``HasRomCam`` at 0 it
+ties the collars' test side low.
 
 ``abr_rom_collar``: ``test_i``, ``cmd_i``, the functional enable and address,
 and the macro's enable and address. ``abr_cam_collar``: ``test_i``,

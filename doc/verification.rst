@@ -808,12 +808,15 @@ the file and line, a piece of the statement's text and the reason. An entry
 whose line no longer holds its text, that matches no point, or whose point a
 test reaches fails the target, so the list holds only points that no test can
 reach. Two more kinds of entry exist: ``file:line:else`` excludes one branch
-of a line, and ``file:all`` a whole file. The list holds three kinds of
+of a line, and ``file:all`` a whole file. The list holds four kinds of
 entry:
 
-- the RAM wrapper as a whole, whose simulation build is only the array
-  model's instance and continuous assignments, which carry no coverage
-  point, while its macro branch is built for synthesis only;
+- the RAM, ROM and CAM wrappers as a whole, whose simulation build is only
+  the array model's instance and continuous assignments, which carry no
+  coverage point, while their macro branch is built for synthesis only;
+- the modules that hold only instances, port connections and continuous
+  assignments (``abr_apb_regs``, ``abr_memories``, ``abr_lane_analysis`` and
+  ``abr_tap_unit``);
 - the ``default`` arm of the TAP state machine, since its sixteen states use
   every code of the state register;
 - the constant functions of the collar and the top level, which are
@@ -912,6 +915,27 @@ it is hit in any test.
        it fails at the first level), ``cover_vmin_start_none`` (a start
        with no memory enabled), ``cover_vmin_reset_busy`` (core reset during
        a sweep)
+   * - ROM and CAM tests
+     - ``cover_romcam_rom_ascending``, ``cover_romcam_rom_descending``,
+       ``cover_romcam_cam_march_solid``, ``cover_romcam_cam_march_check``,
+       ``cover_romcam_cam_search_zeros``, ``cover_romcam_cam_search_ones``,
+       ``cover_romcam_cam_one_hot``, ``cover_romcam_cam_invalid`` (the last
+       operation of each ROM pass and CAM phase),
+       ``cover_romcam_stop_rom_ascending``,
+       ``cover_romcam_stop_rom_descending``,
+       ``cover_romcam_stop_march_solid``, ``cover_romcam_stop_march_check``,
+       ``cover_romcam_stop_search_zeros``, ``cover_romcam_stop_search_ones``,
+       ``cover_romcam_stop_one_hot``, ``cover_romcam_stop_invalid`` (a stop
+       in each of them), ``cover_romcam_detect_rom_flip``,
+       ``cover_romcam_detect_rom_output``, ``cover_romcam_detect_rom_alias``,
+       ``cover_romcam_detect_rom_stale``, ``cover_romcam_detect_cam_cell``,
+       ``cover_romcam_detect_cam_compare_match``,
+       ``cover_romcam_detect_cam_compare_mismatch``,
+       ``cover_romcam_detect_cam_line0``, ``cover_romcam_detect_cam_line1``,
+       ``cover_romcam_detect_cam_short``, ``cover_romcam_detect_cam_valid``,
+       ``cover_romcam_detect_cam_write`` (an instance failing with faults of
+       that class of the C model alone), ``cover_romcam_reset_in_test``
+       (core reset while an instance is under test)
 
 The cases of the test plan that compare results with the C model (records,
 store words, chain images, solver outcomes) are checked by the tests
@@ -1049,9 +1073,9 @@ of row 41. Every register of the two copies is asserted equal except the
 test flag while the lane is idle, since every launch sets the flag, and the
 miter holds by k-induction at depth 1.
 
-Rows 63 to 68 were drawn for the ROM and CAM test unit, ``abr_romcam`` with
-its ROM and CAM collars, two rows for each of the three files. The ROM collar
-has no line that an operator of the list changes, and all six rows fell in
+Rows 63 to 68 were drawn for the ROM and CAM test unit, whose three files are
+``abr_romcam`` and its ROM and CAM collars. The ROM collar has no line that an
+operator of the list changes, the CAM collar has two, and all six rows fell in
 ``abr_romcam``. The group 12 lines of the scheduler and the ``RC_*`` reads of
 the register decode stay in the pools of the lane and register units, and
 ``abr_run_ctrl`` is in no unit. The unit's rows run on the ROM and CAM unit
@@ -1761,8 +1785,10 @@ predicts each instance's status, the first failing check, the count and the
 last ROM signature, for whole runs and for runs stopped after a given
 operation.
 
-We plan the ``romcam`` family of top-level tests, each checking the ``RC_*``
-registers against the C model:
+The C model has a check of its own, and the 29 top-level tests of
+``dv/tests/top/romcam.list`` check every ``RC_*`` register against it.
+``romcam_no_option`` is in ``dv/tests/top/options.list``, where it shares the
+build without the three later options.
 
 * ``model_romcam`` checks the model outside the simulator: 2,048 reads and
   one check for a ROM, 1,699 operations and 803 checks per CAM, a
@@ -1810,9 +1836,9 @@ registers against the C model:
 * ``romcam_cam_invalid_after_full`` and ``romcam_stop_each_cam_phase``: every
   CAM entry read back invalid through the model after a full sequence and
   after a stop in each of the six phases.
-* ``romcam_stop``: a stop before the launch, in a ROM, in the last
-  operation of an instance, during a cleanup and in the same cycle as the
-  launch, each with the status of every instance.
+* ``romcam_stop``: a stop before the launch, in each pass of a ROM, in the
+  last operations of CAM 2, a second stop during a cleanup and stops swept
+  across the launch, each with the status of every instance.
 * ``romcam_signature_valid_flag``: ``SIG_VALID``, ``SIG_ROM`` and the
   signature after reset, after a core reset in mid-test, after a full test,
   after a stopped ROM and after a later run without ROMs.
@@ -1821,8 +1847,10 @@ registers against the C model:
   done and its failures so far. Its failure and ``BUSY`` low follow three
   cycles after the last of the 64 cleanup writes, each read on both sides of
   its cycle.
-* ``romcam_reset``: a core reset during a test and during a cleanup, then a
-  clean run. A TAP reset during the group changes nothing.
+* ``romcam_reset``: a core reset in a ROM, in a CAM and in a cleanup, each
+  with a register read in flight, then the functional ports and a clean run.
+* ``romcam_tap_reset``: a TAP reset in mid-run changes nothing, and
+  ``RC_STATUS`` read over the TAP after it shows the run in progress.
 * ``romcam_requests``: every other meeting of the specification's table.
 * ``romcam_repair_waits``: a run-time repair of a tracker word that falls due
   while group 12 runs, by ``ECC_CTRL.AUTO`` in a ROM's descending pass and by
@@ -1852,8 +1880,7 @@ registers against the C model:
   ROM 1 and CAM 3 beside the trackers at budget 8, with a failing instance
   in each. Beside the trackers the first tracker operation is also checked,
   after ten groups passed over.
-* ``romcam_tap_reset`` (the TAP reset of ``romcam_reset``, on its own) and
-  ``romcam_random``: 24 runs on a fixed seed with random enables, up to three
+* ``romcam_random``: 24 runs on a fixed seed with random enables, up to three
   random faults in random instances, random CAM contents, random budgets and
   a stop at a random operation in a third of the runs.
 
@@ -1891,15 +1918,17 @@ the arrays see accesses before the reset has reached every flop.
 Results
 ~~~~~~~
 
-``python3 scripts/run_tests.py --bench top_romcam --coverage`` ran the first
-21 tests of ``dv/tests/top/romcam.list``, before the fix of ``SIG_ROM``
-reading 1 while ``SIG_VALID`` is clear. Every ROM and CAM cover point is hit,
-and ``abr_romcam`` has 264 of its 265 lines covered by the family alone.
+``python3 scripts/run_tests.py --bench top_romcam --coverage`` ran the 21
+tests that the family then had, the first 20 of ``dv/tests/top/romcam.list``
+and ``romcam_no_option``, before the fix of ``SIG_ROM`` reading 1 while
+``SIG_VALID`` is clear. Every ROM and CAM cover point is hit, and
+``abr_romcam`` has 264 of its 265 lines covered by the family alone.
 ``python3 scripts/run_tests.py --bench top_romcam`` then ran all 30 tests
-without coverage, and all pass. The five tests added after the coverage run
-take 3 to 5 s each, apart from ``romcam_selftest_stop`` at about 30 s,
+without coverage, and all pass. ``romcam_no_option`` was still in the family's
+list then, and that bench name no longer reaches it. The five tests added
+last take 3 to 5 s each, apart from ``romcam_selftest_stop`` at about 30 s,
 because the self-test launches group 12 only after every SRAM group. The
-coverage run was not repeated for them.
+coverage run was not repeated for the nine tests added after it.
 
 Every group 12 figure of the specification held to the cycle in
 ``romcam_figures`` and ``romcam_figures_srams``, which take 12 and 4 s:
