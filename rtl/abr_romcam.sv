@@ -35,7 +35,7 @@ module abr_romcam
 
   localparam int unsigned RetW = RomBits;  // widest answer: ROM word, match vector
   localparam int unsigned PosW = $clog2(RetW);
-  localparam int unsigned ElemW = 3;
+  localparam int unsigned ElemW = RcElemW;
   localparam int unsigned LastKeyBit = CamBits - 1;
 
   // Lowest set bit, as a tree of pairs. Level l merges pairs of the level
@@ -62,16 +62,16 @@ module abr_romcam
   abr_rc_state_e                  state_d;
   abr_rc_phase_e                  phase_q;
   abr_rc_phase_e                  phase_d;
-  abr_rc_phase_e                  phase_n;
+  abr_rc_phase_e                  phase_next;
   logic          [     ElemW-1:0] elem_q;
   logic          [     ElemW-1:0] elem_d;
-  logic          [     ElemW-1:0] elem_n;
+  logic          [     ElemW-1:0] elem_next;
   logic                           slot_q;  // the write of a pair, or a write pass
   logic                           slot_d;
-  logic                           slot_n;
+  logic                           slot_next;
   logic          [  RomAddrW-1:0] cursor_q;
   logic          [  RomAddrW-1:0] cursor_d;
-  logic          [  RomAddrW-1:0] cursor_n;
+  logic          [  RomAddrW-1:0] cursor_next;
 
   // RUN CONTROL
   logic          [NumRcInsts-1:0] test_q;
@@ -148,32 +148,32 @@ module abr_romcam
   logic advance;
 
   assign pair = phase_q inside {RcPhaseMarchSolid, RcPhaseMarchCheck} && elem_q != '0 &&
-      elem_q != ElemW'(5);
+      elem_q != RcLastMarchElem;
 
   always_comb begin
-    phase_n   = phase_q;
-    elem_n    = elem_q;
-    slot_n    = pair ? !slot_q : slot_q;
-    advance   = !pair || slot_q;
-    step_end  = cursor_full && advance;
-    inst_last = 1'b0;
+    phase_next = phase_q;
+    elem_next  = elem_q;
+    slot_next  = pair ? !slot_q : slot_q;
+    advance    = !pair || slot_q;
+    step_end   = cursor_full && advance;
+    inst_last  = 1'b0;
 
     unique case (phase_q)
       RcPhaseRomSig: begin
         if (step_end) begin
-          elem_n    = ElemW'(1);
+          elem_next = ElemW'(1);
           inst_last = elem_q[0];
         end
       end
 
       RcPhaseMarchSolid, RcPhaseMarchCheck: begin
         if (step_end) begin
-          slot_n = 1'b0;
-          elem_n = elem_q + 1'b1;
-          if (elem_q == ElemW'(5)) begin
-            phase_n = abr_rc_phase_e'(phase_q + 1'b1);
-            elem_n  = '0;
-            slot_n  = 1'b1;
+          slot_next = 1'b0;
+          elem_next = elem_q + 1'b1;
+          if (elem_q == RcLastMarchElem) begin
+            phase_next = abr_rc_phase_e'(phase_q + 1'b1);
+            elem_next  = '0;
+            slot_next  = 1'b1;
           end
         end
       end
@@ -182,13 +182,13 @@ module abr_romcam
       RcPhaseSearchZeros, RcPhaseSearchOnes: begin
         if (!slot_q) step_end = !elem_q[0] || cursor_q[CamEntryW-1:0] == CamEntryW'(LastKeyBit);
         if (step_end) begin
-          slot_n = 1'b0;
+          slot_next = 1'b0;
           if (!slot_q) begin
-            elem_n = ElemW'(1);
+            elem_next = ElemW'(1);
             if (elem_q[0]) begin
-              phase_n = abr_rc_phase_e'(phase_q + 1'b1);
-              elem_n  = '0;
-              slot_n  = 1'b1;
+              phase_next = abr_rc_phase_e'(phase_q + 1'b1);
+              elem_next  = '0;
+              slot_next  = 1'b1;
             end
           end
         end
@@ -196,10 +196,10 @@ module abr_romcam
 
       RcPhaseOneHot: begin
         if (step_end) begin
-          slot_n = 1'b0;
+          slot_next = 1'b0;
           if (!slot_q) begin
-            phase_n = RcPhaseInvalid;
-            slot_n  = 1'b1;
+            phase_next = RcPhaseInvalid;
+            slot_next  = 1'b1;
           end
         end
       end
@@ -208,7 +208,7 @@ module abr_romcam
       RcPhaseInvalid: begin
         if (!slot_q) step_end = 1'b1;
         if (step_end) begin
-          slot_n    = 1'b0;
+          slot_next = 1'b0;
           inst_last = !slot_q || stop_q;
         end
       end
@@ -216,7 +216,7 @@ module abr_romcam
       default: inst_last = 1'b1;
     endcase
 
-    cursor_n = step_end ? '0 : cursor_q + RomAddrW'(advance);
+    cursor_next = step_end ? '0 : cursor_q + RomAddrW'(advance);
   end
 
   // SEQUENCER
@@ -263,10 +263,10 @@ module abr_romcam
           end
         end else begin
           issue    = 1'b1;
-          phase_d  = phase_n;
-          elem_d   = elem_n;
-          slot_d   = slot_n;
-          cursor_d = cursor_n;
+          phase_d  = phase_next;
+          elem_d   = elem_next;
+          slot_d   = slot_next;
+          cursor_d = cursor_next;
         end
       end
 
@@ -332,54 +332,54 @@ module abr_romcam
   // COMMAND
   // Write data and key share one field. March words carry the valid bit as
   // bit 48, so it follows the even data bits.
-  logic                 rom_d;
-  logic                 march_d;
-  logic                 search_d;
-  logic                 down_d;
-  logic                 invert_d;
-  logic                 checker_d;
-  logic                 flip_d;
-  logic                 even_d;
-  logic                 odd_d;
-  logic [CamEntryW-1:0] entry_d;
+  logic                 rom_op;
+  logic                 march_op;
+  logic                 search_op;
+  logic                 down_op;
+  logic                 invert_op;
+  logic                 checker_op;
+  logic                 flip_op;
+  logic                 even_op;
+  logic                 odd_op;
+  logic [CamEntryW-1:0] entry_op;
 
   always_comb begin
-    rom_d     = phase_d == RcPhaseRomSig;
-    march_d   = phase_d inside {RcPhaseMarchSolid, RcPhaseMarchCheck};
-    search_d  = phase_d inside {RcPhaseSearchZeros, RcPhaseSearchOnes};
-    down_d    = rom_d ? elem_d[0] : march_d && (elem_d == ElemW'(3) || elem_d == ElemW'(4));
-    invert_d  = !(elem_d[0] ^ slot_d);
-    checker_d = phase_d == RcPhaseMarchCheck;
-    flip_d    = search_d && !slot_d && elem_d[0];
-    entry_d   = cursor_d[CamEntryW-1:0] ^ {CamEntryW{down_d}};
+    rom_op     = phase_d == RcPhaseRomSig;
+    march_op   = phase_d inside {RcPhaseMarchSolid, RcPhaseMarchCheck};
+    search_op  = phase_d inside {RcPhaseSearchZeros, RcPhaseSearchOnes};
+    down_op    = rom_op ? elem_d[0] : march_op && (elem_d == ElemW'(3) || elem_d == ElemW'(4));
+    invert_op  = !(elem_d[0] ^ slot_d);
+    checker_op = phase_d == RcPhaseMarchCheck;
+    flip_op    = search_op && !slot_d && elem_d[0];
+    entry_op   = cursor_d[CamEntryW-1:0] ^ {CamEntryW{down_op}};
 
-    even_d    = 1'b0;
-    odd_d     = 1'b0;
-    if (march_d) begin
-      even_d = invert_d ^ (checker_d && entry_d[0]);
-      odd_d  = invert_d ^ (checker_d && !entry_d[0]);
-    end else if (search_d) begin
-      even_d = phase_d == RcPhaseSearchOnes;
-      odd_d  = even_d;
+    even_op    = 1'b0;
+    odd_op     = 1'b0;
+    if (march_op) begin
+      even_op = invert_op ^ (checker_op && entry_op[0]);
+      odd_op  = invert_op ^ (checker_op && !entry_op[0]);
+    end else if (search_op) begin
+      even_op = phase_d == RcPhaseSearchOnes;
+      odd_op  = even_op;
     end
 
-    cmd_d.rom_rd = rom_d;
-    cmd_d.cam_we = !rom_d && slot_d;
-    cmd_d.cam_rd = march_d && !slot_d;
-    cmd_d.cam_search = !rom_d && !march_d && !slot_d;
+    cmd_d.rom_rd = rom_op;
+    cmd_d.cam_we = !rom_op && slot_d;
+    cmd_d.cam_rd = march_op && !slot_d;
+    cmd_d.cam_search = !rom_op && !march_op && !slot_d;
     cmd_d.addr = {
-      cursor_d[RomAddrW-1:CamEntryW] ^ {(RomAddrW - CamEntryW) {down_d && rom_d}}, entry_d
+      cursor_d[RomAddrW-1:CamEntryW] ^ {(RomAddrW - CamEntryW) {down_op && rom_op}}, entry_op
     };
-    cmd_d.valid = march_d ? even_d : phase_d != RcPhaseInvalid;
+    cmd_d.valid = march_op ? even_op : phase_d != RcPhaseInvalid;
 
     // P(e) repeats the entry bits, inverted in every other group of six
     for (int i = 0; i < CamBits; i++) begin
       if (phase_d == RcPhaseOneHot) begin
         cmd_d.data[i] = cursor_d[i%CamEntryW] ^ ((i / CamEntryW) % 2 == 1);
       end else begin
-        cmd_d.data[i] = (i % 2 == 1) ? odd_d : even_d;
+        cmd_d.data[i] = (i % 2 == 1) ? odd_op : even_op;
       end
-      cmd_d.data[i] = cmd_d.data[i] ^ (flip_d && cursor_d[CamEntryW-1:0] == CamEntryW'(i));
+      cmd_d.data[i] = cmd_d.data[i] ^ (flip_op && cursor_d[CamEntryW-1:0] == CamEntryW'(i));
     end
   end
 

@@ -36,6 +36,8 @@ package abr_romcam_pkg;
   localparam int unsigned CamOps = 1699;
   localparam int unsigned CamChecks = 803;
   localparam int unsigned RcCountW = 8;  // saturating fail count
+  localparam int unsigned RcElemW = 3;
+  localparam logic [RcElemW-1:0] RcLastMarchElem = RcElemW'(5);  // March C- elements 0 to 5
   /* verilator lint_on UNUSEDPARAM */
 
   // PHASES
@@ -67,7 +69,7 @@ package abr_romcam_pkg;
     logic                 valid;
     logic [RcInstW-1:0]   inst;
     abr_rc_phase_e        phase;
-    logic [2:0]           elem;   // March element, or 1 for single-bit searches
+    logic [RcElemW-1:0]   elem;   // March element, or 1 for single-bit searches
     logic [CamEntryW-1:0] index;  // entry read or searched, or the inverted bit
     logic [CamEntryW-1:0] pos;    // lowest differing bit or entry
   } abr_rc_first_t;

@@ -423,6 +423,7 @@ module abr_scheduler
   `ABR_ASSERT(RcDoneCharged_A, rc_done_i |-> rc_active_q && !rc_busy_i && !rc_start_o)
   `ABR_ASSERT(RcEndsBeforeRun_A, run_done_o |-> !rc_busy_i && !rc_active_q)
   `ABR_ASSERT(RcNotInLog_A, rc_active_q |-> !log_q)
+  `ABR_ASSERT(RcStopBeatsLaunch_A, stop_i || stop_q |-> !rc_launch)
 
   // Run-time repair
   `ABR_ASSERT(LogLaunchIdle_A, ecc_launch_i |-> !busy_q && !start_i && !log_q && active_q == '0)
