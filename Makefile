@@ -103,8 +103,9 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS)
 
 # Proofs of the mutants that no input sequence can observe (an eqy miter or a
-# SymbiYosys proof per row, dv/mutants/mutant_<id>.*), and the merge's
-# slot-reject check that kills mutant 10
+# SymbiYosys proof per row, dv/mutants/mutant_<id>.*, and the bench survivors of
+# dv/mutants/bench_mutants.tsv), and the merge's slot-reject check that kills
+# mutant 10
 mutant-proofs:
 	$(PYTHON) scripts/mutants.py prove --build $(BUILD) --jobs 2
 	@mkdir -p $(BUILD)/mutants

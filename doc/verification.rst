@@ -970,8 +970,9 @@ A mutant that no input sequence can observe is proved equivalent instead,
 by a proof ``dv/mutants/mutant_<id>.eqy`` or ``dv/mutants/mutant_<id>.sby``
 that reads the clean RTL and a copy of the mutated file, which
 ``scripts/mutants.py prove`` writes under ``build/mutants/proof_<id>``.
-``make mutant-proofs`` runs every such proof and fails when one does not
-finish, and ``make mutants`` runs the proof of a mutant that survives its
+``make mutant-proofs`` runs every such proof, with the proofs of the bench
+survivors listed in ``dv/mutants/bench_mutants.tsv``, and fails when one does
+not finish. ``make mutants`` runs the proof of a mutant that survives its
 tests and counts the mutant as passed only when the proof finishes. Rows 47,
 57, 60, 66 and 68 are proved by eqy miters with the ``sat`` strategy at depth 2.
 Rows 12, 41 and 55 are proved by SymbiYosys: row 12 by a check of the search
@@ -2046,12 +2047,28 @@ every test of the bench and every test of the ``romcam`` family: a constant
 changed at line 216 of ``abr_romcam.sv`` and another at line 306. eqy with
 the ``sat`` strategy at depth 2 does not prove them equivalent (the
 partitions of ``inst_last`` and ``cut_q`` differ), since it starts from any
-state. A reading of the RTL finds both unobservable from reset, with no proof
-run. Line 216 is the default arm of the case on the CAM phase, whose
-register resets to the ROM phase and is loaded only with the seven phase
-codes, so the eighth code never occurs. Line 306 is the reset value of
-``cut_q``, which is read only in the end state of an instance, and every
-path to that state passes a launch that clears it.
+state. Line 216 is the default arm of the case on the CAM phase (1 made 0),
+whose register resets to the ROM phase and is loaded only with the seven
+phase codes, so the eighth code never occurs. Line 306 is the reset value of
+``cut_q`` (0 made 1), which is read only in the end state of an instance, and
+every path to that state passes a launch that clears it.
+
+We prove both equivalent from reset with one SymbiYosys miter,
+``dv/mutants/romcam_bench.sby``. It instantiates the clean unit and, through
+a configuration and ``dv/mutants/mutant_romcam.map``, the mutated copy, with
+shared inputs. Both copies leave reset together, and the registers without a
+reset start equal in both. Every output and every register of the two copies
+is asserted equal, except ``cut_q`` while the sequencer is idle. A further
+assertion states that the phase register never holds the eighth code. It is
+proved with the rest and is needed, since without it induction at depth 1
+fails on the line 216 mutant. The two mutants are listed in
+``dv/mutants/bench_mutants.tsv``, beside the table and outside ``make
+mutants``. ``make mutant-proofs`` writes each mutated copy under
+``build/mutants/proof_<id>`` and runs the miter on it. Both pass by
+k-induction at depth 1 (``bench_romcam_216`` in 7 s, ``bench_romcam_306`` in
+6 s). ``make mutant-proofs BUILD=build`` prints ``10 passed, 0 failed`` for
+the eight table rows and the two bench survivors, and the whole target takes
+about three minutes.
 
 The model now clears only the fixed part of its prediction record. The record
 also holds room for a whole trace (4 MB), and clearing it at every prediction

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants into the table, run the table's mutants on copies, or prove
-the equivalent ones with eqy."""
+the equivalent ones, and the bench survivors listed beside the table, with eqy or
+SymbiYosys."""
 import argparse
 import concurrent.futures as cf
 import hashlib
@@ -17,6 +18,10 @@ import run_tests
 ROOT = run_tests.ROOT
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "waiver"]
+# Survivors of a bench's own mutant check, outside the table and its CI run, each
+# with the proof that reads it
+BENCH_TABLE = ROOT / "dv/mutants/bench_mutants.tsv"
+BENCH_COLUMNS = ["id", "unit", "file", "line", "old", "new", "proof"]
 
 # Files of each unit and the bench whose listed tests must catch its mutants
 UNITS = {
@@ -121,11 +126,11 @@ def shuf(items, seed):
     return out.splitlines()
 
 
-def read_table():
-    if not TABLE.exists():
+def read_table(path=TABLE, columns=COLUMNS):
+    if not path.exists():
         return []
-    lines = TABLE.read_text().splitlines()
-    return [dict(zip(COLUMNS, l.split("\t"))) for l in lines[1:] if l.strip()]
+    lines = path.read_text().splitlines()
+    return [dict(zip(columns, l.split("\t"))) for l in lines[1:] if l.strip()]
 
 
 def write_table(rows):
@@ -285,8 +290,9 @@ def run_one(row, build_root):
 def proof_file(row):
     """Proof that a mutant no input sequence can observe changes nothing, if it has one: an
     eqy miter of the clean and mutated RTL, or a SymbiYosys proof that reads them."""
+    stem = row.get("proof") or f"mutant_{row['id']}"
     for suffix in ("eqy", "sby"):
-        path = ROOT / "dv/mutants" / f"mutant_{row['id']}.{suffix}"
+        path = ROOT / "dv/mutants" / f"{stem}.{suffix}"
         if path.exists():
             return path
     return None
@@ -328,15 +334,20 @@ def prove_one(row, build_root, jobs):
 
 def prove(build, jobs):
     rows = [r for r in read_table() if proof_file(r)]
-    if not rows:
+    bench = read_table(BENCH_TABLE, BENCH_COLUMNS)
+    missing = [r["id"] for r in bench if not proof_file(r)]
+    if missing:
+        print(f"FAIL no proof file for bench mutants {', '.join(missing)}")
+        return 1
+    if not rows + bench:
         print("no equivalence proofs in the table")
         return 0
     build_root = ROOT / build / "mutants"
     build_root.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
-    for row in rows:
+    for row in rows + bench:
         verdict = prove_one(row, build_root, jobs)
-        name = f"mutant_{row['id']}"
+        name = f"bench_{row['id']}" if row.get("proof") else f"mutant_{row['id']}"
         where = f"{row['unit']} {row['file']}:{row['line']} {verdict}"
         if verdict == "proved equivalent":
             passed += 1

@@ -147,7 +147,8 @@ handshake and commit), `make test` (every bench built
 with line, branch and cover-point counters), `make coverage` and
 `make mutants`, and ends with one `N passed, N failed` line. `.ci/run`
 installs what these use and calls it. `make mutant-proofs` (the proofs of
-the mutant table alone and the slot-reject check that kills mutant 10),
+the mutant table alone, of the two ROM and CAM bench survivors, and the
+slot-reject check that kills mutant 10),
 `make sweep` (bitmap sizing), `make synth`, `make synth-unit UNIT=<module>`,
 `make pnr` (layout unit by unit, `doc/layout.rst`) and `make gate` (the
 synthesized netlist in Icarus, which takes about 35 minutes) run outside CI.
