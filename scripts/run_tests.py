@@ -30,6 +30,11 @@ def split_line(line):
     return words[0], [w for w in words[1:] if not w.startswith("-G")], params
 
 
+def build_name(words, params):
+    """Name of a build: its bench words, then each -G parameter without its sign."""
+    return "_".join(words + [p[2:].replace("=", "") for p in params])
+
+
 def top_lists(root=ROOT):
     """Each -G parameter set of the top-level lists with the families that use it."""
     sets = {}
@@ -53,7 +58,7 @@ def top_bench(root, params, lists):
     binds = [str(p.relative_to(root)) for p in sorted(root.glob("dv/formal/*_sva.sv"))]
     binds += ["dv/tb/abr_cover.sv"]
     words = ["top"] + ([lists[0].stem] if len(lists) == 1 else [])
-    name = "_".join(words + [p[2:].replace("=", "") for p in params])
+    name = build_name(words, params)
     defines = [f"+define+ABR_TB_FAMILY_DISPATCH={lists[0].stem}_dispatch"] \
         if len(lists) == 1 else []
     return (name, "abr_tb", ["dv/tb/abr_tb.sv"] + binds, lists, params, defines)
@@ -72,7 +77,8 @@ def benches(root=ROOT):
 
     The top-level families share one build of the default design (top), and
     each distinct set of -G parameters on list lines is a further build of the
-    families that use it.
+    families that use it. A unit bench is built once with its defaults, and
+    once more for each set of -G parameters on its own list lines.
     """
     # Cover points are bound into every bench, so unit tests count towards them too
     cover = ["dv/tb/abr_cover.sv"]
@@ -83,8 +89,12 @@ def benches(root=ROOT):
         tops = sorted(folder.glob("*_tb.sv"))
         if len(tops) != 1:
             sys.exit(f"{folder.relative_to(root)}: expected one *_tb.sv, found {len(tops)}")
-        found.append((folder.name, tops[0].stem,
-                      [str(tops[0].relative_to(root))] + cover, [folder / "tests.list"], (), []))
+        lst = folder / "tests.list"
+        sets = {()} | {entry[2] for entry in map(split_line, lst.read_text().splitlines())
+                       if entry}
+        for params in sorted(sets):
+            found.append((build_name([folder.name], params), tops[0].stem,
+                          [str(tops[0].relative_to(root))] + cover, [lst], params, []))
     return found
 
 

@@ -7,8 +7,8 @@
 
 /* STATE
  * Everything a run can see or change: the images, the ROM output registers
- * (a stale read returns them), the CAM words, the faults and the held
- * signature. Prediction replays on a copy. */
+ * (a stale read returns them), the CAM words, the faults, the expected
+ * signatures and the held signature. Prediction replays on a copy. */
 
 typedef struct {
   int kind;
@@ -23,6 +23,7 @@ typedef struct {
   uint64_t cam[ABR_RC_NUM_CAMS][ABR_RC_CAM_ENTRIES];
   int num_faults[ABR_RC_NUM_INSTS];
   rc_fault_t faults[ABR_RC_NUM_INSTS][ABR_RC_MAX_FAULTS];
+  uint64_t expected[ABR_RC_NUM_ROMS]; /* RomSignature */
   int sig_valid;
   int sig_rom;
   uint64_t sig;
@@ -87,7 +88,10 @@ static int inst_len(int inst) { return is_rom(inst) ? ABR_RC_ROM_OPS : ABR_RC_CA
 static void state_reset(rc_state_t *st) {
   int r, c;
   memset(st, 0, sizeof(*st));
-  for (r = 0; r < ABR_RC_NUM_ROMS; r++) load_image(st, r, named_seeds[r]);
+  for (r = 0; r < ABR_RC_NUM_ROMS; r++) {
+    load_image(st, r, named_seeds[r]);
+    st->expected[r] = abr_rc_seed_signature(named_seeds[r]);
+  }
   for (c = 0; c < ABR_RC_NUM_CAMS; c++) fill_cam(st, c, 2, 1);
 }
 
@@ -537,9 +541,11 @@ uint64_t abr_rc_seed_signature(uint64_t seed) {
   return image_signature(image);
 }
 
-/* RomSignature of the testbench: the named images, so a loaded or poked
- * image reads as a changed ROM */
-static uint64_t expected_signature(int rom) { return abr_rc_seed_signature(named_seeds[rom]); }
+/* RomSignature starts as the signatures of the named images, so a loaded or
+ * poked image reads as a changed ROM */
+void abr_rc_set_expected_signature(int inst, uint64_t sig) {
+  if (is_rom(inst)) live_state()->expected[inst] = sig;
+}
 
 /* DPI: FAULT INJECTION */
 
@@ -730,7 +736,7 @@ int abr_rc_predict(int en, int stop_inst, int stop_ops) {
     for (k = 0; k < issue; k++) failed |= run_step(&steps[k], &misr);
 
     if (is_rom(inst) && !stopped) {
-      uint64_t differ = misr ^ expected_signature(inst);
+      uint64_t differ = misr ^ scratch.expected[inst];
       result_check(differ != 0, inst, ABR_RC_PHASE_ROM_SIG, 0, 0, lowest_bit(differ));
       failed |= differ != 0;
       scratch.sig_valid = 1;

@@ -143,10 +143,14 @@ uint64_t abr_rc_cam_expect_search(int inst, uint64_t key);
 
 /* DPI: SIGNATURES
  * The signature of the ROM's present image read fault-free, and of the image
- * a seed generates. */
+ * a seed generates. abr_rc_set_expected_signature sets the RomSignature that
+ * a run compares the ROM's MISR with. abr_rc_reset puts back the signatures
+ * of the named images, and a run takes the values it finds at
+ * abr_rc_run_begin. */
 uint64_t abr_rc_rom_signature(int inst);
 uint64_t abr_rc_seed_signature(uint64_t seed);
 uint64_t abr_rc_misr_fold(uint64_t state, uint64_t data);
+void abr_rc_set_expected_signature(int inst, uint64_t sig);
 
 /* DPI: FAULT INJECTION
  * Each returns 0, or -1 for a wrong shape, an argument out of range or a
@@ -169,7 +173,7 @@ int abr_rc_fault_cam_valid(int inst, int entry, int value);
 int abr_rc_fault_cam_write(int inst, int entry, int other);
 
 /* DPI: RUN PREDICTION
- * abr_rc_run_begin snapshots the arrays, faults and held signature as a run
+ * abr_rc_run_begin snapshots the arrays, faults and signatures as a run
  * finds them and clears the trace. abr_rc_predict replays group 12 on a copy
  * of that snapshot for the enabled instances (bit i = instance i), stopped
  * after stop_ops operations of instance stop_inst (stop_inst -1 for no stop;

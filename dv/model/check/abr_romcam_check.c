@@ -300,6 +300,43 @@ static void check_clean_run(void) {
   expect(!valid, "signature valid after a core reset");
 }
 
+/* RomSignature at zero: each fault-free ROM fails its only check, at the
+ * lowest set bit of its signature, and still holds that signature */
+
+static void check_zero_signature(void) {
+  static uint64_t image[ABR_RC_ROM_WORDS];
+  uint64_t good[ABR_RC_NUM_ROMS], sig;
+  int r, inst, valid, rom;
+
+  start_case();
+  for (r = 0; r < ABR_RC_NUM_ROMS; r++) {
+    reference_image(abr_rc_rom_seed(r), image);
+    good[r] = reference_image_signature(image);
+    abr_rc_set_expected_signature(r, 0);
+  }
+  abr_rc_set_expected_signature(2, 0);  /* a CAM has none */
+  predict(0x3F, -1, 0);
+  for (inst = 0; inst < ABR_RC_NUM_INSTS; inst++)
+    expect_status(inst, inst < ABR_RC_NUM_ROMS ? ABR_RC_FAILED : ABR_RC_PASSED,
+                  "expected signatures at zero");
+  expect_int(abr_rc_pred_count(), 2, "expected signatures at zero, count");
+  expect_first(0, ABR_RC_PHASE_ROM_SIG, 0, 0, lowest(good[0]), "expected signatures at zero");
+  abr_rc_pred_sig(&valid, &rom, &sig);
+  expect(valid && rom == 1, "expected signatures at zero, signature held for ROM 1");
+  expect_u64(sig, good[1], "expected signatures at zero, held signature");
+
+  /* the snapshot keeps the value a run found, and a reset puts back the images' */
+  abr_rc_set_expected_signature(0, good[0]);
+  abr_rc_predict(0x01, -1, 0);
+  expect_status(0, ABR_RC_FAILED, "expected signature set after the snapshot");
+  predict(0x03, -1, 0);
+  expect_status(0, ABR_RC_PASSED, "expected signature set back");
+  expect_status(1, ABR_RC_FAILED, "expected signature of ROM 1 still zero");
+  start_case();
+  predict(0x03, -1, 0);
+  expect_int(abr_rc_pred_count(), 0, "expected signatures after a reset, count");
+}
+
 /* ROM FAULTS
  * The expected signature comes from a reference read sequence with the fault
  * applied by hand. */
@@ -549,6 +586,7 @@ int main(void) {
   check_signatures();
   check_include();
   check_clean_run();
+  check_zero_signature();
   check_rom_faults();
   check_cam_faults();
   check_stops();

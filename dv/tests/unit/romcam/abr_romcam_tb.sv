@@ -8,6 +8,9 @@ module abr_romcam_tb;
 
   `include "abr_rom_signature.svh"
 
+  // Overridden for the build with RomSignature at zero
+  parameter logic [NumRoms-1:0][RomBits-1:0] RomSignature = TbRomSignature;
+
   localparam int unsigned WatchdogCycles = 60_000_000;
   localparam int unsigned RandomRuns = 3000;
   localparam int unsigned RandomSeed = 5309;
@@ -39,6 +42,10 @@ module abr_romcam_tb;
     input int addr
   );
   import "DPI-C" function longint unsigned abr_rc_rom_signature(input int inst);
+  import "DPI-C" function void abr_rc_set_expected_signature(
+    input int              inst,
+    input longint unsigned sig
+  );
   import "DPI-C" function longint unsigned abr_rc_rom_expect(
     input int inst,
     input int addr
@@ -179,7 +186,7 @@ module abr_romcam_tb;
   logic          [   NumCams-1:0][    CamBits-1:0] fn_cam_key = '0;
 
   abr_romcam #(
-      .RomSignature(TbRomSignature)
+      .RomSignature(RomSignature)
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -1605,6 +1612,45 @@ module abr_romcam_tb;
     run_full('h12, "ROM 1 and CAM 4");
   endtask
 
+  // RomSignature left at zero, in its own build: every ROM fails its
+  // signature check, the CAMs pass beside them, and the signature is still held
+  task automatic test_sig_zero();
+    if (RomSignature != '0) fail("test premise: the build's RomSignature is not zero");
+    fresh();
+    for (int r = 0; r < int'(NumRoms); r++) begin
+      abr_rc_set_expected_signature(r, 64'h0);
+      if (abr_rc_rom_signature(r) == 0) fail("test premise: a fault-free signature of zero");
+    end
+    for (int i = NumRoms; i < int'(NumRcInsts); i++) abr_rc_cam_fill(i, 2, 60 + i);
+    run_full(AllInsts, "all six with RomSignature at zero");
+    if (a_final.fail != NumRcInsts'(Roms) || a_final.done != NumRcInsts'(AllInsts) ||
+        a_final.count != int'(NumRoms))
+      fail("test premise: the model does not fail exactly the fault-free ROMs");
+    check(sig_valid === 1'b1 && sig_rom === 1'b1 && sig === abr_rc_rom_signature(1), $sformatf(
+          "signature 0x%016h after ROM 1, its fault-free signature 0x%016h",
+          sig,
+          abr_rc_rom_signature(
+              1
+          )
+          ));
+
+    // The signature of ROM 1 has its lowest set bit above bit 0
+    run_full('h22, "ROM 1 and CAM 5 with RomSignature at zero", 1);
+    if (a_final.first.pos == 0) fail("test premise: ROM 1 fails at position 0");
+    check(sig_valid === 1'b1 && sig_rom === 1'b1 && sig === abr_rc_rom_signature(1), $sformatf(
+          "signature 0x%016h after ROM 1 alone, its fault-free signature 0x%016h",
+          sig,
+          abr_rc_rom_signature(
+              1
+          )
+          ));
+    fault(0, FaultRomFlip, 700, 9, 0);
+    fault(3, FaultCamCell, 12, 40, 1);
+    run_full('h09, "ROM 0 with a flipped cell and CAM 3 with a stuck cell", 2);
+    abr_rc_fault_clear(-1);
+    run_full(Cams, "CAMs alone after a failing ROM", 4);
+  endtask
+
   // Each ROM fault kind in each ROM, at both ends of the address and bit ranges
   task automatic test_rom_faults();
     int cases[][5] = '{
@@ -2186,6 +2232,7 @@ module abr_romcam_tb;
       "rc_reset_cam":   test_reset_cam();
       "rc_functional":  test_functional();
       "rc_random":      test_random();
+      "rc_sig_zero":    test_sig_zero();
       default:          abort("unknown test");
     endcase
     final_checks();
