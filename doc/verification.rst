@@ -1931,8 +1931,8 @@ outcomes. ``romcam_requests`` covers ``RC_EN`` written during a run, the
 refused starts, ``BUDGET`` written while the group runs alone and a run with
 both enables zero.
 
-One case of the specification is not tested yet, a ``RomSignature`` left at
-zero, which needs a build with other parameters.
+A ``RomSignature`` left at zero is tested in the unit bench
+(``rc_sig_zero``, below).
 
 Unit bench
 ~~~~~~~~~~
@@ -2024,12 +2024,29 @@ The bench checks the following against the model:
        instances), up to three random faults, random CAM contents, port
        traffic, stops as pulses or levels, core resets (half of them with a
        launch in the first cycle after), clears alone and stops while idle
+   * - ``rc_sig_zero``
+     - In the build with ``RomSignature`` at zero: all six fault-free, ROM 1
+       and CAM 5, ROM 0 with a flipped cell beside a failing CAM, then the
+       CAMs alone
+
+The list line of ``rc_sig_zero`` carries ``-GRomSignature=0``, so
+``scripts/run_tests.py`` gives the test a build of its own,
+``romcam_RomSignature0``, beside the default build ``romcam``. The test sets
+the C model's expected signatures to zero. Each fault-free ROM must then read
+failed, with ``POS`` at the lowest set bit of its MISR and one failing check
+counted, and the signature outputs must hold the ROM's index and its
+fault-free MISR. The CAMs of the same runs must pass. ``model_romcam`` checks
+the same prediction against its own bit-serial MISR. As a check of the test,
+it fails in the default build, and on a scratch copy that hands the model the
+fault-free signatures instead of zero it fails at the first ROM's status.
 
 ``python3 scripts/run_tests.py --build build --jobs 2 --bench romcam`` ended
-"10 passed, 0 failed". ``rc_random`` took 37 s for 3,000 runs and 5.7 million
-cycles: 303 whole runs, 1,808 stopped, 889 cut by a reset (445 of them
-relaunched in the first cycle after it), 57 clears alone, 104 stops while
-idle, and 605 runs with a failing instance. The other tests take about a
+"10 passed, 0 failed" before ``rc_sig_zero`` was added. With it, the same
+command builds both and ended "11 passed, 0 failed". ``rc_sig_zero`` takes
+under a second, and its build about 50 s. ``rc_random`` took 37 s for 3,000
+runs and 5.7 million cycles: 303 whole runs, 1,808 stopped, 889 cut by a
+reset (445 of them relaunched in the first cycle after it), 57 clears alone,
+104 stops while idle, and 605 runs with a failing instance. The other tests take about a
 second each, and the build about 75 s. ``rc_pass`` measured 2,048 cycles
 of operations per ROM and 1,699 per CAM, 2 idle cycles between instances,
 each status in the third cycle after the instance's last operation and 10,905
@@ -2067,4 +2084,6 @@ Not done:
   instance enabled, are not driven, because the scheduler gives neither.
 * ``cmd_o`` is compared only through the accesses it makes at the arrays, and
   the build without ``HasRomCam`` stays with the ``romcam`` family.
-* No coverage run was made of the bench.
+* No coverage run was made of the bench. A ``--coverage`` run of
+  ``romcam_RomSignature0`` alone only showed that ``rc_sig_zero`` writes its
+  own data file.

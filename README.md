@@ -279,8 +279,9 @@ Figures missed and weaknesses:
 - ROM signature and CAM tests: the specification, the register fields, the
   `abr_romcam` sequencer with its collars and wrappers, group 12 in the
   scheduler, the run starts, the C model with its predictor and model check,
-  the `romcam` family of 30 top-level tests and a unit bench of 10 tests
-  (`dv/tests/unit/romcam`, all passing) are in. `make lint` passes on
+  the `romcam` family of 30 top-level tests and a unit bench of 11 tests
+  (`dv/tests/unit/romcam`, all passing, one of them in a build with
+  `RomSignature` at zero) are in. `make lint` passes on
   every build, the HasRomCam=0 build included. `make synth-unit UNIT=abr_romcam`
   gives 342.9 um2 and +970.4 ps at 2,500 ps, and with the six collars about
   416 um2 against the 430 um2 line. What remains:
