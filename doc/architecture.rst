@@ -988,8 +988,8 @@ written and the next instance is loaded, so its first command reaches the
 macro in the cycle after. A search in the cycle after
 the last write of a phase sees that write, since the write-to-search spacing
 of the model is one cycle, so the sequence needs no bubble. The command and
-return paths have no register at the collar. The layout of the ``romcam``
-unit keeps at least 1,263 ps of setup slack on them at WC, so none is
+return paths have no register at the collar. In the layout of the
+``romcam`` unit they kept at least 1,263 ps of setup slack at WC, so none is
 needed.
 
 The sequencer counts the instance, the phase, the March element, the entry or

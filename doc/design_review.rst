@@ -372,6 +372,7 @@ design or the reason for none, and the test or run that covers it.
 
 The review of the ROM signature and CAM tests left one question to the
 layout: whether the ROM and CAM command and return paths need a register at
-the collar. They do not. In the routed ``romcam`` unit the four paths keep at
-least 1,263 ps of setup slack at WC, so the group 12 figures of the interface
-specification stand without the extra stage.
+the collar. They do not. The routed ``romcam`` unit meets setup on every
+path at both corners, and in the run that timed the four paths one by one
+each kept at least 1,263 ps of setup slack at WC, so the group 12 figures of
+the interface specification stand without the extra stage.
