@@ -996,6 +996,121 @@ hand outside ``make`` with the same parasitics as ``syn/pnr_sta.tcl``. The
 CAM macros themselves are not in any layout, so the wires between a CAM
 collar and its macro are modeled only by the port delays.
 
+Closing run of the ROM and CAM tests
+------------------------------------
+
+The four units whose modules changed with the ROM and CAM tests ran again on
+the final RTL of the feature: the register unit (the ``RC_*`` registers, and
+``RC_STATUS.SIG_ROM`` gated by its valid flag) on commit b7b6d5f, and the
+scheduler unit (group 12), the fuse unit (the self-test's failing ROM or CAM
+and its held timer) and the ROM and CAM unit (the sequencer's counters under
+reset) on commit ec489bd, each with ``make pnr-unit UNIT=<unit>
+NUM_CORES=2``. All four meet every criterion at both corners. The scheduler
+and ROM and CAM units ran side by side in 31 and 27 minutes, and the fuse unit
+after them in 16 minutes. The commit after ec489bd renames signals of
+``abr_romcam`` and adds an assertion to the scheduler. eqy proves the
+renamed sequencer equivalent to the one laid out (every partition), and the
+assertion is left out of synthesis, so the layouts stand for the final RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Routed nets
+     - DRC
+     - Setup WNS / TNS (ps)
+     - Hold WNS / TNS (ps)
+     - Cells
+     - Utilization
+     - Verdict
+   * - ``regs``
+     - WC
+     - 14,387 of 14,387
+     - 0
+     - +32.2 / 0.0
+     - +67.3 / 0.0
+     - 13,959
+     - 45.4%
+     - met
+   * - ``regs``
+     - BC
+     - 14,387 of 14,387
+     - 0
+     - +555.0 / 0.0
+     - +30.4 / 0.0
+     - 13,959
+     - 45.4%
+     - met
+   * - ``sched``
+     - WC
+     - 11,646 of 11,646
+     - 0
+     - +42.2 / 0.0
+     - +66.4 / 0.0
+     - 11,401
+     - 46.9%
+     - met
+   * - ``sched``
+     - BC
+     - 11,646 of 11,646
+     - 0
+     - +551.7 / 0.0
+     - +31.7 / 0.0
+     - 11,401
+     - 46.9%
+     - met
+   * - ``fuse``
+     - WC
+     - 7,160 of 7,160
+     - 0
+     - +543.3 / 0.0
+     - +41.2 / 0.0
+     - 6,027
+     - 27.1%
+     - met
+   * - ``fuse``
+     - BC
+     - 7,160 of 7,160
+     - 0
+     - +803.4 / 0.0
+     - +29.0 / 0.0
+     - 6,027
+     - 27.1%
+     - met
+   * - ``romcam``
+     - WC
+     - 8,903 of 8,903
+     - 0
+     - +651.5 / 0.0
+     - +61.8 / 0.0
+     - 7,505 and 2 macros
+     - 47.4%
+     - met
+   * - ``romcam``
+     - BC
+     - 8,903 of 8,903
+     - 0
+     - +902.0 / 0.0
+     - +24.2 / 0.0
+     - 7,505 and 2 macros
+     - 47.4%
+     - met
+
+The collars and the lane did not run again. The collars' modules have not
+changed since their run after the steering split, and the lane's only in an
+unused field of the run settings that carries the ROM and CAM enables. With
+these four, every unit has a layout of the present RTL.
+
+The scheduler unit's worst setup path at WC runs from ``uc_addr_i`` to
+``uc_rdata_o`` through the microcode store's read multiplexer (15 levels,
++42.2 ps), a port-to-port path with 750 ps of input and of output delay,
+which inside the chip has 1,500 ps more. The ROM and CAM unit's runs from
+the enable port ``en_i`` to the sequencer's command register (29 levels,
++651.5 ps), and the fuse unit's from the lanes' repair requests to the
+repair bus grant (+543.3 ps), both port paths. Every hold path of the four
+has at least 24.2 ps.
+
 What was not run
 ----------------
 

@@ -124,6 +124,71 @@ The exceptions are:
 Results
 -------
 
+Closing run of the ROM and CAM tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth BUILD=build`` ran again on the final RTL of the feature (commit
+ec489bd, the sequencer's counters under reset and ``SIG_ROM`` gated by its
+valid flag), in 47 minutes beside two unit layouts. The default build meets
+the core clock with the same worst slack as the run below, and the area
+target stays missed. The gate-level test runs the default netlist of this
+run. The commit after it renames signals of ``abr_romcam``, which eqy proves
+equivalent, and adds a simulation-only assertion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Default build
+     - ``HasEccLog=0``
+     - ``HasVmin=0``
+     - ``HasRomCam=0``
+   * - Standard-cell area, macros excluded
+     - 26,093.1 um2
+     - 24,232.0 um2
+     - 25,507.2 um2
+     - 25,675.9 um2
+   * - Ratio to the served arrays (target under 4%)
+     - 9.87%
+     - 9.17%
+     - 9.65%
+     - 9.71%
+   * - Worst setup slack at WC, 2,500 ps
+     - +398.0 ps, 0 of 29,096 endpoints failing
+     - not timed
+     - not timed
+     - not timed
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Budget (um2)
+     - Area (um2)
+   * - ROM and CAM sequencer, MISR, checker and six collars
+     - 430
+     - 417.2 as the difference of the two builds, 377.2 on its own modules
+       (``abr_romcam`` 340.6, the glue of ``abr_memories`` 36.5)
+   * - Collar copy path, 48 collars
+     - 450
+     - 1,135.1
+   * - ECC log and run-time repair sequence
+     - 250
+     - 725.9, of which ``abr_ecc_log`` 753.6
+   * - Vmin sweep sequencer and per-memory log
+     - 300
+     - 585.9, of which ``abr_vmin`` 348.1
+
+The ROM and CAM line is within its budget on both figures. The other three
+lines stay over. The ``HasRomCam=0`` build has the same area to the tenth of
+a um2 as in the run below, as its RTL did not change. The default build grew
+by 301.5 um2 while ``abr_romcam`` grew by 11.6 um2 with its counters' reset,
+so most of the growth is the mapper's spread in modules the change did not
+touch, which also moves the copy path line from 777.4 to 1,135.1 um2. The
+worst path is the APB path from ``psel_i`` to ``prdata_o[26]`` (15 levels),
+and inside ``abr_romcam`` the path from the scheduler's busy flop to the test
+command keeps +1,538.1 ps.
+
 ROM and CAM tests run
 ~~~~~~~~~~~~~~~~~~~~~
 

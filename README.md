@@ -132,8 +132,9 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
   its valid flag are in `RC_STATUS` to `RC_SIG1`. The collars on the
   functional ports hold only a test multiplexer.
 - Build options without the self-test sequencer, fuse programming, the dump,
-  the ECC log, the Vmin sweep or the ROM and CAM tests, each linted and elaborated alone, and the
-  first three all together.
+  the ECC log, the Vmin sweep or the ROM and CAM tests, each linted and
+  elaborated alone. The first three are simulated each alone and together
+  (the minimal build), the last three together.
 
 ## Test command
 
@@ -162,13 +163,16 @@ full size, each unit from `syn/config.mk` and `syn/constraint.sdc`, the same
 files as `make synth`: one collar of each shape with its macros, the
 scheduler with the microcode store, the register block with the TAP,
 bridge, ECC log, run-time repair sequencer and Vmin sweep, the fuse controller with the
-repair bus, chain, self-test and dump, and one lane. No unit needs a reduced
-size. The results are in
-`doc/layout.rst`: every unit met every criterion at both corners on the RTL
-of release 1.0 (commit 8b79a87), again on the RTL with the run-time repair,
-and again on the present RTL with the Vmin sweep (the collars, the lane and
-the register unit in its closing run, the scheduler and fuse units, whose
-modules have not changed since, in the run before it).
+repair bus, chain, self-test and dump, one lane, and the ROM and CAM
+sequencer with its six collars and the two ROM macros. No unit needs a
+reduced size. The CAM arrays are outside every unit, since ASAP7 has no CAM
+macro. The results are in `doc/layout.rst`: every unit met every criterion
+at both corners on the RTL of release 1.0 (commit 8b79a87), again on the RTL
+with the run-time repair and with the Vmin sweep, and on the present RTL
+(the register, scheduler, fuse and ROM and CAM units in the closing run of
+the ROM and CAM tests, the collars after their steering split and the lane
+in the closing run of the Vmin sweep, whose modules have not changed since
+but for an unused field of the lane's run settings).
 
 ## Measured results
 
@@ -190,29 +194,31 @@ modules have not changed since, in the run before it).
 | Vmin sweep: a full sweep of all 48 memories with March C- at the reset budget (8) | no target | 362,699 cycles for 4 levels (about 0.91 ms at 400 MHz) | `make test` (`vminrand_figures`) |
 | Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 219 cycles over 66 repairs (random and steered), measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
-| Core clock at the slow corner | 2,500 ps | met on the final RTL of the Vmin sweep: worst setup slack +356.7 ps, 0 of 27,930 endpoints failing (APB path `psel_i` to `prdata_o[17]`) | `make synth` |
-| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all seven units on the present RTL: the three collars, the lane and the register unit in the closing run of the Vmin sweep, the scheduler and fuse units in the run before it (worst setup slack +20.0 ps, the register unit at WC on a port-to-port path; worst hold +17.8 ps, the tag collar at BC; the lane +325.6 ps and +27.0 ps). Met by all seven on the RTL with the run-time repair and at release 1.0 too | `make pnr` |
+| Core clock at the slow corner | 2,500 ps | met on the final RTL of the ROM and CAM tests: worst setup slack +398.0 ps, 0 of 29,096 endpoints failing (APB path `psel_i` to `prdata_o[26]`) | `make synth` |
+| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all eight units on the present RTL: the register, scheduler, fuse and ROM and CAM units in the closing run of the ROM and CAM tests (worst setup +32.2 ps, the register unit at WC; worst hold +24.2 ps, the ROM and CAM unit at BC), the collars after the steering split (worst hold +20.1 ps, the tag collar at BC) and the lane in the closing run of the Vmin sweep (+325.6 ps and +27.0 ps). Met by every unit on the RTL with the Vmin sweep, with the run-time repair and at release 1.0 too | `make pnr-unit UNIT=<unit>` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 299 passed, 0 failed on the netlist of the closing synthesis of the Vmin sweep (28,274 cycles, 35 minutes in Icarus, 2.5 GB): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, one run-time repair of a tracker cell through the ECC log port, and a sweep of three levels on three trackers with two weak cells against a regulator model (3,551 cycles), its status, log, summaries and interrupt, each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,098 of 4,103), branches 98.9% (1,581 of 1,598), each point counted once per source location over every build, 83 of 83 cover points hit, in the CI run below | `make coverage` |
 | CI time | half an hour | 28.0 minutes (1,677 s) alone on eight cores on a clean clone with an empty HOME, "567 passed, 0 failed", exit 0; 30.6 minutes in the run before the sweep's bench watchdog was shortened; stage times in `doc/verification.rst` | `bash .ci/run` |
-| Standard-cell area | under 4% of served macro area | 9.66% (25,538.4 um2 of 264,385 um2) with both later options, 9.46% without the Vmin sweep (`HasVmin=0`), 8.62% without the run-time repair (`HasEccLog=0`); 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
+| Standard-cell area | under 4% of served macro area | 9.87% (26,093.1 um2 of 264,385 um2) with every later option, 9.71% without the ROM and CAM tests (`HasRomCam=0`), 9.65% without the Vmin sweep (`HasVmin=0`), 9.17% without the run-time repair (`HasEccLog=0`); 9.66% at the close of the Vmin sweep, 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
+| ROM and CAM tests: the option's area | 430 um2 | 417.2 um2 as the difference of the builds with and without it, 377.2 um2 on its own modules (`abr_romcam` 340.6) | `make synth` |
 
 ## Known issues
 
 Figures missed and weaknesses:
 
-- Area: 9.66% of the served macro area with both later options (25,538.4
-  um2), 9.46% without the Vmin sweep, 8.62% without the run-time repair, and
-  8.39% (22,179.3 um2 of standard cells) at release 1.0, against a target
-  under 4% (`make synth`), missed after three attempts. The later options'
-  three budget lines are over: the collar copy path is 1,944.6 um2 against
-  450 (3,826.4 before its restructure, which was the one attempt the
-  finding asked for, and 1,615.2 in the run before the last with the same
-  collar RTL), the ECC log with its sequencer 803.2 against 250, and the
-  Vmin sweep 533.6 against 300 (`abr_vmin` alone 352.9, about 161 of it
-  flops, since the flow maps the level flops to 0.36 um2 cells). The lines
-  are differences between two synthesized builds and move by a few hundred
-  um2 between runs.
+- Area: 9.87% of the served macro area with every later option (26,093.1
+  um2), 9.71% without the ROM and CAM tests, 9.65% without the Vmin sweep,
+  9.17% without the run-time repair, and 8.39% (22,179.3 um2 of standard
+  cells) at release 1.0, against a target under 4% (`make synth`), missed
+  after three attempts. Three of the later options' budget lines are over:
+  the collar copy path is 1,135.1 um2 against 450 (3,826.4 before its
+  restructure, which was the one attempt the finding asked for, and between
+  777.4 and 1,944.6 in the runs since with the same collar RTL), the ECC log
+  with its sequencer 725.9 against 250, and the Vmin sweep 585.9 against 300
+  (`abr_vmin` alone 348.1, about 161 of it flops, since the flow maps the
+  level flops to 0.36 um2 cells). The ROM and CAM line is within its 430.
+  The lines are differences between two synthesized builds and move by a
+  few hundred um2 between runs.
   The first redesigned the collar data paths, the second the local analyzer
   and the microcode store, the third shared one search engine among the
   four bitmap slots of a lane (9.03% before it). Every unit but the register
@@ -220,10 +226,11 @@ Figures missed and weaknesses:
   130, data-buffer collars 321 against 205, trackers 232 against 140, bitmap
   slots 524 against 140 (390 of it the merge), search engines 462 against
   350, group allocators 253 against 120. See `doc/synthesis.rst`.
-- The register unit meets setup at WC by only 20.0 ps on a port-to-port path
-  (`penable_i` to `prdata_o[10]`, 750 ps of input and of output delay), and
-  the scheduler unit by 111.3 ps on another (`uc_addr_i` to
-  `fetch_elem_o`); inside the chip each has 1,500 ps more.
+- The register unit meets setup at WC by only 32.2 ps, and the scheduler
+  unit by 42.2 ps on a port-to-port path (`uc_addr_i` to `uc_rdata_o`, 750
+  ps of input and of output delay); inside the chip such a path has 1,500 ps
+  more. The register unit's worst path was a port-to-port path too
+  (`penable_i` to `prdata_o[10]`) in its run before.
 - Gate-level (`make gate`): the sweep runs once, to its done outcome; a
   stop, a supply loss, the time-outs and a withdrawn request are not run at
   gate level. The weak-cell hook reads the macro address at the clock's
@@ -251,7 +258,8 @@ Figures missed and weaknesses:
     every failure of a free spare rejects it outright, as the specification
     says; the two rules differ on purpose.
   - The minimal build keeps `HasEccLog` at 1; the build without the option is
-    linted and elaborated on its own.
+    linted and elaborated on its own and simulated with the sweep and the ROM
+    and CAM tests left out as well.
 - Vmin sweep: built, linted and elaborated with and without the option,
   proved (`make formal`), tested by a unit bench (11 tests against a cycle
   model), 28 directed and 5 random top-level tests against the C model (two
@@ -277,30 +285,29 @@ Figures missed and weaknesses:
     after the RTL; the top-level C model is the independent check.
   - `vmin_timeout_long` simulates time-outs of 2^25 and 2^22 cycles in the
     unit bench and takes about 100 s of the test stage.
-- ROM signature and CAM tests: the specification, the register fields, the
-  `abr_romcam` sequencer with its collars and wrappers, group 12 in the
-  scheduler, the run starts, the C model with its predictor and model check,
-  the `romcam` family of 30 top-level tests and a unit bench of 11 tests
-  (`dv/tests/unit/romcam`, all passing, one of them in a build with
-  `RomSignature` at zero) are in. `make lint` passes on
-  every build, the HasRomCam=0 build included. `make synth-unit UNIT=abr_romcam`
-  gives 342.9 um2 and +970.4 ps at 2,500 ps, and with the six collars about
-  416 um2 against the 430 um2 line. What remains:
-  - `python3 scripts/run_tests.py --bench top_romcam`: the 30 tests pass,
-    and every group 12 figure of the group launch table holds to the cycle.
-    `romcam_selftest_stop` takes about 30 s, since the self-test reaches
+- ROM signature and CAM tests: built, linted and elaborated on every build
+  (the build without the option included), tested by the `romcam` family
+  (29 top-level tests against the C model, and `romcam_no_option` in the
+  build without the three later options) and by a unit bench of 11 tests in
+  two builds, one with `RomSignature` at zero. Synthesized at the core clock,
+  laid out in its own unit and run at gate level with a ROM and a CAM run.
+  Mutant rows 63 to 68 are killed on the unit bench or proved by eqy, and
+  the two mutants that survived the unit bench's own check are proved
+  equivalent from reset (`make mutant-proofs`). What remains:
+  - ASAP7 has no CAM macro, so the CAM array is a black box in synthesis and
+    outside every layout unit, and the wires between a CAM collar and its
+    macro are timed only by the unit's port delays. The ROMs are fakeram7
+    SRAM macros that are never written. At gate level the CAM is a
+    plain-Verilog model written from the specification, since Icarus has no
+    DPI for the testbench's array model.
+  - The builds without the ECC log, without the sweep and without the ROM and
+    CAM tests are linted and elaborated each alone, but simulated only
+    together, in one build with all three off.
+  - With `HasRomCam` at 0 a write of `RC_EN` is refused with an error
+    response, as for the registers of the other absent options, rather than
+    ignored.
+  - `romcam_selftest_stop` takes about 30 s, since the self-test reaches
     group 12 only after every SRAM group has been launched.
-    The coverage run, on the first 21 tests, hit every ROM and CAM cover
-    point with the family alone. The seven failures of the integration
-    commit were in the testbench (a port write task returned
-    before the array model had taken the write, the access monitor counted
-    accesses from the random initial state before the first reset edge, and
-    the figures test wanted `RC_STATUS.BUSY` to fall after the last check
-    instead of with it).
-  - No gate-level ROM or CAM test was run, and `make synth` and `make pnr`
-    of the integrated design were not run to a result on the closing commit.
-    The unit's six mutant rows (63 to 68) pass on the unit bench, four
-    killed by its tests and two proved equivalent by eqy.
 - Every bench counts its checks, and a test passes only with no error and at
   least one check of its own body. In the top-level bench and the chain, TAP,
   engine, ECC log, register, lane, fuse, Vmin and ROM and CAM benches the
