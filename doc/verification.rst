@@ -173,6 +173,25 @@ with exit 0 in 1,677 s (28.0 minutes), under the half hour. The mutant stage
 fell to 507 s with the shorter watchdog, and the test stage grew by 117 s with
 the new tests and the unit benches' counted checks.
 
+With the ROM and CAM tests the first measured run, at commit d56516a, ended
+"610 passed, 9 failed" in 3,470 s (57.8 minutes): test 2,250 s, coverage 9 s,
+mutants 1,187 s, lint 568 s, elab 946 s and formal 50 s. Its failures were the
+``FEATURE`` expectation of four option tests and others the run did not
+print. The mutant stage then ran the six ROM and CAM rows on top-level
+builds, which now run on the unit bench, and the builds without the later
+options were three where one now serves.
+
+The closing run of the ROM and CAM tests, at commit ffd5e4b, ended "647
+passed, 0 failed" with exit 0 in 1,861 s (31.0 minutes), over the half hour.
+The gate-level run took one core beside it for its first 20 minutes. The
+register unit bench is on the critical path of both long stages. Its build
+took 618 s and ended 32 s before the test stage, because the bench's whole
+test process lands in one generated file of 65 MB that GCC compiles alone.
+Its mutant row 31 took 528 s of the mutant stage, since the mutant changes
+that file and misses the compiler cache. We tried asking the tests from ten
+processes, three each, as the top-level bench does by family. The largest
+file was still 20 MB and the build took 830 s, so the change was not kept.
+
 .. list-table::
    :header-rows: 1
 
@@ -180,34 +199,42 @@ the new tests and the unit benches' counted checks.
      - Before
      - After
      - Closing run
+     - ROM and CAM tests
    * - test
      - 706 s
      - 1,047 s
      - 1,164 s
+     - 1,120 s
    * - coverage
      - 3 s
      - 4 s
+     - 5 s
      - 5 s
    * - mutants
      - 1,026 s
      - 782 s
      - 507 s
+     - 731 s
    * - lint
      - 696 s
      - 374 s
      - 368 s
+     - 225 s
    * - elab
      - 942 s
      - 504 s
      - 539 s
+     - 359 s
    * - formal
      - 111 s
      - 40 s
      - 42 s
+     - 28 s
    * - whole run
      - 1,749 s (29.2 minutes)
      - 1,833 s (30.6 minutes)
      - 1,677 s (28.0 minutes)
+     - 1,861 s (31.0 minutes)
 
 Benches
 -------
@@ -436,6 +463,13 @@ three levels, and the request stayed low for at least 20 cycles between
 levels. The first run on this netlist failed one check, ``FEATURE``, because
 the bench left out ``FEATURE.VMIN`` from its expected value. The expectation
 was corrected and the run repeated.
+
+``make gate`` ran again on the netlist of the closing synthesis of the ROM
+and CAM tests (commit ec489bd): 335 passed, 0 failed in 36,066 cycles, 40
+minutes in Icarus beside the CI run. The run of both ROMs took 4,118 cycles
+and found the inverted bit of ROM 1, and the run of CAMs 2 and 3 took 3,420
+cycles and found the stuck cell of CAM 3, each with the six registers the
+model predicted. The other parts gave the same cycle counts as above.
 
 The gate-level sweep covers only the done outcome. Stops, supply losses,
 time-outs and a withdrawn request run in the RTL benches alone.
@@ -942,7 +976,7 @@ store words, chain images, solver outcomes) are checked by the tests
 themselves and have no cover point.
 
 The figures below are from the coverage stage of the closing run of
-``.ci/run`` at commit 128a85e (`CI time`_), in which ``make test`` had run
+``.ci/run`` at commit ffd5e4b (`CI time`_), in which ``make test`` had run
 every listed test with the counters on and every test passed.
 
 .. list-table::
@@ -952,18 +986,18 @@ every listed test with the counters on and every test passed.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 99.9% (4,098 of 4,103)
+     - 99.9% (4,434 of 4,439)
      - 90%
    * - Branches of ``rtl/``
-     - 98.9% (1,581 of 1,598)
+     - 99.1% (1,749 of 1,764)
      - 90%
    * - Cover points hit
-     - 83 of 83
+     - 112 of 112
      - all
 
-The stage takes a few seconds. The lowest files are the collar (94.3% of its
-branches) and the group allocator (95.5%), and every other file is at 98% or
-above.
+The stage takes a few seconds. The lowest files are the collar's steering
+module (77.8% of its 18 branches) and the group allocator (96.6%), and every
+other file with branches is at 98% or above.
 The March engine's helper functions ``last_op`` and ``elem_op`` now assign a
 result in each case item, so Verilator counts their nine case items, which
 read zero while the items returned from inside the case. Counted per copy as

@@ -152,7 +152,7 @@ the mutant table alone, of the two ROM and CAM bench survivors, and the
 slot-reject check that kills mutant 10),
 `make sweep` (bitmap sizing), `make synth`, `make synth-unit UNIT=<module>`,
 `make pnr` (layout unit by unit, `doc/layout.rst`) and `make gate` (the
-synthesized netlist in Icarus, which takes about 35 minutes) run outside CI.
+synthesized netlist in Icarus, which takes about 40 minutes) run outside CI.
 The last four need `$FLOW_HOME`.
 
 ## Layout
@@ -196,15 +196,27 @@ but for an unused field of the lane's run settings).
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
 | Core clock at the slow corner | 2,500 ps | met on the final RTL of the ROM and CAM tests: worst setup slack +398.0 ps, 0 of 29,096 endpoints failing (APB path `psel_i` to `prdata_o[26]`) | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all eight units on the present RTL: the register, scheduler, fuse and ROM and CAM units in the closing run of the ROM and CAM tests (worst setup +32.2 ps, the register unit at WC; worst hold +24.2 ps, the ROM and CAM unit at BC), the collars after the steering split (worst hold +20.1 ps, the tag collar at BC) and the lane in the closing run of the Vmin sweep (+325.6 ps and +27.0 ps). Met by every unit on the RTL with the Vmin sweep, with the run-time repair and at release 1.0 too | `make pnr-unit UNIT=<unit>` |
-| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 299 passed, 0 failed on the netlist of the closing synthesis of the Vmin sweep (28,274 cycles, 35 minutes in Icarus, 2.5 GB): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, one run-time repair of a tracker cell through the ECC log port, and a sweep of three levels on three trackers with two weak cells against a regulator model (3,551 cycles), its status, log, summaries and interrupt, each against the C model | `make gate` |
-| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,098 of 4,103), branches 98.9% (1,581 of 1,598), each point counted once per source location over every build, 83 of 83 cover points hit, in the CI run below | `make coverage` |
-| CI time | half an hour | 28.0 minutes (1,677 s) alone on eight cores on a clean clone with an empty HOME, "567 passed, 0 failed", exit 0; 30.6 minutes in the run before the sweep's bench watchdog was shortened; stage times in `doc/verification.rst` | `bash .ci/run` |
+| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 335 passed, 0 failed on the netlist of the closing synthesis of the ROM and CAM tests (36,066 cycles, 40 minutes in Icarus beside the CI run): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, one run-time repair of a tracker cell through the ECC log port, a sweep of three levels against a regulator model, a run of both ROMs with an inverted ROM bit (4,118 cycles) and a run of two CAMs with a stuck CAM cell (3,420 cycles), each against the C model | `make gate` |
+| RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,434 of 4,439), branches 99.1% (1,749 of 1,764), each point counted once per source location over every build, 112 of 112 cover points hit (every CAM phase, both ROM passes and each detected ROM and CAM fault class among them), in the CI run below | `make coverage` |
+| CI time | half an hour | 31.0 minutes (1,861 s) on eight cores on a clean clone of ffd5e4b with an empty HOME, "647 passed, 0 failed", exit 0, with the gate-level run on one core beside it for its first 20 minutes; 57.8 minutes (3,470 s, with failures) in the first run with the ROM and CAM tests; 28.0 minutes before them; stage times in `doc/verification.rst` | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 9.87% (26,093.1 um2 of 264,385 um2) with every later option, 9.71% without the ROM and CAM tests (`HasRomCam=0`), 9.65% without the Vmin sweep (`HasVmin=0`), 9.17% without the run-time repair (`HasEccLog=0`); 9.66% at the close of the Vmin sweep, 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
+| ROM and CAM tests: cycles of one ROM test, one CAM test and group 12 | the specification's group launch figures, to the cycle | 2,048 operation cycles per ROM and 1,699 per CAM (803 checks), 2 idle cycles between instances, 10,905 cycles from the sequencer's start to its end for all six; at the top level the first read 16 cycles after the `CMD.START` access with no SRAM group enabled, two ROMs ending with the interrupt at 4,119 cycles and two CAMs at 3,421, every group launch figure held | `make test` (`rc_pass`, `romcam_figures`, `romcam_figures_srams`) |
 | ROM and CAM tests: the option's area | 430 um2 | 417.2 um2 as the difference of the builds with and without it, 377.2 um2 on its own modules (`abr_romcam` 340.6) | `make synth` |
 
 ## Known issues
 
 Figures missed and weaknesses:
+
+- CI time: 31.0 minutes on eight cores with the ROM and CAM tests, against
+  the aim of half an hour, missed on the second measured attempt (57.8
+  minutes in the first, which had failures). The register unit bench's
+  build is on the critical path of both long stages: it took 618 s of the
+  test stage's 1,120 s, since its whole test process lands in one generated
+  file of 65 MB, and its mutant row 31 took 528 s of the mutant stage's 731
+  s, since that mutant changes the same file and misses the compiler cache.
+  Splitting the bench's tests over ten processes, as the top-level bench
+  does by family, left a 20 MB file and made the build slower (830 s), so it
+  was not kept.
 
 - Area: 9.87% of the served macro area with every later option (26,093.1
   um2), 9.71% without the ROM and CAM tests, 9.65% without the Vmin sweep,
