@@ -1377,6 +1377,17 @@ module abr_romcam_tb;
     check_run(what, stop_inst, stop_ops);
   endtask
 
+  // One fault of a case table ({instance, kind, index, bit, value}) placed for
+  // a full run, which must fail that instance
+  task automatic fault_case(input int item[5], input int en_mask, input int gap);
+    string what;
+    what =
+        $sformatf("%s fault kind %0d at %0d, %0d", inst_name(item[0]), item[1], item[2], item[3]);
+    fault(item[0], item[1], item[2], item[3], item[4]);
+    run_full(en_mask, what, gap);
+    if (!a_final.fail[item[0]]) fail({what, ": test premise, the model misses the fault"});
+  endtask
+
   // Outputs in reset
   function automatic void check_cleared(input string what);
     check(
@@ -1670,20 +1681,8 @@ module abr_romcam_tb;
     logic [63:0] other;
     fresh();
     foreach (cases[c]) begin
-      string what;
-      what = $sformatf(
-          "%s fault kind %0d at %0d, %0d",
-          inst_name(
-              cases[c][0]
-          ),
-          cases[c][1],
-          cases[c][2],
-          cases[c][3]
-      );
       abr_rc_fault_clear(-1);
-      fault(cases[c][0], cases[c][1], cases[c][2], cases[c][3], cases[c][4]);
-      run_full(Roms, what, 1 + c % 4);
-      if (!a_final.fail[cases[c][0]]) fail({what, ": test premise, the model misses the fault"});
+      fault_case(cases[c], Roms, 1 + c % 4);
     end
 
     // Two faults in one ROM, and both ROMs failing
@@ -1732,21 +1731,9 @@ module abr_romcam_tb;
     };
     fresh();
     foreach (cases[c]) begin
-      string what;
-      what = $sformatf(
-          "%s fault kind %0d at %0d, %0d",
-          inst_name(
-              cases[c][0]
-          ),
-          cases[c][1],
-          cases[c][2],
-          cases[c][3]
-      );
       abr_rc_fault_clear(-1);
       abr_rc_cam_fill(cases[c][0], c % 3, c);
-      fault(cases[c][0], cases[c][1], cases[c][2], cases[c][3], cases[c][4]);
-      run_full(Cams, what, 1 + c % 5);
-      if (!a_final.fail[cases[c][0]]) fail({what, ": test premise, the model misses the fault"});
+      fault_case(cases[c], Cams, 1 + c % 5);
     end
 
     // A chain of shorts and a stuck compare cell in one CAM, a write fault in another
