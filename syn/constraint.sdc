@@ -25,10 +25,21 @@ if {[llength [existing_ports tck_i]] > 0} {
   lappend clock_ports tck_i
 }
 
-# The two clocks never meet except through the two-flop synchronizer
-# wrappers, so paths between them are not timed.
+# CLOCK CROSSING
+# The TAP bridge passes only its request and answer levels through
+# synchronizers. The request fields go from TCK registers straight into core
+# logic, and the answer data and error flags from core registers straight into
+# TCK logic, so they must settle before the level is seen on the other side.
+# The request level takes at least two core edges, so its data gets one core
+# period. The answer level takes at least two TCK edges, so its data gets one
+# TCK period. Every path between the clocks, synchronizer inputs included,
+# gets that bound without clock latency. The clocks have no phase relation,
+# so hold is not checked between them.
 if {[llength $clock_ports] == 2} {
-  set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks tck]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks tck] -to [get_clocks core_clk]
+  set_max_delay -ignore_clock_latency $tck_period -from [get_clocks core_clk] -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks tck]
 }
 
 # PORT GROUPS

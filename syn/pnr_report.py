@@ -15,6 +15,8 @@ CELLS_LINE = re.compile(
 CORNER_LINE = re.compile(rf"^corner (\S+) (setup|hold) worst {NUMBER} tns {NUMBER}$")
 PATH_LINE = re.compile(
     rf"^path (\S+) (setup|hold) slack {NUMBER} levels (\d+) start (\S+) end (\S+)$")
+CROSSING_LINE = re.compile(
+    rf"^crossing (\S+) (\S+) (\S+) endpoints (\d+) slack {NUMBER} start (\S+) end (\S+)$")
 DRC_LINE = re.compile(r"^\s*violation type:")
 
 
@@ -32,7 +34,7 @@ def read(path):
 
 # TIMING, ROUTING AND CELLS (syn/pnr_sta.tcl)
 def parse_unit(path, unit):
-    result = {"corners": {}, "paths": []}
+    result = {"corners": {}, "paths": [], "crossings": []}
     for line in read(path):
         if match := UNIT_LINE.match(line):
             result["unit"] = match.group(1)
@@ -52,6 +54,11 @@ def parse_unit(path, unit):
                 "corner": match.group(1), "check": match.group(2),
                 "slack": float(match.group(3)), "levels": int(match.group(4)),
                 "start": match.group(5), "end": match.group(6)})
+        elif match := CROSSING_LINE.match(line):
+            result["crossings"].append({
+                "corner": match.group(1), "from": match.group(2), "to": match.group(3),
+                "endpoints": int(match.group(4)), "slack": float(match.group(5)),
+                "start": match.group(6), "end": match.group(7)})
         elif line.strip():
             raise ReportError(f"{path}: line does not parse: {line}")
     for key in ("unit", "nets", "cells"):
@@ -113,6 +120,11 @@ def main():
                   f"{row['drc']:>5} {setup:>10.1f} {setup_tns:>10.1f} {hold:>9.1f} "
                   f"{hold_tns:>9.1f} {row['cells']:>7} {row['macros']:>6} {row['util']:>5.1f}%  "
                   f"{'MISSED' if faults else 'met'}")
+        for cross in row["crossings"]:
+            if cross["slack"] < 0:
+                missed.append(f"{row['unit']} {cross['corner']}: {cross['from']} to {cross['to']}")
+            print(f"    crossing {cross['corner']} {cross['from']} to {cross['to']}: "
+                  f"{cross['endpoints']} endpoints, worst slack {cross['slack']:.1f} ps")
         if args.paths:
             for path in row["paths"]:
                 print(f"    {path['corner']} {path['check']:<5} {path['slack']:9.1f} ps "

@@ -96,4 +96,25 @@ foreach corner $::env(CORNERS) {
       -endpoint_path_count 1 -fields {fanout} -digits 1 >> $paths_file
   }
 }
+
+# CLOCK CROSSING
+# Where both clocks exist, the paths between them are timed by the bound in
+# syn/constraint.sdc. Finding none means they went untimed, which fails.
+if {[llength [get_clocks -quiet tck]] > 0} {
+  foreach corner $::env(CORNERS) {
+    foreach {from to} {tck core_clk core_clk tck} {
+      set cross [find_timing_paths -path_delay max -scenes $corner -from [get_clocks $from] \
+        -to [get_clocks $to] -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+      if {[llength $cross] == 0} {
+        close $out
+        error "pnr_sta: no timed path from $from to $to at $corner"
+      }
+      set path_end [lindex $cross 0]
+      puts $out [format "crossing %s %s %s endpoints %d slack %.1f start %s end %s" $corner \
+        $from $to [llength $cross] [get_property $path_end slack] \
+        [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+}
 close $out

@@ -115,6 +115,25 @@ foreach path $worst_paths {
   puts $out [format "path slack %.1f levels %d unit %s start %s end %s" \
     $slack $levels $unit $start $end]
 }
+
+# CLOCK CROSSING
+# Where both clocks exist, the paths between them are timed by the bound in
+# syn/constraint.sdc. Finding none means they went untimed, which fails.
+if {[llength [get_clocks -quiet tck]] > 0} {
+  foreach {from to} {tck core_clk core_clk tck} {
+    set cross [find_timing_paths -path_delay max -from [get_clocks $from] \
+      -to [get_clocks $to] -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $cross] == 0} {
+      close $out
+      error "sta: no timed path from $from to $to"
+    }
+    set path_end [lindex $cross 0]
+    puts $out [format "crossing %s %s endpoints %d slack %.1f start %s end %s" $from $to \
+      [llength $cross] [get_property $path_end slack] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
 close $out
 
 # Full paths for the worst ten endpoints and the worst endpoint of each unit

@@ -37,6 +37,8 @@ UNIT_LINE = re.compile(
     r"^unit (\S+) slack (-?[0-9.]+) failing (\d+) tns (-?[0-9.]+) levels (\d+) start (\S+) end (\S+)$")
 PATH_LINE = re.compile(
     r"^path slack (-?[0-9.]+) levels (\d+) unit (\S+) start (\S+) end (\S+)$")
+CROSSING_LINE = re.compile(
+    r"^crossing (\S+) (\S+) endpoints (\d+) slack (-?[0-9.]+) start (\S+) end (\S+)$")
 
 
 class ReportError(Exception):
@@ -209,7 +211,14 @@ def parse_timing(path):
     values = {}
     units = []
     paths = []
+    crossings = []
     for line in read(path):
+        match = CROSSING_LINE.match(line)
+        if match:
+            crossings.append({
+                "from": match.group(1), "to": match.group(2), "endpoints": int(match.group(3)),
+                "slack": float(match.group(4)), "start": match.group(5), "end": match.group(6)})
+            continue
         match = PATH_LINE.match(line)
         if match:
             paths.append({
@@ -241,7 +250,10 @@ def parse_timing(path):
         numbers = {key: float(values[key]) for key in ("period", "worst", "wns", "tns", "endpoints")}
     except ValueError as error:
         raise ReportError(f"{path}: {error}")
-    return values["corner"], numbers, units, paths
+    if sorted((item["from"], item["to"]) for item in crossings) != [("core_clk", "tck"),
+                                                                       ("tck", "core_clk")]:
+        raise ReportError(f"{path}: no timed crossing between the core clock and TCK")
+    return values["corner"], numbers, units, paths, crossings
 
 
 def option_build(path, macro_libs, module, std):
@@ -281,7 +293,7 @@ def main():
         modules, top, top_area = parse_stat(args.area)
         attach_macro_areas(modules, args.macro_libs)
         std, macros, macro_um2 = totals(modules, top, {})
-        corner, timing, units, paths = parse_timing(args.timing)
+        corner, timing, units, paths, crossings = parse_timing(args.timing)
         without, without_top, memo_without, std_without = option_build(
             args.area_without_ecc_log, args.macro_libs, "abr_ecc_log", std)
         _, _, _, std_without_vmin = option_build(
@@ -437,6 +449,10 @@ def main():
     for unit in sorted(units, key=lambda item: item["slack"]):
         print(f"  {unit['unit']:<28} {unit['slack']:9.1f} {unit['failing']:6d} {unit['levels']:4d}  "
               f"{unit['start']} -> {unit['end']}")
+    print("Clock crossing, bounded by the constraint (endpoints, worst slack ps)")
+    for cross in crossings:
+        print(f"  {cross['from']} to {cross['to']:<9} {cross['endpoints']:6d} {cross['slack']:9.1f}  "
+              f"{cross['start']} -> {cross['end']}")
     print("Worst paths (slack ps, levels, endpoint unit)")
     for path in paths:
         print(f"  {path['slack']:9.1f} {path['levels']:4d}  {path['unit']:<28} "
