@@ -1417,6 +1417,16 @@ acknowledge once it sees the request low. The request fields and the answer
 cross only while the level that qualifies them is up, so no multi-bit value
 is sampled while it changes.
 
+That holds only if the fields settle before their level has passed the
+synchronizer. The holding register loads on the same TCK edge that raises the
+request, and the core acts on the fields two or three core edges later, so the
+paths from the holding register into the core are bounded to one core period
+(2,500 ps). The answer registers load on the core edge that raises the
+acknowledge, and the TCK side reads them two TCK edges or more later, so the
+paths from them into TCK logic are bounded to one TCK period (20,000 ps). The
+bounds cover every path between the two clocks, the synchronizer inputs among
+them, and are timed in synthesis and layout without clock latency.
+
 Resets are made safe by three choices.
 
 * The TCK side's acknowledge synchronizer resets high, so after a TAP reset no

@@ -100,12 +100,14 @@ Constraints
 
 The constraint file is written for the chip and for every unit. It creates
 the core clock on ``clk_i`` and TCK on ``tck_i`` only where the port exists,
-and the two clocks are asynchronous groups where both do. Every port that is
+and bounds every path between the two clocks where both do (one core
+period into the core, one TCK period into TCK, no hold check), which only the
+register unit has. Every port that is
 not a clock or a TAP pin is timed on the core clock with a maximum delay of
 750 ps and a minimum delay of 40 ps (outputs -40 ps), so an inner port of a
-unit has the budget of a chip port. The TAP pins keep their TCK delays. The
-only exception is the false path from the static self-test strap, which is
-read through a synchronizer. Recovery and removal of the resets are checked
+unit has the budget of a chip port. The TAP pins keep their TCK delays. Apart
+from the bounds between the clocks, the only exception is the false path from
+the static self-test strap, which is read through a synchronizer. Recovery and removal of the resets are checked
 in layout, where the reset tree is built.
 
 Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), so that a

@@ -114,8 +114,13 @@ Constraints
 
 The exceptions are:
 
-* The two clocks are asynchronous groups. They meet only in the two-flop
-  synchronizer wrappers.
+* Every path between the two clocks has a maximum delay without clock
+  latency: one core period (2,500 ps) from TCK into the core and one TCK
+  period (20,000 ps) from the core into TCK, and no hold check. The TAP
+  bridge's request fields and answer data cross on such paths while their
+  qualifying level passes a synchronizer (see the architecture, TAP crossing).
+  ``syn/sta.tcl`` prints the number of endpoints and the worst slack in each
+  direction, and fails when it finds no timed path between the clocks.
 * ``selftest_strap_i`` is a false path. It is static and is read through a
   synchronizer.
 * Resets carry input delays like every port, but their recovery and removal
