@@ -24,11 +24,15 @@ module abr_tap_unit
   // TAP RESET
   logic tap_rst_n;
 
+  // The TAP drives no macro, so its reset has no macro side
+  /* verilator lint_off PINCONNECTEMPTY */
   abr_reset_sync u_tap_reset_sync (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .rst_no(tap_rst_n)
+      .clk_i       (tck_i),
+      .rst_ni      (trst_ni),
+      .rst_no      (tap_rst_n),
+      .rst_macro_no()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // TAP CONTROLLER
   // The bridge is the only path between the TCK domain and the core clock.

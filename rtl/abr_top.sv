@@ -132,12 +132,14 @@ module abr_top
 
   // RESET AND SYNCHRONIZERS
   logic             rst_n;
+  logic             rst_macro_n;  // of the logic that drives macro pins
   logic             quiesce_ack;
 
   abr_reset_sync u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rst_no      (rst_n),
+      .rst_macro_no(rst_macro_n)
   );
 
   // Resets high: an acknowledge held through a core reset is not counted

@@ -9,6 +9,7 @@ module abr_pnr_regs
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    output logic                               rst_macro_no,  // to the collars and sequencers
     // APB4
     input  logic                               psel_i,
     input  logic                               penable_i,
@@ -136,16 +137,21 @@ module abr_pnr_regs
   logic tap_rst_n;
 
   abr_reset_sync u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rst_no      (rst_n),
+      .rst_macro_no(rst_macro_no)
   );
 
+  // The TAP drives no macro, so its reset has no macro side
+  /* verilator lint_off PINCONNECTEMPTY */
   abr_reset_sync u_tap_reset_sync (
-      .clk_i (tck_i),
-      .rst_ni(trst_ni),
-      .rst_no(tap_rst_n)
+      .clk_i       (tck_i),
+      .rst_ni      (trst_ni),
+      .rst_no      (tap_rst_n),
+      .rst_macro_no()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // REGISTER BLOCK
   logic                                tap_req;

@@ -43,17 +43,21 @@ module abr_tap_tb;
     join
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   abr_reset_sync u_core_reset_sync (
-      .clk_i (clk),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .rst_no      (rst_n),
+      .rst_macro_no()
   );
 
   abr_reset_sync u_tap_reset_sync (
-      .clk_i (tck),
-      .rst_ni(trst_ni),
-      .rst_no(tap_rst_n)
+      .clk_i       (tck),
+      .rst_ni      (trst_ni),
+      .rst_no      (tap_rst_n),
+      .rst_macro_no()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // DUT
   logic                             tms = 1'b1;
