@@ -13,10 +13,16 @@ module abr_collar
     localparam int unsigned AddrW = $clog2(Rows) + ColW
 ) (
     input  logic                        clk_i,
-    // The functional port is dropped while the core is in reset, so rst_ni also
-    // gates the macro enable and the read data.
+    // The core reset only zeroes the functional read data and disables the
+    // assertions, which Verilator counts as synchronous uses of a reset.
     /* verilator lint_off SYNCASYNCNET */
     input  logic                        rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Every register here resets on the macro reset, because the registers
+    // drive macro pins and these must not change between clock edges. The
+    // functional enable is gated with it for the same reason.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                        rst_macro_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic          [   MemW-1:0] mem_i,
     // Functional port
@@ -224,8 +230,8 @@ module abr_collar
     logic bit_q;
 
     if (EnableBits[b]) begin : g_enable
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
+      always_ff @(posedge clk_i or negedge rst_macro_ni) begin
+        if (!rst_macro_ni) begin
           bit_q <= 1'b0;
         end else begin
           bit_q <= rep_d[b];
@@ -258,8 +264,8 @@ module abr_collar
   logic [ColW-1:0] col_q;
   logic [     1:0] exp_q;  // odd and even expected bit
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_macro_ni) begin
+    if (!rst_macro_ni) begin
       acc_q <= 1'b0;
       rpt_q <= 1'b0;
     end else begin
@@ -340,8 +346,8 @@ module abr_collar
     end
 
     // Read-data stage
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_macro_ni) begin
+      if (!rst_macro_ni) begin
         stg_copy_q <= 1'b0;
         stg_skip_q <= '0;
       end else begin
@@ -378,7 +384,7 @@ module abr_collar
   logic [PhysBits-1:0] ram_rdata;
 
   assign log_row     = test_mode_i ? row_q[RowAW-1:0] : fn_addr_i[AddrW-1:ColW];
-  assign ram_en      = test_mode_i ? cmd_run : fn_en_i && rst_ni;
+  assign ram_en      = test_mode_i ? cmd_run : fn_en_i && rst_macro_ni;
   assign ram_we      = test_mode_i ? we_q : fn_we_i;
   assign ram_row     = test_mode_i && cmd_spare_row ? row_q : steered_row;
   assign ram_col     = test_mode_i ? col_q : fn_addr_i[ColW-1:0];
@@ -438,8 +444,8 @@ module abr_collar
 
   // COMPARE STAGE (T3)
   // One read or report in flight
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_macro_ni) begin
+    if (!rst_macro_ni) begin
       stg_read_q   <= 1'b0;
       stg_report_q <= 1'b0;
     end else begin
@@ -515,8 +521,8 @@ module abr_collar
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_macro_ni) begin
+    if (!rst_macro_ni) begin
       sum_q <= '0;
     end else begin
       sum_q <= sum_d;
@@ -529,8 +535,8 @@ module abr_collar
   end else begin : g_align
     abr_fail_sum_t [AlignStages-1:0] align_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_macro_ni) begin
+      if (!rst_macro_ni) begin
         align_q <= '0;
       end else begin
         align_q[0] <= sum_q;

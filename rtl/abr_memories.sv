@@ -15,6 +15,8 @@ module abr_memories
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    // Reset of the collars and group repair registers, asserted at a clock edge
+    input  logic                                                      rst_macro_ni,
     // Tag banks
     input  logic          [          NumTagMems-1:0]                  tag_en_i,
     input  logic          [          NumTagMems-1:0]                  tag_we_i,
@@ -91,10 +93,12 @@ module abr_memories
   );
 
   // GROUP REPAIR REGISTERS
+  // Their spares steer the tag collars' rows and columns, so they take the
+  // macro reset as the collars do.
   for (genvar g = 0; g < NumTagGroups; g++) begin : g_group
     abr_group_repair u_group_repair (
         .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
+        .rst_ni    (rst_macro_ni),
         .group_i   (GroupW'(g)),
         .bus_i     (bus_i),
         .rsp_o     (rsp_o[NumMems+g]),
@@ -112,25 +116,26 @@ module abr_memories
         .Shape  (ShapeTag),
         .HasCopy(HasEccLog)
     ) u_collar (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .mem_i      (MemW'(i)),
-        .fn_en_i    (tag_en_i[i]),
-        .fn_we_i    (tag_we_i[i]),
-        .fn_addr_i  (tag_addr_i[i]),
-        .fn_wdata_i (tag_wdata_i[i]),
-        .fn_rdata_o (tag_rdata_o[i]),
-        .test_mode_i(test_mode_i[i]),
-        .sel_i      (sel_i[i]),
-        .cmd_i      (group_cmd[i/MemsPerGroup]),
-        .sum_o      (sum_o[i]),
-        .bus_i      (bus_i),
-        .rsp_o      (rsp_o[i]),
-        .glb_row_i  (glb_row[i/MemsPerGroup]),
-        .com_col_i  (com_col[i/MemsPerGroup]),
-        .chain_en_i (chain_en_i),
-        .chain_si_i (chain[i+1]),
-        .chain_so_o (chain[i])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .rst_macro_ni(rst_macro_ni),
+        .mem_i       (MemW'(i)),
+        .fn_en_i     (tag_en_i[i]),
+        .fn_we_i     (tag_we_i[i]),
+        .fn_addr_i   (tag_addr_i[i]),
+        .fn_wdata_i  (tag_wdata_i[i]),
+        .fn_rdata_o  (tag_rdata_o[i]),
+        .test_mode_i (test_mode_i[i]),
+        .sel_i       (sel_i[i]),
+        .cmd_i       (group_cmd[i/MemsPerGroup]),
+        .sum_o       (sum_o[i]),
+        .bus_i       (bus_i),
+        .rsp_o       (rsp_o[i]),
+        .glb_row_i   (glb_row[i/MemsPerGroup]),
+        .com_col_i   (com_col[i/MemsPerGroup]),
+        .chain_en_i  (chain_en_i),
+        .chain_si_i  (chain[i+1]),
+        .chain_so_o  (chain[i])
     );
   end
 
@@ -142,25 +147,26 @@ module abr_memories
         .Shape  (ShapeDbuf),
         .HasCopy(HasEccLog)
     ) u_collar (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .mem_i      (MemW'(Mem)),
-        .fn_en_i    (dbuf_en_i[i]),
-        .fn_we_i    (dbuf_we_i[i]),
-        .fn_addr_i  (dbuf_addr_i[i]),
-        .fn_wdata_i (dbuf_wdata_i[i]),
-        .fn_rdata_o (dbuf_rdata_o[i]),
-        .test_mode_i(test_mode_i[Mem]),
-        .sel_i      (sel_i[Mem]),
-        .cmd_i      (group_cmd[Mem/MemsPerGroup]),
-        .sum_o      (sum_o[Mem]),
-        .bus_i      (bus_i),
-        .rsp_o      (rsp_o[Mem]),
-        .glb_row_i  ('0),
-        .com_col_i  ('0),
-        .chain_en_i (chain_en_i),
-        .chain_si_i (chain[Mem+1]),
-        .chain_so_o (chain[Mem])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .rst_macro_ni(rst_macro_ni),
+        .mem_i       (MemW'(Mem)),
+        .fn_en_i     (dbuf_en_i[i]),
+        .fn_we_i     (dbuf_we_i[i]),
+        .fn_addr_i   (dbuf_addr_i[i]),
+        .fn_wdata_i  (dbuf_wdata_i[i]),
+        .fn_rdata_o  (dbuf_rdata_o[i]),
+        .test_mode_i (test_mode_i[Mem]),
+        .sel_i       (sel_i[Mem]),
+        .cmd_i       (group_cmd[Mem/MemsPerGroup]),
+        .sum_o       (sum_o[Mem]),
+        .bus_i       (bus_i),
+        .rsp_o       (rsp_o[Mem]),
+        .glb_row_i   ('0),
+        .com_col_i   ('0),
+        .chain_en_i  (chain_en_i),
+        .chain_si_i  (chain[Mem+1]),
+        .chain_so_o  (chain[Mem])
     );
   end
 
@@ -172,25 +178,26 @@ module abr_memories
         .Shape  (ShapeTrk),
         .HasCopy(HasEccLog)
     ) u_collar (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .mem_i      (MemW'(Mem)),
-        .fn_en_i    (trk_en_i[i]),
-        .fn_we_i    (trk_we_i[i]),
-        .fn_addr_i  (trk_addr_i[i]),
-        .fn_wdata_i (trk_wdata_i[i]),
-        .fn_rdata_o (trk_rdata_o[i]),
-        .test_mode_i(test_mode_i[Mem]),
-        .sel_i      (sel_i[Mem]),
-        .cmd_i      (group_cmd[Mem/MemsPerGroup]),
-        .sum_o      (sum_o[Mem]),
-        .bus_i      (bus_i),
-        .rsp_o      (rsp_o[Mem]),
-        .glb_row_i  ('0),
-        .com_col_i  ('0),
-        .chain_en_i (chain_en_i),
-        .chain_si_i (chain[Mem+1]),
-        .chain_so_o (chain[Mem])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .rst_macro_ni(rst_macro_ni),
+        .mem_i       (MemW'(Mem)),
+        .fn_en_i     (trk_en_i[i]),
+        .fn_we_i     (trk_we_i[i]),
+        .fn_addr_i   (trk_addr_i[i]),
+        .fn_wdata_i  (trk_wdata_i[i]),
+        .fn_rdata_o  (trk_rdata_o[i]),
+        .test_mode_i (test_mode_i[Mem]),
+        .sel_i       (sel_i[Mem]),
+        .cmd_i       (group_cmd[Mem/MemsPerGroup]),
+        .sum_o       (sum_o[Mem]),
+        .bus_i       (bus_i),
+        .rsp_o       (rsp_o[Mem]),
+        .glb_row_i   ('0),
+        .com_col_i   ('0),
+        .chain_en_i  (chain_en_i),
+        .chain_si_i  (chain[Mem+1]),
+        .chain_so_o  (chain[Mem])
     );
   end
 

@@ -36,7 +36,11 @@ module abr_reset_sync (
   // is the reset; the first edge with rst_ni low defines it. Its input falls
   // asynchronously, so this stage can go metastable on an assertion, and it
   // then has most of a cycle to settle before the macros sample.
+  // Its users also gate a macro enable with it and disable assertions on it,
+  // which Verilator counts as synchronous uses of an asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
   logic macro_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i) begin
     macro_q <= sync_q[Stages-2];

@@ -711,6 +711,7 @@ module abr_top
   ) u_memories (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
+      .rst_macro_ni  (rst_macro_n),
       .tag_en_i      (tag_en_i),
       .tag_we_i      (tag_we_i),
       .tag_addr_i    (tag_addr_i),

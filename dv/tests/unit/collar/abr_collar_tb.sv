@@ -49,9 +49,19 @@ module abr_collar_tb #(
   localparam int DbufChainLen = 2 * 9 + 2 * 10;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_pin_n = 1'b1;  // rst_ni of the chip
+  logic rst_n;
+  logic rst_macro_n;
 
   always #5 clk = ~clk;
+
+  // The collars take their resets from the chip's synchronizer
+  abr_reset_sync u_reset_sync (
+      .clk_i       (clk),
+      .rst_ni      (rst_pin_n),
+      .rst_no      (rst_n),
+      .rst_macro_no(rst_macro_n)
+  );
 
   logic          [ NumDev-1:0] fn_en;
   logic          [ NumDev-1:0] fn_we;
@@ -79,55 +89,57 @@ module abr_collar_tb #(
       .Shape  (ShapeTag),
       .HasCopy(HasCopy)
   ) u_tag (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .mem_i      (MemW'(TagMem)),
-      .fn_en_i    (fn_en[0]),
-      .fn_we_i    (fn_we[0]),
-      .fn_addr_i  (tag_addr),
-      .fn_wdata_i (tag_wdata),
-      .fn_rdata_o (tag_rdata),
-      .test_mode_i(test_mode[0]),
-      .sel_i      (sel[0]),
-      .cmd_i      (cmd),
-      .sum_o      (sum[0]),
-      .bus_i      (bus_in),
-      .rsp_o      (rsp[0]),
-      .glb_row_i  (glb_row),
-      .com_col_i  (com_col),
-      .chain_en_i (chain_en),
-      .chain_si_i (chain_si),
-      .chain_so_o (chain_so[0])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rst_macro_ni(rst_macro_n),
+      .mem_i       (MemW'(TagMem)),
+      .fn_en_i     (fn_en[0]),
+      .fn_we_i     (fn_we[0]),
+      .fn_addr_i   (tag_addr),
+      .fn_wdata_i  (tag_wdata),
+      .fn_rdata_o  (tag_rdata),
+      .test_mode_i (test_mode[0]),
+      .sel_i       (sel[0]),
+      .cmd_i       (cmd),
+      .sum_o       (sum[0]),
+      .bus_i       (bus_in),
+      .rsp_o       (rsp[0]),
+      .glb_row_i   (glb_row),
+      .com_col_i   (com_col),
+      .chain_en_i  (chain_en),
+      .chain_si_i  (chain_si),
+      .chain_so_o  (chain_so[0])
   );
 
   abr_collar #(
       .Shape  (ShapeDbuf),
       .HasCopy(HasCopy)
   ) u_dbuf (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .mem_i      (MemW'(DbufMem)),
-      .fn_en_i    (fn_en[1]),
-      .fn_we_i    (fn_we[1]),
-      .fn_addr_i  (dbuf_addr),
-      .fn_wdata_i (dbuf_wdata),
-      .fn_rdata_o (dbuf_rdata),
-      .test_mode_i(test_mode[1]),
-      .sel_i      (sel[1]),
-      .cmd_i      (cmd),
-      .sum_o      (sum[1]),
-      .bus_i      (bus_in),
-      .rsp_o      (rsp[1]),
-      .glb_row_i  ('0),
-      .com_col_i  ('0),
-      .chain_en_i (chain_en),
-      .chain_si_i (chain_so[0]),
-      .chain_so_o (chain_so[1])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rst_macro_ni(rst_macro_n),
+      .mem_i       (MemW'(DbufMem)),
+      .fn_en_i     (fn_en[1]),
+      .fn_we_i     (fn_we[1]),
+      .fn_addr_i   (dbuf_addr),
+      .fn_wdata_i  (dbuf_wdata),
+      .fn_rdata_o  (dbuf_rdata),
+      .test_mode_i (test_mode[1]),
+      .sel_i       (sel[1]),
+      .cmd_i       (cmd),
+      .sum_o       (sum[1]),
+      .bus_i       (bus_in),
+      .rsp_o       (rsp[1]),
+      .glb_row_i   ('0),
+      .com_col_i   ('0),
+      .chain_en_i  (chain_en),
+      .chain_si_i  (chain_so[0]),
+      .chain_so_o  (chain_so[1])
   );
 
   abr_group_repair u_group (
       .clk_i     (clk),
-      .rst_ni    (rst_n),
+      .rst_ni    (rst_macro_n),
       .group_i   (GroupW'(TagGroup)),
       .bus_i     (bus_in),
       .rsp_o     (rsp[2]),
@@ -168,6 +180,33 @@ module abr_collar_tb #(
   // The chain runs tag bank, data buffer, then group register
   logic chain_out;
   assign chain_out = chain_so[2];
+
+  // MACRO PINS
+  // The pins of each array model as {enable, write, row, column, data}, and a
+  // count of their changes that also sees a change undone in the same step
+  localparam int PinDataW = 146;
+  localparam int PinW = 2 + RowW + ColW + PinDataW;
+
+  logic [NumDev-1:0][PinW-1:0] pins;
+  int                          pin_changes[NumDev] = '{0, 0};
+
+  assign pins[0] = {
+    u_tag.u_ram.en_i,
+    u_tag.u_ram.we_i,
+    u_tag.u_ram.row_i,
+    u_tag.u_ram.col_i,
+    PinDataW'(u_tag.u_ram.wdata_i)
+  };
+  assign pins[1] = {
+    u_dbuf.u_ram.en_i,
+    u_dbuf.u_ram.we_i,
+    u_dbuf.u_ram.row_i,
+    u_dbuf.u_ram.col_i,
+    PinDataW'(u_dbuf.u_ram.wdata_i)
+  };
+
+  always @(pins[0]) pin_changes[0]++;
+  always @(pins[1]) pin_changes[1]++;
 
   // REFERENCE STATE
   // Spare state as the specification defines it. Rows are listed in rising
@@ -554,7 +593,7 @@ module abr_collar_tb #(
     sel       = '0;
     bus_mode  = 1'b0;
     src_req   = '0;
-    rst_n     = 1'b0;
+    rst_pin_n = 1'b0;
     foreach (loc_row[d, i]) loc_row[d][i] = '{0, 0, 0, 0};
     foreach (loc_col[d, i]) loc_col[d][i] = '{0, 0, 0, 0};
     foreach (grp_row[i]) grp_row[i] = '{0, 0, 0, 0};
@@ -566,7 +605,8 @@ module abr_collar_tb #(
       abr_dpi_mem_fill(DevMem[d], 0, 0);
     end
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    rst_pin_n = 1'b1;
+    repeat (2) @(negedge clk);
   endtask
 
   // Spares used by several tests. Global row 1 and local row 0 both hold row 6,
@@ -703,6 +743,169 @@ module abr_collar_tb #(
     test_mode = '0;
     func_read(0, 5, 1'b0);
     func_read(1, 5, 1'b0);
+  endtask
+
+  // CORE RESET BETWEEN EDGES
+  // Every cell of a device's array against the reference
+  task automatic check_array(int dev, string what);
+    int wrong = 0;
+    int first_row = -1;
+    int first_col = -1;
+    int first_bit = -1;
+    for (int row = 0; row < DevPhysRows[dev]; row++) begin
+      for (int col = 0; col < 4; col++) begin
+        for (int k = 0; k < DevPhysBits[dev]; k++) begin
+          if (abr_dpi_peek(DevMem[dev], row, col, k) != int'(cell_read(dev, row, col, k))) begin
+            if (wrong == 0) begin
+              first_row = row;
+              first_col = col;
+              first_bit = k;
+            end
+            wrong++;
+          end
+        end
+      end
+    end
+    check(wrong == 0, $sformatf(
+          "%s: dev %0d has %0d wrong cells, the first at (%0d, %0d, %0d)",
+          what,
+          dev,
+          wrong,
+          first_row,
+          first_col,
+          first_bit
+          ));
+  endtask
+
+  task automatic present(int dev, bit write, int addr, logic [143:0] data);
+    fn_en[dev] = 1'b1;
+    fn_we[dev] = write;
+    if (dev == 0) begin
+      tag_addr  = 11'(addr);
+      tag_wdata = data[79:0];
+    end else begin
+      dbuf_addr  = 9'(addr);
+      dbuf_wdata = data;
+    end
+  endtask
+
+  // rst_ni falls 0.4 of a period after a rising edge while each collar is
+  // given a functional write to a row that a spare row serves (spare is an
+  // index in the row priority list). The macro pins must hold from the fall
+  // to the next edge, which carries the write out in full. Accesses in reset
+  // are dropped, the spares are free after it, and the arrays hold exactly
+  // what the bench wrote.
+  task automatic reset_in_write(int served[NumDev], int spare[NumDev]);
+    int                write_addr[NumDev];
+    int                phys      [NumDev];
+    int                row_words [     $];
+    logic   [   143:0] data      [NumDev];
+    logic   [   143:0] late      [NumDev];
+    logic   [PinW-1:0] held      [NumDev];
+    int                changes   [NumDev];
+    longint            accesses  [NumDev];
+    for (int d = 0; d < NumDev; d++) begin
+      words_of_rows('{served[d] - 1, served[d], served[d] + 1}, row_words);
+      func_fill(d, row_words);
+    end
+    if (spare[0] < 2) bus_send(BusWrite, RepLocRow, TagMem, spare[0], 0, served[0]);
+    else bus_send(BusWrite, RepGlbRow, TagGroup, spare[0] - 2, 0, served[0]);
+    bus_send(BusWrite, RepLocRow, DbufMem, spare[1], 0, served[1]);
+    for (int d = 0; d < NumDev; d++) begin
+      words_of_rows('{served[d]}, row_words);
+      func_fill(d, row_words);
+      write_addr[d] = served[d] * 4 + 1 + d;
+      phys[d]       = served_row(d, served[d]);
+      data[d]       = {$urandom, $urandom, $urandom, $urandom, $urandom};
+      late[d]       = {$urandom, $urandom, $urandom, $urandom, $urandom};
+      check(phys[d] == DevRows[d] + spare[d], $sformatf(
+            "dev %0d row %0d not on its spare", d, served[d]));
+    end
+
+    // the write is offered just after an edge
+    @(posedge clk);
+    #1;
+    for (int d = 0; d < NumDev; d++) present(d, 1'b1, write_addr[d], data[d]);
+    #3;
+    for (int d = 0; d < NumDev; d++) begin
+      held[d]    = pins[d];
+      changes[d] = pin_changes[d];
+      check(
+          held[d][PinW-1-:2] == 2'b11 &&
+            int'(held[d][PinDataW+ColW+:RowW]) == phys[d] &&
+            int'(held[d][PinDataW+:ColW]) == write_addr[d] % 4 &&
+            ((144'(held[d]) ^ data[d]) & ('1 >> (144 - DevBits[d]))) == '0,
+          $sformatf(
+          "dev %0d macro pins %h before the reset, expected a write of %h to (%0d, %0d)",
+          d,
+          held[d],
+          data[d],
+          phys[d],
+          write_addr[d] % 4
+          ));
+    end
+    rst_pin_n = 1'b0;
+    #1;
+    check(!rst_n, "core reset not asserted with rst_ni");
+    check(tag_rdata == '0 && dbuf_rdata == '0, "read data not zero in reset");
+    #4;
+    for (int d = 0; d < NumDev; d++) begin
+      check(pins[d] == held[d] && pin_changes[d] == changes[d], $sformatf(
+            "dev %0d macro pins changed %0d times between the fall of rst_ni and the edge: %h, held %h",
+            d,
+            pin_changes[d] - changes[d],
+            pins[d],
+            held[d]
+            ));
+    end
+
+    // the edge takes the write, and the spares are free from here
+    for (int d = 0; d < NumDev; d++) begin
+      for (int k = 0; k < DevBits[d]; k++) write_bit(d, phys[d], write_addr[d] % 4, k, data[d][k]);
+    end
+    foreach (loc_row[d, i]) loc_row[d][i] = '{0, 0, 0, 0};
+    foreach (loc_col[d, i]) loc_col[d][i] = '{0, 0, 0, 0};
+    foreach (grp_row[i]) grp_row[i] = '{0, 0, 0, 0};
+    foreach (grp_col[i]) grp_col[i] = '{0, 0, 0, 0};
+    @(posedge clk);
+    #1;
+    check(!rst_macro_n, "macro reset not asserted at the first edge");
+    for (int d = 0; d < NumDev; d++) accesses[d] = abr_dpi_access_count(DevMem[d]);
+
+    // writes and reads offered in reset
+    for (int c = 0; c < 4; c++) begin
+      for (int d = 0; d < NumDev; d++) present(d, c % 2 == 0, (served[d] + 1) * 4 + c, late[d]);
+      #1;
+      for (int d = 0; d < NumDev; d++) begin
+        check(!pins[d][PinW-1], $sformatf("dev %0d macro enabled in reset", d));
+      end
+      check(tag_rdata == '0 && dbuf_rdata == '0, "read data not zero in reset");
+      @(posedge clk);
+      #1;
+    end
+    idle_inputs();
+    @(negedge clk);
+    rst_pin_n = 1'b1;
+    repeat (2) @(negedge clk);
+    check(rst_n && rst_macro_n, "resets not released");
+    for (int d = 0; d < NumDev; d++) begin
+      check(abr_dpi_access_count(DevMem[d]) == accesses[d], $sformatf("dev %0d accessed in reset", d
+            ));
+    end
+
+    // a read in the first cycle after the release finds the row's own cells
+    func_read(0, write_addr[0], 1'b0);
+    func_read(1, write_addr[1], 1'b0);
+    for (int d = 0; d < NumDev; d++) check_array(d, "after the reset");
+    bus_send(BusQuery, spare[0] < 2 ? RepLocRow : RepGlbRow, spare[0] < 2 ? TagMem : TagGroup,
+             spare[0] % 2, 0, 0);
+    bus_send(BusQuery, RepLocRow, DbufMem, spare[1], 0, 0);
+  endtask
+
+  // Local rows of both collars, then a global row of the tag bank's group
+  task automatic test_reset_write();
+    reset_in_write('{6, 100}, '{0, 1});
+    reset_in_write('{40, 50}, '{3, 0});
   endtask
 
   // Write then read every address of a row list in each background and
@@ -1487,6 +1690,9 @@ module abr_collar_tb #(
     tag_wdata  = '0;
     dbuf_wdata = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "collar_march";
+    // The reset starts high and falls before the first clock edge, so the
+    // synchronizer's asynchronous reset sees an edge whatever its random start.
+    #1;
     reset_all();
     @(negedge clk);
     case (bench_test(
@@ -1494,6 +1700,7 @@ module abr_collar_tb #(
     ))
       "collar_refuse": test_refuse();
       "collar_functional": test_functional();
+      "collar_reset_write": test_reset_write();
       "collar_march": test_march(1'b0);
       "collar_retest": test_march(1'b1);
       "collar_chain": test_chain();

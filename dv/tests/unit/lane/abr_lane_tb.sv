@@ -43,9 +43,19 @@ module abr_lane_tb;
   endfunction
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_pin_n = 1'b1;  // rst_ni of the chip
+  logic rst_n;
+  logic rst_macro_n;
 
   always #5 clk = ~clk;
+
+  // The bench takes its resets from the chip's synchronizer
+  abr_reset_sync u_reset_sync (
+      .clk_i       (clk),
+      .rst_ni      (rst_pin_n),
+      .rst_no      (rst_n),
+      .rst_macro_no(rst_macro_n)
+  );
 
   // LANE
   logic          [        GroupW-1:0] group;
@@ -187,25 +197,26 @@ module abr_lane_tb;
     abr_collar #(
         .Shape(Shape)
     ) u_collar (
-        .clk_i      (clk),
-        .rst_ni     (rst_n),
-        .mem_i      (MemW'(Mem)),
-        .fn_en_i    (1'b0),
-        .fn_we_i    (1'b0),
-        .fn_addr_i  (fn_addr),
-        .fn_wdata_i ('0),
-        .fn_rdata_o (fn_rdata),
-        .test_mode_i(coll_test[c]),
-        .sel_i      (coll_sel[c]),
-        .cmd_i      (group_cmd[Group]),
-        .sum_o      (coll_sum[c]),
-        .bus_i      (bus),
-        .rsp_o      (rsp[c]),
-        .glb_row_i  (Mem < 32 ? glb_row : '0),
-        .com_col_i  (Mem < 32 ? com_col : '0),
-        .chain_en_i (1'b0),
-        .chain_si_i (1'b0),
-        .chain_so_o (chain_so[c])
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .rst_macro_ni(rst_macro_n),
+        .mem_i       (MemW'(Mem)),
+        .fn_en_i     (1'b0),
+        .fn_we_i     (1'b0),
+        .fn_addr_i   (fn_addr),
+        .fn_wdata_i  ('0),
+        .fn_rdata_o  (fn_rdata),
+        .test_mode_i (coll_test[c]),
+        .sel_i       (coll_sel[c]),
+        .cmd_i       (group_cmd[Group]),
+        .sum_o       (coll_sum[c]),
+        .bus_i       (bus),
+        .rsp_o       (rsp[c]),
+        .glb_row_i   (Mem < 32 ? glb_row : '0),
+        .com_col_i   (Mem < 32 ? com_col : '0),
+        .chain_en_i  (1'b0),
+        .chain_si_i  (1'b0),
+        .chain_so_o  (chain_so[c])
     );
   end
 
@@ -218,7 +229,7 @@ module abr_lane_tb;
 
   abr_group_repair u_group_repair (
       .clk_i     (clk),
-      .rst_ni    (rst_n),
+      .rst_ni    (rst_macro_n),
       .group_i   (GroupW'(TagGroup)),
       .bus_i     (bus),
       .rsp_o     (rsp[NumColl]),
@@ -534,22 +545,22 @@ module abr_lane_tb;
 
   // SEQUENCE
   task automatic reset_all();
-    rst_n    = 1'b0;
-    launch   = 1'b0;
-    stop     = 1'b0;
-    active   = '0;
-    group    = '0;
-    cfg      = '0;
-    log_mode = 1'b1;
-    en       = '1;
-    size     = PassSizeW'(MemsPerGroup);
+    rst_pin_n = 1'b0;
+    launch    = 1'b0;
+    stop      = 1'b0;
+    active    = '0;
+    group     = '0;
+    cfg       = '0;
+    log_mode  = 1'b1;
+    en        = '1;
+    size      = PassSizeW'(MemsPerGroup);
     foreach (feed_entry[i]) feed_entry[i] = '0;
     for (int c = 0; c < NumColl; c++) begin
       abr_dpi_fault_clear(CollMem[c]);
       abr_dpi_mem_fill(CollMem[c], 2, 7 + c);
     end
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    rst_pin_n = 1'b1;
     repeat (2) @(negedge clk);
   endtask
 
@@ -894,6 +905,9 @@ module abr_lane_tb;
   initial begin
     string test_name;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "lane_log_repair";
+    // The reset starts high and falls before the first clock edge, so the
+    // synchronizer's asynchronous reset sees an edge whatever its random start.
+    #1;
     reset_all();
     case (test_name)
       "lane_log_repair": test_repair();
