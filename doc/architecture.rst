@@ -197,7 +197,7 @@ Units
    * - Wrappers
      - ``abr_reset_sync``, ``abr_sync2``
      - several
-     - Reset synchronizer and two-flop synchronizer
+     - Reset synchronizer with the macro reset, and two-flop synchronizer
 
 ECC log unit
 ~~~~~~~~~~~~
@@ -1402,6 +1402,25 @@ common columns (each enabled for one block). Every repair register listens to
 the repair bus and decodes its own targets. A record for a spare that is
 already enabled is refused, so no spare is ever assigned twice.
 
+Core reset
+----------
+
+``abr_reset_sync`` asserts the core reset asynchronously and releases it at
+the second rising edge of ``clk_i``. Its second output, the macro reset, is a
+register that samples the first synchronizer stage. It falls at the first edge
+that samples ``rst_ni`` low and rises at the edge that releases the core.
+
+The logic that drives macro pins takes the macro reset. These are the collars,
+the group repair registers, the scheduler's run state and the ROM and CAM
+sequencer's test select and command issue, and the collars also gate the
+functional enable with it. A macro samples its pins at the clock edge. An
+asynchronous assertion would change the enable, the row steering and the write
+data inside its setup and hold window along untimed paths, and could write a
+row that the home node never addressed. With the macro reset these pins change
+only after an edge, so sign-off times the macro reset like any register path.
+The collars keep the core reset only to zero the functional read data and for
+their assertions.
+
 TAP crossing
 ------------
 
@@ -1475,8 +1494,9 @@ the functional ports of ``abr_top``, the scheduler's ``test_mode_i``,
 ``sel_i``, ``group_active_i`` and ``group_lane_i``, every lane's command
 ``lane_cmd_i``, the collar summaries ``sum_o``, the repair-bus broadcast
 ``bus_i`` and the answers ``rsp_o`` of the 48 collars and then the 8 group
-registers, and the chain ``chain_en_i``, ``chain_si_i`` (into group register
-7) and ``chain_so_o`` (out of collar 0). It holds no logic of its own.
+registers, the chain ``chain_en_i``, ``chain_si_i`` (into group register
+7) and ``chain_so_o`` (out of collar 0), and the macro reset ``rst_macro_ni``
+of the collars and group registers. It holds no logic of its own.
 
 It also holds the ROM and CAM collars and wrappers, with the ROM and CAM
 functional ports of ``abr_top``, ``abr_romcam``'s ``test_o`` and ``cmd_o``,

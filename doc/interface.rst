@@ -1024,8 +1024,21 @@ Resets
 A core reset (``rst_ni``) returns every core-domain register to its reset
 value: the register block, the scheduler and lanes, the soft-repair registers
 and the fuse controller, which reads and broadcasts the fuses again after the
-release. Array contents are kept. While the core is in reset ``pready_o`` is
-low, functional accesses to the SRAMs are dropped and their read data is zero.
+release.
+
+The logic that drives macro pins has a reset of its own. This applies to the
+SRAM collars, the group repair registers, the scheduler's run state and the
+ROM and CAM sequencer's test select and command issue. The reset is asserted
+at the first rising edge of ``clk_i`` that samples ``rst_ni`` low and released
+with the rest of the core, so no macro pin changes between clock edges when
+``rst_ni`` falls. A functional access or test operation that a macro samples
+at that edge is carried out in full, and a write stores exactly the data
+presented. From the next edge until the synchronized release, functional
+accesses to the SRAMs are dropped and no test operation is issued.
+``pready_o`` is low and the functional read data of the SRAMs is zero from the
+fall of ``rst_ni`` until the synchronized release. Array contents are kept,
+and a core reset changes no word except the one written at that first edge.
+
 The first access after the synchronized release is served normally. Read data
 is undefined from the release until the first read of that memory, because
 the port then shows the macro's output register, which no read has loaded

@@ -268,7 +268,8 @@ Benches
    * - Collar
      - ``dv/tests/unit/collar/abr_collar_tb.sv``
      - Steering, compare, repair and group registers with fused flags and
-       marks, chain shifting and the repair bus
+       marks, chain shifting, the repair bus, and a core reset that falls
+       between clock edges during a write to a spare row
    * - Register block
      - ``dv/tests/unit/regs/abr_regs_tb.sv``
      - Every register, every error case, TAP port ordering
@@ -290,7 +291,7 @@ Benches
    * - Collar without copy path
      - ``dv/tests/unit/collar_nocopy/abr_collar_nocopy_tb.sv``
      - The collar bench's tests other than the copy tests, on collars built
-       with ``HasCopy`` at 0 (8 tests)
+       with ``HasCopy`` at 0 (9 tests)
    * - Repair chain
      - ``dv/tests/unit/chain/abr_chain_tb.sv``
      - ``abr_repair_chain`` on a 1,920-bit chain model with random images,
@@ -540,6 +541,14 @@ Cover points are the cases each test must reach.
        address, functional data kept through repairs
      - ``march_steering``, ``repair_fn_traffic``, ``repair_rep_wr_traffic``,
        ``collar_*``
+   * - Core reset at the macros
+     - ``rst_ni`` falling 0.4 of a period after an edge while each collar takes
+       a functional write to a row on a local spare row, and on a global row
+       of the tag bank's group. The macro pins hold until the next edge, which
+       stores the word, accesses in reset reach no macro, and after the
+       release the spares are free and every other cell of the array holds
+       what it held before
+     - ``collar_reset_write``, ``collar_nocopy_reset_write``
    * - Repair flow
      - zero failures on retest after repair on all 48 memories, defective
        spare row and spare column slot, early verdict, budgets 1, 3, 4 and a
