@@ -1160,6 +1160,13 @@ not read again and a stop ends the self-test before it starts. Assertions in
 ``abr_run_ctrl`` and ``abr_top`` check that no start other than a sweep level,
 and no launch of a run-time repair, comes while the supply is not nominal.
 
+A stop that comes before the broadcast is done is kept in a flop of its own,
+and the sequencer ends the self-test in the cycle the broadcast ends, so the
+``SELFTEST_DONE`` and ``SELFTEST_FAIL`` bits, the event that sets
+``IRQ_STATUS.DONE`` and ``ready_o`` rise together. Assertions in
+``abr_selftest`` and ``abr_top`` check that the self-test never ends while the
+broadcast is not done and that its bits rise in the cycle ``ready_o`` rises.
+
 A dump starts with every lane idle, and the scheduler launches on the lowest
 free lane, so the dumped group always runs in lane 0 and the dump taps only
 that lane's command and records. The row, column select and test flag of a

@@ -1383,7 +1383,11 @@ strap is seen until the self-test ends, so ``CMD.START``, ``DUMP_CTRL.START``
 and ``IST_CTRL.START`` are refused all that time. ``CMD.STOP`` is accepted. It
 ends the run at the next element boundary as for any run, and a stop that
 comes before the broadcast is done, or while the self-test waits for a nominal
-supply, ends the self-test before it starts, with no memory tested. ``IRQ_STATUS.DONE`` is set in both cases.
+supply, ends the self-test before it starts, with no memory tested.
+``IRQ_STATUS.DONE`` is set in both cases. A stop before the broadcast is done
+is kept until the broadcast is done, and the self-test ends then, so
+``IST_STATUS`` reads 0 and ``IRQ_STATUS.DONE`` stays clear until ``ready_o``
+rises.
 
 In-system test
 --------------

@@ -39,6 +39,8 @@ module abr_selftest
   logic                [TimerW-1:0] timer_d;
   logic                             supply_wait_q;  // self-test due, supply not yet nominal
   logic                             supply_wait_d;
+  logic                             stop_held_q;  // stop seen before the broadcast is done
+  logic                             stop_held_d;
 
   logic                             run_fail;
 
@@ -51,21 +53,25 @@ module abr_selftest
     status_d      = status_q;
     timer_d       = timer_q + TimerW'(state_q == SeqQuiesce);
     supply_wait_d = supply_wait_q;
+    stop_held_d   = stop_held_q;
     start_o       = 1'b0;
     selftest_o    = 1'b0;
     event_o       = 1'b0;
 
     unique case (state_q)
       // The strap is read once, when the broadcast ends. A stop while the
-      // self-test waits for the broadcast ends it before it starts.
+      // self-test waits for the broadcast is held until the broadcast ends and
+      // then ends the self-test before it starts, so that the status, the
+      // event and ready rise together.
       SeqPowerup: begin
-        if (strap_i && stop_i) begin
-          state_d                = SeqIdle;
-          status_d.selftest_done = 1'b1;
-          status_d.selftest_fail = 1'b1;
-          event_o                = 1'b1;
-        end else if (loaded_i) begin
-          if (strap_i) begin
+        if (loaded_i) begin
+          stop_held_d = 1'b0;
+          if (strap_i && (stop_i || stop_held_q)) begin
+            state_d                = SeqIdle;
+            status_d.selftest_done = 1'b1;
+            status_d.selftest_fail = 1'b1;
+            event_o                = 1'b1;
+          end else if (strap_i) begin
             state_d = SeqSelftest;
             if (nominal_i) begin
               start_o    = 1'b1;
@@ -76,11 +82,13 @@ module abr_selftest
           end else begin
             state_d = SeqIdle;
           end
+        end else if (strap_i && stop_i) begin
+          stop_held_d = 1'b1;
         end
       end
 
       // A supply still returning from a sweep level holds the start, and a
-      // stop in that wait ends the self-test as one before the broadcast does.
+      // stop in that wait ends the self-test as a held stop does.
       SeqSelftest: begin
         if (supply_wait_q) begin
           if (stop_i) begin
@@ -148,10 +156,12 @@ module abr_selftest
       state_q       <= SeqPowerup;
       status_q      <= '0;
       supply_wait_q <= 1'b0;
+      stop_held_q   <= 1'b0;
     end else begin
       state_q       <= state_d;
       status_q      <= status_d;
       supply_wait_q <= supply_wait_d;
+      stop_held_q   <= stop_held_d;
     end
   end
 
@@ -191,5 +201,20 @@ module abr_selftest
   `ABR_ASSERT(SelftestNominal_A, start_o && selftest_o |-> nominal_i)
   `ABR_ASSERT(SupplyWaitInSelftest_A, supply_wait_q |-> state_q == SeqSelftest)
   `ABR_ASSERT(NoRunInSupplyWait_A, supply_wait_q |-> !run_done_i)
+
+  // Self-test end and ready
+  // Ready is loaded_i with the hold released, so the self-test's bits and its
+  // event come only with the broadcast done, and the bits rise with ready.
+  `ABR_ASSERT(StopHeldInPowerup_A, stop_held_q |-> state_q == SeqPowerup)
+  `ABR_ASSERT(SelftestLoaded_A, state_q == SeqSelftest |-> loaded_i)
+  `ABR_ASSERT(SelftestEndsLoaded_A,
+              !state_q[2] && state_d == SeqIdle && state_q != SeqIdle |-> loaded_i)
+  `ABR_ASSERT(SelftestBitsLoaded_A, status_d.selftest_done && !status_q.selftest_done |-> loaded_i)
+  `ABR_ASSERT(
+      SelftestEventLoaded_A,
+      event_o && !state_q[2] |-> loaded_i && status_d.selftest_done && !status_q.selftest_done)
+  `ABR_ASSERT(SelftestBitsWithReady_A, $rose(status_o.selftest_done)
+                                       |-> loaded_i && !hold_ready_o && $past(hold_ready_o))
+  `ABR_ASSERT(FailWithDone_A, status_o.selftest_fail |-> status_o.selftest_done)
 
 endmodule

@@ -229,6 +229,7 @@ module abr_top
   abr_run_cfg_t                                        sched_cfg;
   logic                                                seq_busy;
   logic                                                seq_event;
+  logic                                                run_event;  // sets IRQ_STATUS.DONE
   logic                                                seq_qreq;
   logic                                                seq_hold_ready;
   abr_ist_status_t                                     ist_status;
@@ -317,7 +318,7 @@ module abr_top
       .swq_o            (swq),
       .busy_i           (regs_busy),
       .stopped_i        (run_stopped),
-      .run_done_i       (run_done | seq_event),
+      .run_done_i       (run_event),
       .unrep_i          (run_unrep),
       .done_i           (mem_done),
       .fail_i           (mem_fail),
@@ -390,6 +391,7 @@ module abr_top
   );
 
   assign quiesce_req_o   = swq | seq_qreq | ecc_qreq;
+  assign run_event       = run_done | seq_event;
 
   // A chain operation moves live steering, so it takes repair-loaded down, and
   // ready waits for the power-on self-test where the strap asks for one.
@@ -759,6 +761,11 @@ module abr_top
   // A run-time repair launches only at a nominal supply, like every start
   // other than a sweep level
   `ABR_ASSERT_CLK(RepairNominal_A, clk_i, rst_n, ecc_launch |-> nominal)
+
+  // The self-test's bits and its IRQ_STATUS.DONE come in the cycle ready rises
+  `ABR_ASSERT_CLK(SelftestReady_A, clk_i, rst_n, $rose(ist_status.selftest_done) |-> $rose(ready_o))
+  `ABR_ASSERT_CLK(SelftestIrq_A, clk_i, rst_n, $rose(ist_status.selftest_done) |-> $past(run_event))
+  `ABR_ASSERT_CLK(SelftestEventLoaded_A, clk_i, rst_n, seq_event && !seq_qreq |-> repair_loaded)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
