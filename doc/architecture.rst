@@ -546,8 +546,8 @@ decides in repair mode whatever ``cfg_i`` holds, never retests, and leaves
 
 In log mode the lane passes its log flag to the analysis as ``strict_i``.
 Every bitmap slot then rejects a free spare row at its first failure instead
-of keeping its failing columns, rejects every slot that fails, also on a row
-that goes to a spare row, and rejects a free global row at any failure. The
+of keeping its failing columns, rejects every slot that fails, also on a
+must-repair row, and rejects a free global row at any failure. The
 normal test pass keeps its rules.
 
 The lane control runs these states in log mode.

@@ -59,6 +59,11 @@ All core-domain inputs are sampled and all core-domain outputs change on the
 rising edge of ``clk_i``. TAP inputs are sampled on the rising edge of
 ``tck_i`` and ``tdo_o`` changes on its falling edge.
 
+An event (an accepted write acting, a grant, a start, a stop) happens in a
+cycle and is registered at the rising edge that ends it. A level that the text
+calls high in or from a cycle is high during that cycle, and an APB read whose
+access phase is that cycle returns it.
+
 .. list-table::
    :header-rows: 1
 
@@ -217,8 +222,10 @@ A functional access is presented for one cycle with its enable. A write
 updates the steered cells at that edge. Read data appears on the read-data
 port in the next cycle and holds until the next read of that memory. Steering
 sits between the port and the array and adds no cycle. A functional access to a
-memory under test is dropped and its read data is zero. Every value of a
-word address names a word, so no functional address is out of range.
+memory under test is dropped and its read data is zero. A memory of the run is
+under test from the cycle after its group's launch decision to the finish of
+its group. Every value of a word address names a word, so no functional
+address is out of range.
 
 Memories and addresses
 ----------------------
@@ -393,10 +400,11 @@ Stop
 A stop request ends the March at the next element boundary: after the last
 operation of the element in progress, or at once during a pause, whose element
 is then not started. The report commands that open a group always complete.
-A stop that arrives during the last element of the program lets the program
-end normally, with every failure record out. The run still ends as a stopped
-run: the group is left not run (no ``DONE`` or ``FAIL`` bit), and
-no later group is launched.
+A stop that acts during the report commands lets them complete and starts no
+element. A stop that arrives during the last element of the program lets the
+program end normally, with every failure record out. The run still ends as a
+stopped run: the group is left not run (no ``DONE`` or ``FAIL`` bit), and no
+later group is launched.
 
 Failure records
 ~~~~~~~~~~~~~~~
@@ -514,6 +522,9 @@ Each memory ends a run in one state, readable through ``MEM_SEL`` and
      - running
      - The memory's group is in progress
 
+In repair mode a memory whose test pass fails only in unused spares ends
+repaired with no new spare.
+
 ``DONE`` is set for a memory whose group finished, and ``FAIL`` for a done
 memory whose state is neither pass nor repaired. ``IRQ_STATUS.DONE`` is set
 when the whole run ends, normally or by stop.
@@ -548,8 +559,8 @@ so all four enabled blocks are in it.
   local rows could take it.
 * An unused global row with a failure at a logical bit in any block, and an
   unused common column whose slot fails in a block, are not given (the
-  common column not to that block). A slot failure on a row that goes to a
-  spare row, such as a word line failing at every bit, does not count.
+  common column not to that block). A slot failure on a must-repair row, such
+  as a word line failing at every bit, does not count.
 
 Spares already in use, from the fuses or an earlier pass, stay. A failure on
 a row or bit that a spare already serves can be taken only by a spare of
@@ -1273,7 +1284,9 @@ bit and the extent of the last good header, whether its trailer checks or
 not.
 
 ``repair_loaded_o`` rises within 8,000 cycles of the reset release for every
-store content, and ``POWERUP_CYCLES`` reports the count.
+store content. ``POWERUP_CYCLES`` counts the core cycles from the synchronized
+release, two cycles after ``rst_ni`` rises, so it reads two less than the
+cycles from the rise of ``rst_ni`` to the rise of ``repair_loaded_o``.
 
 Programming
 ~~~~~~~~~~~
@@ -1893,7 +1906,7 @@ through the scheduler in these steps, which ``ECC_STATUS.STEP`` shows.
    test found defective (defects are not kept in the fuses), or that has
    failed since, is never allocated. This is stricter than a test pass, which
    may use a spare row with a failing bit when a spare column covers that
-   bit, or excuse a slot failure on a row that goes to a spare row. The
+   bit, or excuse a slot failure on a must-repair row. The
    migration copies each spare's words one spare after the other, so such a
    pair would copy the failing bit.
 4. Log records (``STEP`` 4). Every in-repair entry is fed into the lane's
@@ -2450,8 +2463,9 @@ steps, which ``VMIN_STATUS.STEP`` shows:
    ``DONE`` and ``FAIL`` at its start like any run, leaves each memory of the
    run in pass or fail, sets ``IRQ_STATUS.DONE`` at its end and shows in
    ``STATUS.STOPPED``. The step ends with the run.
-3. Commit wait (``STEP`` 3). After a run that ended normally the sweep waits
-   two cycles, the synchronizer's depth, and commits the level in the second
+3. Commit wait (``STEP`` 3). A level run ends two cycles after the finish of
+   its last group. After a run that ended normally the sweep waits two
+   cycles, the synchronizer's depth, and commits the level in the second
    cycle if the synchronized acknowledge has been high in every cycle of
    steps 2 and 3. The commit writes the log from ``DONE`` and ``FAIL``, which
    hold until the next run starts, and counts the level in

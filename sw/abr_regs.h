@@ -250,7 +250,7 @@
 #define ABR_IRQ_ENABLE_EN_SHIFT 0u
 #define ABR_IRQ_ENABLE_EN_MASK 0x000003FFu
 
-/* Core cycles from reset release to the end of the power-up broadcast */
+/* Core cycles from the synchronized reset release, two cycles after rst_ni rises, to the end of the power-up broadcast */
 #define ABR_POWERUP_CYCLES_OFFSET 0x078u
 #define ABR_POWERUP_CYCLES_RESET 0x00000000u
 #define ABR_POWERUP_CYCLES_CYCLES_SHIFT 0u
