@@ -546,8 +546,8 @@ decides in repair mode whatever ``cfg_i`` holds, never retests, and leaves
 
 In log mode the lane passes its log flag to the analysis as ``strict_i``.
 Every bitmap slot then rejects a free spare row at its first failure instead
-of keeping its failing columns, rejects every slot that fails, also on a row
-that goes to a spare row, and rejects a free global row at any failure. The
+of keeping its failing columns, rejects every slot that fails, also on a
+must-repair row, and rejects a free global row at any failure. The
 normal test pass keeps its rules.
 
 The lane control runs these states in log mode.
@@ -1159,6 +1159,13 @@ a flop that marks the start as due, so ``ready_o`` stays low, the strap is
 not read again and a stop ends the self-test before it starts. Assertions in
 ``abr_run_ctrl`` and ``abr_top`` check that no start other than a sweep level,
 and no launch of a run-time repair, comes while the supply is not nominal.
+
+A stop that comes before the broadcast is done is kept in a flop of its own,
+and the sequencer ends the self-test in the cycle the broadcast ends, so the
+``SELFTEST_DONE`` and ``SELFTEST_FAIL`` bits, the event that sets
+``IRQ_STATUS.DONE`` and ``ready_o`` rise together. Assertions in
+``abr_selftest`` and ``abr_top`` check that the self-test never ends while the
+broadcast is not done and that its bits rise in the cycle ``ready_o`` rises.
 
 A dump starts with every lane idle, and the scheduler launches on the lowest
 free lane, so the dumped group always runs in lane 0 and the dump taps only
