@@ -70,6 +70,14 @@ module abr_tb
   localparam int unsigned IrqUnrep = 2;
   localparam int unsigned IrqLoaded = 3;
 
+  localparam int unsigned IstBusy = 0;
+  localparam int unsigned IstSelftestDone = 1;
+  localparam int unsigned IstSelftestFail = 2;
+  localparam int unsigned IstDone = 3;
+  localparam int unsigned IstTimeout = 4;
+  localparam int unsigned IstStopped = 5;
+  localparam int unsigned IstFail = 6;
+
   // CLOCKS
   logic clk = 1'b0;
   logic tck = 1'b0;
@@ -777,6 +785,88 @@ abr_top #(
     data = apb_rsp_data;
     err  = apb_rsp_err;
   endtask
+
+  // SELF-TEST READY MONITOR
+  // With the strap set at a core release and held until the broadcast has
+  // ended, no APB read before the first rise of ready_o shows SELFTEST_DONE,
+  // SELFTEST_FAIL or IRQ_STATUS.DONE, SELFTEST_DONE reads set from the rise
+  // on, and DONE reads set in the cycle of the rise. irq_o follows the same
+  // rule while IRQ_ENABLE, as written over APB, enables no cause but DONE.
+  // A TCK edge with TMS low may begin a TAP write of IRQ_ENABLE, so it turns
+  // the irq_o check off until the next release. Each rule reports its first
+  // mismatch after a release.
+  bit                    ready_mon_on = 1'b0;
+  logic                  ready_mon_strap;
+  logic            [9:0] ready_mon_irq_enable;
+  bit                    ready_mon_tap_moved;
+  logic            [2:0] ready_mon_reported;  // irq_o, IST_STATUS, IRQ_STATUS
+  longint unsigned       ready_mon_release;
+  longint unsigned       ready_mon_loaded_rise;
+  longint unsigned       ready_mon_rise;
+  longint unsigned       ready_mon_irq_rise;
+
+  function automatic void ready_mon_report(input int unsigned rule, input string seen);
+    if (ready_mon_reported[rule]) return;
+    ready_mon_reported[rule] = 1'b1;
+    tb_error(
+        $sformatf(
+        "%s with the strap set, ready_o rising in cycle %0d (0 for not yet)", seen, ready_mon_rise
+        ));
+  endfunction
+
+  always @(negedge rst_n) ready_mon_on = 1'b0;
+
+  always @(posedge rst_n) begin
+    ready_mon_on          = selftest_strap === 1'b1;
+    ready_mon_strap       = selftest_strap;
+    ready_mon_irq_enable  = '0;
+    ready_mon_tap_moved   = 1'b0;
+    ready_mon_reported    = '0;
+    ready_mon_release     = cycle;
+    ready_mon_loaded_rise = 0;
+    ready_mon_rise        = 0;
+    ready_mon_irq_rise    = 0;
+  end
+
+  always @(posedge tck) if (trst_n === 1'b1 && tms !== 1'b1) ready_mon_tap_moved = 1'b1;
+
+  always @(negedge clk) begin
+    bit read_done, write_done, done_read, pending, at_rise;
+    bit irq_watched, irq_wrong, ist_wrong, done_wrong;
+    if (repair_loaded === 1'b1 && ready_mon_loaded_rise == 0) ready_mon_loaded_rise = cycle;
+    if (selftest_strap !== ready_mon_strap &&
+        (ready_mon_loaded_rise == 0 || cycle <= ready_mon_loaded_rise + 2))
+      ready_mon_on = 1'b0;
+
+    if (ready_mon_on && rst_n === 1'b1) begin
+      if (ready === 1'b1 && ready_mon_rise == 0) ready_mon_rise = cycle;
+      if (irq === 1'b1 && ready_mon_irq_rise == 0) ready_mon_irq_rise = cycle;
+      pending = ready_mon_rise == 0;
+      at_rise = ready_mon_rise == cycle;
+      read_done = psel && penable && pready === 1'b1 && !pwrite && pslverr === 1'b0;
+      write_done = psel && penable && pready === 1'b1 && pwrite && pslverr === 1'b0;
+
+      // irq_o
+      irq_watched = !ready_mon_tap_moved && (ready_mon_irq_enable & ~10'(1 << IrqDone)) == 0;
+      irq_wrong = pending ? irq !== 1'b0 :
+          HasSelftest && ready_mon_irq_enable[IrqDone] && irq !== 1'b1;
+      if (irq_watched && (pending || at_rise) && tb_monitor_mismatch(irq_wrong))
+        ready_mon_report(0, $sformatf("irq_o %b, IRQ_ENABLE 0x%03h", irq, ready_mon_irq_enable));
+
+      // IST_STATUS and IRQ_STATUS reads
+      ist_wrong = pending ? prdata[IstSelftestFail:IstSelftestDone] !== '0 :
+          HasSelftest && prdata[IstSelftestDone] !== 1'b1;
+      if (read_done && paddr == RegIstStatus && tb_monitor_mismatch(ist_wrong))
+        ready_mon_report(1, $sformatf("IST_STATUS 0x%02h", prdata[7:0]));
+      done_wrong = pending ? prdata[IrqDone] !== 1'b0 : HasSelftest && prdata[IrqDone] !== 1'b1;
+      done_read  = read_done && paddr == RegIrqStatus && (pending || at_rise);
+      if (done_read && tb_monitor_mismatch(done_wrong))
+        ready_mon_report(2, $sformatf("IRQ_STATUS 0x%03h", prdata[9:0]));
+
+      // IRQ_ENABLE, live from the next cycle
+      if (write_done && paddr == RegIrqEnable) ready_mon_irq_enable = pwdata[9:0];
+    end
+  end
 
   // With reg_via_tap set these go through the TAP register access instead
   bit reg_via_tap = 1'b0;

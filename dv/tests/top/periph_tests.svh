@@ -4,15 +4,6 @@ localparam logic [31:0] PeriphIdValue = 32'hAB15_0100;
 localparam int unsigned PeriphIstTimeout = 4096;
 localparam int unsigned PeriphIstAckTaken = 4093;
 
-// IST_STATUS fields
-localparam int unsigned IstBusy = 0;
-localparam int unsigned IstSelftestDone = 1;
-localparam int unsigned IstSelftestFail = 2;
-localparam int unsigned IstDone = 3;
-localparam int unsigned IstTimeout = 4;
-localparam int unsigned IstStopped = 5;
-localparam int unsigned IstFail = 6;
-
 // REGISTER-BLOCK PORT MONITOR
 // Requests at the register block's TAP port, by the core cycle in which they
 // arrive, and APB access phases. The bridge holds a request until it is

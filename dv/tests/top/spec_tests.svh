@@ -528,6 +528,232 @@ task automatic spec_selftest_stop();
   reg_expect(RegIstStatus, 32'h6, 32'h7F, "IST_STATUS after the self-test run again was stopped");
 endtask
 
+// SELF-TEST STOPPED BEFORE THE BROADCAST
+localparam logic [11:0] SpecRegRcStatus = 12'h114;
+localparam int SpecStopLeads[6] = '{-1, 4, 3, 2, 1, 0};  // -1 for half way
+
+// Reads that landed in the cycle before ready_o rose and in the cycle of the
+// rise, over the cases of one test
+bit spec_ist_before_rise, spec_ist_at_rise;
+bit spec_irq_before_rise, spec_irq_at_rise;
+
+// A core reset and a power-up with the strap set. As soon as pready_o is
+// high, IRQ_ENABLE gets DONE, and CMD.STOP is written with its access phase
+// stop_at cycles after the release, or at once when stop_at is 0. After
+// read_delay idle cycles IST_STATUS and IRQ_STATUS are read back to back
+// until ready_o has risen and each has been read twice more. A read before
+// the rise shows neither outcome bit nor DONE, a read from it on shows
+// SELFTEST_DONE, SELFTEST_FAIL and DONE. With untested set the stop came at
+// least two cycles before repair_loaded_o rose, and no memory may be tested.
+task automatic spec_stop_broadcast_case(input string what, input longint unsigned stop_at,
+                                        input int unsigned read_delay, input bit untested,
+                                        output longint unsigned loaded_after);
+  logic [31:0] data, want;
+  longint unsigned stop_cycle, release_cycle;
+  int unsigned reads_after, reads, wrong_reads;
+  longint unsigned ist_cycles[$], irq_cycles[$];
+  string first_wrong;
+  bit err, ist_turn;
+
+  tb_reset(8);
+  while (pready !== 1'b1) @(negedge clk);
+  release_cycle = ready_mon_release;
+  active_seen   = '0;
+  reg_write(RegIrqEnable, 32'h1 << IrqDone);
+  if (stop_at != 0) begin
+    if (cycle + 2 > release_cycle + stop_at)
+      tb_fatal($sformatf("%s: stop at %0d cycles after the release comes too early", what, stop_at
+               ));
+    while (cycle + 2 < release_cycle + stop_at) @(negedge clk);
+  end
+  apb_write(RegCmd, 32'h1 << 1, err);
+  stop_cycle = apb_rsp_cycle;
+  tb_check(!err, {what, ": CMD.STOP refused while the self-test is pending"});
+  if (stop_at != 0)
+    tb_check(stop_cycle == release_cycle + stop_at, $sformatf(
+             "%s: test premise, stop written %0d cycles after the release, %0d planned",
+             what,
+             stop_cycle - release_cycle,
+             stop_at
+             ));
+
+  // Status reads across the rise of ready_o
+  tb_idle(read_delay);
+  reads       = 0;
+  reads_after = 0;
+  wrong_reads = 0;
+  ist_turn    = 1'b1;
+  while (reads_after < 4) begin
+    logic [11:0] addr;
+    bit          after;
+    addr = ist_turn ? RegIstStatus : RegIrqStatus;
+    reg_read(addr, data);
+    after = ready_mon_rise != 0 && apb_rsp_cycle >= ready_mon_rise;
+    if (ist_turn) want = after ? (32'h1 << IstSelftestDone) | (32'h1 << IstSelftestFail) : 32'h0;
+    else want = after ? 32'h1 << IrqDone : 32'h0;
+    if (tb_mismatch((data & (ist_turn ? 32'h7F : 32'h7)) != want)) begin
+      if (wrong_reads == 0)
+        first_wrong = $sformatf(
+            "%s 0x%03h in cycle %0d",
+            ist_turn ? "IST_STATUS" : "IRQ_STATUS",
+            data[9:0],
+            apb_rsp_cycle
+        );
+      wrong_reads++;
+    end
+    if (ist_turn) ist_cycles.push_back(apb_rsp_cycle);
+    else irq_cycles.push_back(apb_rsp_cycle);
+    if (after) reads_after++;
+    reads++;
+    ist_turn = !ist_turn;
+    if (cycle > stop_cycle + 400_000) begin
+      tb_fatal($sformatf("%s: ready_o did not rise within 400,000 cycles of the stop", what));
+      break;
+    end
+  end
+  foreach (ist_cycles[i]) begin
+    if (ist_cycles[i] + 1 == ready_mon_rise) spec_ist_before_rise = 1'b1;
+    if (ist_cycles[i] == ready_mon_rise) spec_ist_at_rise = 1'b1;
+  end
+  foreach (irq_cycles[i]) begin
+    if (irq_cycles[i] + 1 == ready_mon_rise) spec_irq_before_rise = 1'b1;
+    if (irq_cycles[i] == ready_mon_rise) spec_irq_at_rise = 1'b1;
+  end
+  $display(
+      "%s: release in cycle %0d, stop %0d, repair_loaded_o %0d, ready_o %0d, irq_o %0d cycles after it",
+      what, release_cycle, stop_cycle - release_cycle, ready_mon_loaded_rise - release_cycle,
+      ready_mon_rise - release_cycle, longint'(ready_mon_irq_rise) - longint'(release_cycle));
+  if (wrong_reads != 0)
+    tb_error($sformatf(
+             "%s: %0d of %0d status reads wrong for ready_o rising in cycle %0d, first %s",
+             what,
+             wrong_reads,
+             reads,
+             ready_mon_rise,
+             first_wrong
+             ));
+
+  // Edges of the home-node signals
+  tb_check(ready_mon_on, {what, ": test premise, the self-test monitor is off"});
+  tb_check(ready_mon_loaded_rise != 0 && ready_mon_rise >= ready_mon_loaded_rise, $sformatf(
+           "%s: ready_o rose in cycle %0d, repair_loaded_o in %0d",
+           what,
+           ready_mon_rise,
+           ready_mon_loaded_rise
+           ));
+  tb_check(ready_mon_irq_rise == ready_mon_rise, $sformatf(
+           "%s: irq_o rose in cycle %0d, ready_o in %0d, IRQ_ENABLE.DONE set",
+           what,
+           ready_mon_irq_rise,
+           ready_mon_rise
+           ));
+  loaded_after = ready_mon_loaded_rise - release_cycle;
+  if (untested) begin
+    tb_check(stop_cycle + 2 <= ready_mon_loaded_rise, $sformatf(
+             "%s: test premise, stop in cycle %0d and repair_loaded_o rose in %0d",
+             what,
+             stop_cycle,
+             ready_mon_loaded_rise
+             ));
+    tb_check(active_seen == '0, $sformatf(
+             "%s: memories tested after a stop before the broadcast: 0x%012h", what, active_seen));
+    spec_expect_summary('0, '0, what);
+    reg_expect(SpecRegRcStatus, 32'h0, 32'h0101_3F3F, {what, ": RC_STATUS"});
+  end
+  reg_expect(RegStatus, 32'h6, 32'h7, {what, ": STATUS after the stopped self-test"});
+  reg_write(RegIrqEnable, 32'h0);
+endtask
+
+function automatic void spec_rise_reads_clear();
+  spec_ist_before_rise = 1'b0;
+  spec_ist_at_rise     = 1'b0;
+  spec_irq_before_rise = 1'b0;
+  spec_irq_at_rise     = 1'b0;
+endfunction
+
+function automatic void spec_rise_reads_check(input string what);
+  tb_check(spec_ist_before_rise && spec_ist_at_rise && spec_irq_before_rise && spec_irq_at_rise,
+           $sformatf(
+           "%s: test premise, reads before and at the rise: IST_STATUS %0b%0b, IRQ_STATUS %0b%0b",
+           what,
+           spec_ist_before_rise,
+           spec_ist_at_rise,
+           spec_irq_before_rise,
+           spec_irq_at_rise
+           ));
+endfunction
+
+// Blank store, stop written as soon as the register block answers. Six
+// cases move the first status read by one cycle each, so that both
+// registers are read in the cycle before ready_o rises and in that cycle.
+task automatic spec_selftest_stop_broadcast_blank();
+  longint unsigned loaded_after;
+  if (selftest_strap !== 1'b1) tb_fatal("the strap is low; this test runs with +STRAP=1");
+  fuse_store_clear();
+  spec_rise_reads_clear();
+  for (int delay = 0; delay < 6; delay++)
+    spec_stop_broadcast_case($sformatf("blank store, reads after %0d cycles", delay), 0, delay,
+                             1'b1, loaded_after);
+  spec_rise_reads_check("blank store");
+endtask
+
+// Full store of the C model, so the broadcast is long. The stop comes as
+// soon as the register block answers, half way through the broadcast, and
+// 4, 3 and 2 cycles before repair_loaded_o rises. The stops 1 and 0 cycles
+// before it meet the end of the broadcast, where the self-test may or may
+// not start, so only the cycles of the outcome are checked there. Every
+// stop is repeated with the first read moved by one to five cycles. A late
+// stop leaves too few reads before the rise to reach every cycle, so the
+// reads around the rise are counted over the whole test.
+task automatic spec_selftest_stop_broadcast_full();
+  longint unsigned loaded_after, length;
+  int built;
+  if (selftest_strap !== 1'b1) tb_fatal("the strap is low; this test runs with +STRAP=1");
+  fuse_dpi_reset();
+  built = fuse_dpi_build_full(3);
+  tb_check(built > 0, "C model could not build the full store");
+  fuse_store_from_model();
+  spec_rise_reads_clear();
+
+  // Early stop, which also gives the length of the broadcast
+  for (int delay = 0; delay < 6; delay++) begin
+    spec_stop_broadcast_case($sformatf("full store, early stop, reads after %0d cycles", delay), 0,
+                             delay, 1'b1, loaded_after);
+    if (delay == 0) length = loaded_after;
+    tb_check(loaded_after == length, $sformatf(
+             "test premise, broadcast of %0d cycles, %0d in the first case", loaded_after, length));
+  end
+  tb_check(length > 1000, $sformatf(
+           "test premise, broadcast of the full store only %0d cycles long", length));
+
+  // Stops later in the broadcast, by cycles before repair_loaded_o rises
+  for (int i = 0; i < $size(SpecStopLeads); i++) begin
+    longint unsigned stop_at;
+    string           what;
+    stop_at = SpecStopLeads[i] < 0 ? length / 2 : length - longint'(SpecStopLeads[i]);
+    what = SpecStopLeads[i] < 0 ? "full store, stop half way" :
+        $sformatf("full store, stop %0d cycles before the end", SpecStopLeads[i]);
+    for (int delay = 0; delay < 6; delay++) begin
+      spec_stop_broadcast_case($sformatf("%s, reads after %0d cycles", what, delay), stop_at, delay,
+                               SpecStopLeads[i] < 0 || SpecStopLeads[i] >= 2, loaded_after);
+      tb_check(loaded_after == length, $sformatf(
+               "%s: test premise, broadcast of %0d cycles, %0d with the early stop",
+               what,
+               loaded_after,
+               length
+               ));
+    end
+
+    // The broadcast stays whole when the self-test is stopped
+    if (SpecStopLeads[i] == 2) begin
+      fuse_broadcast_check(what);
+      quiesce(1'b0);
+    end
+  end
+  spec_rise_reads_check("full store");
+  $display("full store: broadcast of %0d cycles from the release", length);
+endtask
+
 // Dump edges: a dump in repair mode is a test-only run, words left in the
 // FIFO after a run stay until the next dump or a core reset, the FIFO never
 // holds more than two words and the engine waits for software, a stop ends
@@ -2598,39 +2824,41 @@ endtask
 task automatic spec_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "spec_retest_passes":        spec_retest_passes();
-    "spec_budget_tag_global":    spec_budget_tag_global();
-    "spec_second_run_status":    spec_second_run_status();
-    "spec_run_no_memories":      spec_run_no_memories();
-    "spec_budget_partial":       spec_budget_partial();
-    "spec_selftest_stop":        spec_selftest_stop();
-    "spec_dump_edges":           spec_dump_edges();
-    "spec_ist_resets":           spec_ist_resets();
-    "spec_rep_status_edges":     spec_rep_status_edges();
-    "spec_stop_pause_last":      spec_stop_pause_last();
-    "spec_settings_sampled":     spec_settings_sampled();
-    "spec_fn_during_run":        spec_fn_during_run();
-    "spec_fuse_exact_fit":       spec_fuse_exact_fit();
-    "spec_lanes_four":           spec_lanes_four();
-    "spec_busy_kinds":           spec_busy_kinds();
-    "spec_fuse_prog_unquiesced": spec_fuse_prog_unquiesced();
-    "spec_powerup_cycles_chain": spec_powerup_cycles_chain();
-    "spec_tag_pass2_no_global":  spec_tag_pass2_no_global();
-    "spec_dump_wide":            spec_dump_wide();
-    "spec_fuse_pulse_edges":     spec_fuse_pulse_edges();
-    "spec_stop_launch_sweep":    spec_stop_launch_sweep();
-    "spec_tag_early_group":      spec_tag_early_group();
-    "spec_selftest_passes":      spec_selftest_passes();
-    "spec_irq_clear_race":       spec_irq_clear_race();
-    "spec_chain_load_program":   spec_chain_load_program();
-    "spec_steer_priority":       spec_steer_priority();
-    "spec_ist_ack_stop_sweep":   spec_ist_ack_stop_sweep();
-    "spec_dump_tap_reset":       spec_dump_tap_reset();
-    "spec_quiesce_leave":        spec_quiesce_leave();
-    "spec_quiesce_rerequest":    spec_quiesce_rerequest();
-    "spec_quiesce_same_cycle":   spec_quiesce_same_cycle();
-    "spec_quiesce_reset_held":   spec_quiesce_reset_held();
-    "spec_quiesce_reset_low":    spec_quiesce_reset_low();
-    default:                     found = 1'b0;
+    "spec_retest_passes":                 spec_retest_passes();
+    "spec_budget_tag_global":             spec_budget_tag_global();
+    "spec_second_run_status":             spec_second_run_status();
+    "spec_run_no_memories":               spec_run_no_memories();
+    "spec_budget_partial":                spec_budget_partial();
+    "spec_selftest_stop":                 spec_selftest_stop();
+    "spec_selftest_stop_broadcast_blank": spec_selftest_stop_broadcast_blank();
+    "spec_selftest_stop_broadcast_full":  spec_selftest_stop_broadcast_full();
+    "spec_dump_edges":                    spec_dump_edges();
+    "spec_ist_resets":                    spec_ist_resets();
+    "spec_rep_status_edges":              spec_rep_status_edges();
+    "spec_stop_pause_last":               spec_stop_pause_last();
+    "spec_settings_sampled":              spec_settings_sampled();
+    "spec_fn_during_run":                 spec_fn_during_run();
+    "spec_fuse_exact_fit":                spec_fuse_exact_fit();
+    "spec_lanes_four":                    spec_lanes_four();
+    "spec_busy_kinds":                    spec_busy_kinds();
+    "spec_fuse_prog_unquiesced":          spec_fuse_prog_unquiesced();
+    "spec_powerup_cycles_chain":          spec_powerup_cycles_chain();
+    "spec_tag_pass2_no_global":           spec_tag_pass2_no_global();
+    "spec_dump_wide":                     spec_dump_wide();
+    "spec_fuse_pulse_edges":              spec_fuse_pulse_edges();
+    "spec_stop_launch_sweep":             spec_stop_launch_sweep();
+    "spec_tag_early_group":               spec_tag_early_group();
+    "spec_selftest_passes":               spec_selftest_passes();
+    "spec_irq_clear_race":                spec_irq_clear_race();
+    "spec_chain_load_program":            spec_chain_load_program();
+    "spec_steer_priority":                spec_steer_priority();
+    "spec_ist_ack_stop_sweep":            spec_ist_ack_stop_sweep();
+    "spec_dump_tap_reset":                spec_dump_tap_reset();
+    "spec_quiesce_leave":                 spec_quiesce_leave();
+    "spec_quiesce_rerequest":             spec_quiesce_rerequest();
+    "spec_quiesce_same_cycle":            spec_quiesce_same_cycle();
+    "spec_quiesce_reset_held":            spec_quiesce_reset_held();
+    "spec_quiesce_reset_low":             spec_quiesce_reset_low();
+    default:                              found = 1'b0;
   endcase
 endtask
