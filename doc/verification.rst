@@ -250,7 +250,8 @@ Benches
      - The whole subsystem with the 48 array models, APB master, fuse macro
        model, home-node model (quiesce and functional traffic with a shadow
        copy), supply regulator model, record monitor at the lane record
-       interface
+       interface, monitor of the self-test outcome against the rise of
+       ``ready_o``
    * - Repair rate
      - ``dv/tests/rate/abr_rate_tb.sv``
      - One local analyzer fed 10,000 clustered fault maps per shape, and four
@@ -361,6 +362,18 @@ in ``dv/model/abr_fuse.c`` encodes and decodes insertions, walks a store as a
 power-up does, predicts a program command bit for bit (header retries, verify,
 marks and the append pointer) and builds the repair chain image of a spare
 state.
+
+The top-level bench watches the outcome of every power-on self-test. From a
+core release with the strap set, held until the broadcast has ended, an APB
+read of ``IST_STATUS`` before the first rise of ``ready_o`` must show neither
+``SELFTEST_DONE`` nor ``SELFTEST_FAIL``, and one of ``IRQ_STATUS`` must not
+show ``DONE``. From the rise on ``SELFTEST_DONE`` reads set, and a read of
+``IRQ_STATUS`` in the cycle of the rise shows ``DONE``. ``irq_o`` is held to
+the same rule while ``IRQ_ENABLE``, as written over APB since the release,
+enables ``DONE`` alone or nothing. A TCK edge with TMS low may begin a TAP
+write of ``IRQ_ENABLE`` that the bench does not see, so it ends the ``irq_o``
+check until the next release. The reads and ``irq_o`` are sampled at the
+falling clock edge, as the APB driver samples its response.
 
 The gate-level bench takes its expected values from the specification and the
 C model. ``dv/gate/abr_gate_fuse.c`` writes the fuse image with the model's
@@ -671,6 +684,21 @@ Cover points are the cases each test must reach.
        acknowledge swept against ``CMD.STOP``, a ``DUMP_DATA`` read over the
        TAP cut by ``trst_ni``
      - ``spec_*``
+   * - Self-test stop before the broadcast
+     - ``CMD.STOP`` with the strap set, written as soon as the register block
+       answers after a core reset with a blank store and with the C model's
+       full store, half way through the full store's broadcast and 4, 3, 2, 1
+       and 0 cycles before ``repair_loaded_o`` rises. No ``IST_STATUS`` or
+       ``IRQ_STATUS`` read before the rise of ``ready_o`` shows
+       ``SELFTEST_DONE``, ``SELFTEST_FAIL`` or ``DONE``, every read from the
+       rise on shows all three, and ``irq_o`` with ``DONE`` enabled rises in
+       the cycle ``ready_o`` rises. Each stop is repeated with the reads
+       moved by one cycle at a time, so that both registers are read in the
+       cycle before the rise and in the cycle of the rise. A stop at least
+       two cycles before the broadcast ends tests no memory, ROM or CAM and
+       leaves the full store's broadcast whole.
+     - ``spec_selftest_stop_broadcast_blank``,
+       ``spec_selftest_stop_broadcast_full``
    * - Run-time repair
      - a repeated cell error, an uncorrectable word and a bit line in every
        shape, a single record below the threshold, a full table with
