@@ -35,8 +35,11 @@ module abr_reset_sync (
   // makes its release meet the core's. It has no reset of its own, since it
   // is the reset; the first edge with rst_ni low defines it. Its input falls
   // asynchronously, so this stage can go metastable on an assertion, and it
-  // then has most of a cycle to settle before the macros sample.
+  // then has most of a cycle to settle before the macros sample. The
+  // assertions below sample it, which Verilator counts as a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
   logic macro_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i) begin
     macro_q <= sync_q[Stages-2];

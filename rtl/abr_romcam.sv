@@ -11,6 +11,7 @@ module abr_romcam
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
     input  logic                                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic                                            rst_macro_ni,
     // Scheduler and register block
     input  logic                                            start_i,
     input  logic          [NumRcInsts-1:0]                  en_i,
@@ -300,14 +301,12 @@ module abr_romcam
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= RcIdle;
-      test_q  <= '0;
       pend_q  <= '0;
       stop_q  <= 1'b0;
       cut_q   <= 1'b0;
       done_q  <= 1'b0;
     end else begin
       state_q <= state_d;
-      test_q  <= test_d;
       pend_q  <= pend_d;
       stop_q  <= stop_d;
       cut_q   <= cut_d;
@@ -383,10 +382,16 @@ module abr_romcam
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // The collar selects and the command strobes take the macro reset, because
+  // they reach the ROM and CAM macro pins through plain multiplexers, and
+  // those pins must not change between clock edges. The operation presented
+  // when rst_ni falls therefore completes at the next edge.
+  always_ff @(posedge clk_i or negedge rst_macro_ni) begin
+    if (!rst_macro_ni) begin
+      test_q  <= '0;
       issue_q <= 1'b0;
     end else begin
+      test_q  <= test_d;
       issue_q <= issue;
     end
   end

@@ -9,6 +9,7 @@ module abr_scheduler
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
+    input  logic                                               rst_macro_ni,
     // Register block
     input  logic                                               start_i,
     input  logic                                               stop_i,
@@ -180,16 +181,12 @@ module abr_scheduler
       stop_q        <= 1'b0;
       stopped_q     <= 1'b0;
       run_done_q    <= 1'b0;
-      cfg_q         <= '0;
       next_q        <= '0;
-      active_q      <= '0;
-      group_lane_q  <= '0;
       lane_group_q  <= '0;
       lane_need_q   <= '0;
       launch_q      <= '0;
       launch_en_q   <= '0;
       launch_size_q <= '0;
-      log_q         <= 1'b0;
       rc_start_q    <= 1'b0;
       rc_active_q   <= 1'b0;
     end else begin
@@ -201,7 +198,6 @@ module abr_scheduler
         busy_q    <= 1'b1;
         stop_q    <= 1'b0;
         stopped_q <= 1'b0;
-        cfg_q     <= cfg_i;
         next_q    <= '0;
       end
 
@@ -217,8 +213,6 @@ module abr_scheduler
 
       if (launch) begin
         next_q                  <= next_q + 1'b1;
-        active_q[next_q]        <= 1'b1;
-        group_lane_q[next_q]    <= free_lane;
         lane_group_q[free_lane] <= next_q;
         lane_need_q[free_lane]  <= need;
         launch_en_q             <= group_en;
@@ -227,27 +221,53 @@ module abr_scheduler
 
       // The whole group goes to lane 0, which every run leaves idle.
       if (ecc_launch_i) begin
-        log_q                     <= 1'b1;
-        active_q[ecc_group_i]     <= 1'b1;
-        group_lane_q[ecc_group_i] <= '0;
-        lane_group_q[0]           <= ecc_group_i;
-        launch_q[0]               <= 1'b1;
-        launch_en_q               <= '1;
-        launch_size_q             <= SizeW'(MemsPerGroup);
+        lane_group_q[0] <= ecc_group_i;
+        launch_q[0]     <= 1'b1;
+        launch_en_q     <= '1;
+        launch_size_q   <= SizeW'(MemsPerGroup);
       end
-      if (log_q && (lane_finish_i[0] || lane_abort_i[0])) log_q <= 1'b0;
 
       for (int l = 0; l < NumLanes; l++) begin
         if (launch && free_lane == LaneW'(l)) launch_q[l] <= 1'b1;
         if (lane_finish_i[l] || lane_abort_i[l]) lane_need_q[l] <= '0;
       end
-      for (int g = 0; g < NumGroups; g++) begin
-        if (group_finish[g] || group_abort[g]) active_q[g] <= 1'b0;
-      end
 
       if (run_end) begin
         busy_q    <= 1'b0;
         stopped_q <= stop_q;
+      end
+    end
+  end
+
+  // MACRO SELECT STATE
+  // These flops take the macro reset, because test_mode_o switches the
+  // collars' macro multiplexers, which must not change between clock edges.
+  // That reset is asserted at the first edge after rst_ni falls, when the
+  // logic that drives these flops is already in reset, so they hold at that
+  // edge and clear just after it.
+  always_ff @(posedge clk_i or negedge rst_macro_ni) begin
+    if (!rst_macro_ni) begin
+      cfg_q        <= '0;
+      active_q     <= '0;
+      group_lane_q <= '0;
+      log_q        <= 1'b0;
+    end else begin
+      if (start_i && !busy_q) cfg_q <= cfg_i;
+
+      if (launch) begin
+        active_q[next_q]     <= 1'b1;
+        group_lane_q[next_q] <= free_lane;
+      end
+
+      if (ecc_launch_i) begin
+        log_q                     <= 1'b1;
+        active_q[ecc_group_i]     <= 1'b1;
+        group_lane_q[ecc_group_i] <= '0;
+      end
+      if (log_q && (lane_finish_i[0] || lane_abort_i[0])) log_q <= 1'b0;
+
+      for (int g = 0; g < NumGroups; g++) begin
+        if (group_finish[g] || group_abort[g]) active_q[g] <= 1'b0;
       end
     end
   end

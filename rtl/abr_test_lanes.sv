@@ -10,6 +10,7 @@ module abr_test_lanes
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
+    input  logic                                        rst_macro_ni,
     // Start multiplexer
     input  logic                                        start_i,
     input  logic                                        stop_i,
@@ -105,6 +106,7 @@ module abr_test_lanes
   ) u_scheduler (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .rst_macro_ni     (rst_macro_ni),
       .start_i          (start_i),
       .stop_i           (stop_i),
       .cfg_i            (cfg_i),

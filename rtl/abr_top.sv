@@ -592,6 +592,7 @@ module abr_top
   ) u_test_lanes (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
+      .rst_macro_ni     (rst_macro_n),
       .start_i          (sched_start),
       .stop_i           (sched_stop),
       .cfg_i            (sched_cfg),
@@ -646,26 +647,27 @@ module abr_top
     abr_romcam #(
         .RomSignature(RomSignature)
     ) u_romcam (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_n),
-        .start_i    (rc_start),
-        .en_i       (rc_en),
-        .stop_i     (rc_stop),
-        .clear_i    (rc_clear),
-        .busy_o     (rc_busy),
-        .done_o     (rc_done),
-        .inst_done_o(rc_inst_done),
-        .inst_fail_o(rc_inst_fail),
-        .first_o    (rc_first),
-        .count_o    (rc_count),
-        .sig_o      (rc_sig),
-        .sig_valid_o(rc_sig_valid),
-        .sig_rom_o  (rc_sig_rom),
-        .test_o     (rc_test),
-        .cmd_o      (rc_cmd),
-        .rom_rdata_i(rom_rdata_o),
-        .cam_rdata_i(rc_cam_rdata),
-        .cam_match_i(cam_match_o)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .rst_macro_ni(rst_macro_n),
+        .start_i     (rc_start),
+        .en_i        (rc_en),
+        .stop_i      (rc_stop),
+        .clear_i     (rc_clear),
+        .busy_o      (rc_busy),
+        .done_o      (rc_done),
+        .inst_done_o (rc_inst_done),
+        .inst_fail_o (rc_inst_fail),
+        .first_o     (rc_first),
+        .count_o     (rc_count),
+        .sig_o       (rc_sig),
+        .sig_valid_o (rc_sig_valid),
+        .sig_rom_o   (rc_sig_rom),
+        .test_o      (rc_test),
+        .cmd_o       (rc_cmd),
+        .rom_rdata_i (rom_rdata_o),
+        .cam_rdata_i (rc_cam_rdata),
+        .cam_match_i (cam_match_o)
     );
   end else begin : g_no_romcam
     assign rc_busy      = 1'b0;

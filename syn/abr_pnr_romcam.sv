@@ -7,6 +7,7 @@ module abr_pnr_romcam
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
+    input  logic                                            rst_macro_ni,
     // Scheduler and register block
     input  logic                                            start_i,
     input  logic          [NumRcInsts-1:0]                  en_i,
@@ -52,26 +53,27 @@ module abr_pnr_romcam
   abr_romcam #(
       .RomSignature(RomSignature)
   ) u_romcam (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (start_i),
-      .en_i       (en_i),
-      .stop_i     (stop_i),
-      .clear_i    (clear_i),
-      .busy_o     (busy_o),
-      .done_o     (done_o),
-      .inst_done_o(inst_done_o),
-      .inst_fail_o(inst_fail_o),
-      .first_o    (first_o),
-      .count_o    (count_o),
-      .sig_o      (sig_o),
-      .sig_valid_o(sig_valid_o),
-      .sig_rom_o  (sig_rom_o),
-      .test_o     (test),
-      .cmd_o      (cmd),
-      .rom_rdata_i(rom_rdata_o),
-      .cam_rdata_i(cam_ram_rdata_i),
-      .cam_match_i(cam_ram_match_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rst_macro_ni(rst_macro_ni),
+      .start_i     (start_i),
+      .en_i        (en_i),
+      .stop_i      (stop_i),
+      .clear_i     (clear_i),
+      .busy_o      (busy_o),
+      .done_o      (done_o),
+      .inst_done_o (inst_done_o),
+      .inst_fail_o (inst_fail_o),
+      .first_o     (first_o),
+      .count_o     (count_o),
+      .sig_o       (sig_o),
+      .sig_valid_o (sig_valid_o),
+      .sig_rom_o   (sig_rom_o),
+      .test_o      (test),
+      .cmd_o       (cmd),
+      .rom_rdata_i (rom_rdata_o),
+      .cam_rdata_i (cam_ram_rdata_i),
+      .cam_match_i (cam_ram_match_i)
   );
 
   // ROMS

@@ -6,6 +6,7 @@ module abr_pnr_sched
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
+    input  logic                                               rst_macro_ni,
     // Register block
     input  logic                                               start_i,
     input  logic                                               stop_i,
@@ -72,6 +73,7 @@ module abr_pnr_sched
   ) u_scheduler (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .rst_macro_ni     (rst_macro_ni),
       .start_i          (start_i),
       .stop_i           (stop_i),
       .cfg_i            (cfg_i),

@@ -5,6 +5,7 @@ module abr_romcam_miter
 (
     input logic                                   clk_i,
     input logic                                   rst_ni,
+    input logic                                   rst_macro_ni,
     input logic                                   start_i,
     input logic [NumRcInsts-1:0]                  en_i,
     input logic                                   stop_i,
@@ -39,55 +40,58 @@ module abr_romcam_miter
   abr_rc_cmd_t                    mutant_cmd;
 
   abr_romcam u_gold (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (start_i),
-      .en_i       (en_i),
-      .stop_i     (stop_i),
-      .clear_i    (clear_i),
-      .busy_o     (gold_busy),
-      .done_o     (gold_done),
-      .inst_done_o(gold_inst_done),
-      .inst_fail_o(gold_inst_fail),
-      .first_o    (gold_first),
-      .count_o    (gold_count),
-      .sig_o      (gold_sig),
-      .sig_valid_o(gold_sig_valid),
-      .sig_rom_o  (gold_sig_rom),
-      .test_o     (gold_test),
-      .cmd_o      (gold_cmd),
-      .rom_rdata_i(rom_rdata_i),
-      .cam_rdata_i(cam_rdata_i),
-      .cam_match_i(cam_match_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rst_macro_ni(rst_macro_ni),
+      .start_i     (start_i),
+      .en_i        (en_i),
+      .stop_i      (stop_i),
+      .clear_i     (clear_i),
+      .busy_o      (gold_busy),
+      .done_o      (gold_done),
+      .inst_done_o (gold_inst_done),
+      .inst_fail_o (gold_inst_fail),
+      .first_o     (gold_first),
+      .count_o     (gold_count),
+      .sig_o       (gold_sig),
+      .sig_valid_o (gold_sig_valid),
+      .sig_rom_o   (gold_sig_rom),
+      .test_o      (gold_test),
+      .cmd_o       (gold_cmd),
+      .rom_rdata_i (rom_rdata_i),
+      .cam_rdata_i (cam_rdata_i),
+      .cam_match_i (cam_match_i)
   );
 
   abr_romcam u_mutant (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (start_i),
-      .en_i       (en_i),
-      .stop_i     (stop_i),
-      .clear_i    (clear_i),
-      .busy_o     (mutant_busy),
-      .done_o     (mutant_done),
-      .inst_done_o(mutant_inst_done),
-      .inst_fail_o(mutant_inst_fail),
-      .first_o    (mutant_first),
-      .count_o    (mutant_count),
-      .sig_o      (mutant_sig),
-      .sig_valid_o(mutant_sig_valid),
-      .sig_rom_o  (mutant_sig_rom),
-      .test_o     (mutant_test),
-      .cmd_o      (mutant_cmd),
-      .rom_rdata_i(rom_rdata_i),
-      .cam_rdata_i(cam_rdata_i),
-      .cam_match_i(cam_match_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rst_macro_ni(rst_macro_ni),
+      .start_i     (start_i),
+      .en_i        (en_i),
+      .stop_i      (stop_i),
+      .clear_i     (clear_i),
+      .busy_o      (mutant_busy),
+      .done_o      (mutant_done),
+      .inst_done_o (mutant_inst_done),
+      .inst_fail_o (mutant_inst_fail),
+      .first_o     (mutant_first),
+      .count_o     (mutant_count),
+      .sig_o       (mutant_sig),
+      .sig_valid_o (mutant_sig_valid),
+      .sig_rom_o   (mutant_sig_rom),
+      .test_o      (mutant_test),
+      .cmd_o       (mutant_cmd),
+      .rom_rdata_i (rom_rdata_i),
+      .cam_rdata_i (cam_rdata_i),
+      .cam_match_i (cam_match_i)
   );
 
   // ENVIRONMENT
-  // Both copies leave reset together, and every other input is free. The
-  // registers without a reset start alike in both, so only the mutated line
-  // can set the copies apart.
+  // Both copies start in both resets and share every input. After the first
+  // cycle the two resets are free, which includes the order in which the chip
+  // asserts and releases them. The registers without a reset start alike in
+  // both, so only the mutated line can set the copies apart.
   logic first_q = 1'b1;
 
   always_ff @(posedge clk_i) first_q <= 1'b0;
@@ -95,6 +99,7 @@ module abr_romcam_miter
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
+      assume (!rst_macro_ni);
       assume (u_gold.cmd_q == u_mutant.cmd_q);
       assume (u_gold.phase_b_q == u_mutant.phase_b_q);
       assume (u_gold.elem_b_q == u_mutant.elem_b_q);

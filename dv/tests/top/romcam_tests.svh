@@ -1484,7 +1484,9 @@ task automatic rc_core_reset(input string what, input logic [11:0] reg_addr);
   tb_idle(200);
   tb_check(rc_dpi_trace_len() == len, $sformatf(
            "%s: %0d ROM and CAM accesses after the reset", what, rc_dpi_trace_len() - len));
-  tb_check(len == 0 || rc_op_cycle[len-1] <= reset_cycle, $sformatf(
+  // The operation presented as the reset falls still reaches its macro, at
+  // the edge that opens the next cycle
+  tb_check(len == 0 || rc_op_cycle[len-1] <= reset_cycle + 1, $sformatf(
            "%s: an access in cycle %0d, the reset came in cycle %0d",
            what,
            len == 0 ? 0 : rc_op_cycle[len-1],

@@ -149,11 +149,21 @@ module abr_romcam_tb;
   localparam longint unsigned ValidBit = 64'h1_0000_0000_0000;
 
   // CLOCK AND RESET
-  // The reset falls after time zero so that it is seen as an edge.
+  // The reset falls after time zero so that it is seen as an edge. The unit
+  // takes the core and macro resets of the chip's synchronizer.
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic core_rst_n;
+  logic macro_rst_n;
 
   always #5 clk = ~clk;
+
+  abr_reset_sync u_reset_sync (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rst_no      (core_rst_n),
+      .rst_macro_no(macro_rst_n)
+  );
 
   // DUT
   logic                                            start = 1'b0;
@@ -188,26 +198,27 @@ module abr_romcam_tb;
   abr_romcam #(
       .RomSignature(RomSignature)
   ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .start_i    (start),
-      .en_i       (en),
-      .stop_i     (stop),
-      .clear_i    (clear),
-      .busy_o     (busy),
-      .done_o     (done),
-      .inst_done_o(inst_done),
-      .inst_fail_o(inst_fail),
-      .first_o    (first),
-      .count_o    (count),
-      .sig_o      (sig),
-      .sig_valid_o(sig_valid),
-      .sig_rom_o  (sig_rom),
-      .test_o     (test),
-      .cmd_o      (cmd),
-      .rom_rdata_i(rom_rdata),
-      .cam_rdata_i(cam_rdata),
-      .cam_match_i(cam_match)
+      .clk_i       (clk),
+      .rst_ni      (core_rst_n),
+      .rst_macro_ni(macro_rst_n),
+      .start_i     (start),
+      .en_i        (en),
+      .stop_i      (stop),
+      .clear_i     (clear),
+      .busy_o      (busy),
+      .done_o      (done),
+      .inst_done_o (inst_done),
+      .inst_fail_o (inst_fail),
+      .first_o     (first),
+      .count_o     (count),
+      .sig_o       (sig),
+      .sig_valid_o (sig_valid),
+      .sig_rom_o   (sig_rom),
+      .test_o      (test),
+      .cmd_o       (cmd),
+      .rom_rdata_i (rom_rdata),
+      .cam_rdata_i (cam_rdata),
+      .cam_match_i (cam_match)
   );
 
   for (genvar r = 0; r < NumRoms; r++) begin : g_rom
@@ -1388,13 +1399,13 @@ module abr_romcam_tb;
     if (!a_final.fail[item[0]]) fail({what, ": test premise, the model misses the fault"});
   endtask
 
-  // Outputs in reset
-  function automatic void check_cleared(input string what);
+  // Outputs in reset. The select holds until the first edge in reset.
+  function automatic void check_cleared(input string what, input logic [NumRcInsts-1:0] want_test);
     check(
         busy === 1'b0 && done === 1'b0 && inst_done === '0 && inst_fail === '0 &&
-              first.valid === 1'b0 && count === '0 && sig_valid === 1'b0 && test === '0,
+              first.valid === 1'b0 && count === '0 && sig_valid === 1'b0 && test === want_test,
         $sformatf(
-        "%s: busy %b done %b DONE 0x%02h FAIL 0x%02h first %b count %0d signature %b test 0x%02h",
+        "%s: busy %b done %b DONE 0x%02h FAIL 0x%02h first %b count %0d signature %b test 0x%02h, 0x%02h expected",
         what,
         busy,
         done,
@@ -1403,11 +1414,13 @@ module abr_romcam_tb;
         first.valid,
         count,
         sig_valid,
-        test
+        test,
+        want_test
         ));
   endfunction
 
-  // A run cut by a core reset
+  // A run cut by a core reset. The operation presented as the reset falls
+  // still reaches its macro, at the edge that ends that cycle.
   function automatic void judge_cut(input string what);
     int unit_ops, lo, hi, matched, stop_inst, stop_ops;
     longint last;
@@ -1421,7 +1434,7 @@ module abr_romcam_tb;
       unit_ops++;
       if (op_cycle[k] > last) last = op_cycle[k];
     end
-    check(unit_ops == 0 || last < run_reset_cycle, $sformatf(
+    check(unit_ops == 0 || last <= run_reset_cycle, $sformatf(
           "%s: an operation in cycle %0d, the reset fell in cycle %0d", what, last, run_reset_cycle
           ));
     matched   = 0;
@@ -1438,13 +1451,13 @@ module abr_romcam_tb;
     end else begin
       void'(abr_rc_predict(run_en, -1, 0));
       matched = prefix_diff() == -1;
-      check(unit_ops == plan_issued(run_en, run_start_cycle, run_reset_cycle - 1), $sformatf(
-            "%s: %0d operations before the reset in cycle %0d, %0d planned",
+      check(unit_ops == plan_issued(run_en, run_start_cycle, run_reset_cycle), $sformatf(
+            "%s: %0d operations up to the reset in cycle %0d, %0d planned",
             what,
             unit_ops,
             run_reset_cycle,
             plan_issued(
-                run_en, run_start_cycle, run_reset_cycle - 1
+                run_en, run_start_cycle, run_reset_cycle
             )
             ));
     end
@@ -1461,25 +1474,32 @@ module abr_romcam_tb;
                  run_reset_cycle - 1, group_end(run_en, stop_inst, stop_ops));
   endfunction
 
-  // A core reset in cycle c of the run in progress, held for hold cycles with
-  // the functional ports in use if fn_in_reset. A restart launches the next
-  // run in the first cycle after the reset, without a clear.
+  // A core reset in cycle c of the run in progress, held for hold more
+  // cycles, with the functional ports in use if fn_in_reset. A restart
+  // launches the next run in the first cycle after the synchronized release,
+  // without a clear.
   task automatic reset_at(input longint c, input int hold, input bit fn_in_reset,
                           input int restart_en, input string what);
-    int saved_mask;
-    bit saved_on;
+    int                    saved_mask;
+    bit                    saved_on;
+    logic [NumRcInsts-1:0] held_test;
     wait_cycle(c, what);
+    held_test       = test;
     rst_n           = 1'b0;
     run_reset_cycle = cycle;
+    start           = 1'b0;
+    clear           = 1'b0;
+    stop            = 1'b0;
     #1;
-    check_cleared({what, ", as the reset falls"});
+    check_cleared({what, ", as the reset falls"}, held_test);
+
+    // First edge in reset
+    tick();
+    check_cleared({what, ", after the first edge in reset"}, '0);
     service(SvcCut, what);
     run_en    = 0;
     recording = 1'b0;
     abr_rc_core_reset();
-    start      = 1'b0;
-    clear      = 1'b0;
-    stop       = 1'b0;
 
     // Ports in reset
     saved_mask = fn_mask;
@@ -1491,10 +1511,16 @@ module abr_romcam_tb;
     end
     repeat (hold) begin
       tick();
-      check_cleared({what, ", in reset"});
+      check_cleared({what, ", in reset"}, '0);
     end
     tick();
+
+    // The synchronizer releases the unit at the second edge
     rst_n = 1'b1;
+    repeat (2) begin
+      check_cleared({what, ", in the release"}, '0);
+      tick();
+    end
 
     // Ports in the first cycle after it
     for (int i = 0; i < int'(NumRcInsts); i++) begin
@@ -1521,7 +1547,7 @@ module abr_romcam_tb;
       start = 1'b0;
     end else begin
       tick();
-      check_cleared({what, ", after the reset"});
+      check_cleared({what, ", after the reset"}, '0);
     end
     fn_mask = saved_mask & ~run_en;
     fn_on   = saved_on;
@@ -2201,13 +2227,19 @@ module abr_romcam_tb;
       abort("no +TEST given");
     end
     void'($value$plusargs("VERBOSE=%d", verbose));
-    abr_rc_reset();
     #1;
     rst_n = 1'b0;
-    repeat (3) @(posedge clk);
+
+    // The macro reset is a register, so the collars' pins are undefined up to
+    // the first edge in reset, and a macro can take one access there. The
+    // model starts after that edge.
+    @(posedge clk);
+    #1;
+    abr_rc_reset();
+    repeat (2) @(posedge clk);
     #1;
     rst_n = 1'b1;
-    tick(2);
+    tick(4);
     case (test_name)
       "rc_pass":        test_pass();
       "rc_rom_faults":  test_rom_faults();
