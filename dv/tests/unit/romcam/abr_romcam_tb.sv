@@ -221,6 +221,17 @@ module abr_romcam_tb;
       .cam_match_i (cam_match)
   );
 
+  // MACRO PINS AT A RESET
+  // The pins of the macro under test must hold from the fall of rst_n to the
+  // next rising edge. The first change after pin_from is stamped.
+  int      pin_inst = -1;
+  realtime pin_from = 0;
+  realtime pin_change = -1;
+
+  function automatic void pin_seen(input int inst);
+    if (inst == pin_inst && pin_change < 0 && $realtime >= pin_from) pin_change = $realtime;
+  endfunction
+
   for (genvar r = 0; r < NumRoms; r++) begin : g_rom
     logic                ram_en;
     logic [RomAddrW-1:0] ram_addr;
@@ -242,6 +253,8 @@ module abr_romcam_tb;
         .addr_i (ram_addr),
         .rdata_o(rom_rdata[r])
     );
+
+    always @(test[r] or ram_en or ram_addr) pin_seen(r);
   end
 
   for (genvar p = 0; p < NumCams; p++) begin : g_cam
@@ -288,6 +301,11 @@ module abr_romcam_tb;
         .key_i   (ram_key),
         .match_o (cam_match[p])
     );
+
+    always @(test[NumRoms+p] or ram_we or ram_wentry or ram_wdata or ram_wvalid or ram_re or
+             ram_rentry or ram_search or ram_key) begin
+      pin_seen(NumRoms + p);
+    end
   end
 
   // CHECKS
@@ -1474,17 +1492,23 @@ module abr_romcam_tb;
                  run_reset_cycle - 1, group_end(run_en, stop_inst, stop_ops));
   endfunction
 
-  // A core reset in cycle c of the run in progress, held for hold more
-  // cycles, with the functional ports in use if fn_in_reset. A restart
-  // launches the next run in the first cycle after the synchronized release,
-  // without a clear.
+  // A core reset in cycle c of the run in progress, falling fall ns after the
+  // test's point in that cycle and held for hold more cycles, with the
+  // functional ports in use if fn_in_reset. A restart launches the next run
+  // in the first cycle after the synchronized release, without a clear.
   task automatic reset_at(input longint c, input int hold, input bit fn_in_reset,
-                          input int restart_en, input string what);
-    int                    saved_mask;
-    bit                    saved_on;
-    logic [NumRcInsts-1:0] held_test;
+                          input int restart_en, input string what, input realtime fall = 0);
+    int                       saved_mask;
+    bit                       saved_on;
+    logic    [NumRcInsts-1:0] held_test;
+    realtime                  edge_at;
     wait_cycle(c, what);
-    held_test       = test;
+    #(fall);
+    held_test = test;
+    pin_inst  = -1;
+    for (int i = 0; i < int'(NumRcInsts); i++) if (test[i]) pin_inst = i;
+    pin_from        = $realtime;
+    pin_change      = -1;
     rst_n           = 1'b0;
     run_reset_cycle = cycle;
     start           = 1'b0;
@@ -1493,8 +1517,20 @@ module abr_romcam_tb;
     #1;
     check_cleared({what, ", as the reset falls"}, held_test);
 
-    // First edge in reset
-    tick();
+    // The macro under test up to the next edge
+    @(posedge clk);
+    edge_at = $realtime;
+    #1;
+    if (pin_inst >= 0)
+      check(pin_change < 0 || pin_change >= edge_at, $sformatf(
+            "%s: a pin of %s changed %0.1f ns after the reset fell, before the next edge",
+            what,
+            inst_name(
+                pin_inst
+            ),
+            pin_change - pin_from
+            ));
+    pin_inst = -1;
     check_cleared({what, ", after the first edge in reset"}, '0);
     service(SvcCut, what);
     run_en    = 0;
@@ -1999,6 +2035,60 @@ module abr_romcam_tb;
       check_invalid(i, "after the run after the resets");
   endtask
 
+  // A core reset 0.4 of a period after the edge that presents a March write
+  // to CAM 3. The functional port of CAM 3 differs from the write in every
+  // field, so a select or strobe that fell with the reset would show at the
+  // macro before the next edge. The write lands at that edge.
+  task automatic test_reset_write();
+    localparam int Inst = 3;
+    localparam int Port = Inst - NumRoms;
+    int pred_inst, kind, addr, valid, k;
+    longint unsigned data, word, entry_before, entry_after;
+    longint c;
+    fresh();
+
+    // The model's first write of March element 1, one entry past the first
+    void'(abr_rc_predict(1 << Inst, -1, 0));
+    k = int'(CamEntries) + 2;
+    do begin
+      k++;
+      abr_rc_pred_op(k, pred_inst, kind, addr, data, valid);
+    end while (kind != OpCamWrite && k < int'(CamOps));
+    word = (valid != 0 ? ValidBit : 0) | data;
+    if (kind != OpCamWrite || pred_inst != Inst)
+      fail("test premise: the model predicts no write of CAM 3 in March element 1");
+
+    fn_cam_we[Port]     = 1'b0;
+    fn_cam_wentry[Port] = ~CamEntryW'(addr);
+    fn_cam_wdata[Port]  = ~CamBits'(data);
+    fn_cam_wvalid[Port] = valid == 0;
+    fn_cam_find[Port]   = 1'b0;
+    fn_cam_key[Port]    = ~CamBits'(data);
+
+    launch(1 << Inst, 3);
+    c = plan_cycle(1 << Inst, run_start_cycle, Inst, k);
+    wait_cycle(c, "write of CAM 3");
+    entry_before = abr_rc_cam_peek(Inst, addr);
+    if (!(test[Inst] === 1'b1 && g_cam[Port].ram_we === 1'b1 &&
+          g_cam[Port].ram_wentry === CamEntryW'(addr) && g_cam[Port].ram_wdata === CamBits'(data) &&
+          g_cam[Port].ram_wvalid === (valid != 0)))
+      fail($sformatf("test premise: CAM 3 is not given the write of entry %0d in cycle %0d", addr, c
+           ));
+    if (entry_before == word) fail("test premise: the entry already holds the word of the write");
+
+    reset_at(c, 2, 1'b0, 0, "reset 0.4 of a period into a write of CAM 3", 3.0);
+    entry_after = abr_rc_cam_peek(Inst, addr);
+    check(entry_after == word, $sformatf(
+          "CAM 3 entry %0d holds 0x%013h after the reset, the write of 0x%013h expected",
+          addr,
+          entry_after,
+          word
+          ));
+
+    run_full(1 << Inst, "CAM 3 after the reset");
+    check_invalid(Inst, "after the run after the reset");
+  endtask
+
   // The ports of instances outside the run are served, those of the
   // instance under test ignored, and the outputs hold the test's last result
   task automatic test_functional();
@@ -2249,6 +2339,7 @@ module abr_romcam_tb;
       "rc_stop_cam":    test_stop_cam();
       "rc_reset_rom":   test_reset_rom();
       "rc_reset_cam":   test_reset_cam();
+      "rc_reset_write": test_reset_write();
       "rc_functional":  test_functional();
       "rc_random":      test_random();
       "rc_sig_zero":    test_sig_zero();
