@@ -35,9 +35,9 @@ module abr_reset_sync (
   // makes its release meet the core's. It has no reset of its own, since it
   // is the reset; the first edge with rst_ni low defines it. Its input falls
   // asynchronously, so this stage can go metastable on an assertion, and it
-  // then has most of a cycle to settle before the macros sample.
-  // Its users also gate a macro enable with it and disable assertions on it,
-  // which Verilator counts as synchronous uses of an asynchronous reset.
+  // then has most of a cycle to settle before the macros sample. Its users
+  // gate a macro enable with it, and assertions sample it, which Verilator
+  // counts as synchronous uses of an asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
   logic macro_q;
   /* verilator lint_on SYNCASYNCNET */
