@@ -11,7 +11,7 @@ export TMPDIR := /tmp
 
 RTL_F      := rtl/abr.f
 RTL_SRC    := $(shell cat $(RTL_F))
-SIM_MODEL  := dv/tb/abr_array_model.sv dv/tb/abr_rom_model.sv dv/tb/abr_cam_model.sv
+SIM_MODEL  := dv/tb/abr_pin_watch_pkg.sv dv/tb/abr_array_model.sv dv/tb/abr_rom_model.sv dv/tb/abr_cam_model.sv
 MACRO_MDL  := syn/fakeram7_models.v syn/abr_cam_macro.v
 MIN_PARAMS := -GNumLanes=1 -GHasSelftest=0 -GHasFuseProg=0 -GHasDump=0
 # Builds with one option left out, besides the default and the minimal build

@@ -13,7 +13,8 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_RE = re.compile(r"^TEST PASSED (\S+)", re.M)
 FAIL_RE = re.compile(r"^TEST FAILED (\S+)", re.M)
 # Array models of the testbench, the same list as SIM_MODEL in the Makefile
-SIM_MODELS = ["dv/tb/abr_array_model.sv", "dv/tb/abr_rom_model.sv", "dv/tb/abr_cam_model.sv"]
+SIM_MODELS = ["dv/tb/abr_pin_watch_pkg.sv", "dv/tb/abr_array_model.sv", "dv/tb/abr_rom_model.sv",
+              "dv/tb/abr_cam_model.sv"]
 
 
 def rtl_sources(root=ROOT):

@@ -5,6 +5,7 @@ coverage_off -file "*dv/tb/abr_tb.sv"
 coverage_off -file "*dv/tb/abr_array_model.sv"
 coverage_off -file "*dv/tb/abr_rom_model.sv"
 coverage_off -file "*dv/tb/abr_cam_model.sv"
+coverage_off -file "*dv/tb/abr_pin_watch_pkg.sv"
 coverage_off -file "*dv/tb/*.svh"
 coverage_off -file "*dv/tests/*"
 coverage_off -file "*dv/formal/*"

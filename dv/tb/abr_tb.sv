@@ -452,18 +452,57 @@ abr_top #(
   bit                           fn_during_reset = 1'b0;
   bit                           fn_check_reset_zero = 1'b0;
 
-  // An access sampled at an edge is served when reset is released and the
-  // core was up in the previous cycle. One sampled while the synchronized
-  // release is still in progress may or may not be served, so its address
-  // leaves the shadow copy.
+  // Outcome of every direct access, kept while fn_direct_trace is set
+  typedef enum int {
+    FnDropped,
+    FnCarried,
+    FnUnsure
+  } fn_outcome_e;
+
+  typedef struct {
+    int unsigned           mem;
+    bit                    we;
+    int unsigned           addr;
+    logic [MaxLogBits-1:0] wdata;
+    fn_outcome_e           outcome;
+    longint unsigned       cycle;
+    bit                    in_reset;  // rst_ni low at the edge
+  } fn_direct_t;
+
+  typedef fn_direct_t fn_direct_log_t[$];
+
+  bit             fn_direct_trace = 1'b0;
+  fn_direct_log_t fn_direct_log;
+
+  // RESET RULE
+  // An access sampled at an edge is carried out when reset is released and
+  // the core was up in the previous cycle. The first edge that samples rst_ni
+  // low still carries out the access of its cycle when the edge before it
+  // carried out accesses. A read there returns zero, since the core is in
+  // reset. Later edges drop every access until the release. One sampled while
+  // the synchronized release is still in progress may or may not be carried
+  // out, so its address leaves the shadow copy.
+  bit             fn_rst_edge_q = 1'b0;  // rst_ni at the last edge
+  bit             fn_served_q = 1'b0;
+  bit             fn_unsure_q = 1'b0;
+  bit             fn_chk_in_reset = 1'b0;  // the checks of this cycle expect zero in reset
+
   always @(posedge clk) begin
-    bit served, unsure;
-    served = rst_n && core_up_q;
-    unsure = rst_n && !core_up_q;
-    fn_chk <= '0;
+    bit served, unsure, first_in_reset;
+    first_in_reset = !rst_n && fn_rst_edge_q;
+    served         = (rst_n && core_up_q) || (first_in_reset && fn_served_q);
+    unsure         = (rst_n && !core_up_q) || (first_in_reset && fn_unsure_q);
+    fn_rst_edge_q  = rst_n;
+    fn_served_q    = served;
+    fn_unsure_q    = unsure;
+    fn_chk_in_reset <= first_in_reset;
+    fn_chk          <= '0;
     for (int m = 0; m < tb_mems; m++) begin
       int key;
       key = fn_key(m, 32'(fn_addr[m]));
+      if (fn_en[m] && fn_is_direct[m] && fn_direct_trace)
+        fn_direct_log.push_back('{m, fn_we[m], int'(fn_addr[m]), fn_wdata[m],
+                                served ? FnCarried : unsure ? FnUnsure : FnDropped, cycle, !rst_n});
       if (fn_en[m] && !fn_is_direct[m] && fn_we[m] && (served || unsure)) begin
         if (served) begin
           if (!fn_shadow.exists(key)) fn_written[m].push_back(int'(fn_addr[m]));
@@ -472,6 +511,9 @@ abr_top #(
         end else if (fn_shadow.exists(key)) begin
           fn_shadow.delete(key);
         end
+      end else if (fn_en[m] && !fn_is_direct[m] && served && first_in_reset) begin
+        fn_chk[m]    <= 1'b1;
+        fn_expect[m] <= '0;
       end else if (fn_en[m] && !fn_is_direct[m] && served && fn_shadow.exists(key)) begin
         fn_chk[m]    <= 1'b1;
         fn_expect[m] <= fn_shadow[key];
@@ -515,7 +557,7 @@ abr_top #(
   always @(negedge clk) begin
     core_up_q <= rst_n && pready;
     for (int m = 0; m < tb_mems; m++) begin
-      if (fn_chk[m] && rst_n) begin
+      if (fn_chk[m] && (fn_chk_in_reset ? !rst_n : rst_n)) begin
         fn_reads_checked[m]++;
         if (tb_monitor_mismatch(fn_rdata(m) !== fn_expect[m])) begin
           fn_errors++;
@@ -679,6 +721,21 @@ abr_top #(
           $sformatf(
           "%0d memories active at once, limit %0d (mask %012h)", count, active_limit, collar_active
           ));
+  end
+
+  // MACRO PINS IN A RESET WINDOW
+  // The array models judge their pins from every fall of rst_ni to the next
+  // rising edge. Each window judged counts as a check and each move found is
+  // an error.
+  int unsigned pin_windows_seen = 0;
+
+  always @(rst_n) abr_pin_watch_pkg::core_rst_n = rst_n;
+
+  always @(negedge clk) begin
+    monitor_check_count += abr_pin_watch_pkg::windows - pin_windows_seen;
+    pin_windows_seen = abr_pin_watch_pkg::windows;
+    while (abr_pin_watch_pkg::moves.size() != 0)
+    tb_error($sformatf("macro pin in a reset window, %s", abr_pin_watch_pkg::moves.pop_front()));
   end
 
   bit          tb_swq = 1'b0;
@@ -963,6 +1020,7 @@ abr_top #(
   // DISPATCH
   initial begin
     bit found;
+    $timeformat(-9, 3, " ns", 0);
     if ($test$plusargs("VERBOSE")) verbose = 1'b1;
     if ($test$plusargs("REC_TRACE")) rec_trace = 1'b1;
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
