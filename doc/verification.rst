@@ -362,6 +362,21 @@ power-up does, predicts a program command bit for bit (header retries, verify,
 marks and the append pointer) and builds the repair chain image of a spare
 state.
 
+The SRAM, ROM and CAM array models watch their own pins across a core reset.
+From each fall of ``rst_ni`` to the next rising edge of ``clk_i`` no enable,
+write enable, row, address, column, write data, entry, valid bit or key may
+move, and a move found in that window is an error of the test that names the
+model, the pins and the time. The models learn the fall from
+``dv/tb/abr_pin_watch_pkg.sv``, which the top-level bench drives and every
+other bench leaves high. The power-up reset falls before the first edge and is
+not judged. The home-node model of the bench follows the same reset rule. The
+access that the macros sample at the first edge in reset is carried out, so a
+write there updates the shadow copy and a read there must return zero. Later
+accesses are dropped until the release. The bench leaves open an access
+sampled while the synchronized release is in progress, and the tests that
+write every cycle through a reset take it as dropped, because it was presented
+while ``pready_o`` was low.
+
 The gate-level bench takes its expected values from the specification and the
 C model. ``dv/gate/abr_gate_fuse.c`` writes the fuse image with the model's
 encoder and the spare state after the model's power-up walk. It solves the
@@ -624,6 +639,22 @@ Cover points are the cases each test must reach.
        once the acknowledge is synchronized, and the first request is
        granted by the first acknowledge, whenever it is set.
      - ``spec_quiesce_reset_held``, ``spec_quiesce_reset_low``
+   * - Core reset at the macro pins
+     - ``rst_ni`` falling 0.4 of a cycle after a rising edge and 0.05 of a
+       cycle before one: while the home node writes a tag row on local spare
+       row 0 in every cycle, and a row on global row 0 with a common column
+       serving one bit; in element 0 of March C- on a tag group and on a
+       data-buffer group; in the migration of a run-time repair; in the
+       writes of a CAM test in group 12. No pin of any array moves before
+       the edge, ``pready_o`` and the read data fall with ``rst_ni``, the
+       access or operation of the first edge in reset is carried out and no
+       later one, every other physical word keeps its contents, the spare and
+       main rows read back at the functional port, a write in the first cycle
+       after the release is carried out, and the CAM operations and contents
+       match the C model's sequence up to that edge
+     - ``spec_reset_macro_local_row``, ``spec_reset_macro_global_row``,
+       ``spec_reset_macro_march``, ``spec_reset_macro_copy``,
+       ``spec_reset_macro_cam``
    * - Group allocation
      - global rows only with the whole tag group in the run and live data
        kept in the other blocks, word line across four blocks on one global

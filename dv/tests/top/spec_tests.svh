@@ -2594,43 +2594,616 @@ task automatic spec_quiesce_reset_low();
   quiesce(1'b0);
 endtask
 
+// RESET OF THE MACRO PINS
+// rst_ni falls at a chosen point of a cycle. The array models judge their
+// pins from the fall to the next edge. The access or test operation that
+// the macros sample at that edge is carried out, later ones are dropped
+// until the release, and no other word changes.
+import "DPI-C" abr_dpi_peek = function int spec_dpi_peek(
+  input int mem,
+  input int row,
+  input int col,
+  input int bit_pos);
+
+localparam realtime SpecClkPeriod = 2.5;
+localparam int unsigned SpecArrayModels = NumMems + NumRcInsts;
+localparam int unsigned SpecResetEdges = 8;
+
+typedef logic [MaxPhysBits-1:0] spec_phys_t;
+
+// Physical words of the memories taken, and the bits of each left unspecified
+spec_phys_t  spec_image            [int];
+spec_phys_t  spec_image_free       [int];
+int unsigned spec_windows_base = 0;
+bit          spec_writer_on = 1'b0;
+
+function automatic int spec_phys_key(input int mem, input int row, input int col);
+  return (mem * int'(MaxPhysRows) + row) * ColMux + col;
+endfunction
+
+function automatic int spec_phys_rows(input int mem);
+  return int'(shape_phys_rows(mem_shape(MemW'(mem))));
+endfunction
+
+function automatic int spec_phys_bits(input int mem);
+  return int'(shape_phys_bits(mem_shape(MemW'(mem))));
+endfunction
+
+function automatic spec_phys_t spec_peek(input int mem, input int row, input int col);
+  spec_phys_t word;
+  word = '0;
+  for (int b = 0; b < spec_phys_bits(mem); b++) word[b] = spec_dpi_peek(mem, row, col, b) == 1;
+  return word;
+endfunction
+
+// Expected image: every physical word of mems as it stands
+function automatic void spec_image_take(input logic [NumMems-1:0] mems);
+  spec_image.delete();
+  spec_image_free.delete();
+  for (int m = 0; m < NumMems; m++) begin
+    if (!mems[m]) continue;
+    for (int r = 0; r < spec_phys_rows(m); r++)
+    for (int c = 0; c < ColMux; c++) spec_image[spec_phys_key(m, r, c)] = spec_peek(m, r, c);
+  end
+endfunction
+
+// Every word of the expected image against the arrays, unspecified bits aside
+function automatic void spec_image_check(input string what);
+  int unsigned wrong, words;
+  wrong = 0;
+  words = 0;
+  foreach (spec_image[key]) begin
+    int mem, row, col;
+    spec_phys_t seen, diff;
+    col  = key % ColMux;
+    row  = (key / ColMux) % int'(MaxPhysRows);
+    mem  = key / ColMux / int'(MaxPhysRows);
+    seen = spec_peek(mem, row, col);
+    diff = seen ^ spec_image[key];
+    if (spec_image_free.exists(key)) diff &= ~spec_image_free[key];
+    words++;
+    if (tb_mismatch(diff != '0)) begin
+      wrong++;
+      if (wrong <= 4)
+        tb_error($sformatf(
+                 "%s: memory %0d physical row %0d column %0d holds 0x%0h, expected 0x%0h, differs at 0x%0h",
+                 what,
+                 mem,
+                 row,
+                 col,
+                 seen,
+                 spec_image[key],
+                 diff
+                 ));
+    end
+  end
+  if (wrong > 4) tb_error($sformatf("%s: %0d physical words differ", what, wrong));
+  tb_check(words != 0, $sformatf("%s: no word in the expected image", what));
+endfunction
+
+// rst_ni falls at fraction of the cycle that starts with the next rising
+// edge. pready_o and the SRAMs' read data fall with it, before the edge.
+task automatic spec_macro_fall(input real fraction);
+  logic [NumMems-1:0] nonzero;
+  @(posedge clk);
+  #(fraction * SpecClkPeriod);
+  spec_windows_base = abr_pin_watch_pkg::windows;
+  rst_n             = 1'b0;
+  #0.05;
+  nonzero = '0;
+  for (int m = 0; m < NumMems; m++) nonzero[m] = fn_rdata(m) !== '0;
+  tb_check(pready === 1'b0 && nonzero == '0, $sformatf(
+           "pready_o %b and read data not zero for memories 0x%012h just after rst_ni fell",
+           pready,
+           nonzero
+           ));
+endtask
+
+// Called at the first rising edge in reset: at the falling edge after it,
+// every array model has judged its window once
+task automatic spec_macro_judged(input string what);
+  @(negedge clk);
+  tb_check(abr_pin_watch_pkg::windows - spec_windows_base == SpecArrayModels, $sformatf(
+           "%s: %0d reset windows judged, one for each of the %0d array models expected",
+           what,
+           abr_pin_watch_pkg::windows - spec_windows_base,
+           SpecArrayModels
+           ));
+endtask
+
+task automatic spec_macro_release();
+  @(negedge clk);
+  #0.3;
+  rst_n = 1'b1;
+endtask
+
+// Functional read through the bench's direct path
+task automatic spec_read_expect(input int mem, input int addr, input logic [MaxLogBits-1:0] want,
+                                input string what);
+  logic [MaxLogBits-1:0] seen;
+  fn_access(mem, 1'b0, addr, '0, seen);
+  seen &= mem_mask(mem);
+  if (tb_mismatch(seen !== (want & mem_mask(mem))))
+    tb_error($sformatf(
+             "%s: memory %0d address 0x%03h reads 0x%0h, expected 0x%0h",
+             what,
+             mem,
+             addr,
+             seen,
+             want & mem_mask(
+                 mem
+             )
+             ));
+endtask
+
+// The home node writes a word of one row in every cycle, one column after
+// the other, until spec_writer_on falls
+task automatic spec_write_every_cycle(input int mem, input int row);
+  int unsigned column;
+  column = 0;
+  while (spec_writer_on) begin
+    logic [MaxLogBits-1:0] data;
+    for (int k = 0; k < MaxLogBits; k += 32) data[k+:32] = $urandom;
+    fn_direct_mem   = mem;
+    fn_direct_we    = 1'b1;
+    fn_direct_addr  = row * ColMux + column;
+    fn_direct_wdata = data & mem_mask(mem);
+    fn_direct_req   = 1'b1;
+    wait (!fn_direct_req);
+    column = (column + 1) % ColMux;
+  end
+endtask
+
+// Spare steering of a tag row case: the physical row that serves the
+// logical row while the spare is enabled, and the column slot that serves
+// one logical bit (-1 for none)
+typedef struct {
+  int mem;
+  int row;
+  int spare_row;
+  int slot;
+  int slot_bit;
+} spec_steer_t;
+
+// Writes of the direct log into the expected image. The bench leaves open
+// whether a write sampled while the synchronized release is in progress is
+// carried out. It was presented while pready_o was low, so the core was in
+// reset and the write is taken as dropped. Writes up to the first edge in
+// reset see the spares enabled, later ones see none. Unused column slots of
+// a written word are unspecified.
+function automatic void spec_image_writes(input spec_steer_t steer, input int first_in_reset);
+  foreach (fn_direct_log[i]) begin
+    fn_direct_t entry;
+    int row, col, key;
+    bit steered;
+    spec_phys_t word, free;
+    entry = fn_direct_log[i];
+    if (!entry.we || entry.outcome != FnCarried) continue;
+    row     = int'(entry.addr) / ColMux;
+    col     = int'(entry.addr) % ColMux;
+    steered = i <= first_in_reset;
+    if (steered && int'(entry.mem) == steer.mem && row == steer.row) row = steer.spare_row;
+    key  = spec_phys_key(entry.mem, row, col);
+    word = spec_image[key];
+    free = '0;
+    for (int b = 0; b < spec_phys_bits(entry.mem); b++) begin
+      if (b < int'(mem_bits(entry.mem))) word[b] = entry.wdata[b];
+      else if (steered && b == steer.slot) word[b] = entry.wdata[steer.slot_bit];
+      else free[b] = 1'b1;
+    end
+    spec_image[key]      = word;
+    spec_image_free[key] = free;
+  end
+endfunction
+
+// Logical word served by a physical row, with one bit from a column slot
+function automatic logic [MaxLogBits-1:0] spec_logical(input int mem, input int prow, input int col,
+                                                       input int slot, input int slot_bit);
+  spec_phys_t word;
+  word = spec_image[spec_phys_key(mem, prow, col)];
+  if (slot >= 0) word[slot_bit] = word[slot];
+  return MaxLogBits'(word) & mem_mask(mem);
+endfunction
+
+// One reset while the home node writes a word of steer.row in every cycle,
+// and then a word of the next row in every cycle through the release. The
+// spares are enabled over REP_WR by recs, and a core reset clears them, so
+// the test writes them again after the release.
+task automatic spec_reset_row_case(input spec_steer_t steer, input abr_rep_rec_t recs[$],
+                                   input real fraction, input string what);
+  logic [       31:0] status;
+  logic [NumMems-1:0] group;
+  int first_in_reset, in_reset, unsure, after;
+  group = repair_group_mask(steer.mem / int'(MemsPerGroup));
+
+  quiesce(1'b1);
+  foreach (recs[i]) begin
+    repair_write_record(recs[i], status);
+    tb_check(!status[1], $sformatf("%s: record 0x%05h refused", what, recs[i]));
+  end
+  quiesce(1'b0);
+  spec_image_take(group);
+
+  fn_direct_log.delete();
+  fn_direct_trace     = 1'b1;
+  fn_check_reset_zero = 1'b1;
+  fn_clear_stats();
+  spec_writer_on = 1'b1;
+  fork
+    spec_write_every_cycle(steer.mem, steer.row);
+    begin
+      tb_idle(20);
+      spec_macro_fall(fraction);
+      @(posedge clk);
+      spec_macro_judged(what);
+      repeat (SpecResetEdges) @(posedge clk);
+      spec_writer_on = 1'b0;
+    end
+  join
+
+  // The writer's last access is sampled at the next edge, still in reset.
+  // The next row is written from then until the first write after the
+  // release has been carried out.
+  @(posedge clk);
+  spec_writer_on = 1'b1;
+  fork
+    spec_write_every_cycle(steer.mem, steer.row + 1);
+    begin
+      spec_macro_release();
+      while (!(fn_direct_log[$].outcome == FnCarried && !fn_direct_log[$].in_reset)) @(negedge clk);
+      spec_writer_on = 1'b0;
+    end
+  join
+  @(posedge clk);
+  fn_direct_trace = 1'b0;
+  tb_check(fn_zero_checks > 0, $sformatf("%s: no read data checked in reset", what));
+  fn_check_reset_zero = 1'b0;
+  wait_loaded();
+  tb_idle(20);
+
+  // The rule as the bench applied it: the write at the first edge in reset
+  // carried out, every later one in reset dropped
+  first_in_reset = -1;
+  in_reset       = 0;
+  unsure         = 0;
+  after          = 0;
+  foreach (fn_direct_log[i]) begin
+    if (first_in_reset < 0 && !fn_direct_log[i].in_reset) continue;
+    if (first_in_reset < 0) first_in_reset = i;
+    if (fn_direct_log[i].in_reset) begin
+      if (tb_mismatch(fn_direct_log[i].outcome != (in_reset == 0 ? FnCarried : FnDropped)))
+        tb_error(
+            $sformatf(
+            "%s: write %0d in reset taken as %s", what, in_reset, fn_direct_log[i].outcome.name()));
+      in_reset++;
+    end else if (fn_direct_log[i].outcome == FnUnsure) begin
+      unsure++;
+    end else begin
+      after++;
+    end
+  end
+  tb_check(in_reset > int'(SpecResetEdges) && after != 0, $sformatf(
+           "%s: %0d writes presented in reset and %0d after the release", what, in_reset, after));
+  tb_info($sformatf("%s: %0d writes during the synchronized release", what, unsure));
+
+  // The arrays: the spare row holds the last words carried out before the
+  // reset, the next row the words carried out after it, and every other
+  // word of the group is as it was
+  spec_image_writes(steer, first_in_reset);
+  spec_image_check(what);
+
+  // The home node sees its main rows again, and the spare row once the
+  // repairs are written again
+  for (int c = 0; c < ColMux; c++) begin
+    spec_read_expect(steer.mem, steer.row * ColMux + c, spec_logical(steer.mem, steer.row, c, -1, 0
+                     ), {what, ", main row after the release"});
+    spec_read_expect(steer.mem, (steer.row + 1) * ColMux + c, spec_logical(
+                     steer.mem, steer.row + 1, c, -1, 0), {what, ", row written after the release"
+                     });
+  end
+  quiesce(1'b1);
+  foreach (recs[i]) begin
+    repair_write_record(recs[i], status);
+    tb_check(!status[1], $sformatf("%s: record 0x%05h refused after the release", what, recs[i]));
+  end
+  quiesce(1'b0);
+  for (int c = 0; c < ColMux; c++)
+    spec_read_expect(steer.mem, steer.row * ColMux + c, spec_logical(
+                     steer.mem, steer.spare_row, c, steer.slot, steer.slot_bit), {
+                     what, ", spare row after the release"});
+
+  // Take the repairs back for the next case
+  tb_reset(SpecResetEdges);
+  wait_loaded();
+endtask
+
+// Local spare row 0 of tag bank 9 serves row 200 while the home node writes
+// that row in every cycle, rst_ni falling 0.4 of a cycle after an edge and
+// 0.05 of a cycle before one
+task automatic spec_reset_macro_local_row();
+  spec_steer_t steer;
+  steer = '{9, 200, int'(TagRows), -1, 0};
+  repair_clear_faults();
+  wait_loaded();
+  spec_reset_row_case(steer, '{repair_rec(RepLocRow, 9, 0, 0, 200)}, 0.4, "local row, fall at 0.4");
+  spec_reset_row_case(steer, '{repair_rec(RepLocRow, 9, 0, 0, 200)}, 0.95,
+                      "local row, fall at 0.95");
+endtask
+
+// Global row 0 of tag group 3 serves row 77 and common column 0 serves bit
+// 40 of block 1, which the home node writes in every cycle
+task automatic spec_reset_macro_global_row();
+  spec_steer_t  steer;
+  abr_rep_rec_t recs  [$];
+  steer = '{13, 77, int'(TagRows) + 2, int'(TagBits) + 1, 40};
+  recs  = '{repair_rec(RepGlbRow, 3, 0, 0, 77), repair_rec(RepComCol, 3, 0, 1, 40)};
+  repair_clear_faults();
+  wait_loaded();
+  spec_reset_row_case(steer, recs, 0.4, "global row, fall at 0.4");
+  spec_reset_row_case(steer, recs, 0.95, "global row, fall at 0.95");
+endtask
+
+// A March in test mode cut by rst_ni in its first element. Element 0 of
+// March C- writes zero on the solid background in fast-row order, one
+// operation a cycle, so the arrays must hold the words of the operations
+// before the fall, the one of the first edge in reset, and nothing later.
+task automatic spec_reset_march_case(input int group, input longint unsigned at,
+                                     input real fraction, input string what);
+  logic            [NumMems-1:0] mems;
+  longint unsigned               at_fall   [NumMems];
+  longint unsigned               first     [NumMems];
+  int                            first_mem;
+  longint unsigned               carried;
+  mems      = repair_group_mask(group);
+  first_mem = group * int'(MemsPerGroup);
+  quiesce(1'b1);
+  spec_image_take(mems);
+  spec_start(mems, ModeTest, 1, 8, AlgoMarchCm);
+  spec_wait_accesses(first_mem, at, what);
+  spec_macro_fall(fraction);
+  for (int m = 0; m < NumMems; m++) at_fall[m] = abr_dpi_access_count(m);
+  @(posedge clk);
+  spec_macro_judged(what);
+
+  // One operation at the first edge in reset, in every memory of the group
+  for (int m = 0; m < NumMems; m++) begin
+    first[m] = abr_dpi_access_count(m);
+    if (tb_mismatch(first[m] - at_fall[m] != (mems[m] ? 1 : 0)))
+      tb_error($sformatf(
+               "%s: memory %0d made %0d array accesses at the first edge in reset, %0d expected",
+               what,
+               m,
+               first[m] - at_fall[m],
+               mems[m] ? 1 : 0
+               ));
+  end
+  repeat (SpecResetEdges) @(posedge clk);
+  spec_macro_release();
+  tb_swq = 1'b0;
+  wait_loaded();
+  tb_idle(50);
+  for (int m = 0; m < NumMems; m++)
+    if (tb_mismatch(abr_dpi_access_count(m) != first[m]))
+      tb_error($sformatf(
+               "%s: memory %0d made %0d array accesses after the first edge in reset",
+               what,
+               m,
+               abr_dpi_access_count(
+                   m
+               ) - first[m]
+               ));
+
+  // The words of every operation carried out are zero in every bit
+  carried = at_fall[first_mem] - spec_access_base[first_mem] + 1;
+  for (int m = 0; m < NumMems; m++) begin
+    if (!mems[m]) continue;
+    for (longint unsigned j = 0; j < carried; j++)
+    spec_image[spec_phys_key(m, int'(j%spec_phys_rows(m)), int'(j/spec_phys_rows(m)))] = '0;
+  end
+  spec_image_check(what);
+endtask
+
+task automatic spec_reset_macro_march();
+  repair_clear_faults();
+  wait_loaded();
+  spec_reset_march_case(2, 1000, 0.4, "tag group 2, fall at 0.4");
+  spec_reset_march_case(9, 300, 0.95, "data-buffer group 9, fall at 0.95");
+endtask
+
+// A run-time repair of tag bank 25 cut by rst_ni while it migrates the words
+// of its new column. No word changes after the first edge in reset, and the
+// home node reads its data as before.
+task automatic spec_reset_macro_copy();
+  logic [NumMems-1:0] mems;
+  mems = ecc_group_mems(EccStepMem);
+  ecc_step_setup("reset in the migration");
+  for (int k = 0; k < 2; k++) begin
+    longint unsigned first[NumMems], moving;
+    real   fraction;
+    string what;
+    bit    seen;
+    fraction = k == 0 ? 0.4 : 0.95;
+    what     = $sformatf("migration, fall at %0.2f", fraction);
+    ecc_step_records(what);
+    ecc_enter_step(5, what, seen);
+    if (!seen) return;
+    moving = abr_dpi_access_count(EccStepMem);
+    tb_idle(300);
+    tb_check(abr_dpi_access_count(EccStepMem) - moving >= 100, $sformatf(
+             "%s: memory %0d made %0d array accesses in 300 cycles of step 5",
+             what,
+             EccStepMem,
+             abr_dpi_access_count(
+                 EccStepMem
+             ) - moving
+             ));
+
+    spec_macro_fall(fraction);
+    @(posedge clk);
+    spec_macro_judged(what);
+    spec_image_take(mems);
+    for (int m = 0; m < NumMems; m++) first[m] = abr_dpi_access_count(m);
+    repeat (SpecResetEdges) @(posedge clk);
+    spec_macro_release();
+    tb_swq       = 1'b0;
+    hn_ack_delay = 4;
+    wait_loaded();
+    tb_idle(50);
+    for (int m = 0; m < NumMems; m++)
+    if (tb_mismatch(abr_dpi_access_count(m) != first[m]))
+      tb_error($sformatf(
+               "%s: memory %0d made %0d array accesses after the first edge in reset",
+               what,
+               m,
+               abr_dpi_access_count(
+                   m
+               ) - first[m]
+               ));
+    spec_image_check(what);
+    hn_check(mems, {what, ", data"});
+  end
+endtask
+
+// The CAM test of group 12 cut by rst_ni while it writes element 0 of phase
+// 1. The operations carried out are the C model's sequence up to the first
+// edge in reset, and the CAM holds what they wrote. CAM 2 with the fall at
+// 0.4 of a cycle, CAM 3 at 0.95.
+task automatic spec_reset_macro_cam();
+  rc_setup();
+  for (int k = 0; k < 2; k++) begin
+    longint unsigned image[abr_romcam_pkg::CamEntries];
+    int inst, count, wrong;
+    real   fraction;
+    string what;
+    inst     = int'(NumRoms) + k;
+    fraction = k == 0 ? 0.4 : 0.95;
+    what     = $sformatf("CAM %0d, fall at %0.2f", inst, fraction);
+    for (int e = 0; e < abr_romcam_pkg::CamEntries; e++) image[e] = rc_dpi_cam_peek(inst, e);
+    rc_launch(1 << inst, '0, 8, what);
+    rc_wait_ops(inst, 30, what);
+    spec_macro_fall(fraction);
+    count = rc_dpi_trace_len();
+    @(posedge clk);
+    spec_macro_judged(what);
+    tb_check(rc_dpi_trace_len() == count + 1, $sformatf(
+             "%s: %0d CAM operations at the first edge in reset, 1 expected",
+             what,
+             rc_dpi_trace_len() - count
+             ));
+    repeat (SpecResetEdges) @(posedge clk);
+    spec_macro_release();
+    tb_swq = 1'b0;
+    rc_dpi_core_reset();
+    wait_loaded();
+    tb_idle(100);
+    tb_check(rc_dpi_trace_len() == count + 1, $sformatf(
+             "%s: %0d CAM operations up to the release, %0d expected",
+             what,
+             rc_dpi_trace_len(),
+             count + 1
+             ));
+
+    // Every operation carried out against the C model's sequence
+    if (rc_dpi_predict(1 << inst, -1, 0) < 0) tb_error({what, ": the C model refuses the run"});
+    begin
+      int want_inst, want_kind, want_addr, want_valid;
+      longint unsigned want_data;
+      rc_dpi_pred_op(count, want_inst, want_kind, want_addr, want_data, want_valid);
+      tb_check(want_kind == 1, $sformatf(
+               "%s: operation %0d, at the first edge in reset, is not a write", what, count));
+    end
+    wrong = 0;
+    for (int n = 0; n < rc_dpi_trace_len(); n++) begin
+      int want_inst, want_kind, want_addr, want_valid, seen_inst, seen_kind, seen_addr, seen_valid;
+      longint unsigned want_data, seen_data;
+      rc_dpi_pred_op(n, want_inst, want_kind, want_addr, want_data, want_valid);
+      rc_dpi_trace_op(n, seen_inst, seen_kind, seen_addr, seen_data, seen_valid);
+      if (tb_mismatch(
+              seen_inst != want_inst || seen_kind != want_kind || seen_addr != want_addr ||
+              seen_data != want_data || seen_valid != want_valid
+          )) begin
+        wrong++;
+        if (wrong <= 2)
+          tb_error($sformatf(
+                   "%s: operation %0d is %s, the C model predicts %s",
+                   what,
+                   n,
+                   rc_op_text(
+                       seen_inst, seen_kind, seen_addr, seen_data, seen_valid
+                   ),
+                   rc_op_text(
+                       want_inst, want_kind, want_addr, want_data, want_valid
+                   )
+                   ));
+      end
+      if (want_kind == 1)
+        image[want_addr] = (want_data & (RcValidBit - 1)) | (want_valid != 0 ? RcValidBit : 64'h0);
+    end
+
+    // The CAM holds the writes carried out and nothing else
+    wrong = 0;
+    for (int e = 0; e < abr_romcam_pkg::CamEntries; e++) begin
+      if (tb_mismatch(rc_dpi_cam_peek(inst, e) != image[e])) begin
+        wrong++;
+        if (wrong <= 2)
+          tb_error($sformatf(
+                   "%s: entry %0d holds 0x%013h, expected 0x%013h",
+                   what,
+                   e,
+                   rc_dpi_cam_peek(
+                       inst, e
+                   ),
+                   image[e]
+                   ));
+      end
+    end
+    quiesce(1'b1);
+  end
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic spec_dispatch(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "spec_retest_passes":        spec_retest_passes();
-    "spec_budget_tag_global":    spec_budget_tag_global();
-    "spec_second_run_status":    spec_second_run_status();
-    "spec_run_no_memories":      spec_run_no_memories();
-    "spec_budget_partial":       spec_budget_partial();
-    "spec_selftest_stop":        spec_selftest_stop();
-    "spec_dump_edges":           spec_dump_edges();
-    "spec_ist_resets":           spec_ist_resets();
-    "spec_rep_status_edges":     spec_rep_status_edges();
-    "spec_stop_pause_last":      spec_stop_pause_last();
-    "spec_settings_sampled":     spec_settings_sampled();
-    "spec_fn_during_run":        spec_fn_during_run();
-    "spec_fuse_exact_fit":       spec_fuse_exact_fit();
-    "spec_lanes_four":           spec_lanes_four();
-    "spec_busy_kinds":           spec_busy_kinds();
-    "spec_fuse_prog_unquiesced": spec_fuse_prog_unquiesced();
-    "spec_powerup_cycles_chain": spec_powerup_cycles_chain();
-    "spec_tag_pass2_no_global":  spec_tag_pass2_no_global();
-    "spec_dump_wide":            spec_dump_wide();
-    "spec_fuse_pulse_edges":     spec_fuse_pulse_edges();
-    "spec_stop_launch_sweep":    spec_stop_launch_sweep();
-    "spec_tag_early_group":      spec_tag_early_group();
-    "spec_selftest_passes":      spec_selftest_passes();
-    "spec_irq_clear_race":       spec_irq_clear_race();
-    "spec_chain_load_program":   spec_chain_load_program();
-    "spec_steer_priority":       spec_steer_priority();
-    "spec_ist_ack_stop_sweep":   spec_ist_ack_stop_sweep();
-    "spec_dump_tap_reset":       spec_dump_tap_reset();
-    "spec_quiesce_leave":        spec_quiesce_leave();
-    "spec_quiesce_rerequest":    spec_quiesce_rerequest();
-    "spec_quiesce_same_cycle":   spec_quiesce_same_cycle();
-    "spec_quiesce_reset_held":   spec_quiesce_reset_held();
-    "spec_quiesce_reset_low":    spec_quiesce_reset_low();
-    default:                     found = 1'b0;
+    "spec_retest_passes":          spec_retest_passes();
+    "spec_budget_tag_global":      spec_budget_tag_global();
+    "spec_second_run_status":      spec_second_run_status();
+    "spec_run_no_memories":        spec_run_no_memories();
+    "spec_budget_partial":         spec_budget_partial();
+    "spec_selftest_stop":          spec_selftest_stop();
+    "spec_dump_edges":             spec_dump_edges();
+    "spec_ist_resets":             spec_ist_resets();
+    "spec_rep_status_edges":       spec_rep_status_edges();
+    "spec_stop_pause_last":        spec_stop_pause_last();
+    "spec_settings_sampled":       spec_settings_sampled();
+    "spec_fn_during_run":          spec_fn_during_run();
+    "spec_fuse_exact_fit":         spec_fuse_exact_fit();
+    "spec_lanes_four":             spec_lanes_four();
+    "spec_busy_kinds":             spec_busy_kinds();
+    "spec_fuse_prog_unquiesced":   spec_fuse_prog_unquiesced();
+    "spec_powerup_cycles_chain":   spec_powerup_cycles_chain();
+    "spec_tag_pass2_no_global":    spec_tag_pass2_no_global();
+    "spec_dump_wide":              spec_dump_wide();
+    "spec_fuse_pulse_edges":       spec_fuse_pulse_edges();
+    "spec_stop_launch_sweep":      spec_stop_launch_sweep();
+    "spec_tag_early_group":        spec_tag_early_group();
+    "spec_selftest_passes":        spec_selftest_passes();
+    "spec_irq_clear_race":         spec_irq_clear_race();
+    "spec_chain_load_program":     spec_chain_load_program();
+    "spec_steer_priority":         spec_steer_priority();
+    "spec_ist_ack_stop_sweep":     spec_ist_ack_stop_sweep();
+    "spec_dump_tap_reset":         spec_dump_tap_reset();
+    "spec_quiesce_leave":          spec_quiesce_leave();
+    "spec_quiesce_rerequest":      spec_quiesce_rerequest();
+    "spec_quiesce_same_cycle":     spec_quiesce_same_cycle();
+    "spec_quiesce_reset_held":     spec_quiesce_reset_held();
+    "spec_quiesce_reset_low":      spec_quiesce_reset_low();
+    "spec_reset_macro_local_row":  spec_reset_macro_local_row();
+    "spec_reset_macro_global_row": spec_reset_macro_global_row();
+    "spec_reset_macro_march":      spec_reset_macro_march();
+    "spec_reset_macro_copy":       spec_reset_macro_copy();
+    "spec_reset_macro_cam":        spec_reset_macro_cam();
+    default:                       found = 1'b0;
   endcase
 endtask
