@@ -2854,7 +2854,10 @@ task automatic spec_reset_row_case(input spec_steer_t steer, input abr_rep_rec_t
       spec_writer_on = 1'b0;
     end
   join
+
+  // The writer's last access is logged at the next edge
   @(posedge clk);
+  @(negedge clk);
   fn_direct_trace = 1'b0;
   tb_check(fn_zero_checks > 0, $sformatf("%s: no read data checked in reset", what));
   fn_check_reset_zero = 1'b0;
