@@ -1049,6 +1049,10 @@ accesses to the SRAMs are dropped and no test operation is issued.
 ``pready_o`` is low and the functional read data of the SRAMs is zero from the
 fall of ``rst_ni`` until the synchronized release. Array contents are kept,
 and a core reset changes no word except the one written at that first edge.
+At power-up the macro reset is known only from the first rising edge of
+``clk_i`` with ``rst_ni`` low, so at that edge a macro can take one access of
+unknown address and data. Array contents are undefined at power-up, so this
+changes nothing that software relies on.
 
 The first access after the synchronized release is served normally. Read data
 is undefined from the release until the first read of that memory, because
