@@ -17,6 +17,8 @@ PATH_LINE = re.compile(
     rf"^path (\S+) (setup|hold) slack {NUMBER} levels (\d+) start (\S+) end (\S+)$")
 CROSSING_LINE = re.compile(
     rf"^crossing (\S+) (\S+) (\S+) endpoints (\d+) slack {NUMBER} start (\S+) end (\S+)$")
+MACRO_RESET_LINE = re.compile(
+    rf"^macro_reset (\S+) (setup|hold) endpoints (\d+) slack {NUMBER} end (\S+)$")
 DRC_LINE = re.compile(r"^\s*violation type:")
 
 
@@ -34,7 +36,7 @@ def read(path):
 
 # TIMING, ROUTING AND CELLS (syn/pnr_sta.tcl)
 def parse_unit(path, unit):
-    result = {"corners": {}, "paths": [], "crossings": []}
+    result = {"corners": {}, "paths": [], "crossings": [], "macro_reset": []}
     for line in read(path):
         if match := UNIT_LINE.match(line):
             result["unit"] = match.group(1)
@@ -54,6 +56,11 @@ def parse_unit(path, unit):
                 "corner": match.group(1), "check": match.group(2),
                 "slack": float(match.group(3)), "levels": int(match.group(4)),
                 "start": match.group(5), "end": match.group(6)})
+        elif match := MACRO_RESET_LINE.match(line):
+            result["macro_reset"].append({
+                "corner": match.group(1), "check": match.group(2),
+                "endpoints": int(match.group(3)), "slack": float(match.group(4)),
+                "end": match.group(5)})
         elif match := CROSSING_LINE.match(line):
             result["crossings"].append({
                 "corner": match.group(1), "from": match.group(2), "to": match.group(3),
@@ -120,6 +127,11 @@ def main():
                   f"{row['drc']:>5} {setup:>10.1f} {setup_tns:>10.1f} {hold:>9.1f} "
                   f"{hold_tns:>9.1f} {row['cells']:>7} {row['macros']:>6} {row['util']:>5.1f}%  "
                   f"{'MISSED' if faults else 'met'}")
+        for item in row["macro_reset"]:
+            if item["slack"] < 0:
+                missed.append(f"{row['unit']} {item['corner']}: macro reset {item['check']}")
+            print(f"    macro reset {item['corner']} {item['check']}: {item['endpoints']} macro pins, "
+                  f"worst slack {item['slack']:.1f} ps")
         for cross in row["crossings"]:
             if cross["slack"] < 0:
                 missed.append(f"{row['unit']} {cross['corner']}: {cross['from']} to {cross['to']}")

@@ -97,6 +97,39 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# MACRO RESET
+# The macro reset clears registers that drive macro pins, so its timing runs
+# through the registers' clear arcs, which STA leaves out unless told. Where
+# a unit has both the port and macros, the paths from the port to the macro
+# input pins are timed with those arcs, and finding none fails.
+set macro_pins {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    foreach pin [get_pins -of_objects [get_cells [$inst getName]] -filter "direction == input"] {
+      lappend macro_pins $pin
+    }
+  }
+}
+if {[llength [get_ports -quiet rst_macro_ni]] > 0 && [llength $macro_pins] > 0} {
+  set sta_preset_clear_arcs_enabled 1
+  foreach corner $::env(CORNERS) {
+    foreach {check min_max} {setup max hold min} {
+      set ends [find_timing_paths -path_delay $min_max -scenes $corner \
+        -from [get_ports rst_macro_ni] -to $macro_pins -group_path_count 1000000 \
+        -endpoint_path_count 1 -sort_by_slack]
+      if {[llength $ends] == 0} {
+        close $out
+        error "pnr_sta: no timed path from rst_macro_ni to a macro pin at $corner"
+      }
+      set path_end [lindex $ends 0]
+      puts $out [format "macro_reset %s %s endpoints %d slack %.1f end %s" $corner $check \
+        [llength $ends] [get_property $path_end slack] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+  set sta_preset_clear_arcs_enabled 0
+}
+
 # CLOCK CROSSING
 # Where both clocks exist, the paths between them are timed by the bound in
 # syn/constraint.sdc. Finding none means they went untimed, which fails.
