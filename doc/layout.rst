@@ -123,7 +123,214 @@ macros and the core utilization, macros included. A unit meets the
 criteria when every net is routed, the router reports no violation, and no
 setup or hold slack is negative at either corner. The parasitics are those
 that the flow extracts after the detailed route. ``--paths`` adds the five
-worst paths of each check and corner.
+worst paths of each check and corner. Where a unit has both clocks, the report
+also gives the endpoints and worst slack of the paths between them, and a
+unit with no such timed path fails. Where a unit has the macro reset port and
+macros, it gives the same for the paths from that port to the macro pins,
+timed through the registers' clear arcs, and a negative one misses.
+
+Closing run of the reset and crossing fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Seven units ran again after three changes: the macro reset of the collars,
+the scheduler's run state and the ROM and CAM sequencer, the reset
+synchronizer that makes it, the self-test's stop held until the broadcast
+ends, and the bound on the paths between the core clock and TCK. Each ran
+with ``make pnr-unit UNIT=<unit> NUM_CORES=2``, up to four side by side: the
+register unit in 45 minutes, the collars in 31 to 34, the scheduler in 29,
+the ROM and CAM unit in 25 and the fuse unit in 17. The lane's modules did
+not change. The register unit ran on a reset synchronizer that differs from
+the present one only in a comment and a lint waiver, and every other unit on
+the present RTL of its modules. All seven meet every criterion at both
+corners, so every unit has a layout of the present RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Routed nets
+     - DRC
+     - Setup WNS / TNS (ps)
+     - Hold WNS / TNS (ps)
+     - Cells
+     - Utilization
+     - Verdict
+   * - ``regs``
+     - WC
+     - 14,407 of 14,407
+     - 0
+     - +29.6 / 0.0
+     - +67.4 / 0.0
+     - 13,979
+     - 45.4%
+     - met
+   * - ``regs``
+     - BC
+     - 14,407 of 14,407
+     - 0
+     - +563.6 / 0.0
+     - +30.5 / 0.0
+     - 13,979
+     - 45.4%
+     - met
+   * - ``tag_collar``
+     - WC
+     - 3,873 of 3,873
+     - 0
+     - +251.3 / 0.0
+     - +60.5 / 0.0
+     - 3,520 and 6 macros
+     - 54.8%
+     - met
+   * - ``tag_collar``
+     - BC
+     - 3,873 of 3,873
+     - 0
+     - +660.4 / 0.0
+     - +26.2 / 0.0
+     - 3,520 and 6 macros
+     - 54.8%
+     - met
+   * - ``dbuf_collar``
+     - WC
+     - 5,106 of 5,106
+     - 0
+     - +365.9 / 0.0
+     - +103.5 / 0.0
+     - 4,753 and 4 macros
+     - 53.5%
+     - met
+   * - ``dbuf_collar``
+     - BC
+     - 5,106 of 5,106
+     - 0
+     - +720.5 / 0.0
+     - +32.1 / 0.0
+     - 4,753 and 4 macros
+     - 53.5%
+     - met
+   * - ``trk_collar``
+     - WC
+     - 3,512 of 3,512
+     - 0
+     - +444.3 / 0.0
+     - +61.1 / 0.0
+     - 3,257 and 3 macros
+     - 53.3%
+     - met
+   * - ``trk_collar``
+     - BC
+     - 3,512 of 3,512
+     - 0
+     - +749.7 / 0.0
+     - +26.8 / 0.0
+     - 3,257 and 3 macros
+     - 53.3%
+     - met
+   * - ``sched``
+     - WC
+     - 11,480 of 11,480
+     - 0
+     - +57.3 / 0.0
+     - +62.8 / 0.0
+     - 11,233
+     - 45.7%
+     - met
+   * - ``sched``
+     - BC
+     - 11,480 of 11,480
+     - 0
+     - +558.6 / 0.0
+     - +37.8 / 0.0
+     - 11,233
+     - 45.7%
+     - met
+   * - ``fuse``
+     - WC
+     - 6,916 of 6,916
+     - 0
+     - +551.0 / 0.0
+     - +28.3 / 0.0
+     - 5,782
+     - 26.8%
+     - met
+   * - ``fuse``
+     - BC
+     - 6,916 of 6,916
+     - 0
+     - +798.7 / 0.0
+     - +24.0 / 0.0
+     - 5,782
+     - 26.8%
+     - met
+   * - ``romcam``
+     - WC
+     - 8,969 of 8,969
+     - 0
+     - +494.6 / 0.0
+     - +70.8 / 0.0
+     - 7,571 and 2 macros
+     - 47.5%
+     - met
+   * - ``romcam``
+     - BC
+     - 8,969 of 8,969
+     - 0
+     - +887.7 / 0.0
+     - +26.6 / 0.0
+     - 7,571 and 2 macros
+     - 47.5%
+     - met
+
+The register unit's paths between the clocks are all timed by their bound.
+From TCK into the core clock 379 endpoints keep at least +886.9 ps at WC
+(+1,359.5 ps at BC), the worst from the bridge's address register to the
+``chain_read_o`` port. From the core clock into TCK 35 endpoints keep at
+least +19,759.2 ps. With the constraint of the run before, which made the
+clocks asynchronous groups, synthesis timing of the same unit finds no path
+between them and fails, with 414 fewer endpoints timed.
+
+The macro reset reaches the macro pins through the clear arcs of the
+collar registers and through the functional enable gate. Timed through those
+arcs from the ``rst_macro_ni`` port, every macro input pin it reaches meets
+setup and hold at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Macro pins
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+   * - ``tag_collar``
+     - 211
+     - +682.8 / +238.6
+     - +1,243.7 / +82.1
+   * - ``dbuf_collar``
+     - 182
+     - +540.2 / +243.4
+     - +1,171.1 / +92.8
+   * - ``trk_collar``
+     - 122
+     - +780.0 / +205.6
+     - +1,299.1 / +71.6
+   * - ``romcam``
+     - 18
+     - +868.2 / +654.8
+     - +1,342.9 / +271.8
+
+The same arcs give the tag collar one port-to-port path below zero at WC,
+from ``rst_macro_ni`` through a spare enable to the bus answer ``rsp_o[13]``
+(-56.6 ps with 750 ps of input and of output delay). It is not a macro pin,
+inside the chip the macro reset comes from a register rather than a port,
+and the bus that reads the answer is in reset then. The units' own figures
+above leave the clear arcs out, as every earlier run did.
+
+The worst setup path of the register unit at WC runs from ``run_busy_i`` to
+``chain_read_o`` (19 levels, +29.6 ps) and of the scheduler unit from
+``uc_addr_i`` to ``fetch_elem_o`` (15 levels, +57.3 ps), both port to port
+with 750 ps of input and of output delay.
 
 Closing run of the Vmin sweep
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
