@@ -89,6 +89,13 @@ bitmap sizing `doc/bitmap_sizing.rst` and the synthesis results
 - APB4 register block with the whole register map, error responses,
   software quiesce, and start, record writes, chain and fuse commands gated by
   the power-up broadcast and by quiesce.
+- A core reset that is asserted asynchronously and released on the second
+  edge, and a macro reset beside it that is asserted at the first edge that
+  samples `rst_ni` low and released with the core. Every register that drives
+  a macro pin (collars, group repair registers, the scheduler's run state,
+  the ROM and CAM sequencer's select and command issue) takes the macro
+  reset, so a core reset changes no macro pin between clock edges and no
+  word but the one written at that edge.
 - IEEE 1149.1 TAP with BYPASS, IDCODE and a 45-bit register-access data
   register that reaches every register through a request/acknowledge bridge
   into the core clock, with defined outcomes for either reset in mid-access.
@@ -168,11 +175,13 @@ sequencer with its six collars and the two ROM macros. No unit needs a
 reduced size. The CAM arrays are outside every unit, since ASAP7 has no CAM
 macro. The results are in `doc/layout.rst`: every unit met every criterion
 at both corners on the RTL of release 1.0 (commit 8b79a87), again on the RTL
-with the run-time repair and with the Vmin sweep, and on the present RTL
-(the register, scheduler, fuse and ROM and CAM units in the closing run of
-the ROM and CAM tests, the collars after their steering split and the lane
-in the closing run of the Vmin sweep, whose modules have not changed since
-but for an unused field of the lane's run settings).
+with the run-time repair, with the Vmin sweep and with the ROM and CAM
+tests, and on the present RTL (seven units in the closing run of the reset
+and crossing fixes, and the lane in the closing run of the Vmin sweep, whose
+modules have not changed since but for an unused field of the lane's run
+settings). The paths between the core clock and TCK are timed by a bound,
+and the paths from the macro reset to the macro pins through the registers'
+clear arcs are timed and reported apart.
 
 ## Measured results
 
@@ -195,7 +204,7 @@ but for an unused field of the lane's run settings).
 | Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 219 cycles over 66 repairs (random and steered), measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
 | Core clock at the slow corner | 2,500 ps | met on the final RTL of the ROM and CAM tests: worst setup slack +398.0 ps, 0 of 29,096 endpoints failing (APB path `psel_i` to `prdata_o[26]`) | `make synth` |
-| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all eight units on the present RTL: the register, scheduler, fuse and ROM and CAM units in the closing run of the ROM and CAM tests (worst setup +32.2 ps, the register unit at WC; worst hold +24.2 ps, the ROM and CAM unit at BC), the collars after the steering split (worst hold +20.1 ps, the tag collar at BC) and the lane in the closing run of the Vmin sweep (+325.6 ps and +27.0 ps). Met by every unit on the RTL with the Vmin sweep, with the run-time repair and at release 1.0 too | `make pnr-unit UNIT=<unit>` |
+| Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all eight units on the present RTL: the register, scheduler, fuse and ROM and CAM units and the three collars in the closing run of the reset and crossing fixes (worst setup +29.6 ps, the register unit at WC; worst hold +24.0 ps, the fuse unit at BC) and the lane in the closing run of the Vmin sweep (+325.6 ps and +27.0 ps). Paths between the clocks in the register unit: 379 endpoints into the core clock at +886.9 ps or more, 35 into TCK at +19,759.2 ps or more (WC). Macro reset to macro pins through the clear arcs: worst +540.2 ps setup and +71.6 ps hold over the collars and the ROM and CAM unit. Met by every unit on the RTL with the ROM and CAM tests, with the Vmin sweep, with the run-time repair and at release 1.0 too | `make pnr-unit UNIT=<unit>` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 335 passed, 0 failed on the netlist of the closing synthesis of the ROM and CAM tests (36,066 cycles, 40 minutes in Icarus beside the CI run): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, one run-time repair of a tracker cell through the ECC log port, a sweep of three levels against a regulator model, a run of both ROMs with an inverted ROM bit (4,118 cycles) and a run of two CAMs with a stuck CAM cell (3,420 cycles), each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,434 of 4,439), branches 99.1% (1,749 of 1,764), each point counted once per source location over every build, 112 of 112 cover points hit (every CAM phase, both ROM passes and each detected ROM and CAM fault class among them), in the CI run below | `make coverage` |
 | CI time | half an hour | 31.0 minutes (1,861 s) on eight cores on a clean clone of ffd5e4b with an empty HOME, "647 passed, 0 failed", exit 0, with the gate-level run on one core beside it for its first 20 minutes; 57.8 minutes (3,470 s, with failures) in the first run with the ROM and CAM tests; 28.0 minutes before them; stage times in `doc/verification.rst` | `bash .ci/run` |
@@ -238,11 +247,30 @@ Figures missed and weaknesses:
   130, data-buffer collars 321 against 205, trackers 232 against 140, bitmap
   slots 524 against 140 (390 of it the merge), search engines 462 against
   350, group allocators 253 against 120. See `doc/synthesis.rst`.
-- The register unit meets setup at WC by only 32.2 ps, and the scheduler
-  unit by 42.2 ps on a port-to-port path (`uc_addr_i` to `uc_rdata_o`, 750
-  ps of input and of output delay); inside the chip such a path has 1,500 ps
-  more. The register unit's worst path was a port-to-port path too
-  (`penable_i` to `prdata_o[10]`) in its run before.
+- The register unit meets setup at WC by only 29.6 ps, and the scheduler
+  unit by 57.3 ps, each on a port-to-port path (`run_busy_i` to
+  `chain_read_o`, `uc_addr_i` to `fetch_elem_o`, 750 ps of input and of
+  output delay); inside the chip such a path has 1,500 ps more.
+- Resets at the macro pins: the macro reset samples the first stage of the
+  core reset synchronizer in a single register, so an assertion of `rst_ni`
+  close to an edge can leave it metastable; it then has most of a cycle to
+  settle before the macros sample, which we judged enough rather than add a
+  second stage that would release it a cycle after the core. At power-up
+  the macro reset is known only from the first edge with `rst_ni` low. Timed
+  through the registers' clear arcs, the tag collar unit has one
+  port-to-port path below zero at WC (`rst_macro_ni` to the bus answer
+  `rsp_o[13]`, -56.6 ps), which is no macro pin and is read only by logic in
+  reset; the unit figures leave the clear arcs out. The fuse port
+  (`fuse_prog_o`, `fuse_addr_o`, `fuse_wdata_o`) still falls with the
+  asynchronous core reset, as the other chip outputs do: a program strobe
+  cut by a reset may end in the same instant as its address changes. The
+  fuse macro model cuts the strobe without regard to the address; a fuse
+  macro that needs its address held until the strobe has fallen would need
+  these outputs on the macro reset too.
+- The testbench's pin monitor of the array models counts a pin change in
+  the same time step as the closing edge as the edge's own, so it cannot see
+  one there. The top-level bench leaves open whether an access sampled while
+  the synchronized release is in progress is carried out.
 - Gate-level (`make gate`): the sweep runs once, to its done outcome; a
   stop, a supply loss, the time-outs and a withdrawn request are not run at
   gate level. The weak-cell hook reads the macro address at the clock's
