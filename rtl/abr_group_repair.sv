@@ -5,11 +5,16 @@ module abr_group_repair
   import abr_pkg::*;
 (
     input  logic                       clk_i,
-    // The assertions sample the reset in disable iff, which Verilator counts as a
-    // synchronous use of an asynchronous reset.
+    // The core reset only disables the assertions, which Verilator counts as a
+    // synchronous use of an asynchronous reset, and synthesis leaves unused.
     /* verilator lint_off SYNCASYNCNET */
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                       rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_on SYNCASYNCNET */
+    // The register steers the tag collars' macro rows and columns, so it resets
+    // on the macro reset, which changes nothing between clock edges.
+    input  logic                       rst_macro_ni,
     input  logic         [ GroupW-1:0] group_i,
     input  abr_bus_req_t               bus_i,
     output abr_bus_rsp_t               rsp_o,
@@ -157,8 +162,8 @@ module abr_group_repair
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_macro_ni) begin
+    if (!rst_macro_ni) begin
       rep_q <= '0;
     end else begin
       rep_q <= rep_d;

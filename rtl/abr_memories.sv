@@ -93,20 +93,19 @@ module abr_memories
   );
 
   // GROUP REPAIR REGISTERS
-  // Their spares steer the tag collars' rows and columns, so they take the
-  // macro reset as the collars do.
   for (genvar g = 0; g < NumTagGroups; g++) begin : g_group
     abr_group_repair u_group_repair (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_macro_ni),
-        .group_i   (GroupW'(g)),
-        .bus_i     (bus_i),
-        .rsp_o     (rsp_o[NumMems+g]),
-        .glb_row_o (glb_row[g]),
-        .com_col_o (com_col[g]),
-        .chain_en_i(chain_en_i),
-        .chain_si_i(chain[NumMems+g+1]),
-        .chain_so_o(chain[NumMems+g])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .rst_macro_ni(rst_macro_ni),
+        .group_i     (GroupW'(g)),
+        .bus_i       (bus_i),
+        .rsp_o       (rsp_o[NumMems+g]),
+        .glb_row_o   (glb_row[g]),
+        .com_col_o   (com_col[g]),
+        .chain_en_i  (chain_en_i),
+        .chain_si_i  (chain[NumMems+g+1]),
+        .chain_so_o  (chain[NumMems+g])
     );
   end
 

@@ -138,16 +138,17 @@ module abr_collar_tb #(
   );
 
   abr_group_repair u_group (
-      .clk_i     (clk),
-      .rst_ni    (rst_macro_n),
-      .group_i   (GroupW'(TagGroup)),
-      .bus_i     (bus_in),
-      .rsp_o     (rsp[2]),
-      .glb_row_o (glb_row),
-      .com_col_o (com_col),
-      .chain_en_i(chain_en),
-      .chain_si_i(chain_so[1]),
-      .chain_so_o(chain_so[2])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rst_macro_ni(rst_macro_n),
+      .group_i     (GroupW'(TagGroup)),
+      .bus_i       (bus_in),
+      .rsp_o       (rsp[2]),
+      .glb_row_o   (glb_row),
+      .com_col_o   (com_col),
+      .chain_en_i  (chain_en),
+      .chain_si_i  (chain_so[1]),
+      .chain_so_o  (chain_so[2])
   );
 
   // REPAIR BUS

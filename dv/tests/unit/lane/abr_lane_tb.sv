@@ -228,16 +228,17 @@ module abr_lane_tb;
   logic group_so;
 
   abr_group_repair u_group_repair (
-      .clk_i     (clk),
-      .rst_ni    (rst_macro_n),
-      .group_i   (GroupW'(TagGroup)),
-      .bus_i     (bus),
-      .rsp_o     (rsp[NumColl]),
-      .glb_row_o (glb_row),
-      .com_col_o (com_col),
-      .chain_en_i(1'b0),
-      .chain_si_i(1'b0),
-      .chain_so_o(group_so)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rst_macro_ni(rst_macro_n),
+      .group_i     (GroupW'(TagGroup)),
+      .bus_i       (bus),
+      .rsp_o       (rsp[NumColl]),
+      .glb_row_o   (glb_row),
+      .com_col_o   (com_col),
+      .chain_en_i  (1'b0),
+      .chain_si_i  (1'b0),
+      .chain_so_o  (group_so)
   );
 
   // REPAIR BUS
