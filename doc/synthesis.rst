@@ -129,6 +129,72 @@ The exceptions are:
 Results
 -------
 
+Closing run of the reset and crossing fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth BUILD=build NUM_CORES=3`` ran on the RTL with the macro reset,
+the self-test's held stop and the bounded clock crossing (commit a4710aa), in
+48 minutes beside two unit layouts. The commit after it gives the group
+repair registers the core reset for their assertions alone, which synthesis
+leaves out, so the netlist stands for the present RTL. The default build
+meets the core clock with the same worst path as the run below, and the area
+target stays missed. The gate-level test runs the default netlist of this
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Default build
+     - ``HasEccLog=0``
+     - ``HasVmin=0``
+     - ``HasRomCam=0``
+   * - Standard-cell area, macros excluded
+     - 25,605.7 um2
+     - 24,321.7 um2
+     - 25,414.0 um2
+     - 25,535.0 um2
+   * - Ratio to the served arrays (target under 4%)
+     - 9.69%
+     - 9.20%
+     - 9.61%
+     - 9.66%
+   * - Worst setup slack at WC, 2,500 ps
+     - +398.0 ps, 0 of 29,890 endpoints failing
+     - not timed
+     - not timed
+     - not timed
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Budget (um2)
+     - Area (um2)
+   * - ROM and CAM sequencer, MISR, checker and six collars
+     - 430
+     - 377.9 on its own modules (``abr_romcam`` 327.7, the glue of
+       ``abr_memories`` 50.2), 70.7 as the difference of the two builds
+   * - Collar copy path, 48 collars
+     - 450
+     - 657.5
+   * - ECC log and run-time repair sequence
+     - 250
+     - 626.5, of which ``abr_ecc_log`` 773.6
+   * - Vmin sweep sequencer and per-memory log
+     - 300
+     - 191.7, of which ``abr_vmin`` 354.1
+
+The copy path and ECC log lines stay over. The Vmin line is within its budget
+in this run and was 585.9 um2 in the run below with the same sweep RTL, which
+shows again how far the difference of two builds moves between runs. The
+timing report now also covers the paths between the core clock and TCK:
+757 endpoints from TCK into the core clock keep at least +1,079.4 ps of
+their one-period bound (the bridge's address register to ``prdata_o[9]``),
+and 35 endpoints from the core clock into TCK keep at least +19,744.5 ps.
+With the earlier constraint, synthesis timing of the register unit alone
+found no path between the clocks and now fails on that.
+
 Closing run of the ROM and CAM tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -203,14 +203,14 @@ clear arcs are timed and reported apart.
 | Vmin sweep: a full sweep of all 48 memories with March C- at the reset budget (8) | no target | 362,699 cycles for 4 levels (about 0.91 ms at 400 MHz) | `make test` (`vminrand_figures`) |
 | Run-time repair: analysis from the last log record to the solution | 2,000 cycles | worst 219 cycles over 66 repairs (random and steered), measured by a testbench probe of lane 0 since no register shows it | `make test` (`eccrand_*`) |
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
-| Core clock at the slow corner | 2,500 ps | met on the final RTL of the ROM and CAM tests: worst setup slack +398.0 ps, 0 of 29,096 endpoints failing (APB path `psel_i` to `prdata_o[26]`) | `make synth` |
+| Core clock at the slow corner | 2,500 ps | met on the RTL of the reset and crossing fixes: worst setup slack +398.0 ps, 0 of 29,890 endpoints failing (APB path `psel_i` to `prdata_o[26]`), with the 792 endpoints between the core clock and TCK timed by their bound | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all eight units on the present RTL: the register, scheduler, fuse and ROM and CAM units and the three collars in the closing run of the reset and crossing fixes (worst setup +29.6 ps, the register unit at WC; worst hold +24.0 ps, the fuse unit at BC) and the lane in the closing run of the Vmin sweep (+325.6 ps and +27.0 ps). Paths between the clocks in the register unit: 379 endpoints into the core clock at +886.9 ps or more, 35 into TCK at +19,759.2 ps or more (WC). Macro reset to macro pins through the clear arcs: worst +540.2 ps setup and +71.6 ps hold over the collars and the ROM and CAM unit. Met by every unit on the RTL with the ROM and CAM tests, with the Vmin sweep, with the run-time repair and at release 1.0 too | `make pnr-unit UNIT=<unit>` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 335 passed, 0 failed on the netlist of the closing synthesis of the ROM and CAM tests (36,066 cycles, 40 minutes in Icarus beside the CI run): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, one run-time repair of a tracker cell through the ECC log port, a sweep of three levels against a regulator model, a run of both ROMs with an inverted ROM bit (4,118 cycles) and a run of two CAMs with a stuck CAM cell (3,420 cycles), each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,434 of 4,439), branches 99.1% (1,749 of 1,764), each point counted once per source location over every build, 112 of 112 cover points hit (every CAM phase, both ROM passes and each detected ROM and CAM fault class among them), in the CI run below | `make coverage` |
 | CI time | half an hour | 31.0 minutes (1,861 s) on eight cores on a clean clone of ffd5e4b with an empty HOME, "647 passed, 0 failed", exit 0, with the gate-level run on one core beside it for its first 20 minutes; 57.8 minutes (3,470 s, with failures) in the first run with the ROM and CAM tests; 28.0 minutes before them; stage times in `doc/verification.rst` | `bash .ci/run` |
-| Standard-cell area | under 4% of served macro area | 9.87% (26,093.1 um2 of 264,385 um2) with every later option, 9.71% without the ROM and CAM tests (`HasRomCam=0`), 9.65% without the Vmin sweep (`HasVmin=0`), 9.17% without the run-time repair (`HasEccLog=0`); 9.66% at the close of the Vmin sweep, 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
+| Standard-cell area | under 4% of served macro area | 9.69% (25,605.7 um2 of 264,385 um2) with every later option, 9.66% without the ROM and CAM tests (`HasRomCam=0`), 9.61% without the Vmin sweep (`HasVmin=0`), 9.20% without the run-time repair (`HasEccLog=0`); 9.87% at the close of the ROM and CAM tests, 9.66% at the close of the Vmin sweep, 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
 | ROM and CAM tests: cycles of one ROM test, one CAM test and group 12 | the specification's group launch figures, to the cycle | 2,048 operation cycles per ROM and 1,699 per CAM (803 checks), 2 idle cycles between instances, 10,905 cycles from the sequencer's start to its end for all six; at the top level the first read 16 cycles after the `CMD.START` access with no SRAM group enabled, two ROMs ending with the interrupt at 4,119 cycles and two CAMs at 3,421, every group launch figure held | `make test` (`rc_pass`, `romcam_figures`, `romcam_figures_srams`) |
-| ROM and CAM tests: the option's area | 430 um2 | 417.2 um2 as the difference of the builds with and without it, 377.2 um2 on its own modules (`abr_romcam` 340.6) | `make synth` |
+| ROM and CAM tests: the option's area | 430 um2 | 377.9 um2 on its own modules (`abr_romcam` 327.7), 70.7 um2 as the difference of the builds with and without it | `make synth` |
 
 ## Known issues
 
@@ -227,19 +227,19 @@ Figures missed and weaknesses:
   does by family, left a 20 MB file and made the build slower (830 s), so it
   was not kept.
 
-- Area: 9.87% of the served macro area with every later option (26,093.1
-  um2), 9.71% without the ROM and CAM tests, 9.65% without the Vmin sweep,
-  9.17% without the run-time repair, and 8.39% (22,179.3 um2 of standard
+- Area: 9.69% of the served macro area with every later option (25,605.7
+  um2), 9.66% without the ROM and CAM tests, 9.61% without the Vmin sweep,
+  9.20% without the run-time repair, and 8.39% (22,179.3 um2 of standard
   cells) at release 1.0, against a target under 4% (`make synth`), missed
-  after three attempts. Three of the later options' budget lines are over:
-  the collar copy path is 1,135.1 um2 against 450 (3,826.4 before its
-  restructure, which was the one attempt the finding asked for, and between
-  777.4 and 1,944.6 in the runs since with the same collar RTL), the ECC log
-  with its sequencer 725.9 against 250, and the Vmin sweep 585.9 against 300
-  (`abr_vmin` alone 348.1, about 161 of it flops, since the flow maps the
-  level flops to 0.36 um2 cells). The ROM and CAM line is within its 430.
-  The lines are differences between two synthesized builds and move by a
-  few hundred um2 between runs.
+  after three attempts. Two of the later options' budget lines are over in
+  the latest run: the collar copy path is 657.5 um2 against 450 (3,826.4
+  before its restructure, which was the one attempt the finding asked for,
+  and between 657.5 and 1,944.6 in the runs since with the same collar RTL)
+  and the ECC log with its sequencer 626.5 against 250. The Vmin sweep line
+  is 191.7 against 300 in the latest run and was 585.9 in the run before
+  with the same sweep RTL (`abr_vmin` alone 354.1). The ROM and CAM line is
+  within its 430. The lines are differences between two synthesized builds
+  and move by a few hundred um2 between runs.
   The first redesigned the collar data paths, the second the local analyzer
   and the microcode store, the third shared one search engine among the
   four bitmap slots of a lane (9.03% before it). Every unit but the register
