@@ -500,6 +500,14 @@ and found the inverted bit of ROM 1, and the run of CAMs 2 and 3 took 3,420
 cycles and found the stuck cell of CAM 3, each with the six registers the
 model predicted. The other parts gave the same cycle counts as above.
 
+``make gate`` ran again on the netlist of the closing synthesis of the reset
+and crossing fixes (commit a4710aa): 335 passed, 0 failed in 36,066 cycles,
+42 minutes in Icarus beside two unit layouts and the CI run, with the same
+cycle counts in every part as the run before. The gate-level bench does not
+cut a core reset into a macro access or stop a self-test before the
+broadcast ends, so the macro reset and the held stop are run on the netlist
+only as far as every power-up and reset of the bench goes through them.
+
 The gate-level sweep covers only the done outcome. Stops, supply losses,
 time-outs and a withdrawn request run in the RTL benches alone.
 

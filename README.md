@@ -205,7 +205,7 @@ clear arcs are timed and reported apart.
 | Run-time repair: quiesce hold of one repair with one new spare | no target; the architecture estimates 30 to 45 us for a tag group | tag bank 12,710 cycles for a local row, 12,717 for a global row, 16,795 for a local or common column; data buffer 3,349 (row) and 4,365 (column); tracker 1,813 and 2,317 | `make test` (`ecc_row_*`, `ecc_column_*`, `ecc_tag_wordline`, `ecc_common_column`) |
 | Core clock at the slow corner | 2,500 ps | met on the RTL of the reset and crossing fixes: worst setup slack +398.0 ps, 0 of 29,890 endpoints failing (APB path `psel_i` to `prdata_o[26]`), with the 792 endpoints between the core clock and TCK timed by their bound | `make synth` |
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all eight units on the present RTL: the register, scheduler, fuse and ROM and CAM units and the three collars in the closing run of the reset and crossing fixes (worst setup +29.6 ps, the register unit at WC; worst hold +24.0 ps, the fuse unit at BC) and the lane in the closing run of the Vmin sweep (+325.6 ps and +27.0 ps). Paths between the clocks in the register unit: 379 endpoints into the core clock at +886.9 ps or more, 35 into TCK at +19,759.2 ps or more (WC). Macro reset to macro pins through the clear arcs: worst +540.2 ps setup and +71.6 ps hold over the collars and the ROM and CAM unit. Met by every unit on the RTL with the ROM and CAM tests, with the Vmin sweep, with the run-time repair and at release 1.0 too | `make pnr-unit UNIT=<unit>` |
-| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 335 passed, 0 failed on the netlist of the closing synthesis of the ROM and CAM tests (36,066 cycles, 40 minutes in Icarus beside the CI run): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, one run-time repair of a tracker cell through the ECC log port, a sweep of three levels against a regulator model, a run of both ROMs with an inverted ROM bit (4,118 cycles) and a run of two CAMs with a stuck CAM cell (3,420 cycles), each against the C model | `make gate` |
+| Gate-level netlist from unknown state | every control output known after reset, one top-level test | 335 passed, 0 failed on the netlist of the closing synthesis of the reset and crossing fixes (36,066 cycles, 42 minutes in Icarus beside two unit layouts and the CI run): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, one run-time repair of a tracker cell through the ECC log port, a sweep of three levels against a regulator model, a run of both ROMs with an inverted ROM bit (4,118 cycles) and a run of two CAMs with a stuck CAM cell (3,420 cycles), each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,434 of 4,439), branches 99.1% (1,749 of 1,764), each point counted once per source location over every build, 112 of 112 cover points hit (every CAM phase, both ROM passes and each detected ROM and CAM fault class among them), in the CI run below | `make coverage` |
 | CI time | half an hour | 31.0 minutes (1,861 s) on eight cores on a clean clone of ffd5e4b with an empty HOME, "647 passed, 0 failed", exit 0, with the gate-level run on one core beside it for its first 20 minutes; 57.8 minutes (3,470 s, with failures) in the first run with the ROM and CAM tests; 28.0 minutes before them; stage times in `doc/verification.rst` | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 9.69% (25,605.7 um2 of 264,385 um2) with every later option, 9.66% without the ROM and CAM tests (`HasRomCam=0`), 9.61% without the Vmin sweep (`HasVmin=0`), 9.20% without the run-time repair (`HasEccLog=0`); 9.87% at the close of the ROM and CAM tests, 9.66% at the close of the Vmin sweep, 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
