@@ -192,6 +192,12 @@ that file and misses the compiler cache. We tried asking the tests from ten
 processes, three each, as the top-level bench does by family. The largest
 file was still 20 MB and the build took 830 s, so the change was not kept.
 
+The run with the reset and crossing fixes, at commit 9f1a44b on a clean clone
+with an empty HOME, ended "657 passed, 0 failed" with exit 0 in 2,236 s (37.3
+minutes). The gate-level run took one core beside it for its first 12
+minutes. The test stage took 1,307 s, with the register unit bench's build
+again the longest, and the mutant stage 919 s.
+
 .. list-table::
    :header-rows: 1
 
@@ -200,41 +206,49 @@ file was still 20 MB and the build took 830 s, so the change was not kept.
      - After
      - Closing run
      - ROM and CAM tests
+     - Reset and crossing fixes
    * - test
      - 706 s
      - 1,047 s
      - 1,164 s
      - 1,120 s
+     - 1,307 s
    * - coverage
      - 3 s
      - 4 s
      - 5 s
      - 5 s
+     - 6 s
    * - mutants
      - 1,026 s
      - 782 s
      - 507 s
      - 731 s
+     - 919 s
    * - lint
      - 696 s
      - 374 s
      - 368 s
      - 225 s
+     - 193 s
    * - elab
      - 942 s
      - 504 s
      - 539 s
      - 359 s
+     - 275 s
    * - formal
      - 111 s
      - 40 s
      - 42 s
      - 28 s
+     - 25 s
    * - whole run
      - 1,749 s (29.2 minutes)
      - 1,833 s (30.6 minutes)
      - 1,677 s (28.0 minutes)
      - 1,861 s (31.0 minutes)
+     - 2,236 s (37.3 minutes)
 
 Benches
 -------
@@ -1051,9 +1065,9 @@ The cases of the test plan that compare results with the C model (records,
 store words, chain images, solver outcomes) are checked by the tests
 themselves and have no cover point.
 
-The figures below are from the coverage stage of the closing run of
-``.ci/run`` at commit ffd5e4b (`CI time`_), in which ``make test`` had run
-every listed test with the counters on and every test passed.
+The figures below are from the coverage stage of the run of ``.ci/run`` at
+commit 9f1a44b (`CI time`_), in which ``make test`` had run every listed test
+with the counters on and every test passed.
 
 .. list-table::
    :header-rows: 1
@@ -1062,10 +1076,10 @@ every listed test with the counters on and every test passed.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 99.9% (4,434 of 4,439)
+     - 99.9% (4,447 of 4,452)
      - 90%
    * - Branches of ``rtl/``
-     - 99.1% (1,749 of 1,764)
+     - 99.2% (1,755 of 1,770)
      - 90%
    * - Cover points hit
      - 112 of 112
