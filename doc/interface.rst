@@ -222,10 +222,12 @@ A functional access is presented for one cycle with its enable. A write
 updates the steered cells at that edge. Read data appears on the read-data
 port in the next cycle and holds until the next read of that memory. Steering
 sits between the port and the array and adds no cycle. A functional access to a
-memory under test is dropped and its read data is zero. A memory of the run is
-under test from the cycle after its group's launch decision to the finish of
-its group. Every value of a word address names a word, so no functional
-address is out of range.
+memory under test is dropped. Its read data is zero in every cycle in which the
+memory is under test, so a read in the cycle of the launch decision also
+returns zero, and after the finish it is undefined until the next read of that
+memory. A memory of the run is under test from the cycle after its group's
+launch decision to the finish of its group. Every value of a word address
+names a word, so no functional address is out of range.
 
 Memories and addresses
 ----------------------
@@ -2772,7 +2774,7 @@ side is selected only by the unit. While an instance is under test, its
 functional inputs are ignored, so a write or search of the home node is lost,
 and its outputs show what the macro returns to the test. They keep the test's
 last read or match vector until the next functional read or search. This
-differs from an SRAM, whose read data is zero while it is under test.
+differs from an SRAM, whose read data under test is given in `Ports`_.
 
 Expected signatures
 ~~~~~~~~~~~~~~~~~~~

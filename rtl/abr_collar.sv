@@ -440,6 +440,8 @@ module abr_collar
       .word_rdata_o  (word_rdata)
   );
 
+  // The gate follows the test mode of the cycle the data is shown in, not that
+  // of the read.
   assign fn_rdata_o = word_rdata & {Bits{!test_mode_i && rst_ni}};
 
   // COMPARE STAGE (T3)
