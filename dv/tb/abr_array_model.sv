@@ -47,32 +47,14 @@ module abr_array_model
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RESET WINDOW MONITOR
-  // No pin may move from a fall of the core reset to the next rising edge. A
-  // pin that the fall moves changes in the fall's own time step, before or
-  // after the fall is seen here, so every move is stamped and the window is
-  // judged at the edge. The power-up reset falls before the first edge and
-  // is not judged.
-  // The processes share the monitor's state, so it is written with blocking
-  // assignments.
-  /* verilator lint_off BLKSEQ */
-  realtime            edge_time;
-  realtime            fall_time;
-  bit                 edge_seen;
-  realtime            move_stamps[$];
-  string              move_pins  [$];
-  logic               en_last;
-  logic               we_last;
-  logic    [RowW-1:0] row_last;
-  logic    [ColW-1:0] col_last;
-  logic    [Bits-1:0] wdata_last;
+  abr_pin_watch_pkg::reset_window            window = new();
+  logic                                      en_last;
+  logic                                      we_last;
+  logic                           [RowW-1:0] row_last;
+  logic                           [ColW-1:0] col_last;
+  logic                           [Bits-1:0] wdata_last;
 
-  initial begin
-    edge_time = 0.0;
-    fall_time = -1.0;
-    edge_seen = 1'b0;
-  end
-
-  always @(negedge abr_pin_watch_pkg::core_rst_n) fall_time = $realtime;
+  always @(negedge abr_pin_watch_pkg::core_rst_n) window.fall();
 
   always @(en_i or we_i or row_i or col_i or wdata_i) begin
     string moved;
@@ -87,24 +69,10 @@ module abr_array_model
     row_last   = row_i;
     col_last   = col_i;
     wdata_last = wdata_i;
-    if (moved != "" && $realtime > edge_time) begin
-      if (move_stamps.size() != 0 && move_stamps[$] <= edge_time) begin
-        move_stamps.delete();
-        move_pins.delete();
-      end
-      move_stamps.push_back($realtime);
-      move_pins.push_back(moved);
-    end
+    window.note(moved);
   end
 
-  always @(posedge clk_i) begin
-    if (edge_seen && fall_time > edge_time)
-      abr_pin_watch_pkg::judge($sformatf("memory %0d", mem_i), fall_time, $realtime, move_stamps,
-                               move_pins);
-    edge_time = $realtime;
-    edge_seen = 1'b1;
-  end
-  /* verilator lint_on BLKSEQ */
+  always @(posedge clk_i) window.clock_edge($sformatf("memory %0d", mem_i));
 
   // SHAPE CHECK
   initial begin

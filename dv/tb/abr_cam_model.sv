@@ -57,32 +57,17 @@ module abr_cam_model
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RESET WINDOW MONITOR
-  // The write, read and search ports are judged as the SRAM array model
-  // judges its pins
-  // The processes share the monitor's state, so it is written with blocking
-  // assignments.
-  /* verilator lint_off BLKSEQ */
-  realtime                 edge_time;
-  realtime                 fall_time;
-  bit                      edge_seen;
-  realtime                 move_stamps [$];
-  string                   move_pins   [$];
-  logic                    we_last;
-  logic    [CamEntryW-1:0] wentry_last;
-  logic    [  CamBits-1:0] wdata_last;
-  logic                    wvalid_last;
-  logic                    re_last;
-  logic    [CamEntryW-1:0] rentry_last;
-  logic                    search_last;
-  logic    [  CamBits-1:0] key_last;
+  abr_pin_watch_pkg::reset_window                 window = new();
+  logic                                           we_last;
+  logic                           [CamEntryW-1:0] wentry_last;
+  logic                           [  CamBits-1:0] wdata_last;
+  logic                                           wvalid_last;
+  logic                                           re_last;
+  logic                           [CamEntryW-1:0] rentry_last;
+  logic                                           search_last;
+  logic                           [  CamBits-1:0] key_last;
 
-  initial begin
-    edge_time = 0.0;
-    fall_time = -1.0;
-    edge_seen = 1'b0;
-  end
-
-  always @(negedge abr_pin_watch_pkg::core_rst_n) fall_time = $realtime;
+  always @(negedge abr_pin_watch_pkg::core_rst_n) window.fall();
 
   always @(we_i or wentry_i or wdata_i or wvalid_i or re_i or rentry_i or search_i or key_i) begin
     string moved;
@@ -103,23 +88,9 @@ module abr_cam_model
     rentry_last = rentry_i;
     search_last = search_i;
     key_last    = key_i;
-    if (moved != "" && $realtime > edge_time) begin
-      if (move_stamps.size() != 0 && move_stamps[$] <= edge_time) begin
-        move_stamps.delete();
-        move_pins.delete();
-      end
-      move_stamps.push_back($realtime);
-      move_pins.push_back(moved);
-    end
+    window.note(moved);
   end
 
-  always @(posedge clk_i) begin
-    if (edge_seen && fall_time > edge_time)
-      abr_pin_watch_pkg::judge($sformatf("CAM %0d", Inst), fall_time, $realtime, move_stamps,
-                               move_pins);
-    edge_time = $realtime;
-    edge_seen = 1'b1;
-  end
-  /* verilator lint_on BLKSEQ */
+  always @(posedge clk_i) window.clock_edge($sformatf("CAM %0d", Inst));
 
 endmodule

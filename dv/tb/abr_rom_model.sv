@@ -23,25 +23,11 @@ module abr_rom_model
   end
 
   // RESET WINDOW MONITOR
-  // The read port is judged as the SRAM array model judges its pins
-  // The processes share the monitor's state, so it is written with blocking
-  // assignments.
-  /* verilator lint_off BLKSEQ */
-  realtime                edge_time;
-  realtime                fall_time;
-  bit                     edge_seen;
-  realtime                move_stamps[$];
-  string                  move_pins  [$];
-  logic                   en_last;
-  logic    [RomAddrW-1:0] addr_last;
+  abr_pin_watch_pkg::reset_window                window = new();
+  logic                                          en_last;
+  logic                           [RomAddrW-1:0] addr_last;
 
-  initial begin
-    edge_time = 0.0;
-    fall_time = -1.0;
-    edge_seen = 1'b0;
-  end
-
-  always @(negedge abr_pin_watch_pkg::core_rst_n) fall_time = $realtime;
+  always @(negedge abr_pin_watch_pkg::core_rst_n) window.fall();
 
   always @(en_i or addr_i) begin
     string moved;
@@ -50,23 +36,9 @@ module abr_rom_model
     if (addr_i !== addr_last) moved = {moved, " addr_i"};
     en_last   = en_i;
     addr_last = addr_i;
-    if (moved != "" && $realtime > edge_time) begin
-      if (move_stamps.size() != 0 && move_stamps[$] <= edge_time) begin
-        move_stamps.delete();
-        move_pins.delete();
-      end
-      move_stamps.push_back($realtime);
-      move_pins.push_back(moved);
-    end
+    window.note(moved);
   end
 
-  always @(posedge clk_i) begin
-    if (edge_seen && fall_time > edge_time)
-      abr_pin_watch_pkg::judge($sformatf("ROM %0d", Inst), fall_time, $realtime, move_stamps,
-                               move_pins);
-    edge_time = $realtime;
-    edge_seen = 1'b1;
-  end
-  /* verilator lint_on BLKSEQ */
+  always @(posedge clk_i) window.clock_edge($sformatf("ROM %0d", Inst));
 
 endmodule
