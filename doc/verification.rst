@@ -699,6 +699,15 @@ Cover points are the cases each test must reach.
      - ``spec_reset_macro_local_row``, ``spec_reset_macro_global_row``,
        ``spec_reset_macro_march``, ``spec_reset_macro_copy``,
        ``spec_reset_macro_cam``
+   * - Functional port at the edges of a group
+     - tracker 43 read in every cycle across a March with writes, and written
+       in the launch decision D, in D + 1, in the finish F and in F + 1 under
+       a read-only March. Read data is the stored word up to D, zero from
+       D + 1 to F and the March's word from F + 2, and only the writes in D
+       and F + 1 are stored. D comes from the ``CMD.START`` access and the
+       first array operation, F from the last operation plus 8 + A, from
+       ``irq_o`` and from ``DONE1`` read in F and in F + 1.
+     - ``spec_fn_group_edges``
    * - Group allocation
      - global rows only with the whole tag group in the run and live data
        kept in the other blocks, word line across four blocks on one global

@@ -589,18 +589,41 @@ abr_top #(
     tb_error($sformatf("%s, seen 0x%0h", text, fn_rdata(mem)));
   endfunction
 
-  // One access outside the shadow copy, read data returned for reads
-  task automatic fn_access(input int unsigned mem, input bit we, input int unsigned addr,
-                           input logic [MaxLogBits-1:0] wdata, output logic [MaxLogBits-1:0] rdata);
+  // Direct access, presented in the cycle after the next rising edge
+  function automatic void fn_request(input int unsigned mem, input bit we, input int unsigned addr,
+                                     input logic [MaxLogBits-1:0] wdata);
     fn_direct_mem   = mem;
     fn_direct_we    = we;
     fn_direct_addr  = addr;
     fn_direct_wdata = wdata;
     fn_direct_req   = 1'b1;
+  endfunction
+
+  // One access outside the shadow copy, read data returned for reads
+  task automatic fn_access(input int unsigned mem, input bit we, input int unsigned addr,
+                           input logic [MaxLogBits-1:0] wdata, output logic [MaxLogBits-1:0] rdata);
+    fn_request(mem, we, addr, wdata);
     wait (!fn_direct_req);
     @(posedge clk);
     @(negedge clk);
     rdata = fn_rdata(mem);
+  endtask
+
+  // One direct access presented in cycle at, that is sampled at the edge
+  // that ends the cycle. The task returns once the request is made, so calls
+  // for consecutive cycles present an access in every cycle.
+  task automatic fn_present_at(input int unsigned mem, input bit we, input int unsigned addr,
+                               input logic [MaxLogBits-1:0] wdata, input longint unsigned at);
+    @(negedge clk);
+    while (cycle + 1 < at) @(negedge clk);
+    if (cycle + 1 != at || fn_direct_req) begin
+      tb_error(
+          $sformatf(
+          "access to mem %0d not presentable in cycle %0d, requested in cycle %0d", mem, at, cycle
+          ));
+      return;
+    end
+    fn_request(mem, we, addr, wdata);
   endtask
 
   // Address of the read being checked, kept for messages

@@ -2970,11 +2970,7 @@ task automatic spec_write_every_cycle(input int mem, input int row);
   while (spec_writer_on) begin
     logic [MaxLogBits-1:0] data;
     for (int k = 0; k < MaxLogBits; k += 32) data[k+:32] = $urandom;
-    fn_direct_mem   = mem;
-    fn_direct_we    = 1'b1;
-    fn_direct_addr  = row * ColMux + column;
-    fn_direct_wdata = data & mem_mask(mem);
-    fn_direct_req   = 1'b1;
+    fn_request(mem, 1'b1, row * ColMux + column, data & mem_mask(mem));
     wait (!fn_direct_req);
     column = (column + 1) % ColMux;
   end
@@ -2991,6 +2987,26 @@ typedef struct {
   int slot_bit;
 } spec_steer_t;
 
+// One write carried out into the expected image. The column slot slot
+// (-1 for none) serves logical bit slot_bit, and the other slots of the
+// word are left unspecified.
+function automatic void spec_image_put(input int mem, input int row, input int col,
+                                       input logic [MaxLogBits-1:0] wdata, input int slot,
+                                       input int slot_bit);
+  int key;
+  spec_phys_t word, free;
+  key  = spec_phys_key(mem, row, col);
+  word = spec_image[key];
+  free = '0;
+  for (int b = 0; b < spec_phys_bits(mem); b++) begin
+    if (b < int'(mem_bits(mem))) word[b] = wdata[b];
+    else if (b == slot) word[b] = wdata[slot_bit];
+    else free[b] = 1'b1;
+  end
+  spec_image[key]      = word;
+  spec_image_free[key] = free;
+endfunction
+
 // Writes of the direct log into the expected image. The bench leaves open
 // whether a write sampled while the synchronized release is in progress is
 // carried out. It was presented while pready_o was low, so the core was in
@@ -3000,25 +3016,15 @@ typedef struct {
 function automatic void spec_image_writes(input spec_steer_t steer, input int first_in_reset);
   foreach (fn_direct_log[i]) begin
     fn_direct_t entry;
-    int row, col, key;
+    int row, col;
     bit steered;
-    spec_phys_t word, free;
     entry = fn_direct_log[i];
     if (!entry.we || entry.outcome != FnCarried) continue;
     row     = int'(entry.addr) / ColMux;
     col     = int'(entry.addr) % ColMux;
     steered = i <= first_in_reset;
     if (steered && int'(entry.mem) == steer.mem && row == steer.row) row = steer.spare_row;
-    key  = spec_phys_key(entry.mem, row, col);
-    word = spec_image[key];
-    free = '0;
-    for (int b = 0; b < spec_phys_bits(entry.mem); b++) begin
-      if (b < int'(mem_bits(entry.mem))) word[b] = entry.wdata[b];
-      else if (steered && b == steer.slot) word[b] = entry.wdata[steer.slot_bit];
-      else free[b] = 1'b1;
-    end
-    spec_image[key]      = word;
-    spec_image_free[key] = free;
+    spec_image_put(entry.mem, row, col, entry.wdata, steered ? steer.slot : -1, steer.slot_bit);
   end
 endfunction
 
@@ -3391,6 +3397,537 @@ task automatic spec_reset_macro_cam();
   quiesce(1'b0);
 endtask
 
+// GROUP EDGES AT THE FUNCTIONAL PORT
+// Tracker 43 in group 10, the only group of the run. The launch decision D
+// and the finish F are derived from the START access, the array accesses of
+// the memory, ANALYSIS_CYCLES, irq_o and DONE1, never from the design.
+localparam int unsigned SpecEdgeMem = 43;
+localparam int unsigned SpecEdgeGroup = 10;
+localparam logic [20:0] SpecElemW1 = 21'h022003;
+localparam logic [20:0] SpecElemR1Last = 21'h102001;
+localparam int unsigned SpecEdgeStartToLaunch = 2 + SpecEdgeGroup;  // run start, groups passed over
+localparam int unsigned SpecEdgeReports = 16;  // launch decision to the first operation
+localparam int unsigned SpecEdgeDrain = 8;  // last operation to the finish, analysis aside
+localparam int unsigned SpecEdgeIrq = 3;  // finish to irq_o
+localparam int unsigned SpecEdgeReadAddr = 4 * 37 + 2;
+localparam int unsigned SpecEdgeOtherAddr = 4 * 12 + 1;
+
+typedef struct {
+  longint unsigned launch;
+  longint unsigned first_op;
+  longint unsigned last_op;
+  longint unsigned analysis_cycles;
+  longint unsigned finish;
+} spec_edge_t;
+
+// Cycles in which memory 43 reached its array, its read data and the first
+// cycle of irq_o high, sampled at every falling edge while the watch is on
+bit                               spec_edge_watch = 1'b0;
+bit                               spec_edge_reading = 1'b0;
+longint unsigned                  spec_edge_ops            [$];
+logic            [MaxLogBits-1:0] spec_edge_rdata          [longint unsigned];
+longint unsigned                  spec_edge_irq = 0;
+longint unsigned                  spec_edge_accepted = 0;
+longint unsigned                  spec_edge_count_q = 0;
+
+always @(negedge clk) begin
+  if (spec_edge_watch) begin
+    longint unsigned count;
+    count = abr_dpi_access_count(SpecEdgeMem);
+    if (count - spec_edge_count_q > 1)
+      tb_error($sformatf(
+               "memory %0d made %0d array accesses in cycle %0d",
+               SpecEdgeMem,
+               count - spec_edge_count_q,
+               cycle - 1
+               ));
+    if (count != spec_edge_count_q) spec_edge_ops.push_back(cycle - 1);
+    spec_edge_count_q      = count;
+    spec_edge_rdata[cycle] = fn_rdata(SpecEdgeMem) & mem_mask(SpecEdgeMem);
+    if (irq === 1'b1 && spec_edge_irq == 0) spec_edge_irq = cycle;
+  end
+end
+
+// Clear the watch and the direct log, with IRQ_STATUS already clear
+task automatic spec_edge_begin();
+  reg_write(RegIrqStatus, 32'hF);
+  spec_edge_ops.delete();
+  spec_edge_rdata.delete();
+  spec_edge_irq     = 0;
+  spec_edge_count_q = abr_dpi_access_count(SpecEdgeMem);
+  fn_direct_log.delete();
+  fn_direct_trace = 1'b1;
+  spec_edge_watch = 1'b1;
+endtask
+
+task automatic spec_edge_end();
+  tb_idle(3);
+  @(negedge clk);
+  spec_edge_watch = 1'b0;
+  fn_direct_trace = 1'b0;
+endtask
+
+// Cycle c relative to D and F
+function automatic string spec_edge_at(input longint unsigned c, input spec_edge_t times);
+  longint from_launch, from_finish;
+  from_launch = longint'(c) - longint'(times.launch);
+  from_finish = longint'(c) - longint'(times.finish);
+  return $sformatf(
+      "D%s%0d, F%s%0d",
+      march_choose(
+          from_launch < 0, "-", "+"
+      ),
+      from_launch < 0 ? -from_launch : from_launch,
+      march_choose(
+          from_finish < 0, "-", "+"
+      ),
+      from_finish < 0 ? -from_finish : from_finish
+  );
+endfunction
+
+function automatic logic [3:0] spec_edge_done_bits(input logic [31:0] done1);
+  return done1[SpecEdgeGroup*MemsPerGroup-32+:MemsPerGroup];
+endfunction
+
+// DONE1 read back to back until the group's bits show. The access phases
+// of the last read without them and of the first read with them bracket
+// the first cycle that shows the result.
+task automatic spec_edge_poll_done(output longint unsigned clear_at,
+                                   output longint unsigned shown_at);
+  logic [31:0] data;
+  clear_at = 0;
+  shown_at = 0;
+  for (int n = 0; n < 20_000 && shown_at == 0; n++) begin
+    reg_read(RegDone1, data);
+    if (spec_edge_done_bits(data) == 4'hF) shown_at = apb_rsp_cycle;
+    else if (tb_mismatch(spec_edge_done_bits(data) != 4'h0))
+      tb_error($sformatf("DONE1 0x%04h shows part of group %0d", data[15:0], SpecEdgeGroup));
+    else clear_at = apb_rsp_cycle;
+  end
+  if (shown_at == 0) tb_fatal($sformatf("group %0d never showed its DONE bits", SpecEdgeGroup));
+endtask
+
+// One APB read with its access phase in cycle at
+task automatic spec_edge_read_at(input logic [11:0] addr, input longint unsigned at,
+                                 output logic [31:0] data);
+  @(negedge clk);
+  while (cycle + 2 < at) @(negedge clk);
+  reg_read(addr, data);
+  if (tb_mismatch(apb_rsp_cycle != at))
+    tb_error($sformatf("read of 0x%03h in cycle %0d, wanted in cycle %0d", addr, apb_rsp_cycle, at
+             ));
+endtask
+
+// D and F of the last run. D is the START access plus the run start and the
+// ten groups passed over, and the first operation must come 16 cycles after
+// it. The operations run back to back for the length of the March, and no
+// other array access may come before F. F is the last operation plus 8 + A,
+// and irq_o must rise 3 cycles after it.
+task automatic spec_edge_times(input longint unsigned accepted, input longint unsigned ops,
+                               input string what, output spec_edge_t times);
+  logic [31:0] data;
+  int unsigned in_march, late;
+  reg_read(RegAnalysisCycles, data);
+  times.launch          = accepted + SpecEdgeStartToLaunch;
+  times.analysis_cycles = longint'(data[15:0]);
+  times.first_op        = 0;
+  foreach (spec_edge_ops[i]) begin
+    if (spec_edge_ops[i] > times.launch) begin
+      times.first_op = spec_edge_ops[i];
+      break;
+    end
+  end
+  if (tb_mismatch(times.first_op == 0))
+    tb_fatal($sformatf("%s: no array access of memory %0d after D", what, SpecEdgeMem));
+  times.last_op = times.first_op + ops - 1;
+  times.finish  = times.last_op + SpecEdgeDrain + times.analysis_cycles;
+
+  if (tb_mismatch(times.first_op != times.launch + SpecEdgeReports))
+    tb_error($sformatf(
+             "%s: START accepted in cycle %0d gives D = %0d, first operation in cycle %0d gives D = %0d",
+             what,
+             accepted,
+             times.launch,
+             times.first_op,
+             times.first_op - SpecEdgeReports
+             ));
+  in_march = 0;
+  late     = 0;
+  foreach (spec_edge_ops[i]) begin
+    if (spec_edge_ops[i] >= times.first_op && spec_edge_ops[i] <= times.last_op) in_march++;
+    if (spec_edge_ops[i] > times.last_op && spec_edge_ops[i] <= times.finish) late++;
+  end
+  if (tb_mismatch(in_march != ops || late != 0))
+    tb_error($sformatf(
+             "%s: %0d array accesses in the %0d cycles of the March from cycle %0d, %0d more up to F = %0d",
+             what,
+             in_march,
+             ops,
+             times.first_op,
+             late,
+             times.finish
+             ));
+  if (tb_mismatch(spec_edge_irq <= accepted || spec_edge_irq != times.finish + SpecEdgeIrq))
+    tb_error($sformatf(
+             "%s: last operation %0d + 8 + A (%0d) gives F = %0d, irq_o rising in cycle %0d gives F = %0d",
+             what,
+             times.last_op,
+             times.analysis_cycles,
+             times.finish,
+             spec_edge_irq,
+             spec_edge_irq - SpecEdgeIrq
+             ));
+  tb_info($sformatf(
+          "%s: START %0d, D %0d, operations %0d to %0d, A %0d, F %0d, irq_o %0d",
+          what,
+          accepted,
+          times.launch,
+          times.first_op,
+          times.last_op,
+          times.analysis_cycles,
+          times.finish,
+          spec_edge_irq
+          ));
+endtask
+
+function automatic void spec_edge_done_check(input spec_edge_t times,
+                                             input longint unsigned clear_at,
+                                             input longint unsigned shown_at, input string what);
+  if (tb_mismatch(clear_at > times.finish || shown_at < times.finish + 1))
+    tb_error($sformatf(
+             "%s: DONE1 clear in cycle %0d and set in cycle %0d, the result due in cycle F + 1 = %0d",
+             what,
+             clear_at,
+             shown_at,
+             times.finish + 1
+             ));
+  tb_info($sformatf(
+          "%s: DONE1 clear in cycle %s, set in cycle %s",
+          what,
+          spec_edge_at(
+              clear_at, times
+          ),
+          spec_edge_at(
+              shown_at, times
+          )
+          ));
+endfunction
+
+// Reads of memory 43 in every cycle across the run of a March with writes,
+// {up or down (w1), up (r1)}, over known words
+task automatic spec_edge_reads(input logic [NumMems-1:0] group);
+  logic [MaxLogBits-1:0] old_word, new_word, other, seen;
+  march_cfg_t cfg;
+  spec_edge_t times;
+  longint unsigned ops, clear_at, shown_at, first_read, last_read, reads;
+  int predicted;
+  int unsigned early, zero, unsure, later, wrong;
+  string what;
+  what = "reads";
+
+  // Known words and the prediction of the March
+  for (int m = 0; m < NumMems; m++) if (group[m]) tb_dpi_mem_fill(m, 2, 700 + m);
+  spec_program('{SpecElemW1, SpecElemR1Last});
+  cfg           = march_default_cfg(AlgoProgram);
+  cfg.retention = 0;
+  predicted     = march_predict(SpecEdgeMem, cfg, 1'b1);
+  ops           = spec_pass_accesses(SpecEdgeMem, 1'b1, 2);
+  tb_check(predicted == 0 && longint'(abr_dpi_march_cycles()) == ops, $sformatf(
+           "%s: C model predicts %0d records and %0d operations, none and %0d expected",
+           what,
+           predicted,
+           abr_dpi_march_cycles(),
+           ops
+           ));
+  spec_image_take(group);
+  old_word = spec_logical(SpecEdgeMem, SpecEdgeReadAddr / ColMux, SpecEdgeReadAddr % ColMux, -1, 0);
+  tb_check(old_word != '0, $sformatf(
+           "%s: word 0x%03h of memory %0d is zero", what, SpecEdgeReadAddr, SpecEdgeMem));
+
+  // A read in every cycle from before the START access until well after F
+  spec_edge_begin();
+  spec_edge_reading = 1'b1;
+  fork
+    begin
+      longint unsigned at;
+      at = cycle + 2;
+      while (spec_edge_reading) begin
+        fn_present_at(SpecEdgeMem, 1'b0, SpecEdgeReadAddr, '0, at);
+        at++;
+      end
+    end
+    begin
+      tb_idle(20);
+      spec_start(group, ModeTest, 1, 8, AlgoProgram);
+      spec_edge_accepted = apb_rsp_cycle;
+      spec_edge_poll_done(clear_at, shown_at);
+      tb_idle(40);
+      spec_edge_reading = 1'b0;
+    end
+  join
+  spec_edge_end();
+  spec_wait_done(20_000);
+  spec_edge_times(spec_edge_accepted, ops, what, times);
+  spec_edge_done_check(times, clear_at, shown_at, what);
+  spec_expect_summary(group, '0, what);
+
+  // The words after the March are its prediction
+  tb_check(abr_dpi_march_state_diff(SpecEdgeMem) == 0, $sformatf(
+           "%s: memory %0d differs from the predicted contents in %0d cells",
+           what,
+           SpecEdgeMem,
+           abr_dpi_march_state_diff(
+               SpecEdgeMem
+           )
+           ));
+  spec_image_take(group);
+  new_word = spec_logical(SpecEdgeMem, SpecEdgeReadAddr / ColMux, SpecEdgeReadAddr % ColMux, -1, 0);
+  tb_check(new_word != old_word && new_word != '0, $sformatf(
+           "%s: word 0x%03h holds 0x%0h after the March and held 0x%0h",
+           what,
+           SpecEdgeReadAddr,
+           new_word,
+           old_word
+           ));
+
+  // Every read: the stored word up to D, zero from D + 1 to F, the read of
+  // cycle F unchecked, the word after the March from F + 2
+  early      = 0;
+  zero       = 0;
+  unsure     = 0;
+  later      = 0;
+  wrong      = 0;
+  reads      = 0;
+  first_read = 0;
+  last_read  = 0;
+  foreach (fn_direct_log[i]) begin
+    fn_direct_t                       entry;
+    longint unsigned                  shown;
+    logic            [MaxLogBits-1:0] want;
+    entry = fn_direct_log[i];
+    if (entry.mem != SpecEdgeMem || entry.we || entry.addr != SpecEdgeReadAddr) continue;
+    if (reads == 0) first_read = entry.cycle;
+    last_read = entry.cycle;
+    reads++;
+    shown = entry.cycle + 1;
+    if (shown == times.finish + 1) begin
+      unsure++;
+      continue;
+    end
+    if (shown <= times.launch) begin
+      want = old_word;
+      early++;
+    end else if (shown <= times.finish) begin
+      want = '0;
+      zero++;
+    end else begin
+      want = new_word;
+      later++;
+    end
+    seen = spec_edge_rdata.exists(shown) ? spec_edge_rdata[shown] : 'x;
+    if (tb_mismatch(seen !== want)) begin
+      wrong++;
+      if (wrong <= 4)
+        tb_error($sformatf(
+                 "%s: read presented in cycle %s shows 0x%0h in the next cycle, expected 0x%0h",
+                 what,
+                 spec_edge_at(
+                     entry.cycle, times
+                 ),
+                 seen,
+                 want
+                 ));
+    end
+  end
+  if (wrong > 4) tb_error($sformatf("%s: %0d reads wrong", what, wrong));
+  tb_check(reads == last_read - first_read + 1 && fn_direct_log.size() == reads, $sformatf(
+           "%s: %0d direct accesses, %0d reads of memory %0d from cycle %0d to %0d",
+           what,
+           fn_direct_log.size(),
+           reads,
+           SpecEdgeMem,
+           first_read,
+           last_read
+           ));
+  tb_check(early >= 16 && later >= 16 && unsure == 1 && zero == times.finish - times.launch,
+           $sformatf(
+           "%s: %0d reads before D, %0d zero, %0d at F and %0d after, with F - D = %0d",
+           what,
+           early,
+           zero,
+           unsure,
+           later,
+           times.finish - times.launch
+           ));
+  tb_info($sformatf(
+          "%s: reads from %s to %s, %0d before D, %0d zero, %0d after F + 1",
+          what,
+          spec_edge_at(
+              first_read, times
+          ),
+          spec_edge_at(
+              last_read, times
+          ),
+          early,
+          zero,
+          later
+          ));
+
+  // Read data holds through idle cycles and a write, until the next read
+  other = fn_random_word(SpecEdgeMem);
+  for (int n = 0; n < 6; n++) begin
+    @(negedge clk);
+    tb_check(fn_rdata(SpecEdgeMem) === new_word, $sformatf(
+             "%s: read data 0x%0h in an idle cycle after the reads, 0x%0h read",
+             what,
+             fn_rdata(
+                 SpecEdgeMem
+             ),
+             new_word
+             ));
+  end
+  fn_access(SpecEdgeMem, 1'b1, SpecEdgeOtherAddr, other, seen);
+  tb_check(seen === new_word, $sformatf(
+           "%s: read data 0x%0h after a write, 0x%0h read before it", what, seen, new_word));
+  fn_access(SpecEdgeMem, 1'b0, SpecEdgeOtherAddr, '0, seen);
+  tb_check(seen === other, $sformatf(
+           "%s: word 0x%03h reads 0x%0h, 0x%0h written", what, SpecEdgeOtherAddr, seen, other));
+  for (int n = 0; n < 6; n++) begin
+    @(negedge clk);
+    tb_check(fn_rdata(SpecEdgeMem) === other, $sformatf(
+             "%s: read data 0x%0h in an idle cycle, 0x%0h read", what, fn_rdata(SpecEdgeMem), other
+             ));
+  end
+  spec_read_expect(SpecEdgeMem, SpecEdgeReadAddr, new_word, {what, ", after the idle cycles"});
+endtask
+
+// Writes of memory 43 in D, D + 1, F and F + 1 under a read-only March,
+// up (r0), over zero words. A reference run with the writes of D and D + 1
+// gives F as an offset from the START access, and two more runs add the
+// writes of F and F + 1 there, one reading DONE1 in F and one in F + 1.
+task automatic spec_edge_writes(input logic [NumMems-1:0] group);
+  march_cfg_t cfg;
+  spec_edge_t times;
+  longint unsigned ops, finish_offset, clear_at, shown_at;
+  logic        [MaxLogBits-1:0] words     [4];
+  int unsigned                  addrs     [4];
+  int                           predicted;
+  addrs = '{4 * 5, 4 * 9 + 1, 4 * 50 + 2, 4 * 63 + 3};
+  for (int k = 0; k < 4; k++) begin
+    words[k]    = fn_random_word(SpecEdgeMem);
+    words[k][k] = 1'b1;
+  end
+  spec_program('{SpecElemR0Last});
+  cfg           = march_default_cfg(AlgoProgram);
+  cfg.retention = 0;
+  finish_offset = 0;
+  for (int run = 0; run < 3; run++) begin
+    logic            [31:0] data;
+    longint unsigned        at   [4];
+    int unsigned stored, dropped;
+    string what;
+    what = run == 0 ? "reference write run" : $sformatf("write run %0d", run);
+
+    for (int m = 0; m < NumMems; m++) if (group[m]) tb_dpi_mem_fill(m, 0, 0);
+    predicted = march_predict(SpecEdgeMem, cfg, 1'b1);
+    ops       = spec_pass_accesses(SpecEdgeMem, 1'b1, 1);
+    tb_check(predicted == 0 && longint'(abr_dpi_march_cycles()) == ops, $sformatf(
+             "%s: C model predicts %0d records and %0d operations, none and %0d expected",
+             what,
+             predicted,
+             abr_dpi_march_cycles(),
+             ops
+             ));
+    spec_image_take(group);
+
+    spec_edge_begin();
+    spec_start(group, ModeTest, 1, 8, AlgoProgram);
+    spec_edge_accepted = apb_rsp_cycle;
+    at[0]              = spec_edge_accepted + SpecEdgeStartToLaunch;
+    at[1]              = at[0] + 1;
+    at[2]              = spec_edge_accepted + finish_offset;
+    at[3]              = at[2] + 1;
+    fork
+      begin
+        for (int k = 0; k < (run == 0 ? 2 : 4); k++)
+        fn_present_at(SpecEdgeMem, 1'b1, addrs[k], words[k], at[k]);
+      end
+      begin
+        if (run == 0) spec_edge_poll_done(clear_at, shown_at);
+        else spec_edge_read_at(RegDone1, at[run+1], data);
+      end
+    join
+    spec_wait_done(20_000);
+    spec_edge_end();
+    spec_edge_times(spec_edge_accepted, ops, what, times);
+    if (run == 0) finish_offset = times.finish - spec_edge_accepted;
+    else
+      tb_check(times.finish == at[2], $sformatf(
+               "%s: F = %0d, cycle %0d after the START access as in the reference run expected",
+               what,
+               times.finish,
+               at[2]
+               ));
+    if (run == 0) spec_edge_done_check(times, clear_at, shown_at, what);
+    else
+      tb_check(spec_edge_done_bits(data) == (at[run+1] > times.finish ? 4'hF : 4'h0), $sformatf(
+               "%s: DONE1 0x%04h in cycle %s", what, data[15:0], spec_edge_at(at[run+1], times)));
+
+    // Each write presented where planned, and stored unless in D + 1 to F
+    stored  = 0;
+    dropped = 0;
+    foreach (fn_direct_log[i]) begin
+      fn_direct_t entry;
+      entry = fn_direct_log[i];
+      if (tb_mismatch(i >= 4 || !entry.we || entry.cycle != at[i]))
+        tb_error($sformatf(
+                 "%s: write %0d presented in cycle %0d, planned in cycle %0d",
+                 what,
+                 i,
+                 entry.cycle,
+                 i < 4 ? at[i] : 0
+                 ));
+      if (entry.cycle > times.launch && entry.cycle <= times.finish) begin
+        dropped++;
+        continue;
+      end
+      stored++;
+      spec_image_put(entry.mem, int'(entry.addr) / ColMux, int'(entry.addr) % ColMux, entry.wdata,
+                     -1, 0);
+    end
+    tb_check(fn_direct_log.size() == (run == 0 ? 2 : 4) && stored == dropped, $sformatf(
+             "%s: %0d writes presented, %0d stored and %0d dropped by the rule",
+             what,
+             fn_direct_log.size(),
+             stored,
+             dropped
+             ));
+    spec_image_check(what);
+    for (int k = 0; k < 4; k++)
+    spec_read_expect(SpecEdgeMem, addrs[k], spec_logical(
+                     SpecEdgeMem, addrs[k] / ColMux, addrs[k] % ColMux, -1, 0), {
+                     what, ", written word read back"});
+
+    // The word written in D is stored before the March reads it
+    spec_expect_summary(group, NumMems'(1) << SpecEdgeMem, what);
+  end
+endtask
+
+// A functional access to tracker 43 from D + 1 to F is dropped, and read
+// data is zero from D + 1 to F and undefined in F + 1
+task automatic spec_fn_group_edges();
+  logic [NumMems-1:0] group;
+  group = repair_group_mask(SpecEdgeGroup);
+  repair_clear_faults();
+  wait_loaded();
+  reg_write(RegIrqEnable, 32'h1 << IrqDone);
+  spec_edge_reads(group);
+  spec_edge_writes(group);
+  reg_write(RegIrqStatus, 32'hF);
+  reg_write(RegIrqEnable, 32'h0);
+  quiesce(1'b0);
+endtask
+
 // DISPATCH
 task automatic spec_dispatch(input string name, output bit found);
   found = 1'b1;
@@ -3435,6 +3972,7 @@ task automatic spec_dispatch(input string name, output bit found);
     "spec_reset_macro_march":             spec_reset_macro_march();
     "spec_reset_macro_copy":              spec_reset_macro_copy();
     "spec_reset_macro_cam":               spec_reset_macro_cam();
+    "spec_fn_group_edges":                spec_fn_group_edges();
     default:                              found = 1'b0;
   endcase
 endtask
