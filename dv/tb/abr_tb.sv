@@ -969,6 +969,19 @@ abr_top #(
       tb_error($sformatf("read of 0x%03h got %s", addr, reg_via_tap ? "the TAP error" : "PSLVERR"));
   endtask
 
+  // A read with its access phase in cycle at, asked for at least two cycles
+  // ahead. Asked too late, it is not made and on_time is low.
+  task automatic reg_read_at(input logic [11:0] addr, input longint unsigned at,
+                             output logic [31:0] data, output bit on_time);
+    data    = 'x;
+    on_time = 1'b0;
+    @(negedge clk);
+    while (cycle + 2 < at) @(negedge clk);
+    if (cycle + 2 > at) return;
+    reg_read(addr, data);
+    on_time = apb_rsp_cycle == at;
+  endtask
+
   task automatic reg_expect(input logic [11:0] addr, input logic [31:0] value,
                             input logic [31:0] mask, input string what);
     logic [31:0] data;

@@ -654,20 +654,10 @@ task automatic rc_probe_reads(input string what);
   foreach (rc_probes[i]) begin
     logic      [31:0] data;
     rc_probe_t        probe;
+    bit               on_time;
     probe = rc_probes[i];
-    @(negedge clk);
-    while (cycle + 2 < probe.at) @(negedge clk);
-    if (cycle + 2 > probe.at) begin
-      tb_error(
-          $sformatf(
-          "%s: %s, a read in cycle %0d asked for in cycle %0d", what, probe.what, probe.at, cycle));
-      continue;
-    end
-    reg_read(probe.addr, data);
-    if (apb_rsp_cycle != probe.at)
-      tb_error($sformatf(
-               "%s: %s, read in cycle %0d instead of %0d", what, probe.what, apb_rsp_cycle, probe.at
-               ));
+    reg_read_at(probe.addr, probe.at, data, on_time);
+    if (!on_time) tb_error($sformatf("%s: %s, no read in cycle %0d", what, probe.what, probe.at));
     else if (tb_mismatch((data & probe.mask) !== (probe.want & probe.mask)))
       tb_error($sformatf(
                "%s: %s, register 0x%03h read 0x%08h in cycle %0d, expected 0x%08h (mask 0x%08h)",

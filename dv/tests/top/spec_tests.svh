@@ -5,6 +5,8 @@ localparam logic [20:0] SpecElemW0 = 21'h022002;
 localparam logic [20:0] SpecElemR0Last = 21'h102000;
 localparam logic [20:0] SpecElemR0Up = 21'h002000;
 localparam logic [20:0] SpecElemR0DownLast = 21'h112000;
+localparam logic [20:0] SpecElemW1 = 21'h022003;
+localparam logic [20:0] SpecElemR1Last = 21'h102001;
 
 // Array access counts of every memory at the last start
 longint unsigned spec_access_base[NumMems];
@@ -3403,8 +3405,6 @@ endtask
 // the memory, ANALYSIS_CYCLES, irq_o and DONE1, never from the design.
 localparam int unsigned SpecEdgeMem = 43;
 localparam int unsigned SpecEdgeGroup = 10;
-localparam logic [20:0] SpecElemW1 = 21'h022003;
-localparam logic [20:0] SpecElemR1Last = 21'h102001;
 localparam int unsigned SpecEdgeStartToLaunch = 2 + SpecEdgeGroup;  // run start, groups passed over
 localparam int unsigned SpecEdgeReports = 16;  // launch decision to the first operation
 localparam int unsigned SpecEdgeDrain = 8;  // last operation to the finish, analysis aside
@@ -3427,7 +3427,6 @@ bit                               spec_edge_reading = 1'b0;
 longint unsigned                  spec_edge_ops            [$];
 logic            [MaxLogBits-1:0] spec_edge_rdata          [longint unsigned];
 longint unsigned                  spec_edge_irq = 0;
-longint unsigned                  spec_edge_accepted = 0;
 longint unsigned                  spec_edge_count_q = 0;
 
 always @(negedge clk) begin
@@ -3507,16 +3506,25 @@ task automatic spec_edge_poll_done(output longint unsigned clear_at,
   if (shown_at == 0) tb_fatal($sformatf("group %0d never showed its DONE bits", SpecEdgeGroup));
 endtask
 
-// One APB read with its access phase in cycle at
-task automatic spec_edge_read_at(input logic [11:0] addr, input longint unsigned at,
-                                 output logic [31:0] data);
-  @(negedge clk);
-  while (cycle + 2 < at) @(negedge clk);
-  reg_read(addr, data);
-  if (tb_mismatch(apb_rsp_cycle != at))
-    tb_error($sformatf("read of 0x%03h in cycle %0d, wanted in cycle %0d", addr, apb_rsp_cycle, at
-             ));
-endtask
+// The C model's prediction of memory 43 over the loaded program, which must
+// record no failure, and the operations of its passes
+function automatic longint unsigned spec_edge_predict(input int passes, input string what);
+  march_cfg_t      cfg;
+  int              predicted;
+  longint unsigned ops;
+  cfg           = march_default_cfg(AlgoProgram);
+  cfg.retention = 0;
+  predicted     = march_predict(SpecEdgeMem, cfg, 1'b1);
+  ops           = spec_pass_accesses(SpecEdgeMem, 1'b1, passes);
+  tb_check(predicted == 0 && longint'(abr_dpi_march_cycles()) == ops, $sformatf(
+           "%s: C model predicts %0d records and %0d operations, none and %0d expected",
+           what,
+           predicted,
+           abr_dpi_march_cycles(),
+           ops
+           ));
+  return ops;
+endfunction
 
 // D and F of the last run. D is the START access plus the run start and the
 // ten groups passed over, and the first operation must come 16 cycles after
@@ -3617,10 +3625,8 @@ endfunction
 // {up or down (w1), up (r1)}, over known words
 task automatic spec_edge_reads(input logic [NumMems-1:0] group);
   logic [MaxLogBits-1:0] old_word, new_word, other, seen;
-  march_cfg_t cfg;
   spec_edge_t times;
-  longint unsigned ops, clear_at, shown_at, first_read, last_read, reads;
-  int predicted;
+  longint unsigned accepted, ops, clear_at, shown_at, first_read, last_read, reads;
   int unsigned early, zero, unsure, later, wrong;
   string what;
   what = "reads";
@@ -3628,17 +3634,7 @@ task automatic spec_edge_reads(input logic [NumMems-1:0] group);
   // Known words and the prediction of the March
   for (int m = 0; m < NumMems; m++) if (group[m]) tb_dpi_mem_fill(m, 2, 700 + m);
   spec_program('{SpecElemW1, SpecElemR1Last});
-  cfg           = march_default_cfg(AlgoProgram);
-  cfg.retention = 0;
-  predicted     = march_predict(SpecEdgeMem, cfg, 1'b1);
-  ops           = spec_pass_accesses(SpecEdgeMem, 1'b1, 2);
-  tb_check(predicted == 0 && longint'(abr_dpi_march_cycles()) == ops, $sformatf(
-           "%s: C model predicts %0d records and %0d operations, none and %0d expected",
-           what,
-           predicted,
-           abr_dpi_march_cycles(),
-           ops
-           ));
+  ops = spec_edge_predict(2, what);
   spec_image_take(group);
   old_word = spec_logical(SpecEdgeMem, SpecEdgeReadAddr / ColMux, SpecEdgeReadAddr % ColMux, -1, 0);
   tb_check(old_word != '0, $sformatf(
@@ -3659,7 +3655,7 @@ task automatic spec_edge_reads(input logic [NumMems-1:0] group);
     begin
       tb_idle(20);
       spec_start(group, ModeTest, 1, 8, AlgoProgram);
-      spec_edge_accepted = apb_rsp_cycle;
+      accepted = apb_rsp_cycle;
       spec_edge_poll_done(clear_at, shown_at);
       tb_idle(40);
       spec_edge_reading = 1'b0;
@@ -3667,7 +3663,7 @@ task automatic spec_edge_reads(input logic [NumMems-1:0] group);
   join
   spec_edge_end();
   spec_wait_done(20_000);
-  spec_edge_times(spec_edge_accepted, ops, what, times);
+  spec_edge_times(accepted, ops, what, times);
   spec_edge_done_check(times, clear_at, shown_at, what);
   spec_expect_summary(group, '0, what);
 
@@ -3806,47 +3802,37 @@ endtask
 // gives F as an offset from the START access, and two more runs add the
 // writes of F and F + 1 there, one reading DONE1 in F and one in F + 1.
 task automatic spec_edge_writes(input logic [NumMems-1:0] group);
-  march_cfg_t cfg;
   spec_edge_t times;
   longint unsigned ops, finish_offset, clear_at, shown_at;
-  logic        [MaxLogBits-1:0] words     [4];
-  int unsigned                  addrs     [4];
-  int                           predicted;
+  logic        [MaxLogBits-1:0] words[4];
+  int unsigned                  addrs[4];
   addrs = '{4 * 5, 4 * 9 + 1, 4 * 50 + 2, 4 * 63 + 3};
   for (int k = 0; k < 4; k++) begin
     words[k]    = fn_random_word(SpecEdgeMem);
     words[k][k] = 1'b1;
   end
   spec_program('{SpecElemR0Last});
-  cfg           = march_default_cfg(AlgoProgram);
-  cfg.retention = 0;
   finish_offset = 0;
   for (int run = 0; run < 3; run++) begin
     logic            [31:0] data;
-    longint unsigned        at   [4];
+    longint unsigned        accepted;
+    longint unsigned        at       [4];
+    bit                     on_time;
     int unsigned stored, dropped;
     string what;
     what = run == 0 ? "reference write run" : $sformatf("write run %0d", run);
 
     for (int m = 0; m < NumMems; m++) if (group[m]) tb_dpi_mem_fill(m, 0, 0);
-    predicted = march_predict(SpecEdgeMem, cfg, 1'b1);
-    ops       = spec_pass_accesses(SpecEdgeMem, 1'b1, 1);
-    tb_check(predicted == 0 && longint'(abr_dpi_march_cycles()) == ops, $sformatf(
-             "%s: C model predicts %0d records and %0d operations, none and %0d expected",
-             what,
-             predicted,
-             abr_dpi_march_cycles(),
-             ops
-             ));
+    ops = spec_edge_predict(1, what);
     spec_image_take(group);
 
     spec_edge_begin();
     spec_start(group, ModeTest, 1, 8, AlgoProgram);
-    spec_edge_accepted = apb_rsp_cycle;
-    at[0]              = spec_edge_accepted + SpecEdgeStartToLaunch;
-    at[1]              = at[0] + 1;
-    at[2]              = spec_edge_accepted + finish_offset;
-    at[3]              = at[2] + 1;
+    accepted = apb_rsp_cycle;
+    at[0]    = accepted + SpecEdgeStartToLaunch;
+    at[1]    = at[0] + 1;
+    at[2]    = accepted + finish_offset;
+    at[3]    = at[2] + 1;
     fork
       begin
         for (int k = 0; k < (run == 0 ? 2 : 4); k++)
@@ -3854,13 +3840,17 @@ task automatic spec_edge_writes(input logic [NumMems-1:0] group);
       end
       begin
         if (run == 0) spec_edge_poll_done(clear_at, shown_at);
-        else spec_edge_read_at(RegDone1, at[run+1], data);
+        else begin
+          reg_read_at(RegDone1, at[run+1], data, on_time);
+          if (tb_mismatch(!on_time))
+            tb_error($sformatf("%s: DONE1 not read in cycle %0d", what, at[run+1]));
+        end
       end
     join
     spec_wait_done(20_000);
     spec_edge_end();
-    spec_edge_times(spec_edge_accepted, ops, what, times);
-    if (run == 0) finish_offset = times.finish - spec_edge_accepted;
+    spec_edge_times(accepted, ops, what, times);
+    if (run == 0) finish_offset = times.finish - accepted;
     else
       tb_check(times.finish == at[2], $sformatf(
                "%s: F = %0d, cycle %0d after the START access as in the reference run expected",
