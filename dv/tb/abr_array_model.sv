@@ -72,7 +72,7 @@ module abr_array_model
     window.note(moved);
   end
 
-  always @(posedge clk_i) window.clock_edge($sformatf("memory %0d", mem_i));
+  always @(posedge clk_i) if (window.clock_edge()) window.judge($sformatf("memory %0d", mem_i));
 
   // SHAPE CHECK
   initial begin

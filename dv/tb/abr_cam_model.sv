@@ -91,6 +91,6 @@ module abr_cam_model
     window.note(moved);
   end
 
-  always @(posedge clk_i) window.clock_edge($sformatf("CAM %0d", Inst));
+  always @(posedge clk_i) if (window.clock_edge()) window.judge($sformatf("CAM %0d", Inst));
 
 endmodule

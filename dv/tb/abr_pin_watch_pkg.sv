@@ -40,10 +40,11 @@ package abr_pin_watch_pkg;
       pins.push_back(moved);
     endfunction
 
-    function void clock_edge(input string name);
-      if (edge_seen && fall_time > edge_time) judge(name);
-      edge_time = $realtime;
-      edge_seen = 1'b1;
+    // At a rising edge, true when a fall of the reset came since the last one
+    function bit clock_edge();
+      clock_edge = edge_seen && fall_time > edge_time;
+      edge_time  = $realtime;
+      edge_seen  = 1'b1;
     endfunction
 
     function void judge(input string name);

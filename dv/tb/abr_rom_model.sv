@@ -39,6 +39,6 @@ module abr_rom_model
     window.note(moved);
   end
 
-  always @(posedge clk_i) window.clock_edge($sformatf("ROM %0d", Inst));
+  always @(posedge clk_i) if (window.clock_edge()) window.judge($sformatf("ROM %0d", Inst));
 
 endmodule
