@@ -199,9 +199,9 @@ minutes. The test stage took 1,307 s, with the register unit bench's build
 again the longest, and the mutant stage 919 s.
 
 The run with the group edges test and the shared reset window of the array
-models, at commit 2551b26 on a clean clone with an empty HOME and nothing
-else on the machine, ended "658 passed, 0 failed" with exit 0 in 2,178 s
-(36.3 minutes). The register unit bench's build took 637 s of the test stage.
+models, at commit 9d34f03 on a clean clone with an empty HOME and nothing
+else on the machine, ended "658 passed, 0 failed" with exit 0 in 2,200 s
+(36.7 minutes).
 
 .. list-table::
    :header-rows: 1
@@ -219,49 +219,49 @@ else on the machine, ended "658 passed, 0 failed" with exit 0 in 2,178 s
      - 1,164 s
      - 1,120 s
      - 1,307 s
-     - 1,285 s
+     - 1,413 s
    * - coverage
      - 3 s
      - 4 s
      - 5 s
      - 5 s
      - 6 s
-     - 6 s
+     - 5 s
    * - mutants
      - 1,026 s
      - 782 s
      - 507 s
      - 731 s
      - 919 s
-     - 887 s
+     - 782 s
    * - lint
      - 696 s
      - 374 s
      - 368 s
      - 225 s
      - 193 s
-     - 179 s
+     - 217 s
    * - elab
      - 942 s
      - 504 s
      - 539 s
      - 359 s
      - 275 s
-     - 276 s
+     - 317 s
    * - formal
      - 111 s
      - 40 s
      - 42 s
      - 28 s
      - 25 s
-     - 23 s
+     - 27 s
    * - whole run
      - 1,749 s (29.2 minutes)
      - 1,833 s (30.6 minutes)
      - 1,677 s (28.0 minutes)
      - 1,861 s (31.0 minutes)
      - 2,236 s (37.3 minutes)
-     - 2,178 s (36.3 minutes)
+     - 2,200 s (36.7 minutes)
 
 Benches
 -------

@@ -207,7 +207,7 @@ clear arcs are timed and reported apart.
 | Layout at WC and BC, 2,500 ps and 20,000 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all eight units on the present RTL: the register, scheduler, fuse and ROM and CAM units and the three collars in the closing run of the reset and crossing fixes (worst setup +29.6 ps, the register unit at WC; worst hold +24.0 ps, the fuse unit at BC) and the lane in the closing run of the Vmin sweep (+325.6 ps and +27.0 ps). Paths between the clocks in the register unit: 379 endpoints into the core clock at +886.9 ps or more, 35 into TCK at +19,759.2 ps or more (WC). Macro reset to macro pins through the clear arcs: worst +540.2 ps setup and +71.6 ps hold over the collars and the ROM and CAM unit. Met by every unit on the RTL with the ROM and CAM tests, with the Vmin sweep, with the run-time repair and at release 1.0 too | `make pnr-unit UNIT=<unit>` |
 | Gate-level netlist from unknown state | every control output known after reset, one top-level test | 335 passed, 0 failed on the netlist of the closing synthesis of the reset and crossing fixes (36,066 cycles, 42 minutes in Icarus beside two unit layouts and the CI run): every control output known in reset and after it, power-up from a C-model fuse image, IDCODE and a REGACC read through the TAP, March C- on the trackers, a stuck bit repaired and retested, the chain image, fuse programming of the repair, a second power-up that restores it, one run-time repair of a tracker cell through the ECC log port, a sweep of three levels against a regulator model, a run of both ROMs with an inverted ROM bit (4,118 cycles) and a run of two CAMs with a stuck CAM cell (3,420 cycles), each against the C model | `make gate` |
 | RTL coverage | 90% of lines and branches, every cover point of the test plan | lines 99.9% (4,447 of 4,452), branches 99.2% (1,755 of 1,770), each point counted once per source location over every build, 112 of 112 cover points hit (every CAM phase, both ROM passes and each detected ROM and CAM fault class among them), in the CI run below | `make coverage` |
-| CI time | half an hour | 36.3 minutes (2,178 s) on eight cores on a clean clone of 2551b26 with an empty HOME, "658 passed, 0 failed", exit 0, with nothing else running; 37.3 minutes with the reset and crossing fixes, the gate-level run beside it; 31.0 minutes at the close of the ROM and CAM tests; 57.8 minutes (3,470 s, with failures) in the first run with the ROM and CAM tests; 28.0 minutes before them; stage times in `doc/verification.rst` | `bash .ci/run` |
+| CI time | half an hour | 36.7 minutes (2,200 s) on eight cores on a clean clone of 9d34f03 with an empty HOME, "658 passed, 0 failed", exit 0, with nothing else running; 37.3 minutes with the reset and crossing fixes, the gate-level run beside it; 31.0 minutes at the close of the ROM and CAM tests; 57.8 minutes (3,470 s, with failures) in the first run with the ROM and CAM tests; 28.0 minutes before them; stage times in `doc/verification.rst` | `bash .ci/run` |
 | Standard-cell area | under 4% of served macro area | 9.69% (25,605.7 um2 of 264,385 um2) with every later option, 9.66% without the ROM and CAM tests (`HasRomCam=0`), 9.61% without the Vmin sweep (`HasVmin=0`), 9.20% without the run-time repair (`HasEccLog=0`); 9.87% at the close of the ROM and CAM tests, 9.66% at the close of the Vmin sweep, 10.29% with the run-time repair before the collar copy path was restructured; release 1.0 8.39% | `make synth` |
 | ROM and CAM tests: cycles of one ROM test, one CAM test and group 12 | the specification's group launch figures, to the cycle | 2,048 operation cycles per ROM and 1,699 per CAM (803 checks), 2 idle cycles between instances, 10,905 cycles from the sequencer's start to its end for all six; at the top level the first read 16 cycles after the `CMD.START` access with no SRAM group enabled, two ROMs ending with the interrupt at 4,119 cycles and two CAMs at 3,421, every group launch figure held | `make test` (`rc_pass`, `romcam_figures`, `romcam_figures_srams`) |
 | ROM and CAM tests: the option's area | 430 um2 | 377.9 um2 on its own modules (`abr_romcam` 327.7), 70.7 um2 as the difference of the builds with and without it | `make synth` |
@@ -216,7 +216,7 @@ clear arcs are timed and reported apart.
 
 Figures missed and weaknesses:
 
-- CI time: 36.3 minutes on eight cores in the latest run, with nothing
+- CI time: 36.7 minutes on eight cores in the latest run, with nothing
   else running, 37.3 minutes in the run with the reset and crossing fixes,
   and 31.0 minutes with the ROM and CAM tests, against the aim of half an hour,
   missed after two measured attempts (57.8 minutes in the first, which had
